@@ -1,0 +1,306 @@
+-- Drive ownership over the cross-strap, message level
+--
+-- Two controllers share the drive-enable line and exchange frames over a link
+-- that may drop any frame. Time advances in ticks of one heartbeat period;
+-- every frame sent in a tick is delivered or lost before the next tick. Either
+-- controller may die (pins released at once) or power up at any moment, and
+-- the host may ask the owner for a planned handover at any moment.
+
+const
+  HB_TIMEOUT: 3;     -- ticks without an owner frame before a standby may claim
+  HOLDOFF: 2;        -- ticks the line must read released before a claim
+  PULSE_ID0: 2;      -- claim pulse length of ID 0
+  PULSE_ID1: 1;      -- claim pulse length of ID 1, shorter
+  WINDOW: 1;         -- sampling window after the pulse
+  OFFER_TIMEOUT: 2;  -- ticks an owner waits for a token accept
+  ARM_CONFIRM: 2;    -- released samples an armed standby needs before it claims
+
+type
+  id_t: 0..1;
+  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, OFFERING, HANDING};
+  frame_kind_t: enum {NO_FRAME, HEARTBEAT, OFFER, ACCEPT, STANDBY_FRAME, HANDING_FRAME};
+  count_t: 0..3;
+
+  ctrl_t: record
+    role: role_t;
+    claim: boolean;
+    drive: boolean;
+    sent: boolean;
+    accept_due: boolean;
+    hb: count_t;
+    hold: count_t;
+    timer: count_t;
+  end;
+
+var
+  ctrl: array [id_t] of ctrl_t;
+  link: array [id_t] of frame_kind_t;  -- frame in flight from the indexed sender
+
+function line(): boolean;
+begin
+  return ctrl[0].claim | ctrl[1].claim;
+end;
+
+function pulse_len(i: id_t): count_t;
+begin
+  if i = 0 then return PULSE_ID0; else return PULSE_ID1; endif;
+end;
+
+function owns(r: role_t): boolean;
+begin
+  return r = OWNER | r = OFFERING | r = HANDING;
+end;
+
+function is_owner_frame(k: frame_kind_t): boolean;
+begin
+  return k = HEARTBEAT | k = OFFER;
+end;
+
+procedure go_standby(i: id_t);
+begin
+  ctrl[i].role := STANDBY;
+  ctrl[i].claim := false;
+  ctrl[i].drive := false;
+  ctrl[i].accept_due := false;
+  ctrl[i].hb := 0;
+  ctrl[i].hold := 0;
+  undefine ctrl[i].timer;
+end;
+
+procedure go_owner(i: id_t);
+begin
+  ctrl[i].role := OWNER;
+  ctrl[i].claim := true;
+  ctrl[i].accept_due := false;
+  undefine ctrl[i].hb;
+  undefine ctrl[i].hold;
+  undefine ctrl[i].timer;
+end;
+
+-- Timer step of one controller, with the line as read at the tick
+procedure step(i: id_t; line_now: boolean);
+begin
+  switch ctrl[i].role
+  case LISTEN, STANDBY:
+    if ctrl[i].hb < HB_TIMEOUT then ctrl[i].hb := ctrl[i].hb + 1; endif;
+    if line_now then
+      ctrl[i].hold := 0;
+    elsif ctrl[i].hold < HOLDOFF then
+      ctrl[i].hold := ctrl[i].hold + 1;
+    endif;
+    if ctrl[i].hb = HB_TIMEOUT & ctrl[i].hold = HOLDOFF then
+      ctrl[i].role := PULSE;
+      ctrl[i].claim := true;
+      ctrl[i].timer := 0;
+      undefine ctrl[i].hb;
+      undefine ctrl[i].hold;
+    endif;
+  case ARMED:
+    if line_now then
+      ctrl[i].timer := 0;
+    else
+      ctrl[i].timer := ctrl[i].timer + 1;
+      if ctrl[i].timer = ARM_CONFIRM then
+        go_owner(i);
+      endif;
+    endif;
+  case PULSE:
+    ctrl[i].timer := ctrl[i].timer + 1;
+    if ctrl[i].timer = pulse_len(i) then
+      ctrl[i].role := WAIT;
+      ctrl[i].claim := false;
+      ctrl[i].timer := 0;
+    endif;
+  case WAIT:
+    if line_now then
+      go_standby(i);
+    else
+      ctrl[i].timer := ctrl[i].timer + 1;
+      if ctrl[i].timer = WINDOW then
+        go_owner(i);
+      endif;
+    endif;
+  case OFFERING:
+    ctrl[i].timer := ctrl[i].timer + 1;
+    if ctrl[i].timer = OFFER_TIMEOUT then
+      go_owner(i);
+    endif;
+  case HANDING:
+    ctrl[i].timer := ctrl[i].timer + 1;
+    if ctrl[i].timer = HB_TIMEOUT then
+      go_standby(i);
+    endif;
+  else
+  endswitch;
+end;
+
+startstate "both powered down"
+  for i: id_t do
+    ctrl[i].role := DEAD;
+    ctrl[i].claim := false;
+    ctrl[i].drive := false;
+    ctrl[i].sent := false;
+    ctrl[i].accept_due := false;
+    undefine ctrl[i].hb;
+    undefine ctrl[i].hold;
+    undefine ctrl[i].timer;
+    link[i] := NO_FRAME;
+  endfor;
+endstartstate;
+
+-- Time advances once every frame of the tick is delivered or lost and every
+-- live controller has sent its frame.
+rule "tick"
+  link[0] = NO_FRAME & link[1] = NO_FRAME &
+  (ctrl[0].role = DEAD | ctrl[0].sent) &
+  (ctrl[1].role = DEAD | ctrl[1].sent)
+==>
+var line_now: boolean;
+begin
+  line_now := line();
+  for i: id_t do
+    if ctrl[i].role != DEAD then
+      step(i, line_now);
+      ctrl[i].sent := false;
+    endif;
+  endfor;
+end;
+
+ruleset i: id_t do
+
+  rule "power up"
+    ctrl[i].role = DEAD
+  ==>
+  begin
+    ctrl[i].role := LISTEN;
+    ctrl[i].hb := 0;
+    ctrl[i].hold := 0;
+    ctrl[i].sent := false;
+  end;
+
+  rule "die"
+    ctrl[i].role != DEAD
+  ==>
+  begin
+    ctrl[i].role := DEAD;
+    ctrl[i].claim := false;
+    ctrl[i].drive := false;
+    ctrl[i].sent := false;
+    ctrl[i].accept_due := false;
+    undefine ctrl[i].hb;
+    undefine ctrl[i].hold;
+    undefine ctrl[i].timer;
+  end;
+
+  -- Drive follows ownership, the own claim and the line read back
+  rule "drive enable"
+    owns(ctrl[i].role) & ctrl[i].claim & line() & !ctrl[i].drive
+  ==>
+  begin
+    ctrl[i].drive := true;
+  end;
+
+  rule "send frame"
+    ctrl[i].role != DEAD & !ctrl[i].sent
+  ==>
+  begin
+    switch ctrl[i].role
+    case OWNER:
+      link[i] := HEARTBEAT;
+    case OFFERING:
+      link[i] := OFFER;
+    case HANDING:
+      link[i] := HANDING_FRAME;
+    case ARMED:
+      if ctrl[i].accept_due then
+        link[i] := ACCEPT;
+        ctrl[i].accept_due := false;
+      else
+        link[i] := STANDBY_FRAME;
+      endif;
+    else
+      link[i] := STANDBY_FRAME;
+    endswitch;
+    ctrl[i].sent := true;
+  end;
+
+  rule "lose frame"
+    link[i] != NO_FRAME
+  ==>
+  begin
+    link[i] := NO_FRAME;
+  end;
+
+  rule "deliver frame"
+    link[i] != NO_FRAME
+  ==>
+  var r: id_t;
+  begin
+    r := 1 - i;
+    if ctrl[r].role != DEAD then
+      if is_owner_frame(link[i]) then
+        switch ctrl[r].role
+        case LISTEN, STANDBY:
+          ctrl[r].hb := 0;
+        case ARMED:
+          if link[i] = HEARTBEAT then
+            go_standby(r);
+          endif;
+        case PULSE, WAIT:
+          error "owner frame while claiming";
+        case OWNER, OFFERING, HANDING:
+          error "owner frame while owning";
+        else
+        endswitch;
+      endif;
+      if link[i] = OFFER then
+        switch ctrl[r].role
+        case STANDBY:
+          ctrl[r].role := ARMED;
+          ctrl[r].accept_due := true;
+          ctrl[r].timer := 0;
+          undefine ctrl[r].hb;
+          undefine ctrl[r].hold;
+        case ARMED:
+          ctrl[r].accept_due := true;
+        else
+        endswitch;
+      endif;
+      if link[i] = ACCEPT then
+        switch ctrl[r].role
+        case OFFERING:
+          ctrl[r].role := HANDING;
+          ctrl[r].timer := 0;
+        case OWNER, HANDING, LISTEN, STANDBY:
+        else
+          error "token accept not expected";
+        endswitch;
+      endif;
+    endif;
+    link[i] := NO_FRAME;
+  end;
+
+  rule "host asks for handover"
+    ctrl[i].role = OWNER & ctrl[i].drive
+  ==>
+  begin
+    ctrl[i].role := OFFERING;
+    ctrl[i].timer := 0;
+  end;
+
+endruleset;
+
+invariant "at most one controller drives"
+  !(ctrl[0].drive & ctrl[1].drive);
+
+invariant "drive only while claiming and reading the line"
+  forall i: id_t do ctrl[i].drive -> (ctrl[i].claim & owns(ctrl[i].role)) endforall;
+
+invariant "a dead controller releases its pins"
+  forall i: id_t do ctrl[i].role = DEAD -> (!ctrl[i].claim & !ctrl[i].drive) endforall;
+
+liveness "a live controller eventually drives"
+  (ctrl[0].role = DEAD & ctrl[1].role = DEAD) | ctrl[0].drive | ctrl[1].drive;
+
+liveness "a planned handover completes or falls back"
+  forall i: id_t do ctrl[i].role != OFFERING & ctrl[i].role != HANDING endforall;
