@@ -1,0 +1,478 @@
+Voltage loop
+------------
+
+The voltage loop (``tk_vloop``) takes every window ADC sample, rejects
+spikes, subtracts the AVP load line and runs a three-pole three-zero
+compensator in parallel form. The compensator output u[n] leaves the loop as
+a duty word in cycle 6 of the sample, and the DPWM mixer writes it into the
+channel duty registers in cycle 7. The branch states are updated after u[n]
+is known, in cycles that the next sample does not need, so only the product
+d * e[n] sits on the sample's path.
+
+Everything in this part is exact to the bit and the cycle, so a reference
+model can be written from it alone. Cycle numbers count from the cycle in
+which ``adc_valid`` is high (cycle 0 of that sample). "At the end of cycle k"
+means the clock edge that closes cycle k, and a register written there shows
+its new value in cycle k + 1.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``adc_valid``, ``adc_error``
+     - in
+     - ADC sample, 9-bit signed, 2 mV per LSB
+   * - ``cfg_vloop_cfg``
+     - in
+     - Decoded active configuration: ``bank_sel``, ``avp_en``,
+       ``avp_gain``, ``settle_samples``, ``spike_max``, ``spike_thr``,
+       ``duty_max``, ``duty_min``
+   * - ``vloop_cfg_coef_rd``, ``vloop_cfg_coef_addr``
+     - out
+     - Coefficient read of word ``addr`` of the active bank, registered
+   * - ``cfg_vloop_coef_data``
+     - in
+     - Corrected coefficient word, valid in the cycle after the read
+   * - ``vloop_cfg_idle``
+     - out
+     - High in cycles in which a configuration commit may copy (see
+       `Idle and bank switching`_)
+   * - ``seq_all_ctrl``
+     - in
+     - Uses ``ref_step`` and ``hold``
+   * - ``trans_all_ctrl``
+     - in
+     - Uses ``hold``
+   * - ``pm_vloop_hold``
+     - in
+     - Hold that also stops the compensator clock
+   * - ``seq_vloop_preload``, ``trans_vloop_preload``, ``pm_vloop_preload``
+     - in
+     - One-cycle preload requests, each a valid bit and a duty word
+   * - ``bal_all_itotal``
+     - in
+     - Total current, 13-bit signed, 50 mA per LSB
+   * - ``dpwm_all_period_tick``
+     - in
+     - One-cycle pulse at every master period start
+   * - ``vloop_all_err_s2``
+     - out
+     - Filtered sample ``{valid, seed, err}``, cycle 2
+   * - ``vloop_dpwm_duty_s6``
+     - out
+     - Duty update ``{valid, duty}``, cycle 6 of a sample, or two cycles
+       after a preload
+   * - ``vloop_cfg_status``
+     - out
+     - ``duty``, ``clamp_hi``, ``clamp_lo``, ``busy``, ``bank_active``,
+       ``sat_count``
+   * - ``vloop_gate_en``
+     - out
+     - Registered enable of the compensator clock gate
+   * - ``vloop_scrub_tmr_err``
+     - out
+     - OR of the disagreement flags of the unit's voted registers,
+       registered
+
+Every output is a flop output, except ``vloop_cfg_status.bank_active``,
+which passes ``cfg_vloop_cfg.bank_sel`` through.
+
+Number formats
+~~~~~~~~~~~~~~
+
+All values are two's complement unless the table says unsigned. "Duty LSB" is
+the duty word's LSB, 1/16 of a DPWM count. The state unit is 2^-10 duty LSB,
+so a state holds 14 integer bits (sign included) and 10 fractional bits of
+the duty word, a range of -8192 to +8192 duty LSB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - Sample ``adc_error``, filtered ``err``
+     - s9
+     - ADC LSB (2 mV)
+   * - AVP correction ``avp_corr``
+     - s10
+     - ADC LSB
+   * - Error e[n]
+     - s10
+     - ADC LSB, in [-512, 511]
+   * - States x0, x1, x2, state sum, u_full
+     - s24
+     - 2^-10 duty LSB
+   * - Pole operand op_i
+     - s18
+     - 2^-4 duty LSB, x_i with its six low bits rounded off
+   * - Products
+     - s36
+     - exact 18 x 18 product, no bit dropped
+   * - Duty word out
+     - u12
+     - duty LSB
+
+Coefficient words
+~~~~~~~~~~~~~~~~~
+
+A bank holds eight 18-bit words. The five gain words are scaled by their own
+shift from the SHIFT word, so each one can use the whole 18-bit range
+whatever its magnitude. The poles have a fixed binary point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 22 60
+
+   * - Word
+     - Name
+     - Real value
+     - Role
+   * - 0
+     - KD
+     - KD * 2^-(10 + s_d)
+     - d, duty LSB per ADC LSB, on the sample's path
+   * - 1
+     - KI
+     - KI * 2^-(10 + s_ki)
+     - integrator gain, duty LSB per ADC LSB per sample
+   * - 2
+     - P1
+     - P1 * 2^-17
+     - pole of branch 1, in [-1, 1)
+   * - 3
+     - R1
+     - R1 * 2^-(10 + s_r1)
+     - input gain of branch 1, duty LSB per ADC LSB
+   * - 4
+     - P2
+     - P2 * 2^-17
+     - pole of branch 2
+   * - 5
+     - R2
+     - R2 * 2^-(10 + s_r2), or R2 * 2^-(6 + s_r2) in cascade
+     - input gain of branch 2 (from e[n], or from x1 in cascade)
+   * - 6
+     - SHIFT
+     - fields below
+     - per-branch shifts and the cascade bit
+   * - 7
+     - SPARE
+     - not read
+     -
+
+.. list-table:: SHIFT word
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - s_d
+     - right shift of KD * e
+   * - [7:4]
+     - s_ki
+     - right shift of KI * e
+   * - [11:8]
+     - s_r1
+     - right shift of R1 * e
+   * - [15:12]
+     - s_r2
+     - right shift of R2 * e, or of R2 * op1 in cascade
+   * - [16]
+     - cascade
+     - 1 feeds branch 2 from x1 instead of e[n], for a double pole
+   * - [17]
+     - reserved
+     - ignored
+
+As an example, bank 0 after reset has KD = 81137 with s_d = 2, so
+d = 81137 / 2^12 = 19.81 duty LSB per ADC LSB, and KI = 88822 with
+s_ki = 11, so the integrator gains 88822 / 2^21 = 0.0424 duty LSB per ADC LSB
+and sample. The reset banks and their design are described in the
+compensator sizing document.
+
+Arithmetic operators
+~~~~~~~~~~~~~~~~~~~~
+
+Three operators are used everywhere below. Every intermediate result is
+computed wide enough that it cannot overflow before the saturation that
+follows it, so nothing ever wraps.
+
+* ``rnd(v, s)`` is the arithmetic right shift by s with round half up:
+  ``floor((v + 2^(s-1)) / 2^s)`` for s > 0, and v for s = 0. Note that a
+  negative half rounds toward plus infinity (``rnd(-3, 1) = -1``).
+* ``satN(v)`` clips v to [-2^(N-1), 2^(N-1) - 1].
+* ``add(a, b) = sat24(a + b)``. Every adder of the compensator is this
+  saturating add.
+
+Capture and spike filter
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``adc_error`` is registered at the end of cycle 0 when ``adc_valid`` is high.
+In cycle 1 the filter decides, and at the end of cycle 1 it writes
+``vloop_all_err_s2``, which is therefore valid in cycle 2 for exactly one
+cycle. The filter keeps the last accepted value L (s9), the count of
+consecutive replaced samples S (4 bits), a settle count T (4 bits) and a seed
+flag P. All four are 0 after reset.
+
+For a sample s in cycle 1 the rules apply in this order:
+
+#. If ``seq_all_ctrl.ref_step`` is high in that cycle, the sample is
+   discarded (``valid`` = 0) and T and P are loaded as in the next
+   paragraph. This sample does not count as a settle sample.
+#. Else, if T > 0, the sample is discarded and T decrements.
+#. Else, if P = 1, the sample is accepted without a spike test as the seed:
+   ``err`` = s, ``seed`` = 1, L = s, S = 0, P = 0.
+#. Else, if ``|s - L| > spike_thr`` and ``S < spike_max``, the sample is
+   replaced: ``err`` = L, ``seed`` = 0, S = S + 1, L unchanged.
+#. Else the sample is accepted: ``err`` = s, ``seed`` = 0, L = s, S = 0.
+
+``|s - L|`` is taken on 10 bits and compared unsigned with the 9-bit
+``spike_thr``. With ``spike_max`` = 0 no sample is ever replaced.
+
+A ``ref_step`` pulse in any cycle loads T = ``settle_samples`` and P = 1 at
+the end of that cycle, whether or not a sample is in cycle 1. So with the
+reset value of 3, the three samples after the step are discarded and the
+fourth becomes the seed. Discarded samples reach nothing downstream, so the
+compensator does not move until the seed arrives, and the seed itself is a
+normal sample for the compensator.
+
+AVP and the error e[n]
+~~~~~~~~~~~~~~~~~~~~~~
+
+The AVP correction is a register ``avp_corr`` (s10, reset 0). It is
+recomputed once per switching period on multiplier B:
+
+* A ``dpwm_all_period_tick`` in cycle t starts the request.
+* The product ``P = {0, avp_gain[17:1]} * itotal`` (both s18) is
+  taken in cycle t + 2, or in cycle t + 3 if a sample uses multiplier B in
+  cycle t + 2. ``itotal`` and ``avp_gain`` are read in the cycle of the
+  product. ``avp_gain`` is unsigned Q2.16, and its LSB is dropped to fit the
+  signed multiplier, so the gain resolution is 2^-15 ADC LSB per 50 mA.
+* At the end of the following cycle ``avp_corr = sat10(rnd(P, 15))``.
+* ``pm_vloop_hold`` high in any cycle of the request, from t + 1 to the
+  update, drops it at the end of that cycle, and ``avp_corr`` keeps its
+  value. A tick during a running request is ignored.
+
+The error is computed in cycle 2 from the filtered sample and written at the
+end of cycle 2:
+
+* ``e[n] = sat10(err - avp_corr)`` when ``avp_en`` is 1,
+* ``e[n] = err`` (sign-extended) when ``avp_en`` is 0.
+
+Compensator
+~~~~~~~~~~~
+
+The transfer function is
+
+  U(z) / E(z) = d + ki z^-1 / (1 - z^-1) + r1 z^-1 / (1 - p1 z^-1) + r2 z^-1 / (1 - p2 z^-1)
+
+with distinct poles. With the cascade bit set, branch 2 is driven by x1, so
+the last term becomes r1 r2 z^-2 / (1 - p z^-1)^2 for p1 = p2 = p. The
+integrator pole is exactly 1 because x0 only adds.
+
+For one sample with error e and states x0, x1, x2 (all before the update),
+the bit-exact computation is:
+
+.. code-block:: none
+
+   pd      = sat24(rnd(KD * e, s_d))                      cycle 4
+   xs      = add(add(x0, x1), x2)                         before cycle 4
+   u_full  = add(pd, xs)                                  cycle 5
+   r       = rnd(u_full, 10)                              cycle 6
+   clamp_hi = r > duty_max
+   clamp_lo = r < duty_min            (checked only if clamp_hi = 0)
+   duty    = clamp_hi ? duty_max : clamp_lo ? duty_min : r
+
+   inc     = sat24(rnd(KI * e, s_ki))                     cycle 6
+   x0'     = (clamp_hi and inc > 0) or (clamp_lo and inc < 0) ? x0 : add(x0, inc)
+
+   op1     = sat18(rnd(x1, 6))
+   op2     = sat18(rnd(x2, 6))
+   x1'     = add(sat24(rnd(P1 * op1, 11)), sat24(rnd(R1 * e, s_r1)))          cycle 8
+   in2     = cascade ? op1 : e
+   x2'     = add(sat24(rnd(P2 * op2, 11)), sat24(rnd(R2 * in2, s_r2)))        cycle 10
+
+``duty_min`` and ``duty_max`` are zero-extended, and r is compared as a
+signed value, so a negative u always clamps to ``duty_min``. The clamp flags
+of the sample feed its own integrator update. That is the anti-windup rule
+(conditional integration): while the output sits on a clamp, the integrator
+never moves further into it, and it is free to move back out at once.
+
+The states x0', x1', x2' are written together at the end of cycle 10 (the
+commit). The state sum xs is a register that is recomputed from the states
+in every cycle in which the compensator clock runs, so after a commit or a
+preload it is current two cycles later.
+
+Schedule
+~~~~~~~~
+
+Two 18 x 18 multipliers (A and B) are shared by the products. The
+coefficient port delivers one word per cycle, one cycle after the read, and
+the word is registered before it enters a multiplier. Every product is
+registered at the end of the cycle in which it is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Cycle
+     - Coefficient read
+     - Work
+   * - 0
+     -
+     - ``adc_valid``, schedule starts (see below)
+   * - 1
+     - KD
+     - sample registered, spike decision
+   * - 2
+     - SHIFT
+     - ``vloop_all_err_s2`` valid, e[n] computed, admission decided
+   * - 3
+     - KI
+     - A: KD * e
+   * - 4
+     - P1
+     - u_full computed
+   * - 5
+     - R1
+     - A: KI * e, rounding and clamp computed
+   * - 6
+     - P2
+     - ``vloop_dpwm_duty_s6`` valid, x0' computed, A: P1 * op1
+   * - 7
+     - R2
+     - B: R1 * e
+   * - 8
+     -
+     - x1' computed, A: P2 * op2
+   * - 9
+     -
+     - B: R2 * in2
+   * - 10
+     -
+     - x2' computed, commit at the end of the cycle
+   * - 11
+     -
+     - state sum recomputed
+
+A sample starts the schedule when ``adc_valid`` is high in a cycle in which
+the schedule is idle or in its cycle 11. A sample that arrives earlier still
+passes through the spike filter and ``vloop_all_err_s2``, but the
+compensator skips it. At the nominal 16 cycles between samples every sample
+starts the schedule.
+
+Hold
+~~~~
+
+The hold condition is ``seq_all_ctrl.hold | trans_all_ctrl.hold |
+pm_vloop_hold``. A hold or any preload request in one of cycles 1 to 10 of a
+sample drops that sample at the end of that cycle:
+
+* The sample is admitted in cycle 2 only if its ``vloop_all_err_s2.valid``
+  is 1 and no hold or preload was high in cycles 1 and 2.
+* The duty update in cycle 6 is emitted only if no hold or preload was high
+  in cycles 1 to 5.
+* The commit at the end of cycle 10 happens only if no hold or preload was
+  high in cycles 1 to 10.
+
+So while a hold is high the states never change (a preload excepted) and no
+new duty update appears from the cycle after the hold rises. A duty update
+already emitted in the cycle of the rise stands. ``pm_vloop_hold`` also
+drops the clock enable (see `Clock gating`_).
+
+Preload
+~~~~~~~
+
+A preload request ``{valid, duty}`` in cycle t selects one source, in the
+order sequencer, transient path, phase manager. At the end of cycle t + 1
+the states are set to
+
+* x0 = duty * 2^10 (the 12-bit duty zero-extended into the state),
+* x1 = 0 and x2 = 0,
+
+so the next sample gives u_full = pd + duty * 2^10, which is the preload
+duty plus d * e[n]. In cycle t + 2 ``vloop_dpwm_duty_s6`` carries
+``{1, clamp(duty)}`` with the same clamp as a sample, and the status clamp
+flags follow it. A preload is applied whatever the hold inputs are, and it
+drops any sample in flight as described above. Requests in two consecutive
+cycles are both applied in turn, so the later one stands.
+
+Idle and bank switching
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``vloop_cfg_idle`` is high in a cycle in which the schedule is idle, no AVP
+request is running and no preload is being applied. A configuration commit
+copies in such a cycle. Because the coefficient reads of a sample start in
+its cycle 1, a commit in cycle 0 of a sample already applies to that sample,
+and every sample reads all seven words from one bank. A bank switch
+therefore takes effect between two samples. The states keep their values
+across the switch, and since every bank uses the same state unit they keep
+their meaning too.
+
+Clock gating
+~~~~~~~~~~~~
+
+The compensator datapath (coefficient and product registers, states, state
+sum, AVP product and ``avp_corr``, e[n]) runs on a gated clock. The gate
+enable is a register, ``vloop_gate_en``, that is high in cycle k when
+
+* a sample is in cycles 2 to 11 of the schedule in cycle k, or
+* an AVP request is in its product or update cycle in cycle k, or
+* a preload is being applied in cycle k, or its state sum is recomputed in
+  cycle k.
+
+A sample or AVP request never runs while ``pm_vloop_hold`` is high, so
+the enable is low then. A preload still raises it. With the nominal sample
+rate the enable is high in 10 of 16 cycles plus at most 2 cycles per
+switching period, and in pulse skipping it is low except around preloads.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``duty``
+     - Last duty emitted on ``vloop_dpwm_duty_s6``, reset 0
+   * - ``clamp_hi``, ``clamp_lo``
+     - Clamp flags of that duty
+   * - ``busy``
+     - Inverse of ``vloop_cfg_idle``
+   * - ``bank_active``
+     - ``cfg_vloop_cfg.bank_sel``
+   * - ``sat_count``
+     - Number of committed samples in which at least one ``sat24`` or
+       ``sat18`` of the computation above clipped its input (the state sum
+       xs included), 16 bits, holding at 65535, reset 0
+
+Open-loop vectors and the 1-LSB target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compensator is compared with the double-precision filter on open-loop
+vectors. A vector starts with a preload of 768 (``duty_min`` = 0,
+``duty_max`` = 1536, AVP off, no hold), followed by one sample per 16 cycles
+with the vector's errors. The reference output is 768 plus the output of
+lfilter with the designed double-precision coefficients, from zero initial
+conditions. Every vector is drawn so that its reference stays inside
+[16, 1520], so a correct compensator never clamps on it.
+
+Each bank has 100,000 samples in three groups: 250 vectors of 200 samples
+(white noise of a random amplitude up to 39 LSB, or random levels up to
+30 LSB held for 1 to 59 samples), 23 vectors of 2,000 samples (the same with
+amplitudes up to 15 and levels up to 8) and four vectors of 1,000 samples
+with a constant error of +1, -1, +3 and -3 LSB. The target is met when
+|duty - reference| <= 1 duty LSB for at least 99.9 % of the samples of a bank
+and <= 2 for every sample.

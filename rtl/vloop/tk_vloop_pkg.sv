@@ -1,0 +1,70 @@
+// Voltage loop arithmetic helpers
+package tk_vloop_pkg;
+  import tk_pkg::*;
+  import tk_coef_pkg::*;
+
+  localparam int unsigned PROD_W = 2 * COEF_W;
+  localparam int unsigned WIDE_W = PROD_W + 1;
+  localparam int unsigned SHIFT_W = VLOOP_SHIFT_FIELD_W;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [VLOOP_OPERAND_W-1:0] operand_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [VLOOP_ERR_W-1:0] verr_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+
+  // SHIFT word fields, bit 17 reserved
+  typedef struct packed {
+    logic   cascade;
+    shift_t r2;
+    shift_t r1;
+    shift_t ki;
+    shift_t d;
+  } shift_word_t;
+
+  localparam acc_t ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
+  localparam acc_t ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+  localparam operand_t OPERAND_MAX = {1'b0, {(VLOOP_OPERAND_W - 1) {1'b1}}};
+  localparam operand_t OPERAND_MIN = {1'b1, {(VLOOP_OPERAND_W - 1) {1'b0}}};
+
+  // Arithmetic right shift with round half up
+  function automatic wide_t round_shift(input wide_t value, input shift_t shift);
+    wide_t half;
+    half = (shift == '0) ? '0 : (wide_t'(1) <<< (shift - 1'b1));
+    return (value + half) >>> shift;
+  endfunction
+
+  function automatic logic acc_clips(input wide_t value);
+    return (value > wide_t'(ACC_MAX)) || (value < wide_t'(ACC_MIN));
+  endfunction
+
+  function automatic acc_t sat_acc(input wide_t value);
+    if (value > wide_t'(ACC_MAX)) begin
+      return ACC_MAX;
+    end
+    if (value < wide_t'(ACC_MIN)) begin
+      return ACC_MIN;
+    end
+    return value[ACC_W-1:0];
+  endfunction
+
+  function automatic logic operand_clips(input wide_t value);
+    return (value > wide_t'(OPERAND_MAX)) || (value < wide_t'(OPERAND_MIN));
+  endfunction
+
+  function automatic operand_t sat_operand(input wide_t value);
+    if (value > wide_t'(OPERAND_MAX)) begin
+      return OPERAND_MAX;
+    end
+    if (value < wide_t'(OPERAND_MIN)) begin
+      return OPERAND_MIN;
+    end
+    return value[VLOOP_OPERAND_W-1:0];
+  endfunction
+
+  function automatic wide_t widen(input acc_t value);
+    return wide_t'(value);
+  endfunction
+
+endpackage

@@ -1,0 +1,217 @@
+// Sample schedule of the compensator, AVP requests and preloads
+//
+// A voted step counter follows each admitted sample from cycle 1 to cycle 11
+// and drives the coefficient reads, the datapath strobes and the clock gate
+// enable. A hold or a preload drops the sample in flight, so the states only
+// move at the commit of a sample that ran with no hold. A second voted
+// counter runs the once-per-period AVP product in a cycle where multiplier B
+// is free.
+module tk_vloop_sched
+  import tk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic adc_valid,
+    input logic capture_sched_valid_s2,
+    input logic seq_hold,
+    input logic trans_hold,
+    input logic pm_vloop_hold,
+    input duty_preload_t seq_vloop_preload,
+    input duty_preload_t trans_vloop_preload,
+    input duty_preload_t pm_vloop_preload,
+    input logic dpwm_all_period_tick,
+    output logic vloop_cfg_coef_rd,
+    output coef_addr_t vloop_cfg_coef_addr,
+    output logic [3:0] sched_comp_step,
+    output logic sched_comp_admit,
+    output logic sched_comp_commit,
+    output logic sched_clamp_emit,
+    output logic sched_comp_avp_product,
+    output logic sched_comp_avp_update,
+    output duty_preload_t sched_comp_preload_q,
+    output logic sched_gate_en_q,
+    output logic sched_idle_q,
+    output logic sched_tmr_err
+);
+
+  localparam int unsigned STEP_W = 4;
+
+  // Step of the sample in flight, 0 when idle
+  localparam logic [STEP_W-1:0] STEP_IDLE = 4'd0;
+  localparam logic [STEP_W-1:0] STEP_READ_KD = 4'd1;
+  localparam logic [STEP_W-1:0] STEP_ADMIT = 4'd2;
+  localparam logic [STEP_W-1:0] STEP_EMIT = 4'd5;
+  localparam logic [STEP_W-1:0] STEP_B_R1 = 4'd7;
+  localparam logic [STEP_W-1:0] STEP_B_R2 = 4'd9;
+  localparam logic [STEP_W-1:0] STEP_COMMIT = 4'd10;
+  localparam logic [STEP_W-1:0] STEP_LAST = 4'd11;
+
+  typedef enum logic [2:0] {
+    AVP_IDLE = 3'd0,
+    AVP_WAIT = 3'd1,
+    AVP_TRY = 3'd2,
+    AVP_RETRY = 3'd3,
+    AVP_UPDATE = 3'd4
+  } avp_state_e;
+
+  logic hold_any;
+  logic preload_any;
+  logic drop;
+
+  assign hold_any = seq_hold | trans_hold | pm_vloop_hold;
+  assign preload_any = seq_vloop_preload.valid | trans_vloop_preload.valid | pm_vloop_preload.valid;
+  assign drop = hold_any | preload_any;
+
+  // Sample step
+  logic [STEP_W-1:0] step;
+  logic [STEP_W-1:0] step_next;
+  logic step_ready;
+  logic [1:0] vote_err;
+
+  assign step_ready = (step == STEP_IDLE) || (step == STEP_LAST);
+
+  always_comb begin
+    if (step_ready) begin
+      step_next = adc_valid ? STEP_READ_KD : STEP_IDLE;
+    end else if (drop) begin
+      step_next = STEP_IDLE;
+    end else if ((step == STEP_ADMIT) && !capture_sched_valid_s2) begin
+      step_next = STEP_IDLE;
+    end else begin
+      step_next = step + 1'b1;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(STEP_W),
+      .RESET(STEP_IDLE)
+  ) u_step (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(step_next),
+      .q(step),
+      .err(vote_err[0])
+  );
+
+  assign sched_comp_step   = step;
+  assign sched_comp_admit  = (step == STEP_ADMIT) && capture_sched_valid_s2 && !drop;
+  assign sched_comp_commit = (step == STEP_COMMIT) && !drop;
+  assign sched_clamp_emit  = (step == STEP_EMIT) && !drop;
+
+  // AVP request
+  avp_state_e avp_state;
+  avp_state_e avp_next;
+  logic multiplier_b_busy;
+
+  assign multiplier_b_busy = (step == STEP_B_R1) || (step == STEP_B_R2);
+
+  always_comb begin
+    avp_next = avp_state;
+    if (avp_state != AVP_IDLE && pm_vloop_hold) begin
+      avp_next = AVP_IDLE;
+    end else begin
+      case (avp_state)
+        AVP_IDLE:  avp_next = dpwm_all_period_tick ? AVP_WAIT : AVP_IDLE;
+        AVP_WAIT:  avp_next = AVP_TRY;
+        AVP_TRY:   avp_next = multiplier_b_busy ? AVP_RETRY : AVP_UPDATE;
+        AVP_RETRY: avp_next = AVP_UPDATE;
+        default:   avp_next = AVP_IDLE;
+      endcase
+    end
+  end
+
+  logic [2:0] avp_state_q;
+
+  tk_tmr_reg #(
+      .W(3),
+      .RESET(3'(AVP_IDLE))
+  ) u_avp_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(3'(avp_next)),
+      .q(avp_state_q),
+      .err(vote_err[1])
+  );
+
+  assign avp_state = avp_state_e'(avp_state_q);
+  assign sched_comp_avp_product = ((avp_state == AVP_TRY) && !multiplier_b_busy)
+      || (avp_state == AVP_RETRY);
+  assign sched_comp_avp_update = (avp_state == AVP_UPDATE) && !pm_vloop_hold;
+
+  // Preload select, sequencer first
+  duty_t preload_duty;
+
+  always_comb begin
+    if (seq_vloop_preload.valid) begin
+      preload_duty = seq_vloop_preload.duty;
+    end else if (trans_vloop_preload.valid) begin
+      preload_duty = trans_vloop_preload.duty;
+    end else begin
+      preload_duty = pm_vloop_preload.duty;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_comp_preload_q <= '0;
+    end else begin
+      sched_comp_preload_q.valid <= preload_any;
+      if (preload_any) begin
+        sched_comp_preload_q.duty <= preload_duty;
+      end
+    end
+  end
+
+  // Coefficient reads, one word per step
+  coef_addr_t read_addr;
+  logic read_en;
+
+  always_comb begin
+    read_en = 1'b1;
+    case (step_next)
+      4'd1: read_addr = COEF_KD;
+      4'd2: read_addr = COEF_SHIFT;
+      4'd3: read_addr = COEF_KI;
+      4'd4: read_addr = COEF_P1;
+      4'd5: read_addr = COEF_R1;
+      4'd6: read_addr = COEF_P2;
+      4'd7: read_addr = COEF_R2;
+      default: begin
+        read_en   = 1'b0;
+        read_addr = COEF_KD;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vloop_cfg_coef_rd   <= 1'b0;
+      vloop_cfg_coef_addr <= COEF_KD;
+    end else begin
+      vloop_cfg_coef_rd   <= read_en;
+      vloop_cfg_coef_addr <= read_addr;
+    end
+  end
+
+  // Gate enable and idle
+  logic work_next;
+
+  assign work_next = ((step_next >= STEP_ADMIT) && (step_next <= STEP_LAST))
+      || (avp_next == AVP_TRY) || (avp_next == AVP_RETRY) || (avp_next == AVP_UPDATE)
+      || preload_any || sched_comp_preload_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_gate_en_q <= 1'b0;
+      sched_idle_q <= 1'b1;
+    end else begin
+      sched_gate_en_q <= work_next;
+      sched_idle_q <= (step_next == STEP_IDLE) && (avp_next == AVP_IDLE) && !preload_any;
+    end
+  end
+
+  assign sched_tmr_err = |vote_err;
+
+endmodule
