@@ -1,0 +1,150 @@
+Library and scrub engine
+========================
+
+The library holds the few modules that every unit shares: the voted register,
+the SECDED codec, the synchronizers, the clock gate, the one-port RAM and the
+timebase. Units reach RAMs, clock gates and synchronizers only through these
+wrappers, so a technology cell or macro can replace the model without any
+change in the units. The scrub engine uses the voted register and the clock
+gate and walks the configuration store.
+
+Library modules
+---------------
+
+================= ============================================= =========================================================
+Module            Ports                                         Behaviour
+================= ============================================= =========================================================
+``tk_tmr_reg``    ``clk rst_n en d q err``, ``#(W, RESET)``     Three copies and a majority voter, see below
+``tk_secded_enc`` ``data code``, ``#(DATA_W)``                  ``code = {check, data}``
+``tk_secded_dec`` ``code data corrected uncorrectable``         Combinational, see the table of outcomes
+``tk_sync``       ``clk rst_n async_in sync_out``, ``#(RESET)`` Two flops, ``sync_out`` follows the input two edges later
+``tk_sync_voted`` as ``tk_sync``                                Three ``tk_sync`` and a majority voter
+``tk_rst_sync``   ``clk rst_async_n rst_sync_n``                Asserts at once, releases at the second rising edge
+``tk_clk_gate``   ``clk en test_en gclk``                       Latch open while ``clk`` is low, ``gclk = clk & latch``
+``tk_ram_1p``     ``clk en we addr wdata rdata``                One access a cycle, read data in the next cycle
+``tk_timebase``   ``clk rst_n tb_all_tick_us tb_all_timestamp`` One-cycle tick every 80 cycles, 32-bit tick count
+================= ============================================= =========================================================
+
+``tk_ram_1p`` gives ``rdata`` in the cycle after a read (``en`` high, ``we``
+low) and holds it through writes and idle cycles. Its storage has no reset.
+The model is built from flops, and an array of more than 4,096 bits is to be
+replaced by an SG13G2 SRAM macro behind the same ports, because the layout
+flow refuses larger flop memories.
+
+The first ``tb_all_tick_us`` comes 80 cycles after reset is released, and
+``tb_all_timestamp`` counts the ticks and wraps. The prescaler is a
+``tk_tmr_reg``, so a single upset never moves a tick.
+
+Voted register
+--------------
+
+Every copy loads ``d`` in a cycle with ``en`` high, and reloads the voted word
+in a cycle with ``en`` low. The voted word is ``q`` and also feeds the owner's
+next-state logic. An upset in one copy therefore never reaches ``q`` and is
+gone after the next clock edge. ``err`` is high while the copies disagree,
+which for a single upset is the one cycle between the upset and the next
+edge. The copies are the variables ``copy0_q``, ``copy1_q`` and ``copy2_q``
+of each instance, and a testbench injects an upset by forcing one of them to
+a flipped value and releasing it before the next rising edge. Units OR the ``err`` flags of their voted registers into one registered
+output, which the scrub engine counts.
+
+Synthesis would merge the three copies, which have the same inputs, so each
+carries a keep attribute. ``make synth`` reads the register record of the
+netlist and fails if any copy bit was merged or removed.
+
+SECDED code
+-----------
+
+The codec is a Hsiao code. Its check width is ``secded_check_w(DATA_W)``
+from ``tk_pkg``, and the code word is ``{check, data}`` with the data in the
+low bits.
+
+======== ============ ===============
+DATA_W   Check bits   Used for
+======== ============ ===============
+18       6            coefficients
+32       7            configuration
+57       7            fault log
+======== ============ ===============
+
+The column of data bit ``i`` in the parity-check matrix is the ``i``-th
+check-width value of odd weight three or more, taken in order of weight and
+then of value. Check bit ``k`` is the parity of the data bits whose column has
+bit ``k`` set. For 57 data bits all 57 such columns of seven bits are used.
+
+The decoder recomputes the check bits from the received data, and the
+syndrome is their difference from the received check bits.
+
+================================================ ============= ================= ==================
+Syndrome                                         ``corrected`` ``uncorrectable`` ``data``
+================================================ ============= ================= ==================
+zero                                             0             0                 as received
+equal to the column of data bit ``i``            1             0                 bit ``i`` inverted
+one bit set (a check bit flipped)                1             0                 as received
+any other value (two flips, or an unused column) 0             1                 as received
+================================================ ============= ================= ==================
+
+Every single flip is corrected and every double flip is flagged, which the
+unit test checks exhaustively for all three widths.
+
+Scrub engine
+------------
+
+The scrub engine walks the configuration store through its scrub port. It
+names one word every eight cycles, in this order, and then starts again:
+
+================ ================ =================================
+Scrub address    Words            Store
+================ ================ =================================
+0x00 to 0x17     24               shadow registers
+0x20 to 0x37     24               active registers
+0x40 to 0x47     8                coefficient bank 0
+0x48 to 0x4f     8                coefficient bank 1
+================ ================ =================================
+
+``scrub_cfg_req`` is high for one cycle with ``scrub_cfg_addr``, and the
+engine reads ``cfg_scrub_rsp`` in the next cycle. A response with ``done``
+high moves the walk to the next word. A dropped step (``dropped`` high) or a
+response with neither flag leaves the address as it is, so the same word is
+asked for again eight cycles later. A pass of 64 words therefore takes 512
+cycles when nothing is dropped, and the 4,096-cycle bound of the
+specification leaves room for 448 retries in one pass. The scrub unit test
+(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 777
+cycles for its longest pass.
+
+The walker address and the slot timer are voted registers. The walker,
+the word counters and the CRC sit behind ``tk_clk_gate``, whose registered
+enable ``scrub_gate_en`` is high in the response cycle only, and also in the
+cycle after a ``clear_counters`` command. The gated logic therefore runs in
+one cycle of eight.
+
+The engine reports in ``scrub_cfg_status``:
+
+================= ======== ============================================================
+Field             Width    Meaning
+================= ======== ============================================================
+``corrected``     16       words returned with ``corrected``, saturating
+``uncorrectable`` 16       words returned with ``uncorrectable``, saturating
+``tmr_counts``    8 x 4    rising edges of each unit's ``err`` flag, saturating at 15
+``cfg_crc``       16       CRC of the active words, updated at the end of each walk over them
+``pass_count``    16       completed passes, wrapping
+================= ======== ============================================================
+
+Nibble ``u`` of ``tmr_counts`` (bits ``4u+3`` to ``4u``) counts the unit
+whose index is ``TMR_*`` in ``tk_pkg``. The TMR nibbles run on the free clock,
+because a disagreement lasts one cycle. A ``clear_counters`` command clears
+the nibbles in the next cycle and the other counts one cycle later.
+
+``cfg_crc`` is CRC-16-CCITT with polynomial 0x1021, initial value 0xffff and
+no final inversion, over the 24 corrected active words from 0x20 to 0x37, each
+taken most significant bit first. It equals the usual byte-wise CRC over the
+words written big-endian. A commit in the middle of the walk over
+the active words mixes old and new words for that one pass.
+
+A word returned with ``uncorrectable`` raises one ``FLT_STORE_DED`` event in
+the next cycle, with channel ``FAULT_CH_NONE``. Its value holds the store in
+bits 15 to 14 (``STORE_CFG`` below scrub address 0x40, else ``STORE_COEF``)
+and the scrub address in bits 6 to 0. Bit 13 is always 0, because the engine
+does not know which coefficient bank is active. The store's own event for the
+same word carries that bit. A double error stays in the word, so it is
+counted and reported again on every pass until the host rewrites the word.
