@@ -1,0 +1,310 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/mutants.tsv, or run them on copies."""
+
+import argparse
+import json
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = Path("dv/mutants/mutants.tsv")
+WAIVERS = Path("dv/mutants/waivers.txt")
+SEED = Path("scripts/mutants.seed")
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+HEADER = (
+    "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py\n"
+    "# applies to a copy of rtl/ under build/, never to the design itself, and the\n"
+    "# test named in the row must fail on that copy. Rows are only ever added.\n"
+)
+
+SKIP_START = re.compile(
+    r"^(//|/\*|\*|`|module\b|endmodule\b|import\b|input\b|output\b|inout\b|logic\b|"
+    r"localparam\b|parameter\b|typedef\b|function\b|endfunction\b|package\b|"
+    r"endpackage\b|begin\b|end\b|endcase\b|default\b|always|assign\s+\w+\s*=\s*\w+;$|"
+    r"\(\*|\)|for\b|generate\b|endgenerate\b|return\b|genvar\b|int\b|\w+_t\s+\w+;|"
+    r"tk_\w+\s|#\(|\.\w+\(\w+\),?$)"
+)
+CONTROL = re.compile(
+    r"\bif\b|\bcase\b|==|!=|\?|\s[<>]=?\s|\ben\b|_en\b|enable|state|next|valid|"
+    r"done|req|rsp|step|\bwrap"
+)
+
+
+def is_control_line(text):
+    """Conditions, compares, enables and state; the left side of <= is no compare."""
+    return bool(CONTROL.search(re.sub(r"^[\w.\[\]:]+\s*<=\s*", "", text)))
+
+
+def op_eq_to_ne(text):
+    if "==" in text:
+        return text.replace("==", "!=", 1)
+    return None
+
+
+def op_lt_to_le(text):
+    match = re.search(r"\s<\s(?!=)", text)
+    if match:
+        return text[:match.start()] + " <= " + text[match.end():]
+    return None
+
+
+def op_plus_to_minus(text):
+    match = re.search(r"\s\+\s", text)
+    if match:
+        return text[:match.start()] + " - " + text[match.end():]
+    return None
+
+
+def op_and_to_or(text):
+    match = re.search(r"&&|(?<![&(~|^])&(?![&=])", text)
+    if match:
+        token = "||" if match.group(0) == "&&" else "|"
+        return text[:match.start()] + token + text[match.end():]
+    return None
+
+
+def op_const_off_by_one(text):
+    match = re.search(r"(\d+)'d(\d+)", text)
+    if match:
+        value = int(match.group(2)) + 1
+        if value < (1 << int(match.group(1))):
+            return text[:match.start()] + f"{match.group(1)}'d{value}" + text[match.end():]
+    match = re.search(r"(?<![\w'.\[:])(\d+)(?![\w'.])", text)
+    if match and "[" not in text[max(0, match.start() - 1):match.start()]:
+        value = int(match.group(1)) + 1
+        return text[:match.start()] + str(value) + text[match.end():]
+    return None
+
+
+def op_drop_negation(text):
+    match = re.search(r"!(?!=)\s*(?=[\w(])|~(?=[\w(])", text)
+    if match:
+        return text[:match.start()] + text[match.end():]
+    return None
+
+
+def op_swap_mux(text):
+    match = re.search(r"\?\s*([^?:;]+?)\s*:\s*([^?:;]+?)\s*(;|\)\s*;|,)$", text)
+    if match and match.group(1) != match.group(2):
+        return (text[:match.start()] + f"? {match.group(2)} : {match.group(1)}"
+                + match.group(3))
+    return None
+
+
+def op_stuck_enable(text):
+    match = re.search(r"\bif\s*\((.+)\)\s*begin$", text)
+    if match and match.group(1) not in ("!rst_n", "1'b1"):
+        return text[:match.start(1)] + "1'b1" + text[match.end(1):]
+    match = re.search(r"\.en\(([^)]+)\)", text)
+    if match and match.group(1) != "1'b1":
+        return text[:match.start(1)] + "1'b1" + text[match.end(1):]
+    return None
+
+
+OPERATORS = [
+    op_eq_to_ne,
+    op_lt_to_le,
+    op_plus_to_minus,
+    op_and_to_or,
+    op_const_off_by_one,
+    op_drop_negation,
+    op_swap_mux,
+    op_stuck_enable,
+]
+
+
+def read_table(root):
+    path = root / TABLE
+    rows = []
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"{TABLE}: malformed row: {line}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def candidates(root, unit, tests):
+    """Lines of a unit's RTL that take at least one operator, as (file, line, text)."""
+    found = []
+    for path in sorted((root / "rtl" / unit).glob("*.sv")):
+        if test_for(tests, path.name) is None:
+            continue
+        relative = path.relative_to(root).as_posix()
+        for number, raw in enumerate(path.read_text().splitlines(), 1):
+            text = raw.strip()
+            if not text or SKIP_START.match(text) or "lint_" in text or "rst_n" in text:
+                continue
+            if any(operator(text) for operator in OPERATORS):
+                found.append((relative, number, text))
+    return found
+
+
+def test_for(tests, file_name):
+    """The test of a file: FILE=TEST entries first, then a lone TEST for every file."""
+    plain = [entry for entry in tests if "=" not in entry]
+    for entry in tests:
+        if "=" in entry and entry.split("=", 1)[0] == file_name:
+            return entry.split("=", 1)[1]
+    return plain[0] if plain else None
+
+
+def draw(args):
+    root = args.root
+    rows = read_table(root)
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    pool = candidates(root, args.unit, args.test)
+    if not pool:
+        raise SystemExit(f"no candidate lines in rtl/{args.unit}")
+
+    # Permute with shuf and a committed random source, so a draw is repeatable
+    listing = "\n".join(f"{file}:{line}" for file, line, _ in pool) + "\n"
+    shuffled = subprocess.run(
+        ["shuf", f"--random-source={root / SEED}"], input=listing, text=True,
+        capture_output=True, check=True).stdout.split()
+    by_key = {f"{file}:{line}": (file, line, text) for file, line, text in pool}
+
+    want_control = (args.count + 1) // 2
+    want_data = args.count // 2
+    chosen = []
+    for key in shuffled:
+        file, line, text = by_key[key]
+        if (file, line) in taken:
+            continue
+        is_control = is_control_line(text)
+        if is_control and want_control > 0:
+            want_control -= 1
+        elif not is_control and want_data > 0:
+            want_data -= 1
+        else:
+            continue
+        chosen.append((file, line, text))
+        if want_control == 0 and want_data == 0:
+            break
+    if want_control or want_data:
+        raise SystemExit(f"rtl/{args.unit} has too few candidate lines")
+
+    next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+    path = root / TABLE
+    path.parent.mkdir(parents=True, exist_ok=True)
+    new_file = not path.exists()
+    with open(path, "a") as table:
+        if new_file:
+            table.write(HEADER)
+            table.write("\t".join(COLUMNS) + "\n")
+        for file, line, text in chosen:
+            applicable = [operator for operator in OPERATORS if operator(text)]
+            operator = applicable[next_id % len(applicable)]
+            row = [f"M{next_id:03d}", args.unit, file, str(line), text, operator(text),
+                   test_for(args.test, Path(file).name)]
+            table.write("\t".join(row) + "\n")
+            print("added " + " | ".join(row))
+            next_id += 1
+    return 0
+
+
+def apply_mutant(copy_root, row):
+    path = copy_root / row["file"]
+    if not path.exists():
+        return "line gone"
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+def run(args):
+    root = args.root
+    rows = read_table(root)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in set(args.ids)]
+    if not rows:
+        print("no mutant rows in dv/mutants/mutants.tsv")
+        print("0 passed, 1 failed")
+        return 1
+    waivers = {}
+    if (root / WAIVERS).exists():
+        for line in (root / WAIVERS).read_text().splitlines():
+            match = re.match(r"^(M\d+)\s*:\s*(\S.*)$", line.strip())
+            if match:
+                waivers[match.group(1)] = match.group(2)
+
+    build = args.build.resolve()
+    outcomes = {}
+    for row in rows:
+        copy_root = build / row["id"]
+        if copy_root.exists():
+            shutil.rmtree(copy_root)
+        copy_root.mkdir(parents=True)
+        shutil.copytree(root / "rtl", copy_root / "rtl")
+        shutil.copytree(root / "dv", copy_root / "dv")
+        problem = apply_mutant(copy_root, row)
+        if problem:
+            outcomes[row["id"]] = problem
+        else:
+            summary = copy_root / "summary.json"
+            subprocess.run(
+                [sys.executable, str(root / "scripts" / "run_tests.py"), "--sim", args.sim,
+                 "--root", str(copy_root), "--build", str(copy_root / "build"),
+                 "--only", row["test"], "--jobs", "1", "--timeout", str(args.timeout),
+                 "--summary", str(summary)],
+                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+            try:
+                result = json.loads(summary.read_text())["results"][0]
+                kind = result["kind"]
+            except (OSError, ValueError, KeyError, IndexError):
+                kind = "no result"
+            outcomes[row["id"]] = {
+                "run": "killed",
+                "pass": "survived",
+                "build": "build error",
+                "timeout": "time-out",
+            }.get(kind, kind)
+        note = f" (waived: {waivers[row['id']]})" if row["id"] in waivers else ""
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
+              f"{outcomes[row['id']]}{note}", flush=True)
+
+    killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
+    failed = sum(1 for mutant, outcome in outcomes.items()
+                 if outcome != "killed" and mutant not in waivers)
+    print(f"{killed} killed, {len(outcomes) - killed} not killed, "
+          f"{len([m for m in outcomes if m in waivers])} waived")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=ROOT)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows for one unit")
+    draw_parser.add_argument("--unit", required=True, help="folder under rtl/")
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--test", required=True, nargs="+",
+                             help="test that must catch the rows, or FILE=TEST per file")
+    run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("--sim", required=True, help="simulator wrapper")
+    run_parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    run_parser.add_argument("--timeout", type=float, default=300.0)
+    run_parser.add_argument("--ids", nargs="*")
+    args = parser.parse_args()
+    args.root = args.root.resolve()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
