@@ -1,0 +1,313 @@
+Sequencer
+---------
+
+The sequencer (``tk_seq``) owns the reference of the window ADC and walks the
+rail through its states. It senses a pre-biased output before any phase
+switches, ramps the reference from that voltage to the target, regulates with
+tracking and margining, asserts power-good, and ramps back to zero on a soft
+stop. It also carries out the hiccup and the latch-off that protection asks
+for. The state and every counter and timer that decides a transition are held
+in voted registers.
+
+Cycle numbers below refer to the unit's outputs. Every output is registered,
+and outputs are loaded from the next state, so a state change and the outputs
+that go with it appear in the same cycle. An input sampled at a clock edge
+acts on the outputs loaded at that same edge unless the text says otherwise.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg_seq_cfg``
+     - in
+     - ``sw_en``, ``en_pin_sel``, ``track_en``, ``margin``, ``target_mv``,
+       ``ramp_div``, ``pg_window_mv``, ``pg_delay_us``, ``vin_recip``,
+       ``hiccup_delay_us``
+   * - ``cfg_all_cmd``
+     - in
+     - Uses ``clear_latch``
+   * - ``sync_seq_rail_en``
+     - in
+     - Synchronized enable pin
+   * - ``trk_valid``, ``trk_code``
+     - in
+     - Tracking input, 1 mV per LSB, registered once inside
+   * - ``tb_all_tick_us``
+     - in
+     - One-cycle pulse every microsecond
+   * - ``vloop_all_err_s2``
+     - in
+     - Filtered sample ``{valid, seed, err}``
+   * - ``prot_all_ctrl``
+     - in
+     - Uses the ``hiccup`` and ``latch`` pulses
+   * - ``pm_seq_phases_ready``
+     - in
+     - No primary phase is still waking and at least one is active
+   * - ``own_all_drive``
+     - in
+     - This controller owns the phase drive
+   * - ``adc_ref_code``
+     - out
+     - Reference of the window ADC, 1 mV per LSB
+   * - ``seq_all_ctrl``
+     - out
+     - ``ref_step``, ``hold``, ``run``, ``diode_emul``, ``ramping``,
+       ``state`` (see `Control outputs`_)
+   * - ``seq_vloop_preload``
+     - out
+     - Integrator preload, a one-cycle valid with the pre-bias duty
+   * - ``seq_all_status``
+     - out
+     - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
+       ``vout_sensed``, ``pgood``
+   * - ``pgood``
+     - out
+     - Power-good
+   * - ``seq_scrub_tmr_err``
+     - out
+     - OR of the disagreement flags of the voted registers, registered
+
+States
+~~~~~~
+
+The rail is requested by ``CTRL.sw_en``, or by the enable pin when
+``CTRL.en_pin_sel`` is set. It is enabled while it is requested and this
+controller owns the drive (``own_all_drive``). A latch pulse from protection
+takes the sequencer to LATCHED from every state. A hiccup pulse takes it to
+HICCUP from every state except LATCHED, and a hiccup pulse in HICCUP starts
+the delay again. A latch pulse wins over a hiccup pulse in the same cycle.
+Otherwise the transitions are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - State
+     - Condition
+     - Next state
+   * - OFF
+     - Enabled
+     - PREBIAS
+   * - OFF
+     - Requested, drive not owned
+     - STANDBY
+   * - STANDBY
+     - Enabled
+     - PREBIAS
+   * - STANDBY
+     - Not requested
+     - OFF
+   * - PREBIAS
+     - Not enabled
+     - OFF
+   * - PREBIAS
+     - Average done and ``pm_seq_phases_ready`` high
+     - RAMP
+   * - RAMP
+     - Not enabled
+     - STOP
+   * - RAMP
+     - Ramp value equal to the margined target
+     - REGULATE
+   * - REGULATE
+     - Not enabled
+     - STOP
+   * - STOP
+     - Ramp value 0
+     - OFF
+   * - HICCUP
+     - ``hiccup_delay_us`` ticks counted, enabled
+     - PREBIAS
+   * - HICCUP
+     - ``hiccup_delay_us`` ticks counted, not enabled
+     - OFF
+   * - LATCHED
+     - ``clear_latch``
+     - OFF
+
+The hiccup delay counts the ``tb_all_tick_us`` pulses after HICCUP is
+entered, so HICCUP lasts between ``hiccup_delay_us`` and
+``hiccup_delay_us`` + 1 microseconds. STANDBY is where a controller that does
+not own the drive waits with its rail requested. Losing the drive while the
+rail runs is an enable going low, so the rail goes through STOP to OFF and
+then to STANDBY.
+
+Pre-bias start
+~~~~~~~~~~~~~~
+
+In every state outside RAMP, REGULATE and STOP the reference is 512 mV, so
+the ADC window covers 0 to 1024 mV and the output is measured whatever it is.
+On every entry to PREBIAS, ``ref_step`` pulses. The voltage loop then
+discards its settling samples and flags the first sample against the new
+reference as the seed. The sequencer ignores the seed sample and adds up the
+16 samples that follow it. The sensed output is
+
+   vout = 512 - floor(sum / 8 + 1/2)
+
+in millivolts, clipped to [0, 1023], which is 512 minus twice the average
+rounded to the millivolt with halves rounded up. For example, a sum of 204
+(an average of 12.75 LSB) gives 486 mV and a sum of -204 gives 537 mV.
+
+Once the average is done and ``pm_seq_phases_ready`` is high, the sequencer
+enters RAMP. In that cycle ``adc_ref_code`` becomes the sensed output,
+``ref_step`` pulses again and ``seq_vloop_preload`` carries
+
+   duty = floor(vout * vin_recip / 2^16)
+
+With the reset ``vin_recip`` of 40265 (5 V in, a period of 192 counts) an
+output of 400 mV gives a duty word of 245, which is 15.3 counts.
+
+Ramp
+~~~~
+
+In RAMP, REGULATE and STOP the reference moves by 1 mV toward its goal every
+``ramp_div`` cycles (every cycle when ``ramp_div`` is 0). The goal is the
+margined target in RAMP and REGULATE and 0 in STOP. A divider counts the
+cycles in which the ramp value differs from the goal and restarts whenever it
+steps or the ramp value reaches the goal, so the first step comes
+``ramp_div`` cycles after the ramp starts. With the reset ``ramp_div`` of 100
+a start from 0 V to 800 mV takes 80,000 cycles (1 ms). RAMP ends in the
+cycle after the ramp value equals the goal.
+
+``diode_emul`` is high in RAMP while the ramp value is below the goal. An
+up-ramp therefore runs in diode emulation until it ends, and a pre-bias above
+the target is brought down in CCM from the first cycle of RAMP. The negative
+current limit in the balance and DPWM units is always active, so the phases
+are held to that limit on the way down.
+
+Tracking and margining
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``CTRL.track_en`` and ``trk_valid`` are both high, the ramp value is
+limited to ``trk_code`` in RAMP, REGULATE and STOP. The limit acts on the
+ramp value itself, so the reference follows a falling tracking input at
+once, rises with it at up to the ramp rate, and never steps up when tracking
+ends. A ``trk_code`` change reaches ``adc_ref_code`` two cycles later. While
+tracking holds the ramp value below the target, RAMP does not end and
+power-good stays low.
+
+Margining moves the target by exactly 5 % rounded to the millivolt with
+halves rounded up, m = floor((target + 10) / 20). The hardware computes it as
+floor((target + 10) * 1639 / 2^15), which is exact for every 10-bit target.
+Margin up gives target + m, saturated at 1023, and margin down gives
+target - m. A target of 800 mV is margined to 840 or 760 mV, and 810 mV to
+851 or 769 mV. A change of target or margin reaches the ramp one cycle later
+and is slewed at the ramp rate.
+
+Power-good
+~~~~~~~~~~
+
+A sample is inside the window when ``|2 * err| <= pg_window_mv``, which is the
+output within ``pg_window_mv`` of the reference. The window is centred on the
+reference, so it follows a margin slew. In REGULATE, the first sample inside
+the window starts a timer that counts the following ``tb_all_tick_us``
+pulses, and ``pgood`` rises when the count reaches ``pg_delay_us`` (between
+``pg_delay_us`` and ``pg_delay_us`` + 1 microseconds after that sample).
+A sample outside the window drops ``pgood`` in the cycle after the sample
+is presented, and clears the timer. ``pgood`` is low in every state other
+than REGULATE, and leaving REGULATE clears the timer.
+
+Control outputs
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - High when
+   * - ``ref_step``
+     - One cycle, on entry to PREBIAS and on entry to RAMP from PREBIAS
+   * - ``run``
+     - State is RAMP, REGULATE or STOP
+   * - ``hold``
+     - ``run`` is low
+   * - ``diode_emul``
+     - State is RAMP and the ramp value is below the margined target
+   * - ``ramping``
+     - State is RAMP or STOP, or state is REGULATE and the reference differs
+       from the margined target (a margin slew, or tracking holding it)
+   * - ``state``
+     - The voted state
+
+Protection masks its undervoltage check while ``ramping`` is high.
+``vout_sensed`` in the status is ``adc_ref_code - 2 * err`` of the latest
+filtered sample, clipped to [0, 1023].
+
+Voted state and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+The state, the ramp value, the ramp divider, the power-good timer and its
+in-window flag, the hiccup timer and the pre-bias sample counter are each held
+in a ``tk_tmr_reg`` that reloads every cycle, so an upset in one copy is
+masked at once and written over at the next edge. The 16-sample sum, the
+margined target and the output registers are plain registers that are
+recomputed or reloaded from voted values.
+
+During reset the state is OFF, ``adc_ref_code`` is 0, ``hold`` is high and
+every other output is low. In the first cycle after reset the reference
+becomes 512 mV.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (dv/unit/seq) drives the sequencer with a behavioural
+output model, a window ADC and a loop sample stream that follow the
+plant-side models, and checks every cycle against a scoreboard built from
+this part: the state table, the 16-sample average and its rounding, the
+preload duty, the ramp value, ``diode_emul``, ``ramping``, power-good and the
+``ref_step`` rule. A
+bound checker (``tk_seq_checker``) asserts the state rules above in every
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case
+   * - ``seq_start_0v``
+     - Start from 0 V with the up-ramp in diode emulation
+   * - ``seq_prebias_400``
+     - Pre-biased start at 0.4 V
+   * - ``seq_prebias_860``
+     - Pre-biased start at 0.86 V, down-ramp in CCM with no diode emulation
+   * - ``seq_prebias_round``
+     - Averages on a rounding half, positive and negative
+   * - ``seq_reseed``
+     - Exactly two ``ref_step`` pulses per start, again after a hiccup
+   * - ``seq_tracking``
+     - Tracking input ignored when off, holding the ramp below target,
+       released, and limiting in REGULATE
+   * - ``seq_margin``
+     - Margin slews at the ramp rate, then every 10-bit target with margin up
+       and down against the exact rounding
+   * - ``seq_pgood``
+     - Power-good delay, drop outside the window, 24 excursions at different
+       phases against the timebase
+   * - ``seq_soft_stop``
+     - Soft stop to 0 mV and OFF
+   * - ``seq_hiccup_latch``
+     - Hiccup delay, latch-off, ``clear_latch``, enable pin and STANDBY
+   * - ``seq_upset``
+     - One-copy upsets in every voted register, compared cycle by cycle
+       with an undisturbed run
+   * - ``seq_random_1`` to ``_3``
+     - 400 random actions on fixed seeds (enable, drive ownership, hiccup,
+       latch and clear, margin, target, output steps) under the scoreboard
+       and a model of the state table
+
+Limitations
+~~~~~~~~~~~
+
+A ``trk_code`` that falls in a step moves the reference by the same step
+without a ``ref_step``, so the loop sees it as a large error. PREBIAS has no
+time limit and waits for the seed sample and ``pm_seq_phases_ready`` for as
+long as they take.

@@ -1,0 +1,17 @@
+// Checker binding for protection
+bind tk_protect tk_protect_checker #(
+    .NUM_SRC(NUM_SRC)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_prot_cfg(cfg_prot_cfg),
+    .seq_all_ctrl(seq_all_ctrl),
+    .prot_all_ctrl(prot_all_ctrl),
+    .prot_cfg_status(prot_cfg_status),
+    .irq(irq),
+    .raise(raise),
+    .pending_q(pending_q),
+    .grant(grant),
+    .slot_full(slot_full),
+    .log_wr_valid_q(log_wr_valid_q)
+);

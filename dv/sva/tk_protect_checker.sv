@@ -1,0 +1,71 @@
+// Bound checker for protection
+module tk_protect_checker
+  import tk_pkg::*;
+#(
+    parameter int unsigned NUM_SRC = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_protect_t cfg_prot_cfg,
+    input seq_ctrl_t seq_all_ctrl,
+    input prot_ctrl_t prot_all_ctrl,
+    input prot_status_t prot_cfg_status,
+    input logic irq,
+    input logic [NUM_SRC-1:0] raise,
+    input logic [NUM_SRC-1:0] pending_q,
+    input logic [NUM_SRC-1:0] grant,
+    input logic [NUM_SRC-1:0] slot_full,
+    input logic log_wr_valid_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Fault response
+  a_shutdown_in_hiccup :
+  assert property (seq_all_ctrl.state inside {SEQ_HICCUP, SEQ_LATCHED} |-> prot_all_ctrl.shutdown);
+
+  a_pulse_with_shutdown :
+  assert property (prot_all_ctrl.hiccup || prot_all_ctrl.latch |-> prot_all_ctrl.shutdown);
+
+  a_hiccup_or_latch :
+  assert property (!(prot_all_ctrl.hiccup && prot_all_ctrl.latch));
+
+  a_hiccup_pulse :
+  assert property (prot_all_ctrl.hiccup |=> !prot_all_ctrl.hiccup);
+
+  a_latch_pulse :
+  assert property (prot_all_ctrl.latch |=> !prot_all_ctrl.latch && prot_cfg_status.latched);
+
+  a_ov_hold_not_shutdown :
+  assert property (!(prot_all_ctrl.ov_hold && prot_all_ctrl.shutdown));
+
+  // Event path: one grant, to the lowest pending source
+  a_grant_lowest :
+  assert property (grant == (pending_q & ~(pending_q - NUM_SRC'(1))));
+
+  // No pending event lost: a slot clears only through its grant
+  a_pending_kept :
+  assert property (1'b1 |=> ((($past(pending_q) & ~$past(grant)) & ~pending_q) == '0));
+
+  a_raise_queued :
+  assert property (1'b1 |=> ((($past(raise) & ~$past(slot_full)) & ~pending_q) == '0));
+
+  a_overflow_flagged :
+  assert property (|(raise & slot_full) |=> prot_cfg_status.fault_sticky[FLT_LOG_OVERFLOW]);
+
+  a_grant_logged :
+  assert property (|grant |=> log_wr_valid_q);
+
+  a_log_from_grant :
+  assert property (log_wr_valid_q |-> $past(|grant));
+
+  // Interrupt
+  a_irq_mask :
+  assert property (irq == |(prot_cfg_status.fault_sticky & $past(
+      cfg_prot_cfg.irq_mask[FAULT_CODES-1:0]
+  )));
+
+endmodule

@@ -1,0 +1,915 @@
+// Protection unit testbench
+`timescale 1ns / 1ps
+
+// Event path reference: one slot per source, drained lowest source first
+class tk_prot_event_model;
+  int unsigned num_src;
+  bit pending[];
+  tk_pkg::fault_event_t held[];
+  int lost;
+
+  function new(int unsigned sources);
+    num_src = sources;
+    pending = new[sources];
+    held = new[sources];
+    lost = 0;
+  endfunction
+
+  // One cycle: drain first, then take the raised events
+  function void step(tk_pkg::fault_event_t raised[], output bit drained,
+                     output tk_pkg::fault_event_t drained_event);
+    int grant;
+    grant = -1;
+    drained = 1'b0;
+    drained_event = '0;
+    for (int src = 0; src < num_src; src++) begin
+      if (pending[src]) begin
+        grant = src;
+        break;
+      end
+    end
+    for (int src = 0; src < num_src; src++) begin
+      if (raised[src].valid) begin
+        if (pending[src] && src != grant) begin
+          lost++;
+        end else begin
+          if (src == grant) begin
+            drained = 1'b1;
+            drained_event = held[src];
+          end
+          pending[src] = 1'b1;
+          held[src] = raised[src];
+          if (src == grant) grant = -2;
+        end
+      end
+    end
+    if (grant >= 0) begin
+      drained = 1'b1;
+      drained_event = held[grant];
+      pending[grant] = 1'b0;
+    end
+  endfunction
+endclass
+
+module tb_tk_protect;
+  import tk_pkg::*;
+
+  parameter int unsigned NUM_CH = LARGE_NUM_CH;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned NUM_SRC = 2 * NUM_CH + 9;
+  localparam int unsigned SPARES = (NUM_CH == LARGE_NUM_CH) ? 2 : 1;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #6.25 clk = ~clk;
+
+  cfg_protect_t cfg;
+  host_cmd_t cmd;
+  logic tick;
+  timestamp_t timestamp;
+  err_sample_t err_s2;
+  seq_ctrl_t seq_ctrl;
+  seq_status_t seq_status;
+  itot_t itotal;
+  temp_t [NUM_CH-1:0] temp;
+  fault_event_t [NUM_CH-1:0] bal_event;
+  fault_event_t pm_event;
+  logic last_phase;
+  role_e [NUM_CH-1:0] role;
+  fault_event_t cfg_event;
+  fault_event_t scrub_event;
+  logic [NUM_CH-1:0] switching;
+
+  prot_ctrl_t prot;
+  logic [NUM_CH-1:0] phase_fault;
+  prot_status_t status;
+  logic irq;
+  logic tmr_err;
+
+  tk_protect #(
+      .NUM_CH(NUM_CH),
+      .LOG_DEPTH(16)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_prot_cfg(cfg),
+      .cfg_all_cmd(cmd),
+      .tb_all_tick_us(tick),
+      .tb_all_timestamp(timestamp),
+      .vloop_all_err_s2(err_s2),
+      .seq_all_ctrl(seq_ctrl),
+      .seq_all_status(seq_status),
+      .bal_all_itotal(itotal),
+      .bal_all_temp(temp),
+      .bal_prot_event(bal_event),
+      .pm_prot_event(pm_event),
+      .pm_prot_last_phase(last_phase),
+      .pm_all_role(role),
+      .cfg_prot_event(cfg_event),
+      .scrub_prot_event(scrub_event),
+      .dpwm_all_switching(switching),
+      .prot_all_ctrl(prot),
+      .prot_pm_phase_fault(phase_fault),
+      .prot_cfg_status(status),
+      .irq(irq),
+      .prot_scrub_tmr_err(tmr_err)
+  );
+
+  int errors;
+  longint cycle;
+  string test_name;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Timebase
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick <= 1'b0;
+      timestamp <= '0;
+    end else begin
+      tick <= (cycle % CLK_PER_US) == 0;
+      if (tick) timestamp <= timestamp + 1;
+    end
+  end
+
+  // Sequencer model: follows the hiccup and latch pulses one cycle later
+  int hiccup_cycles;
+  bit restart_to_regulate;
+  int hiccup_count;
+  int latch_count;
+  bit seq_pending_hiccup;
+  bit seq_pending_latch;
+  int seq_timer;
+
+  task automatic set_state(seq_state_e state);
+    seq_ctrl.state = state;
+    seq_status.state = state;
+    seq_ctrl.run = state inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
+    seq_ctrl.hold = !seq_ctrl.run;
+    if (state != SEQ_REGULATE) seq_status.pgood = 1'b0;
+  endtask
+
+  host_cmd_t cmd_sampled;
+
+  always @(posedge clk) cmd_sampled <= cmd;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (seq_pending_latch) begin
+        set_state(SEQ_LATCHED);
+      end else if (seq_pending_hiccup && seq_ctrl.state != SEQ_LATCHED) begin
+        set_state(SEQ_HICCUP);
+        seq_timer = 0;
+      end else if (seq_ctrl.state == SEQ_HICCUP) begin
+        seq_timer++;
+        if (seq_timer >= hiccup_cycles) set_state(restart_to_regulate ? SEQ_REGULATE : SEQ_PREBIAS);
+      end else if (seq_ctrl.state == SEQ_LATCHED && cmd_sampled.clear_latch) begin
+        set_state(SEQ_OFF);
+      end
+      seq_pending_hiccup = prot.hiccup;
+      seq_pending_latch  = prot.latch;
+      if (prot.hiccup) hiccup_count++;
+      if (prot.latch) latch_count++;
+    end
+  end
+
+  // Log monitor and event path scoreboard
+  tk_prot_event_model model;
+  fault_event_t log_seen[$];
+  timestamp_t log_time[$];
+  longint log_cycle[$];
+  fault_event_t model_log[$];
+  bit check_path;
+  logic [FAULT_CODES-1:0] model_sticky;
+
+  function automatic fault_event_t own_event(fault_code_e code, int channel, int value);
+    fault_event_t ev;
+    ev.valid = 1'b1;
+    ev.code = code;
+    ev.channel = 4'(channel);
+    ev.value = 16'(value);
+    return ev;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+      if (dut.log_wr_valid_q) begin
+        fault_event_t ev;
+        ev.valid = 1'b1;
+        ev.code = dut.log_wr_entry_q.code;
+        ev.channel = dut.log_wr_entry_q.channel;
+        ev.value = dut.log_wr_entry_q.value;
+        log_seen.push_back(ev);
+        log_time.push_back(dut.log_wr_entry_q.timestamp);
+        log_cycle.push_back(cycle);
+      end
+      if (prot.ov_hold && prot.shutdown) fail("ov_hold together with shutdown");
+      if (seq_ctrl.state inside {SEQ_HICCUP, SEQ_LATCHED} && !prot.shutdown) begin
+        fail("shutdown low in HICCUP or LATCHED");
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // One filtered sample of the given output voltage, then the rest of its period
+  task automatic sample (int vout_mv);
+    int code;
+    code = (int'(seq_status.ref_mv) - vout_mv) / 2;
+    if (code > 255) code = 255;
+    if (code < -256) code = -256;
+    err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(code)};
+    @(negedge clk);
+    err_s2 = '0;
+    wait_cycles(ADC_SAMPLE_CYCLES - 1);
+  endtask
+
+  task automatic pulse_cmd_clear_latch();
+    cmd.clear_latch = 1'b1;
+    @(negedge clk);
+    cmd.clear_latch = 1'b0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.ov_mv = 10'd880;
+    cfg.uv_mv = 10'd720;
+    cfg.uv_count = 8'd8;
+    cfg.ov_hold_us = 16'd50;
+    cfg.oc_total_limit = 13'd1200;
+    cfg.oc_total_count = 8'd4;
+    cfg.ot_limit = 8'd125;
+    cfg.ot_count = 8'd8;
+    cfg.retry_limit = 4'd3;
+    cfg.retry_clear_ms = 12'd1;
+    cfg.irq_mask = 32'h0000_7e7e;
+    cmd = '0;
+    err_s2 = '0;
+    seq_ctrl = '0;
+    seq_status = '0;
+    seq_status.ref_mv = 10'd800;
+    set_state(SEQ_OFF);
+    itotal = 13'sd600;
+    temp   = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      temp[ch] = 8'd60;
+      role[ch] = (ch < NUM_CH - SPARES) ? ROLE_ACTIVE : ROLE_SPARE;
+    end
+    bal_event = '0;
+    pm_event = '0;
+    cfg_event = '0;
+    scrub_event = '0;
+    last_phase = 1'b0;
+    switching = '1;
+    hiccup_cycles = 20 * CLK_PER_US;
+    restart_to_regulate = 1'b0;
+    hiccup_count = 0;
+    latch_count = 0;
+    seq_pending_hiccup = 1'b0;
+    seq_pending_latch = 1'b0;
+    log_seen.delete();
+    log_time.delete();
+    log_cycle.delete();
+    cycle = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic expect_log(fault_code_e code, int channel, int index);
+    if (index >= log_seen.size()) begin
+      fail($sformatf("log entry %0d missing, expected %s", index, code.name()));
+    end else if (log_seen[index].code != code || int'(log_seen[index].channel) != channel) begin
+      fail($sformatf(
+           "log entry %0d is %s ch %0d, expected %s ch %0d",
+           index,
+           log_seen[index].code.name(),
+           log_seen[index].channel,
+           code.name(),
+           channel
+           ));
+    end
+  endtask
+
+  task automatic run_regulate();
+    set_state(SEQ_REGULATE);
+    seq_ctrl.ramping  = 1'b0;
+    seq_status.ref_mv = 10'd800;
+  endtask
+
+  // Let the sequencer model come back to regulation after a hiccup
+  task automatic wait_restart();
+    int count;
+    count = 0;
+    while (prot.shutdown || seq_ctrl.state != SEQ_PREBIAS) begin
+      @(negedge clk);
+      count++;
+      if (count > 100 * CLK_PER_US) begin
+        fail("no restart after the hiccup");
+        return;
+      end
+    end
+    run_regulate();
+    @(negedge clk);
+  endtask
+
+  // Scenarios
+  task automatic test_ov();
+    run_regulate();
+    wait_cycles(20);
+
+    // One sample above the limit is not OV
+    sample (900);
+    sample (800);
+    if (prot.ov_hold || prot.shutdown) fail("OV after a single sample");
+
+    // Two samples: low side held until Vout falls below target, then hiccup
+    sample (900);
+    if (prot.ov_hold) fail("OV hold after one sample");
+    err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(-50)};
+    @(negedge clk);
+    err_s2 = '0;
+    if (!prot.ov_hold) fail("no OV hold the cycle after the second sample");
+    wait_cycles(ADC_SAMPLE_CYCLES - 1);
+    sample (870);
+    if (!prot.ov_hold) fail("OV hold ended above target");
+    if (hiccup_count != 0) fail("hiccup during the OV hold");
+    err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(2)};
+    @(negedge clk);
+    err_s2 = '0;
+    if (prot.ov_hold || !prot.shutdown || !prot.hiccup)
+      fail("no hiccup when Vout fell below target");
+    wait_cycles(5);
+    if (hiccup_count != 1 || status.retry_count != 4'd1) fail("hiccup not counted");
+    expect_log(FLT_OV, 15, 0);
+    expect_log(FLT_HICCUP, 15, 1);
+    if (log_seen.size() > 0 && log_seen[0].value != 16'd900) begin
+      fail($sformatf("OV value %0d, expected 900", log_seen[0].value));
+    end
+
+    // OV hold time-out
+    wait_restart();
+    sample (950);
+    sample (950);
+    if (!prot.ov_hold) fail("no OV hold");
+    begin
+      longint start;
+      start = cycle;
+      while (prot.ov_hold) begin
+        if ((cycle - start) % ADC_SAMPLE_CYCLES == 0) begin
+          err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(-60)};
+        end
+        @(negedge clk);
+        err_s2 = '0;
+        if (cycle - start > 60 * CLK_PER_US) break;
+      end
+      if (cycle - start < 49 * CLK_PER_US || cycle - start > 51 * CLK_PER_US + 2) begin
+        fail($sformatf("OV hold lasted %0d cycles for 50 us", cycle - start));
+      end
+    end
+    wait_cycles(3);
+    if (hiccup_count != 2) fail("no hiccup after the OV hold time");
+  endtask
+
+  // OV with no channel switching, counted as a failed start
+  task automatic test_ov_start_fail();
+    set_state(SEQ_PREBIAS);
+    seq_status.ref_mv = 10'd512;
+    switching = '0;
+    wait_cycles(20);
+    sample (900);
+    sample (900);
+    if (prot.ov_hold) fail("OV hold with nothing switching");
+    wait_cycles(5);
+    if (hiccup_count != 1 || status.retry_count != 4'd1) fail("failed start not counted");
+    expect_log(FLT_OV, 15, 0);
+    expect_log(FLT_HICCUP, 15, 1);
+    expect_log(FLT_START_FAIL, 15, 2);
+    if (!status.fault_sticky[FLT_START_FAIL]) fail("START_FAIL sticky bit low");
+  endtask
+
+  // UV: only in regulation, not while ramping, after uv_count samples in a row
+  task automatic test_uv();
+    set_state(SEQ_RAMP);
+    seq_ctrl.ramping = 1'b1;
+    repeat (12) sample (600);
+    run_regulate();
+    seq_ctrl.ramping = 1'b1;
+    repeat (12) sample (600);
+    if (hiccup_count != 0) fail("UV while ramping");
+    seq_ctrl.ramping = 1'b0;
+    repeat (7) sample (700);
+    sample (760);
+    repeat (7) sample (700);
+    if (hiccup_count != 0) fail("UV count not restarted by a good sample");
+    sample (700);
+    wait_cycles(3);
+    if (hiccup_count != 1) fail("no UV after 8 samples");
+    expect_log(FLT_UV, 15, 0);
+    expect_log(FLT_HICCUP, 15, 1);
+  endtask
+
+  // Total OC for oc_total_count samples
+  task automatic test_oc_total();
+    run_regulate();
+    itotal = 13'sd1200;
+    repeat (6) sample (800);
+    if (hiccup_count != 0) fail("OC at the limit");
+    itotal = 13'sd1201;
+    repeat (3) sample (800);
+    if (hiccup_count != 0) fail("OC after 3 samples");
+    sample (800);
+    wait_cycles(3);
+    if (hiccup_count != 1) fail("no OC after 4 samples");
+    expect_log(FLT_OC_TOTAL, 15, 0);
+    if (log_seen.size() > 0 && log_seen[0].value != 16'd1201) fail("OC value wrong");
+  endtask
+
+  // OT in regulation, during the ramp and in pre-bias, then at the last phase
+  task automatic ot_case(seq_state_e state, int channel);
+    int first_entry;
+    int ticks;
+    bit seen;
+    set_state(state);
+    first_entry = log_seen.size();
+    temp[channel] = 8'd130;
+    seen = 1'b0;
+    ticks = 0;
+    while (!seen && ticks < 20) begin
+      @(negedge clk);
+      if (tick) ticks++;
+      if (phase_fault != '0) begin
+        seen = 1'b1;
+        if (phase_fault != (NUM_CH)'(1) << channel) fail("phase fault on the wrong channel");
+        if (ticks != 8) fail($sformatf("phase fault after %0d ticks, expected 8", ticks));
+      end
+    end
+    if (!seen) fail($sformatf("no OT phase fault in %s", state.name()));
+    temp[channel] = 8'd60;
+    wait_cycles(5);
+    expect_log(FLT_OT, channel, first_entry);
+    if (log_seen.size() > first_entry && log_seen[first_entry].value != 16'd130)
+      fail("OT value wrong");
+  endtask
+
+  task automatic test_ot();
+    // A hot spare with no bias is not watched
+    temp[NUM_CH-1] = 8'd200;
+    run_regulate();
+    wait_cycles(20 * CLK_PER_US);
+    if (phase_fault != '0 || log_seen.size() != 0) fail("OT on an unpowered spare");
+    temp[NUM_CH-1] = 8'd60;
+    ot_case(SEQ_REGULATE, 0);
+    ot_case(SEQ_RAMP, 1);
+    ot_case(SEQ_PREBIAS, 2);
+    if (hiccup_count != 0) fail("hiccup for a phase OT");
+    last_phase = 1'b1;
+    set_state(SEQ_REGULATE);
+    temp[0] = 8'd130;
+    repeat (10 * CLK_PER_US) begin
+      @(negedge clk);
+      if (phase_fault != '0) fail("phase fault at the last phase");
+    end
+    if (hiccup_count != 1) fail("no hiccup for OT at the last phase");
+    temp[0] = 8'd60;
+  endtask
+
+  // Bounded retries, latch-off, host clear
+  task automatic test_retry_latch();
+    run_regulate();
+    for (int attempt = 1; attempt <= 3; attempt++) begin
+      repeat (8) sample (600);
+      wait_cycles(3);
+      if (hiccup_count != attempt || status.retry_count != 4'(attempt)) begin
+        fail($sformatf(
+             "attempt %0d: %0d hiccups, count %0d", attempt, hiccup_count, status.retry_count));
+      end
+      wait_restart();
+    end
+    repeat (8) sample (600);
+    wait_cycles(3);
+    if (latch_count != 1 || hiccup_count != 3) fail("no latch after the retry limit");
+    if (!status.latched || !prot.shutdown) fail("latched status or shutdown low");
+    if (!status.fault_sticky[FLT_LATCHED] || !irq) fail("LATCHED not in status or irq");
+    wait_cycles(200 * CLK_PER_US);
+    if (seq_ctrl.state != SEQ_LATCHED || !prot.shutdown) fail("latch did not hold");
+    pulse_cmd_clear_latch();
+    wait_cycles(4);
+    if (status.latched || status.retry_count != 0) fail("clear_latch left latch or count");
+    if (prot.shutdown) fail("shutdown held after clear_latch");
+    if (seq_ctrl.state != SEQ_OFF) fail("sequencer model not OFF");
+    run_regulate();
+    repeat (8) sample (600);
+    wait_cycles(3);
+    if (hiccup_count != 4) fail("a fault after clear_latch did not hiccup");
+  endtask
+
+  // The retry count clears after pgood holds for retry_clear_ms
+  task automatic test_retry_clear();
+    run_regulate();
+    repeat (8) sample (600);
+    wait_restart();
+    repeat (8) sample (600);
+    wait_restart();
+    if (status.retry_count != 4'd2) fail("two hiccups not counted");
+    seq_status.pgood = 1'b1;
+    wait_cycles(900 * CLK_PER_US);
+    seq_status.pgood = 1'b0;
+    wait_cycles(10);
+    if (status.retry_count != 4'd2) fail("count cleared after 0.9 ms of pgood");
+    seq_status.pgood = 1'b1;
+    wait_cycles(995 * CLK_PER_US);
+    if (status.retry_count != 4'd2) fail("count cleared first_entry 1 ms");
+    wait_cycles(10 * CLK_PER_US);
+    if (status.retry_count != 4'd0) fail("count not cleared after 1 ms of pgood");
+  endtask
+
+  // Uncorrectable store words
+  task automatic test_store_ded();
+    run_regulate();
+    cfg_event = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b0, 13'h48});
+    @(negedge clk);
+    cfg_event = '0;
+    wait_cycles(5);
+    if (hiccup_count != 0) fail("hiccup for a word in the inactive bank");
+    scrub_event = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b1, 13'h21});
+    @(negedge clk);
+    scrub_event = '0;
+    wait_cycles(5);
+    if (hiccup_count != 0) fail("hiccup for a configuration word");
+    cfg_event = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b1, 13'h41});
+    @(negedge clk);
+    cfg_event = '0;
+    wait_cycles(5);
+    if (hiccup_count != 1) fail("no hiccup for the active bank");
+    expect_log(FLT_STORE_DED, 15, 0);
+    expect_log(FLT_STORE_DED, 15, 1);
+    expect_log(FLT_HICCUP, 15, 2);
+    expect_log(FLT_STORE_DED, 15, 3);
+    wait_restart();
+    scrub_event = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b1, 13'h4a});
+    @(negedge clk);
+    scrub_event = '0;
+    wait_cycles(5);
+    if (hiccup_count != 2) fail("no hiccup for the active bank from scrub");
+  endtask
+
+  // Every source at once, against the event path model
+  task automatic test_events_all();
+    fault_event_t raised[];
+    int base;
+    int raised_count;
+    raised = new[NUM_SRC];
+    model  = new(NUM_SRC);
+    model_log.delete();
+    run_regulate();
+    switching = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_ACTIVE;
+    cfg.ot_count = 8'd1;
+    cfg.uv_count = 8'd1;
+    cfg.oc_total_count = 8'd1;
+    cfg.ov_mv = 10'd100;
+    cfg.retry_limit = 4'd0;
+
+    // OV needs a first sample above its limit
+    sample (900);
+
+    // One cycle with every source raising: a tick for OT, a sample for the rest
+    while (!tick) @(negedge clk);
+    wait_cycles(CLK_PER_US - 2);
+    cfg.uv_mv = 10'd1000;
+    itotal = 13'sd2000;
+    for (int ch = 0; ch < NUM_CH; ch++) temp[ch] = 8'd130 + 8'(ch);
+    @(negedge clk);
+    err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'((800 - 900) / 2)};
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bal_event[ch] = own_event(ch % 2 == 0 ? FLT_OC_PHASE : FLT_NEG_CURRENT, ch, 100 + ch);
+    end
+    pm_event = own_event(FLT_READY, 5, 77);
+    cfg_event = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b0, 13'h44});
+    scrub_event = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'h05});
+    @(negedge clk);
+    if (!tick) fail("burst missed the timebase tick");
+    err_s2 = '0;
+    bal_event = '0;
+    pm_event = '0;
+    cfg_event = '0;
+    scrub_event = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) temp[ch] = 8'd60;
+    wait_cycles(2 * NUM_SRC);
+
+    // Expected raises in the specification's source order
+    for (int src = 0; src < NUM_SRC; src++) raised[src] = '0;
+    raised[0] = own_event(FLT_OV, 15, 900);
+    raised[1] = own_event(FLT_UV, 15, 900);
+    raised[2] = own_event(FLT_OC_TOTAL, 15, 2000);
+    for (int ch = 0; ch < NUM_CH; ch++) raised[3+ch] = own_event(FLT_OT, ch, 130 + ch);
+    raised[3+NUM_CH+1] = own_event(FLT_LATCHED, 15, 0);
+    raised[3+NUM_CH+2] = own_event(FLT_START_FAIL, 15, 900);
+    base = 3 + NUM_CH + 3;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      raised[base+ch] = own_event(ch % 2 == 0 ? FLT_OC_PHASE : FLT_NEG_CURRENT, ch, 100 + ch);
+    end
+    raised[base+NUM_CH] = own_event(FLT_READY, 5, 77);
+    raised[base+NUM_CH+1] = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b0, 13'h44});
+    raised[base+NUM_CH+2] = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'h05});
+    raised_count = 0;
+    for (int src = 0; src < NUM_SRC; src++) if (raised[src].valid) raised_count++;
+    begin
+      bit drained;
+      fault_event_t ev;
+      model.step(raised, drained, ev);
+      if (drained) model_log.push_back(ev);
+      for (int src = 0; src < NUM_SRC; src++) raised[src] = '0;
+      for (int i = 0; i < 2 * NUM_SRC; i++) begin
+        model.step(raised, drained, ev);
+        if (drained) model_log.push_back(ev);
+      end
+    end
+
+    if (log_seen.size() != model_log.size() || log_seen.size() != raised_count) begin
+      fail($sformatf(
+           "%0d log writes, model %0d, raised %0d", log_seen.size(), model_log.size(), raised_count
+           ));
+    end
+    for (int i = 0; i < log_seen.size() && i < model_log.size(); i++) begin
+      if (log_seen[i] != model_log[i]) begin
+        fail($sformatf(
+             "log %0d: %s ch %0d value %0d, model %s ch %0d value %0d",
+             i,
+             log_seen[i].code.name(),
+             log_seen[i].channel,
+             log_seen[i].value,
+             model_log[i].code.name(),
+             model_log[i].channel,
+             model_log[i].value
+             ));
+      end
+      if (i > 0 && log_cycle[i] != log_cycle[i-1] + 1) fail("burst not drained one per cycle");
+      if (i > 0 && log_time[i] < log_time[i-1]) fail("log timestamps out of order");
+    end
+    $display("event burst: %0d raised in one cycle, %0d logged", raised_count, log_seen.size());
+    if (status.fault_sticky[FLT_LOG_OVERFLOW]) fail("overflow flagged with nothing lost");
+    for (int i = 0; i < model_log.size(); i++) begin
+      if (!status.fault_sticky[model_log[i].code]) begin
+        fail($sformatf("sticky bit %0d low", model_log[i].code));
+      end
+    end
+
+    // A source raising in the cycle its slot drains keeps both events
+    log_seen.delete();
+    pm_event = own_event(FLT_READY, 1, 1);
+    @(negedge clk);
+    pm_event = own_event(FLT_READY, 1, 2);
+    @(negedge clk);
+    pm_event = '0;
+    wait_cycles(4);
+    if (log_seen.size() != 2)
+      fail($sformatf("%0d entries for two back-to-back events", log_seen.size()));
+    if (status.fault_sticky[FLT_LOG_OVERFLOW]) fail("overflow flagged for a drained slot");
+
+    // A source raising again while its slot waits keeps the first event and flags the loss
+    log_seen.delete();
+    for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = own_event(FLT_OC_PHASE, ch, 1);
+    @(negedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = '0;
+    bal_event[NUM_CH-1] = own_event(FLT_OC_PHASE, NUM_CH - 1, 2);
+    @(negedge clk);
+    bal_event = '0;
+    wait_cycles(2 * NUM_CH);
+    if (log_seen.size() != NUM_CH)
+      fail($sformatf("%0d entries after the overrun", log_seen.size()));
+    else if (log_seen[NUM_CH-1].value != 16'd1) fail("overrun replaced the waiting event");
+    if (!status.fault_sticky[FLT_LOG_OVERFLOW]) fail("overrun not flagged");
+  endtask
+
+  // Random events from every outside source, compared with the event path model
+  task automatic test_events_random();
+    fault_event_t raised[];
+    int base;
+    int seed;
+    int percent;
+    int raised_total;
+    bit drained;
+    fault_event_t ev;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    raised = new[NUM_SRC];
+    model  = new(NUM_SRC);
+    model_log.delete();
+    base = 3 + NUM_CH + 3;
+    raised_total = 0;
+
+    // Rail off, so only the outside sources raise events
+    for (int burst = 0; burst < 40; burst++) begin
+      percent = (burst % 4 == 0) ? 60 : 4;
+      repeat (200) begin
+        for (int src = 0; src < NUM_SRC; src++) raised[src] = '0;
+        for (int src = base; src < NUM_SRC; src++) begin
+          if ($urandom_range(99) < percent) begin
+            raised[src] = own_event(
+                fault_code_e'($urandom_range(
+                    FAULT_CODES - 1, 1
+                )),
+                $urandom_range(
+                    15
+                ),
+                $urandom_range(
+                    16'hffff)
+            );
+            raised_total++;
+          end
+        end
+        for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = raised[base+ch];
+        pm_event = raised[base+NUM_CH];
+        cfg_event = raised[base+NUM_CH+1];
+        scrub_event = raised[base+NUM_CH+2];
+        model.step(raised, drained, ev);
+        if (drained) model_log.push_back(ev);
+        @(negedge clk);
+      end
+    end
+    bal_event = '0;
+    pm_event = '0;
+    cfg_event = '0;
+    scrub_event = '0;
+    for (int src = 0; src < NUM_SRC; src++) raised[src] = '0;
+    repeat (2 * NUM_SRC) begin
+      model.step(raised, drained, ev);
+      if (drained) model_log.push_back(ev);
+      @(negedge clk);
+    end
+    wait_cycles(4);
+
+    if (log_seen.size() != model_log.size()) begin
+      fail($sformatf("%0d log writes, model %0d", log_seen.size(), model_log.size()));
+    end
+    for (int i = 0; i < log_seen.size() && i < model_log.size(); i++) begin
+      if (log_seen[i] != model_log[i]) begin
+        fail($sformatf(
+             "log %0d: %s ch %0d value %0d, model %s ch %0d value %0d",
+             i,
+             log_seen[i].code.name(),
+             log_seen[i].channel,
+             log_seen[i].value,
+             model_log[i].code.name(),
+             model_log[i].channel,
+             model_log[i].value
+             ));
+        break;
+      end
+    end
+    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (model.lost > 0)) begin
+      fail($sformatf(
+           "LOG_OVERFLOW %0b with %0d lost in the model",
+           status.fault_sticky[FLT_LOG_OVERFLOW],
+           model.lost
+           ));
+    end
+    if (hiccup_count != 0 || latch_count != 0) fail("fault response with the rail off");
+    $display("random events: %0d raised, %0d logged, %0d dropped by the model", raised_total,
+             log_seen.size(), model.lost);
+  endtask
+
+  // Sticky bits, fault_clear and irq
+  task automatic test_sticky_irq();
+    pm_event = own_event(FLT_READY, 2, 1);
+    @(negedge clk);
+    pm_event = '0;
+    wait_cycles(3);
+    if (!status.fault_sticky[FLT_READY] || !irq) fail("READY sticky or irq low");
+    cmd.fault_clear[FLT_READY] = 1'b1;
+    @(negedge clk);
+    cmd.fault_clear = '0;
+    wait_cycles(2);
+    if (status.fault_sticky[FLT_READY] || irq) fail("fault_clear did not clear");
+
+    // Masked code sets the bit without irq
+    pm_event = own_event(FLT_STUCK, 15, 0);
+    @(negedge clk);
+    pm_event = '0;
+    wait_cycles(3);
+    if (!status.fault_sticky[FLT_STUCK]) fail("STUCK sticky low");
+    if (irq) fail("irq for a masked code");
+    cfg.irq_mask[FLT_STUCK] = 1'b1;
+    wait_cycles(2);
+    if (!irq) fail("irq low after unmasking");
+
+    // A set in the clear's cycle wins
+    pm_event = own_event(FLT_READY, 2, 1);
+    @(negedge clk);
+    pm_event = '0;
+    cmd.fault_clear[FLT_READY] = 1'b1;
+    @(negedge clk);
+    cmd.fault_clear = '0;
+    wait_cycles(2);
+    if (!status.fault_sticky[FLT_READY]) fail("clear in the set cycle won");
+  endtask
+
+  // One upset in one copy of each voted register, against an undisturbed run
+  int trace[$];
+  bit trace_on;
+
+  always @(negedge clk) begin
+    if (rst_n && trace_on) begin
+      trace.push_back({prot, phase_fault, status.retry_count, status.latched, status.ov_hold});
+    end
+  end
+
+  task automatic upset_run(bit inject);
+    trace.delete();
+    trace_on = 1'b1;
+    run_regulate();
+    repeat (5) sample (600);
+    if (inject) force dut.u_timers_reg.copy0_q = '1;
+    #1;
+    if (inject) release dut.u_timers_reg.copy0_q;
+    @(negedge clk);
+    repeat (2) sample (600);
+    if (inject) force dut.u_ctrl_reg.copy1_q = '1;
+    #1;
+    if (inject) release dut.u_ctrl_reg.copy1_q;
+    @(negedge clk);
+    repeat (4) sample (600);
+    wait_restart();
+    temp[0] = 8'd130;
+    wait_cycles(3 * CLK_PER_US);
+    if (inject) force dut.u_ot_reg.copy2_q = '1;
+    #1;
+    if (inject) release dut.u_ot_reg.copy2_q;
+    @(negedge clk);
+    wait_cycles(10 * CLK_PER_US);
+    temp[0] = 8'd60;
+    sample (950);
+    sample (950);
+    wait_cycles(10 * CLK_PER_US);
+    if (inject) force dut.u_timers_reg.copy2_q = '1;
+    #1;
+    if (inject) release dut.u_timers_reg.copy2_q;
+    @(negedge clk);
+    wait_cycles(60 * CLK_PER_US);
+    trace_on = 1'b0;
+  endtask
+
+  task automatic test_upset();
+    int golden[$];
+    upset_run(1'b0);
+    golden = trace;
+    reset_dut();
+    upset_run(1'b1);
+    if (trace.size() != golden.size()) begin
+      fail($sformatf("trace length %0d, undisturbed %0d", trace.size(), golden.size()));
+    end else begin
+      for (int i = 0; i < trace.size(); i++) begin
+        if (trace[i] != golden[i]) begin
+          fail($sformatf("trace differs at %0d: %0h, undisturbed %0h", i, trace[i], golden[i]));
+          break;
+        end
+      end
+    end
+    if (hiccup_count != 2)
+      fail($sformatf("%0d hiccups in the upset run, expected 2", hiccup_count));
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    trace_on = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ov";
+    reset_dut();
+    case (test_name)
+      "ov": test_ov();
+      "ov_start_fail": test_ov_start_fail();
+      "uv": test_uv();
+      "oc_total": test_oc_total();
+      "ot": test_ot();
+      "retry_latch": test_retry_latch();
+      "retry_clear": test_retry_clear();
+      "store_ded": test_store_ded();
+      "events_all": test_events_all();
+      "sticky_irq": test_sticky_irq();
+      "events_random": test_events_random();
+      "upset": test_upset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(10);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "%s failed", test_name);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,919 @@
+// Sequencer unit testbench
+`timescale 1ns / 1ps
+
+// Output voltage behind an ideal loop: it follows the reference while the
+// phases run, cannot be pulled down in diode emulation, and leaks away with
+// the phases off.
+class tk_seq_plant;
+  real vout_mv;
+  real tau_cycles;
+  real leak_mv;
+
+  function new();
+    vout_mv = 0.0;
+    tau_cycles = 400.0;
+    leak_mv = 0.0004;
+  endfunction
+
+  function void step(logic run, logic diode_emul, int ref_mv);
+    real dv;
+    if (run) begin
+      dv = (real'(ref_mv) - vout_mv) / tau_cycles;
+      if (diode_emul && dv < 0.0) dv = -leak_mv;
+    end else begin
+      dv = -leak_mv;
+    end
+    vout_mv = vout_mv + dv;
+    if (vout_mv < 0.0) vout_mv = 0.0;
+  endfunction
+
+  // Window ADC code, round((R - Vout) / 2 mV) clipped to 9 bits
+  function int adc_code(int ref_mv);
+    int code;
+    code = $rtoi($floor((real'(ref_mv) - vout_mv) / 2.0 + 0.5));
+    if (code > 255) code = 255;
+    if (code < -256) code = -256;
+    return code;
+  endfunction
+endclass
+
+module tb_tk_seq;
+  import tk_pkg::*;
+
+  localparam int unsigned SETTLE_SAMPLES = 3;
+  localparam int unsigned WATCHDOG_CYCLES = 8_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #6.25 clk = ~clk;
+
+  cfg_seq_t cfg;
+  host_cmd_t cmd;
+  logic rail_en;
+  logic trk_valid;
+  ref_mv_t trk_code;
+  logic tick;
+  err_sample_t err_s2;
+  prot_ctrl_t prot;
+  logic phases_ready;
+  logic own;
+
+  ref_mv_t adc_ref_code;
+  seq_ctrl_t ctrl;
+  duty_preload_t preload;
+  seq_status_t status;
+  logic pgood;
+  logic tmr_err;
+
+  tk_seq dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_seq_cfg(cfg),
+      .cfg_all_cmd(cmd),
+      .sync_seq_rail_en(rail_en),
+      .trk_valid(trk_valid),
+      .trk_code(trk_code),
+      .tb_all_tick_us(tick),
+      .vloop_all_err_s2(err_s2),
+      .prot_all_ctrl(prot),
+      .pm_seq_phases_ready(phases_ready),
+      .own_all_drive(own),
+      .adc_ref_code(adc_ref_code),
+      .seq_all_ctrl(ctrl),
+      .seq_vloop_preload(preload),
+      .seq_all_status(status),
+      .pgood(pgood),
+      .seq_scrub_tmr_err(tmr_err)
+  );
+
+  tk_seq_plant plant;
+
+  int errors;
+  longint cycle;
+  string test_name;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Reference arithmetic from the specification
+  function automatic int margin_of(int target);
+    return (target + 10) / 20;
+  endfunction
+
+  function automatic int goal_of(int target, margin_e margin);
+    int goal;
+    goal = target;
+    if (margin == MARGIN_UP) goal = target + margin_of(target);
+    if (margin == MARGIN_DOWN) goal = target - margin_of(target);
+    if (goal > 1023) goal = 1023;
+    return goal;
+  endfunction
+
+  function automatic bit is_running(seq_state_e state);
+    return state inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
+  endfunction
+
+  // Plant-side stimulus: ADC, loop sample stream, timebase, phase manager
+  int adc_queue_code[$];
+  longint adc_queue_due[$];
+  int discard_left;
+  bit seed_next;
+  int ready_delay_cycles;
+  int ready_count;
+  int err_override;
+  bit err_override_en;
+  int err_script[$];
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_s2 <= '0;
+      tick <= 1'b0;
+      phases_ready <= 1'b0;
+      adc_queue_code.delete();
+      adc_queue_due.delete();
+      discard_left = 0;
+      seed_next = 1'b0;
+      ready_count = 0;
+    end else begin
+      plant.step(ctrl.run, ctrl.diode_emul, int'(adc_ref_code));
+
+      if (ctrl.ref_step) begin
+        discard_left = SETTLE_SAMPLES;
+        seed_next = 1'b1;
+      end
+
+      if (cycle % ADC_SAMPLE_CYCLES == 0) begin
+        adc_queue_code.push_back(err_override_en ? err_override : plant.adc_code(int'(adc_ref_code)
+                                 ));
+        adc_queue_due.push_back(cycle + ADC_SAMPLE_CYCLES + 2);
+      end
+
+      err_s2 <= '0;
+      if (adc_queue_due.size() > 0 && adc_queue_due[0] == cycle) begin
+        int code;
+        code = adc_queue_code.pop_front();
+        void'(adc_queue_due.pop_front());
+        if (discard_left > 0) begin
+          discard_left--;
+        end else begin
+          if (ctrl.state == SEQ_PREBIAS && err_script.size() > 0) code = err_script.pop_front();
+          err_s2 <= '{valid: 1'b1, seed: seed_next, err: adc_err_t'(code)};
+          seed_next = 1'b0;
+        end
+      end
+
+      tick <= (cycle % CLK_PER_US) == 0;
+
+      if (ctrl.state inside {SEQ_OFF, SEQ_LATCHED, SEQ_STANDBY}) begin
+        ready_count = 0;
+        phases_ready <= 1'b0;
+      end else if (ready_count >= ready_delay_cycles) begin
+        phases_ready <= 1'b1;
+      end else begin
+        ready_count++;
+      end
+    end
+  end
+
+  // Inputs as the DUT samples them at each rising edge
+  cfg_seq_t s_cfg;
+  cfg_seq_t s1_cfg;
+  err_sample_t s_err;
+  logic s_tick;
+  logic s_trk_valid;
+  logic s1_trk_valid;
+  ref_mv_t s_trk_code;
+  ref_mv_t s1_trk_code;
+  prot_ctrl_t s_prot;
+  host_cmd_t s_cmd;
+  logic s_rail_en;
+  logic s_own;
+  logic s_phases_ready;
+
+  always @(posedge clk) begin
+    s_prot <= prot;
+    s_cmd <= cmd;
+    s_rail_en <= rail_en;
+    s_own <= own;
+    s_phases_ready <= phases_ready;
+    s1_cfg <= s_cfg;
+    s_cfg <= cfg;
+    s_err <= err_s2;
+    s_tick <= tick;
+    s1_trk_valid <= s_trk_valid;
+    s_trk_valid <= trk_valid;
+    s1_trk_code <= s_trk_code;
+    s_trk_code <= trk_code;
+  end
+
+  // Scoreboard: pre-bias average, ramp model, power-good timing
+  seq_state_e prev_state;
+  int avg_count;
+  int avg_sum;
+  bit avg_active;
+  int exp_vout;
+  bit exp_vout_valid;
+  int model_ref;
+  int model_div;
+  bit model_on;
+  int ref_steps;
+  int prebias_entries;
+  int ramp_entries;
+  bit expect_regulate;
+  bit diode_seen;
+  bit pg_in;
+  int pg_timer;
+  int pg_rises;
+  bit prev_pgood;
+  int prev_ref;
+  int hiccup_ticks;
+  bit check_ramp_model;
+  int state_trace[$];
+  int ref_trace[$];
+  bit trace_on;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+
+      if (trace_on) begin
+        state_trace.push_back(int'(ctrl.state));
+        ref_trace.push_back({int'(adc_ref_code), ctrl.ref_step, pgood, ctrl.diode_emul, ctrl.ramping
+                            });
+      end
+
+      // Reference steps only at pre-bias entry and ramp start
+      if (ctrl.ref_step) begin
+        ref_steps++;
+        if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
+          prebias_entries++;
+        end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
+          ramp_entries++;
+        end else begin
+          fail($sformatf("ref_step in state %s after %s", ctrl.state.name(), prev_state.name()));
+        end
+      end else if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
+        fail("PREBIAS entered without ref_step");
+      end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
+        fail("RAMP entered without ref_step");
+      end
+
+      // State transitions that the inputs decide
+      begin
+        bit requested;
+        bit enabled;
+        bit checked;
+        seq_state_e expected;
+        requested = s_cfg.en_pin_sel ? s_rail_en : s_cfg.sw_en;
+        enabled   = requested && s_own;
+        checked   = 1'b1;
+        expected  = prev_state;
+        if (s_prot.latch) begin
+          expected = SEQ_LATCHED;
+        end else if (s_prot.hiccup && prev_state != SEQ_LATCHED) begin
+          expected = SEQ_HICCUP;
+        end else begin
+          case (prev_state)
+            SEQ_OFF, SEQ_STANDBY: begin
+              expected = enabled ? SEQ_PREBIAS : (requested ? SEQ_STANDBY : SEQ_OFF);
+            end
+            SEQ_PREBIAS: begin
+              if (!enabled) expected = SEQ_OFF;
+              else if (exp_vout_valid && s_phases_ready) expected = SEQ_RAMP;
+            end
+            SEQ_RAMP: begin
+              if (!enabled) expected = SEQ_STOP;
+              else checked = 1'b0;
+            end
+            SEQ_REGULATE: expected = enabled ? SEQ_REGULATE : SEQ_OFF;
+            SEQ_STOP: expected = (prev_ref == 0) ? SEQ_OFF : SEQ_STOP;
+            SEQ_HICCUP: begin
+              if (hiccup_ticks >= int'(s_cfg.hiccup_delay_us)) begin
+                expected = enabled ? SEQ_PREBIAS : SEQ_OFF;
+              end
+            end
+            SEQ_LATCHED: expected = s_cmd.clear_latch ? SEQ_OFF : SEQ_LATCHED;
+            default: checked = 1'b0;
+          endcase
+          if (prev_state == SEQ_REGULATE && !enabled) expected = SEQ_STOP;
+        end
+        if (cycle > 1 && checked && ctrl.state != expected) begin
+          fail($sformatf(
+               "state %s after %s, expected %s",
+               ctrl.state.name(),
+               prev_state.name(),
+               expected.name()
+               ));
+        end
+        if (ctrl.state != SEQ_HICCUP || prev_state != SEQ_HICCUP || s_prot.hiccup) begin
+          hiccup_ticks = 0;
+        end else if (s_tick) hiccup_ticks++;
+      end
+
+      if (cycle > 1 && !is_running(ctrl.state) && adc_ref_code != 10'd512) begin
+        fail($sformatf("reference %0d in %s, expected 512", adc_ref_code, ctrl.state.name()));
+      end
+      if (pgood && ctrl.state != SEQ_REGULATE) fail("pgood outside REGULATE");
+      if (ctrl.run != is_running(ctrl.state)) fail("run does not follow the state");
+      if (ctrl.hold == is_running(ctrl.state)) fail("hold does not follow the state");
+      if (ctrl.diode_emul) diode_seen = 1'b1;
+
+      // Pre-bias average over the 16 samples after the seed
+      if (prev_state != SEQ_PREBIAS || ctrl.state != SEQ_PREBIAS) begin
+        avg_active = 1'b0;
+      end else if (s_err.valid) begin
+        if (s_err.seed && !avg_active) begin
+          avg_active = 1'b1;
+          avg_count = 0;
+          avg_sum = 0;
+          exp_vout_valid = 1'b0;
+        end else if (avg_active && avg_count < 16) begin
+          avg_sum += int'(s_err.err);
+          avg_count++;
+          if (avg_count == 16) begin
+            exp_vout = 512 - $rtoi($floor(real'(avg_sum) / 8.0 + 0.5));
+            if (exp_vout < 0) exp_vout = 0;
+            if (exp_vout > 1023) exp_vout = 1023;
+            exp_vout_valid = 1'b1;
+          end
+        end
+      end
+
+      // Ramp start
+      if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
+        longint duty;
+        if (!exp_vout_valid) fail("ramp started before 16 samples were averaged");
+        duty = (longint'(exp_vout) * longint'(s_cfg.vin_recip)) >>> 16;
+        if (!preload.valid || preload.duty != duty_t'(duty)) begin
+          fail($sformatf(
+               "preload valid %0b duty %0d, expected %0d", preload.valid, preload.duty, duty));
+        end
+        model_ref = exp_vout;
+        if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
+          model_ref = int'(s1_trk_code);
+        end
+        model_div = 0;
+        model_on = 1'b1;
+        exp_vout_valid = 1'b0;
+      end else if (preload.valid) begin
+        fail("preload outside the ramp start");
+      end
+      if (status.ref_mv != adc_ref_code) fail("status reference differs");
+      if (!is_running(ctrl.state)) model_on = 1'b0;
+
+      // Ramp model, 1 mV per ramp_div cycles toward the goal
+      if (model_on && check_ramp_model) begin
+        int expected;
+        int rate;
+        int goal;
+        expected = model_ref;
+        if (int'(adc_ref_code) != expected) begin
+          fail($sformatf(
+               "reference %0d, model %0d (ramp %0d) in %s",
+               adc_ref_code,
+               expected,
+               model_ref,
+               ctrl.state.name()
+               ));
+          model_ref = int'(adc_ref_code);
+        end
+        if (ctrl.state == SEQ_RAMP) begin
+          if (ctrl.diode_emul != (model_ref < goal_of(int'(s1_cfg.target_mv), s1_cfg.margin))) begin
+            fail($sformatf("diode_emul %0b with ramp %0d", ctrl.diode_emul, model_ref));
+          end
+        end
+        if (ctrl.state == SEQ_REGULATE) begin
+          if (ctrl.ramping != (expected != goal_of(int'(s1_cfg.target_mv), s1_cfg.margin))) begin
+            fail($sformatf("ramping %0b in REGULATE at %0d", ctrl.ramping, adc_ref_code));
+          end
+        end
+        if (expect_regulate && ctrl.state == SEQ_RAMP) fail("RAMP did not end at the goal");
+        goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
+        expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
+        rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
+        if (model_ref != goal) begin
+          if (model_div >= rate - 1) begin
+            model_ref += (model_ref < goal) ? 1 : -1;
+            model_div = 0;
+          end else begin
+            model_div++;
+          end
+        end else begin
+          model_div = 0;
+        end
+        if (cfg.track_en && s_trk_valid && int'(s_trk_code) < model_ref) begin
+          model_ref = int'(s_trk_code);
+        end
+      end
+      if (prev_state == SEQ_STOP && ctrl.state == SEQ_OFF && prev_ref != 0) begin
+        fail($sformatf("STOP left at %0d mV", prev_ref));
+      end
+      prev_ref = int'(adc_ref_code);
+
+      // Power-good: the pg_delay_us-th tick after the first in-window sample
+      if (ctrl.state != SEQ_REGULATE || prev_state != SEQ_REGULATE) begin
+        pg_in = 1'b0;
+        pg_timer = 0;
+      end else if (s_err.valid && (2 * int'(s_err.err) > int'(s_cfg.pg_window_mv) ||
+                                   2 * int'(s_err.err) < -int'(s_cfg.pg_window_mv))) begin
+        pg_in = 1'b0;
+        pg_timer = 0;
+      end else begin
+        if (pg_in && s_tick && pg_timer < 65535) pg_timer++;
+        pg_in = pg_in || s_err.valid;
+      end
+      if (pgood != (pg_in && pg_timer >= int'(s_cfg.pg_delay_us))) begin
+        fail($sformatf("pgood %0b, expected %0b (timer %0d)", pgood, !pgood, pg_timer));
+      end
+      if (pgood && !prev_pgood) pg_rises++;
+      prev_pgood = pgood;
+      prev_state = ctrl.state;
+    end
+  end
+
+  // Helpers
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_state(seq_state_e state, int limit);
+    int count;
+    count = 0;
+    while (ctrl.state != state) begin
+      @(negedge clk);
+      count++;
+      if (count > limit) begin
+        fail($sformatf("timeout waiting for %s, in %s", state.name(), ctrl.state.name()));
+        return;
+      end
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.target_mv = 10'd800;
+    cfg.ramp_div = 16'd100;
+    cfg.pg_window_mv = 8'd24;
+    cfg.pg_delay_us = 16'd20;
+    cfg.vin_recip = 16'd40265;
+    cfg.hiccup_delay_us = 16'd50;
+    cfg.margin = MARGIN_NONE;
+    cmd = '0;
+    rail_en = 1'b0;
+    trk_valid = 1'b0;
+    trk_code = '0;
+    prot = '0;
+    own = 1'b1;
+    err_override_en = 1'b0;
+    ready_delay_cycles = 800;
+    check_ramp_model = 1'b1;
+    expect_regulate = 1'b0;
+    model_on = 1'b0;
+    prev_state = SEQ_OFF;
+    pg_in = 1'b0;
+    pg_timer = 0;
+    prev_pgood = 1'b0;
+    cycle = 0;
+    avg_active = 1'b0;
+    exp_vout_valid = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic pulse_prot(bit latch);
+    @(negedge clk);
+    if (latch) prot.latch = 1'b1;
+    else prot.hiccup = 1'b1;
+    @(negedge clk);
+    prot = '0;
+  endtask
+
+  // Start the rail from an output of v0 mV and wait for regulation
+  task automatic start_rail(real v0);
+    int before_steps;
+    plant.vout_mv = v0;
+    before_steps = ref_steps;
+    diode_seen = 1'b0;
+    @(negedge clk);
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_state(SEQ_RAMP, 5000);
+    if (exp_vout < int'(v0) - 2 || exp_vout > int'(v0) + 2) begin
+      fail($sformatf("pre-bias measured %0d mV for %0.1f mV", exp_vout, v0));
+    end
+    wait_state(SEQ_REGULATE, 200_000);
+    if (ref_steps - before_steps != 2) begin
+      fail($sformatf("%0d ref_step pulses in one start, expected 2", ref_steps - before_steps));
+    end
+  endtask
+
+  // Scenarios
+  task automatic test_start_0v();
+    start_rail(0.0);
+    if (!diode_seen) fail("no diode emulation on the up-ramp");
+    wait_cycles(20 * CLK_PER_US + 2000);
+    if (!pgood) fail("pgood low in regulation");
+  endtask
+
+  task automatic test_prebias_400();
+    start_rail(400.0);
+    if (!diode_seen) fail("no diode emulation on the up-ramp from 0.4 V");
+    wait_cycles(40 * CLK_PER_US);
+    if (!pgood) fail("pgood low in regulation");
+  endtask
+
+  task automatic test_prebias_860();
+    start_rail(860.0);
+    if (diode_seen) fail("diode emulation on a down-ramp");
+    wait_cycles(40 * CLK_PER_US);
+    if (!pgood) fail("pgood low in regulation");
+  endtask
+
+  // Hiccup restart: both ref_step pulses again, first sample seeded
+  task automatic test_reseed();
+    int steps;
+    start_rail(0.0);
+    steps = ref_steps;
+    pulse_prot(1'b0);
+    if (ctrl.state != SEQ_HICCUP) fail("hiccup pulse did not enter HICCUP");
+    wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
+    wait_state(SEQ_REGULATE, 200_000);
+    if (ref_steps - steps != 2)
+      fail($sformatf("%0d ref_step pulses in a restart", ref_steps - steps));
+    if (prebias_entries != 2 || ramp_entries != 2) begin
+      fail($sformatf("pre-bias entries %0d, ramp entries %0d", prebias_entries, ramp_entries));
+    end
+  endtask
+
+  task automatic test_tracking();
+    // A valid tracking input does nothing while tracking is off
+    trk_valid = 1'b1;
+    trk_code  = 10'd300;
+    start_rail(0.0);
+    if (adc_ref_code != 10'd800) fail("tracking off still limited the reference");
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 100_000);
+
+    // The tracking input rises slower than the ramp and stops below target
+    trk_code = 10'd0;
+    wait_cycles(2);
+    cfg.track_en  = 1'b1;
+    plant.vout_mv = 0.0;
+    wait_cycles(2);
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_RAMP, 5000);
+    repeat (700) begin
+      wait_cycles(150);
+      trk_code = trk_code + 10'd1;
+    end
+    wait_cycles(3 + 100);
+    if (ctrl.state != SEQ_RAMP) fail("ramp ended below target while tracking");
+    if (adc_ref_code != trk_code) begin
+      fail($sformatf("reference %0d not held at the tracking input %0d", adc_ref_code, trk_code));
+    end
+    if (!ctrl.ramping || !ctrl.diode_emul)
+      fail("ramping or diode_emul low while held below target");
+
+    // Tracking ends: the ramp goes on from the held value at the ramp rate
+    trk_valid = 1'b0;
+    wait_cycles(5 * 100);
+    if (adc_ref_code < 10'd703 || adc_ref_code > 10'd706) begin
+      fail($sformatf("reference %0d 5 ramp steps after tracking ended", adc_ref_code));
+    end
+    wait_state(SEQ_REGULATE, 20_000);
+
+    // Tracking again in regulation: down at once, back up at the ramp rate
+    trk_code  = 10'd600;
+    trk_valid = 1'b1;
+    wait_cycles(3);
+    if (adc_ref_code != 10'd600 || !ctrl.ramping) fail("reference not limited in REGULATE");
+    trk_code = 10'd900;
+    wait_cycles(3 + 50 * 100);
+    if (adc_ref_code < 10'd648 || adc_ref_code > 10'd652) begin
+      fail($sformatf("reference %0d 50 ramp steps after the tracking input rose", adc_ref_code));
+    end
+    wait_cycles(160 * 100);
+    if (adc_ref_code != 10'd800 || ctrl.ramping) fail("reference did not return to target");
+  endtask
+
+  // Pre-bias average rounding, halves upward
+  task automatic test_prebias_round();
+    for (int run = 0; run < 2; run++) begin
+      int sign;
+      int expected;
+      sign = (run == 0) ? 1 : -1;
+      err_script.delete();
+      err_script.push_back(sign * 13);
+      repeat (12) err_script.push_back(sign * 13);
+      repeat (4) err_script.push_back(sign * 12);
+      expected = (run == 0) ? 486 : 537;
+      plant.vout_mv = real'(expected);
+      cfg.sw_en = 1'b1;
+      wait_state(SEQ_RAMP, 5000);
+      if (exp_vout != expected || int'(adc_ref_code) != expected) begin
+        fail($sformatf("pre-bias %0d mV (model %0d), expected %0d", adc_ref_code, exp_vout, expected
+             ));
+      end
+      wait_state(SEQ_REGULATE, 100_000);
+      cfg.sw_en = 1'b0;
+      wait_state(SEQ_OFF, 100_000);
+    end
+  endtask
+
+  // Margining: slew at the ramp rate, then every target exhaustively
+  task automatic test_margin();
+    int mismatches;
+    start_rail(0.0);
+    cfg.margin = MARGIN_UP;
+    wait_cycles(3);
+    if (!ctrl.ramping) fail("ramping low during the margin slew");
+    wait_cycles(45 * 100);
+    if (adc_ref_code != 10'd840) fail($sformatf("margin up settled at %0d", adc_ref_code));
+    if (ctrl.ramping) fail("ramping high after the margin slew");
+    cfg.margin = MARGIN_DOWN;
+    wait_cycles(85 * 100);
+    if (adc_ref_code != 10'd760) fail($sformatf("margin down settled at %0d", adc_ref_code));
+
+    check_ramp_model = 1'b0;
+    cfg.ramp_div = 16'd1;
+    mismatches = 0;
+    for (int margin = 1; margin <= 2; margin++) begin
+      cfg.margin = margin_e'(margin);
+      for (int target = 0; target < 1024; target++) begin
+        int expected;
+        cfg.target_mv = ref_mv_t'(target);
+        wait_cycles(3);
+        while (ctrl.ramping) @(negedge clk);
+        expected = goal_of(target, margin_e'(margin));
+        if (int'(adc_ref_code) != expected) begin
+          mismatches++;
+          fail($sformatf(
+               "target %0d margin %0d: reference %0d, expected %0d",
+               target,
+               margin,
+               adc_ref_code,
+               expected
+               ));
+        end
+      end
+    end
+    $display("margin sweep: 2048 targets, %0d mismatches", mismatches);
+  endtask
+
+  // Power-good: rise after pg_delay_us in the window, drop at once outside
+  task automatic test_pgood();
+    cfg.pg_delay_us = 16'd37;
+    start_rail(0.0);
+    wait_cycles(60 * CLK_PER_US);
+    if (!pgood || pg_rises != 1) fail("pgood did not rise once");
+    plant.vout_mv = plant.vout_mv - 40.0;
+    wait_cycles(2 * ADC_SAMPLE_CYCLES + 4);
+    if (pgood) fail("pgood still high outside the window");
+    wait_cycles(60 * CLK_PER_US);
+    if (!pgood || pg_rises != 2) fail("pgood did not rise again");
+    plant.vout_mv = plant.vout_mv + 23.0;
+    wait_cycles(4 * ADC_SAMPLE_CYCLES);
+    if (!pgood) fail("pgood dropped inside the window");
+
+    // Excursions at many phases against the timebase, checked cycle by cycle
+    cfg.pg_delay_us = 16'd3;
+    for (int i = 0; i < 24; i++) begin
+      wait_cycles(10 * CLK_PER_US + 7 * i);
+      plant.vout_mv = plant.vout_mv - 40.0;
+    end
+    wait_cycles(10 * CLK_PER_US);
+    if (pg_rises < 20) fail($sformatf("only %0d pgood rises", pg_rises));
+  endtask
+
+  // Soft stop: ramp to zero, then OFF with run low
+  task automatic test_soft_stop();
+    start_rail(0.0);
+    wait_cycles(30 * CLK_PER_US);
+    cfg.sw_en = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STOP) fail("enable low did not enter STOP");
+    if (pgood) fail("pgood high in STOP");
+    wait_state(SEQ_OFF, 100_000);
+    if (ctrl.run) fail("run high in OFF");
+    if (plant.vout_mv > 20.0) fail($sformatf("output %0.1f mV after soft stop", plant.vout_mv));
+  endtask
+
+  // Hiccup delay, latch-off, host clear, pin enable and standby
+  task automatic test_hiccup_latch();
+    longint entered;
+    start_rail(0.0);
+    pulse_prot(1'b0);
+    entered = cycle;
+    if (ctrl.state != SEQ_HICCUP || ctrl.run || !ctrl.hold) fail("HICCUP outputs wrong");
+    wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
+    if (cycle - entered < 49 * CLK_PER_US || cycle - entered > 51 * CLK_PER_US + 4) begin
+      fail($sformatf("hiccup lasted %0d cycles for 50 us", cycle - entered));
+    end
+    wait_state(SEQ_REGULATE, 200_000);
+    pulse_prot(1'b1);
+    if (ctrl.state != SEQ_LATCHED) fail("latch pulse did not enter LATCHED");
+    pulse_prot(1'b0);
+    wait_cycles(100 * CLK_PER_US);
+    if (ctrl.state != SEQ_LATCHED) fail("LATCHED left without clear_latch");
+    @(negedge clk);
+    cmd.clear_latch = 1'b1;
+    @(negedge clk);
+    cmd.clear_latch = 1'b0;
+    if (ctrl.state != SEQ_OFF) fail("clear_latch did not go to OFF");
+    wait_cycles(2);
+    if (ctrl.state != SEQ_PREBIAS) fail("no restart after clear_latch with enable high");
+
+    // Enable pin and drive ownership
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 10);
+    cfg.en_pin_sel = 1'b1;
+    own = 1'b0;
+    rail_en = 1'b1;
+    wait_cycles(3);
+    if (ctrl.state != SEQ_STANDBY) fail("requested without drive did not enter STANDBY");
+    own = 1'b1;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_PREBIAS) fail("drive ownership did not start the rail");
+    wait_state(SEQ_REGULATE, 200_000);
+    own = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STOP) fail("lost drive did not enter STOP");
+    wait_state(SEQ_OFF, 100_000);
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STANDBY) fail("STANDBY not entered after the stop");
+    rail_en = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF");
+  endtask
+
+  // Random enables, faults, margins, targets and output steps under the scoreboard
+  task automatic test_random();
+    int seed;
+    int regulated;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg.ramp_div = 16'($urandom_range(40, 2));
+    cfg.pg_delay_us = 16'($urandom_range(30, 0));
+    cfg.hiccup_delay_us = 16'($urandom_range(40, 5));
+    ready_delay_cycles = $urandom_range(1500, 0);
+    regulated = 0;
+    repeat (400) begin
+      wait_cycles($urandom_range(20000, 10));
+      if (ctrl.state == SEQ_REGULATE) regulated++;
+      case ($urandom_range(
+          11, 0
+      ))
+        0, 1, 2: cfg.sw_en = !cfg.sw_en;
+        3: pulse_prot(1'b0);
+        4: if ($urandom_range(3, 0) == 0) pulse_prot(1'b1);
+        5, 6: begin
+          cmd.clear_latch = 1'b1;
+          @(negedge clk);
+          cmd.clear_latch = 1'b0;
+        end
+        7: cfg.margin = margin_e'($urandom_range(2, 0));
+        8: cfg.target_mv = ref_mv_t'($urandom_range(950, 650));
+        9, 10: plant.vout_mv = plant.vout_mv + real'($urandom_range(120, 0)) - 60.0;
+        default: begin
+          own = 1'b0;
+          wait_cycles($urandom_range(3000, 1));
+          own = 1'b1;
+        end
+      endcase
+    end
+
+    // End in regulation
+    cmd.clear_latch = 1'b1;
+    @(negedge clk);
+    cmd.clear_latch = 1'b0;
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_REGULATE, 400_000);
+    $display("random: %0d of 400 actions taken in REGULATE, %0d pre-bias entries", regulated,
+             prebias_entries);
+    if (regulated == 0) fail("random run never reached regulation");
+  endtask
+
+  // One upset in one copy of each voted register, against an undisturbed run
+  task automatic upset_run(bit inject);
+    state_trace.delete();
+    ref_trace.delete();
+    trace_on = 1'b1;
+    plant.vout_mv = 0.0;
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_cycles(100);
+
+    // Pre-bias sample counter and state
+    if (inject) force dut.u_sample_cnt_reg.copy1_q = 5'd16;
+    #1;
+    if (inject) release dut.u_sample_cnt_reg.copy1_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the sample counter");
+    if (inject) force dut.u_state_reg.copy0_q = SEQ_RAMP;
+    #1;
+    if (inject) release dut.u_state_reg.copy0_q;
+    @(negedge clk);
+
+    // Ramp divider, ramp value and state during the ramp
+    wait_state(SEQ_RAMP, 5000);
+    wait_cycles(777);
+    if (inject) force dut.u_div_reg.copy2_q = 16'hffff;
+    #1;
+    if (inject) release dut.u_div_reg.copy2_q;
+    @(negedge clk);
+    if (inject) force dut.u_ramp_ref_reg.copy1_q = 10'd1000;
+    #1;
+    if (inject) release dut.u_ramp_ref_reg.copy1_q;
+    @(negedge clk);
+    if (inject) force dut.u_state_reg.copy2_q = SEQ_STOP;
+    #1;
+    if (inject) release dut.u_state_reg.copy2_q;
+    @(negedge clk);
+
+    // Power-good timer
+    wait_state(SEQ_REGULATE, 200_000);
+    wait_cycles(15 * CLK_PER_US);
+    if (inject) force dut.u_pg_reg.copy0_q = '1;
+    #1;
+    if (inject) release dut.u_pg_reg.copy0_q;
+    @(negedge clk);
+
+    // Hiccup delay
+    wait_cycles(30 * CLK_PER_US);
+    pulse_prot(1'b0);
+    wait_cycles(20 * CLK_PER_US);
+    if (inject) force dut.u_hiccup_reg.copy1_q = 16'd49;
+    #1;
+    if (inject) release dut.u_hiccup_reg.copy1_q;
+    @(negedge clk);
+    wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
+    wait_cycles(200);
+    trace_on = 1'b0;
+  endtask
+
+  task automatic test_upset();
+    int golden_state[$];
+    int golden_ref  [$];
+    upset_run(1'b0);
+    golden_state = state_trace;
+    golden_ref   = ref_trace;
+    reset_dut();
+    upset_run(1'b1);
+    if (state_trace.size() != golden_state.size()) begin
+      fail($sformatf("trace length %0d, undisturbed %0d", state_trace.size(), golden_state.size()));
+    end else begin
+      for (int i = 0; i < state_trace.size(); i++) begin
+        if (state_trace[i] != golden_state[i] || ref_trace[i] != golden_ref[i]) begin
+          fail($sformatf(
+               "trace differs at %0d: state %0d/%0d outputs %0h/%0h",
+               i,
+               state_trace[i],
+               golden_state[i],
+               ref_trace[i],
+               golden_ref[i]
+               ));
+          break;
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    plant = new();
+    errors = 0;
+    cycle = 0;
+    trace_on = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "start_0v";
+    reset_dut();
+    case (test_name)
+      "start_0v": test_start_0v();
+      "prebias_400": test_prebias_400();
+      "prebias_860": test_prebias_860();
+      "reseed": test_reseed();
+      "tracking": test_tracking();
+      "prebias_round": test_prebias_round();
+      "margin": test_margin();
+      "pgood": test_pgood();
+      "soft_stop": test_soft_stop();
+      "hiccup_latch": test_hiccup_latch();
+      "upset": test_upset();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(10);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "%s failed", test_name);
+    end
+    $finish;
+  end
+
+endmodule

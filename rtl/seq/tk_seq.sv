@@ -1,0 +1,484 @@
+// Rail sequencer
+//
+// The sequencer owns the reference and walks the rail through pre-bias sensing,
+// soft start, regulation and soft stop, and carries out the hiccup and latch-off
+// that protection asks for. The state, the ramp value and every timer and counter
+// that decides a transition sit in voted registers whose next values are computed
+// from the voted outputs, so a single upset is written over one cycle later.
+// Every output is loaded from the next values, so it lines up with the voted state.
+module tk_seq
+  import tk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_seq_t cfg_seq_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */  // only clear_latch of the host commands acts here
+    input host_cmd_t cfg_all_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic sync_seq_rail_en,
+    input logic trk_valid,
+    input ref_mv_t trk_code,
+    input logic tb_all_tick_us,
+    input err_sample_t vloop_all_err_s2,
+    /* verilator lint_off UNUSEDSIGNAL */  // shutdown and ov_hold act in the DPWM, not here
+    input prot_ctrl_t prot_all_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic pm_seq_phases_ready,
+    input logic own_all_drive,
+
+    output ref_mv_t adc_ref_code,
+    output seq_ctrl_t seq_all_ctrl,
+    output duty_preload_t seq_vloop_preload,
+    output seq_status_t seq_all_status,
+    output logic pgood,
+    output logic seq_scrub_tmr_err
+);
+
+  localparam ref_mv_t PREBIAS_REF_MV = REF_W'(512);
+  localparam int unsigned AVG_SAMPLES = 16;
+  localparam int unsigned SAMPLE_CNT_W = 5;
+  localparam int unsigned TIMER_W = 16;
+  localparam int unsigned SUM_W = ADC_W + 4;
+
+  // Sample counter: 0 waits for the seed, 1..16 average, 17 holds the result
+  localparam logic [SAMPLE_CNT_W-1:0] CNT_SEED = SAMPLE_CNT_W'(0);
+  localparam logic [SAMPLE_CNT_W-1:0] CNT_LAST = SAMPLE_CNT_W'(AVG_SAMPLES);
+  localparam logic [SAMPLE_CNT_W-1:0] CNT_DONE = SAMPLE_CNT_W'(AVG_SAMPLES + 1);
+
+  // Round(target / 20) as floor((target + 10) * 1639 / 2^15), exact below 2730
+  localparam int unsigned MARGIN_MUL = 1639;
+  localparam int unsigned MARGIN_SHIFT = 15;
+  localparam int unsigned MARGIN_PROD_W = 22;
+
+  typedef struct packed {
+    logic in_window;
+    logic [TIMER_W-1:0] timer;
+  } pg_state_t;
+
+  // Voted state
+  seq_state_e state_q;
+  seq_state_e state_d;
+  logic [$bits(seq_state_e)-1:0] state_raw_q;
+  ref_mv_t ramp_ref_q;
+  ref_mv_t ramp_ref_d;
+  logic [15:0] div_q;
+  logic [15:0] div_d;
+  pg_state_t pg_q;
+  pg_state_t pg_d;
+  logic [TIMER_W-1:0] hiccup_timer_q;
+  logic [TIMER_W-1:0] hiccup_timer_d;
+  logic [SAMPLE_CNT_W-1:0] sample_cnt_q;
+  logic [SAMPLE_CNT_W-1:0] sample_cnt_d;
+
+  logic [5:0] tmr_err;
+
+  tk_tmr_reg #(
+      .W($bits(seq_state_e)),
+      .RESET(SEQ_OFF)
+  ) u_state_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(state_d),
+      .q(state_raw_q),
+      .err(tmr_err[0])
+  );
+
+  assign state_q = seq_state_e'(state_raw_q);
+
+  tk_tmr_reg #(
+      .W(REF_W),
+      .RESET('0)
+  ) u_ramp_ref_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(ramp_ref_d),
+      .q(ramp_ref_q),
+      .err(tmr_err[1])
+  );
+
+  tk_tmr_reg #(
+      .W(16),
+      .RESET('0)
+  ) u_div_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(div_d),
+      .q(div_q),
+      .err(tmr_err[2])
+  );
+
+  tk_tmr_reg #(
+      .W($bits(pg_state_t)),
+      .RESET('0)
+  ) u_pg_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(pg_d),
+      .q(pg_q),
+      .err(tmr_err[3])
+  );
+
+  tk_tmr_reg #(
+      .W(TIMER_W),
+      .RESET('0)
+  ) u_hiccup_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(hiccup_timer_d),
+      .q(hiccup_timer_q),
+      .err(tmr_err[4])
+  );
+
+  tk_tmr_reg #(
+      .W(SAMPLE_CNT_W),
+      .RESET('0)
+  ) u_sample_cnt_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(sample_cnt_d),
+      .q(sample_cnt_q),
+      .err(tmr_err[5])
+  );
+
+  // Enable
+  logic request;
+  logic enable;
+
+  assign request = cfg_seq_cfg.en_pin_sel ? sync_seq_rail_en : cfg_seq_cfg.sw_en;
+  assign enable  = request & own_all_drive;
+
+  // Tracking input
+  logic trk_valid_q;
+  ref_mv_t trk_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_valid_q <= 1'b0;
+      trk_code_q  <= '0;
+    end else begin
+      trk_valid_q <= trk_valid;
+      trk_code_q  <= trk_code;
+    end
+  end
+
+  // Margined target
+  logic [MARGIN_PROD_W-1:0] margin_prod;
+  logic [6:0] margin_mv;
+  logic [REF_W:0] goal_up;
+  ref_mv_t goal_comb;
+  ref_mv_t goal_q;
+
+  assign margin_prod = (MARGIN_PROD_W'(cfg_seq_cfg.target_mv) + MARGIN_PROD_W'(10)) *
+      MARGIN_PROD_W'(MARGIN_MUL);
+  assign margin_mv = 7'(margin_prod >> MARGIN_SHIFT);
+  assign goal_up = (REF_W + 1)'(cfg_seq_cfg.target_mv) + (REF_W + 1)'(margin_mv);
+
+  always_comb begin
+    case (cfg_seq_cfg.margin)
+      MARGIN_UP: goal_comb = goal_up[REF_W] ? '1 : goal_up[REF_W-1:0];
+      MARGIN_DOWN: goal_comb = cfg_seq_cfg.target_mv - REF_W'(margin_mv);
+      default: goal_comb = cfg_seq_cfg.target_mv;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      goal_q <= '0;
+    end else begin
+      goal_q <= goal_comb;
+    end
+  end
+
+  // Sample arithmetic
+  logic sample_valid;
+  logic signed [ADC_W:0] err_x2;
+  logic inside_window;
+  logic signed [SUM_W-1:0] sum_q;
+  logic signed [SUM_W-1:0] sum_d;
+  /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall away in the divide by 8
+  logic signed [SUM_W-1:0] sum_biased;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [SUM_W-4:0] sum_round;
+  logic signed [REF_W+1:0] prebias_vout;
+  ref_mv_t prebias_vout_mv;
+
+  assign sample_valid = vloop_all_err_s2.valid;
+  assign err_x2 = {vloop_all_err_s2.err, 1'b0};
+  assign inside_window = (err_x2 <= $signed(
+      {2'b00, cfg_seq_cfg.pg_window_mv}
+  )) && (err_x2 >= -$signed(
+      {2'b00, cfg_seq_cfg.pg_window_mv}
+  ));
+
+  // Vout = 512 - 2 * sum / 16, rounded half up on the millivolt
+  assign sum_d = sum_q + SUM_W'(vloop_all_err_s2.err);
+  assign sum_biased = sum_d + SUM_W'(4);
+  assign sum_round = sum_biased[SUM_W-1:3];
+  assign prebias_vout = $signed((REF_W + 2)'(PREBIAS_REF_MV)) - (REF_W + 2)'(sum_round);
+
+  always_comb begin
+    if (prebias_vout < 0) begin
+      prebias_vout_mv = '0;
+    end else if (prebias_vout > $signed((REF_W + 2)'(1023))) begin
+      prebias_vout_mv = '1;
+    end else begin
+      prebias_vout_mv = prebias_vout[REF_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q <= '0;
+    end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED) begin
+      sum_q <= '0;
+    end else if (sample_valid && sample_cnt_q != CNT_DONE) begin
+      sum_q <= sum_d;
+    end
+  end
+
+  // Ramp step
+  logic running;
+  ref_mv_t ramp_goal;
+  logic [15:0] div_last;
+  logic ramp_step;
+
+  assign running   = state_q inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
+  assign ramp_goal = (state_q == SEQ_STOP) ? '0 : goal_q;
+  assign div_last  = (cfg_seq_cfg.ramp_div == '0) ? '0 : cfg_seq_cfg.ramp_div - 16'd1;
+  assign ramp_step = running && (ramp_ref_q != ramp_goal) && (div_q >= div_last);
+
+  always_comb begin
+    if (running && ramp_ref_q != ramp_goal && !ramp_step) begin
+      div_d = div_q + 16'd1;
+    end else begin
+      div_d = '0;
+    end
+  end
+
+  // State transitions
+  logic prebias_done;
+  logic hiccup_done;
+
+  assign prebias_done = sample_cnt_q == CNT_DONE && pm_seq_phases_ready;
+  assign hiccup_done  = hiccup_timer_q >= cfg_seq_cfg.hiccup_delay_us;
+
+  always_comb begin
+    state_d = state_q;
+
+    if (prot_all_ctrl.latch) begin
+      state_d = SEQ_LATCHED;
+    end else if (prot_all_ctrl.hiccup && state_q != SEQ_LATCHED) begin
+      state_d = SEQ_HICCUP;
+    end else begin
+      case (state_q)
+        SEQ_OFF, SEQ_STANDBY: begin
+          if (enable) begin
+            state_d = SEQ_PREBIAS;
+          end else if (request) begin
+            state_d = SEQ_STANDBY;
+          end else begin
+            state_d = SEQ_OFF;
+          end
+        end
+        SEQ_PREBIAS: begin
+          if (!enable) begin
+            state_d = SEQ_OFF;
+          end else if (prebias_done) begin
+            state_d = SEQ_RAMP;
+          end
+        end
+        SEQ_RAMP: begin
+          if (!enable) begin
+            state_d = SEQ_STOP;
+          end else if (ramp_ref_q == goal_q) begin
+            state_d = SEQ_REGULATE;
+          end
+        end
+        SEQ_REGULATE: begin
+          if (!enable) begin
+            state_d = SEQ_STOP;
+          end
+        end
+        SEQ_STOP: begin
+          if (ramp_ref_q == '0) begin
+            state_d = SEQ_OFF;
+          end
+        end
+        SEQ_HICCUP: begin
+          if (hiccup_done) begin
+            state_d = enable ? SEQ_PREBIAS : SEQ_OFF;
+          end
+        end
+        SEQ_LATCHED: begin
+          if (cfg_all_cmd.clear_latch) begin
+            state_d = SEQ_OFF;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Pre-bias sample counter
+  always_comb begin
+    sample_cnt_d = sample_cnt_q;
+    if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
+      sample_cnt_d = CNT_SEED;
+    end else if (sample_valid) begin
+      if (sample_cnt_q == CNT_SEED) begin
+        if (vloop_all_err_s2.seed) begin
+          sample_cnt_d = SAMPLE_CNT_W'(1);
+        end
+      end else if (sample_cnt_q != CNT_DONE) begin
+        sample_cnt_d = sample_cnt_q + SAMPLE_CNT_W'(1);
+      end
+    end
+  end
+
+  // Ramp value, loaded with the sensed output at the end of the average
+  logic running_d;
+  logic tracking;
+  ref_mv_t ramp_next;
+
+  assign running_d = state_d inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
+  assign tracking  = cfg_seq_cfg.track_en && trk_valid_q;
+
+  always_comb begin
+    ramp_next = ramp_ref_q;
+    if (state_q == SEQ_PREBIAS) begin
+      if (sample_valid && sample_cnt_q == CNT_LAST) begin
+        ramp_next = prebias_vout_mv;
+      end
+    end else if (running) begin
+      if (ramp_step) begin
+        ramp_next = (ramp_ref_q < ramp_goal) ? ramp_ref_q + REF_W'(1) : ramp_ref_q - REF_W'(1);
+      end
+    end else begin
+      ramp_next = '0;
+    end
+  end
+
+  // The tracking input clamps the ramp value itself, so the reference never
+  // jumps up when tracking ends and rises from there at the ramp rate.
+  assign ramp_ref_d = (running_d && tracking && trk_code_q < ramp_next) ? trk_code_q : ramp_next;
+
+  // Hiccup delay
+  always_comb begin
+    if (state_q != SEQ_HICCUP || state_d != SEQ_HICCUP || prot_all_ctrl.hiccup) begin
+      hiccup_timer_d = '0;
+    end else if (tb_all_tick_us && hiccup_timer_q != '1) begin
+      hiccup_timer_d = hiccup_timer_q + TIMER_W'(1);
+    end else begin
+      hiccup_timer_d = hiccup_timer_q;
+    end
+  end
+
+  // Power-good
+  logic outside_sample;
+  logic pg_good_d;
+
+  assign outside_sample = sample_valid && !inside_window;
+
+  always_comb begin
+    pg_d = '0;
+    if (state_q == SEQ_REGULATE && state_d == SEQ_REGULATE && !outside_sample) begin
+      pg_d.in_window = pg_q.in_window | sample_valid;
+      if (pg_q.in_window) begin
+        pg_d.timer = pg_q.timer;
+        if (tb_all_tick_us && pg_q.timer != '1) begin
+          pg_d.timer = pg_q.timer + TIMER_W'(1);
+        end
+      end
+    end
+  end
+
+  assign pg_good_d = pg_d.in_window && pg_d.timer >= cfg_seq_cfg.pg_delay_us;
+
+  // Reference
+  ref_mv_t ref_d;
+
+  assign ref_d = running_d ? ramp_ref_d : PREBIAS_REF_MV;
+
+  // Pre-bias duty
+  logic [REF_W+16-1:0] prebias_duty_prod;
+  duty_t prebias_duty;
+
+  assign prebias_duty_prod = ramp_ref_q * cfg_seq_cfg.vin_recip;
+  assign prebias_duty = DUTY_W'(prebias_duty_prod >> 16);
+
+  // Outputs
+  logic ref_step_d;
+  logic preload_d;
+
+  assign preload_d  = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
+  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_ref_code <= '0;
+      seq_all_ctrl <= '{
+          ref_step: 1'b0,
+          hold: 1'b1,
+          run: 1'b0,
+          diode_emul: 1'b0,
+          ramping: 1'b0,
+          state: SEQ_OFF
+      };
+      seq_vloop_preload <= '0;
+      pgood <= 1'b0;
+    end else begin
+      adc_ref_code <= ref_d;
+      seq_all_ctrl.ref_step <= ref_step_d;
+      seq_all_ctrl.hold <= !running_d;
+      seq_all_ctrl.run <= running_d;
+      seq_all_ctrl.diode_emul <= state_d == SEQ_RAMP && ramp_ref_d < goal_q;
+      seq_all_ctrl.ramping <= state_d inside {SEQ_RAMP, SEQ_STOP} ||
+          (state_d == SEQ_REGULATE && ref_d != goal_q);
+      seq_all_ctrl.state <= state_d;
+      seq_vloop_preload.valid <= preload_d;
+      if (preload_d) begin
+        seq_vloop_preload.duty <= prebias_duty;
+      end
+      pgood <= pg_good_d;
+    end
+  end
+
+  // Status
+  logic signed [REF_W+1:0] sensed_vout;
+
+  assign sensed_vout = $signed({2'b00, adc_ref_code}) - (REF_W + 2)'(err_x2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_all_status <= '{state: SEQ_OFF, ref_mv: '0, vout_sensed: '0, pgood: 1'b0};
+    end else begin
+      seq_all_status.state  <= state_d;
+      seq_all_status.ref_mv <= ref_d;
+      seq_all_status.pgood  <= pg_good_d;
+      if (sample_valid) begin
+        if (sensed_vout < 0) begin
+          seq_all_status.vout_sensed <= '0;
+        end else if (sensed_vout > $signed((REF_W + 2)'(1023))) begin
+          seq_all_status.vout_sensed <= '1;
+        end else begin
+          seq_all_status.vout_sensed <= sensed_vout[REF_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_scrub_tmr_err <= 1'b0;
+    end else begin
+      seq_scrub_tmr_err <= |tmr_err;
+    end
+  end
+
+endmodule
