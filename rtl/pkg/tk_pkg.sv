@@ -651,9 +651,9 @@ package tk_pkg;
 
   // Scrub walk over the configuration store, word address space
   localparam int unsigned SCRUB_ADDR_W = 7;
-  localparam int unsigned SCRUB_SHADOW_BASE = 7'h00;
-  localparam int unsigned SCRUB_ACTIVE_BASE = 7'h20;
-  localparam int unsigned SCRUB_COEF_BASE = 7'h40;
+  localparam int unsigned SCRUB_SHADOW_BASE = 'h00;
+  localparam int unsigned SCRUB_ACTIVE_BASE = 'h20;
+  localparam int unsigned SCRUB_COEF_BASE = 'h40;
 
   typedef struct packed {
     logic done;

@@ -45,11 +45,15 @@ module tk_dpc_top
   output logic drive_oe,
   output logic drive_claim,
   input  logic drive_line,
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
   input  logic ctrl_id,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cross-strap
   output logic xs_tx,
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
   input  logic xs_rx,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rail
   input  logic rail_en,
@@ -142,7 +146,9 @@ module tk_dpc_top
   err_sample_t vloop_all_err_s2;
   duty_preload_t vloop_dpwm_duty_s6;
   vloop_status_t vloop_cfg_status;
+  /* verilator lint_off UNUSEDSIGNAL */  // clock gate enable, observed by the light-load test
   logic vloop_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   trans_ctrl_t trans_all_ctrl;
   duty_preload_t trans_vloop_preload;
@@ -157,10 +163,14 @@ module tk_dpc_top
   logic [NUM_CH-1:0] bal_dpwm_izero;
   logic [NUM_CH-1:0] bal_pm_phase_fault;
   fault_event_t [NUM_CH-1:0] bal_prot_event;
+  /* verilator lint_off UNUSEDSIGNAL */  // clock gate enable, observed by the light-load test
   logic bal_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic dpwm_all_period_tick;
+  /* verilator lint_off UNUSEDSIGNAL */  // duty registers, the main-path observation point
   duty_t [NUM_CH-1:0] dpwm_all_chan_duty;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CH-1:0] dpwm_all_switching;
 
   role_e [NUM_CH-1:0] pm_all_role;
@@ -186,7 +196,9 @@ module tk_dpc_top
   logic [SCRUB_ADDR_W-1:0] scrub_cfg_addr;
   scrub_status_t scrub_cfg_status;
   fault_event_t scrub_prot_event;
+  /* verilator lint_off UNUSEDSIGNAL */  // clock gate enable, observed by the light-load test
   logic scrub_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [TMR_UNITS-1:0] all_scrub_tmr_err;
 
