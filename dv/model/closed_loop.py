@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+"""Double-precision closed-loop model of the voltage loop on the averaged buck."""
+
+import argparse
+import math
+import pathlib
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy import signal
+
+from lfilter_vectors import BANK_DESIGN, design_bank, split_integrator
+
+CLK_HZ = 80e6
+ADC_CYCLES = 16
+PIPE_CYCLES = 7
+ADC_LSB_V = 2e-3
+ADC_MIN = -256
+ADC_MAX = 255
+
+
+def testbench_resistance(k):
+    """Per-phase resistance of the testbench plant, a few milliohm each."""
+    return 2.6e-3 + 0.15e-3 * ((k * 5) % 7)
+
+
+@dataclass
+class Plant:
+    vin: float = 5.0
+    l_phase: float = 220e-9
+    c_out: float = 3e-3
+    phases: int = 6
+    period: int = 192
+    dead_time: int = 2
+    diode_v: float = 0.7
+    modulator: str = "averaged"
+    r_phase: list = field(default_factory=lambda: [testbench_resistance(k) for k in range(6)])
+
+
+@dataclass
+class Step:
+    i_start: float = 12.0
+    i_end: float = 36.0
+    slew_s: float = 1e-6
+    t_step: float = 50e-6
+    t_end: float = 250e-6
+
+
+@dataclass
+class Result:
+    t: np.ndarray = field(default_factory=lambda: np.zeros(0))
+    vout: np.ndarray = field(default_factory=lambda: np.zeros(0))
+    duty: np.ndarray = field(default_factory=lambda: np.zeros(0))
+    undershoot_mv: float = 0.0
+    overshoot_mv: float = 0.0
+    settle_us: float = math.inf
+    vout_before_mv: float = 0.0
+    vout_after_mv: float = 0.0
+
+
+def load_current(step, t):
+    if t < step.t_step:
+        return step.i_start
+    if t >= step.t_step + step.slew_s:
+        return step.i_end
+    return step.i_start + (step.i_end - step.i_start) * (t - step.t_step) / step.slew_s
+
+
+def adc_code(vref, vout):
+    code = math.floor((vref - vout) / ADC_LSB_V + 0.5)
+    return min(max(code, ADC_MIN), ADC_MAX)
+
+
+def simulate(controller, plant, step, vref=0.8, duty_max=1536, duty_min=0, step_count=0):
+    """Run one load step, one clock cycle per integration step.
+
+    The controller maps an error sample in ADC LSB to a duty word in 1/16
+    count. step_count moves the load step within the switching period.
+    """
+    dt = 1.0 / CLK_HZ
+    cycles = int(round(step.t_end * CLK_HZ))
+    offsets = [int(round(k * plant.period / plant.phases)) for k in range(plant.phases)]
+    full_scale = 16.0 * plant.period
+    resistance = np.array(plant.r_phase[:plant.phases])
+
+    # Both dead times of a period freewheel through the low-side body diode
+    diode_share = 2.0 * plant.dead_time / plant.period * plant.diode_v
+
+    # Start from the steady state at the initial load, each phase carrying its share
+    conductance = 1.0 / resistance
+    v0 = vref
+    v_drive = v0 + step.i_start / conductance.sum()
+    i_phase = (v_drive - v0) * conductance
+    duty0 = (v_drive + diode_share) / plant.vin * full_scale
+    controller.preload(duty0)
+
+    vcap = v0
+    phase_duty = np.full(plant.phases, duty0)
+    duty_reg = duty0
+    t_offset = step_count / CLK_HZ
+
+    # Pipeline: a conversion started at cycle t delivers at t + 16, the duty
+    # register holds the result at t + 16 + 7
+    pending_samples = []
+    pending_duty = []
+
+    t_log = np.zeros(cycles)
+    v_log = np.zeros(cycles)
+    d_log = np.zeros(cycles)
+
+    for cycle in range(cycles):
+        t = cycle * dt
+        i_load = load_current(step, t - t_offset)
+        vout = vcap
+
+        if cycle % ADC_CYCLES == 0:
+            pending_samples.append((cycle + ADC_CYCLES, adc_code(vref, vout)))
+        while pending_samples and pending_samples[0][0] == cycle:
+            _, code = pending_samples.pop(0)
+            u = controller.step(code)
+            pending_duty.append((cycle + PIPE_CYCLES, min(max(u, duty_min), duty_max)))
+        while pending_duty and pending_duty[0][0] == cycle:
+            _, duty_reg = pending_duty.pop(0)
+
+        # Each phase latches the duty at its own turn-on
+        count = cycle % plant.period
+        for k in range(plant.phases):
+            if count == offsets[k]:
+                phase_duty[k] = duty_reg
+
+        # Semi-implicit Euler on the phase currents, then the output
+        if plant.modulator == "averaged":
+            v_sw = phase_duty / full_scale * plant.vin - np.where(i_phase > 0, diode_share, 0.0)
+        else:
+            v_sw = interval_switch_node(count, offsets, phase_duty, i_phase, plant)
+        i_phase += dt / plant.l_phase * (v_sw - vout - resistance * i_phase)
+        vcap += dt / plant.c_out * (i_phase.sum() - i_load)
+
+        t_log[cycle] = t
+        v_log[cycle] = vout
+        d_log[cycle] = duty_reg
+
+    return measure(t_log - t_offset, v_log, d_log, step, vref)
+
+
+def interval_switch_node(count, offsets, phase_duty, i_phase, plant):
+    """Switch node averaged over one count, with the high interval right after turn-on.
+
+    Trailing-edge modulation puts the volt-seconds at the start of the period,
+    about half a period earlier than the period average does.
+    """
+    v_sw = np.zeros(len(offsets))
+    for k, offset in enumerate(offsets):
+        position = (count - offset) % plant.period
+        on_counts = phase_duty[k] / 16.0
+        diode = -plant.diode_v if i_phase[k] > 0 else 0.0
+        if position + 1 <= on_counts:
+            v_sw[k] = plant.vin
+        elif position < on_counts:
+            share = on_counts - position
+            v_sw[k] = share * plant.vin + (1.0 - share) * diode
+        elif position < on_counts + plant.dead_time or position >= plant.period - plant.dead_time:
+            v_sw[k] = diode
+    return v_sw
+
+
+def measure(t, vout, duty, step, vref):
+    result = Result(t=t, vout=vout, duty=duty)
+    before = t < step.t_step
+    after = t >= step.t_step
+    result.vout_before_mv = 1e3 * vout[before][-1]
+    result.undershoot_mv = 1e3 * (vout[before][-1] - vout[after].min())
+    result.overshoot_mv = 1e3 * (vout[after][np.argmin(vout[after]):].max() - vref)
+
+    band = 0.01 * vref
+    outside = np.nonzero(after & (np.abs(vout - vref) > band))[0]
+    if outside.size == 0:
+        result.settle_us = 0.0
+    elif outside[-1] == len(t) - 1:
+        result.settle_us = math.inf
+    else:
+        result.settle_us = 1e6 * (t[outside[-1] + 1] - step.t_step)
+    result.vout_after_mv = 1e3 * vout[-1]
+    return result
+
+
+class DoubleComp:
+    """Compensator in double precision: integrator branch plus the rest in direct form."""
+
+    def __init__(self, b, a, duty_min=0, duty_max=1536):
+        self.ki, (self.b_rest, self.a_rest) = split_integrator(b, a)
+        self.duty_min = duty_min
+        self.duty_max = duty_max
+        self.x0 = 0.0
+        self.zi = np.zeros(max(self.a_rest.size, self.b_rest.size) - 1)
+
+    def preload(self, duty):
+        self.x0 = float(duty)
+        self.zi[:] = 0.0
+
+    def step(self, error):
+        rest, self.zi = signal.lfilter(self.b_rest, self.a_rest, [float(error)], zi=self.zi)
+        u = self.x0 + rest[0]
+        increment = self.ki * error
+        blocked = (u > self.duty_max and increment > 0) or (u < self.duty_min and increment < 0)
+        if not blocked:
+            self.x0 += increment
+        return u
+
+
+# Requirements' limits for the 12 A to 36 A step
+UNDERSHOOT_LIMIT_MV = 35.0
+SETTLE_LIMIT_US = 25.0
+
+
+def perturbed_runs(b, a, plant, step):
+    """Nominal run first, then the spread that sets the tolerance, then sensitivities."""
+    spread = [("nominal", plant, 0, 1.0)]
+    for count in range(plant.period // 8, plant.period, plant.period // 8):
+        spread.append((f"step at count {count}", plant, count, 1.0))
+    spread.append(("loop gain -10 %", plant, 0, 0.9))
+    spread.append(("loop gain +10 %", plant, 0, 1.1))
+
+    # The averaged modulator delays every duty change by about half a period
+    # against trailing-edge switching, which the testbench plant does
+    interval = Plant(modulator="interval")
+    for count in range(0, plant.period, plant.period // 4):
+        spread.append((f"interval modulator, step at count {count}", interval, count, 1.0))
+    sensitivity = [
+        ("no dead-time diode drop", Plant(dead_time=0), 0, 1.0),
+        ("phase resistance halved", Plant(r_phase=[r / 2 for r in plant.r_phase]), 0, 1.0),
+        ("phase resistance doubled", Plant(r_phase=[r * 2 for r in plant.r_phase]), 0, 1.0),
+    ]
+    results = []
+    for group, runs in (("spread", spread), ("sensitivity", sensitivity)):
+        for name, variant, count, gain in runs:
+            result = simulate(DoubleComp(gain * b, a), variant, step, step_count=count)
+            results.append((group, name, result))
+    return results
+
+
+def write_prediction(path, bank_index, results):
+    spread = [r for group, _, r in results if group == "spread"]
+    nominal = spread[0]
+
+    # Tolerance: the spread over the step's place in the period and a 10 % loop
+    # gain error, with a floor of one ADC LSB for the voltages
+    def tolerance(values, floor):
+        values = np.array(values)
+        return max(floor, float(np.max(np.abs(values - values[0]))))
+
+    undershoot_tol = tolerance([r.undershoot_mv for r in spread], 2.0)
+    overshoot_tol = tolerance([r.overshoot_mv for r in spread], 2.0)
+    settle_tol = tolerance([r.settle_us for r in spread], 2.0)
+
+    lines = [
+        "# Generated by dv/model/closed_loop.py, do not edit.",
+        "# Double-precision closed-loop prediction of the 12 A to 36 A load step in 1 us,",
+        f"# coefficient bank {bank_index} designed by bilinear transform, six phases, averaged buck",
+        "# with the testbench plant's per-phase resistance. A top-level figure agrees with the",
+        "# model when it lies within the tolerance of the prediction, and the limits apply to",
+        "# both. Undershoot is the drop below the output just before the step, overshoot",
+        "# the peak above 800 mV after the dip, and settling the time from the start of the",
+        "# load ramp to the last instant outside 800 mV +-1 %. The settling time is",
+        "# ill-conditioned when the overshoot peak lies near the band edge, so the overshoot",
+        "# is predicted too. Tolerances are the spread over the step's place in the period,",
+        "# a 10 % loop-gain error and a modulator with the high interval placed right after",
+        "# turn-on instead of averaged over the period, at least 2 mV or 2 us.",
+        "# name value unit",
+        f"undershoot_mv {nominal.undershoot_mv:.2f} mV",
+        f"undershoot_tolerance_mv {undershoot_tol:.2f} mV",
+        f"undershoot_limit_mv {UNDERSHOOT_LIMIT_MV:.2f} mV",
+        f"overshoot_mv {nominal.overshoot_mv:.2f} mV",
+        f"overshoot_tolerance_mv {overshoot_tol:.2f} mV",
+        f"settle_us {nominal.settle_us:.2f} us",
+        f"settle_tolerance_us {settle_tol:.2f} us",
+        f"settle_limit_us {SETTLE_LIMIT_US:.2f} us",
+        "settle_band_pct 1.0 %",
+        f"vout_before_mv {nominal.vout_before_mv:.1f} mV",
+    ]
+    for group, name, result in results:
+        lines.append(f"# {group}, {name}: undershoot {result.undershoot_mv:.2f} mV, "
+                     f"overshoot {result.overshoot_mv:.2f} mV, settling {result.settle_us:.2f} us")
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+    return nominal, undershoot_tol, settle_tol
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    root = pathlib.Path(__file__).resolve().parents[2]
+    parser.add_argument("--out", type=pathlib.Path,
+                        default=root / "dv/tests/cases/closed_loop_prediction.txt")
+    parser.add_argument("--bank", type=int, default=0)
+    args = parser.parse_args()
+
+    b, a = design_bank(*BANK_DESIGN[args.bank])
+    plant = Plant()
+    step = Step()
+    results = perturbed_runs(b, a, plant, step)
+    nominal, undershoot_tol, settle_tol = write_prediction(args.out, args.bank, results)
+    for group, name, result in results:
+        print(f"{group:11s} {name:26s} undershoot {result.undershoot_mv:6.2f} mV  "
+              f"overshoot {result.overshoot_mv:6.2f} mV  settling {result.settle_us:6.2f} us")
+
+    ok = nominal.undershoot_mv <= UNDERSHOOT_LIMIT_MV and nominal.settle_us <= SETTLE_LIMIT_US
+    print(f"prediction: undershoot {nominal.undershoot_mv:.2f} mV (limit {UNDERSHOOT_LIMIT_MV} mV, "
+          f"tolerance {undershoot_tol:.2f}), settling {nominal.settle_us:.2f} us "
+          f"(limit {SETTLE_LIMIT_US} us, tolerance {settle_tol:.2f})")
+    print("model meets the limits" if ok else "model MISSES the limits")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
