@@ -366,10 +366,12 @@ registered at the end of the cycle in which it is taken.
      - state sum recomputed
 
 A sample starts the schedule when ``adc_valid`` is high in a cycle in which
-the schedule is idle or in its cycle 11. A sample that arrives earlier still
-passes through the spike filter and ``vloop_all_err_s2``, but the
-compensator skips it. At the nominal 16 cycles between samples every sample
-starts the schedule.
+the schedule is idle or in its cycle 11. A sample that is dropped in its cycle
+k (see Hold) frees the schedule from cycle k + 1, and a sample that is not
+admitted in cycle 2 frees it from cycle 3. A sample that arrives while the
+schedule is busy still passes through the spike filter and
+``vloop_all_err_s2``, but the compensator skips it. At the nominal 16 cycles
+between samples every sample starts the schedule.
 
 Hold
 ~~~~

@@ -146,6 +146,19 @@ package tb_comp_pkg;
       return 1'b0;
     endfunction
 
+    // First cycle in which the schedule takes a new sample after the one that
+    // started in cycle first: a drop in its cycle k frees it from cycle k + 1,
+    // a sample not admitted in cycle 2 from cycle 3, otherwise from cycle 11
+    function longint schedule_free(longint first);
+      sample_rec_t s;
+      s = samples[first];
+      for (int k = 1; k <= 10; k++) begin
+        if (blocked(first + k)) return first + k + 1;
+        if (k == 2 && !s.filtered.valid) return first + 3;
+      end
+      return first + 11;
+    endfunction
+
     function logic admitted(sample_rec_t s);
       return s.started && s.filtered.valid && !blocked_range(s.start + 1, s.start + 2);
     endfunction
@@ -263,7 +276,7 @@ package tb_comp_pkg;
         transaction_t t;
         s.start = c;
         s.value = o.adc_error;
-        s.started = (c - last_start) >= 11;
+        s.started = !samples.exists(last_start) || (c >= schedule_free(last_start));
         s.filtered = '0;
         s.error = 0;
         s.committed = 1'b0;
