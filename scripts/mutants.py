@@ -2,16 +2,20 @@
 """Draw one-line RTL faults into dv/mutants/mutants.tsv, or run them on copies."""
 
 import argparse
+import hashlib
 import json
+import os
 import re
 import shutil
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv/mutants/mutants.tsv")
 WAIVERS = Path("dv/mutants/waivers.txt")
+MAX_WAIVERS = 2
 SEED = Path("scripts/mutants.seed")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 HEADER = (
@@ -131,12 +135,10 @@ def read_table(root):
     return rows
 
 
-def candidates(root, unit, tests):
+def candidates(root, unit):
     """Lines of a unit's RTL that take at least one operator, as (file, line, text)."""
     found = []
     for path in sorted((root / "rtl" / unit).glob("*.sv")):
-        if test_for(tests, path.name) is None:
-            continue
         relative = path.relative_to(root).as_posix()
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             text = raw.strip()
@@ -147,32 +149,65 @@ def candidates(root, unit, tests):
     return found
 
 
-def test_for(tests, file_name):
-    """The test of a file: FILE=TEST entries first, then a lone TEST for every file."""
+def listed_tests(root):
+    """Every test name registered in a tests.txt under dv/."""
+    names = set()
+    for listing in (root / "dv").glob("**/tests.txt"):
+        for line in listing.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                names.add(words[0])
+    return names
+
+
+def test_for(tests, file, line):
+    """The test of a line: FILE:LINE=TEST, then FILE=TEST, then a lone TEST."""
+    name = Path(file).name
+    by_key = dict(entry.split("=", 1) for entry in tests if "=" in entry)
     plain = [entry for entry in tests if "=" not in entry]
-    for entry in tests:
-        if "=" in entry and entry.split("=", 1)[0] == file_name:
-            return entry.split("=", 1)[1]
+    for key in (f"{name}:{line}", f"{file}:{line}", name, file):
+        if key in by_key:
+            return by_key[key]
     return plain[0] if plain else None
+
+
+def random_bytes(root, unit, size=1 << 16):
+    """Bytes for shuf, hashed from the seed text and the unit name.
+
+    shuf takes its random source byte by byte, and the seed file is hex text,
+    so we never pass it directly. Its 17 distinct byte values would bias every
+    pick, and one stream for all units would pick the same positions in each.
+    """
+    seed = (root / SEED).read_bytes()
+    blocks = []
+    for counter in range(size // 32):
+        blocks.append(hashlib.sha256(seed + unit.encode() + counter.to_bytes(4, "big")).digest())
+    return b"".join(blocks)
 
 
 def draw(args):
     root = args.root
     rows = read_table(root)
     taken = {(row["file"], int(row["line"])) for row in rows}
-    pool = candidates(root, args.unit, args.test)
+    pool = candidates(root, args.unit)
     if not pool:
         raise SystemExit(f"no candidate lines in rtl/{args.unit}")
 
     # Permute with shuf and a committed random source, so a draw is repeatable
     listing = "\n".join(f"{file}:{line}" for file, line, _ in pool) + "\n"
-    shuffled = subprocess.run(
-        ["shuf", f"--random-source={root / SEED}"], input=listing, text=True,
-        capture_output=True, check=True).stdout.split()
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(random_bytes(root, args.unit))
+        source.flush()
+        shuffled = subprocess.run(
+            ["shuf", f"--random-source={source.name}"], input=listing, text=True,
+            capture_output=True, check=True).stdout.split()
     by_key = {f"{file}:{line}": (file, line, text) for file, line, text in pool}
 
-    want_control = (args.count + 1) // 2
-    want_data = args.count // 2
+    # Half of the whole table is control logic, so balance this draw against the rows
+    # already there rather than rounding up in every unit
+    have_control = sum(1 for row in rows if is_control_line(row["old"]))
+    want_control = min(args.count, max(0, (len(rows) + args.count + 1) // 2 - have_control))
+    want_data = args.count - want_control
     chosen = []
     for key in shuffled:
         file, line, text = by_key[key]
@@ -192,6 +227,24 @@ def draw(args):
         raise SystemExit(f"rtl/{args.unit} has too few candidate lines")
 
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+    known = listed_tests(root)
+    drawn = []
+    for offset, (file, line, text) in enumerate(chosen):
+        applicable = [operator for operator in OPERATORS if operator(text)]
+        operator = applicable[(next_id + offset) % len(applicable)]
+        drawn.append([f"M{next_id + offset:03d}", args.unit, file, str(line), text,
+                      operator(text), test_for(args.test, file, line)])
+
+    # A row must name a registered test before anything is written
+    missing = [row for row in drawn if row[6] is None or row[6] not in known]
+    if args.dry_run or missing:
+        for row in drawn:
+            print(("drawn " if row not in missing else "no test ") + " | ".join(map(str, row)))
+        if missing:
+            raise SystemExit("give a registered test for every drawn line "
+                             "(TEST, FILE=TEST or FILE:LINE=TEST); nothing was written")
+        return 0
+
     path = root / TABLE
     path.parent.mkdir(parents=True, exist_ok=True)
     new_file = not path.exists()
@@ -199,14 +252,9 @@ def draw(args):
         if new_file:
             table.write(HEADER)
             table.write("\t".join(COLUMNS) + "\n")
-        for file, line, text in chosen:
-            applicable = [operator for operator in OPERATORS if operator(text)]
-            operator = applicable[next_id % len(applicable)]
-            row = [f"M{next_id:03d}", args.unit, file, str(line), text, operator(text),
-                   test_for(args.test, Path(file).name)]
+        for row in drawn:
             table.write("\t".join(row) + "\n")
             print("added " + " | ".join(row))
-            next_id += 1
     return 0
 
 
@@ -227,6 +275,30 @@ def apply_mutant(copy_root, row):
     return None
 
 
+def fresh_copy(root, copy_root):
+    if copy_root.exists():
+        shutil.rmtree(copy_root)
+    copy_root.mkdir(parents=True)
+    shutil.copytree(root / "rtl", copy_root / "rtl")
+    shutil.copytree(root / "dv", copy_root / "dv")
+
+
+def run_tests(args, copy_root, tests, jobs=1):
+    """Run tests on a copy and return the kind of each result by test name."""
+    summary = copy_root / "summary.json"
+    subprocess.run(
+        [sys.executable, str(args.root / "scripts" / "run_tests.py"), "--sim", args.sim,
+         "--root", str(copy_root), "--build", str(copy_root / "build"),
+         "--only", *tests, "--jobs", str(jobs), "--timeout", str(args.timeout),
+         "--summary", str(summary)],
+        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    try:
+        return {result["name"]: result["kind"]
+                for result in json.loads(summary.read_text())["results"]}
+    except (OSError, ValueError, KeyError, TypeError):
+        return {}
+
+
 def run(args):
     root = args.root
     rows = read_table(root)
@@ -244,30 +316,27 @@ def run(args):
                 waivers[match.group(1)] = match.group(2)
 
     build = args.build.resolve()
+
+    # Every named test must pass on the design itself, or its failure would count as a kill
+    baseline = build / "baseline"
+    fresh_copy(root, baseline)
+    tests = sorted({row["test"] for row in rows})
+    clean = run_tests(args, baseline, tests, jobs=os.cpu_count() or 1)
+    for test in tests:
+        if clean.get(test) != "pass":
+            print(f"baseline {test}: {clean.get(test, 'no result')}", flush=True)
+
     outcomes = {}
     for row in rows:
         copy_root = build / row["id"]
-        if copy_root.exists():
-            shutil.rmtree(copy_root)
-        copy_root.mkdir(parents=True)
-        shutil.copytree(root / "rtl", copy_root / "rtl")
-        shutil.copytree(root / "dv", copy_root / "dv")
+        fresh_copy(root, copy_root)
         problem = apply_mutant(copy_root, row)
         if problem:
             outcomes[row["id"]] = problem
+        elif clean.get(row["test"]) != "pass":
+            outcomes[row["id"]] = "test fails unmutated"
         else:
-            summary = copy_root / "summary.json"
-            subprocess.run(
-                [sys.executable, str(root / "scripts" / "run_tests.py"), "--sim", args.sim,
-                 "--root", str(copy_root), "--build", str(copy_root / "build"),
-                 "--only", row["test"], "--jobs", "1", "--timeout", str(args.timeout),
-                 "--summary", str(summary)],
-                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
-            try:
-                result = json.loads(summary.read_text())["results"][0]
-                kind = result["kind"]
-            except (OSError, ValueError, KeyError, IndexError):
-                kind = "no result"
+            kind = run_tests(args, copy_root, [row["test"]]).get(row["test"], "no result")
             outcomes[row["id"]] = {
                 "run": "killed",
                 "pass": "survived",
@@ -281,6 +350,9 @@ def run(args):
     killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
     failed = sum(1 for mutant, outcome in outcomes.items()
                  if outcome != "killed" and mutant not in waivers)
+    if len(waivers) > MAX_WAIVERS:
+        print(f"ERROR {len(waivers)} waivers in {WAIVERS}, at most {MAX_WAIVERS} are allowed")
+        failed += 1
     print(f"{killed} killed, {len(outcomes) - killed} not killed, "
           f"{len([m for m in outcomes if m in waivers])} waived")
     print(f"{killed} passed, {failed} failed")
@@ -295,7 +367,10 @@ def main():
     draw_parser.add_argument("--unit", required=True, help="folder under rtl/")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True, nargs="+",
-                             help="test that must catch the rows, or FILE=TEST per file")
+                             help="test that must catch the rows: TEST, FILE=TEST or "
+                             "FILE:LINE=TEST, the most specific one applies")
+    draw_parser.add_argument("--dry-run", action="store_true",
+                             help="print the rows that the draw adds and write nothing")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--sim", required=True, help="simulator wrapper")
     run_parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
