@@ -11,6 +11,9 @@ module tk_vloop_tb;
   localparam int PRELOAD_LATENCY = 2;
   localparam int Q16 = 65536;
   localparam int WATCHDOG_CYCLES = 4_000_000;
+  // One cycle longer than the 192-count period, so the ticks walk through
+  // every step of the 16-cycle sample schedule
+  localparam int TICK_SPACING = 193;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -102,6 +105,8 @@ module tk_vloop_tb;
   int within_one = 0;
   longint worst_q16 = 0;
   int last_duty = 0;
+  int samples_sent = 0;
+  int avp_offset = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -148,6 +153,7 @@ module tk_vloop_tb;
                              input bit compare = 1'b0, input int exact = -1);
     adc_valid = 1'b1;
     adc_error = adc_err_t'(value);
+    samples_sent++;
     if (expect_duty) begin
       expected.push_back('{due: cycle + OUT_LATENCY, compare: compare, ref_q16: ref_q16,
                          exact: exact});
@@ -241,7 +247,7 @@ module tk_vloop_tb;
         if ($fgets(line, fd) == 0 || $sscanf(line, "%d %d", value, ref_q16) != 2) begin
           $fatal(1, "TEST FAILED: vector %0d ends early", index);
         end
-        send_sample(value, 1'b1, ref_q16, 1'b1);
+        send_sample(value + avp_offset, 1'b1, ref_q16, 1'b1);
         idle_cycles(SAMPLE_CYCLES - 1);
       end
       drain();
@@ -523,6 +529,71 @@ module tk_vloop_tb;
     drain();
   endtask
 
+  // Open-loop vectors under a constant AVP correction, with period ticks
+  task automatic test_avp_open_loop(input int bank);
+    bit ticking;
+
+    // Gain 0.5 ADC LSB per 50 mA at 5 A: P = 16384 * 100 and rnd(P, 15) = 50,
+    // so every sample is raised by 50 and e[n] is the vector's own error
+    cfg.avp_en = 1'b1;
+    cfg.avp_gain = 18'h08000;
+    itotal = 13'sd100;
+    tick();
+    idle_cycles(8);
+    avp_offset = 50;
+
+    ticking = 1'b1;
+    fork
+      begin
+        while (ticking) begin
+          idle_cycles(TICK_SPACING - 1);
+          tick();
+        end
+      end
+      begin
+        test_open_loop(bank);
+        ticking = 1'b0;
+      end
+    join
+  endtask
+
+  // Saturation count from reset through full-scale drives into both clamps
+  task automatic test_sat_count();
+    bit watching;
+    int first;
+    int left;
+
+    if (status.sat_count != 0) fail($sformatf("sat_count %0d after reset", status.sat_count));
+    watching = 1'b1;
+    fork
+      begin
+        int previous;
+        int count;
+        previous = 0;
+        while (watching) begin
+          @(negedge clk);
+          count = int'(status.sat_count);
+          if (count < previous || count > previous + 1 || count > samples_sent) begin
+            fail($sformatf("sat_count went from %0d to %0d after %0d samples", previous, count,
+                           samples_sent));
+            break;
+          end
+          previous = count;
+        end
+      end
+      begin
+        preload(768);
+        idle_cycles(4);
+        drive(255, 300, 1536, first, left);
+        drive(-256, 300, 0, first, left);
+        drain();
+        watching = 1'b0;
+      end
+    join
+    $display("saturation count %0d after %0d samples", status.sat_count, samples_sent);
+    if (status.sat_count == 0) fail("the full-scale drives never saturated an adder");
+  endtask
+
   // Hold in each cycle of a sample, gating under the phase manager's hold, preloads
   task automatic test_hold();
     int gate_cycles;
@@ -595,6 +666,8 @@ module tk_vloop_tb;
       "reseed": test_reseed();
       "hold": test_hold();
       "avp": test_avp();
+      "avp_open_loop": test_avp_open_loop(bank);
+      "sat_count": test_sat_count();
       default: $fatal(1, "TEST FAILED: unknown test %s", test);
     endcase
     drain();
