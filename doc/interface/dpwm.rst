@@ -1,0 +1,461 @@
+DPWM and interleaver
+--------------------
+
+The DPWM (``tk_dpwm``) turns the loop's common duty word into one pulse train
+per channel. A duty mixer adds each channel's balance trim and writes the
+channel duty registers. A master counter, which is the same for every
+channel, runs from 0 to PERIOD - 1, and an offset table places each switching
+channel's turn-on at k * PERIOD / N behind it. Each channel then runs its own
+period counter, a trailing-edge modulator with sigma-delta dither and dead
+time, an output guard and a drive gate.
+
+We modulate the trailing edge, so the high-side pulse starts at a fixed
+point of the channel's own period and the on-time decides where it ends. The
+on-time is latched once per period, at the period start, from the duty
+register. It is the integer part of the duty word plus the carry of a 4-bit
+sigma-delta accumulator fed with the fraction, which gives an average
+resolution of 1/16 count (0.78125 ns) over 16 periods.
+
+Cycle numbers below refer to ``clk``. "The pins" are ``stage_pwm`` and
+``stage_pwm_en`` of one channel. A channel is "high" when both are 1, "low"
+when ``stage_pwm_en`` is 1 and ``stage_pwm`` is 0, and "tri-stated" when
+``stage_pwm_en`` is 0 (``stage_pwm`` is then 0 too).
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg_dpwm_cfg``
+     - in
+     - ``period``, ``dead_time``, ``min_on``, ``min_off``, ``dither_en``
+   * - ``vloop_dpwm_duty_s6``
+     - in
+     - Duty update ``{valid, duty}`` from the voltage loop
+   * - ``pm_all_role``
+     - in
+     - Role of every channel
+   * - ``pm_all_bias_en``
+     - in
+     - Bias enable of every channel, as driven to the stages
+   * - ``pm_dpwm_n_active``
+     - in
+     - N, the number of ACTIVE and JOINING channels
+   * - ``pm_dpwm_ctrl``
+     - in
+     - ``skip_mode``, ``skip_fire``, ``skip_on``, ``join_valid``,
+       ``join_duty``
+   * - ``bal_dpwm_trim``
+     - in
+     - Signed trim of every channel, in duty LSB
+   * - ``bal_dpwm_oc_fast``, ``bal_dpwm_neg_limit``, ``bal_dpwm_izero``
+     - in
+     - Per-channel levels from the latest current sample
+   * - ``trans_all_ctrl``
+     - in
+     - Uses ``allon`` and ``blank``
+   * - ``prot_all_ctrl``
+     - in
+     - Uses ``shutdown`` and ``ov_hold``
+   * - ``seq_all_ctrl``
+     - in
+     - Uses ``run`` and ``diode_emul``
+   * - ``sync_all_ready``
+     - in
+     - Synchronized ready of every stage
+   * - ``own_all_drive``
+     - in
+     - High while this controller owns the drive
+   * - ``stage_pwm``, ``stage_pwm_en``
+     - out
+     - Channel pins, the guard's registered level gated by the drive gate
+       in the same cycle
+   * - ``dpwm_all_period_tick``
+     - out
+     - High in every cycle in which the master count is 0
+   * - ``dpwm_all_chan_duty``
+     - out
+     - The channel duty registers
+   * - ``dpwm_all_switching``
+     - out
+     - Channel was high in its current or its previous period
+   * - ``dpwm_scrub_tmr_err``
+     - out
+     - OR of the disagreement flags of the unit's voted registers,
+       registered
+
+Every output except ``stage_pwm`` and ``stage_pwm_en`` is a flop output.
+
+Configuration limits
+~~~~~~~~~~~~~~~~~~~~
+
+The configuration is registered once inside the unit, so a change acts one
+cycle later. A ``period`` below 96 is taken as 96. The unit uses two derived
+values, where P is the period and D the dead time:
+
+- ``min_off_eff`` = max(``min_off``, D)
+- ``on_max`` = P - 2 D - ``min_off_eff`` - 2
+
+``on_max`` leaves room in every period for both dead times, the minimum
+off-time and one count of dither on the turn-on.
+
+Duty mixer
+~~~~~~~~~~
+
+In the cycle after ``vloop_dpwm_duty_s6.valid`` (cycle 7 of the main path)
+every channel's duty register is written with
+
+  duty_k = clamp(u + trim_k, 0, 4095)
+
+where u is the duty word of the update. For a JOINING channel, while
+``join_valid`` is high, duty_k is then limited to at most ``join_duty``. The
+registers hold their value in every other cycle. Balance sends a zero trim
+for channels that are not ACTIVE.
+
+Master counter and offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The master counter counts 0, 1, ..., P - 1 and wraps. ``dpwm_all_period_tick``
+is high while it is 0. When P changes, a count at or above the new P - 1
+wraps to 0 in the next cycle.
+
+The switching channels are the ACTIVE and JOINING ones. They take positions
+0 to N - 1 in channel order, and the channel at position k gets the offset
+
+  offset_k = (k * P * R_N + 2048) >> 12
+
+in sixteenths of a count, where R_N is 1/N with 16 fractional bits, rounded
+(65536, 32768, 21845, 16384, 13107, 10923, 9362 and 8192 for N = 1 to 8).
+This is k * P / N rounded to 1/16 count, within 0.6 of a sixteenth. So
+192 / 6 gives exactly 32 and 192 / 7 gives 27.4375. N is
+``pm_dpwm_n_active`` limited to 1 to ``NUM_CH``, and a position past N - 1
+takes the offset of position N - 1. A channel that does not switch gets the
+offset of the next position.
+
+The offset table is rewritten by a small sequencer. A change of N, of P or of
+the set of switching channels starts it in the next cycle, and every entry
+holds its new value within 11 cycles of the change. The sequencer also
+rewrites the table every 4,064 cycles when nothing changes, because N can
+stay the same for days and an upset table entry must not stay. An upset entry
+is therefore repaired within 4,096 cycles. The sequencer's state, its refresh
+timer and its copies of N, P and the channel set are voted. The table itself
+is not.
+
+Channel period
+~~~~~~~~~~~~~~
+
+Every channel has its own period counter. The cycle in which it is 0 is the
+channel's period start, and the counter then counts up by one per cycle. At
+each period start the channel latches a start value s for its next period
+start. s is the integer part of its offset plus the carry of a second 4-bit
+accumulator that adds the offset's fraction at every period start, so the
+average of s is exactly the table offset.
+
+The next period start is the cycle after the first cycle in which both hold:
+
+- the master count equals s and the channel's counter is at least P / 2
+  (rounded down), or such a match has already happened in this period
+- the channel's counter has reached its earliest restart value, which is the
+  latched on-time plus ``min_off_eff`` (``min_off_eff`` alone in a period
+  without a pulse).
+
+A counter that reaches 511 restarts as well, which can only happen after an
+upset of the offset table or when PERIOD drops below the latched start
+value. The P / 2 rule takes every change of offset the nearer way, so a new
+offset is adopted at the next period start by stretching or shortening that
+period's off-time by up to P / 2. The on-time is never cut, and the earliest restart value keeps the gap
+to the next pulse at or above ``min_off_eff``. In steady state the channel
+therefore starts its period in the cycle after the master count equals s, and
+a channel at offset 0 starts in the cycle after ``dpwm_all_period_tick``.
+
+On-time and dither
+~~~~~~~~~~~~~~~~~~
+
+The on-time of a period is taken from the duty register as it stands three
+cycles before the period start. With d the duty word, a the channel's dither
+accumulator and f = d[3:0] when ``dither_en`` is set (0 otherwise):
+
+- c = 1 when a + f >= 16, else 0, and a becomes (a + f) mod 16
+- the raw on-time is d[11:4] + c
+- a raw on-time of 0 gives no pulse, and any other is limited to
+  max(raw, ``min_on``) and then to at most ``on_max``
+
+The accumulator is reset to 0 and moves only at period starts at which the
+channel switches and is not pulse skipping. Over any 16 consecutive such
+periods with the same d the on-times add up to exactly 16 d[11:4] + f, so
+the average is d / 16 counts.
+
+Pin sequence
+~~~~~~~~~~~~
+
+The pins follow the channel counter with one cycle of latency. With the
+period start in cycle C, on-time t and dead time D, a switching channel is
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cycles
+     - Pins
+   * - C + 1 to C + D
+     - tri-stated (leading dead time)
+   * - C + D + 1 to C + D + t
+     - high
+   * - next D cycles
+     - tri-stated (trailing dead time)
+   * - then until the next period's leading dead time
+     - low, or tri-stated in diode emulation
+   * - the whole period when t = 0 (no pulse)
+     - low, or tri-stated in diode emulation
+
+Diode emulation is on while ``seq_all_ctrl.diode_emul`` or ``skip_mode`` is
+high, or the channel is JOINING. The low side then turns to tri-state two
+cycles after a cycle in which the channel is low and ``bal_dpwm_izero`` is
+high, and it stays tri-stated until the next high interval. A period without
+a pulse keeps a tri-stated low side tri-stated, and so does a channel whose
+first switching period has no pulse, so the low FET is never turned on into
+zero current.
+
+Output guard
+~~~~~~~~~~~~
+
+The guard is the last stage of every channel. It holds the channel's level in
+a voted register with two run counters and enforces, whatever its inputs do:
+
+- every high interval lasts at least ``min_on`` counts
+- every interval between two high intervals lasts at least ``min_off``
+  counts
+- a high interval is entered only from a tri-state interval of at least D
+  counts, and is always left into tri-state when D is not 0
+- a tri-state interval ends in the low side only after D counts
+
+Only a cut ends a high interval early. The cut causes are a closed drive
+gate, ``prot_all_ctrl.shutdown`` and ``bal_dpwm_neg_limit``. The first cycle
+after a cut cause is seen is tri-stated, and a closed drive gate tri-states
+the pins in the same cycle. After reset the guard counts the gap from the end
+of reset, so the first pulse also waits ``min_off`` counts.
+
+Drive gate
+~~~~~~~~~~
+
+Behind the guard, the drive gate forces both pins low unless all of these
+hold in the same cycle:
+
+- the role is ACTIVE, JOINING or SHED
+- ``sync_all_ready`` is high
+- ``pm_all_bias_en`` is high now and was high in the previous cycle
+- ``own_all_drive`` is high
+
+A closed gate also counts as a cut, so the channel stops switching and
+starts again only at a period start.
+
+Role and mode changes
+~~~~~~~~~~~~~~~~~~~~~
+
+At each period start the channel decides whether it switches in the new
+period. It does when its role is ACTIVE or JOINING, ``seq_all_ctrl.run`` is
+high, the drive gate is open and ``shutdown`` is low. The decision is taken in
+the cycle before the period start, together with ``skip_fire``, so joining,
+adding a phase, shedding and a low ``run`` take effect at the channel's own
+period start and never cut or start a pulse in the middle of a period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Change
+     - Effect
+   * - SPARE or WAKING to JOINING, SHED to ACTIVE
+     - First pulse at the channel's next period start, full width
+   * - ACTIVE to SHED, ``run`` low
+     - The running period completes, tri-stated from the next period start
+   * - ready or bias high again
+     - Switching resumes at the next period start
+   * - RETIRED (or any role but ACTIVE, JOINING and SHED), ready low, bias
+       low, ownership lost
+     - Tri-stated in the same cycle by the drive gate
+   * - ``shutdown``
+     - Tri-stated from the next cycle, switching resumes at the first
+       period start after it falls
+   * - ``bal_dpwm_neg_limit``
+     - Tri-stated from the next cycle until the channel's next period start
+
+Overrides
+~~~~~~~~~
+
+The overrides act on the channel's request, ahead of the guard, in this
+order of priority:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - Rank
+     - Input
+     - Effect
+   * - 1
+     - cut causes
+     - Tri-state, as above
+   * - 2
+     - ``ov_hold``
+     - A switching channel goes low (after ``min_on`` and D if it was
+       high) and stays low while ``ov_hold`` is high, in diode emulation
+       too. A channel that does not switch stays tri-stated
+   * - 3
+     - ``blank``
+     - No pulse starts, and a running pulse ends once it has lasted
+       ``min_on``
+   * - 4
+     - ``oc_fast``
+     - No pulse starts, and a running pulse ends once it has lasted
+       ``min_on``. No further pulse in that period
+   * - 5
+     - ``allon``
+     - Every channel whose role is ACTIVE, JOINING or SHED, with ``run``
+       high and its gate open, goes high at once through D and the guard
+   * - 6
+     - ``skip_mode``
+     - The on-time is ``skip_on`` counts, limited as above and without
+       dither, and a pulse fires only in periods whose start saw
+       ``skip_fire`` high
+   * - 7
+     - JOINING with ``join_valid``
+     - Duty limited to ``join_duty`` by the mixer
+
+An ``allon`` or ``blank`` seen at any time in a period, and an ``oc_fast``
+seen in the cycle before the period start or during the period, block the
+channel's own pulse for the rest of that period. The channel returns to its
+own phase at its next period start, so an override never leaves a runt.
+After ``allon`` ends, a channel that does not switch in the period is
+tri-stated and a switching channel is low (tri-stated in diode emulation once
+the current reaches zero) until its next period start.
+
+Reset
+~~~~~
+
+Reset acts asynchronously on every register of the unit. From the moment
+``rst_n`` falls both pins of every channel are low, so every stage is
+tri-stated, and the duty registers, accumulators and offset table are
+cleared. After release the master counter starts from 0, the offset table is
+rewritten within 11 cycles, and a duty update in the first cycle is written
+as usual. Each channel has its first period start when the master count
+next equals 0 after its counter has passed P / 2, and its first pulse is a
+whole one.
+
+Voted state
+~~~~~~~~~~~
+
+The master counter, the derived limits, every channel's period counter,
+latched compare values and flags, every guard's level and run counters, the
+bias history of every drive gate and the offset sequencer live in
+``tk_tmr_reg``. A single upset in one copy is masked at once and repaired at
+the next clock edge, and it raises ``dpwm_scrub_tmr_err`` one cycle later.
+The duty registers, the on-time pipeline, the dither and offset accumulators
+and the offset table are not voted. An upset in the on-time pipeline can
+change the width of one pulse, still inside the guard's bounds, and an upset
+in the offset table is repaired by the next rewrite.
+
+Worked example
+~~~~~~~~~~~~~~
+
+Six channels are ACTIVE at P = 192, with D = 2, ``min_on`` = 4 and
+``min_off`` = 4, and the loop sends u = 0x1E7 (30.4375 counts) with zero
+trims. N = 6, so R_6 = 10923 and the offsets are 0, 32, 64, 96, 128 and 160
+counts exactly, with no fraction. ``on_max`` is 192 - 4 - 4 - 2 = 182.
+
+Channel 0 starts its period in the cycle after each tick (cycle C). Its pins
+are tri-stated in C + 1 and C + 2, high from C + 3, tri-stated for two counts
+after the high interval and low for the rest of the period. The fraction is
+7/16, so the dither accumulator runs 7, 14, 5, 12, 3, ... and the on-time is
+30 or 31 counts. Seven of every 16 pulses are 31 counts wide and the mean is
+30.4375 counts. Channel 1 does the same 32 counts later, channel 2 64 counts
+later, and so on.
+
+If channel 3 is retired, N drops to 5 and the table is rewritten within 11
+cycles. The remaining channels 0, 1, 2, 4 and 5 take positions 0 to 4, with
+offsets 0, 38.375, 76.8125, 115.1875 and 153.625 counts (rounded from
+k * 38.4). Channel 1 now alternates its start value between 38 and 39 so that
+its mean is 38.375. Each channel adopts its new offset at its next period
+start by lengthening that period's off-time, and no pulse is cut except the
+one channel 3 was driving when it was retired.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/dpwm``) measures every pulse at the pins and
+computes the expected values from the rules above. Its tests run in the
+``make test`` suite. The figures below were measured there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - What is checked
+     - Measured
+   * - ``dpwm_width``, ``dpwm_width_no_dither``
+     - Every pulse width against the dither model, mean of every 16
+       pulses, dead time, limits at ``min_on`` and ``on_max``
+     - Every 16-pulse mean equal to d / 16 (limited), dead time exactly D
+   * - ``dpwm_offsets``, ``dpwm_offsets_small``
+     - Mean turn-on over 32 periods for every N from 1 to ``NUM_CH`` at
+       P = 192 and P = 200, random channel sets
+     - Largest error 0.027 count against k * P / N (bound 0.0625)
+   * - ``dpwm_n_change`` (five runs, two with random configuration)
+     - 60 changes of N at random phases with random duty and a change of
+       P from 192 to 200, every pulse width exact, table rewrite time,
+       then offsets
+     - No shortened pulse, table rewritten within 11 cycles, offsets
+       within 0.027 count
+   * - ``dpwm_duty_phase``
+     - Duty updates at all 192 phases of the channel counter, every
+       width exact
+     - 196 pulses, all as specified
+   * - ``dpwm_roles``, ``dpwm_roles_small``
+     - Join, shed, add, retire, ready loss and ownership loss
+     - Join and add give full first pulses, retirement cuts at once
+   * - ``dpwm_cuts``
+     - Exact pin timing of ``neg_limit``, ``oc_fast``, ``blank``,
+       ``shutdown``, ``ov_hold``, ``allon``, ``run``, ready and bias,
+       bias rising in the cycle of the period start decision
+     - All as specified
+   * - ``dpwm_reset``
+     - Four resets asserted between clock edges in mid-traffic, a duty
+       update in the first cycle after each, every later width exact
+     - Pins low at once and during reset, all pulses after it whole
+   * - ``dpwm_example``
+     - The worked example above, before and after channel 3 is retired
+     - Offsets 32, 64, 96, 128, 160, then 38.375, 76.8125, 115.1875,
+       153.625, and 14 of 32 pulses 31 counts wide
+   * - ``dpwm_overrides`` (five runs, two with random configuration)
+     - Random streams of every override, bounds on every pulse, the
+       override rules and the drive gate
+     - No bound violated
+   * - ``dpwm_skip``
+     - Pulse skipping with random ``skip_fire`` and diode emulation
+     - A ``skip_on`` pulse in exactly the fired periods
+   * - ``dpwm_upset_counter``
+     - 80 single-bit upsets in one copy of voted registers, every width
+       exact
+     - All flagged, no pulse changed
+   * - ``dpwm_upset_table``
+     - Upset offset table entries, one just after its rewrite
+     - Repaired after at most 4,063 cycles (bound 4,096)
+
+The bound checker ``tk_dpwm_checker`` is bound to every instance and asserts
+the drive gate, ``min_on``, ``min_off``, the dead time on both sides of every
+high interval and the duty register writes.
+
+Known limitations
+~~~~~~~~~~~~~~~~~
+
+- The offsets are measured after N has settled. The phase error of a
+  channel during the two periods in which it adopts a new offset is not
+  measured.
+- The period tick flop is not voted, so an upset can give one extra tick to
+  the units that count periods.

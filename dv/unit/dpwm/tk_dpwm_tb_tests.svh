@@ -1,0 +1,1113 @@
+// Test scenarios of the DPWM unit testbench, included in tk_dpwm_tb
+
+  logic [63:0] upset_word;
+
+  // Single-bit upset in one copy of a voted register, between two edges
+  `define TB_UPSET(path) \
+      begin \
+        upset_word = 64'(path) ^ (64'd1 << (rng.next() % $bits(path))); \
+        force path = upset_word[$bits(path)-1:0]; \
+        #1 release path; \
+        @(negedge clk); \
+      end
+
+  task automatic wait_rise(int ch);
+    logic last;
+    last = stage_pwm[ch];
+    forever begin
+      @(negedge clk);
+      if (stage_pwm[ch] && !last) break;
+      last = stage_pwm[ch];
+    end
+  endtask
+
+  function automatic int first_rise_after(int ch, longint from_cycle);
+    foreach (monitor[ch].pulses[i]) begin
+      if (monitor[ch].pulses[i].rise >= from_cycle) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void set_checks(int level);
+    for (int ch = 0; ch < NUM_CH; ch++) check_level[ch] = level;
+  endfunction
+
+  // Widths, dither average and dead time under constant duty
+  task automatic width_run(int period, int dead, int min_on, int min_off, bit dither, int duty,
+                           int trim_step, int trim_first);
+    int start_index[NUM_CH];
+    reset_dut();
+    set_config(period, dead, min_on, min_off, dither);
+    for (int ch = 0; ch < NUM_CH; ch++) trim[ch] = trim_t'(trim_first + ch * trim_step);
+    run_with('1);
+    set_checks(CHECK_EXACT);
+    loop_duty = duty;
+    loop_auto = 1;
+    wait_cycles(6 * period);
+    for (int ch = 0; ch < NUM_CH; ch++) start_index[ch] = monitor[ch].pulses.size();
+    wait_cycles(36 * period);
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      int d;
+      int windows;
+      real mean;
+      real expected;
+      longint total;
+      d = model_duty[ch];
+      expected = real'(spec_limit(d >> 4));
+      if ((d >> 4) >= spec_min_on && (d >> 4) < spec_on_max()) begin
+        expected = real'(d) / 16.0;
+        if (!dither) expected = real'(d >> 4);
+      end
+      windows = 0;
+      total   = 0;
+      for (int i = start_index[ch]; i + 16 <= monitor[ch].pulses.size(); i += 16) begin
+        int sum;
+        sum = 0;
+        for (int j = 0; j < 16; j++) sum += monitor[ch].pulses[i+j].width;
+        total += sum;
+        windows++;
+        if (real'(sum) / 16.0 - expected > 1.0 / 16.0 || expected - real'(sum) / 16.0 > 1.0 / 16.0) begin
+          fail($sformatf(
+               "ch%0d: mean of 16 pulses %0.4f, expected %0.4f", ch, real'(sum) / 16.0, expected));
+        end
+      end
+      if (windows < 2) fail($sformatf("ch%0d: too few pulses", ch));
+      mean = (windows > 0) ? real'(total) / real'(16 * windows) : 0.0;
+      $display(
+          "period %0d dead %0d min_on %0d min_off %0d dither %0d ch%0d duty 0x%03h: mean high %0.4f counts over %0d periods, expected %0.4f",
+          period, dead, min_on, min_off, dither, ch, d, mean, 16 * windows, expected);
+
+      // Dead time is exact in steady state
+      for (int i = start_index[ch]; i < monitor[ch].pulses.size() - 1; i++) begin
+        if (monitor[ch].pulses[i].lead != dead || monitor[ch].pulses[i].trail != dead) begin
+          fail($sformatf(
+               "ch%0d pulse %0d: dead time %0d before and %0d after, expected %0d",
+               ch,
+               i,
+               monitor[ch].pulses[i].lead,
+               monitor[ch].pulses[i].trail,
+               dead
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_width();
+    int dither;
+    if (!$value$plusargs("dither=%d", dither)) dither = 1;
+    width_run(192, 2, 4, 4, dither[0], 30 * 16 + 7, 37, -100);
+    // Duties under min_on and over the on-time limit
+    width_run(150, 5, 10, 12, dither[0], 60 * 16 + 3, -310, 1300);
+  endtask
+
+  // Offsets at the pins for every N
+  task automatic test_offsets();
+    int periods[2];
+    periods[0] = 192;
+    if (!$value$plusargs("period=%d", periods[1])) periods[1] = 200;
+    foreach (periods[i]) begin
+      reset_dut();
+      set_config(periods[i], 2, 4, 4, 1'b1);
+      loop_duty = 22 * 16 + 11;
+      loop_auto = 1;
+      set_checks(CHECK_EXACT);
+      for (int n = 1; n <= NUM_CH; n++) begin
+        logic [NUM_CH-1:0] mask;
+        longint settled;
+        mask = random_mask(n);
+        run_with(mask);
+        wait_cycles(6 * periods[i]);
+        settled = cycle;
+        wait_cycles(36 * periods[i]);
+        measure_offsets(mask, settled, $sformatf("period %0d", periods[i]));
+      end
+    end
+  endtask
+
+  // Cycles until every switching channel's table entry is within 1/16 count
+  // of k * P / N, polled from the cycle in which the new inputs are seen
+  int table_worst;
+
+  task automatic time_table(logic [NUM_CH-1:0] mask);
+    int n;
+    int settled_after;
+    n = $countones(mask);
+    settled_after = -1;
+    for (int t = 0; t < 64 && settled_after < 0; t++) begin
+      int position;
+      bit ok;
+      @(negedge clk);
+      position = 0;
+      ok = 1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (mask[ch]) begin
+          real value;
+          real wanted;
+          value = real'(u_dut.u_offset.table_q[ch]) / 16.0;
+          wanted = real'(position) * real'(spec_period) / real'(n);
+          if (value - wanted > 1.0 / 16.0 || wanted - value > 1.0 / 16.0) ok = 0;
+          position++;
+        end
+      end
+      if (ok) settled_after = t + 1;
+    end
+    if (settled_after < 0 || settled_after > 16) begin
+      fail($sformatf("offset table not rewritten within 16 cycles (%0d)", settled_after));
+    end
+    if (settled_after > table_worst) table_worst = settled_after;
+  endtask
+
+  // Random changes of N at random phases, every pulse full width
+  task automatic test_n_change();
+    logic [NUM_CH-1:0] mask;
+    longint settled;
+    int changes;
+    int random_config;
+    table_worst = 0;
+    reset_dut();
+    if (!$value$plusargs("randcfg=%d", random_config)) random_config = 0;
+    if (random_config != 0) begin
+      set_config(rng.range(96, 255), rng.range(0, 15), rng.range(0, 40), rng.range(0, 40),
+                 rng.range(0, 1));
+      $display("config: period %0d dead %0d min_on %0d min_off %0d dither %0d", spec_period,
+               spec_dead, spec_min_on, spec_min_off, spec_dither);
+      loop_low  = 16 + 64;
+      loop_high = 4095 - 64;
+    end else begin
+      set_config(192, 2, 4, 4, 1'b1);
+      loop_low  = 12 * 16;
+      loop_high = 40 * 16;
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) trim[ch] = trim_t'(rng.range(-40, 40));
+    loop_random = 1;
+    loop_auto = 1;
+    mask = random_mask(rng.range(1, NUM_CH));
+    run_with(mask);
+    set_checks(CHECK_EXACT);
+    wait_cycles(4 * 192);
+    changes = 0;
+    repeat (60) begin
+      wait_cycles(rng.range(20, 700));
+      mask = random_mask(rng.range(1, NUM_CH));
+      run_with(mask);
+      time_table(mask);
+      changes++;
+    end
+    loop_random = 0;
+    loop_duty   = 25 * 16 + 9;
+    wait_cycles(6 * spec_period);
+    settled = cycle;
+    wait_cycles(36 * spec_period);
+    measure_offsets(mask, settled, "after N changes");
+
+    // A change of PERIOD in mid-period
+    wait_cycles(rng.range(1, 191));
+    set_config(200, spec_dead, spec_min_on, spec_min_off, spec_dither);
+    time_table(mask);
+    wait_cycles(6 * 200);
+    settled = cycle;
+    wait_cycles(36 * 200);
+    measure_offsets(mask, settled, "after PERIOD change");
+    $display("%0d changes of N at random phases, offset table rewritten within %0d cycles",
+             changes, table_worst);
+  endtask
+
+  // Duty updates at every phase of the channel counter
+  task automatic test_duty_phase();
+    int phases;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    run_with('0 | 1);
+    set_checks(CHECK_EXACT);
+    duty_s6.duty  = duty_t'(40 * 16 + 5);
+    duty_s6.valid = 1'b1;
+    @(negedge clk);
+    duty_s6.valid = 1'b0;
+    wait_rise(0);
+    phases = 0;
+    for (int j = 0; j < 192; j++) begin
+      wait_rise(0);
+      wait_cycles(j);
+      duty_s6.duty  = duty_t'(rng.range(16 * 16, 60 * 16));
+      duty_s6.valid = 1'b1;
+      @(negedge clk);
+      duty_s6.valid = 1'b0;
+      phases++;
+    end
+    wait_cycles(3 * 192);
+    $display("duty updates placed at %0d phases of the channel counter, %0d pulses checked", phases,
+             checked_pulses[0]);
+    if (checked_pulses[0] < 192) fail("too few pulses checked");
+  endtask
+
+  // Join, shed, add, retire, ready loss and ownership loss
+  task automatic test_roles();
+    int join_ch;
+    int spare_ch;
+    int index;
+    longint mark;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    join_ch  = NUM_CH - 2;
+    spare_ch = NUM_CH - 1;
+    run_with('1);
+    role[join_ch] = ROLE_SPARE;
+    role[spare_ch] = ROLE_SPARE;
+    bias_en[join_ch] = 1'b0;
+    bias_en[spare_ch] = 1'b0;
+    ready[join_ch] = 1'b0;
+    ready[spare_ch] = 1'b0;
+    count_roles();
+    loop_duty = 26 * 16 + 9;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(10 * 192);
+
+    // Spare joins with its ready rising mid-period
+    role[join_ch] = ROLE_WAKING;
+    bias_en[join_ch] = 1'b1;
+    wait_cycles(rng.range(100, 400));
+    ready[join_ch] = 1'b1;
+    wait_cycles(rng.range(1, 191));
+    pm_ctrl.join_valid = 1'b1;
+    pm_ctrl.join_duty = duty_t'(18 * 16);
+    role[join_ch] = ROLE_JOINING;
+    count_roles();
+    mark = cycle;
+    wait_cycles(8 * 192);
+    index = first_rise_after(join_ch, mark);
+    if (index < 0) begin
+      fail("joining channel never switched");
+    end else begin
+      $display("join: ch%0d first pulse %0d cycles after JOINING, %0d counts wide", join_ch,
+               monitor[join_ch].pulses[index].rise - mark, monitor[join_ch].pulses[index].width);
+      if (monitor[join_ch].pulses[index].rise - mark > 2 * 192 + 8) fail("join took too long");
+    end
+
+    // Ramp ends and the channel becomes ACTIVE
+    pm_ctrl.join_duty = duty_t'(40 * 16);
+    wait_cycles(2 * 192);
+    role[join_ch] = ROLE_ACTIVE;
+    pm_ctrl.join_valid = 1'b0;
+    count_roles();
+    wait_cycles(6 * 192);
+
+    // Shed in the middle of a pulse
+    wait_rise(join_ch);
+    wait_cycles(3);
+    role[join_ch] = ROLE_SHED;
+    count_roles();
+    mark = cycle;
+    wait_cycles(6 * 192);
+    if (first_rise_after(join_ch, mark) >= 0) fail("shed channel kept switching");
+    $display("shed: last pulse of ch%0d %0d counts wide", join_ch, monitor[join_ch].pulses[$].width);
+
+    // Added back at a random phase
+    wait_cycles(rng.range(1, 191));
+    role[join_ch] = ROLE_ACTIVE;
+    count_roles();
+    mark = cycle;
+    wait_cycles(6 * 192);
+    index = first_rise_after(join_ch, mark);
+    if (index < 0) begin
+      fail("added channel never switched");
+    end else begin
+      $display("add: ch%0d first pulse %0d cycles after ACTIVE, %0d counts wide", join_ch,
+               monitor[join_ch].pulses[index].rise - mark, monitor[join_ch].pulses[index].width);
+    end
+
+    // Retired in the middle of a pulse, cut at once
+    wait_rise(1);
+    wait_cycles(2);
+    role[1] = ROLE_RETIRED;
+    bias_en[1] = 1'b0;
+    count_roles();
+    mark = cycle;
+    #1;
+    if (stage_pwm_en[1]) fail("retired channel still driven");
+    wait_cycles(6 * 192);
+    if (first_rise_after(1, mark) >= 0) fail("retired channel switched again");
+    $display("retire: ch1 cut after %0d counts high", monitor[1].pulses[$].width);
+
+    // Ready lost in the middle of a pulse, resumed at a period start
+    wait_rise(0);
+    wait_cycles(2);
+    ready[0] = 1'b0;
+    #1;
+    if (stage_pwm_en[0]) fail("channel driven with ready low");
+    wait_cycles(rng.range(50, 300));
+    ready[0] = 1'b1;
+    mark = cycle;
+    wait_cycles(6 * 192);
+    index = first_rise_after(0, mark);
+    if (index < 0) begin
+      fail("channel did not resume after ready");
+    end else begin
+      $display("ready back: ch0 first pulse %0d cycles later, %0d counts wide",
+               monitor[0].pulses[index].rise - mark, monitor[0].pulses[index].width);
+    end
+
+    // Ownership lost and regained
+    set_checks(CHECK_RANGE);
+    wait_cycles(rng.range(1, 191));
+    own = 1'b0;
+    #1;
+    if (stage_pwm_en != '0) fail("driven without ownership");
+    wait_cycles(rng.range(20, 100));
+    own = 1'b1;
+    wait_cycles(6 * 192);
+  endtask
+
+  // Random override streams: bounds and the override rules
+  bit override_checks;
+  int high_run_tb[NUM_CH];
+  longint last_block[NUM_CH];
+  longint last_global_block;
+  longint allon_since;
+  longint allowed_since[NUM_CH];
+  int allon_checked;
+  logic [NUM_CH-1:0] high_prev;
+  logic [NUM_CH-1:0] oc_prev;
+  logic [NUM_CH-1:0] neg_prev;
+  logic blank_prev;
+  logic ov_prev;
+  logic shutdown_prev;
+
+  always @(posedge clk) begin
+    if (rst_n && override_checks) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bit high;
+        high = stage_pwm_en[ch] && stage_pwm[ch];
+        if (shutdown_prev && stage_pwm_en[ch]) fail($sformatf("ch%0d driven after shutdown", ch));
+        if (neg_prev[ch] && stage_pwm_en[ch]) fail($sformatf("ch%0d driven after neg_limit", ch));
+        if (high && !high_prev[ch] && (blank_prev || oc_prev[ch] || ov_prev)) begin
+          fail($sformatf("ch%0d pulse began under blank, oc_fast or ov_hold", ch));
+        end
+        if (high && high_prev[ch] && (oc_prev[ch] || ov_prev) &&
+              high_run_tb[ch] >= spec_min_on && !trans.allon) begin
+          fail($sformatf("ch%0d pulse not ended after min_on under oc_fast or ov_hold", ch));
+        end
+        if (high && high_prev[ch] && ov_prev && high_run_tb[ch] >= spec_min_on) begin
+          fail($sformatf("ch%0d high held under ov_hold", ch));
+        end
+
+        // All-on reaches every allowed channel after dead time and min_off
+        if (!allowed_now(
+                ch
+            ) || !seq.run ||
+                !(role[ch] == ROLE_ACTIVE || role[ch] == ROLE_JOINING || role[ch] == ROLE_SHED)) begin
+          allowed_since[ch] = cycle;
+        end
+        if (trans.allon && cycle - allon_since > spec_dead + spec_min_off + 3 &&
+              cycle - allowed_since[ch] > spec_dead + spec_min_off + 3 &&
+              cycle - last_global_block > 3 * spec_period &&
+              cycle - last_block[ch] > 3 * spec_period) begin
+          allon_checked++;
+          if (!high) fail($sformatf("ch%0d not high under all-on", ch));
+        end
+
+        high_run_tb[ch] = high ? high_run_tb[ch] + 1 : 0;
+        high_prev[ch]   = high;
+        if (oc_fast[ch] || neg_limit[ch]) last_block[ch] = cycle;
+      end
+      if (!trans.allon) allon_since = cycle;
+      if (trans.blank || prot.ov_hold || prot.shutdown) last_global_block = cycle;
+      oc_prev = oc_fast;
+      neg_prev = neg_limit;
+      blank_prev = trans.blank;
+      ov_prev = prot.ov_hold;
+      shutdown_prev = prot.shutdown;
+    end else begin
+      high_prev = '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        high_run_tb[ch] = 0;
+        last_block[ch] = 0;
+        allowed_since[ch] = 0;
+      end
+      last_global_block = 0;
+      allon_since = 0;
+    end
+  end
+
+  task automatic pulse_allon(int cycles);
+    trans.allon = 1'b1;
+    wait_cycles(cycles);
+    trans.allon = 1'b0;
+  endtask
+
+  task automatic pulse_blank(int cycles);
+    trans.blank = 1'b1;
+    wait_cycles(cycles);
+    trans.blank = 1'b0;
+  endtask
+
+  task automatic pulse_oc(int ch, int cycles);
+    oc_fast[ch] = 1'b1;
+    wait_cycles(cycles);
+    oc_fast[ch] = 1'b0;
+  endtask
+
+  task automatic pulse_neg(int ch, int cycles);
+    neg_limit[ch] = 1'b1;
+    wait_cycles(cycles);
+    neg_limit[ch] = 1'b0;
+  endtask
+
+  task automatic pulse_ov(int cycles);
+    prot.ov_hold = 1'b1;
+    wait_cycles(cycles);
+    prot.ov_hold = 1'b0;
+  endtask
+
+  task automatic pulse_shutdown(int cycles);
+    prot.shutdown = 1'b1;
+    wait_cycles(cycles);
+    prot.shutdown = 1'b0;
+  endtask
+
+  task automatic pulse_ready(int ch, int cycles);
+    ready[ch] = 1'b0;
+    wait_cycles(cycles);
+    ready[ch] = 1'b1;
+  endtask
+
+  task automatic pulse_own(int cycles);
+    own = 1'b0;
+    wait_cycles(cycles);
+    own = 1'b1;
+  endtask
+
+  task automatic test_overrides();
+    int events[12];
+    int random_config;
+    reset_dut();
+    if (!$value$plusargs("randcfg=%d", random_config)) random_config = 0;
+    if (random_config != 0) begin
+      set_config(rng.range(96, 255), rng.range(0, 15), rng.range(0, 63), rng.range(0, 63),
+                 rng.range(0, 1));
+      $display("config: period %0d dead %0d min_on %0d min_off %0d dither %0d", spec_period,
+               spec_dead, spec_min_on, spec_min_off, spec_dither);
+    end else begin
+      set_config(192, 3, 6, 8, 1'b1);
+    end
+    loop_low = 0;
+    loop_high = (random_config != 0) ? 4095 : 90 * 16;
+    loop_random = 1;
+    loop_auto = 1;
+    run_with(random_mask(rng.range(1, NUM_CH)));
+    for (int ch = 0; ch < NUM_CH; ch++) trim[ch] = trim_t'(rng.range(-64, 64));
+    override_checks = 1;
+    allon_checked   = 0;
+    foreach (events[i]) events[i] = 0;
+
+    fork
+      // Current samples every 16 cycles
+      forever begin
+        wait_cycles(16);
+        for (int ch = 0; ch < NUM_CH; ch++) izero[ch] = (rng.range(0, 3) == 0);
+      end
+      // Skip fire decisions
+      forever begin
+        wait_cycles(rng.range(40, 200));
+        pm_ctrl.skip_fire = rng.range(0, 1);
+      end
+    join_none
+
+    for (int step = 0; step < 400; step++) begin
+      int kind;
+      int ch;
+      wait_cycles(rng.range(20, 400));
+      kind = rng.range(0, 11);
+      ch   = rng.range(0, NUM_CH - 1);
+      events[kind]++;
+      case (kind)
+        0:
+        fork
+          pulse_allon(rng.range(20, 200));
+        join_none
+        1:
+        fork
+          pulse_blank(rng.range(20, 200));
+        join_none
+        2:
+        fork
+          pulse_oc(ch, rng.range(16, 48));
+        join_none
+        3:
+        fork
+          pulse_neg(ch, rng.range(16, 48));
+        join_none
+        4:
+        fork
+          pulse_ov(rng.range(50, 300));
+        join_none
+        5:
+        fork
+          pulse_shutdown(rng.range(20, 100));
+        join_none
+        6: begin
+          pm_ctrl.skip_mode = !pm_ctrl.skip_mode;
+          pm_ctrl.skip_on   = count_t'(rng.range(1, 60));
+        end
+        7: begin
+          logic [NUM_CH-1:0] mask;
+          mask = random_mask(rng.range(1, NUM_CH));
+          for (int k = 0; k < NUM_CH; k++) begin
+            if (mask[k]) begin
+              role[k] = (rng.range(0, 3) == 0) ? ROLE_JOINING : ROLE_ACTIVE;
+            end else begin
+              role[k] = ROLE_SHED;
+            end
+          end
+          pm_ctrl.join_valid = rng.range(0, 1);
+          pm_ctrl.join_duty  = duty_t'(rng.range(0, 60 * 16));
+          count_roles();
+        end
+        8:
+        fork
+          pulse_ready(ch, rng.range(20, 200));
+        join_none
+        9: seq.run = !seq.run || (rng.range(0, 2) != 0);
+        10: seq.diode_emul = !seq.diode_emul;
+        11:
+        fork
+          pulse_own(rng.range(10, 50));
+        join_none
+        default: ;
+      endcase
+    end
+    wait_cycles(600);
+    disable fork;
+    override_checks = 0;
+    $display(
+        "override events: allon %0d blank %0d oc_fast %0d neg_limit %0d ov_hold %0d shutdown %0d skip %0d roles %0d ready %0d run %0d diode %0d ownership %0d",
+        events[0], events[1], events[2], events[3], events[4], events[5], events[6], events[7],
+        events[8], events[9], events[10], events[11]);
+    $display("all-on checked on %0d channel-cycles", allon_checked);
+    if (allon_checked == 0) fail("all-on rule never exercised");
+  endtask
+
+  // Pulse skipping with one phase: a pulse of skip_on counts exactly in the
+  // periods whose start saw skip_fire
+  task automatic test_skip();
+    int fired;
+    int skipped;
+    int pulses_seen;
+    int diode_cuts;
+    longint settled;
+    int skip_on;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    run_with('0 | 1);
+    skip_on = 24;
+    pm_ctrl.skip_mode = 1'b1;
+    pm_ctrl.skip_on = count_t'(skip_on);
+    seq.diode_emul = 1'b1;
+    loop_duty = 30 * 16;
+    loop_auto = 1;
+    wait_cycles(4 * 192);
+    settled = cycle;
+    diode_cuts = 0;
+
+    fork
+      forever begin
+        wait_cycles(16);
+        izero[0] = (rng.range(0, 2) == 0);
+      end
+    join_none
+    repeat (200) begin
+      @(negedge clk);
+      while (!period_tick) @(negedge clk);
+      wait_cycles(96);
+      pm_ctrl.skip_fire = rng.range(0, 1);
+    end
+    wait_cycles(2 * 192);
+    disable fork;
+
+    // Compare every period of channel 0 with the spec
+    fired = 0;
+    skipped = 0;
+    pulses_seen = 0;
+    foreach (tick_cycles[k]) begin
+      longint t;
+      int found;
+      t = tick_cycles[k];
+      if (t > settled && t < cycle - 2 * 192) begin
+        found = -1;
+        foreach (monitor[0].pulses[i]) begin
+          if (monitor[0].pulses[i].rise > t && monitor[0].pulses[i].rise < t + 192) begin
+            if (found >= 0) fail($sformatf("two pulses in the period after tick %0d", t));
+            found = i;
+          end
+        end
+        if (tick_fire[k]) begin
+          fired++;
+          if (found < 0) begin
+            fail($sformatf("no skip pulse in the period after tick %0d", t));
+          end else begin
+            pulses_seen++;
+            if (monitor[0].pulses[found].rise != t + spec_dead + 2 ||
+                  monitor[0].pulses[found].width != spec_limit(
+                    skip_on
+                )) begin
+              fail($sformatf(
+                   "skip pulse at %0d, %0d wide, expected at %0d, %0d wide",
+                   monitor[0].pulses[found].rise,
+                   monitor[0].pulses[found].width,
+                   t + spec_dead + 2,
+                   spec_limit(
+                       skip_on
+                   )
+                   ));
+            end
+          end
+        end else begin
+          skipped++;
+          if (found >= 0) fail($sformatf("pulse in a skipped period after tick %0d", t));
+        end
+      end
+    end
+    $display("skip: %0d periods fired, %0d skipped, %0d pulses of %0d counts seen", fired, skipped,
+             pulses_seen, spec_limit(skip_on));
+    if (fired < 20 || skipped < 20) fail("too few skip periods");
+  endtask
+
+  // Diode emulation: after izero during the low side the channel stays
+  // tri-stated until its next high interval
+  bit diode_watch;
+  bit diode_pending;
+  bit diode_expect;
+
+  always @(posedge clk) begin
+    if (rst_n && diode_watch) begin
+      if (stage_pwm_en[0] && stage_pwm[0]) begin
+        diode_expect = 0;
+      end else if (diode_expect && stage_pwm_en[0]) begin
+        fail("low side on after the current reached zero in diode emulation");
+      end
+      if (diode_pending) diode_expect = 1;
+      diode_pending = stage_pwm_en[0] && !stage_pwm[0] && izero[0];
+    end else begin
+      diode_pending = 0;
+      diode_expect  = 0;
+    end
+  end
+
+  // Single-bit upsets in one copy of the voted registers
+  task automatic test_upset_counter();
+    int upsets;
+    int flagged;
+    int target;
+    int prior_count;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++) trim[ch] = trim_t'(rng.range(-40, 40));
+    run_with('1);
+    loop_duty = 24 * 16 + 5;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(6 * 192);
+    upsets  = 0;
+    flagged = 0;
+    repeat (80) begin
+      wait_cycles(rng.range(30, 500));
+      prior_count = tmr_err_seen;
+      target = rng.range(0, 14);
+      case (target)
+        0: `TB_UPSET(u_dut.g_chan[0].u_channel.u_state_tmr.copy0_q)
+        1: `TB_UPSET(u_dut.g_chan[1].u_channel.u_state_tmr.copy1_q)
+        2: `TB_UPSET(u_dut.g_chan[2].u_channel.u_state_tmr.copy2_q)
+        3: `TB_UPSET(u_dut.g_chan[3].u_channel.u_state_tmr.copy0_q)
+        4: `TB_UPSET(u_dut.g_chan[0].u_channel.u_guard.u_state_tmr.copy1_q)
+        5: `TB_UPSET(u_dut.g_chan[1].u_channel.u_guard.u_state_tmr.copy2_q)
+        6: `TB_UPSET(u_dut.g_chan[2].u_channel.u_guard.u_state_tmr.copy0_q)
+        7: `TB_UPSET(u_dut.g_chan[3].u_channel.u_guard.u_state_tmr.copy1_q)
+        8: `TB_UPSET(u_dut.g_chan[1].u_channel.u_gate.u_bias_tmr.copy0_q)
+        9: `TB_UPSET(u_dut.u_master.u_count_tmr.copy2_q)
+        10: `TB_UPSET(u_dut.u_master.u_count_tmr.copy0_q)
+        11: `TB_UPSET(u_dut.u_offset.u_seq_tmr.copy1_q)
+        12: `TB_UPSET(u_dut.g_chan[2].u_channel.u_state_tmr.copy1_q)
+        13: `TB_UPSET(u_dut.u_master.u_limits_tmr.copy1_q)
+        default: `TB_UPSET(u_dut.g_chan[0].u_channel.u_guard.u_state_tmr.copy2_q)
+      endcase
+      upsets++;
+      wait_cycles(4);
+      if (tmr_err_seen > prior_count) begin
+        flagged++;
+      end else begin
+        fail($sformatf("upset %0d in target %0d not flagged", upsets, target));
+      end
+    end
+    wait_cycles(4 * 192);
+    $display("%0d single-bit upsets in voted registers, %0d flagged on dpwm_scrub_tmr_err", upsets,
+             flagged);
+  endtask
+
+  // An upset offset table entry is rewritten within 4,096 cycles
+  logic [NUM_CH-1:0][CNT_W+DUTY_FRAC_W-1:0] table_word;
+
+  task automatic test_upset_table();
+    logic [NUM_CH-1:0] mask;
+    int order[$];
+    int n;
+    longint settled;
+    n = NUM_CH - 1;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    mask = '1;
+    mask[0] = 1'b0;
+    run_with(mask);
+    loop_duty = 20 * 16 + 3;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) order.push_back(ch);
+    wait_cycles(6 * 192);
+
+    for (int trial = 0; trial < 5; trial++) begin
+      int position;
+      int ch;
+      real expected;
+      longint upset_at;
+      int repaired;
+      position = rng.range(1, n - 1);
+      ch = order[position];
+      if (trial == 0) begin
+        // Worst case: the upset lands just after the walk rewrote the entry
+        do
+        @(negedge clk);
+        while (!(u_dut.u_offset.state_q.phase == 2'd2 && u_dut.u_offset.state_q.index == ch));
+        @(negedge clk);
+      end else begin
+        wait_cycles(rng.range(100, 3000));
+      end
+      expected = real'(position) * 192.0 / real'(n);
+      table_word = u_dut.u_offset.table_q;
+      table_word[ch] = table_word[ch] ^ 12'h280;
+      force u_dut.u_offset.table_q = table_word;
+      #1 release u_dut.u_offset.table_q;
+      @(negedge clk);
+      upset_at = cycle;
+      repaired = -1;
+      for (int t = 0; t < 5000 && repaired < 0; t++) begin
+        real value;
+        @(negedge clk);
+        value = real'(u_dut.u_offset.table_q[ch]) / 16.0;
+        if (value - expected <= 1.0 / 16.0 && expected - value <= 1.0 / 16.0) repaired = t + 1;
+      end
+      $display(
+          "table upset at ch%0d (position %0d): entry back within 1/16 count of %0.4f after %0d cycles",
+          ch, position, expected, repaired);
+      if (repaired < 0 || repaired > 4096) fail("offset table not repaired within 4,096 cycles");
+    end
+    wait_cycles(6 * 192);
+    settled = cycle;
+    wait_cycles(36 * 192);
+    measure_offsets(mask, settled, "after table upsets");
+  endtask
+
+  // Directed override timing on one phase at offset 0, whose high interval
+  // begins dead_time + 2 cycles after the period tick
+  task automatic wait_tick();
+    do @(negedge clk); while (!period_tick);
+  endtask
+
+  function automatic string level_name(int level);
+    return (level == LEVEL_HIGH) ? "high" : ((level == LEVEL_LOW) ? "low" : "tri-state");
+  endfunction
+
+  // Levels of channel 0 over [first, last], checked once they are in the past
+  task automatic expect_levels(longint first, longint last, int level, string label);
+    while (cycle <= last + 1) @(negedge clk);
+    for (longint t = first; t <= last; t++) begin
+      if (level_hist[int'(t%HIST)][0] != level) begin
+        fail($sformatf(
+             "%s: ch0 %s at cycle %0d, expected %s",
+             label,
+             level_name(
+                 level_hist[int'(t%HIST)][0]
+             ),
+             t,
+             level_name(
+                 level
+             )
+             ));
+        break;
+      end
+    end
+  endtask
+
+  task automatic expect_pulse(longint rise, int width, string label);
+    expect_levels(rise - spec_dead, rise - 1, LEVEL_TRI, {label, " dead time before"});
+    expect_levels(rise, rise + width - 1, LEVEL_HIGH, {label, " high"});
+    expect_levels(rise + width, rise + width + spec_dead - 1, LEVEL_TRI, {label, " dead time after"});
+    $display("%s: pulse at tick + %0d, %0d counts", label, spec_dead + 2, width);
+  endtask
+
+  task automatic test_cuts();
+    longint t;
+    int on;
+    int rise;
+    reset_dut();
+    set_config(192, 3, 6, 8, 1'b0);
+    run_with('0 | 1);
+    on = 26;
+    loop_duty = on * 16;
+    loop_auto = 1;
+    rise = spec_dead + 2;
+    wait_cycles(6 * 192);
+
+    // Undisturbed period
+    wait_tick();
+    t = cycle;
+    expect_pulse(t + rise, on, "normal");
+
+    // neg_limit in the low interval holds tri-state until the next period
+    wait_tick();
+    t = cycle;
+    wait_cycles(80);
+    neg_limit[0] = 1'b1;
+    wait_cycles(16);
+    neg_limit[0] = 1'b0;
+    expect_levels(t + 81, t + 192 + rise - 1, LEVEL_TRI, "neg_limit");
+    expect_pulse(t + 192 + rise, on, "after neg_limit");
+
+    // oc_fast in the second high cycle ends the pulse after min_on
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 1);
+    oc_fast[0] = 1'b1;
+    wait_cycles(16);
+    oc_fast[0] = 1'b0;
+    expect_pulse(t + rise, spec_min_on, "oc_fast");
+    expect_levels(t + rise + spec_min_on + spec_dead, t + 192, LEVEL_LOW, "oc_fast rest of period");
+    expect_pulse(t + 192 + rise, on, "after oc_fast");
+
+    // oc_fast across a period start suppresses that period's pulse
+    wait_tick();
+    t = cycle;
+    wait_cycles(180);
+    oc_fast[0] = 1'b1;
+    wait_cycles(30);
+    oc_fast[0] = 1'b0;
+    expect_levels(t + 192, t + 384, LEVEL_LOW, "oc_fast at period start");
+    expect_pulse(t + 384 + rise, on, "after oc_fast at period start");
+
+    // oc_fast only in the cycle of the period start still blocks the period
+    wait_tick();
+    t = cycle;
+    wait_cycles(192);
+    oc_fast[0] = 1'b1;
+    @(negedge clk);
+    oc_fast[0] = 1'b0;
+    expect_levels(t + 192, t + 384, LEVEL_LOW, "oc_fast in the period start cycle");
+    expect_pulse(t + 384 + rise, on, "after oc_fast in the period start cycle");
+
+    // A short blank that ends inside the high window still blocks the period
+    wait_tick();
+    t = cycle;
+    wait_cycles(2);
+    trans.blank = 1'b1;
+    wait_cycles(4);
+    trans.blank = 1'b0;
+    expect_levels(t + 2, t + 1 + spec_dead, LEVEL_TRI, "short blank, begun dead time");
+    expect_levels(t + 2 + spec_dead, t + 192, LEVEL_LOW, "short blank");
+    expect_pulse(t + 192 + rise, on, "after short blank");
+
+    // Blank in the second high cycle, and blank across a period start
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 1);
+    trans.blank = 1'b1;
+    wait_cycles(50);
+    trans.blank = 1'b0;
+    expect_pulse(t + rise, spec_min_on, "blank");
+    expect_pulse(t + 192 + rise, on, "after blank");
+    wait_tick();
+    t = cycle;
+    wait_cycles(150);
+    trans.blank = 1'b1;
+    wait_cycles(100);
+    trans.blank = 1'b0;
+    expect_levels(t + 192, t + 384, LEVEL_LOW, "blank over period start");
+    expect_pulse(t + 384 + rise, on, "after blank over period start");
+
+    // Shutdown in the high interval tri-states the next cycle
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 2);
+    prot.shutdown = 1'b1;
+    wait_cycles(20);
+    prot.shutdown = 1'b0;
+    expect_levels(t + rise, t + rise + 2, LEVEL_HIGH, "shutdown pulse start");
+    expect_levels(t + rise + 3, t + 192 + rise - 1, LEVEL_TRI, "shutdown");
+    expect_pulse(t + 192 + rise, on, "after shutdown");
+
+    // ov_hold in the high interval: min_on, dead time, then the low side
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 1);
+    prot.ov_hold = 1'b1;
+    wait_cycles(100);
+    prot.ov_hold = 1'b0;
+    expect_pulse(t + rise, spec_min_on, "ov_hold");
+    expect_levels(t + rise + spec_min_on + spec_dead, t + rise + 101, LEVEL_LOW, "ov_hold low side");
+    expect_pulse(t + 192 + rise, on, "after ov_hold");
+
+    // All-on from the low interval: dead time, then high until it ends,
+    // and the channel's own pulse comes back at its next period start
+    wait_tick();
+    t = cycle;
+    wait_cycles(100);
+    trans.allon = 1'b1;
+    wait_cycles(40);
+    trans.allon = 1'b0;
+    expect_levels(t + 101, t + 103, LEVEL_TRI, "all-on dead time");
+    expect_levels(t + 104, t + 140, LEVEL_HIGH, "all-on high");
+    expect_levels(t + 141, t + 143, LEVEL_TRI, "all-on dead time after");
+    expect_levels(t + 144, t + 192, LEVEL_LOW, "all-on rest of period");
+    expect_pulse(t + 192 + rise, on, "after all-on");
+
+    // run low before the pulse: this period still switches, the next is
+    // tri-stated, and run back inside the high window waits a period
+    wait_tick();
+    t = cycle;
+    wait_cycles(10);
+    seq.run = 1'b0;
+    expect_pulse(t + rise, on, "run low, last pulse");
+    expect_levels(t + 194, t + 3 * 192, LEVEL_TRI, "run low");
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 1);
+    seq.run = 1'b1;
+    expect_levels(t + rise, t + 192 + rise - spec_dead - 2, LEVEL_TRI, "run back mid-window");
+    expect_pulse(t + 192 + rise, on, "run back");
+
+    // Ready back inside the high window waits for the next period start
+    wait_tick();
+    t = cycle;
+    wait_cycles(40);
+    ready[0] = 1'b0;
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 1);
+    ready[0] = 1'b1;
+    expect_levels(t + rise, t + 192 + rise - spec_dead - 1, LEVEL_TRI, "ready back mid-window");
+    expect_pulse(t + 192 + rise, on, "ready back");
+
+    // Bias back on a ready stage inside the high window
+    wait_tick();
+    t = cycle;
+    wait_cycles(40);
+    bias_en[0] = 1'b0;
+    wait_tick();
+    t = cycle;
+    wait_cycles(rise + 1);
+    bias_en[0] = 1'b1;
+    expect_levels(t + rise, t + 192 + rise - spec_dead - 1, LEVEL_TRI, "bias back mid-window");
+    expect_pulse(t + 192 + rise, on, "bias back");
+    bias_at_decision(rise, on);
+  endtask
+
+  // Bias back exactly in the cycle of the period start decision: the gate
+  // wants bias in the previous cycle too, so that period stays tri-stated
+  task automatic bias_at_decision(int rise, int on);
+    longint t;
+    wait_tick();
+    wait_cycles(40);
+    bias_en[0] = 1'b0;
+    wait_cycles(190 - 40 - 1);
+    do @(negedge clk); while (!(u_dut.master_count == 8'd191));
+    @(negedge clk);
+    t = cycle;
+    bias_en[0] = 1'b1;
+    expect_levels(t, t + 192, LEVEL_TRI, "bias back at the period start");
+    expect_pulse(t + 192 + rise, on, "after bias at the period start");
+  endtask
+
+  // The worked example of the specification: six phases at 192 counts, then
+  // channel 3 retired
+  task automatic test_example();
+    logic [NUM_CH-1:0] mask;
+    longint settled;
+    int start_index;
+    int long_pulses;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    mask = '0;
+    for (int ch = 0; ch < 6 && ch < NUM_CH; ch++) mask[ch] = 1'b1;
+    run_with(mask);
+    for (int ch = 6; ch < NUM_CH; ch++) role[ch] = ROLE_SPARE;
+    count_roles();
+    loop_duty = 'h1E7;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(6 * 192);
+    settled = cycle;
+    start_index = monitor[0].pulses.size();
+    wait_cycles(36 * 192);
+    measure_offsets(mask, settled, "example");
+    long_pulses = 0;
+    for (int i = start_index; i < start_index + 32; i++) begin
+      if (monitor[0].pulses[i].width == 31) long_pulses++;
+    end
+    $display("example: %0d of 32 pulses of ch0 are 31 counts wide", long_pulses);
+    if (long_pulses != 14) fail("expected 14 pulses of 31 counts in 32");
+
+    // Retire channel 3, N drops to five
+    role[3] = ROLE_RETIRED;
+    bias_en[3] = 1'b0;
+    mask[3] = 1'b0;
+    count_roles();
+    wait_cycles(6 * 192);
+    settled = cycle;
+    wait_cycles(36 * 192);
+    measure_offsets(mask, settled, "example after retirement");
+  endtask
+
+  // Reset in the middle of switching: pins tri-stated at once and during
+  // reset, a duty update in the first cycle after it is taken, and the first
+  // pulses after it are whole
+  task automatic test_reset();
+    int resets;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    run_with('1);
+    loop_duty = 33 * 16 + 9;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(6 * 192);
+    resets = 0;
+    repeat (4) begin
+      int hold;
+      wait_cycles(rng.range(1, 400));
+      #3;
+      rst_n = 1'b0;
+      #1;
+      if (stage_pwm_en != '0 || stage_pwm != '0) fail("pins driven at reset assertion");
+      hold = rng.range(1, 20);
+      repeat (hold) begin
+        @(negedge clk);
+        if (stage_pwm_en != '0 || stage_pwm != '0) fail("pins driven during reset");
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) monitor[ch].reset();
+      rst_n = 1'b1;
+      loop_auto = 0;
+      duty_s6.valid = 1'b1;
+      duty_s6.duty = duty_t'(rng.range(20 * 16, 50 * 16));
+      @(negedge clk);
+      duty_s6.valid = 1'b0;
+      loop_duty = int'(duty_s6.duty);
+      loop_phase = 0;
+      loop_auto = 1;
+      wait_cycles(8 * 192);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (monitor[ch].pulses.size() < 6) begin
+          fail($sformatf("ch%0d: only %0d pulses after reset", ch, monitor[ch].pulses.size()));
+        end
+      end
+      resets++;
+    end
+    $display("%0d resets in mid-traffic, every pulse after them checked", resets);
+  endtask

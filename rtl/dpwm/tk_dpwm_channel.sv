@@ -1,0 +1,251 @@
+// One DPWM channel: period counter, modulator, output guard and drive gate
+//
+// The channel counter restarts when the master count reaches the start value
+// latched at the previous period start, which is the channel's offset with its
+// fraction placed by a 4-bit sigma-delta carry. A new offset is therefore taken
+// up at the next turn-on by stretching or shortening the off-time only, and a
+// start that would shorten the gap below min_off waits until the gap is long
+// enough. Changes that begin or end switching are sampled at the period start,
+// and only the cut causes tri-state the channel at once.
+module tk_dpwm_channel
+  import tk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Timing
+    input count_t master_all_count,
+    input count_t master_all_half,
+    input logic [3:0] master_all_dead,
+    input logic [5:0] master_all_min_on,
+    input logic [5:0] master_all_min_off,
+    input count_t master_all_on_max,
+    input logic master_all_dither_en,
+    input logic [CNT_W+DUTY_FRAC_W-1:0] offset_chan_q4,
+    input duty_t mixer_chan_duty,
+
+    // Role and drive
+    input role_e pm_dpwm_role,
+    input logic  pm_dpwm_bias_en,
+    input logic  sync_dpwm_ready,
+    input logic  own_dpwm_drive,
+    input logic  seq_dpwm_run,
+    input logic  seq_dpwm_diode_emul,
+
+    // Overrides
+    input logic   pm_dpwm_skip_mode,
+    input logic   pm_dpwm_skip_fire,
+    input count_t pm_dpwm_skip_on,
+    input logic   bal_dpwm_oc_fast,
+    input logic   bal_dpwm_neg_limit,
+    input logic   bal_dpwm_izero,
+    input logic   trans_dpwm_allon,
+    input logic   trans_dpwm_blank,
+    input logic   prot_dpwm_shutdown,
+    input logic   prot_dpwm_ov_hold,
+
+    output logic stage_pwm,
+    output logic stage_pwm_en,
+    output logic chan_all_switching,
+    output logic chan_tmr_err
+);
+
+  localparam int unsigned COUNT_W = CNT_W + 1;
+  localparam logic [1:0] LEVEL_LOW = 2'b10;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] on_end;
+    logic [COUNT_W-1:0] earliest;
+    count_t start_at;
+    logic fire;
+    logic switching;
+    logic due;
+    logic neg_cut;
+    logic oc_cut;
+    logic diode_tri;
+    logic override_seen;
+    logic pulse_now;
+    logic pulse_last;
+  } chan_state_t;
+
+  localparam int unsigned STATE_W = $bits(chan_state_t);
+
+  chan_state_t state_q;
+  chan_state_t state_d;
+  logic [STATE_W-1:0] state_bits_q;
+  logic state_err;
+  logic guard_err;
+  logic gate_err;
+
+  assign state_q = chan_state_t'(state_bits_q);
+
+  // Offset placement
+  logic [DUTY_FRAC_W-1:0] place_acc_q;
+  logic [DUTY_FRAC_W-1:0] place_acc_next_q;
+  count_t place_start_q;
+  logic [DUTY_FRAC_W:0] place_sum;
+
+  assign place_sum = {1'b0, place_acc_q} + {1'b0, offset_chan_q4[DUTY_FRAC_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_start_q <= '0;
+      place_acc_next_q <= '0;
+    end else begin
+      place_start_q <= offset_chan_q4[DUTY_FRAC_W+:CNT_W] + count_t'(place_sum[DUTY_FRAC_W]);
+      place_acc_next_q <= place_sum[DUTY_FRAC_W-1:0];
+    end
+  end
+
+  // Period start
+  logic armed;
+  logic match;
+  logic gap_ready;
+  logic start;
+
+  assign armed = (state_q.count >= COUNT_W'(master_all_half));
+  assign match = armed && (master_all_count == state_q.start_at);
+  assign gap_ready = (state_q.count >= state_q.earliest);
+  assign start = ((match || state_q.due) && gap_ready) || (&state_q.count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_acc_q <= '0;
+    end else if (start) begin
+      place_acc_q <= place_acc_next_q;
+    end
+  end
+
+  // Switching permission
+  logic gate_open;
+  logic role_runs;
+  logic role_allows;
+  logic cut;
+  logic enable_next;
+  logic allon_go;
+  logic diode_mode;
+  logic block;
+  logic [1:0] guard_level;
+  logic [1:0] request;
+  logic mod_fire;
+  logic [COUNT_W-1:0] mod_on_end;
+  logic [COUNT_W-1:0] mod_earliest;
+
+  assign role_runs = (pm_dpwm_role == ROLE_ACTIVE) || (pm_dpwm_role == ROLE_JOINING);
+  assign role_allows = role_runs || (pm_dpwm_role == ROLE_SHED);
+  assign cut = !gate_open || prot_dpwm_shutdown || bal_dpwm_neg_limit || state_q.neg_cut;
+  assign enable_next = role_runs && seq_dpwm_run && gate_open && !prot_dpwm_shutdown;
+  assign allon_go = trans_dpwm_allon && role_allows && seq_dpwm_run && !trans_dpwm_blank &&
+      !bal_dpwm_oc_fast && !state_q.oc_cut;
+  assign block = bal_dpwm_oc_fast || state_q.oc_cut || state_q.override_seen || trans_dpwm_blank;
+  assign diode_mode = seq_dpwm_diode_emul || pm_dpwm_skip_mode || (pm_dpwm_role == ROLE_JOINING);
+
+  // Next state
+  always_comb begin
+    state_d = state_q;
+    if (start) begin
+      state_d.count = '0;
+      state_d.on_end = mod_on_end;
+      state_d.earliest = mod_earliest;
+      state_d.start_at = place_start_q;
+      state_d.fire = mod_fire;
+      state_d.switching = enable_next;
+      state_d.due = 1'b0;
+      state_d.neg_cut = bal_dpwm_neg_limit;
+      state_d.oc_cut = bal_dpwm_oc_fast;
+      // A period without a pulse keeps a tri-stated low side, so diode
+      // emulation never turns the low FET on into zero current.
+      state_d.diode_tri = !mod_fire && (state_q.diode_tri || !state_q.switching);
+      state_d.override_seen = trans_dpwm_allon || trans_dpwm_blank;
+      state_d.pulse_now = stage_pwm;
+      state_d.pulse_last = state_q.pulse_now;
+    end else begin
+      state_d.count = state_q.count + 1'b1;
+      state_d.due = state_q.due || match;
+      state_d.switching = state_q.switching && gate_open && !prot_dpwm_shutdown;
+      state_d.neg_cut = state_q.neg_cut || bal_dpwm_neg_limit;
+      state_d.oc_cut = state_q.oc_cut || bal_dpwm_oc_fast;
+      state_d.diode_tri = state_q.diode_tri ||
+          (diode_mode && bal_dpwm_izero && guard_level == LEVEL_LOW);
+      state_d.override_seen = state_q.override_seen || trans_dpwm_allon || trans_dpwm_blank;
+      state_d.pulse_now = state_q.pulse_now || stage_pwm;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(STATE_W),
+      .RESET('0)
+  ) u_state_tmr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(state_d),
+      .q(state_bits_q),
+      .err(state_err)
+  );
+
+  // Modulator
+  tk_dpwm_modulator #(
+      .COUNT_W(COUNT_W)
+  ) u_modulator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mixer_chan_duty(mixer_chan_duty),
+      .master_all_dither_en(master_all_dither_en),
+      .master_all_dead(master_all_dead),
+      .master_all_min_on(master_all_min_on),
+      .master_all_min_off(master_all_min_off),
+      .master_all_on_max(master_all_on_max),
+      .pm_dpwm_skip_mode(pm_dpwm_skip_mode),
+      .pm_dpwm_skip_on(pm_dpwm_skip_on),
+      .pm_dpwm_skip_fire(pm_dpwm_skip_fire),
+      .chan_mod_start(start),
+      .chan_mod_enable(enable_next),
+      .mod_chan_fire(mod_fire),
+      .mod_chan_on_end(mod_on_end),
+      .mod_chan_earliest(mod_earliest),
+      .chan_mod_count(state_q.count),
+      .chan_mod_on_end(state_q.on_end),
+      .chan_mod_fire(state_q.fire),
+      .chan_mod_switching(state_q.switching),
+      .chan_mod_block(block),
+      .chan_mod_allon(allon_go),
+      .chan_mod_low_hold(prot_dpwm_ov_hold),
+      .chan_mod_diode_tri(diode_mode && state_q.diode_tri),
+      .chan_mod_cut(cut),
+      .mod_guard_request(request)
+  );
+
+  // Output guard
+  tk_dpwm_guard u_guard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_guard_request(request),
+      .chan_guard_cut(cut),
+      .master_all_dead(master_all_dead),
+      .master_all_min_on(master_all_min_on),
+      .master_all_min_off(master_all_min_off),
+      .guard_gate_level(guard_level),
+      .guard_tmr_err(guard_err)
+  );
+
+  // Drive gate
+  tk_dpwm_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pm_dpwm_role(pm_dpwm_role),
+      .pm_dpwm_bias_en(pm_dpwm_bias_en),
+      .sync_dpwm_ready(sync_dpwm_ready),
+      .own_dpwm_drive(own_dpwm_drive),
+      .guard_gate_level(guard_level),
+      .gate_chan_open(gate_open),
+      .stage_pwm(stage_pwm),
+      .stage_pwm_en(stage_pwm_en),
+      .gate_tmr_err(gate_err)
+  );
+
+  assign chan_all_switching = state_q.pulse_now || state_q.pulse_last;
+  assign chan_tmr_err = state_err || guard_err || gate_err;
+
+endmodule
