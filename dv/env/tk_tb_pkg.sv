@@ -1,0 +1,15 @@
+// Testbench classes
+`timescale 1ns / 1ps
+package tk_tb_pkg;
+  import tk_pkg::*;
+
+  `include "tk_scoreboard.svh"
+  `include "tk_reg_model.svh"
+  `include "tk_apb_agent.svh"
+  `include "tk_plant.svh"
+  `include "tk_adc_model.svh"
+  `include "tk_stage_model.svh"
+  `include "tk_monitors.svh"
+  `include "tk_env.svh"
+  `include "tk_tests.svh"
+endpackage

@@ -1,0 +1,193 @@
+// Top-level testbench of tk_dpc_top
+`timescale 1ns / 1ps
+
+module tk_tb_top;
+  import tk_pkg::*;
+  import tk_tb_pkg::*;
+
+  parameter int unsigned NUM_CH = LARGE_NUM_CH;
+  parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  always #6.25 clk = ~clk;
+
+  tk_apb_if apb_if (.clk(clk));
+  tk_rail_if rail_if (.clk(clk));
+
+  logic [NUM_CH-1:0] stage_pwm;
+  logic [NUM_CH-1:0] stage_pwm_en;
+  logic [NUM_CH-1:0] stage_bias_en;
+  isense_t [NUM_CH-1:0] stage_isense;
+  temp_t [NUM_CH-1:0] stage_temp;
+
+  assign apb_if.presetn = rail_if.rst_n;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_stage_in
+    assign stage_isense[ch] = rail_if.stage_isense[ch];
+    assign stage_temp[ch]   = rail_if.stage_temp[ch];
+  end
+
+  tk_dpc_top #(
+      .NUM_CH(NUM_CH),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rail_if.rst_n),
+      .psel(apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite(apb_if.pwrite),
+      .paddr(apb_if.paddr),
+      .pwdata(apb_if.pwdata),
+      .pstrb(apb_if.pstrb),
+      .pprot(apb_if.pprot),
+      .prdata(apb_if.prdata),
+      .pready(apb_if.pready),
+      .pslverr(apb_if.pslverr),
+      .adc_valid(rail_if.adc_valid),
+      .adc_error(rail_if.adc_error),
+      .adc_ref_code(rail_if.adc_ref_code),
+      .stage_pwm(stage_pwm),
+      .stage_pwm_en(stage_pwm_en),
+      .stage_bias_en(stage_bias_en),
+      .stage_ready(rail_if.stage_ready[NUM_CH-1:0]),
+      .stage_isense_valid(rail_if.stage_isense_valid[NUM_CH-1:0]),
+      .stage_isense(stage_isense),
+      .stage_temp_valid(rail_if.stage_temp_valid[NUM_CH-1:0]),
+      .stage_temp(stage_temp),
+      .drive_oe(rail_if.drive_oe),
+      .drive_claim(rail_if.drive_claim),
+      .drive_line(rail_if.drive_line),
+      .ctrl_id(rail_if.ctrl_id),
+      .xs_tx(rail_if.xs_tx),
+      .xs_rx(rail_if.xs_rx),
+      .rail_en(rail_if.rail_en),
+      .trk_valid(rail_if.trk_valid),
+      .trk_code(rail_if.trk_code),
+      .pgood(rail_if.pgood),
+      .irq(rail_if.irq)
+  );
+
+  // Pads: a released pad leaves the stage unbiased and tri-stated
+  for (genvar ch = 0; ch < MAX_CH; ch++) begin : g_pad
+    if (ch < NUM_CH) begin : g_used
+      assign rail_if.stage_pwm[ch] = stage_pwm[ch];
+      assign rail_if.stage_pwm_en[ch] = stage_pwm_en[ch];
+      assign rail_if.stage_bias_en[ch] = stage_bias_en[ch];
+      assign rail_if.pad_pwm[ch] = rail_if.drive_oe === 1'b1 ? stage_pwm[ch] : 1'b0;
+      assign rail_if.pad_pwm_en[ch] = rail_if.drive_oe === 1'b1 ? stage_pwm_en[ch] : 1'b0;
+      assign rail_if.pad_bias_en[ch] = rail_if.drive_oe === 1'b1 ? stage_bias_en[ch] : 1'b0;
+      assign rail_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
+    end else begin : g_unused
+      assign rail_if.stage_pwm[ch] = 1'b0;
+      assign rail_if.stage_pwm_en[ch] = 1'b0;
+      assign rail_if.stage_bias_en[ch] = 1'b0;
+      assign rail_if.pad_pwm[ch] = 1'b0;
+      assign rail_if.pad_pwm_en[ch] = 1'b0;
+      assign rail_if.pad_bias_en[ch] = 1'b0;
+      assign rail_if.chan_duty[ch] = '0;
+    end
+  end
+
+  // Shared drive-enable line with no twin on it
+  assign rail_if.drive_line = rail_if.drive_claim;
+
+  assign rail_if.vloop_gate_en = dut.vloop_gate_en;
+  assign rail_if.bal_gate_en = dut.bal_gate_en;
+  assign rail_if.scrub_gate_en = dut.scrub_gate_en;
+
+  // With TK_UPSET_SCOPE the helper is bound into that unit instead
+`ifndef TK_UPSET_SCOPE
+  tk_upset u_upset (.rif(rail_if));
+`endif
+
+  initial begin
+    tk_env env;
+    tk_test test;
+    string test_name;
+    int unsigned max_cycles;
+    int unsigned seed;
+
+    // Every class object draws from this thread's generator, so one plusarg fixes the run
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    // A real falling edge, so asynchronous resets act before the first clock
+    rail_if.rst_n = 1'b1;
+    #1ns;
+    rail_if.rst_n = 1'b0;
+    env = new(rail_if, apb_if, NUM_CH);
+    if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "startup";
+    case (test_name)
+      "startup": begin
+        tk_test_startup t;
+        t = new(env);
+        test = t;
+      end
+      "load_step": begin
+        tk_test_load_step t;
+        t = new(env);
+        test = t;
+      end
+      "latency": begin
+        tk_test_latency t;
+        t = new(env);
+        test = t;
+      end
+      "interleave": begin
+        tk_test_interleave t;
+        t = new(env);
+        test = t;
+      end
+      "phase_fault": begin
+        tk_test_phase_fault t;
+        t = new(env);
+        test = t;
+      end
+      "spare_swap": begin
+        tk_test_spare_swap t;
+        t = new(env);
+        test = t;
+      end
+      "random": begin
+        tk_test_random t;
+        t = new(env);
+        test = t;
+      end
+      "reset": begin
+        tk_test_reset t;
+        t = new(env);
+        test = t;
+      end
+      "commit": begin
+        tk_test_commit t;
+        t = new(env);
+        test = t;
+      end
+      "upset": begin
+        tk_test_upset t;
+        t = new(env);
+        test = t;
+      end
+      "light_load": begin
+        tk_test_light_load t;
+        t = new(env);
+        test = t;
+      end
+      default: begin
+        $display("TEST FAILED");
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+
+    env.start();
+    repeat (10) @(negedge clk);
+    rail_if.rst_n = 1'b1;
+    $display("TEST %s on %0d channels", test_name, NUM_CH);
+    test.run();
+    env.sb.final_report(test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+-F ../../rtl/tk_dpc.f
++incdir+../env
+../env/tk_apb_if.sv
+../env/tk_rail_if.sv
+../env/tk_tb_pkg.sv
+../env/tk_upset.sv
+../env/tk_upset_bind.sv
+../sva/tk_top_checker.sv
+../sva/tk_top_checker_bind.sv
+../env/tk_tb_top.sv
