@@ -552,7 +552,7 @@ specification defines how each field acts.
      - 0x040
      - 0x140
      - 0x00000C80
-     - same
+     - 0x00000CA0
      - sequencer, loop, balance, DPWM, phase manager, transient path
    * - 1
      - ``VOUT``
@@ -755,8 +755,8 @@ Rail control and feature enables.
      - AVP load line on
    * - ``bank_sel``
      - [5]
-     - 0
-     - Coefficient bank used by the loop
+     - 0 large, 1 small
+     - Coefficient bank used by the loop (bank 1 holds the three-phase design)
    * - ``margin``
      - [4:3]
      - 0

@@ -429,7 +429,14 @@ package tk_pkg;
     reg_word_t word;
     word = '0;
     case (idx)
-      REG_CTRL: word = 32'h0000_0c80;
+      REG_CTRL: begin
+        // The small build starts on bank 1, which is designed for three phases
+        if (num_ch == SMALL_NUM_CH) begin
+          word = 32'h0000_0ca0;
+        end else begin
+          word = 32'h0000_0c80;
+        end
+      end
       REG_VOUT: word = 32'd800;
       REG_RAMP: word = 32'd100;
       REG_PGOOD: word = {8'd0, 16'd100, 8'd24};

@@ -40,7 +40,7 @@ package tk_cfg_tb_pkg;
     // Reset values from the register table
     function bit [31:0] reset_value(int idx);
       case (idx)
-        0: return 32'h0000_0c80;
+        0: return (num_ch == 4) ? 32'h0000_0ca0 : 32'h0000_0c80;
         1: return 32'h0000_0320;
         2: return 32'h0000_0064;
         3: return 32'h0000_6418;

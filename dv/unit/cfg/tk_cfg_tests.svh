@@ -4,6 +4,8 @@ localparam bit [11:0] SHADOW = 12'h040;
 localparam bit [11:0] ACTIVE = 12'h140;
 localparam bit [11:0] CHAN = 12'h0c0;
 localparam bit [11:0] COEF = 12'h200;
+// Bank selected at reset: bank 1 in the small build
+localparam int RESET_BANK = (NUM_CH == 4) ? 1 : 0;
 
 function automatic bit [11:0] shadow_addr(int idx);
   return SHADOW + 12'(4 * idx);
@@ -156,8 +158,8 @@ task automatic test_slverr();
   cases.push_back('{1, 12'h0c0 + 12'(4 * NUM_CH)});
   cases.push_back('{0, 12'h0c0 + 12'(4 * NUM_CH)});
   cases.push_back('{1, 12'h1a0});
-  cases.push_back('{1, coef_addr(0, 0)});
-  cases.push_back('{1, coef_addr(0, 7)});
+  cases.push_back('{1, coef_addr(RESET_BANK, 0)});
+  cases.push_back('{1, coef_addr(RESET_BANK, 7)});
   cases.push_back('{1, 12'h220});
   cases.push_back('{0, 12'h23c});
   cases.push_back('{1, 12'h300});
@@ -183,7 +185,7 @@ task automatic test_slverr();
 
   // The same coefficient write is accepted once the rail is off
   set_seq_state(SEQ_OFF);
-  xfer(1, coef_addr(0, 7), 32'h0001_2345, 4'hf, d, slverr, waits);
+  xfer(1, coef_addr(RESET_BANK, 7), 32'h0001_2345, 4'hf, d, slverr, waits);
   check(!slverr, "active bank writable with the rail off");
 endtask
 
@@ -665,7 +667,7 @@ task automatic test_upset();
 
   // Double error in the active coefficient bank, seen by the loop and the scrub
   coef_read_en = 0;
-  strike(2, 1, 2);
+  strike(2, 8 * RESET_BANK + 1, 2);
   @(posedge clk);
   #1;
   bus.vloop_cfg_coef_rd   = 1'b1;
@@ -674,10 +676,10 @@ task automatic test_upset();
   #1;
   bus.vloop_cfg_coef_rd = 1'b0;
   wait_cycles(4);
-  scrub_step(7'h41, rsp);
+  scrub_step(7'(8'h41 + 8 * RESET_BANK), rsp);
   check(rsp.uncorrectable, "active bank double error by scrub");
-  strike(2, 9, 2);
-  scrub_step(7'h49, rsp);
+  strike(2, 8 * (1 - RESET_BANK) + 1, 2);
+  scrub_step(7'(8'h41 + 8 * (1 - RESET_BANK)), rsp);
   check(rsp.uncorrectable, "inactive bank double error by scrub");
   wait_cycles(4);
   wr(coef_addr(0, 1), 32'h0000_0123);
