@@ -1,0 +1,369 @@
+Phase manager
+-------------
+
+The phase manager (``tk_phase_mgr``) gives every channel a role, tells the
+DPWM how many phases switch, and moves channels between roles on faults, on
+load and on host commands. Faults are acted on in the cycle they are seen.
+Everything that depends on load, and every role change that lets a channel
+start switching, is decided once per period, in the cycle after each period
+tick (``dpwm_all_period_tick``), so the DPWM can apply it at the channel's
+own period start. Each channel's role and ready timer, ``N``, the loop mode,
+the dwell counters, the skip exit count, the spare demand and the join ramp
+are held in voted registers.
+
+Roles, bias, ``N``, ``pm_dpwm_ctrl``, ``pm_vloop_hold`` and the events are
+registered and loaded from the next state, so a role change and the outputs
+that go with it appear in the same cycle, one cycle after the input that
+caused it. ``pm_prot_last_phase``, ``pm_seq_phases_ready`` and
+``pm_cfg_status`` are derived from the registered roles and follow them by
+one more cycle. ``n_max`` and ``ready_timeout_us`` are copied into local
+registers, so a commit reaches them one cycle later.
+
+Roles
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 30 10
+
+   * - Role
+     - Bias
+     - Switches
+     - In ``N``
+   * - OFF
+     - 0
+     - never
+     - no
+   * - SPARE
+     - 0
+     - never
+     - no
+   * - WAKING
+     - 1
+     - never, waiting for ready
+     - no
+   * - JOINING
+     - 1
+     - yes, duty limited by the join ramp
+     - yes
+   * - ACTIVE
+     - 1
+     - yes
+     - yes
+   * - SHED
+     - 1
+     - only during a transient all-on
+     - no
+   * - RETIRED
+     - 0
+     - never, until the host clears it
+     - no
+
+``pm_all_bias_en[k]`` is high exactly when the role is WAKING, JOINING, ACTIVE
+or SHED. ``pm_dpwm_n_active`` is the number of ACTIVE and JOINING channels.
+A channel counts as powered when its bias is on.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg_pm_cfg``
+     - in
+     - ``active_count``, ``spare_count``, ``n_max``, ``dwell_periods``,
+       ``ready_timeout_us``, ``shed_en``, ``skip_en``, ``i_add``, ``i_shed``,
+       ``skip_thr``, ``skip_on``, ``skip_band``, ``skip_exit``,
+       ``join_rate``. ``vin_recip`` is not used yet (see the last section).
+   * - ``cfg_all_cmd``
+     - in
+     - Uses ``clear_retired[k]``
+   * - ``seq_all_ctrl``
+     - in
+     - Uses ``state``, ``run`` and ``ramping``
+   * - ``sync_all_ready[k]``
+     - in
+     - Synchronized stage ready
+   * - ``tb_all_tick_us``
+     - in
+     - One-cycle pulse every microsecond
+   * - ``bal_all_itotal``
+     - in
+     - Total current, 50 mA per LSB
+   * - ``bal_pm_phase_fault[k]``, ``prot_pm_phase_fault[k]``
+     - in
+     - Phase fault pulses from balance (overcurrent) and protection (OT)
+   * - ``dpwm_all_period_tick``
+     - in
+     - Master period start
+   * - ``vloop_all_err_s2``
+     - in
+     - Filtered error sample, used for the skip decision
+   * - ``vloop_dpwm_duty_s6``
+     - in
+     - Common duty, the end point of the join ramp
+   * - ``trans_all_ctrl``
+     - in
+     - Uses ``event_pulse`` (ends pulse skipping) and ``hold`` (status only)
+   * - ``pm_all_role[k]``
+     - out
+     - Role, ``role_e``
+   * - ``pm_all_bias_en[k]``
+     - out
+     - Stage bias enable
+   * - ``pm_dpwm_n_active``
+     - out
+     - ``N``, ACTIVE plus JOINING channels
+   * - ``pm_dpwm_ctrl``
+     - out
+     - ``skip_mode``, ``skip_fire``, ``skip_on``, ``join_valid``,
+       ``join_duty``
+   * - ``pm_vloop_hold``
+     - out
+     - High while pulse skipping
+   * - ``pm_vloop_preload``
+     - out
+     - Duty preload pulse when pulse skipping ends
+   * - ``pm_prot_event``
+     - out
+     - Fault events, at most one per cycle
+   * - ``pm_prot_last_phase``
+     - out
+     - ``N`` is at most 1 and no SHED channel has ready
+   * - ``pm_seq_phases_ready``
+     - out
+     - No channel is WAKING and at least one is ACTIVE
+   * - ``pm_cfg_status``
+     - out
+     - ``mode``, ``n_active``, ``spares_left`` (SPARE channels, saturating
+       at 3)
+   * - ``pm_scrub_tmr_err``
+     - out
+     - A voted register of the unit saw a disagreement in the last cycle
+
+Start and stop
+~~~~~~~~~~~~~~
+
+The loop mode is OFF while the sequencer is in OFF. In the first cycle in
+which ``seq_all_ctrl.state`` is anything else, the roles are set from the
+committed configuration and the mode becomes LINEAR. Channels
+``0`` to ``active_count - 1`` become WAKING, the next ``spare_count``
+channels become SPARE and the rest OFF, with both counts clipped to
+``NUM_CH``. A RETIRED channel keeps its role and its slot is not given to
+another channel. For example, in the large build with channel 2 retired and
+the reset configuration, channels 0, 1, 3, 4 and 5 wake and channels 6 and 7
+are spares.
+
+A WAKING channel whose ready is high at a period decision becomes ACTIVE
+while ``seq_all_ctrl.run`` is low (the rail is starting), and JOINING while
+it is high (a spare joins a running rail). Joining channels share one ramp,
+so while the rail runs only one channel joins at a time, and another ready
+WAKING channel waits for a decision with no JOINING channel. If ``N`` would
+exceed the limit, the higher channels become SHED instead.
+``pm_seq_phases_ready`` rises when no channel is WAKING and at least one is
+ACTIVE. Note that a spare woken during the start also holds it back, so the
+rail starts with its full phase count.
+
+When the sequencer returns to OFF, every channel that is not RETIRED becomes
+OFF, so its bias drops, and the timers, dwell counters, demand and join ramp
+clear. Other sequencer states (HICCUP, LATCHED, STANDBY) leave the roles
+alone.
+
+Phase faults
+~~~~~~~~~~~~
+
+A channel is retired in the cycle after any of these:
+
+* ``bal_pm_phase_fault[k]`` or ``prot_pm_phase_fault[k]`` while its role is
+  neither OFF nor RETIRED,
+* its ready is low while it is JOINING, ACTIVE or SHED (ready lost),
+* it has been WAKING for ``ready_timeout_us`` microsecond ticks and its ready
+  is still low (ready timeout).
+
+Retirement drops the bias and removes the channel from ``N`` at once, whether
+it was running, waking or joining, and any number of channels can retire in
+the same cycle. The ready timer counts ``tb_all_tick_us`` pulses from the
+cycle the channel became WAKING, so the timeout falls between
+``ready_timeout_us - 1`` and ``ready_timeout_us`` microseconds after the bias
+rose. A timeout of 0 retires a WAKING channel in the next cycle unless its
+ready is already high.
+
+If a retirement would leave ``N`` at 0, the lowest-numbered SHED channel whose
+ready is high, and that is not itself faulting, becomes ACTIVE in the same
+decision, whatever the load. We do this because with a single phase left at
+light load the rail would otherwise have nothing switching while healthy SHED
+phases wait for the next load decision.
+
+Every retirement of a powered channel (WAKING, JOINING, ACTIVE or SHED)
+raises the spare demand by one. While the demand is not zero and no channel
+is WAKING or JOINING, the lowest-numbered SPARE becomes WAKING and the demand
+falls by one. So wake-ups run one at a time in channel order, and a spare that
+misses its ready timeout is retired and replaced by the next one. When the
+demand is not zero and no SPARE is left, a SPARE_EXHAUSTED event is raised
+and the demand is cleared.
+
+Fault events
+~~~~~~~~~~~~
+
+Events are held in a pending flag per source and sent one per cycle on
+``pm_prot_event``, READY events first (lowest channel first), then
+SPARE_EXHAUSTED. Overcurrent and overtemperature retirements are logged by
+balance and protection, not here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Code
+     - Channel
+     - Value
+   * - READY
+     - the channel
+     - bit 0: 1 for a ready timeout, 0 for ready lost. Bits [6:4]: the role
+       at the fault.
+   * - SPARE_EXHAUSTED
+     - 15
+     - 0
+
+Host clear
+~~~~~~~~~~
+
+``clear_retired[k]`` moves a RETIRED channel to SPARE while the rail is on,
+so it can be woken by the next fault, and to OFF while the sequencer is in
+OFF. A clear of a channel that is not RETIRED does nothing.
+
+Period decisions
+~~~~~~~~~~~~~~~~
+
+In the cycle after a period tick the unit decides from the roles at the
+start of that cycle, the voted ``N``, and three load comparisons registered
+in the tick cycle: ``bal_all_itotal > N * i_add``,
+``bal_all_itotal < (N - 1) * i_shed`` and ``bal_all_itotal < skip_thr``.
+The limit is ``n_max`` clipped to ``NUM_CH``, and 0 counts as 1. A fault in
+the decision cycle wins over the decision for that channel. The steps below
+are exclusive in the order given, except join done, which runs with any of
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Rule
+   * - Over the limit
+     - If ``N`` is above the limit, the ``N - limit`` highest-numbered ACTIVE
+       channels become SHED.
+   * - Wake done
+     - WAKING channels with ready are ranked by channel number. Those whose
+       rank is below ``limit - N`` become ACTIVE while ``seq_all_ctrl.run``
+       is low. While it is high only the lowest one becomes JOINING, and only
+       if no channel is JOINING, and the others stay WAKING. Channels at or
+       above the rank limit become SHED.
+   * - Add
+     - If no WAKING channel has ready, ``N`` is below the limit, the mode is
+       LINEAR and either ``shed_en`` is low, ``N`` is 0 or the add comparison
+       holds, the lowest-numbered SHED channel with ready becomes ACTIVE. One
+       channel per period.
+   * - Shed
+     - With ``shed_en``, in LINEAR mode, with the sequencer in REGULATE and
+       not ramping, nothing WAKING or JOINING, ``N > 1`` and the shed
+       comparison true, the dwell counter counts decisions. At the decision
+       where it has already reached ``dwell_periods`` the highest ACTIVE
+       channel becomes SHED and the counter clears. Any decision that fails
+       the test clears it, so a shed happens at the ``dwell_periods + 1``-th
+       consecutive light period.
+   * - Skip entry
+     - See below.
+   * - Join done
+     - A JOINING channel becomes ACTIVE when ``join_duty`` was at or above
+       the latest common duty in the cycle before.
+   * - Join ramp
+     - While a channel is JOINING, ``join_duty`` rises by ``join_rate`` at
+       each decision (saturating at 4095). A new joiner restarts it at the
+       latest common duty.
+
+The two thresholds form the hysteresis band. For example, with six phases,
+``i_add = 160`` and ``i_shed = 100``, a phase is shed below 25 A
+(500 LSB) and the sixth comes back above 40 A (800 LSB).
+
+Pulse skipping
+~~~~~~~~~~~~~~
+
+With ``skip_en``, in LINEAR mode, regulating, with ``N = 1``, nothing WAKING
+or JOINING and ``bal_all_itotal < skip_thr``, a skip dwell counter counts
+decisions in the same way as the shed dwell, and the mode becomes SKIP at the
+``dwell_periods + 1``-th consecutive light period. In SKIP, ``pm_vloop_hold``
+and ``pm_dpwm_ctrl.skip_mode`` are high, ``skip_on`` is the configured on-time
+and ``skip_fire`` is high when the latest filtered error is above
+``skip_band`` (the output is below the reference by more than the band).
+
+At each decision in SKIP, ``skip_fire`` high counts as a fired period. The
+mode returns to LINEAR at the decision that completes ``skip_exit``
+consecutive fired periods (0 counts as 1), or at once on a transient event,
+any retirement, the sequencer leaving REGULATE or starting to ramp, or
+``skip_en`` going low. ``skip_mode`` drops with the mode, and one cycle later
+``pm_vloop_preload`` pulses and ``pm_vloop_hold`` drops together, so the loop
+restarts from the preload. The preload carries the duty word
+``skip_on * F``, where ``F`` is the number of fired periods among the last
+16 decisions in SKIP, including the exit decision when it ends at one. That
+is the average on-time ``skip_on * F / 16`` counts over the window. The fired
+history is cleared on entry, so in the first 16 periods the missing
+decisions count as not fired. The mode status reads OVERRIDE while the
+transient path holds the loop.
+
+Voted state
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``g_chan[k].u_role``
+     - 3
+     - Role of channel k
+   * - ``g_chan[k].u_timer``
+     - 12
+     - Ready timer in microseconds, saturating
+   * - ``u_mode``
+     - 2
+     - Loop mode OFF, LINEAR or SKIP
+   * - ``u_shed_dwell``, ``u_skip_dwell``
+     - 8 each
+     - Consecutive light-load ticks
+   * - ``u_skip_run``
+     - 4
+     - Consecutive fired periods in SKIP
+   * - ``u_demand``
+     - 4
+     - Spare wake-ups still owed
+   * - ``u_join_duty``
+     - 12
+     - Join ramp duty
+   * - ``u_count``
+     - 4
+     - ``N``, the count of ACTIVE and JOINING channels
+   * - ``u_flags``
+     - 5
+     - Decision due, the add, shed and skip load comparisons, join done
+
+An upset in one copy of any of these is outvoted in the same cycle and
+repaired at the next edge, and ``pm_scrub_tmr_err`` reports it one cycle
+later.
+
+Limits of this release
+~~~~~~~~~~~~~~~~~~~~~~
+
+The join ramp starts from the latest common duty rather than from the
+pre-bias duty (sensed output voltage times ``vin_recip``), because the output
+voltage is not at this unit's ports. In regulation the common duty exceeds the
+pre-bias duty only by the resistive drop, a few tens of duty LSBs at full
+load, so the joining channel, which runs in diode emulation, starts near zero
+current and reaches ACTIVE within a few periods. ``vin_recip`` is therefore
+unused.

@@ -1,0 +1,137 @@
+Transient path
+--------------
+
+The transient path (``tk_transient``) watches the filtered error stream for a
+load step. When the output drops fast it turns every channel that may switch
+on at once (all-on), and when it rises fast it blanks them. The compensator
+holds its states during the override, and on the way out the integrator is
+preloaded so the first linear duty is the duty held before the event plus the
+change in total current. The state, the override timer, the rearm count and
+the sample history are voted. The unit is never clock gated.
+
+Every output is registered and loaded from the next state, so ``allon``,
+``blank``, ``hold`` and ``event_pulse`` rise in the cycle after the sample
+that starts an override.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg_trans_cfg``
+     - in
+     - ``enable``, ``level_thr``, ``slope_thr``, ``allon_max``,
+       ``blank_max``, ``rearm_samples``
+   * - ``vloop_all_err_s2``
+     - in
+     - Filtered sample ``{valid, seed, err}``, 2 mV per LSB
+   * - ``vloop_dpwm_duty_s6``
+     - in
+     - Common duty, captured as the duty before an event
+   * - ``seq_all_ctrl``
+     - in
+     - Uses ``state``
+   * - ``bal_all_itotal``
+     - in
+     - Total current, 50 mA per LSB
+   * - ``trans_all_ctrl``
+     - out
+     - ``allon``, ``blank``, ``hold`` (either override), ``event_pulse``
+       (first cycle of an override)
+   * - ``trans_vloop_preload``
+     - out
+     - Handback preload pulse and duty
+   * - ``trans_cfg_status``
+     - out
+     - ``allon_active``, ``blank_active``, ``event_count`` (16 bits,
+       saturating, never cleared, counting one cycle after ``event_pulse``)
+   * - ``trans_scrub_tmr_err``
+     - out
+     - A voted register saw a disagreement in the last cycle
+
+The module parameter ``LOAD_SHIFT`` (default 7) scales the load change in the
+handback, see below.
+
+Detection
+~~~~~~~~~
+
+The detector is armed when ``enable`` is set and the sequencer is in
+REGULATE. Every valid sample replaces the history ``e[n-1]``, in every state
+and whether armed or not. A sample flagged ``seed`` restarts the history and
+is never tested, and after reset the first sample is not tested either. Any
+other valid sample ``e[n]`` is tested in IDLE, with slope
+``e[n] - e[n-1]``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Override
+     - Start condition
+     - End condition
+   * - All-on
+     - ``slope >= slope_thr`` and ``e[n] >= level_thr``
+     - ``allon_max`` cycles, or a valid sample below 0
+   * - Blank
+     - ``slope <= -slope_thr`` and ``e[n] <= -level_thr``
+     - ``blank_max`` cycles, or a valid sample above 0
+
+A positive error means the output is below the reference, so a drop of the
+output raises the error and starts all-on. With the reset values
+(``slope_thr`` 12, ``level_thr`` 20) a jump of the error from 2 to 24 LSB
+(4 mV to 48 mV) starts all-on, and a jump from 2 to 20 (slope 18, level
+exactly 20) also does.
+
+An override lasts at most its limit in cycles (a limit of 0 counts as 1).
+When a sample ends it, the override outputs drop in the cycle after that
+sample. If the detector is disarmed during an override (``enable`` low or the
+sequencer leaves REGULATE), the override ends in the next cycle without a
+handback.
+
+Handback and rearm
+~~~~~~~~~~~~~~~~~~
+
+The unit keeps the latest ``vloop_dpwm_duty_s6`` duty that arrived while it
+was idle (``D0``), and takes ``bal_all_itotal`` in the cycle of the starting
+sample (``I0``). When an override ends normally, ``trans_vloop_preload``
+pulses in the cycle the override outputs drop, with the duty
+
+``clamp(D0 + floor((I1 - I0) / 2^LOAD_SHIFT), 0, 4095)``
+
+where ``I1`` is ``bal_all_itotal`` in the last cycle of the override. The
+default shift of 7 adds one duty LSB (1.6 mV of switch-node voltage at 5 V in)
+for every 6.4 A of load change, which is the resistive drop of about 1.5 mOhm
+per phase over six phases. A 24 A step therefore adds 3 duty LSBs.
+
+After a normal end the unit ignores steps for ``rearm_samples`` valid
+non-seed samples and then returns to IDLE, so the next sample after the
+rearm window can start a new override. With ``rearm_samples`` of 0 it is
+idle at once.
+
+Voted state
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``u_state``
+     - 2
+     - IDLE, ALLON, BLANK, REARM
+   * - ``u_timer``
+     - 8
+     - Cycles spent in the override
+   * - ``u_rearm``
+     - 8
+     - Samples counted in REARM
+   * - ``u_history``
+     - 10
+     - History valid flag and ``e[n-1]``

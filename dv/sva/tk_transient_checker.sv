@@ -1,0 +1,67 @@
+// Bound checker for the transient path
+module tk_transient_checker
+  import tk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_transient_t cfg_trans_cfg,
+    input seq_ctrl_t seq_all_ctrl,
+    input trans_ctrl_t trans_all_ctrl,
+    input duty_preload_t trans_vloop_preload
+);
+
+  int unsigned override_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      override_cycles <= 0;
+    end else if (trans_all_ctrl.hold) begin
+      override_cycles <= override_cycles + 1;
+    end else begin
+      override_cycles <= 0;
+    end
+  end
+
+  a_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(trans_all_ctrl.allon && trans_all_ctrl.blank));
+
+  a_hold_is_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trans_all_ctrl.hold == (trans_all_ctrl.allon || trans_all_ctrl.blank));
+
+  a_event_starts_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trans_all_ctrl.event_pulse |-> (trans_all_ctrl.hold && !$past(
+      trans_all_ctrl.hold
+  )));
+
+  a_override_has_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (trans_all_ctrl.hold && !$past(
+      trans_all_ctrl.hold
+  )) |-> trans_all_ctrl.event_pulse);
+
+  // Bounded override, with the limit taken as 1 when programmed 0
+  a_allon_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) (trans_all_ctrl.allon && $stable(
+      cfg_trans_cfg.allon_max
+  )) |-> (override_cycles < ((cfg_trans_cfg.allon_max == 0) ? 1 : int'(cfg_trans_cfg.allon_max))));
+
+  a_blank_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) (trans_all_ctrl.blank && $stable(
+      cfg_trans_cfg.blank_max
+  )) |-> (override_cycles < ((cfg_trans_cfg.blank_max == 0) ? 1 : int'(cfg_trans_cfg.blank_max))));
+
+  a_only_in_regulate :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_all_ctrl.hold |-> ($past(
+      seq_all_ctrl.state
+  ) == SEQ_REGULATE) && $past(
+      cfg_trans_cfg.enable
+  ));
+
+  a_handback_at_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_vloop_preload.valid |-> ($past(
+      trans_all_ctrl.hold
+  ) && !trans_all_ctrl.hold));
+
+endmodule

@@ -1,0 +1,600 @@
+// Unit testbench for the current balance front end
+`timescale 1ns / 1ps
+
+module tb_balance;
+  import tk_pkg::*;
+
+  parameter int unsigned NUM_CH = LARGE_NUM_CH;
+
+  localparam int unsigned PERIOD = 192;
+  localparam int unsigned SAMPLE_CYCLES = 16;
+  localparam int unsigned TEMP_CYCLES = 80;
+  localparam int unsigned WATCHDOG = 600000;
+
+  // Plant for the closed-loop trim test, 220 nH per phase
+  localparam real DUTY_LSB_V = 5.0 / (192.0 * 16.0);
+  localparam int unsigned CLOSED_PERIODS = 1000;
+
+  real r_phase = 2.0e-3;
+  real gain_lsb;
+  real alpha;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  cfg_balance_t cfg;
+  logic [NUM_CH-1:0] isense_valid;
+  isense_t [NUM_CH-1:0] isense;
+  logic [NUM_CH-1:0] temp_valid;
+  temp_t [NUM_CH-1:0] temp;
+  role_e [NUM_CH-1:0] role;
+  logic period_tick;
+
+  isense_t [NUM_CH-1:0] iavg;
+  itot_t itotal;
+  temp_t [NUM_CH-1:0] temp_out;
+  trim_t [NUM_CH-1:0] trim;
+  logic [NUM_CH-1:0] oc_fast;
+  logic [NUM_CH-1:0] neg_limit;
+  logic [NUM_CH-1:0] izero;
+  logic [NUM_CH-1:0] phase_fault;
+  fault_event_t [NUM_CH-1:0] prot_event;
+  logic gate_en;
+  logic tmr_err;
+
+  tk_balance #(
+      .NUM_CH(NUM_CH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bal_cfg(cfg),
+      .stage_isense_valid(isense_valid),
+      .stage_isense(isense),
+      .stage_temp_valid(temp_valid),
+      .stage_temp(temp),
+      .pm_all_role(role),
+      .dpwm_all_period_tick(period_tick),
+      .bal_all_iavg(iavg),
+      .bal_all_itotal(itotal),
+      .bal_all_temp(temp_out),
+      .bal_dpwm_trim(trim),
+      .bal_dpwm_oc_fast(oc_fast),
+      .bal_dpwm_neg_limit(neg_limit),
+      .bal_dpwm_izero(izero),
+      .bal_pm_phase_fault(phase_fault),
+      .bal_prot_event(prot_event),
+      .bal_gate_en(gate_en),
+      .bal_scrub_tmr_err(tmr_err)
+  );
+
+  always #6.25 clk = ~clk;
+
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  assign period_tick = rst_n && ((cycle % PERIOD) == PERIOD - 1);
+
+  // Stage model: phase currents in LSB, with noise
+  real current[NUM_CH];
+  real noise_lsb = 0.0;
+  logic plant_closed = 1'b0;
+  real mismatch[NUM_CH];
+  real load_lsb = 0.0;
+  int force_sample[NUM_CH];
+  logic [NUM_CH-1:0] force_en;
+  logic stagger = 1'b0;
+
+  function automatic real noise(input real sigma);
+    real sum;
+    sum = 0.0;
+    for (int i = 0; i < 12; i++) sum += real'($urandom_range(0, 10000)) / 10000.0;
+    return (sum - 6.0) * sigma;
+  endfunction
+
+  function automatic isense_t quantize(input real value);
+    int rounded;
+    rounded = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+    if (rounded > 511) rounded = 511;
+    if (rounded < -512) rounded = -512;
+    return isense_t'(rounded);
+  endfunction
+
+  // Samples and the reference model, in one process so the order is fixed
+  real model_avg[NUM_CH];
+  real model_trim[NUM_CH];
+  int unsigned sample_count = 0;
+  int unsigned gate_cycles = 0;
+  int unsigned live_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Period decisions see the averages of samples before the tick
+      if (period_tick) begin
+        real sum;
+        int unsigned active;
+        sum = 0.0;
+        active = 0;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (role[ch] == ROLE_ACTIVE) begin
+            sum += model_avg[ch];
+            active++;
+          end
+        end
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (cfg.trim_en && role[ch] == ROLE_ACTIVE) begin
+            model_trim[ch] -= (real'(active) * model_avg[ch] - sum) / real'(2 ** cfg.trim_shift);
+            if (model_trim[ch] > real'(cfg.trim_max)) model_trim[ch] = real'(cfg.trim_max);
+            if (model_trim[ch] < -real'(cfg.trim_max)) model_trim[ch] = -real'(cfg.trim_max);
+          end else begin
+            model_trim[ch] = 0.0;
+          end
+        end
+        if (plant_closed) begin
+          real mean_trim;
+          mean_trim = 0.0;
+          for (int ch = 0; ch < NUM_CH; ch++) mean_trim += real'(trim[ch]);
+          mean_trim /= real'(NUM_CH);
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            real target;
+            target = load_lsb / real'(NUM_CH) + mismatch[ch] +
+                gain_lsb * (real'(trim[ch]) - mean_trim);
+            current[ch] += (target - current[ch]) * alpha;
+          end
+        end
+      end
+      if (isense_valid != '0) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (role[ch] inside {ROLE_JOINING, ROLE_ACTIVE}) begin
+            model_avg[ch] += (real'($signed(isense[ch])) - model_avg[ch]) /
+                real'(2 ** cfg.avg_shift);
+          end
+        end
+        sample_count++;
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!(role[ch] inside {ROLE_JOINING, ROLE_ACTIVE})) model_avg[ch] = 0.0;
+      end
+      live_cycles++;
+      if (gate_en) gate_cycles++;
+    end
+  end
+
+  // Drive samples between edges
+  always @(negedge clk) begin
+    isense_valid <= '0;
+    temp_valid   <= '0;
+    if (rst_n && !stagger && (cycle % SAMPLE_CYCLES) == 3) begin
+      isense_valid <= '1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        isense[ch] <= force_en[ch] ? isense_t'(force_sample[ch]) :
+            quantize(current[ch] + noise(noise_lsb));
+      end
+    end
+    // Staggered stages, each in its own cycle of the 16
+    if (rst_n && stagger) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if ((cycle % SAMPLE_CYCLES) == (3 + 2 * ch) % SAMPLE_CYCLES) begin
+          isense_valid[ch] <= 1'b1;
+          isense[ch] <= quantize(current[ch] + noise(noise_lsb));
+        end
+      end
+    end
+    if (rst_n && (cycle % TEMP_CYCLES) == 7) begin
+      temp_valid <= '1;
+      for (int ch = 0; ch < NUM_CH; ch++) temp[ch] <= temp_t'(40 + 3 * ch + (cycle / 1000) % 5);
+    end
+  end
+
+  // Checking
+  int unsigned errors = 0;
+  string test_name;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0t %s: %s", $time, test_name, msg);
+  endtask
+
+  task automatic step(input int unsigned count = 1);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_tick(input int unsigned count = 1);
+    repeat (count) @(posedge clk iff period_tick);
+    #1;
+  endtask
+
+  // itotal is the sum of the powered channels' averages, one cycle later
+  isense_t [NUM_CH-1:0] iavg_d;
+  role_e   [NUM_CH-1:0] role_d;
+
+  always @(posedge clk) begin
+    iavg_d <= iavg;
+    role_d <= role;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cycle > 4) begin
+      int sum;
+      sum = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (role_d[ch] inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}) begin
+          sum += $signed(iavg_d[ch]);
+        end
+        if (!cfg.trim_en || role[ch] != ROLE_ACTIVE) begin
+          if (trim[ch] !== '0 && role_d[ch] != ROLE_ACTIVE && role[ch] == role_d[ch]) begin
+            fail($sformatf("trim %0d on channel %0d that is not ACTIVE", trim[ch], ch));
+          end
+        end
+      end
+      if ($signed(itotal) !== sum) fail($sformatf("itotal %0d, expected %0d", itotal, sum));
+    end
+  end
+
+  task automatic set_defaults();
+    cfg = '0;
+    cfg.trim_en = 1'b1;
+    cfg.avg_shift = 4'd3;
+    cfg.trim_shift = 4'd6;
+    cfg.trim_max = 8'd64;
+    cfg.oc_phase_limit = 10'd280;
+    cfg.oc_persist = 8'd8;
+    cfg.neg_limit = 10'd200;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      role[ch] = ROLE_ACTIVE;
+      current[ch] = 0.0;
+      mismatch[ch] = 0.0;
+      model_avg[ch] = 0.0;
+      model_trim[ch] = 0.0;
+      force_sample[ch] = 0;
+    end
+    force_en = '0;
+  endtask
+
+  task automatic compare_averages(input string tag, input real tolerance);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      real diff;
+      diff = real'($signed(iavg[ch])) - model_avg[ch];
+      if (diff > tolerance || diff < -tolerance) begin
+        fail(
+            $sformatf(
+            "%s: average of channel %0d is %0d, model %f", tag, ch, $signed(iavg[ch]), model_avg[ch]
+            ));
+      end
+    end
+  endtask
+
+  task automatic compare_trims(input string tag, input real tolerance);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      real diff;
+      diff = real'($signed(trim[ch])) - model_trim[ch];
+      if (diff > tolerance || diff < -tolerance) begin
+        fail($sformatf(
+             "%s: trim of channel %0d is %0d, model %f", tag, ch, $signed(trim[ch]), model_trim[ch]
+             ));
+      end
+    end
+  endtask
+
+  // Scenarios
+  task automatic test_average();
+    noise_lsb = 3.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 40.0 + 25.0 * ch;
+    for (int shift = 0; shift <= 6; shift += 3) begin
+      cfg.avg_shift = 4'(shift);
+      for (int i = 0; i < 40 * (1 << shift); i++) begin
+        @(posedge clk iff isense_valid != '0);
+        #1;
+        step(3);
+        compare_averages($sformatf("avg_shift %0d", shift), 1.0);
+      end
+    end
+
+    // A step is followed with the programmed time constant
+    cfg.avg_shift = 4'd4;
+    noise_lsb = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = -100.0 + 10.0 * ch;
+    repeat (200) begin
+      @(posedge clk iff isense_valid != '0);
+      step(3);
+      compare_averages("step", 1.0);
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if ($signed(iavg[ch]) != -100 + 10 * ch) fail("average did not settle on a constant input");
+    end
+
+    // Temperatures follow the latest sample
+    @(posedge clk iff temp_valid != '0);
+    step(2);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (temp_out[ch] !== temp[ch]) fail($sformatf("temperature of channel %0d", ch));
+    end
+  endtask
+
+  task automatic test_trim_open();
+    // Fixed unequal currents, the integrator against the double model
+    noise_lsb = 2.0;
+    cfg.trim_shift = 4'd8;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 100.0 + 6.0 * ch;
+    if (NUM_CH > 3) role[NUM_CH-1] = ROLE_SHED;
+    wait_tick(2);
+    step(8);
+    for (int ch = 0; ch < NUM_CH; ch++) model_trim[ch] = real'($signed(trim[ch]));
+    for (int p = 0; p < 60; p++) begin
+      wait_tick();
+      step(8);
+      compare_trims($sformatf("period %0d", p), 1.0);
+    end
+    if ($signed(trim[0]) <= 0 || $signed(trim[NUM_CH-2]) >= 0) fail("trim signs");
+
+    // Clamp at trim_max
+    cfg.trim_shift = 4'd2;
+    wait_tick(40);
+    step(8);
+    if ($signed(trim[0]) != cfg.trim_max) fail($sformatf("trim %0d not clamped", trim[0]));
+
+    // Trims drop to zero when disabled and start from zero again
+    cfg.trim_en = 1'b0;
+    step(2);
+    if (trim != '0) fail("trims with trim_en low");
+    step(2);
+    cfg.trim_en = 1'b1;
+    cfg.trim_shift = 4'd8;
+    for (int ch = 0; ch < NUM_CH; ch++) model_trim[ch] = 0.0;
+    for (int p = 0; p < 4; p++) begin
+      wait_tick();
+      step(8);
+      compare_trims("restart", 1.0);
+    end
+  endtask
+
+  task automatic test_trim_closed(input int unsigned trim_shift);
+    real spread_start;
+    real spread_end;
+    real mean;
+    noise_lsb = 3.0;
+    load_lsb  = 160.0 * NUM_CH;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      mismatch[ch] = (ch % 2 == 0) ? 24.0 : -24.0;
+      current[ch]  = load_lsb / NUM_CH + mismatch[ch];
+    end
+    spread_start = 24.0 / 160.0;
+    gain_lsb = DUTY_LSB_V / r_phase / 0.05;
+    alpha = 192.0 * 12.5e-9 * r_phase / 220.0e-9;
+    $display("plant %0.1f mOhm per phase, trim_shift %0d", r_phase * 1.0e3, trim_shift);
+    cfg.trim_shift = 4'(trim_shift);
+    plant_closed   = 1'b1;
+    wait_tick(CLOSED_PERIODS);
+    step(8);
+    mean = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) mean += real'($signed(iavg[ch]));
+    mean /= real'(NUM_CH);
+    spread_end = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      real dev;
+      dev = (real'($signed(iavg[ch])) - mean) / mean;
+      if (dev < 0.0) dev = -dev;
+      if (dev > spread_end) spread_end = dev;
+    end
+    $display("share spread %0.2f %% at start, %0.2f %% after %0d periods", 100.0 * spread_start,
+             100.0 * spread_end, CLOSED_PERIODS);
+    if (spread_end > 0.10) fail("shares not within 10 % of the average");
+    if (spread_end > spread_start / 2.0) fail("trims did not halve the spread");
+  endtask
+
+  task automatic test_overcurrent();
+    int unsigned fire_tick;
+    int unsigned over_ch;
+    over_ch   = 1;
+    noise_lsb = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 100.0;
+    wait_tick();
+
+    // Level flag a cycle after the sample
+    current[over_ch] = real'(cfg.oc_phase_limit) + 5.0;
+    @(posedge clk iff isense_valid != '0);
+    #1;
+    if (!oc_fast[over_ch] || oc_fast[0]) fail("oc_fast level");
+
+    // A quiet period in between restarts the count
+    wait_tick(cfg.oc_persist - 2);
+    current[over_ch] = 100.0;
+    wait_tick(2);
+    current[over_ch] = real'(cfg.oc_phase_limit) + 5.0;
+    fire_tick = 0;
+    for (int t = 1; t <= cfg.oc_persist + 2; t++) begin
+      @(posedge clk iff period_tick);
+      #1;
+      if (phase_fault[over_ch]) begin
+        fire_tick = t;
+        if (!prot_event[over_ch].valid || prot_event[over_ch].code != FLT_OC_PHASE ||
+            prot_event[over_ch].channel != 4'(over_ch) ||
+            $signed(
+                prot_event[over_ch].value
+            ) != cfg.oc_phase_limit + 5) begin
+          fail("OC_PHASE event fields");
+        end
+        break;
+      end
+      if (phase_fault != '0) fail("fault on the wrong channel");
+    end
+    if (fire_tick != cfg.oc_persist) begin
+      fail($sformatf("phase fault after %0d periods, expected %0d", fire_tick, cfg.oc_persist));
+    end
+    step();
+    if (phase_fault != '0) fail("phase fault longer than a pulse");
+
+    // Ripple peaks over the limit, with samples under it in every period, never fault
+    begin
+      int unsigned over_cycles;
+      current[over_ch] = real'(cfg.oc_phase_limit) - 8.0;
+      noise_lsb = 30.0;
+      over_cycles = 0;
+      wait_tick();
+      repeat (3 * cfg.oc_persist * PERIOD) begin
+        @(posedge clk);
+        #1;
+        if (phase_fault[over_ch]) fail("phase fault on ripple peaks");
+        if (oc_fast[over_ch]) over_cycles++;
+      end
+      if (over_cycles == 0) fail("no sample over the limit in the ripple case");
+      noise_lsb = 0.0;
+      current[over_ch] = 100.0;
+    end
+
+    // Not counted on an unpowered channel
+    role[over_ch] = ROLE_RETIRED;
+    wait_tick(cfg.oc_persist + 2);
+    if (dut.g_persist[1].count_q != '0) fail("persistence counted on a retired channel");
+
+    // Negative limit and zero crossing
+    current[2] = -real'(cfg.neg_limit) - 1.0;
+    current[3] = 0.0;
+    @(posedge clk iff isense_valid != '0);
+    #1;
+    if (!neg_limit[2] || !izero[2] || neg_limit[3] || !izero[3] || izero[0] || neg_limit[0]) begin
+      fail("negative limit and izero flags");
+    end
+    current[2] = -real'(cfg.neg_limit);
+    @(posedge clk iff isense_valid != '0);
+    #1;
+    if (neg_limit[2]) fail("negative limit at exactly the limit");
+  endtask
+
+  task automatic test_upset();
+    // An upset count copy is masked and the fault time is unchanged
+    noise_lsb = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 100.0;
+    wait_tick();
+    current[0] = real'(cfg.oc_phase_limit) + 20.0;
+    force dut.g_persist[0].u_persist.copy0_q = 10'h0ff;
+    step();
+    release dut.g_persist[0].u_persist.copy0_q;
+    if (phase_fault[0]) fail("upset fired a fault");
+    if (!tmr_err) fail("tmr error not reported");
+    begin
+      int unsigned ticks;
+      ticks = 0;
+      while (!phase_fault[0] && ticks < 20) begin
+        @(posedge clk);
+        if (period_tick) ticks++;
+        #1;
+      end
+      if (ticks != cfg.oc_persist) fail($sformatf("fault after %0d ticks with an upset", ticks));
+    end
+  endtask
+
+  task automatic test_gate();
+    // One powered channel at light load keeps the gate mostly off
+    for (int ch = 1; ch < NUM_CH; ch++) role[ch] = ROLE_RETIRED;
+    noise_lsb  = 1.0;
+    current[0] = 20.0;
+    wait_tick();
+    gate_cycles = 0;
+    live_cycles = 0;
+    wait_tick(20);
+    $display("gate enabled in %0d of %0d cycles", gate_cycles, live_cycles);
+    if (gate_cycles * 100 > live_cycles * 15) fail("gate enabled in more than 15 % of cycles");
+    compare_averages("gated", 1.0);
+  endtask
+
+  task automatic test_gate_shed();
+    // Light load with one ACTIVE phase, the others SHED and biased, stages
+    // sampling in different cycles
+    stagger = 1'b1;
+    for (int ch = 1; ch < NUM_CH; ch++) role[ch] = ROLE_SHED;
+    noise_lsb  = 1.0;
+    current[0] = 20.0;
+    for (int ch = 1; ch < NUM_CH; ch++) current[ch] = 0.0;
+    wait_tick(2);
+    gate_cycles = 0;
+    live_cycles = 0;
+    wait_tick(20);
+    $display("gate enabled in %0d of %0d cycles", gate_cycles, live_cycles);
+    if (gate_cycles * 100 > live_cycles * 15) fail("gate enabled in more than 15 % of cycles");
+    step(8);
+    if ($signed(itotal) < 19 || $signed(itotal) > 21) fail($sformatf("itotal %0d", itotal));
+  endtask
+
+  task automatic test_reset();
+    noise_lsb = 2.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 300.0 + 5.0 * ch;
+    cfg.trim_shift = 4'd4;
+    wait_tick(6);
+    if (trim == '0 || !oc_fast[NUM_CH-1]) fail("no traffic before the reset");
+
+    // Reset in mid-traffic clears every output at once
+    @(posedge clk iff isense_valid != '0);
+    #2;
+    rst_n = 1'b0;
+    #1;
+    if (iavg != '0 || itotal != '0 || trim != '0 || oc_fast != '0 || neg_limit != '0 ||
+        izero != '0 || phase_fault != '0 || gate_en || tmr_err) begin
+      fail("outputs not cleared by reset");
+    end
+    step(5);
+    rst_n = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      model_avg[ch]  = 0.0;
+      model_trim[ch] = 0.0;
+    end
+
+    // The first sample after reset is taken and the averages start from zero
+    @(posedge clk iff isense_valid != '0);
+    #1;
+    if (!oc_fast[NUM_CH-1]) fail("first sample after reset not captured");
+    repeat (40) begin
+      @(posedge clk iff isense_valid != '0);
+      step(3);
+      compare_averages("after reset", 1.0);
+    end
+  endtask
+
+  initial begin
+    fork
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        $fatal(1, "TEST FAILED: watchdog");
+      end
+    join_none
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "average";
+    set_defaults();
+    isense_valid = '0;
+    isense = '0;
+    temp_valid = '0;
+    temp = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    step(2);
+
+    case (test_name)
+      "average": test_average();
+      "trim_open": test_trim_open();
+      "trim_closed": test_trim_closed(13);
+      "trim_closed_reset": begin
+        // The reset trim_shift against a 1 mOhm plant
+        r_phase = 1.0e-3;
+        test_trim_closed(6);
+      end
+      "overcurrent": test_overcurrent();
+      "upset": test_upset();
+      "gate": test_gate();
+      "reset": test_reset();
+      "gate_shed": test_gate_shed();
+      default: fail("unknown test");
+    endcase
+
+    step(8);
+    if (errors == 0) begin
+      $display("TEST PASSED %s NUM_CH=%0d", test_name, NUM_CH);
+    end else begin
+      $display("TEST FAILED %s NUM_CH=%0d errors=%0d", test_name, NUM_CH, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,964 @@
+// Unit testbench for the phase manager
+`timescale 1ns / 1ps
+
+module tb_phase_mgr;
+  import tk_pkg::*;
+
+  parameter int unsigned NUM_CH = LARGE_NUM_CH;
+
+  localparam int unsigned PERIOD = 64;
+  localparam int unsigned READY_DELAY = 150;
+  localparam int unsigned READY_HOLD = 40;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned FIRST_SPARE = (NUM_CH == SMALL_NUM_CH) ? 3 : 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  cfg_phase_t cfg;
+  host_cmd_t cmd;
+  seq_ctrl_t seq;
+  logic [NUM_CH-1:0] ready;
+  logic tick_us;
+  itot_t itotal;
+  logic [NUM_CH-1:0] bal_fault;
+  logic [NUM_CH-1:0] prot_fault;
+  logic period_tick;
+  err_sample_t err_s2;
+  duty_preload_t duty_s6;
+  trans_ctrl_t trans;
+
+  role_e [NUM_CH-1:0] role;
+  logic [NUM_CH-1:0] bias;
+  logic [3:0] n_active;
+  pm_dpwm_t dpwm_ctrl;
+  logic vloop_hold;
+  duty_preload_t preload;
+  fault_event_t event_out;
+  logic last_phase;
+  logic phases_ready;
+  pm_status_t status;
+  logic tmr_err;
+
+  tk_phase_mgr #(
+      .NUM_CH(NUM_CH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_pm_cfg(cfg),
+      .cfg_all_cmd(cmd),
+      .seq_all_ctrl(seq),
+      .sync_all_ready(ready),
+      .tb_all_tick_us(tick_us),
+      .bal_all_itotal(itotal),
+      .bal_pm_phase_fault(bal_fault),
+      .prot_pm_phase_fault(prot_fault),
+      .dpwm_all_period_tick(period_tick),
+      .vloop_all_err_s2(err_s2),
+      .vloop_dpwm_duty_s6(duty_s6),
+      .trans_all_ctrl(trans),
+      .pm_all_role(role),
+      .pm_all_bias_en(bias),
+      .pm_dpwm_n_active(n_active),
+      .pm_dpwm_ctrl(dpwm_ctrl),
+      .pm_vloop_hold(vloop_hold),
+      .pm_vloop_preload(preload),
+      .pm_prot_event(event_out),
+      .pm_prot_last_phase(last_phase),
+      .pm_seq_phases_ready(phases_ready),
+      .pm_cfg_status(status),
+      .pm_scrub_tmr_err(tmr_err)
+  );
+
+  always #6.25 clk = ~clk;
+
+  // Clock-derived ticks
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  assign period_tick = (cycle % PERIOD) == 0;
+  assign tick_us = (cycle % CLK_PER_US) == 0;
+
+  // Stage ready model
+  int unsigned bias_on_cycles[NUM_CH];
+  int unsigned bias_off_cycles[NUM_CH];
+  logic [NUM_CH-1:0] ready_kill;
+  logic [NUM_CH-1:0] ready_never;
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (bias[ch]) begin
+        bias_on_cycles[ch]  <= bias_on_cycles[ch] + 1;
+        bias_off_cycles[ch] <= 0;
+      end else begin
+        bias_off_cycles[ch] <= bias_off_cycles[ch] + 1;
+        if (bias_off_cycles[ch] >= READY_HOLD) begin
+          bias_on_cycles[ch] <= 0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ready[ch] = (bias_on_cycles[ch] >= READY_DELAY) && !ready_kill[ch] && !ready_never[ch];
+    end
+  end
+
+  // Events seen
+  int unsigned event_count;
+  fault_event_t event_log[$];
+
+  always @(posedge clk) begin
+    if (event_out.valid) begin
+      event_log.push_back(event_out);
+    end
+  end
+
+  // Checking
+  int unsigned errors = 0;
+  string test_name;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0t %s: %s", $time, test_name, msg);
+  endtask
+
+  task automatic step(input int unsigned count = 1);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  // Period decisions land one cycle after the tick
+  task automatic wait_tick();
+    @(posedge clk iff period_tick);
+    step();
+  endtask
+
+  function automatic string role_text(input role_e r);
+    case (r)
+      ROLE_OFF: return "OFF";
+      ROLE_SPARE: return "SPARE";
+      ROLE_WAKING: return "WAKING";
+      ROLE_JOINING: return "JOINING";
+      ROLE_ACTIVE: return "ACTIVE";
+      ROLE_SHED: return "SHED";
+      ROLE_RETIRED: return "RETIRED";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic logic powered(input role_e r);
+    return r inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED};
+  endfunction
+
+  task automatic expect_roles(input string tag, input role_e expected[NUM_CH]);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (role[ch] !== expected[ch]) begin
+        fail($sformatf(
+             "%s: channel %0d is %s, expected %s",
+             tag,
+             ch,
+             role_text(
+                 role[ch]
+             ),
+             role_text(
+                 expected[ch]
+             )
+             ));
+      end
+    end
+  endtask
+
+  task automatic expect_n(input string tag, input int unsigned expected);
+    if (n_active !== 4'(expected)) begin
+      fail($sformatf("%s: N is %0d, expected %0d", tag, n_active, expected));
+    end
+  endtask
+
+  task automatic expect_role(input string tag, input int unsigned ch, input role_e expected);
+    if (role[ch] !== expected) begin
+      fail($sformatf(
+           "%s: channel %0d is %s, expected %s", tag, ch, role_text(role[ch]), role_text(expected)
+           ));
+    end
+  endtask
+
+  // Invariants checked every cycle, independent of the scenario
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int unsigned counted;
+      counted = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (role[ch] inside {ROLE_ACTIVE, ROLE_JOINING}) begin
+          counted++;
+        end
+        if (bias[ch] !== powered(role[ch])) begin
+          fail($sformatf("bias of channel %0d is %b with role %s", ch, bias[ch], role_text(role[ch])
+               ));
+        end
+      end
+      if (n_active !== 4'(counted)) begin
+        fail($sformatf("N %0d differs from the role count %0d", n_active, counted));
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic set_defaults();
+    cfg = '0;
+    cfg.active_count = (NUM_CH == SMALL_NUM_CH) ? 4'd3 : 4'd6;
+    cfg.spare_count = (NUM_CH == SMALL_NUM_CH) ? 2'd1 : 2'd2;
+    cfg.n_max = 4'(NUM_CH);
+    cfg.dwell_periods = 8'd4;
+    cfg.ready_timeout_us = 12'd20;
+    cfg.shed_en = 1'b0;
+    cfg.skip_en = 1'b0;
+    cfg.i_add = 10'd160;
+    cfg.i_shed = 10'd100;
+    cfg.skip_thr = 10'd40;
+    cfg.skip_on = 8'd24;
+    cfg.skip_band = 9'd4;
+    cfg.skip_exit = 4'd4;
+    cfg.join_rate = 8'd64;
+    cfg.vin_recip = 16'd40265;
+    cmd = '0;
+    seq = '0;
+    seq.state = SEQ_OFF;
+    seq.hold = 1'b1;
+    itotal = '0;
+    bal_fault = '0;
+    prot_fault = '0;
+    err_s2 = '0;
+    duty_s6 = '0;
+    trans = '0;
+    ready_kill = '0;
+    ready_never = '0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    step(2);
+  endtask
+
+  // Expected initial roles, from the configuration rule
+  function automatic void initial_roles(output role_e expected[NUM_CH], input int unsigned active,
+                                        input int unsigned spares, input logic [NUM_CH-1:0] retired,
+                                        input role_e first);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (retired[ch]) begin
+        expected[ch] = ROLE_RETIRED;
+      end else if (ch < active) begin
+        expected[ch] = first;
+      end else if (ch < active + spares) begin
+        expected[ch] = ROLE_SPARE;
+      end else begin
+        expected[ch] = ROLE_OFF;
+      end
+    end
+  endfunction
+
+  // Start the rail and bring the primaries to ACTIVE in PREBIAS
+  task automatic start_rail();
+    role_e expected[NUM_CH];
+    seq.state = SEQ_PREBIAS;
+    step();
+    initial_roles(expected, cfg.active_count, cfg.spare_count, '0, ROLE_WAKING);
+    expect_roles("after start", expected);
+    expect_n("after start", 0);
+    if (phases_ready) fail("phases ready while waking");
+    wait (phases_ready === 1'b1);
+    #1;
+    initial_roles(expected, cfg.active_count, cfg.spare_count, '0, ROLE_ACTIVE);
+    expect_roles("primaries ready", expected);
+  endtask
+
+  task automatic run_rail();
+    seq.state = SEQ_REGULATE;
+    seq.run   = 1'b1;
+    seq.hold  = 1'b0;
+    step();
+  endtask
+
+  task automatic send_sample(input int err, input int unsigned duty);
+    err_s2.valid = 1'b1;
+    err_s2.seed = 1'b0;
+    err_s2.err = adc_err_t'(err);
+    duty_s6.valid = 1'b1;
+    duty_s6.duty = duty_t'(duty);
+    step();
+    err_s2  = '0;
+    duty_s6 = '0;
+  endtask
+
+  // Force one copy of a voted register for one cycle
+  `define UPSET_COPY(path, value) \
+    force path = value; \
+    step(); \
+    release path;
+
+  // Scenarios
+  task automatic test_init();
+    role_e expected[NUM_CH];
+    int unsigned active;
+    int unsigned spares;
+
+    start_rail();
+    expect_n("init", cfg.active_count);
+    if (status.spares_left != 2'(cfg.spare_count)) fail("spares_left after init");
+
+    // Back at OFF every bias drops
+    seq.state = SEQ_OFF;
+    step();
+    for (int ch = 0; ch < NUM_CH; ch++) expected[ch] = ROLE_OFF;
+    expect_roles("back at OFF", expected);
+    if (bias != '0) fail("bias left on at OFF");
+
+    // Counts beyond the build are clamped
+    cfg.active_count = 4'(NUM_CH - 1);
+    cfg.spare_count  = 2'd2;
+    step(READY_HOLD + 2);
+    seq.state = SEQ_PREBIAS;
+    step();
+    active = NUM_CH - 1;
+    spares = 1;
+    initial_roles(expected, active, spares, '0, ROLE_WAKING);
+    expect_roles("clamped start", expected);
+    seq.state = SEQ_OFF;
+    step();
+  endtask
+
+  task automatic test_retire_running();
+    role_e expected[NUM_CH];
+    int unsigned n_before;
+    int unsigned spare_ch;
+    int unsigned fault_ch;
+
+    start_rail();
+    run_rail();
+    n_before = cfg.active_count;
+    spare_ch = cfg.active_count;
+    fault_ch = 1;
+
+    // Running channel retires in one cycle
+    bal_fault[fault_ch] = 1'b1;
+    step();
+    bal_fault = '0;
+    expect_role("retire running", fault_ch, ROLE_RETIRED);
+    expect_n("retire running", n_before - 1);
+    if (bias[fault_ch]) fail("bias still on after retirement");
+
+    // Lowest spare wakes next
+    step();
+    expect_role("spare wakes", spare_ch, ROLE_WAKING);
+    if (!bias[spare_ch]) fail("spare bias off while waking");
+
+    // Ready, then JOINING at a period tick with N back up, the ramp starting
+    // from the latest common duty
+    send_sample(0, 150);
+    wait (ready[spare_ch] === 1'b1);
+    wait_tick();
+    expect_role("spare joins", spare_ch, ROLE_JOINING);
+    expect_n("spare joins", n_before);
+    if (!dpwm_ctrl.join_valid) fail("join_valid low while joining");
+    if (dpwm_ctrl.join_duty !== 12'd150)
+      fail($sformatf("join ramp starts at %0d", dpwm_ctrl.join_duty));
+
+    // Ramp reaches the new common duty, then ACTIVE
+    send_sample(0, 300);
+    for (int periods = 0; periods < 8; periods++) begin
+      wait_tick();
+      if (role[spare_ch] == ROLE_ACTIVE) break;
+      if (dpwm_ctrl.join_duty !== duty_t'(150 + (periods + 1) * cfg.join_rate)) begin
+        fail($sformatf("join duty %0d after %0d periods", dpwm_ctrl.join_duty, periods + 1));
+      end
+    end
+    expect_role("spare active", spare_ch, ROLE_ACTIVE);
+    expect_n("spare active", n_before);
+    if (dpwm_ctrl.join_valid) fail("join_valid high after the join");
+  endtask
+
+  task automatic test_retire_waking_joining();
+    int unsigned n_before;
+    int unsigned first_spare;
+
+    if (cfg.spare_count < 2) begin
+      cfg.spare_count  = 2'd2;
+      cfg.active_count = 4'(NUM_CH - 2);
+    end
+    start_rail();
+    run_rail();
+    n_before = cfg.active_count;
+    first_spare = cfg.active_count;
+
+    // Fault a running channel to start a swap
+    prot_fault[0] = 1'b1;
+    step();
+    prot_fault = '0;
+    expect_n("first fault", n_before - 1);
+    step();
+    expect_role("spare waking", first_spare, ROLE_WAKING);
+
+    // The waking spare faults too and the next one wakes
+    prot_fault[first_spare] = 1'b1;
+    step();
+    prot_fault = '0;
+    expect_role("waking retired", first_spare, ROLE_RETIRED);
+    if (bias[first_spare]) fail("waking spare keeps bias");
+    expect_n("waking retired", n_before - 1);
+    step();
+    expect_role("second spare waking", first_spare + 1, ROLE_WAKING);
+
+    // It joins, then loses ready while joining
+    wait (ready[first_spare+1] === 1'b1);
+    wait_tick();
+    expect_role("second spare joins", first_spare + 1, ROLE_JOINING);
+    expect_n("second spare joins", n_before);
+    event_log.delete();
+    ready_kill[first_spare+1] = 1'b1;
+    step();
+    expect_role("joining retired", first_spare + 1, ROLE_RETIRED);
+    expect_n("joining retired", n_before - 1);
+    step(3);
+    if (event_log.size() != 2) begin
+      fail($sformatf(
+           "%0d events after the joiner's fault, expected READY and SPARE_EXHAUSTED",
+           event_log.size()
+           ));
+    end else begin
+      if (event_log[0].code != FLT_READY || event_log[0].channel != 4'(first_spare + 1) ||
+          event_log[0].value[0] != 1'b0 || event_log[0].value[6:4] != 3'(ROLE_JOINING)) begin
+        fail("READY event fields");
+      end
+      if (event_log[1].code != FLT_SPARE_EXHAUSTED) fail("SPARE_EXHAUSTED missing");
+    end
+  endtask
+
+  task automatic test_two_faults();
+    int unsigned n_before;
+    int unsigned first_spare;
+    int unsigned ready_events;
+    int unsigned exhausted_events;
+
+    start_rail();
+    run_rail();
+    n_before = cfg.active_count;
+    first_spare = cfg.active_count;
+
+    // Two ready losses in one cycle, two events in channel order
+    event_log.delete();
+    ready_kill[0] = 1'b1;
+    ready_kill[1] = 1'b1;
+    step();
+    expect_role("two ready losses", 0, ROLE_RETIRED);
+    expect_role("two ready losses", 1, ROLE_RETIRED);
+    expect_n("two ready losses", n_before - 2);
+    step();
+    expect_role("first spare wakes", first_spare, ROLE_WAKING);
+    step(4);
+    ready_events = 0;
+    foreach (event_log[i]) begin
+      if (event_log[i].code == FLT_READY) begin
+        if (event_log[i].channel != 4'(ready_events)) fail("READY event order");
+        ready_events++;
+      end
+    end
+    if (ready_events != 2) fail($sformatf("%0d READY events, expected 2", ready_events));
+
+    // A running and a waking channel fault in one cycle
+    event_log.delete();
+    bal_fault[2] = 1'b1;
+    prot_fault[first_spare] = 1'b1;
+    step();
+    bal_fault  = '0;
+    prot_fault = '0;
+    expect_role("running and waking", 2, ROLE_RETIRED);
+    expect_role("running and waking", first_spare, ROLE_RETIRED);
+    expect_n("running and waking", n_before - 3);
+
+    // Wake-ups run one at a time, then the pool runs dry
+    step(2);
+    if (cfg.spare_count >= 2) begin
+      expect_role("next spare", first_spare + 1, ROLE_WAKING);
+      wait (role[first_spare+1] == ROLE_ACTIVE);
+      expect_n("after the second swap", n_before - 2);
+    end
+    step(4);
+    exhausted_events = 0;
+    foreach (event_log[i]) begin
+      if (event_log[i].code == FLT_SPARE_EXHAUSTED) exhausted_events++;
+    end
+    if (exhausted_events != 1) begin
+      fail($sformatf("%0d SPARE_EXHAUSTED events, expected 1", exhausted_events));
+    end
+  endtask
+
+  task automatic test_nmax();
+    int unsigned n_before;
+    role_e expected[NUM_CH];
+
+    start_rail();
+    run_rail();
+    n_before  = cfg.active_count;
+
+    // Lower the limit, the highest channels shed at the next tick
+    cfg.n_max = 4'(n_before - 2);
+    wait_tick();
+    initial_roles(expected, cfg.active_count, cfg.spare_count, '0, ROLE_ACTIVE);
+    expected[n_before-1] = ROLE_SHED;
+    expected[n_before-2] = ROLE_SHED;
+    expect_roles("n_max lowered", expected);
+    expect_n("n_max lowered", n_before - 2);
+    if (!bias[n_before-1]) fail("SHED channel lost bias");
+
+    // Raise it, they come back lowest first, one per tick
+    cfg.n_max = 4'(NUM_CH);
+    wait_tick();
+    expected[n_before-2] = ROLE_ACTIVE;
+    expect_roles("first add back", expected);
+    wait_tick();
+    expected[n_before-1] = ROLE_ACTIVE;
+    expect_roles("second add back", expected);
+    expect_n("n_max raised", n_before);
+
+    // A limit of zero keeps one phase
+    cfg.n_max = 4'd0;
+    wait_tick();
+    expect_n("n_max zero", 1);
+    expect_role("n_max zero", 0, ROLE_ACTIVE);
+  endtask
+
+  task automatic test_rescue();
+    start_rail();
+    run_rail();
+    cfg.n_max = 4'd1;
+    wait_tick();
+    expect_n("one phase", 1);
+    if (last_phase) fail("last_phase high with ready SHED channels");
+
+    // The only running phase faults, the lowest ready SHED takes over in the same cycle
+    bal_fault[0] = 1'b1;
+    step();
+    bal_fault = '0;
+    expect_role("rescue", 0, ROLE_RETIRED);
+    expect_role("rescue", 1, ROLE_ACTIVE);
+    expect_n("rescue", 1);
+
+    // Two faults at once, including the lowest SHED
+    prot_fault[1] = 1'b1;
+    prot_fault[2] = 1'b1;
+    step();
+    prot_fault = '0;
+    expect_role("double rescue", 1, ROLE_RETIRED);
+    expect_role("double rescue", 2, ROLE_RETIRED);
+    if (NUM_CH == LARGE_NUM_CH) begin
+      expect_role("double rescue", 3, ROLE_ACTIVE);
+      expect_n("double rescue", 1);
+    end else begin
+      // Nothing left to rescue in the small build, the spare is woken instead
+      expect_n("nothing to rescue", 0);
+      step();
+      expect_role("spare after the last phase", 3, ROLE_WAKING);
+      if (!last_phase) fail("last_phase low with no phase left");
+    end
+
+    // A SHED channel without ready is never chosen
+    if (NUM_CH == LARGE_NUM_CH) begin
+      ready_kill[4] = 1'b1;
+      bal_fault[3]  = 1'b1;
+      step();
+      bal_fault  = '0;
+      ready_kill = '0;
+      expect_role("rescue skips unready", 4, ROLE_RETIRED);
+      expect_role("rescue skips unready", 5, ROLE_ACTIVE);
+      expect_n("rescue skips unready", 1);
+      step();
+      if (!last_phase) fail("last_phase low with no SHED channel left");
+    end
+  endtask
+
+  task automatic test_clear();
+    role_e expected[NUM_CH];
+    start_rail();
+    run_rail();
+    cfg.spare_count = 2'd0;
+    bal_fault[2] = 1'b1;
+    step();
+    bal_fault = '0;
+    expect_role("retire for clear", 2, ROLE_RETIRED);
+    step(READY_HOLD + 2);
+
+    // Clear while the rail runs gives a spare
+    cmd.clear_retired[2] = 1'b1;
+    step();
+    cmd = '0;
+    expect_role("clear while running", 2, ROLE_SPARE);
+
+    // RETIRED survives OFF and a restart, a clear at OFF gives OFF
+    bal_fault[1] = 1'b1;
+    step();
+    bal_fault = '0;
+    seq = '0;
+    seq.state = SEQ_OFF;
+    step();
+    expect_role("retired at OFF", 1, ROLE_RETIRED);
+    step(READY_HOLD + 2);
+    seq.state = SEQ_PREBIAS;
+    step();
+    initial_roles(expected, cfg.active_count, cfg.spare_count, NUM_CH'(2), ROLE_WAKING);
+    expect_roles("restart with a retired channel", expected);
+    seq.state = SEQ_OFF;
+    step();
+    cmd.clear_retired[1] = 1'b1;
+    step();
+    cmd = '0;
+    expect_role("clear at OFF", 1, ROLE_OFF);
+  endtask
+
+  task automatic test_timeout();
+    int unsigned start_cycle;
+    int unsigned retire_cycle;
+    int unsigned spare_ch;
+
+    spare_ch = cfg.active_count;
+    ready_never[1] = 1'b1;
+    seq.state = SEQ_PREBIAS;
+    step();
+    start_cycle = cycle;
+    event_log.delete();
+    wait (role[1] == ROLE_RETIRED);
+    retire_cycle = cycle;
+    #1;
+
+    // Window of one microsecond tick
+    if ((retire_cycle - start_cycle) > cfg.ready_timeout_us * CLK_PER_US + 2 ||
+        (retire_cycle - start_cycle) + CLK_PER_US < cfg.ready_timeout_us * CLK_PER_US) begin
+      fail($sformatf(
+           "ready timeout after %0d cycles for %0d us",
+           retire_cycle - start_cycle,
+           cfg.ready_timeout_us
+           ));
+    end
+    step(3);
+    if (event_log.size() < 1 || event_log[0].code != FLT_READY || event_log[0].channel != 4'd1 ||
+        event_log[0].value[0] != 1'b1 || event_log[0].value[6:4] != 3'(ROLE_WAKING)) begin
+      fail("timeout event");
+    end
+
+    // The spare replaces the primary before the rail reports ready
+    expect_role("spare for the timeout", spare_ch, ROLE_WAKING);
+    if (phases_ready) fail("phases ready while a spare wakes");
+    wait (phases_ready === 1'b1);
+    #1;
+    expect_role("spare active at start", spare_ch, ROLE_ACTIVE);
+    expect_n("after the timeout swap", cfg.active_count);
+  endtask
+
+  task automatic test_upset();
+    int unsigned spare_ch;
+    start_rail();
+    run_rail();
+
+    // One copy of a running channel's role
+    `UPSET_COPY(dut.g_chan[2].u_role.copy1_q, 3'(ROLE_RETIRED))
+    expect_role("role upset masked", 2, ROLE_ACTIVE);
+    expect_n("role upset masked", cfg.active_count);
+    if (!tmr_err) fail("tmr error not reported");
+    step();
+    if (dut.g_chan[2].u_role.copy1_q !== 3'(ROLE_ACTIVE)) fail("role copy not repaired");
+    step();
+    if (tmr_err) fail("tmr error stays after repair");
+
+    // One copy of a waking spare's ready timer
+    spare_ch = cfg.active_count;
+    bal_fault[0] = 1'b1;
+    step();
+    bal_fault = '0;
+    step();
+    expect_role("spare waking for upset", spare_ch, ROLE_WAKING);
+    `UPSET_COPY(dut.g_chan[FIRST_SPARE].u_timer.copy0_q, 12'hfff)
+    step();
+    expect_role("timer upset masked", spare_ch, ROLE_WAKING);
+
+    // One copy of the spare demand
+    `UPSET_COPY(dut.u_demand.copy2_q, 4'hf)
+    step(2);
+    if (NUM_CH == LARGE_NUM_CH) expect_role("demand upset masked", spare_ch + 1, ROLE_SPARE);
+    wait (role[spare_ch] == ROLE_ACTIVE);
+    step(2);
+    if (NUM_CH == LARGE_NUM_CH) expect_role("no extra wake", spare_ch + 1, ROLE_SPARE);
+
+    // One copy of the period decision flags, away from a tick
+    begin
+      role_e snapshot[NUM_CH];
+      // With no dwell, a spurious decision on light load would shed at once
+      cfg.shed_en = 1'b1;
+      cfg.dwell_periods = 8'd0;
+      itotal = '0;
+      @(posedge clk iff (cycle % PERIOD) == PERIOD / 2);
+      #1;
+      for (int ch = 0; ch < NUM_CH; ch++) snapshot[ch] = role[ch];
+      `UPSET_COPY(dut.u_flags.copy1_q, 5'b10100)
+      step(2);
+      expect_roles("decision flags upset masked", snapshot);
+    end
+  endtask
+
+  task automatic test_shed_add();
+    int unsigned n_before;
+    int unsigned shed_tick;
+    start_rail();
+    run_rail();
+    n_before = cfg.active_count;
+    cfg.shed_en = 1'b1;
+
+    // Light load: one shed after the dwell, highest channel first
+    itotal = itot_t'((n_before - 1) * cfg.i_shed - 1);
+    shed_tick = 0;
+    for (int t = 1; t <= cfg.dwell_periods + 2; t++) begin
+      wait_tick();
+      if (role[n_before-1] == ROLE_SHED) begin
+        shed_tick = t;
+        break;
+      end
+    end
+    if (shed_tick != cfg.dwell_periods + 1) begin
+      fail($sformatf("shed after %0d ticks, expected %0d", shed_tick, cfg.dwell_periods + 1));
+    end
+    expect_n("after the shed", n_before - 1);
+
+    // Inside the hysteresis band nothing moves
+    itotal = itot_t'((n_before - 1) * cfg.i_add);
+    repeat (cfg.dwell_periods + 2) wait_tick();
+    expect_n("inside the band", n_before - 1);
+
+    // Above N * i_add the lowest SHED comes back at once
+    itotal = itot_t'((n_before - 1) * cfg.i_add + 1);
+    wait_tick();
+    expect_role("add", n_before - 1, ROLE_ACTIVE);
+    expect_n("add", n_before);
+  endtask
+
+  task automatic test_skip();
+    int unsigned fires;
+    start_rail();
+    run_rail();
+    cfg.n_max   = 4'd1;
+    cfg.skip_en = 1'b1;
+    wait_tick();
+    expect_n("one phase for skip", 1);
+
+    // Light load enters skip after the dwell
+    itotal = itot_t'(cfg.skip_thr - 1);
+    repeat (cfg.dwell_periods + 1) wait_tick();
+    if (!vloop_hold || !dpwm_ctrl.skip_mode) fail("skip not entered");
+    step();
+    if (status.mode != LOOP_SKIP) fail("status mode not SKIP");
+
+    // skip_fire follows the error band
+    send_sample(cfg.skip_band, 300);
+    if (dpwm_ctrl.skip_fire) fail("skip_fire at the band");
+    send_sample(cfg.skip_band + 1, 300);
+    step();
+    if (!dpwm_ctrl.skip_fire) fail("skip_fire low above the band");
+
+    // Consecutive fires leave skip with the averaged duty
+    fires = 0;
+    while (dpwm_ctrl.skip_mode && fires < 20) begin
+      wait_tick();
+      fires++;
+    end
+    if (fires != cfg.skip_exit) fail($sformatf("skip left after %0d fires", fires));
+    if (!preload.valid) begin
+      @(posedge clk);
+      #1;
+    end
+    if (!preload.valid || preload.duty !== duty_t'(cfg.skip_exit * cfg.skip_on)) begin
+      fail($sformatf("skip exit preload %b %0d", preload.valid, preload.duty));
+    end
+    if (vloop_hold) fail("hold after skip exit");
+
+    // A transient event also leaves skip
+    send_sample(0, 300);
+    repeat (cfg.dwell_periods + 2) wait_tick();
+    if (!dpwm_ctrl.skip_mode) fail("skip not re-entered");
+    trans.event_pulse = 1'b1;
+    step();
+    trans.event_pulse = 1'b0;
+    if (dpwm_ctrl.skip_mode) fail("transient did not end skip");
+    step();
+    if (vloop_hold || !preload.valid) fail("no handback after the transient");
+  endtask
+
+  task automatic test_reset();
+    role_e expected[NUM_CH];
+    start_rail();
+    run_rail();
+    bal_fault[0] = 1'b1;
+    step();
+    bal_fault = '0;
+    step();
+    expect_role("swap before reset", FIRST_SPARE, ROLE_WAKING);
+
+    // Reset in the middle of a swap drops every role and bias at once
+    #2;
+    rst_n = 1'b0;
+    #1;
+    for (int ch = 0; ch < NUM_CH; ch++) expected[ch] = ROLE_OFF;
+    expect_roles("in reset", expected);
+    if (bias != '0 || n_active != '0 || event_out.valid || phases_ready || tmr_err) begin
+      fail("outputs not cleared by reset");
+    end
+    step(3);
+    rst_n = 1'b1;
+
+    // The sequencer is still on, so the first cycle after reset starts the rail again
+    step();
+    initial_roles(expected, cfg.active_count, cfg.spare_count, '0, ROLE_WAKING);
+    expect_roles("first cycle after reset", expected);
+    // With the rail running the primaries join one at a time
+    while (n_active != 4'(cfg.active_count) || dpwm_ctrl.join_valid) begin
+      step();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (role[ch] == ROLE_JOINING && role[(ch+1)%NUM_CH] == ROLE_JOINING) fail("two joiners");
+      end
+    end
+    initial_roles(expected, cfg.active_count, cfg.spare_count, '0, ROLE_ACTIVE);
+    expect_roles("restart after reset", expected);
+  endtask
+
+  // Random faults, ready losses, limits and clears against the fault rules
+  task automatic test_random();
+    role_e role_before[NUM_CH];
+    logic [NUM_CH-1:0] fault_before;
+    logic [NUM_CH-1:0] ready_before;
+    logic [NUM_CH-1:0] clear_before;
+    seq_state_e state_before;
+    seq_state_e state_prev;
+    int unsigned retirements;
+    int unsigned rescues;
+
+    retirements = 0;
+    rescues = 0;
+    start_rail();
+    run_rail();
+    state_prev = seq.state;
+    for (int i = 0; i < 30000; i++) begin
+      // New stimulus for this cycle
+      bal_fault = '0;
+      prot_fault = '0;
+      cmd = '0;
+      if ($urandom_range(0, 199) == 0) bal_fault[$urandom_range(0, NUM_CH-1)] = 1'b1;
+      if ($urandom_range(0, 299) == 0) prot_fault[$urandom_range(0, NUM_CH-1)] = 1'b1;
+      if ($urandom_range(0, 499) == 0) ready_kill[$urandom_range(0, NUM_CH-1)] = 1'b1;
+      if ($urandom_range(0, 99) == 0) ready_kill = '0;
+      if ($urandom_range(0, 149) == 0) cmd.clear_retired = NUM_CH'($urandom());
+      if ($urandom_range(0, 999) == 0) cfg.n_max = 4'($urandom_range(0, NUM_CH));
+      if ($urandom_range(0, 499) == 0) cfg.shed_en = $urandom_range(0, 1);
+      if ($urandom_range(0, 299) == 0) itotal = itot_t'($urandom_range(0, 1500));
+      if ($urandom_range(0, 4999) == 0) begin
+        seq.state = SEQ_OFF;
+        seq.run   = 1'b0;
+      end else if (seq.state == SEQ_OFF && $urandom_range(0, 199) == 0) begin
+        seq.state = SEQ_REGULATE;
+        seq.run   = 1'b1;
+      end
+      #1;
+      for (int ch = 0; ch < NUM_CH; ch++) role_before[ch] = role[ch];
+      fault_before = bal_fault | prot_fault;
+      ready_before = ready;
+      clear_before = cmd.clear_retired;
+      state_before = seq.state;
+      step();
+
+      // Fault rules, checked only where the rail neither starts nor stops
+      if (state_before != SEQ_OFF && state_prev != SEQ_OFF) begin
+        int unsigned n_now;
+        logic any_retired;
+        logic ready_shed_before;
+        n_now = 0;
+        any_retired = 1'b0;
+        ready_shed_before = 1'b0;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          logic expect_retire;
+          expect_retire = (fault_before[ch] && !(role_before[ch] inside {ROLE_OFF, ROLE_RETIRED})) ||
+              (!ready_before[ch] && (role_before[ch] inside {ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}));
+          if (expect_retire) begin
+            any_retired = 1'b1;
+            retirements++;
+            if (role[ch] != ROLE_RETIRED) begin
+              fail($sformatf(
+                   "channel %0d %s with a fault is %s",
+                   ch,
+                   role_text(
+                       role_before[ch]
+                   ),
+                   role_text(
+                       role[ch]
+                   )
+                   ));
+            end
+          end else if (role_before[ch] == ROLE_SHED && ready_before[ch]) begin
+            ready_shed_before = 1'b1;
+          end
+          if (role_before[ch] == ROLE_RETIRED && role[ch] != ROLE_RETIRED && !clear_before[ch]) begin
+            fail($sformatf("channel %0d left RETIRED without a clear", ch));
+          end
+          if (role[ch] inside {ROLE_ACTIVE, ROLE_JOINING}) n_now++;
+        end
+        if (any_retired && n_now == 0 && ready_shed_before) begin
+          fail("nothing switching after a retirement with a ready SHED channel");
+        end
+        if (any_retired && ready_shed_before && n_now > 0) rescues++;
+      end
+      state_prev = state_before;
+    end
+    $display("random: %0d retirements checked", retirements);
+    if (retirements < 20) fail("too few retirements to mean anything");
+  endtask
+
+  // Main
+  initial begin
+    fork
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        $fatal(1, "TEST FAILED: watchdog");
+      end
+    join_none
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "init";
+    set_defaults();
+    reset_dut();
+
+    case (test_name)
+      "init": test_init();
+      "retire_running": test_retire_running();
+      "retire_waking_joining": test_retire_waking_joining();
+      "two_faults": test_two_faults();
+      "nmax": test_nmax();
+      "rescue": test_rescue();
+      "clear": test_clear();
+      "timeout": test_timeout();
+      "upset": test_upset();
+      "shed_add": test_shed_add();
+      "skip": test_skip();
+      "reset": test_reset();
+      "random": test_random();
+      default: fail("unknown test");
+    endcase
+
+    step(4);
+    if (errors == 0) begin
+      $display("TEST PASSED %s NUM_CH=%0d", test_name, NUM_CH);
+    end else begin
+      $display("TEST FAILED %s NUM_CH=%0d errors=%0d", test_name, NUM_CH, errors);
+    end
+    $finish;
+  end
+
+endmodule

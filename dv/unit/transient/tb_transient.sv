@@ -1,0 +1,398 @@
+// Unit testbench for the transient path
+`timescale 1ns / 1ps
+
+module tb_transient;
+  import tk_pkg::*;
+
+  localparam int unsigned LOAD_SHIFT = 7;
+  localparam int unsigned SAMPLE_GAP = 16;
+  localparam int unsigned DUTY_DELAY = 4;
+  localparam int unsigned WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  cfg_transient_t cfg;
+  err_sample_t err_s2;
+  duty_preload_t duty_s6;
+  seq_ctrl_t seq;
+  itot_t itotal;
+  trans_ctrl_t ctrl;
+  duty_preload_t preload;
+  trans_status_t status;
+  logic tmr_err;
+
+  tk_transient #(
+      .LOAD_SHIFT(LOAD_SHIFT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_trans_cfg(cfg),
+      .vloop_all_err_s2(err_s2),
+      .vloop_dpwm_duty_s6(duty_s6),
+      .seq_all_ctrl(seq),
+      .bal_all_itotal(itotal),
+      .trans_all_ctrl(ctrl),
+      .trans_vloop_preload(preload),
+      .trans_cfg_status(status),
+      .trans_scrub_tmr_err(tmr_err)
+  );
+
+  always #6.25 clk = ~clk;
+
+  int unsigned errors = 0;
+  string test_name;
+  int unsigned loop_duty = 600;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0t %s: %s", $time, test_name, msg);
+  endtask
+
+  task automatic step(input int unsigned count = 1);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  // Override and preload observation
+  int unsigned allon_cycles = 0;
+  int unsigned blank_cycles = 0;
+  int unsigned event_pulses = 0;
+  int unsigned preloads = 0;
+  duty_t last_preload;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctrl.allon) allon_cycles++;
+      if (ctrl.blank) blank_cycles++;
+      if (ctrl.event_pulse) event_pulses++;
+      if (preload.valid) begin
+        preloads++;
+        last_preload = preload.duty;
+      end
+      if (ctrl.hold !== (ctrl.allon || ctrl.blank)) fail("hold differs from the override");
+      if (ctrl.allon && ctrl.blank) fail("allon and blank together");
+    end
+  end
+
+  // One filtered sample, then the compensator's duty a few cycles later unless held
+  task automatic send(input int err, input logic seed = 1'b0);
+    err_s2.valid = 1'b1;
+    err_s2.seed  = seed;
+    err_s2.err   = adc_err_t'(err);
+    step();
+    err_s2 = '0;
+    step(DUTY_DELAY - 1);
+    if (!ctrl.hold) begin
+      duty_s6.valid = 1'b1;
+      duty_s6.duty  = duty_t'(loop_duty);
+    end
+    step();
+    duty_s6 = '0;
+    step(SAMPLE_GAP - DUTY_DELAY - 1);
+  endtask
+
+  function automatic int expected_handback(input int duty, input int load_start,
+                                           input int load_end);
+    int step_value;
+    int value;
+    step_value = $floor(real'(load_end - load_start) / real'(1 << LOAD_SHIFT));
+    value = duty + step_value;
+    if (value < 0) value = 0;
+    if (value > 4095) value = 4095;
+    return value;
+  endfunction
+
+  task automatic set_defaults();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.level_thr = 9'd20;
+    cfg.slope_thr = 8'd12;
+    cfg.allon_max = 8'd160;
+    cfg.blank_max = 8'd64;
+    cfg.rearm_samples = 8'd8;
+    err_s2 = '0;
+    duty_s6 = '0;
+    seq = '0;
+    seq.state = SEQ_REGULATE;
+    seq.run = 1'b1;
+    itotal = itot_t'(600);
+  endtask
+
+  task automatic settle();
+    send(0, 1'b1);
+    repeat (3) send(1);
+  endtask
+
+  task automatic clear_counts();
+    allon_cycles = 0;
+    blank_cycles = 0;
+    event_pulses = 0;
+    preloads = 0;
+  endtask
+
+  // Scenarios
+  task automatic test_drop();
+    int duty_held;
+    settle();
+    duty_held = loop_duty;
+    clear_counts();
+
+    // Step down of the output: slope and level above the thresholds
+    err_s2.valid = 1'b1;
+    err_s2.err   = adc_err_t'(1 + cfg.slope_thr + 10);
+    step();
+    err_s2 = '0;
+    if (!ctrl.allon || !ctrl.hold || !ctrl.event_pulse) fail("all-on not started at once");
+    step();
+    if (ctrl.event_pulse) fail("event pulse longer than a cycle");
+    itotal = itot_t'(600 + 480);
+    loop_duty = 900;
+
+    // Output still low: all-on ends on its time limit
+    step(cfg.allon_max + 4);
+    if (allon_cycles != cfg.allon_max) begin
+      fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, cfg.allon_max));
+    end
+    if (preloads != 1 || last_preload !== duty_t'(expected_handback(duty_held, 600, 1080))) begin
+      fail($sformatf(
+           "handback %0d preloads, duty %0d, expected %0d",
+           preloads,
+           last_preload,
+           expected_handback(
+               duty_held, 600, 1080
+           )
+           ));
+    end
+    if (status.event_count != 16'd1) fail("event count");
+  endtask
+
+  task automatic test_drop_zero_cross();
+    int unsigned start_cycles;
+    settle();
+    clear_counts();
+    send(40);
+    if (allon_cycles == 0) fail("all-on not started");
+    itotal = itot_t'(600 - 300);
+
+    // The next sample below zero ends it, with a lower load in the handback
+    start_cycles = allon_cycles;
+    send(-3);
+    if (ctrl.allon) fail("all-on after the zero crossing");
+    if (allon_cycles != SAMPLE_GAP) begin
+      fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, SAMPLE_GAP));
+    end
+    if (preloads != 1 || last_preload !== duty_t'(expected_handback(600, 600, 300))) begin
+      fail($sformatf(
+           "handback duty %0d, expected %0d", last_preload, expected_handback(600, 600, 300)));
+    end
+  endtask
+
+  task automatic test_rise();
+    settle();
+    clear_counts();
+    send(-40);
+    if (blank_cycles == 0 || allon_cycles != 0) fail("blank not started");
+    send(-30);
+    send(-20);
+    send(-10);
+    step(cfg.blank_max);
+    if (blank_cycles != cfg.blank_max) begin
+      fail($sformatf("blank for %0d cycles, expected %0d", blank_cycles, cfg.blank_max));
+    end
+    if (preloads != 1) fail("no handback after blank");
+
+    // A rise that crosses zero ends it early
+    repeat (cfg.rearm_samples + 1) send(0);
+    clear_counts();
+    send(-40);
+    send(2);
+    if (blank_cycles != SAMPLE_GAP) fail($sformatf("blank for %0d cycles", blank_cycles));
+  endtask
+
+  task automatic test_thresholds();
+    settle();
+    clear_counts();
+
+    // Slope one below its threshold
+    send(1 + cfg.slope_thr - 1 + 0);
+    if (event_pulses != 0) fail("event with the slope below its threshold");
+    send(1);
+
+    // Level one below its threshold with a large slope, both ways
+    send(-5);
+    send(cfg.level_thr - 1);
+    send(1);
+    if (event_pulses != 0) fail("event with the level below its threshold");
+    send(1);
+
+    // Both exactly at their thresholds
+    send(cfg.level_thr - cfg.slope_thr);
+    send(cfg.level_thr);
+    if (event_pulses != 1 || allon_cycles == 0) fail("no event at exactly the thresholds");
+    send(-1);
+
+    // Blank at exactly its thresholds
+    repeat (cfg.rearm_samples + 1) send(0);
+    clear_counts();
+    send(-cfg.level_thr + cfg.slope_thr);
+    send(-cfg.level_thr);
+    if (event_pulses != 1 || blank_cycles == 0) fail("no blank at exactly the thresholds");
+  endtask
+
+  task automatic test_rearm();
+    settle();
+    clear_counts();
+    send(40);
+    send(-1);
+    if (event_pulses != 1) fail("first event");
+
+    // Steps inside the rearm window are ignored
+    for (int i = 0; i < cfg.rearm_samples - 1; i++) begin
+      send((i % 2 == 0) ? 60 : -60);
+    end
+    if (event_pulses != 1) fail($sformatf("%0d events inside the rearm window", event_pulses));
+    send(0);
+
+    // The next one counts again
+    send(40);
+    if (event_pulses != 2) fail("no event after the rearm window");
+  endtask
+
+  task automatic test_seed();
+    settle();
+    clear_counts();
+
+    // A seed sample is never tested, and the history restarts from it
+    send(100, 1'b1);
+    if (event_pulses != 0) fail("event on a seed sample");
+    send(100);
+    if (event_pulses != 0) fail("event against the seeded history");
+    send(100 + cfg.slope_thr);
+    if (event_pulses != 1) fail("no event after the seed");
+  endtask
+
+  task automatic test_inactive();
+    settle();
+    clear_counts();
+    cfg.enable = 1'b0;
+    send(60);
+    send(1);
+    cfg.enable = 1'b1;
+    seq.state  = SEQ_RAMP;
+    send(60);
+    send(1);
+    if (event_pulses != 0) fail("event while inactive");
+
+    // Leaving REGULATE ends an override without a handback
+    seq.state = SEQ_REGULATE;
+    send(1);
+    send(60);
+    if (!ctrl.allon) fail("all-on not started");
+    seq.state = SEQ_HICCUP;
+    step();
+    step();
+    if (ctrl.allon || ctrl.hold) fail("override kept outside REGULATE");
+    if (preloads != 0) fail("handback outside REGULATE");
+  endtask
+
+  task automatic test_upset();
+    settle();
+    clear_counts();
+    send(60);
+    if (!ctrl.allon) fail("all-on not started");
+
+    // One copy of the state and one of the timer
+    force dut.u_state.copy2_q = 2'd0;
+    step();
+    release dut.u_state.copy2_q;
+    force dut.u_timer.copy0_q = 8'hfe;
+    step();
+    release dut.u_timer.copy0_q;
+    if (!ctrl.allon) fail("upset ended the override");
+    if (!tmr_err) fail("tmr error not reported");
+    step(cfg.allon_max);
+    if (allon_cycles != cfg.allon_max) fail($sformatf("all-on for %0d cycles", allon_cycles));
+  endtask
+
+  task automatic test_clamp();
+    loop_duty = 4090;
+    settle();
+    clear_counts();
+    send(60);
+    itotal = itot_t'(4000);
+    step(cfg.allon_max + 2);
+    if (last_preload !== 12'd4095) fail($sformatf("handback %0d not clamped high", last_preload));
+    repeat (cfg.rearm_samples + 1) send(0);
+    loop_duty = 10;
+    repeat (2) send(0);
+    clear_counts();
+    send(60);
+    itotal = itot_t'(-3000);
+    step(cfg.allon_max + 2);
+    if (last_preload !== 12'd0) fail($sformatf("handback %0d not clamped low", last_preload));
+  endtask
+
+  task automatic test_reset();
+    settle();
+    clear_counts();
+    send(60);
+    if (!ctrl.allon) fail("all-on not started");
+
+    // Reset during all-on drops the override with no handback
+    #2;
+    rst_n = 1'b0;
+    #1;
+    if (ctrl != '0 || preload.valid || status != '0 || tmr_err)
+      fail("outputs not cleared by reset");
+    step(4);
+    rst_n = 1'b1;
+    step(4);
+    if (ctrl.hold || preloads != 0) fail("override or handback after reset");
+
+    // The first sample after reset only loads the history
+    clear_counts();
+    send(100);
+    if (event_pulses != 0) fail("first sample after reset tested");
+    send(100 + cfg.slope_thr);
+    if (event_pulses != 1) fail("no event on the second sample after reset");
+  endtask
+
+  initial begin
+    fork
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        $fatal(1, "TEST FAILED: watchdog");
+      end
+    join_none
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "drop";
+    set_defaults();
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    step(2);
+
+    case (test_name)
+      "drop": test_drop();
+      "drop_zero_cross": test_drop_zero_cross();
+      "rise": test_rise();
+      "thresholds": test_thresholds();
+      "rearm": test_rearm();
+      "seed": test_seed();
+      "inactive": test_inactive();
+      "upset": test_upset();
+      "clamp": test_clamp();
+      "reset": test_reset();
+      default: fail("unknown test");
+    endcase
+
+    step(4);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s errors=%0d", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

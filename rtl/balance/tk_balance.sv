@@ -1,0 +1,436 @@
+// Current balance front end: sample capture, averages, trims and phase overcurrent
+//
+// Every stage sample is captured on the free-running clock, where the level
+// flags for the DPWM and the overcurrent persistence live. The exponential
+// averages of switching channels and the trim integrators run a cycle later on
+// a gated clock that is only enabled for a sample, a period tick or a clear.
+// Each period the trim of every ACTIVE channel integrates N * avg_k minus the
+// sum of the ACTIVE averages, so no divide is needed to find the share.
+module tk_balance
+  import tk_pkg::*;
+#(
+    parameter int unsigned NUM_CH = LARGE_NUM_CH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_balance_t cfg_bal_cfg,
+    input logic [NUM_CH-1:0] stage_isense_valid,
+    input isense_t [NUM_CH-1:0] stage_isense,
+    input logic [NUM_CH-1:0] stage_temp_valid,
+    input temp_t [NUM_CH-1:0] stage_temp,
+    input role_e [NUM_CH-1:0] pm_all_role,
+    input logic dpwm_all_period_tick,
+
+    output isense_t [NUM_CH-1:0] bal_all_iavg,
+    output itot_t bal_all_itotal,
+    output temp_t [NUM_CH-1:0] bal_all_temp,
+    output trim_t [NUM_CH-1:0] bal_dpwm_trim,
+    output logic [NUM_CH-1:0] bal_dpwm_oc_fast,
+    output logic [NUM_CH-1:0] bal_dpwm_neg_limit,
+    output logic [NUM_CH-1:0] bal_dpwm_izero,
+    output logic [NUM_CH-1:0] bal_pm_phase_fault,
+    output fault_event_t [NUM_CH-1:0] bal_prot_event,
+    output logic bal_gate_en,
+    output logic bal_scrub_tmr_err
+);
+
+  // Widths from the balance sweep
+  localparam int unsigned AVG_FRAC = 10;
+  localparam int unsigned AVG_W = ISENSE_W + AVG_FRAC;
+  localparam int unsigned TRIM_FRAC = 6;
+  localparam int unsigned TRIM_ACC_W = 8 + TRIM_FRAC + 1;
+  localparam int unsigned SUM_W = AVG_W + CH_IDX_W + 1;
+  localparam int unsigned ERR_W = SUM_W + 2;
+  localparam int unsigned STEP_W = ERR_W - 3;
+  localparam int unsigned PERSIST_W = 8;
+  localparam int unsigned NUM_W = 4;
+
+  typedef logic signed [AVG_W-1:0] avg_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ERR_W-1:0] err_t;
+  typedef logic signed [AVG_W:0] diff_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [TRIM_ACC_W-1:0] trim_acc_t;
+
+  function automatic logic is_powered(input role_e role);
+    return (role == ROLE_WAKING) || (role == ROLE_JOINING) || (role == ROLE_ACTIVE) ||
+        (role == ROLE_SHED);
+  endfunction
+
+  // Arithmetic right shift with rounding half up. Adding the last bit shifted
+  // out gives the same result as adding half before the shift, without a
+  // full-width add ahead of the shifter.
+  function automatic logic round_bit(input err_t value, input logic [4:0] shift);
+    err_t mask;
+    mask = err_t'(1) << (shift - 5'd1);
+    return (shift != '0) && ((value & mask) != '0);
+  endfunction
+
+  function automatic err_t round_shift(input err_t value, input logic [4:0] shift);
+    return (value >>> shift) + err_t'(round_bit(value, shift));
+  endfunction
+
+  // Sample capture
+  logic [NUM_CH-1:0] switching;
+  logic [NUM_CH-1:0] avg_clear;
+  // One copy of the averaging shift per channel, because a single register
+  // driving every channel's shifter needed a buffer chain longer than the
+  // adder behind it. Keep stops synthesis from merging the copies.
+  (* keep *) logic [NUM_CH-1:0][3:0] avg_shift_q;
+  (* keep *) diff_t [NUM_CH-1:0] avg_round_mask_q;
+  trim_acc_t [NUM_CH-1:0] trim_acc_q;
+  logic [NUM_CH-1:0] trim_clear;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      switching[ch] = (pm_all_role[ch] == ROLE_ACTIVE) || (pm_all_role[ch] == ROLE_JOINING);
+    end
+  end
+
+  diff_t [NUM_CH-1:0] diff_q;
+  avg_t [NUM_CH-1:0] avg_q;
+  logic [NUM_CH-1:0] sample_pend_q;
+  logic [NUM_CH-1:0] active_mask_q;
+  logic tick_d1_q;
+  logic tick_d2_q;
+  logic tick_d3_q;
+  logic tick_d4_q;
+  logic gate_en_q;
+
+  logic signed [ISENSE_W:0] neg_threshold;
+  assign neg_threshold = -$signed({1'b0, cfg_bal_cfg.neg_limit});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_q <= '0;
+      sample_pend_q <= '0;
+      active_mask_q <= '0;
+      bal_dpwm_oc_fast <= '0;
+      bal_dpwm_neg_limit <= '0;
+      bal_dpwm_izero <= '0;
+      bal_all_temp <= '0;
+    end else begin
+      sample_pend_q <= (stage_isense_valid & switching) | (sample_pend_q & {NUM_CH{tick_d1_q}});
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (dpwm_all_period_tick) begin
+          active_mask_q[ch] <= pm_all_role[ch] == ROLE_ACTIVE;
+        end
+        if (stage_isense_valid[ch]) begin
+          diff_q[ch] <= (diff_t'(stage_isense[ch]) <<< AVG_FRAC) - diff_t'(avg_q[ch]);
+          bal_dpwm_oc_fast[ch] <= 11'($signed(
+              stage_isense[ch]
+          )) > $signed(
+              {1'b0, cfg_bal_cfg.oc_phase_limit}
+          );
+          bal_dpwm_neg_limit[ch] <= 11'($signed(stage_isense[ch])) < neg_threshold;
+          bal_dpwm_izero[ch] <= $signed(stage_isense[ch]) <= 0;
+        end
+        if (stage_temp_valid[ch]) begin
+          bal_all_temp[ch] <= stage_temp[ch];
+        end
+      end
+    end
+  end
+
+  // Gate enable, one cycle ahead of the gated update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_d1_q <= 1'b0;
+      tick_d2_q <= 1'b0;
+      tick_d3_q <= 1'b0;
+      tick_d4_q <= 1'b0;
+      gate_en_q <= 1'b0;
+    end else begin
+      tick_d1_q <= dpwm_all_period_tick;
+      tick_d2_q <= tick_d1_q;
+      tick_d3_q <= tick_d2_q;
+      tick_d4_q <= tick_d3_q;
+      gate_en_q <= (|(stage_isense_valid & switching)) || dpwm_all_period_tick || tick_d1_q ||
+          tick_d2_q || tick_d3_q || (|trim_clear) || (|avg_clear);
+    end
+  end
+
+  assign bal_gate_en = gate_en_q;
+
+  logic gclk;
+
+  tk_clk_gate u_clk_gate (
+      .clk(clk),
+      .en(gate_en_q),
+      .test_en(1'b0),
+      .gclk(gclk)
+  );
+
+  // Exponential averages
+  //
+  // Only switching channels are averaged, which keeps the gate closed at light
+  // load with shed phases biased. A channel that stops switching carries no
+  // current a few microseconds later, so its average is cleared rather than
+  // left at its last value.
+  //
+  // The difference to the average is taken at capture, the shift and add one
+  // cycle later on the gated clock. An update that falls on the share
+  // snapshot is held for one cycle, so the snapshot sum and the per-channel
+  // averages used by the trim step agree.
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (avg_clear[ch] && !tick_d1_q && !tick_d2_q) begin
+          avg_q[ch] <= '0;
+        end else if (sample_pend_q[ch] && !tick_d1_q) begin
+          avg_q[ch] <= avg_q[ch] + avg_t'(diff_q[ch] >>> avg_shift_q[ch]) +
+              avg_t'((diff_q[ch] & avg_round_mask_q[ch]) != '0);
+        end
+      end
+    end
+  end
+
+  // Share reference over the ACTIVE channels
+  sum_t active_sum_q;
+  logic [NUM_W-1:0] active_count_q;
+  sum_t active_sum;
+  logic [NUM_W-1:0] active_count;
+
+  always_comb begin
+    active_sum   = '0;
+    active_count = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (active_mask_q[ch]) begin
+        active_sum   = active_sum + sum_t'(avg_q[ch]);
+        active_count = active_count + NUM_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_sum_q   <= '0;
+      active_count_q <= '0;
+    end else if (tick_d1_q) begin
+      active_sum_q   <= active_sum;
+      active_count_q <= active_count;
+    end
+  end
+
+  // Trim integrators
+  trim_acc_t trim_limit;
+  logic [4:0] trim_step_shift;
+
+  // Shift and limit fields are registered here to keep the configuration
+  // wiring out of the arithmetic paths. They only change with a commit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_limit <= '0;
+      trim_step_shift <= 5'(AVG_FRAC - TRIM_FRAC);
+      avg_shift_q <= '0;
+      avg_round_mask_q <= '0;
+    end else begin
+      trim_limit <= trim_acc_t'({cfg_bal_cfg.trim_max, {TRIM_FRAC{1'b0}}});
+      trim_step_shift <= 5'(AVG_FRAC - TRIM_FRAC) + {1'b0, cfg_bal_cfg.trim_shift};
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        avg_shift_q[ch] <= cfg_bal_cfg.avg_shift;
+        avg_round_mask_q[ch] <= (cfg_bal_cfg.avg_shift == '0) ? '0 :
+            diff_t'(1) << (cfg_bal_cfg.avg_shift - 4'd1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      avg_clear[ch] = !switching[ch] && (avg_q[ch] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      trim_clear[ch] = (!cfg_bal_cfg.trim_en || (pm_all_role[ch] != ROLE_ACTIVE)) &&
+          (trim_acc_q[ch] != '0);
+    end
+  end
+
+  // Share error, shifted step, then the integrator, one cycle each. The
+  // rounding bit of the step is kept apart and enters the integrator's adder
+  // as a carry, so the shifter stage has no adder behind it.
+  err_t  [NUM_CH-1:0] share_error_q;
+  step_t [NUM_CH-1:0] trim_step_q;
+  logic  [NUM_CH-1:0] trim_round_q;
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_error_q <= '0;
+    end else if (tick_d2_q) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        share_error_q[ch] <= err_t'(active_count_q) * err_t'(avg_q[ch]) - err_t'(active_sum_q);
+      end
+    end
+  end
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_step_q  <= '0;
+      trim_round_q <= '0;
+    end else if (tick_d3_q) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        trim_step_q[ch]  <= step_t'(share_error_q[ch] >>> trim_step_shift);
+        trim_round_q[ch] <= round_bit(share_error_q[ch], trim_step_shift);
+      end
+    end
+  end
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_acc_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        err_t next;
+        next = err_t'(trim_acc_q[ch]) - err_t'(trim_step_q[ch]) - err_t'(trim_round_q[ch]);
+        if (trim_clear[ch]) begin
+          trim_acc_q[ch] <= '0;
+        end else if (!tick_d4_q || !cfg_bal_cfg.trim_en || (pm_all_role[ch] != ROLE_ACTIVE) ||
+                     !active_mask_q[ch]) begin
+          trim_acc_q[ch] <= trim_acc_q[ch];
+        end else if (next > err_t'(trim_limit)) begin
+          trim_acc_q[ch] <= trim_limit;
+        end else if (next < -err_t'(trim_limit)) begin
+          trim_acc_q[ch] <= -trim_limit;
+        end else begin
+          trim_acc_q[ch] <= trim_acc_t'(next);
+        end
+      end
+    end
+  end
+
+  // Integer averages, total and trims
+  itot_t itotal;
+
+  always_comb begin
+    itotal = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (is_powered(pm_all_role[ch])) begin
+        itotal = itotal + itot_t'(bal_all_iavg[ch]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bal_all_iavg   <= '0;
+      bal_all_itotal <= '0;
+      bal_dpwm_trim  <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        avg_t rounded;
+        rounded = avg_t'(round_shift(err_t'(avg_q[ch]), 5'(AVG_FRAC)));
+        if (rounded > avg_t'(2 ** (ISENSE_W - 1) - 1)) begin
+          bal_all_iavg[ch] <= isense_t'(2 ** (ISENSE_W - 1) - 1);
+        end else begin
+          bal_all_iavg[ch] <= isense_t'(rounded);
+        end
+        if (cfg_bal_cfg.trim_en && (pm_all_role[ch] == ROLE_ACTIVE)) begin
+          bal_dpwm_trim[ch] <= trim_t'(round_shift(err_t'(trim_acc_q[ch]), 5'(TRIM_FRAC)));
+        end else begin
+          bal_dpwm_trim[ch] <= '0;
+        end
+      end
+      bal_all_itotal <= itotal;
+    end
+  end
+
+  // Overcurrent persistence, counted in periods
+  logic [NUM_CH-1:0] persist_err;
+  logic [NUM_CH-1:0] oc_fire;
+  isense_t [NUM_CH-1:0] oc_sample_q;
+  isense_t [NUM_CH-1:0] oc_sample_next;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_persist
+    logic [PERSIST_W-1:0] count_q;
+    logic seen_q;
+    logic under_q;
+    logic [PERSIST_W-1:0] count_next;
+    logic seen_next;
+    logic under_next;
+    logic sample;
+    logic over;
+    logic fire;
+
+    // A period counts only if every sample in it was over the limit. Ripple
+    // peaks of a healthy phase, which the DPWM already cuts pulse by pulse,
+    // must not add up to a phase fault.
+    assign sample = stage_isense_valid[ch];
+    assign over = sample && (11'($signed(
+        stage_isense[ch]
+    )) > $signed(
+        {1'b0, cfg_bal_cfg.oc_phase_limit}
+    ));
+
+    always_comb begin
+      count_next = count_q;
+      seen_next = seen_q || sample;
+      under_next = under_q || (sample && !over);
+      fire = 1'b0;
+      if (!is_powered(pm_all_role[ch])) begin
+        count_next = '0;
+        seen_next  = 1'b0;
+        under_next = 1'b0;
+      end else if (dpwm_all_period_tick) begin
+        seen_next  = 1'b0;
+        under_next = 1'b0;
+        if ((seen_q || sample) && !(under_q || (sample && !over))) begin
+          if ((32'(count_q) + 1 >= 32'(cfg_bal_cfg.oc_persist)) || (count_q == '1)) begin
+            fire = 1'b1;
+            count_next = '0;
+          end else begin
+            count_next = count_q + PERSIST_W'(1);
+          end
+        end else begin
+          count_next = '0;
+        end
+      end
+    end
+
+    assign oc_fire[ch] = fire;
+
+    tk_tmr_reg #(
+        .W(PERSIST_W + 2),
+        .RESET('0)
+    ) u_persist (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d({under_next, seen_next, count_next}),
+        .q({under_q, seen_q, count_q}),
+        .err(persist_err[ch])
+    );
+
+    assign oc_sample_next[ch] = over ? stage_isense[ch] : oc_sample_q[ch];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        oc_sample_q[ch] <= '0;
+      end else begin
+        oc_sample_q[ch] <= oc_sample_next[ch];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bal_pm_phase_fault <= '0;
+      bal_prot_event <= '0;
+      bal_scrub_tmr_err <= 1'b0;
+    end else begin
+      bal_pm_phase_fault <= oc_fire;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bal_prot_event[ch].valid <= oc_fire[ch];
+        bal_prot_event[ch].code <= oc_fire[ch] ? FLT_OC_PHASE : FLT_NONE;
+        bal_prot_event[ch].channel <= 4'(ch);
+        bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
+      end
+      bal_scrub_tmr_err <= |persist_err;
+    end
+  end
+
+endmodule

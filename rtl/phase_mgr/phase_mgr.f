@@ -1,0 +1,1 @@
+tk_phase_mgr.sv

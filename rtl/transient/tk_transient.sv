@@ -1,0 +1,278 @@
+// Transient path: dv/dt step detection, all-on and blank overrides, handback
+//
+// The detector compares each filtered error sample with the one before it. A
+// fast drop of the output turns every allowed channel on, a fast rise blanks
+// them, and the compensator holds for the override. On the way out the loop is
+// preloaded with the duty held before the event plus the measured load change,
+// and no new override can start until the rearm count of samples has passed.
+module tk_transient
+  import tk_pkg::*;
+#(
+    parameter int unsigned LOAD_SHIFT = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_transient_t cfg_trans_cfg,
+    input err_sample_t vloop_all_err_s2,
+    input duty_preload_t vloop_dpwm_duty_s6,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the sequencer state arms the detector
+    input seq_ctrl_t seq_all_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input itot_t bal_all_itotal,
+
+    output trans_ctrl_t trans_all_ctrl,
+    output duty_preload_t trans_vloop_preload,
+    output trans_status_t trans_cfg_status,
+    output logic trans_scrub_tmr_err
+);
+
+  typedef enum logic [1:0] {
+    TR_IDLE  = 2'd0,
+    TR_ALLON = 2'd1,
+    TR_BLANK = 2'd2,
+    TR_REARM = 2'd3
+  } trans_state_e;
+
+  localparam int unsigned TIMER_W = 8;
+  localparam int unsigned SLOPE_W = ADC_W + 1;
+  localparam int unsigned PRELOAD_W = DUTY_W + 3;
+  localparam int unsigned COUNT_W = 16;
+
+  typedef logic signed [SLOPE_W-1:0] slope_t;
+  typedef logic signed [PRELOAD_W-1:0] preload_t;
+
+  // Voted state
+  trans_state_e state_q;
+  trans_state_e state_next;
+  logic [TIMER_W-1:0] timer_q;
+  logic [TIMER_W-1:0] timer_next;
+  logic [TIMER_W-1:0] rearm_q;
+  logic [TIMER_W-1:0] rearm_next;
+  adc_err_t prev_q;
+  adc_err_t prev_next;
+  logic hist_q;
+  logic hist_next;
+
+  logic [1:0] state_vote;
+  logic state_err;
+  logic timer_err;
+  logic rearm_err;
+  logic hist_err;
+
+  tk_tmr_reg #(
+      .W(2),
+      .RESET(TR_IDLE)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(state_next),
+      .q(state_vote),
+      .err(state_err)
+  );
+
+  assign state_q = trans_state_e'(state_vote);
+
+  tk_tmr_reg #(
+      .W(TIMER_W),
+      .RESET('0)
+  ) u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(timer_next),
+      .q(timer_q),
+      .err(timer_err)
+  );
+
+  tk_tmr_reg #(
+      .W(TIMER_W),
+      .RESET('0)
+  ) u_rearm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(rearm_next),
+      .q(rearm_q),
+      .err(rearm_err)
+  );
+
+  tk_tmr_reg #(
+      .W(ADC_W + 1),
+      .RESET('0)
+  ) u_history (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d({hist_next, prev_next}),
+      .q({hist_q, prev_q}),
+      .err(hist_err)
+  );
+
+  // Slope and level tests
+  logic active;
+  logic sample;
+  slope_t slope;
+  slope_t slope_thr;
+  slope_t level_thr;
+  slope_t err_wide;
+  logic fast_drop;
+  logic fast_rise;
+  logic [TIMER_W-1:0] override_max;
+  logic override_end;
+
+  assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE);
+  assign sample = vloop_all_err_s2.valid && !vloop_all_err_s2.seed;
+  assign err_wide = slope_t'(vloop_all_err_s2.err);
+  assign slope = err_wide - slope_t'(prev_q);
+  assign slope_thr = slope_t'({1'b0, cfg_trans_cfg.slope_thr});
+  assign level_thr = slope_t'({1'b0, cfg_trans_cfg.level_thr});
+  assign fast_drop = sample && hist_q && (slope >= slope_thr) && (err_wide >= level_thr);
+  assign fast_rise = sample && hist_q && (slope <= -slope_thr) && (err_wide <= -level_thr);
+
+  always_comb begin
+    override_max = (state_q == TR_BLANK) ? cfg_trans_cfg.blank_max : cfg_trans_cfg.allon_max;
+    if (override_max == '0) begin
+      override_max = TIMER_W'(1);
+    end
+  end
+
+  always_comb begin
+    override_end = 1'b0;
+    if ((state_q == TR_ALLON) || (state_q == TR_BLANK)) begin
+      override_end = (32'(timer_q) + 1 >= 32'(override_max));
+      if (sample && (state_q == TR_ALLON) && (err_wide < 0)) begin
+        override_end = 1'b1;
+      end
+      if (sample && (state_q == TR_BLANK) && (err_wide > 0)) begin
+        override_end = 1'b1;
+      end
+    end
+  end
+
+  // State update
+  logic handback;
+  logic start;
+
+  always_comb begin
+    state_next = state_q;
+    timer_next = '0;
+    rearm_next = rearm_q;
+    prev_next = prev_q;
+    hist_next = hist_q;
+    handback = 1'b0;
+    start = 1'b0;
+
+    // History, restarted by a seed
+    if (vloop_all_err_s2.valid) begin
+      prev_next = vloop_all_err_s2.err;
+      hist_next = 1'b1;
+    end
+
+    case (state_q)
+      TR_IDLE: begin
+        if (active && fast_drop) begin
+          state_next = TR_ALLON;
+          start = 1'b1;
+        end else if (active && fast_rise) begin
+          state_next = TR_BLANK;
+          start = 1'b1;
+        end
+      end
+      TR_ALLON, TR_BLANK: begin
+        if (!active) begin
+          state_next = TR_IDLE;
+        end else if (override_end) begin
+          handback = 1'b1;
+          if (cfg_trans_cfg.rearm_samples == '0) begin
+            state_next = TR_IDLE;
+          end else begin
+            state_next = TR_REARM;
+            rearm_next = '0;
+          end
+        end else begin
+          timer_next = timer_q + TIMER_W'(1);
+        end
+      end
+      TR_REARM: begin
+        if (!active) begin
+          state_next = TR_IDLE;
+        end else if (sample) begin
+          if (32'(rearm_q) + 1 >= 32'(cfg_trans_cfg.rearm_samples)) begin
+            state_next = TR_IDLE;
+          end else begin
+            rearm_next = rearm_q + TIMER_W'(1);
+          end
+        end
+      end
+      default: begin
+        state_next = TR_IDLE;
+      end
+    endcase
+
+    if (state_next != TR_REARM) begin
+      rearm_next = '0;
+    end
+  end
+
+  // Operating point before the event
+  duty_t duty_before_q;
+  itot_t itotal_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      duty_before_q   <= '0;
+      itotal_before_q <= '0;
+    end else begin
+      if (vloop_dpwm_duty_s6.valid && (state_q == TR_IDLE) && !start) begin
+        duty_before_q <= vloop_dpwm_duty_s6.duty;
+      end
+      if (start) begin
+        itotal_before_q <= bal_all_itotal;
+      end
+    end
+  end
+
+  // Handback duty
+  preload_t load_step;
+  preload_t handback_duty;
+  duty_t handback_clamped;
+
+  assign load_step = (preload_t'(bal_all_itotal) - preload_t'(itotal_before_q)) >>> LOAD_SHIFT;
+  assign handback_duty = preload_t'({1'b0, duty_before_q}) + load_step;
+
+  always_comb begin
+    if (handback_duty < 0) begin
+      handback_clamped = '0;
+    end else if (handback_duty > preload_t'({1'b0, {DUTY_W{1'b1}}})) begin
+      handback_clamped = '1;
+    end else begin
+      handback_clamped = duty_t'(handback_duty);
+    end
+  end
+
+  // Registered outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trans_all_ctrl <= '0;
+      trans_vloop_preload <= '0;
+      trans_cfg_status <= '0;
+      trans_scrub_tmr_err <= 1'b0;
+    end else begin
+      trans_all_ctrl.allon <= state_next == TR_ALLON;
+      trans_all_ctrl.blank <= state_next == TR_BLANK;
+      trans_all_ctrl.hold <= (state_next == TR_ALLON) || (state_next == TR_BLANK);
+      trans_all_ctrl.event_pulse <= start;
+      trans_vloop_preload.valid <= handback;
+      trans_vloop_preload.duty <= handback_clamped;
+      trans_cfg_status.allon_active <= state_next == TR_ALLON;
+      trans_cfg_status.blank_active <= state_next == TR_BLANK;
+      if (trans_all_ctrl.event_pulse && (trans_cfg_status.event_count != '1)) begin
+        trans_cfg_status.event_count <= trans_cfg_status.event_count + COUNT_W'(1);
+      end
+      trans_scrub_tmr_err <= state_err || timer_err || rearm_err || hist_err;
+    end
+  end
+
+endmodule
