@@ -656,7 +656,7 @@ specification defines how each field acts.
      - ``BAL``
      - 0x07C
      - 0x17C
-     - 0x00004063
+     - 0x000040B3
      - same
      - balance
    * - 16
@@ -1117,7 +1117,7 @@ Current balance.
      - Trim limit, duty LSB
    * - ``trim_shift``
      - [7:4]
-     - 6
+     - 11
      - Trim integrator gain, 2^-trim_shift
    * - ``avg_shift``
      - [3:0]

@@ -457,7 +457,7 @@ package tk_pkg;
       REG_PHASE_THR: word = {6'd0, 10'd100, 6'd0, 10'd160};
       REG_SKIP: word = {1'b0, 4'd4, 9'd4, 8'd24, 10'd40};
       REG_JOIN: word = 32'd8;
-      REG_BAL: word = {16'd0, 8'd64, 4'd6, 4'd3};
+      REG_BAL: word = {16'd0, 8'd64, 4'd11, 4'd3};
       REG_OCP: word = {4'd0, 10'd200, 8'd8, 10'd280};
       REG_OCT: word = {8'd0, 8'd4, 3'd0, 13'(num_ch * 150)};
       REG_OVUV: word = {6'd0, 10'd720, 6'd0, 10'd880};

@@ -577,8 +577,10 @@ module tb_balance;
       "trim_closed": test_trim_closed(13);
       "trim_closed_reset": begin
         // The reset trim_shift against a 1 mOhm plant
+        reg_bal_t reset_bal;
+        reset_bal = reg_bal_t'(cfg_reset_value(REG_BAL, NUM_CH));
         r_phase = 1.0e-3;
-        test_trim_closed(6);
+        test_trim_closed(int'(reset_bal.trim_shift));
       end
       "overcurrent": test_overcurrent();
       "upset": test_upset();

@@ -55,7 +55,7 @@ package tk_cfg_tb_pkg;
         12: return 32'h0064_00a0;
         13: return 32'h2010_6028;
         14: return 32'h0000_0008;
-        15: return 32'h0000_4063;
+        15: return 32'h0000_40b3;
         16: return 32'h0320_2118;
         17: return (num_ch == 4) ? 32'h0004_0258 : 32'h0004_04b0;
         18: return 32'h02d0_0370;
