@@ -670,8 +670,8 @@ specification defines how each field acts.
      - ``OCT``
      - 0x084
      - 0x184
-     - 0x000404B0
-     - 0x00040258
+     - 0x000405A0
+     - 0x000402D0
      - protection
    * - 18
      - ``OVUV``
@@ -1169,7 +1169,7 @@ Total current limit.
      - Samples over the limit before a hiccup
    * - ``oc_total_limit``
      - [12:0]
-     - 1200 (small 600)
+     - 1440 (small 720), the sum of the stage ratings
      - Total overcurrent limit, 50 mA
 
 OVUV (shadow 0x088, active 0x188)

@@ -459,7 +459,7 @@ package tk_pkg;
       REG_JOIN: word = 32'd8;
       REG_BAL: word = {16'd0, 8'd64, 4'd11, 4'd3};
       REG_OCP: word = {4'd0, 10'd200, 8'd8, 10'd280};
-      REG_OCT: word = {8'd0, 8'd4, 3'd0, 13'(num_ch * 150)};
+      REG_OCT: word = {8'd0, 8'd4, 3'd0, 13'(num_ch * 180)};
       REG_OVUV: word = {6'd0, 10'd720, 6'd0, 10'd880};
       REG_PROT_TIME: word = {16'd50, 8'd0, 8'd8};
       REG_OT: word = {16'd0, 8'd8, 8'd125};

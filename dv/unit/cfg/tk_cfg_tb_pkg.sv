@@ -57,7 +57,7 @@ package tk_cfg_tb_pkg;
         14: return 32'h0000_0008;
         15: return 32'h0000_40b3;
         16: return 32'h0320_2118;
-        17: return (num_ch == 4) ? 32'h0004_0258 : 32'h0004_04b0;
+        17: return (num_ch == 4) ? 32'h0004_02d0 : 32'h0004_05a0;
         18: return 32'h02d0_0370;
         19: return 32'h0032_0008;
         20: return 32'h0000_087d;
