@@ -10,7 +10,12 @@ SIM := $(CURDIR)/tools/sim
 # driven nets are errors. The clock gate stays a black box.
 ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox tk_clk_gate
 
+# Technology and cell LEF, so that synthesis estimates wires from the
+# process rather than from the library's wire load model
+SYNTH_LEF ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef \
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+
 # Synthesis: TOP FILELIST SDC LIBERTY OUTDIR GATEFILE [NAME=VALUE ...]
-SYNTH_CMD = gatesyn tools/synth.tcl
+SYNTH_CMD = gatesyn tools/synth.tcl $(addprefix -lef ,$(SYNTH_LEF))
 
 TOOL_VERSIONS = gatesyn --version; poppy --version; eqcheck --version; laypnr --version
