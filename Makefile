@@ -30,11 +30,22 @@ elab:
 	$(ELAB_CMD) -F $(FILELIST)
 	$(ELAB_CMD) $(addprefix -G ,$(SMALL_BUILD)) -F $(FILELIST)
 
+# Synthesis builds under the margin and times against tk_dpc.sdc alone.
+# SYNTH_MARGIN= runs without it.
+SYNTH_MARGIN ?= syn/tk_dpc_margin.sdc
+SYNTH_ARGS = $(if $(SYNTH_MARGIN),-margin $(SYNTH_MARGIN)) $(TOP) $(FILELIST) syn/tk_dpc.sdc \
+	$(SYNTH_LIBERTY)
+
+# Both builds run even if the first fails, and the target fails if either does
 synth:
-	mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) $(TOP) $(FILELIST) syn/tk_dpc.sdc $(SYNTH_LIBERTY) $(BUILD)/synth \
-		syn/tk_clk_gate_sg13g2.sv
-	cat $(BUILD)/synth/summary.txt
+	@status=0; \
+	$(SYNTH_CMD) $(SYNTH_ARGS) $(BUILD)/synth/large syn/tk_clk_gate_sg13g2.sv || status=1; \
+	$(SYNTH_CMD) $(SYNTH_ARGS) $(BUILD)/synth/small syn/tk_clk_gate_sg13g2.sv \
+		$(SMALL_BUILD) || status=1; \
+	for build in large small; do \
+		echo "== $$build build"; cat $(BUILD)/synth/$$build/summary.txt || status=1; \
+	done; \
+	exit $$status
 
 model:
 	@if [ -x model/run.sh ]; then model/run.sh; \
