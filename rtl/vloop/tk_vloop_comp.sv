@@ -102,42 +102,49 @@ module tk_vloop_comp
   assign product_a = coef_a_q * operand_a;
   assign product_b = factor_b * operand_b;
 
-  // Main path, d*e[n] plus the state sum
-  wide_t path_product;
-  wide_t path_sum;
-  acc_t  path_term;
+  // Saturated terms as the bound checker sees them. The adders below take
+  // base and round bit apart instead.
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  acc_t path_term;
+  acc_t pole_term;
+  acc_t drive_term;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign path_product = round_shift(wide_t'(product_a_q), shift_q.d);
-  assign path_term = sat_acc(path_product);
-  assign path_sum = widen(path_term) + widen(state_sum_q);
+  // Main path, d*e[n] plus the state sum
+  rounded_t path_round;
+  wide_t    path_sum;
+
+  assign path_round = round_sat(wide_t'(product_a_q), shift_q.d);
+  assign path_term = rounded_value(path_round.base, path_round.round);
+  assign path_sum = widen_term(path_round.base) + widen(state_sum_q) + widen_bit(path_round.round);
 
   // Integrator with conditional integration
-  wide_t integ_product;
-  acc_t  integ_increment;
-  wide_t integ_sum;
-  logic  integ_blocked;
-  acc_t  x0_next;
+  rounded_t integ_round;
+  acc_t     integ_increment;
+  wide_t    integ_sum;
+  logic     integ_blocked;
+  acc_t     x0_next;
 
-  assign integ_product = round_shift(wide_t'(product_a_q), shift_q.ki);
-  assign integ_increment = sat_acc(integ_product);
-  assign integ_sum = widen(x0_q) + widen(integ_increment);
+  assign integ_round = round_sat(wide_t'(product_a_q), shift_q.ki);
+  assign integ_increment = rounded_value(integ_round.base, integ_round.round);
+  assign integ_sum = widen(x0_q) + widen_term(integ_round.base) + widen_bit(integ_round.round);
   assign integ_blocked = (clamp_comp_hi_q && (integ_increment > 0))
       || (clamp_comp_lo_q && (integ_increment < 0));
   assign x0_next = integ_blocked ? x0_q : sat_acc(integ_sum);
 
   // Branches, pole term from A and input term from B
-  wide_t pole_product;
-  acc_t  pole_term;
-  wide_t drive_product;
-  acc_t  drive_term;
-  wide_t branch_sum;
-  acc_t  branch_next;
+  rounded_t pole_round;
+  rounded_t drive_round;
+  wide_t    branch_bases;
+  wide_t    branch_sum;
+  acc_t     branch_next;
 
-  assign pole_product = round_shift(wide_t'(product_a_q), shift_t'(VLOOP_POLE_SHIFT));
-  assign pole_term = sat_acc(pole_product);
-  assign drive_product = round_shift(wide_t'(product_b_q), at_step8 ? shift_q.r1 : shift_q.r2);
-  assign drive_term = sat_acc(drive_product);
-  assign branch_sum = widen(pole_term) + widen(drive_term);
+  assign pole_round = round_sat(wide_t'(product_a_q), shift_t'(VLOOP_POLE_SHIFT));
+  assign pole_term = rounded_value(pole_round.base, pole_round.round);
+  assign drive_round = round_sat(wide_t'(product_b_q), at_step8 ? shift_q.r1 : shift_q.r2);
+  assign drive_term = rounded_value(drive_round.base, drive_round.round);
+  assign branch_bases = widen_term(pole_round.base) + widen_term(drive_round.base);
+  assign branch_sum = branch_bases + widen_bit(pole_round.round) + widen_bit(drive_round.round);
   assign branch_next = sat_acc(branch_sum);
 
   // State sum and operands, refreshed on every enabled clock
@@ -246,19 +253,11 @@ module tk_vloop_comp
   logic integ_clips;
   logic branch_clips;
 
-  assign path_clips = acc_clips(path_product) || acc_clips(path_sum) || state_sum_clip_q;
-  assign integ_clips = acc_clips(
-      integ_product
-  ) || (!integ_blocked && acc_clips(
+  assign path_clips = path_round.clip || acc_clips(path_sum) || state_sum_clip_q;
+  assign integ_clips = integ_round.clip || (!integ_blocked && acc_clips(
       integ_sum
   )) || operand1_clip_q;
-  assign branch_clips = acc_clips(
-      pole_product
-  ) || acc_clips(
-      drive_product
-  ) || acc_clips(
-      branch_sum
-  );
+  assign branch_clips = pole_round.clip || drive_round.clip || acc_clips(branch_sum);
 
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,6 +6,7 @@ package tk_vloop_pkg;
   localparam int unsigned PROD_W = 2 * COEF_W;
   localparam int unsigned WIDE_W = PROD_W + 1;
   localparam int unsigned SHIFT_W = VLOOP_SHIFT_FIELD_W;
+  localparam int unsigned WIDE_INDEX_W = $clog2(WIDE_W);
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [VLOOP_OPERAND_W-1:0] operand_t;
@@ -65,6 +66,55 @@ package tk_vloop_pkg;
 
   function automatic wide_t widen(input acc_t value);
     return wide_t'(value);
+  endfunction
+
+  // A rounded and saturated product, split so that the round bit can ride
+  // into the next adder as a carry
+  typedef logic signed [ACC_W:0] term_t;
+
+  typedef struct packed {
+    logic  clip;
+    term_t base;
+    logic  round;
+  } rounded_t;
+
+  // For a value widened from prod_t this gives sat_acc(round_shift(value,
+  // shift)) as base + round, and clip equals acc_clips(round_shift(value,
+  // shift)). We shift first and take the bit below the cut as the round bit,
+  // so no wide rounding adder sits ahead of the saturation compare.
+  function automatic rounded_t round_sat(input wide_t value, input shift_t shift);
+    wide_t floor_value;
+    logic round_bit;
+    logic above;
+    logic below;
+    rounded_t result;
+    floor_value = value >>> shift;
+    round_bit = (shift == '0) ? 1'b0 : value[WIDE_INDEX_W'(shift-1'b1)];
+    above = (floor_value > wide_t'(ACC_MAX)) || (round_bit && (floor_value == wide_t'(ACC_MAX)));
+    below = (floor_value < wide_t'(ACC_MIN))
+        && !(round_bit && (floor_value == wide_t'(ACC_MIN) - wide_t'(1)));
+    result.clip = above || below;
+    if (above) begin
+      result.base = term_t'(ACC_MAX);
+    end else if (below) begin
+      result.base = term_t'(ACC_MIN);
+    end else begin
+      result.base = floor_value[ACC_W:0];
+    end
+    result.round = round_bit && !result.clip;
+    return result;
+  endfunction
+
+  function automatic wide_t widen_term(input term_t value);
+    return wide_t'(value);
+  endfunction
+
+  function automatic wide_t widen_bit(input logic value);
+    return wide_t'({1'b0, value});
+  endfunction
+
+  function automatic acc_t rounded_value(input term_t base, input logic round);
+    return acc_t'(widen_term(base) + widen_bit(round));
   endfunction
 
 endpackage
