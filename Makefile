@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth model mutants clean
+.PHONY: all lint test elab synth model sweep mutants clean
 
 all: lint test elab
 
@@ -46,6 +46,9 @@ synth:
 		echo "== $$build build"; cat $(BUILD)/synth/$$build/summary.txt || status=1; \
 	done; \
 	exit $$status
+
+sweep:
+	python3 scripts/sweep.py
 
 model:
 	@if [ -x model/run.sh ]; then model/run.sh; \
