@@ -434,6 +434,12 @@ bits in one word must raise a STORE_DED event.
      - 24
      - Coefficient word, j = 8 * bank + word
 
+The synchronizers of ``stage_ready[k]`` and ``drive_line`` are three
+two-flop synchronizers behind a voter. Their flops are
+``g_ready_sync[k].u_ready_sync.g_copy[c].u_sync.meta_q`` and ``.sync_q``
+(c = 0 to 2) and ``u_drive_line_sync.g_copy[c].u_sync.meta_q`` and
+``.sync_q``. An upset in one of them must cut no pulse and change no role.
+
 The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every
 4,096 cycles, so an upset in it is repaired within that time.
