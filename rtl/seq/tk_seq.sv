@@ -267,7 +267,7 @@ module tk_seq
   logic hiccup_done;
 
   assign prebias_done = sample_cnt_q == CNT_DONE && pm_seq_phases_ready;
-  assign hiccup_done  = hiccup_timer_q >= cfg_seq_cfg.hiccup_delay_us;
+  assign hiccup_done  = hiccup_timer_q > cfg_seq_cfg.hiccup_delay_us;
 
   always_comb begin
     state_d = state_q;

@@ -292,7 +292,7 @@ module tb_tk_seq;
             SEQ_REGULATE: expected = enabled ? SEQ_REGULATE : SEQ_OFF;
             SEQ_STOP: expected = (prev_ref == 0) ? SEQ_OFF : SEQ_STOP;
             SEQ_HICCUP: begin
-              if (hiccup_ticks >= int'(s_cfg.hiccup_delay_us)) begin
+              if (hiccup_ticks > int'(s_cfg.hiccup_delay_us)) begin
                 expected = enabled ? SEQ_PREBIAS : SEQ_OFF;
               end
             end
@@ -712,7 +712,7 @@ module tb_tk_seq;
     entered = cycle;
     if (ctrl.state != SEQ_HICCUP || ctrl.run || !ctrl.hold) fail("HICCUP outputs wrong");
     wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
-    if (cycle - entered < 49 * CLK_PER_US || cycle - entered > 51 * CLK_PER_US + 4) begin
+    if (cycle - entered < 50 * CLK_PER_US || cycle - entered > 51 * CLK_PER_US + 4) begin
       fail($sformatf("hiccup lasted %0d cycles for 50 us", cycle - entered));
     end
     wait_state(SEQ_REGULATE, 200_000);
