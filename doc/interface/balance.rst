@@ -5,8 +5,9 @@ The balance unit (``tk_balance``) captures every stage's current and
 temperature samples, keeps an exponential average of each phase current,
 sums the averages into the total current, and trims the duty of each ACTIVE
 channel toward an equal share. It also flags per-phase overcurrent, the
-negative current limit and the zero crossing for the DPWM, and turns an
-overcurrent that persists into a phase fault. Detection of stuck sensors and
+negative current limit and the zero crossing for the DPWM, turns an
+overcurrent that persists into a phase fault, and reports negative current
+events to protection. Detection of stuck sensors and
 of open and shorted phases is not part of this release.
 
 Samples are captured on the free-running clock, and so are the level flags,
@@ -69,7 +70,8 @@ Ports
      - One-cycle pulse, persistent overcurrent
    * - ``bal_prot_event[k]``
      - out
-     - OC_PHASE event, in the same cycle as the phase fault
+     - OC_PHASE event, in the same cycle as the phase fault, or NEG_CURRENT
+       event
    * - ``bal_gate_en``
      - out
      - Registered enable of the averaging and trim clock gate
@@ -174,6 +176,42 @@ channel never faults. They are voted together (``g_persist[k].u_persist``).
      - k
    * - ``value``
      - The latest sample above the limit, sign-extended to 16 bits
+
+Negative current events
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When a sample of a powered channel k is below ``-neg_limit``, the same
+comparison that sets ``bal_dpwm_neg_limit[k]``, a NEG_CURRENT event is sent
+on ``bal_prot_event[k]`` in the next cycle, unless one was already sent for
+that channel since the last period tick. So there is at most one event per
+channel and period, taken from the first such sample. As with the
+overcurrent count, a sample in the tick cycle belongs to the period that
+ends there. For example, with a channel under the limit in the tick cycle
+and again 16 cycles later, two events are sent, one for each period. The
+role is the one in the cycle of the sample, and a channel that is not
+powered never raises the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event field
+     - Value
+   * - ``code``
+     - NEG_CURRENT
+   * - ``channel``
+     - k
+   * - ``value``
+     - The sample, sign-extended to 16 bits
+
+A sample cannot be over the overcurrent limit and under the negative one at
+once, and the overcurrent event needs every sample of its period over the
+limit, so the two events never fall in the same cycle. ``bal_pm_phase_fault``
+stays low for a NEG_CURRENT event. The negative limit also acts during a
+down-ramp of a pre-biased start above target, where it holds the phases by
+design, so such a start raises these events too. The flag that allows one
+event per period is not voted. An upset there can drop or add one event,
+and the next tick clears it.
 
 Gate activity
 ~~~~~~~~~~~~~

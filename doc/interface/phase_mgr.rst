@@ -13,11 +13,20 @@ are held in voted registers.
 
 Roles, bias, ``N``, ``pm_dpwm_ctrl``, ``pm_vloop_hold`` and the events are
 registered and loaded from the next state, so a role change and the outputs
-that go with it appear in the same cycle, one cycle after the input that
-caused it. ``pm_prot_last_phase``, ``pm_seq_phases_ready`` and
-``pm_cfg_status`` are derived from the registered roles and follow them by
-one more cycle. ``n_max`` and ``ready_timeout_us`` are copied into local
-registers, so a commit reaches them one cycle later.
+that go with it appear in the same cycle. That is the cycle after a fault, a
+host clear or a sequencer change, and the second cycle after the tick for a
+period decision, because the decision itself runs in the cycle after the
+tick (see Period decisions). ``n_max`` and ``ready_timeout_us`` are copied
+into local registers, so a commit reaches them one cycle later.
+
+``pm_prot_last_phase``, ``pm_seq_phases_ready`` and ``pm_cfg_status`` are
+registered from the outputs, so their value in cycle ``c`` is computed from
+``pm_all_role``, ``pm_dpwm_n_active``, ``sync_all_ready``, the loop mode and
+``trans_all_ctrl.hold`` as they were in cycle ``c - 1``. For example,
+``pm_seq_phases_ready`` rises exactly one cycle after the last WAKING
+channel of a start becomes ACTIVE. We keep this extra cycle so the
+sequencer and protection are not fed from the role next-state logic, and the
+sequencer only waits on it.
 
 Roles
 ~~~~~
@@ -78,13 +87,16 @@ Ports
      - ``active_count``, ``spare_count``, ``n_max``, ``dwell_periods``,
        ``ready_timeout_us``, ``shed_en``, ``skip_en``, ``i_add``, ``i_shed``,
        ``skip_thr``, ``skip_on``, ``skip_band``, ``skip_exit``,
-       ``join_rate``. ``vin_recip`` is not used yet (see the last section).
+       ``join_rate``, ``vin_recip``
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_retired[k]``
    * - ``seq_all_ctrl``
      - in
      - Uses ``state``, ``run`` and ``ramping``
+   * - ``seq_all_status``
+     - in
+     - Uses ``ref_mv``, the reference of the filtered samples
    * - ``sync_all_ready[k]``
      - in
      - Synchronized stage ready
@@ -102,7 +114,8 @@ Ports
      - Master period start
    * - ``vloop_all_err_s2``
      - in
-     - Filtered error sample, used for the skip decision
+     - Filtered error sample, used for the skip decision and the pre-bias
+       duty
    * - ``vloop_dpwm_duty_s6``
      - in
      - Common duty, the end point of the join ramp
@@ -239,14 +252,42 @@ OFF. A clear of a channel that is not RETIRED does nothing.
 Period decisions
 ~~~~~~~~~~~~~~~~
 
-In the cycle after a period tick the unit decides from the roles at the
-start of that cycle, the voted ``N``, and three load comparisons registered
-in the tick cycle: ``bal_all_itotal > N * i_add``,
-``bal_all_itotal < (N - 1) * i_shed`` and ``bal_all_itotal < skip_thr``.
-The limit is ``n_max`` clipped to ``NUM_CH``, and 0 counts as 1. A fault in
-the decision cycle wins over the decision for that channel. The steps below
-are exclusive in the order given, except join done, which runs with any of
-them.
+A decision is due when, in the tick cycle ``t``, the sequencer is not in OFF
+and the loop mode is not OFF. The unit then runs it in cycle ``t + 1``, and
+its role, ``N``, mode and ramp changes are seen on the outputs from cycle
+``t + 2``. We register the load comparisons in the tick cycle so the
+multiplications by ``N`` stay out of the decision logic. The inputs are
+taken in two groups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Taken in
+     - Inputs
+   * - Tick cycle ``t``
+     - The add comparison ``bal_all_itotal > N * i_add``, the shed
+       comparison ``N > 1`` and ``bal_all_itotal < (N - 1) * i_shed``, the
+       skip comparison ``bal_all_itotal < skip_thr``, and join done
+       (``join_duty`` at or above the common duty of the latest
+       ``vloop_dpwm_duty_s6`` with valid before cycle ``t``). ``N`` here is
+       ``pm_dpwm_n_active`` in cycle ``t``.
+   * - Decision cycle ``t + 1``
+     - The roles and ``N`` (``pm_all_role`` and ``pm_dpwm_n_active`` in that
+       cycle), ``sync_all_ready``, ``seq_all_ctrl``, the loop mode, the dwell
+       counters, ``shed_en``, ``skip_en``, ``dwell_periods``, ``skip_exit``,
+       ``join_rate``, the limit, the registered skip-fire comparison (see Pulse
+       skipping), the pre-bias duty (see below) and the faults of that cycle.
+
+In the rest of this section ``N`` means its value at the start of the
+decision cycle, before the decision's own changes. The limit is ``n_max``
+clipped to ``NUM_CH``, and 0 counts as 1. A channel takes a slot when it is
+WAKING with ready and ``N`` is below the limit. A fault in the decision
+cycle wins over the decision for that channel. The steps below are exclusive
+in the order given, except join done and the join ramp, which run with any
+of them. A decision therefore moves at most one channel into or out of ``N``
+by load, and never adds a SHED channel in the same decision in which a spare
+starts joining.
 
 .. list-table::
    :header-rows: 1
@@ -264,44 +305,108 @@ them.
        if no channel is JOINING, and the others stay WAKING. Channels at or
        above the rank limit become SHED.
    * - Add
-     - If no WAKING channel has ready, ``N`` is below the limit, the mode is
+     - If no channel takes a slot, ``N`` is below the limit, the mode is
        LINEAR and either ``shed_en`` is low, ``N`` is 0 or the add comparison
        holds, the lowest-numbered SHED channel with ready becomes ACTIVE. One
        channel per period.
    * - Shed
-     - With ``shed_en``, in LINEAR mode, with the sequencer in REGULATE and
-       not ramping, nothing WAKING or JOINING, ``N > 1`` and the shed
-       comparison true, the dwell counter counts decisions. At the decision
-       where it has already reached ``dwell_periods`` the highest ACTIVE
-       channel becomes SHED and the counter clears. Any decision that fails
-       the test clears it, so a shed happens at the ``dwell_periods + 1``-th
-       consecutive light period.
+     - If nothing was added and no channel takes a slot, with ``shed_en``, in
+       LINEAR mode, with the sequencer in REGULATE and not ramping, nothing
+       WAKING or JOINING, ``N > 1``, the shed comparison true and the shed
+       dwell counter at or above ``dwell_periods``, the highest-numbered
+       ACTIVE channel becomes SHED.
    * - Skip entry
-     - See below.
+     - If nothing was added or shed and no channel takes a slot, with
+       ``skip_en``, in LINEAR mode, with the sequencer in REGULATE and not
+       ramping, nothing WAKING or JOINING, ``N = 1``, the skip comparison
+       true and the skip dwell counter at or above ``dwell_periods``, the mode
+       becomes SKIP.
    * - Join done
-     - A JOINING channel becomes ACTIVE when ``join_duty`` was at or above
-       the latest common duty in the cycle before.
+     - A JOINING channel becomes ACTIVE when join done was registered in the
+       tick cycle.
    * - Join ramp
-     - While a channel is JOINING, ``join_duty`` rises by ``join_rate`` at
-       each decision (saturating at 4095). A new joiner restarts it at the
-       latest common duty.
+     - See below.
+
+Both dwell counters are updated at every decision. The shed dwell counter
+rises by one when every condition of the shed step except the dwell itself
+holds and the decision adds, sheds and gives a slot to no channel, and it
+clears otherwise. So a shed happens at the ``dwell_periods + 1``-th
+consecutive light decision and the counter starts again from 0. The skip
+dwell counter works the same way with the conditions of the skip entry. A
+decision over the limit leaves the counters to these rules too. Because
+``N`` is taken at the start of the decision, the decision that sheds from
+two phases to one does not count toward the skip dwell. For example, with
+``dwell_periods = 3`` and the load below both thresholds, the three
+decisions after that shed count and the mode becomes SKIP at the fourth. We
+prefer this to counting the shed decision, because that period still ran on
+two phases.
 
 The two thresholds form the hysteresis band. For example, with six phases,
 ``i_add = 160`` and ``i_shed = 100``, a phase is shed below 25 A
-(500 LSB) and the sixth comes back above 40 A (800 LSB).
+(500 LSB) and the sixth comes back above 40 A (800 LSB). When a spare gets
+ready at the same decision at which the load would add a SHED channel, the
+spare becomes JOINING and the SHED channel becomes ACTIVE at the next
+decision, if the add comparison still holds then.
+
+Join ramp
+~~~~~~~~~
+
+A spare that joins a running rail starts switching in diode emulation with
+its duty limited to ``join_duty`` (``pm_dpwm_ctrl``), which ramps from the
+pre-bias duty to the common duty. At the decision that makes a channel
+JOINING, ``join_duty`` is set to the pre-bias duty. At every later decision
+that starts with a channel JOINING it rises by ``join_rate``, saturating at
+4095. We do not step it at the decision that starts it, so the first period
+in which the channel switches uses the pre-bias duty itself, which is the
+duty that keeps its current near zero. The channel becomes ACTIVE at the
+first decision whose tick cycle sees ``join_duty`` at or above the common
+duty. ``join_duty`` only means something while ``join_valid`` is high.
+
+For example, with a pre-bias duty of 491, ``join_rate = 8`` and a common
+duty of 510, ``join_duty`` is 491 after the joining decision, then 499, 507
+and 515 after the next three, and the spare becomes ACTIVE at the fourth
+decision after it joined.
+
+Pre-bias duty
+~~~~~~~~~~~~~
+
+The pre-bias duty is the duty that an ideal buck needs to hold the sensed
+output voltage, taken from the latest filtered sample. In every cycle with
+``vloop_all_err_s2.valid`` the unit takes
+
+``V = seq_all_status.ref_mv - 2 * vloop_all_err_s2.err``
+
+in millivolts, with ``V`` set to 0 when it is negative (so ``V`` lies in
+0 to 1535), together with ``vin_recip`` in that same cycle. The pre-bias duty
+is
+
+``floor(V * vin_recip / 2^16)``
+
+as a duty word, the same scaling as the sequencer's start preload. For
+example, 800 mV with the reset ``vin_recip`` of 40265 gives 491, which is
+30.7 counts, 16 % of a 192-count period. The product is formed by shift and
+add over the 11 cycles after the valid. A decision in cycle ``d`` uses the
+product of the latest sample with valid in cycle ``d - 12`` or earlier, so a
+sample must arrive at least 11 cycles before the tick to start that
+decision's ramp. A new valid within 11 cycles of the previous one restarts
+the product, and the previous result stays in use. After reset the pre-bias
+duty is 0 until the first product is done.
 
 Pulse skipping
 ~~~~~~~~~~~~~~
 
-With ``skip_en``, in LINEAR mode, regulating, with ``N = 1``, nothing WAKING
-or JOINING and ``bal_all_itotal < skip_thr``, a skip dwell counter counts
-decisions in the same way as the shed dwell, and the mode becomes SKIP at the
-``dwell_periods + 1``-th consecutive light period. In SKIP, ``pm_vloop_hold``
-and ``pm_dpwm_ctrl.skip_mode`` are high, ``skip_on`` is the configured on-time
-and ``skip_fire`` is high when the latest filtered error is above
-``skip_band`` (the output is below the reference by more than the band).
+The mode enters SKIP by the skip entry step of a period decision, at the
+``dwell_periods + 1``-th consecutive light decision with one phase. In SKIP,
+``pm_vloop_hold`` and ``pm_dpwm_ctrl.skip_mode`` are high, ``skip_on`` is the
+configured on-time and ``skip_fire`` is high when the latest filtered error
+is above ``skip_band`` (the output is below the reference by more than the
+band). The unit registers that comparison in the cycle of each
+``vloop_all_err_s2.valid`` and ``pm_dpwm_ctrl.skip_fire`` follows it one
+cycle later.
 
-At each decision in SKIP, ``skip_fire`` high counts as a fired period. The
+At each decision in SKIP, the registered comparison (the value that
+``pm_dpwm_ctrl.skip_fire`` shows one cycle later) counts as a fired period
+when it is high. The
 mode returns to LINEAR at the decision that completes ``skip_exit``
 consecutive fired periods (0 counts as 1), or at once on a transient event,
 any retirement, the sequencer leaving REGULATE or starting to ramp, or
@@ -355,15 +460,7 @@ Voted state
 
 An upset in one copy of any of these is outvoted in the same cycle and
 repaired at the next edge, and ``pm_scrub_tmr_err`` reports it one cycle
-later.
-
-Limits of this release
-~~~~~~~~~~~~~~~~~~~~~~
-
-The join ramp starts from the latest common duty rather than from the
-pre-bias duty (sensed output voltage times ``vin_recip``), because the output
-voltage is not at this unit's ports. In regulation the common duty exceeds the
-pre-bias duty only by the resistive drop, a few tens of duty LSBs at full
-load, so the joining channel, which runs in diode emulation, starts near zero
-current and reaches ACTIVE within a few periods. ``vin_recip`` is therefore
-unused.
+later. The registers of the pre-bias product are not voted. They hold a
+datapath value that is recomputed from every sample, so an upset there can
+change the start of at most one join ramp, and only if the join starts
+before the next sample's product is done. The ramp itself is voted.

@@ -86,12 +86,28 @@ module tk_balance_checker
 
     a_fault_event :
     assert property (@(posedge clk) disable iff (!rst_n)
-      bal_prot_event[ch].valid == bal_pm_phase_fault[ch]);
+      (bal_prot_event[ch].valid && (bal_prot_event[ch].code == FLT_OC_PHASE)) ==
+        bal_pm_phase_fault[ch]);
 
     a_event_code :
     assert property (@(posedge clk) disable iff (!rst_n)
       bal_prot_event[ch].valid |->
-        ((bal_prot_event[ch].code == FLT_OC_PHASE) && (bal_prot_event[ch].channel == 4'(ch))));
+        ((bal_prot_event[ch].code inside {FLT_OC_PHASE, FLT_NEG_CURRENT}) &&
+         (bal_prot_event[ch].channel == 4'(ch))));
+
+    // A negative current event follows a sample under the limit on a powered channel
+    a_neg_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bal_prot_event[ch].valid && (bal_prot_event[ch].code == FLT_NEG_CURRENT)) |->
+        ($past(
+        stage_isense_valid[ch]
+    ) && bal_dpwm_neg_limit[ch] && ($past(
+        pm_all_role[ch]
+    ) inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}) && ($signed(
+        bal_prot_event[ch].value
+    ) == $signed(
+        $past(stage_isense[ch])
+    ))));
 
     a_fault_powered :
     assert property (@(posedge clk) disable iff (!rst_n) bal_pm_phase_fault[ch] |-> ($past(

@@ -1,4 +1,4 @@
-// Current balance front end: sample capture, averages, trims and phase overcurrent
+// Current balance front end: sample capture, averages, trims and current limit events
 //
 // Every stage sample is captured on the free-running clock, where the level
 // flags for the DPWM and the overcurrent persistence live. The exponential
@@ -416,6 +416,31 @@ module tk_balance
     end
   end
 
+  // Negative current events, at most one per channel and period. A sample in
+  // the tick cycle still belongs to the period that ends there, as for the
+  // overcurrent count.
+  logic [NUM_CH-1:0] neg_fire;
+  logic [NUM_CH-1:0] neg_raised_q;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      neg_fire[ch] = stage_isense_valid[ch] && is_powered(pm_all_role[ch]) &&
+          (11'($signed(stage_isense[ch])) < neg_threshold) && !neg_raised_q[ch];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      neg_raised_q <= '0;
+    end else if (dpwm_all_period_tick) begin
+      neg_raised_q <= '0;
+    end else begin
+      neg_raised_q <= neg_raised_q | neg_fire;
+    end
+  end
+
+  // Events. A sample is either over the overcurrent limit or under the
+  // negative one, so the two kinds never meet in a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bal_pm_phase_fault <= '0;
@@ -424,10 +449,18 @@ module tk_balance
     end else begin
       bal_pm_phase_fault <= oc_fire;
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        bal_prot_event[ch].valid <= oc_fire[ch];
-        bal_prot_event[ch].code <= oc_fire[ch] ? FLT_OC_PHASE : FLT_NONE;
+        bal_prot_event[ch].valid   <= oc_fire[ch] || neg_fire[ch];
         bal_prot_event[ch].channel <= 4'(ch);
-        bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
+        if (oc_fire[ch]) begin
+          bal_prot_event[ch].code  <= FLT_OC_PHASE;
+          bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
+        end else if (neg_fire[ch]) begin
+          bal_prot_event[ch].code  <= FLT_NEG_CURRENT;
+          bal_prot_event[ch].value <= 16'($signed(stage_isense[ch]));
+        end else begin
+          bal_prot_event[ch].code  <= FLT_NONE;
+          bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
+        end
       end
       bal_scrub_tmr_err <= |persist_err;
     end

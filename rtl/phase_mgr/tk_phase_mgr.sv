@@ -15,14 +15,15 @@ module tk_phase_mgr
     input logic clk,
     input logic rst_n,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // vin_recip waits for the sensed output voltage at this port
     input cfg_phase_t cfg_pm_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // only clear_retired of the host commands acts here
     input host_cmd_t cfg_all_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // state, run and ramping are the fields needed here
     input seq_ctrl_t seq_all_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the reference is needed, for the sensed output voltage
+    input seq_status_t seq_all_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_CH-1:0] sync_all_ready,
     input logic tb_all_tick_us,
@@ -235,6 +236,58 @@ module tk_phase_mgr
       common_duty_q <= '0;
     end else if (vloop_dpwm_duty_s6.valid) begin
       common_duty_q <= vloop_dpwm_duty_s6.duty;
+    end
+  end
+
+  // Pre-bias duty of the latest sample
+  //
+  // The sensed output voltage times vin_recip, shifted down by 16, is formed
+  // by shift and add, one bit of the voltage per cycle from the LSB up. Only
+  // the upper 16 bits of the partial sum are kept, and the bits that drop out
+  // cannot change the floor of the final product. A sample arrives every 16
+  // cycles and its product is ready 12 cycles after it, so a new sample
+  // never cuts one short.
+  localparam int unsigned VOUT_W = REF_W + 1;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned STEP_W = 4;
+
+  logic signed [VOUT_W:0] sensed_vout;
+  logic [VOUT_W-1:0] prebias_vout_q;
+  logic [RECIP_W-1:0] prebias_recip_q;
+  logic [RECIP_W-1:0] prebias_sum_q;
+  logic [RECIP_W-1:0] prebias_sum_next;
+  logic [STEP_W-1:0] prebias_step_q;
+  duty_t prebias_duty_q;
+
+  assign sensed_vout = $signed(
+      {2'b00, seq_all_status.ref_mv}
+  ) - $signed(
+      {vloop_all_err_s2.err[ADC_W-1], vloop_all_err_s2.err, 1'b0}
+  );
+
+  assign prebias_sum_next = RECIP_W'(({1'b0, prebias_sum_q} +
+                                      ({1'b0, prebias_recip_q} & {(RECIP_W + 1){prebias_vout_q[0]}}))
+                                     >> 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prebias_vout_q  <= '0;
+      prebias_recip_q <= '0;
+      prebias_sum_q   <= '0;
+      prebias_step_q  <= '0;
+      prebias_duty_q  <= '0;
+    end else if (vloop_all_err_s2.valid) begin
+      prebias_vout_q  <= sensed_vout[VOUT_W] ? '0 : sensed_vout[VOUT_W-1:0];
+      prebias_recip_q <= cfg_pm_cfg.vin_recip;
+      prebias_sum_q   <= '0;
+      prebias_step_q  <= STEP_W'(VOUT_W);
+    end else if (prebias_step_q != '0) begin
+      prebias_vout_q <= prebias_vout_q >> 1;
+      prebias_sum_q  <= prebias_sum_next;
+      prebias_step_q <= prebias_step_q - STEP_W'(1);
+      if (prebias_step_q == STEP_W'(1)) begin
+        prebias_duty_q <= DUTY_W'(prebias_sum_next >> (RECIP_W - VOUT_W));
+      end
     end
   end
 
@@ -631,11 +684,9 @@ module tk_phase_mgr
         end
       end
 
-      // A new joiner starts the ramp from the latest common duty. The pre-bias
-      // duty needs the output voltage, which is not at this unit's ports, and
-      // in regulation the common duty exceeds it only by the resistive drop.
+      // A new joiner starts from the pre-bias duty and first steps a period later
       if (join_start) begin
-        join_duty_next = common_duty_q;
+        join_duty_next = prebias_duty_q;
       end
 
       // Skip ends on a transient, a fault or the loop leaving regulation

@@ -354,6 +354,7 @@ module tk_dpc_top
     .cfg_pm_cfg(cfg_pm_cfg),
     .cfg_all_cmd(cfg_all_cmd),
     .seq_all_ctrl(seq_all_ctrl),
+    .seq_all_status(seq_all_status),
     .sync_all_ready(sync_all_ready),
     .tb_all_tick_us(tb_all_tick_us),
     .bal_all_itotal(bal_all_itotal),

@@ -86,6 +86,7 @@ module tb_balance;
   int force_sample[NUM_CH];
   logic [NUM_CH-1:0] force_en;
   logic stagger = 1'b0;
+  int unsigned stagger_shift = 0;
 
   function automatic real noise(input real sigma);
     real sum;
@@ -176,7 +177,7 @@ module tb_balance;
     // Staggered stages, each in its own cycle of the 16
     if (rst_n && stagger) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        if ((cycle % SAMPLE_CYCLES) == (3 + 2 * ch) % SAMPLE_CYCLES) begin
+        if ((cycle % SAMPLE_CYCLES) == (3 + 2 * ch + stagger_shift) % SAMPLE_CYCLES) begin
           isense_valid[ch] <= 1'b1;
           isense[ch] <= quantize(current[ch] + noise(noise_lsb));
         end
@@ -200,6 +201,10 @@ module tb_balance;
   task automatic step(input int unsigned count = 1);
     repeat (count) @(posedge clk);
     #1;
+  endtask
+
+  task automatic wait_cycle_in_period(input int unsigned phase);
+    do step(); while ((cycle % PERIOD) != phase);
   endtask
 
   task automatic wait_tick(input int unsigned count = 1);
@@ -231,6 +236,58 @@ module tb_balance;
         end
       end
       if ($signed(itotal) !== sum) fail($sformatf("itotal %0d, expected %0d", itotal, sum));
+    end
+  end
+
+  // Negative current events from the specification: a powered channel's
+  // sample under -neg_limit raises one in the next cycle, unless one was
+  // raised since the last tick. The tick cycle's own sample still belongs to
+  // the period that ends there.
+  logic [NUM_CH-1:0] neg_raised_model;
+  logic [NUM_CH-1:0] neg_expected;
+  isense_t [NUM_CH-1:0] neg_value_expected;
+  logic neg_check = 1'b0;
+  int unsigned neg_events = 0;
+  int unsigned neg_tick_samples = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      neg_raised_model <= '0;
+      neg_expected <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic fire;
+        fire = isense_valid[ch] && (role[ch] inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}) &&
+            (int'($signed(isense[ch])) < -int'(cfg.neg_limit)) && !neg_raised_model[ch];
+        neg_expected[ch] <= fire;
+        neg_value_expected[ch] <= isense[ch];
+        if (fire && period_tick) neg_tick_samples++;
+        neg_raised_model[ch] <= period_tick ? 1'b0 : (neg_raised_model[ch] || fire);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && neg_check) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic seen;
+        seen = prot_event[ch].valid && (prot_event[ch].code == FLT_NEG_CURRENT);
+        if (seen !== neg_expected[ch]) begin
+          fail($sformatf(
+               "channel %0d: NEG_CURRENT event %b, expected %b", ch, seen, neg_expected[ch]));
+        end else if (seen) begin
+          neg_events++;
+          if (prot_event[ch].channel !== 4'(ch) || $signed(
+                  prot_event[ch].value
+              ) !== 16'($signed(
+                  neg_value_expected[ch]
+              ))) begin
+            fail($sformatf("channel %0d: NEG_CURRENT event fields %p", ch, prot_event[ch]));
+          end
+        end
+        if (phase_fault[ch])
+          fail($sformatf("phase fault on channel %0d with negative current", ch));
+      end
     end
   end
 
@@ -519,6 +576,80 @@ module tb_balance;
     if ($signed(itotal) < 19 || $signed(itotal) > 21) fail($sformatf("itotal %0d", itotal));
   endtask
 
+  task automatic test_neg_current();
+    int unsigned expected_floor;
+    // Stages sample in cycles of their own, and channel 0 lands on the tick cycle
+    stagger = 1'b1;
+    stagger_shift = (PERIOD - 1 - 3) % SAMPLE_CYCLES;
+    cfg.trim_en = 1'b0;
+    noise_lsb = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 0.0;
+    wait_tick();
+    neg_check  = 1'b1;
+
+    // Steady overshoot on channel 0 gives exactly one event per period, a
+    // sample right at the limit gives none
+    current[0] = -real'(cfg.neg_limit) - 1.0;
+    current[1] = -real'(cfg.neg_limit);
+    neg_events = 0;
+    wait_tick(10);
+    if (neg_events != 10) fail($sformatf("%0d events in 10 periods, expected 10", neg_events));
+
+    // A limit of zero trips on any negative sample
+    cfg.neg_limit = 10'd0;
+    current[0] = 0.0;
+    current[1] = -1.0;
+    neg_events = 0;
+    wait_tick(4);
+    if (neg_events != 4) fail($sformatf("%0d events with a zero limit, expected 4", neg_events));
+
+    // Channel 0 under the limit in the tick cycle and right after it: the
+    // tick sample raises an event for the ending period, the next sample one
+    // for the new period
+    cfg.neg_limit = 10'd200;
+    current[1] = 0.0;
+    wait_tick();
+    wait_cycle_in_period(PERIOD - 4);
+    neg_events = 0;
+    neg_tick_samples = 0;
+    current[0] = -300.0;
+    step(22);
+    current[0] = 0.0;
+    if (neg_events != 2 || neg_tick_samples != 1) begin
+      fail($sformatf(
+           "%0d events, %0d from the tick cycle, around one tick; expected 2 and 1",
+           neg_events,
+           neg_tick_samples
+           ));
+    end
+
+    // Noise around the limit with roles changing, against the model
+    noise_lsb = 40.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = -200.0 + 10.0 * (ch % 3);
+    neg_events = 0;
+    neg_tick_samples = 0;
+    for (int p = 0; p < 120; p++) begin
+      if (p % 3 == 0) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          case ($urandom_range(
+              0, 5
+          ))
+            0: role[ch] = ROLE_SHED;
+            1: role[ch] = ROLE_RETIRED;
+            2: role[ch] = ROLE_SPARE;
+            3: role[ch] = ROLE_JOINING;
+            default: role[ch] = ROLE_ACTIVE;
+          endcase
+        end
+      end
+      wait_tick();
+    end
+    $display("%0d negative current events in the random part", neg_events);
+    expected_floor = 120;
+    if (neg_events < expected_floor) fail("too few events to mean anything");
+    neg_check = 1'b0;
+  endtask
+
   task automatic test_reset();
     noise_lsb = 2.0;
     for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 300.0 + 5.0 * ch;
@@ -579,7 +710,7 @@ module tb_balance;
         // The reset trim_shift against a 1 mOhm plant
         reg_bal_t reset_bal;
         reset_bal = reg_bal_t'(cfg_reset_value(REG_BAL, NUM_CH));
-        r_phase = 1.0e-3;
+        r_phase   = 1.0e-3;
         test_trim_closed(int'(reset_bal.trim_shift));
       end
       "overcurrent": test_overcurrent();
@@ -587,6 +718,7 @@ module tb_balance;
       "gate": test_gate();
       "reset": test_reset();
       "gate_shed": test_gate_shed();
+      "neg_current": test_neg_current();
       default: fail("unknown test");
     endcase
 

@@ -18,6 +18,7 @@ module tb_phase_mgr;
   cfg_phase_t cfg;
   host_cmd_t cmd;
   seq_ctrl_t seq;
+  seq_status_t seq_status;
   logic [NUM_CH-1:0] ready;
   logic tick_us;
   itot_t itotal;
@@ -48,6 +49,7 @@ module tb_phase_mgr;
       .cfg_pm_cfg(cfg),
       .cfg_all_cmd(cmd),
       .seq_all_ctrl(seq),
+      .seq_all_status(seq_status),
       .sync_all_ready(ready),
       .tb_all_tick_us(tick_us),
       .bal_all_itotal(itotal),
@@ -188,10 +190,25 @@ module tb_phase_mgr;
   endtask
 
   // Invariants checked every cycle, independent of the scenario
+  role_e [NUM_CH-1:0] role_prev;
+  logic rst_prev_n = 1'b0;
+
   always @(negedge clk) begin
     if (rst_n) begin
       int unsigned counted;
+      logic waking_prev;
+      logic active_prev;
       counted = 0;
+      waking_prev = 1'b0;
+      active_prev = 1'b0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        waking_prev = waking_prev || (role_prev[ch] == ROLE_WAKING);
+        active_prev = active_prev || (role_prev[ch] == ROLE_ACTIVE);
+      end
+      if (rst_prev_n && (phases_ready !== (!waking_prev && active_prev))) begin
+        fail($sformatf("phases_ready %b does not follow the roles of the cycle before", phases_ready
+             ));
+      end
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (role[ch] inside {ROLE_ACTIVE, ROLE_JOINING}) begin
           counted++;
@@ -205,6 +222,8 @@ module tb_phase_mgr;
         fail($sformatf("N %0d differs from the role count %0d", n_active, counted));
       end
     end
+    role_prev  = role;
+    rst_prev_n = rst_n;
   end
 
   // Stimulus helpers
@@ -229,6 +248,8 @@ module tb_phase_mgr;
     seq = '0;
     seq.state = SEQ_OFF;
     seq.hold = 1'b1;
+    seq_status = '0;
+    seq_status.ref_mv = 10'd800;
     itotal = '0;
     bal_fault = '0;
     prot_fault = '0;
@@ -296,6 +317,32 @@ module tb_phase_mgr;
     duty_s6 = '0;
   endtask
 
+  // Pre-bias duty from the specification: the sensed output voltage, floored
+  // at zero, times vin_recip over 2^16, rounded down
+  function automatic int unsigned prebias_duty(input int ref_mv, input int err,
+                                               input int unsigned recip);
+    longint vout;
+    vout = longint'(ref_mv) - 2 * longint'(err);
+    if (vout < 0) vout = 0;
+    return int'((vout * longint'(recip)) >>> 16);
+  endfunction
+
+  // Decisions from the first one after joining until ACTIVE, for a constant common duty
+  function automatic int unsigned join_decisions(input int unsigned start, input int unsigned rate,
+                                                 input int unsigned common);
+    int unsigned duty;
+    duty = start;
+    for (int unsigned k = 1; k < 4096; k++) begin
+      if (duty >= common) return k;
+      duty = (duty + rate > 4095) ? 4095 : duty + rate;
+    end
+    return 4096;
+  endfunction
+
+  task automatic wait_cycle_in_period(input int unsigned phase);
+    do step(); while ((cycle % PERIOD) != phase);
+  endtask
+
   // Force one copy of a voted register for one cycle
   `define UPSET_COPY(path, value) \
     force path = value; \
@@ -359,23 +406,30 @@ module tb_phase_mgr;
     if (!bias[spare_ch]) fail("spare bias off while waking");
 
     // Ready, then JOINING at a period tick with N back up, the ramp starting
-    // from the latest common duty
-    send_sample(0, 150);
+    // from the pre-bias duty of the latest sample (600 mV sensed)
+    send_sample(100, 700);
     wait (ready[spare_ch] === 1'b1);
     wait_tick();
     expect_role("spare joins", spare_ch, ROLE_JOINING);
     expect_n("spare joins", n_before);
     if (!dpwm_ctrl.join_valid) fail("join_valid low while joining");
-    if (dpwm_ctrl.join_duty !== 12'd150)
+    if (dpwm_ctrl.join_duty !== duty_t'(prebias_duty(800, 100, cfg.vin_recip)))
       fail($sformatf("join ramp starts at %0d", dpwm_ctrl.join_duty));
 
-    // Ramp reaches the new common duty, then ACTIVE
-    send_sample(0, 300);
-    for (int periods = 0; periods < 8; periods++) begin
-      wait_tick();
-      if (role[spare_ch] == ROLE_ACTIVE) break;
-      if (dpwm_ctrl.join_duty !== duty_t'(150 + (periods + 1) * cfg.join_rate)) begin
-        fail($sformatf("join duty %0d after %0d periods", dpwm_ctrl.join_duty, periods + 1));
+    // Ramp reaches the common duty, then ACTIVE
+    begin
+      int unsigned start;
+      int unsigned done_at;
+      start   = prebias_duty(800, 100, cfg.vin_recip);
+      done_at = join_decisions(start, cfg.join_rate, 700);
+      for (int unsigned k = 1; k <= done_at; k++) begin
+        wait_tick();
+        if (k < done_at) begin
+          expect_role("ramping", spare_ch, ROLE_JOINING);
+          if (dpwm_ctrl.join_duty !== duty_t'(start + k * cfg.join_rate)) begin
+            fail($sformatf("join duty %0d after %0d periods", dpwm_ctrl.join_duty, k));
+          end
+        end
       end
     end
     expect_role("spare active", spare_ch, ROLE_ACTIVE);
@@ -832,6 +886,273 @@ module tb_phase_mgr;
     expect_roles("restart after reset", expected);
   endtask
 
+  // Swap helpers for the join tests
+  function automatic int lowest_role(input role_e which);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (role[ch] == which) return ch;
+    end
+    return -1;
+  endfunction
+
+  task automatic end_join(input int unsigned spare_ch, input int unsigned fault_ch);
+    int unsigned waited;
+    send_sample(0, 0);
+    waited = 0;
+    while (role[spare_ch] != ROLE_ACTIVE && waited < 4 * PERIOD) begin
+      step();
+      waited++;
+    end
+    expect_role("join ended", spare_ch, ROLE_ACTIVE);
+    cmd.clear_retired[fault_ch] = 1'b1;
+    step();
+    cmd = '0;
+    expect_role("cleared to spare", fault_ch, ROLE_SPARE);
+    step(READY_HOLD + 2);
+  endtask
+
+  // The join ramp starts at the pre-bias duty of the latest sample, for
+  // corner and random voltages and reciprocals
+  task automatic test_join_prebias();
+    int unsigned iterations;
+    start_rail();
+    run_rail();
+    iterations = (NUM_CH == SMALL_NUM_CH) ? 16 : 24;
+    for (int i = 0; i < iterations; i++) begin
+      int ref_mv;
+      int err;
+      int unsigned recip;
+      int unsigned expected;
+      int fault_ch;
+      int spare_ch;
+      case (i)
+        0: begin
+          ref_mv = 1023;
+          err = -256;
+          recip = 65535;
+        end
+        1: begin
+          ref_mv = 0;
+          err = 255;
+          recip = 65535;
+        end
+        2: begin
+          ref_mv = 800;
+          err = 0;
+          recip = 40265;
+        end
+        3: begin
+          ref_mv = 512;
+          err = -1;
+          recip = 0;
+        end
+        4: begin
+          ref_mv = 100;
+          err = 50;
+          recip = 65535;
+        end
+        default: begin
+          ref_mv = $urandom_range(0, 1023);
+          err = $urandom_range(0, 511) - 256;
+          recip = $urandom_range(0, 65535);
+        end
+      endcase
+      expected = prebias_duty(ref_mv, err, recip);
+
+      fault_ch = lowest_role(ROLE_ACTIVE);
+      bal_fault[fault_ch] = 1'b1;
+      step();
+      bal_fault = '0;
+      step();
+      spare_ch = lowest_role(ROLE_WAKING);
+      if (spare_ch < 0) begin
+        fail("no spare woke");
+        return;
+      end
+
+      // Only the values in the cycle of the sample count
+      cfg.vin_recip = 16'(recip);
+      seq_status.ref_mv = 10'(ref_mv);
+      send_sample(err, 4095);
+      cfg.vin_recip = 16'($urandom());
+      seq_status.ref_mv = 10'($urandom());
+
+      wait (role[spare_ch] == ROLE_JOINING);
+      #1;
+      if (dpwm_ctrl.join_duty !== duty_t'(expected)) begin
+        fail($sformatf(
+             "ref %0d mV, error %0d, vin_recip %0d: join starts at %0d, expected %0d",
+             ref_mv,
+             err,
+             recip,
+             dpwm_ctrl.join_duty,
+             expected
+             ));
+      end
+
+      // First step a period later
+      wait_tick();
+      expect_role("still joining", spare_ch, ROLE_JOINING);
+      if (dpwm_ctrl.join_duty !== duty_t'(expected + cfg.join_rate)) begin
+        fail($sformatf(
+             "join duty %0d one period after the start at %0d", dpwm_ctrl.join_duty, expected));
+      end
+      end_join(spare_ch, fault_ch);
+    end
+    cfg.vin_recip = 16'd40265;
+    seq_status.ref_mv = 10'd800;
+  endtask
+
+  // A sample is used from the twelfth cycle after its valid on
+  task automatic test_join_latency();
+    start_rail();
+    run_rail();
+    for (int lead = 9; lead <= 12; lead++) begin
+      int fault_ch;
+      int spare_ch;
+      int unsigned early;
+      int unsigned late;
+      int unsigned expected;
+
+      spare_ch = lowest_role(ROLE_SPARE);
+      fault_ch = lowest_role(ROLE_ACTIVE);
+      ready_never[spare_ch] = 1'b1;
+      bal_fault[fault_ch] = 1'b1;
+      step();
+      bal_fault = '0;
+      step();
+      expect_role("spare waking", spare_ch, ROLE_WAKING);
+
+      early = prebias_duty(800, 40, cfg.vin_recip);
+      late  = prebias_duty(800, -30, cfg.vin_recip);
+      send_sample(40, 4095);
+      step(READY_DELAY + 10);
+
+      // Ready well before the tick, the second sample lead cycles before it
+      wait_cycle_in_period(5);
+      ready_never[spare_ch] = 1'b0;
+      wait_cycle_in_period(PERIOD - lead);
+      send_sample(-30, 4095);
+      expect_role("waiting for the tick", spare_ch, ROLE_WAKING);
+      wait_tick();
+      expect_role("joined at the tick", spare_ch, ROLE_JOINING);
+      expected = (lead >= 11) ? late : early;
+      if (dpwm_ctrl.join_duty !== duty_t'(expected)) begin
+        fail($sformatf(
+             "sample %0d cycles before the tick: join starts at %0d, expected %0d",
+             lead,
+             dpwm_ctrl.join_duty,
+             expected
+             ));
+      end
+      end_join(spare_ch, fault_ch);
+    end
+  endtask
+
+  // Outputs of a decision appear two cycles after the tick, never one
+  task automatic test_decision_timing();
+    role_e at_tick[NUM_CH];
+    role_e expected[NUM_CH];
+    int unsigned n_before;
+    start_rail();
+    run_rail();
+    n_before = cfg.active_count;
+    wait_cycle_in_period(10);
+    cfg.n_max = 4'(n_before - 1);
+    wait_cycle_in_period(0);
+    if (!period_tick) fail("not in the tick cycle");
+    for (int ch = 0; ch < NUM_CH; ch++) at_tick[ch] = role[ch];
+    step();
+    expect_roles("decision cycle", at_tick);
+    expect_n("decision cycle", n_before);
+    step();
+    for (int ch = 0; ch < NUM_CH; ch++) expected[ch] = at_tick[ch];
+    expected[n_before-1] = ROLE_SHED;
+    expect_roles("two cycles after the tick", expected);
+    expect_n("two cycles after the tick", n_before - 1);
+  endtask
+
+  // The decision that sheds down to one phase does not count toward the skip dwell
+  task automatic test_skip_after_shed();
+    int unsigned shed_decision;
+    int unsigned skip_decision;
+    start_rail();
+    run_rail();
+    cfg.n_max = 4'd2;
+    wait_tick();
+    wait_tick();
+    expect_n("two phases", 2);
+    cfg.shed_en = 1'b1;
+    cfg.skip_en = 1'b1;
+    cfg.dwell_periods = (NUM_CH == SMALL_NUM_CH) ? 8'd0 : 8'd3;
+    itotal = itot_t'(cfg.skip_thr - 1);
+    shed_decision = 0;
+    for (int t = 1; t <= 20; t++) begin
+      wait_tick();
+      if (n_active == 4'd1) begin
+        shed_decision = t;
+        break;
+      end
+    end
+    if (shed_decision == 0) fail("no shed to one phase");
+    if (dpwm_ctrl.skip_mode) fail("skip entered at the shed decision");
+    skip_decision = 0;
+    for (int t = 1; t <= 20; t++) begin
+      wait_tick();
+      if (dpwm_ctrl.skip_mode) begin
+        skip_decision = t;
+        break;
+      end
+    end
+    if (skip_decision != cfg.dwell_periods + 1) begin
+      fail($sformatf(
+           "skip %0d decisions after the shed, expected %0d", skip_decision, cfg.dwell_periods + 1
+           ));
+    end
+  endtask
+
+  // A decision in which a spare joins adds no SHED channel, the next one does
+  task automatic test_add_during_join();
+    int unsigned active;
+    int spare_ch;
+    active = cfg.active_count;
+    start_rail();
+    run_rail();
+    cfg.shed_en = 1'b1;
+    cfg.i_shed = 10'd0;
+    itotal = '0;
+    cfg.n_max = 4'(active - 1);
+    wait_tick();
+    wait_tick();
+    expect_role("limit sheds", active - 1, ROLE_SHED);
+    cfg.n_max = 4'(NUM_CH);
+    wait_tick();
+    expect_role("no add at light load", active - 1, ROLE_SHED);
+
+    spare_ch = lowest_role(ROLE_SPARE);
+    ready_never[spare_ch] = 1'b1;
+    bal_fault[0] = 1'b1;
+    step();
+    bal_fault = '0;
+    step();
+    expect_role("spare waking", spare_ch, ROLE_WAKING);
+    expect_n("after the fault", active - 2);
+    step(READY_DELAY + 10);
+
+    // Ready and heavy load at the same decision
+    wait_cycle_in_period(5);
+    ready_never[spare_ch] = 1'b0;
+    itotal = itot_t'(1500);
+    send_sample(0, 4095);
+    wait_tick();
+    expect_role("spare joins", spare_ch, ROLE_JOINING);
+    expect_role("no add while joining starts", active - 1, ROLE_SHED);
+    expect_n("join alone", active - 1);
+    wait_tick();
+    expect_role("added a period later", active - 1, ROLE_ACTIVE);
+    expect_role("still joining", spare_ch, ROLE_JOINING);
+    expect_n("join and add", active);
+  endtask
+
   // Random faults, ready losses, limits and clears against the fault rules
   task automatic test_random();
     role_e role_before[NUM_CH];
@@ -949,6 +1270,11 @@ module tb_phase_mgr;
       "skip": test_skip();
       "reset": test_reset();
       "random": test_random();
+      "join_prebias": test_join_prebias();
+      "join_latency": test_join_latency();
+      "decision_timing": test_decision_timing();
+      "skip_after_shed": test_skip_after_shed();
+      "add_during_join": test_add_during_join();
       default: fail("unknown test");
     endcase
 
