@@ -343,14 +343,16 @@ resource in one cycle. Details are in the unit parts.
    * - Fault events from several units in one cycle
      - Each source has its own pending flag. Pending events are written one
        per cycle in fixed source order (protection's own detectors, balance
-       channels 0 upward, phase manager, configuration, scrub), each stamped
-       with the timestamp of the cycle in which it is written, so none is
-       lost.
+       channels 0 upward, phase manager, configuration, fault log, scrub),
+       each stamped with the timestamp of the cycle in which it is written,
+       so none is lost.
    * - Fault log write, host log read and log scrub on the log's one port
-     - The fault log is not built in this release, and the log window
-       (0x400 to 0x6FC) answers PSLVERR. The rule it will follow is that a
-       log write goes first, a host read waits with ``pready`` low for a free
-       cycle, and a scrub step takes a cycle that neither uses.
+     - A log write goes first, a host read waits with ``pready`` low for a
+       free cycle, and a scrub step takes a cycle that neither uses. A scrub
+       step needs two cycles (read, then write-back) and is dropped and
+       retried when a write or a host read takes either of them.
+   * - Telemetry read and a telemetry update
+     - The read returns the value from before the update.
 
 Upset injection points
 ----------------------
@@ -378,9 +380,9 @@ bits in one word must raise a STORE_DED event.
        pre-bias sample count
    * - Protection
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
-       ``u_protect.u_ot_reg``
+       ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``
      - Fault state and retry count, OV hold and retry-clear timers,
-       overtemperature counts
+       overtemperature counts, fault log pointers
    * - Phase manager
      - ``u_phase_mgr.g_chan[k].u_role``, ``u_phase_mgr.g_chan[k].u_timer``,
        ``u_phase_mgr.u_mode``, ``u_phase_mgr.u_shed_dwell``,
@@ -433,6 +435,9 @@ bits in one word must raise a STORE_DED event.
    * - ``u_cfg.u_coef.g_word[j].coef_code_q``
      - 24
      - Coefficient word, j = 8 * bank + word
+   * - ``u_protect.u_log.u_ram.mem[i]``
+     - 64
+     - Fault log slot i (an array element of the RAM model)
 
 The synchronizers of ``stage_ready[k]`` and ``drive_line`` are three
 two-flop synchronizers behind a voter. Their flops are
@@ -443,6 +448,9 @@ two-flop synchronizers behind a voter. Their flops are
 The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every
 4,096 cycles, so an upset in it is repaired within that time.
+
+The fault log words of slots that hold no entry are not read or scrubbed, so
+an upset there is never reported.
 
 Plant-side models
 -----------------
@@ -570,6 +578,8 @@ Units
 .. include:: interface/seq.rst
 
 .. include:: interface/protect.rst
+
+.. include:: interface/telemetry.rst
 
 .. include:: interface/redundancy.rst
 

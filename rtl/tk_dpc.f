@@ -10,4 +10,5 @@ pkg/tk_coef_pkg.sv
 -F seq/seq.f
 -F protect/protect.f
 -F scrub/scrub.f
+-F telemetry/telemetry.f
 top/tk_dpc_top.sv

@@ -90,33 +90,38 @@ unit test checks exhaustively for all three widths.
 Scrub engine
 ------------
 
-The scrub engine walks the configuration store through its scrub port. It
-names one word every eight cycles, in this order, and then starts again:
+The scrub engine walks the configuration store through its scrub port and
+the fault log through protection's log scrub port. It names one word every
+eight cycles, in this order, and then starts again:
 
-================ ================ =================================
-Scrub address    Words            Store
-================ ================ =================================
-0x00 to 0x17     24               shadow registers
-0x20 to 0x37     24               active registers
-0x40 to 0x47     8                coefficient bank 0
-0x48 to 0x4f     8                coefficient bank 1
-================ ================ =================================
+================ ================ ================================= ==========
+Scrub address    Words            Store                             Port
+================ ================ ================================= ==========
+0x00 to 0x18     25               shadow registers                  cfg
+0x20 to 0x38     25               active registers                  cfg
+0x40 to 0x47     8                coefficient bank 0                cfg
+0x48 to 0x4f     8                coefficient bank 1                cfg
+0 to 63 (or 15)  ``LOG_DEPTH``    fault log slots                   protect
+================ ================ ================================= ==========
 
 ``scrub_cfg_req`` is high for one cycle with ``scrub_cfg_addr``, and the
-engine reads ``cfg_scrub_rsp`` in the next cycle. A response with ``done``
-high moves the walk to the next word. A dropped step (``dropped`` high) or a
-response with neither flag leaves the address as it is, so the same word is
-asked for again eight cycles later. A pass of 64 words therefore takes 512
-cycles when nothing is dropped, and the 4,096-cycle bound of the
-specification leaves room for 448 retries in one pass. The scrub unit test
-(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 777
+engine reads ``cfg_scrub_rsp`` in the next cycle. For a log slot
+``scrub_prot_req`` is high with ``scrub_prot_addr`` instead, and the engine
+reads ``prot_scrub_rsp`` two cycles later, because the log's step holds its
+RAM port for two cycles. A response with ``done`` high moves the walk to the
+next word. A dropped step (``dropped`` high) or a response with neither flag
+leaves the address as it is, so the same word is asked for again eight
+cycles later. A pass of 130 words (82 in the small build) therefore takes
+1,040 cycles (656) when nothing is dropped, and the 4,096-cycle bound of the
+specification leaves room for 382 retries in one pass. The scrub unit test
+(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 1,562
 cycles for its longest pass.
 
-The walker address and the slot timer are voted registers. The walker,
-the word counters and the CRC sit behind ``tk_clk_gate``, whose registered
-enable ``scrub_gate_en`` is high in the response cycle only, and also in the
-cycle after a ``clear_counters`` command. The gated logic therefore runs in
-one cycle of eight.
+The walker address, with a flag for the log part of the walk, and the slot
+timer are voted registers. The walker, the word counters and the CRC sit
+behind ``tk_clk_gate``, whose registered enable ``scrub_gate_en`` is high in
+the response cycle only, and also in the cycle after a ``clear_counters``
+command. The gated logic therefore runs in one cycle of eight.
 
 The engine reports in ``scrub_cfg_status``:
 
@@ -136,15 +141,16 @@ because a disagreement lasts one cycle. A ``clear_counters`` command clears
 the nibbles in the next cycle and the other counts one cycle later.
 
 ``cfg_crc`` is CRC-16-CCITT with polynomial 0x1021, initial value 0xffff and
-no final inversion, over the 24 corrected active words from 0x20 to 0x37, each
+no final inversion, over the 25 corrected active words from 0x20 to 0x38, each
 taken most significant bit first. It equals the usual byte-wise CRC over the
 words written big-endian. A commit in the middle of the walk over
 the active words mixes old and new words for that one pass.
 
 A word returned with ``uncorrectable`` raises one ``FLT_STORE_DED`` event in
 the next cycle, with channel ``FAULT_CH_NONE``. Its value holds the store in
-bits 15 to 14 (``STORE_CFG`` below scrub address 0x40, else ``STORE_COEF``)
-and the scrub address in bits 6 to 0. Bit 13 is always 0, because the engine
+bits 15 to 14 (``STORE_CFG`` below scrub address 0x40, ``STORE_COEF`` from
+0x40, ``STORE_LOG`` for a log slot) and the scrub address or the slot in bits
+6 to 0. Bit 13 is always 0, because the engine
 does not know which coefficient bank is active. The store's own event for the
 same word carries that bit. A double error stays in the word, so it is
 counted and reported again on every pass until the host rewrites the word.

@@ -8,8 +8,8 @@ through the phase manager, and otherwise shuts the rail down with a hiccup
 that the sequencer carries out. Consecutive hiccups are counted, and after
 the retry limit the rail latches off until the host clears it. Every fault
 event of the controller passes through protection, which writes the events
-one per cycle into the fault log port and keeps the sticky fault status and
-the interrupt.
+one per cycle into the fault log and keeps the sticky fault status and the
+interrupt.
 
 All outputs are registered. A condition seen in cycle t shows on the outputs
 in cycle t + 1.
@@ -57,6 +57,18 @@ Ports
    * - ``dpwm_all_switching``
      - in
      - Channels that produced a pulse in this or the previous period
+   * - ``cfg_prot_log_rd``
+     - in
+     - Host read of a log word, ``{valid, slot, word}``, held until answered
+   * - ``prot_cfg_log_rsp``
+     - out
+     - ``{ready, data}``, the answer to a host read, ``ready`` for one cycle
+   * - ``scrub_prot_req``, ``scrub_prot_addr``
+     - in
+     - Scrub step request and its log slot
+   * - ``prot_scrub_rsp``
+     - out
+     - Scrub step response, two cycles after the request
    * - ``prot_all_ctrl``
      - out
      - ``shutdown`` and ``ov_hold`` levels, ``hiccup`` and ``latch`` pulses
@@ -65,8 +77,9 @@ Ports
      - One-cycle pulse that retires a stage for overtemperature
    * - ``prot_cfg_status``
      - out
-     - ``retry_count``, ``latched``, ``ov_hold``, ``fault_sticky``,
-       ``fault_raw``, ``timestamp``
+     - ``log`` (write pointer, count, overflow count), ``retry_count``,
+       ``latched``, ``ov_hold``, ``fault_sticky``, ``fault_raw``,
+       ``timestamp``
    * - ``irq``
      - out
      - Interrupt level
@@ -192,6 +205,9 @@ sources, in drain order, are these.
      - ``cfg_prot_event``
      - As raised
    * - 2N + 8
+     - The fault log itself
+     - STORE_DED of a log word (see `Fault log`_)
+   * - 2N + 9
      - ``scrub_prot_event``
      - As raised
 
@@ -204,14 +220,15 @@ cycle, and sets bit ``code`` of the sticky status. An event raised in a cycle
 fills its slot if the slot is empty or is being drained in that cycle. If the
 slot still holds an event that is not drained in that cycle, the new event is
 dropped, the held one is kept and the LOG_OVERFLOW sticky bit is set. A burst
-with one event from every source (2N + 9 events) therefore drains in 2N + 9
+with one event from every source (2N + 10 events) therefore drains in 2N + 10
 consecutive cycles with nothing lost, and an event waits at most as many
 cycles as there are pending slots ahead of it when its source raises no
 second event meanwhile.
 
 The log write port is the registered group ``log_wr_valid_q`` and
-``log_wr_entry_q`` (a ``log_entry_t``) inside the unit, ready for the fault
-log.
+``log_wr_entry_q`` (a ``log_entry_t``) inside the unit, which the testbench
+reads through hierarchy. The entry is stored in the fault log in the cycle
+after the drain.
 
 Status and interrupt
 ~~~~~~~~~~~~~~~~~~~~
@@ -227,6 +244,111 @@ of the current total, OT when any stage is above ``ot_limit``, HICCUP while
 the sequencer is in HICCUP and LATCHED while ``latched`` is high. Its other
 bits are 0. ``timestamp`` is ``tb_all_timestamp`` registered.
 
+Fault log
+~~~~~~~~~
+
+The fault log (``tk_protect_log``) keeps the last ``LOG_DEPTH`` drained
+events, 64 in the large build and 16 in the small one. Each entry is a
+``log_entry_t`` (timestamp, code, channel and value, 57 bits) stored as a
+64-bit SECDED word in ``tk_ram_1p``, so the large build holds 4,096 bits and
+stays in flops. The write pointer, the fill count and the overflow count sit
+in one voted register.
+
+The buffer is circular. An entry goes to slot ``wr_ptr`` and the pointer
+moves on by one, wrapping at ``LOG_DEPTH``. The count rises with each write
+until it reaches ``LOG_DEPTH``. A write to a full log overwrites the oldest
+entry, raises the overflow count (16 bits, saturating) and sets the
+LOG_OVERFLOW sticky bit. The newest entry is in slot ``wr_ptr - 1`` and the
+oldest in slot ``(wr_ptr - count) mod LOG_DEPTH``. For example, after 70
+writes to a 64-entry log ``wr_ptr`` is 6, ``count`` is 64, the overflow count
+is 6, and the oldest entry (the seventh written) is in slot 6.
+
+The host reads the log through the configuration unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Address
+     - Name
+     - Contents
+   * - 0x400 + 8 i
+     - slot i, word 0
+     - Timestamp in microseconds (``tb_all_timestamp`` of the draining cycle)
+   * - 0x404 + 8 i
+     - slot i, word 1
+     - [31] the stored word has a double error, [24:20] code, [19:16]
+       channel, [15:0] value. Other bits read 0.
+   * - 0x600
+     - ``LOG_STATUS``
+     - [7:0] ``wr_ptr``, [15:8] ``count``, [31:16] overflow count
+
+Slot i exists for i below ``LOG_DEPTH``. In the small build the slots from
+0x480 to 0x5FC answer PSLVERR, as do 0x604 to 0x6FC and every write to the
+log window. A slot that holds no entry reads zero in both words. A single
+error is corrected on every read. ``LOG_STATUS`` is taken from
+``prot_cfg_status.log``, which follows a write two cycles later.
+
+The RAM has one port, shared in this order in every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Order
+     - Access
+     - Rule
+   * - 1
+     - Log write
+     - Never waits. It takes the port in the cycle after the drain.
+   * - 2
+     - Host read
+     - Issued in the first cycle of a pending request (``cfg_prot_log_rd``)
+       without a log write. The answer (``ready`` high for one cycle with
+       ``data``) follows two cycles after the RAM read.
+   * - 3
+     - Scrub step
+     - Uses only cycles that neither a log write nor a host read takes
+       (below).
+
+A host read on a free port therefore completes with three wait states:
+decided in cycle S, requested in S + 1, read in S + 1, answered in S + 3 and
+``pready`` in S + 4. Each cycle of log writes in front of the RAM read adds
+one wait state, so a burst of k entries delays a read by at most k cycles.
+
+A scrub step names a slot with ``scrub_prot_req`` and ``scrub_prot_addr`` in
+cycle t and holds the port for t and t + 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Response in cycle t + 2
+   * - The slot holds no entry, or is at or above ``LOG_DEPTH``
+     - ``done``, no access
+   * - A log write or a host read issues in t, or the previous step is in
+       its second cycle
+     - ``dropped``, no access
+   * - The word is read in t, and a log write or a host read issues in t + 1
+     - ``dropped``, nothing written back
+   * - The word is read in t and t + 1 is free
+     - ``done``. The corrected word is written back re-encoded at the end of
+       t + 1 unless it has a double error. ``corrected`` or
+       ``uncorrectable`` tell what was found.
+
+``data`` is always zero in the log's response. A double error found by a host
+read or a scrub step raises ``FLT_STORE_DED`` from the log (source 2N + 8),
+channel 15, value [15:14] ``STORE_LOG`` (2), [13:6] zero, [5:0] the slot. The
+event is raised in the cycle of the answer. The word keeps its double error
+until a new entry overwrites it, and the host sees it through word 1 bit 31.
+The scrub engine also raises its own event for a step that it finds
+uncorrectable (see the library part).
+
+A reset empties the log: pointer, count and overflow count return to zero,
+and the RAM keeps its contents, which read as empty slots. A host read or a
+scrub step in flight is lost with the reset.
+
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -239,6 +361,11 @@ slot is empty.
 
 Verification
 ~~~~~~~~~~~~
+
+The log storage has a testbench of its own (``tb_tk_protect_log``) with a
+cycle model of the port rules, and a bound checker
+(``tk_protect_log_checker``) asserts the port order, the answer latencies and
+the fill level in the unit and top-level tests.
 
 The unit testbench (dv/unit/protect) runs protection with a sequencer model
 that follows the hiccup and latch pulses, and reads the log port through
@@ -293,6 +420,28 @@ LOG_OVERFLOW, and the interrupt rule.
    * - ``protect_small_*``
      - OT, event burst, upsets and random events in the small build
        (4 channels)
+   * - ``protect_log``, ``protect_small_log``
+     - Eight drained events read back with their timestamps through the log
+       port, a double error in a stored word flagged and logged as
+       STORE_DED from the log, a single error repaired by a scrub step
+   * - ``protect_log_wrap``, ``_small``
+     - 2 x ``LOG_DEPTH`` + 5 entries: count, overflow count and pulses,
+       pointer, and every slot read back oldest first
+   * - ``protect_log_read_wait``, ``_small``
+     - A read behind 12 back-to-back writes waits 13 cycles, a free port
+       answers two cycles after the request, an empty slot reads zero
+   * - ``protect_log_scrub_write``, ``_small``
+     - A scrub step dropped by a write in each of its two cycles and by a
+       host read in the second, retried on a free port, empty slots
+   * - ``protect_log_ecc``, ``_small``
+     - Single and double errors struck by force and release: corrected on
+       read, repaired by scrub, flagged in word 1, raised, left as read, and
+       cleared by a new entry
+   * - ``protect_log_random_1``, ``_small``
+     - 20,000 cycles of writes, host reads, scrub requests and upsets,
+       compared every cycle with a model of the port rules
+   * - ``protect_log_reset``, ``_small``
+     - Reset in mid-traffic empties the log
 
 Limitations
 ~~~~~~~~~~~

@@ -25,7 +25,8 @@ other units.
      - Dir
      - Meaning
    * - ``cfg_vloop_cfg``, ``cfg_trans_cfg``, ``cfg_bal_cfg``,
-       ``cfg_dpwm_cfg``, ``cfg_pm_cfg``, ``cfg_seq_cfg``, ``cfg_prot_cfg``
+       ``cfg_dpwm_cfg``, ``cfg_pm_cfg``, ``cfg_seq_cfg``, ``cfg_prot_cfg``,
+       ``cfg_telem_cfg``
      - out
      - Decoded active configuration of each unit, registered every cycle
    * - ``cfg_all_cmd``
@@ -49,6 +50,21 @@ other units.
    * - ``cfg_prot_event``
      - out
      - ``FLT_STORE_DED`` events
+   * - ``cfg_telem_rd``, ``cfg_telem_addr``
+     - out
+     - Telemetry read of window word ``paddr[6:2]``, registered, one cycle
+       after the read is decided
+   * - ``telem_cfg_data``
+     - in
+     - The telemetry word, in the cycle after ``cfg_telem_rd``
+   * - ``cfg_prot_log_rd``
+     - out
+     - Fault log read ``{valid, slot, word}`` (slot ``paddr[8:3]``, word
+       ``paddr[2]``), registered, high from the cycle after the read is
+       first decided until the cycle after the answer
+   * - ``prot_cfg_log_rsp``
+     - in
+     - ``{ready, data}``, the log's answer
    * - ``*_status``, ``bal_all_itotal``, ``bal_all_iavg``, ``bal_all_temp``,
        ``pm_all_role``, ``own_all_drive``
      - in
@@ -98,7 +114,7 @@ so a transfer normally completes with zero wait states:
 APB wait states
 ~~~~~~~~~~~~~~~
 
-Two cases insert wait states, and no other transfer ever waits.
+Four cases insert wait states, and no other transfer ever waits.
 
 .. list-table::
    :header-rows: 1
@@ -111,10 +127,17 @@ Two cases insert wait states, and no other transfer ever waits.
      - The transfer is decided again in every cycle until the copy is done.
        If the copy happens at the end of cycle C, the write is decided in
        cycle C + 1 and ``pready`` rises in C + 2.
+   * - Read of the telemetry window (0x300 to 0x37C)
+     - Two wait states. The read is decided in S, ``cfg_telem_rd`` is high in
+       S + 1, the word arrives in S + 2 and ``pready`` rises in S + 3.
+   * - Read of a fault log slot
+     - Decided again in every cycle until ``prot_cfg_log_rsp.ready`` is high,
+       which is at least three wait states (see the fault log in the
+       protection part)
    * - Logic in reset
      - ``pready`` stays low and no transfer is decided (see `Configuration reset`_)
 
-Reads never wait, also not while a commit is pending, and a write to
+Other reads never wait, also not while a commit is pending, and a write to
 ``COMMIT``, ``CMD`` or ``FAULT_STATUS`` never waits.
 
 APB errors
@@ -129,13 +152,14 @@ A transfer ends with ``pslverr`` high, and changes nothing, in these cases:
    * - Access
      - Addresses
    * - Read or write of an unmapped address
-     - 0x0A0 to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1A0 to
-       0x1FF, 0x220 to 0x23F, 0x260 to 0x3FF, and 0x700 to 0xFFF
-   * - Read or write of the fault log window
-     - 0x400 to 0x6FC, until the fault log is built
+     - 0x0A4 to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1A4 to
+       0x1FF, 0x220 to 0x23F, 0x260 to 0x2FF, 0x380 to 0x3FF, fault log slots
+       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x604 to
+       0xFFF
    * - Write to a read-only register
      - 0x000 to 0x03C except ``COMMIT``, ``CMD`` and ``FAULT_STATUS``,
-       channel status, and the active view 0x140 to 0x19C
+       channel status, the active view 0x140 to 0x1A0, the telemetry window,
+       the fault log slots and ``LOG_STATUS``
    * - Write to the active coefficient bank while the rail runs
      - Bank ``STATUS.active_bank`` while the sequencer is in PREBIAS, RAMP,
        REGULATE, STOP or HICCUP
@@ -171,7 +195,7 @@ Address map
      - Identification, status, commit and commands
    * - 0x040 + 4 i
      - Shadow registers
-     - Configuration register i, i = 0 to 23, read and write
+     - Configuration register i, i = 0 to 24, read and write
    * - 0x0C0 + 4 k
      - Channel status
      - Channel k, k = 0 to ``NUM_CH`` - 1, read only
@@ -181,12 +205,16 @@ Address map
    * - 0x200 + 0x40 b + 4 w
      - Coefficient banks
      - Bank b = 0 or 1, word w = 0 to 7, read and write
-   * - 0x300 to 0x3FF
+   * - 0x300 + 4 w
      - Telemetry
-     - Not built yet, answers PSLVERR
-   * - 0x400 to 0x6FC
-     - Fault log and log status
-     - Not built yet, answers PSLVERR
+     - Window word w, w = 0 to 31, read only (see the telemetry part)
+   * - 0x400 + 8 i + 4 j
+     - Fault log
+     - Slot i, i = 0 to ``LOG_DEPTH`` - 1, word j = 0 or 1, read only (see
+       the fault log in the protection part)
+   * - 0x600
+     - ``LOG_STATUS``
+     - Write pointer, count and overflow count of the fault log, read only
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -390,6 +418,10 @@ access cycle of the transfer). Written zeros do nothing.
      - ``clear_counters``
      - [2]
      - Clear the scrub and voted-register counts
+   * - ``CMD``
+     - ``clear_telem``
+     - [3]
+     - Clear the telemetry averages, extremes, sums and sample count
    * - ``CMD``
      - ``clear_retired``
      - [8 + k]
@@ -715,6 +747,13 @@ specification defines how each field acts.
      - 0x0A1E0000
      - same
      - redundancy (not built yet)
+   * - 24
+     - ``TELEM``
+     - 0x0A0
+     - 0x1A0
+     - 0x00000014
+     - same
+     - telemetry
 
 CTRL (shadow 0x040, active 0x140)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1304,6 +1343,28 @@ Cross-strap timing.
      - 30
      - Heartbeat timeout, us
 
+TELEM (shadow 0x0A0, active 0x1A0)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Telemetry averaging.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``avg_shift``
+     - [3:0]
+     - 4
+     - Averaging time constant, ``2^avg_shift`` samples of 0.2 us
+   * - ``enable``
+     - [4]
+     - 1
+     - Samples update the telemetry values
+
 Commit
 ~~~~~~
 
@@ -1380,9 +1441,9 @@ high in that cycle, and both are low in every cycle without a response.
    * - Scrub address
      - Word
    * - 0x00 + i
-     - Shadow word i, i = 0 to 23
+     - Shadow word i, i = 0 to 24
    * - 0x20 + i
-     - Active word i, i = 0 to 23
+     - Active word i, i = 0 to 24
    * - 0x40 + w
      - Bank 0 word w
    * - 0x48 + w

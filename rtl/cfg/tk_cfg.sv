@@ -4,7 +4,8 @@
 // commit copies the shadow words into the active words in the loop's next
 // idle cycle. Every stored word is SECDED protected and has its own decoder,
 // and the unit configs are registered from the decoded active words every
-// cycle. The scrub engine repairs the stores through the scrub port.
+// cycle. The scrub engine repairs the stores through the scrub port, and host
+// reads of telemetry and the fault log go out through their read ports.
 module tk_cfg
   import tk_pkg::*;
 #(
@@ -34,6 +35,7 @@ module tk_cfg
     output cfg_phase_t cfg_pm_cfg,
     output cfg_seq_t cfg_seq_cfg,
     output cfg_protect_t cfg_prot_cfg,
+    output cfg_telem_t cfg_telem_cfg,
     output host_cmd_t cfg_all_cmd,
 
     // Coefficient read port
@@ -47,6 +49,13 @@ module tk_cfg
     input logic [SCRUB_ADDR_W-1:0] scrub_cfg_addr,
     output scrub_rsp_t cfg_scrub_rsp,
     output fault_event_t cfg_prot_event,
+
+    // Telemetry and fault log read ports
+    output logic cfg_telem_rd,
+    output telem_addr_t cfg_telem_addr,
+    input reg_word_t telem_cfg_data,
+    output log_rd_req_t cfg_prot_log_rd,
+    input log_rd_rsp_t prot_cfg_log_rsp,
 
     // Status readback
     input vloop_status_t vloop_cfg_status,
@@ -116,7 +125,8 @@ module tk_cfg
   logic commit_tmr_err;
 
   tk_cfg_apb #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH),
+      .LOG_DEPTH(LOG_DEPTH)
   ) u_apb (
       .clk(clk),
       .rst_n(rst_n),
@@ -133,6 +143,10 @@ module tk_cfg
       .rail_running(rail_running),
       .active_bank(active_bank),
       .read_data(read_data),
+      .cfg_telem_rd(cfg_telem_rd),
+      .cfg_telem_addr(cfg_telem_addr),
+      .cfg_prot_log_rd(cfg_prot_log_rd),
+      .log_ready(prot_cfg_log_rsp.ready),
       .host_shadow_we(host_shadow_we),
       .host_shadow_idx(host_shadow_idx),
       .host_coef_we(host_coef_we),
@@ -169,6 +183,8 @@ module tk_cfg
       .bal_all_temp(bal_all_temp),
       .pm_all_role(pm_all_role),
       .own_all_drive(own_all_drive),
+      .telem_cfg_data(telem_cfg_data),
+      .log_data(prot_cfg_log_rsp.data),
       .read_data(read_data)
   );
 
@@ -280,7 +296,8 @@ module tk_cfg
       .cfg_dpwm_cfg(cfg_dpwm_cfg),
       .cfg_pm_cfg(cfg_pm_cfg),
       .cfg_seq_cfg(cfg_seq_cfg),
-      .cfg_prot_cfg(cfg_prot_cfg)
+      .cfg_prot_cfg(cfg_prot_cfg),
+      .cfg_telem_cfg(cfg_telem_cfg)
   );
 
   // Host command pulses
@@ -300,6 +317,7 @@ module tk_cfg
         cmd_q.clear_latch <= host_written[0];
         cmd_q.handover <= host_written[1];
         cmd_q.clear_counters <= host_written[2];
+        cmd_q.clear_telem <= host_written[3];
         cmd_q.clear_retired <= host_written[15:8] & CHANNEL_BITS;
       end
       if (host_fault_clear_we) begin

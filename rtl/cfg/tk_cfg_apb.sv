@@ -4,12 +4,14 @@
 // the next cycle, so the bus runs with zero wait states and registered
 // PREADY, PSLVERR and PRDATA. A shadow or coefficient write seen while a
 // commit is pending stays in the wait state and is decided again every cycle
-// until the copy is done. The write strobes to the stores fire in the
-// deciding cycle.
+// until the copy is done. A telemetry read waits two cycles for the read port,
+// and a fault log read waits until protection answers. The write strobes to
+// the stores fire in the deciding cycle.
 module tk_cfg_apb
   import tk_pkg::*;
 #(
-    parameter int unsigned NUM_CH = LARGE_NUM_CH
+    parameter int unsigned NUM_CH = LARGE_NUM_CH,
+    parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,6 +34,12 @@ module tk_cfg_apb
     input logic rail_running,
     input logic active_bank,
     input reg_word_t read_data,
+
+    // Telemetry and fault log read ports
+    output logic cfg_telem_rd,
+    output telem_addr_t cfg_telem_addr,
+    output log_rd_req_t cfg_prot_log_rd,
+    input logic log_ready,
 
     // Host write strobes, valid in the deciding cycle
     output logic host_shadow_we,
@@ -74,6 +82,9 @@ module tk_cfg_apb
   logic in_chan;
   logic in_active;
   logic in_coef;
+  logic in_telem;
+  logic in_log_slot;
+  logic in_log_status;
   logic mapped;
   logic writable;
   logic hold_write;
@@ -90,7 +101,13 @@ module tk_cfg_apb
   assign in_active = (paddr >= ADDR_ACTIVE_BASE) && (paddr < ADDR_ACTIVE_END);
   assign in_coef = (paddr[APB_ADDR_W-1:7] == ADDR_COEF_BASE[APB_ADDR_W-1:7]) && !paddr[5];
 
-  assign mapped = in_global || in_shadow || in_chan || in_active || in_coef;
+  assign in_telem = paddr[APB_ADDR_W-1:7] == ADDR_TELEM_BASE[APB_ADDR_W-1:7];
+  assign in_log_slot = (paddr[APB_ADDR_W-1:9] == ADDR_LOG_BASE[APB_ADDR_W-1:9])
+      && ({1'b0, paddr[8:3]} < (LOG_SLOT_W + 1)'(LOG_DEPTH));
+  assign in_log_status = paddr[APB_ADDR_W-1:2] == ADDR_LOG_STATUS[APB_ADDR_W-1:2];
+
+  assign mapped = in_global || in_shadow || in_chan || in_active || in_coef || in_telem
+      || in_log_slot || in_log_status;
 
   always_comb begin
     writable = 1'b0;
@@ -107,13 +124,22 @@ module tk_cfg_apb
 
   assign hold_write = pwrite && commit_pending && (in_shadow || in_coef);
 
+  // Read port handshakes
+  logic telem_rd_q;
+  logic telem_ready_q;
+  telem_addr_t telem_addr_q;
+  logic hold_read;
+  log_rd_req_t log_rd_q;
+
+  assign hold_read = !pwrite && ((in_telem && !telem_ready_q) || (in_log_slot && !log_ready));
+
   // Transfer decision
   logic decide;
   logic complete;
   logic access_error;
 
   assign decide = psel && ((fsm_q.state == APB_IDLE) || (fsm_q.state == APB_WAIT));
-  assign complete = decide && !hold_write;
+  assign complete = decide && !hold_write && !hold_read;
   assign access_error = !mapped || (pwrite && !writable);
 
   always_comb begin
@@ -122,7 +148,7 @@ module tk_cfg_apb
       APB_IDLE, APB_WAIT: begin
         if (!psel) begin
           fsm_d = '{state: APB_IDLE, slverr: 1'b0};
-        end else if (hold_write) begin
+        end else if (hold_write || hold_read) begin
           fsm_d = '{state: APB_WAIT, slverr: 1'b0};
         end else begin
           fsm_d = '{state: APB_DONE, slverr: access_error};
@@ -155,8 +181,28 @@ module tk_cfg_apb
     end
   end
 
-  assign prdata  = prdata_q;
-  assign pready  = fsm_q.state == APB_DONE;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      telem_rd_q <= 1'b0;
+      telem_ready_q <= 1'b0;
+      telem_addr_q <= '0;
+      log_rd_q <= '0;
+    end else begin
+      telem_rd_q <= decide && !pwrite && in_telem && !telem_rd_q && !telem_ready_q;
+      telem_ready_q <= telem_rd_q;
+      telem_addr_q <= paddr[6:2];
+      log_rd_q.valid <= decide && !pwrite && in_log_slot && !log_ready;
+      log_rd_q.slot <= paddr[8:3];
+      log_rd_q.word <= paddr[2];
+    end
+  end
+
+  assign cfg_telem_rd = telem_rd_q;
+  assign cfg_telem_addr = telem_addr_q;
+  assign cfg_prot_log_rd = log_rd_q;
+
+  assign prdata = prdata_q;
+  assign pready = fsm_q.state == APB_DONE;
   assign pslverr = pready && fsm_q.slverr;
 
   // Write strobes

@@ -31,6 +31,10 @@ module tk_cfg_readback
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic own_all_drive,
 
+    // Telemetry and fault log answers
+    input reg_word_t telem_cfg_data,
+    input reg_word_t log_data,
+
     output reg_word_t read_data
 );
 
@@ -146,6 +150,14 @@ module tk_cfg_readback
       if (window_idx < SHADOW_LIMIT) read_data = active_data[window_idx];
     end else if (paddr < ADDR_TELEM_BASE) begin
       read_data = REG_W'($unsigned(coef_data[{paddr[6], paddr[4:2]}]));
+    end else if (paddr < ADDR_LOG_BASE) begin
+      read_data = telem_cfg_data;
+    end else if (paddr < ADDR_LOG_STATUS) begin
+      read_data = log_data;
+    end else begin
+      read_data = {
+        prot_cfg_status.log.overflow, prot_cfg_status.log.count, prot_cfg_status.log.wr_ptr
+      };
     end
   end
 

@@ -13,7 +13,8 @@ module tk_cfg_unpack
     output cfg_dpwm_t cfg_dpwm_cfg,
     output cfg_phase_t cfg_pm_cfg,
     output cfg_seq_t cfg_seq_cfg,
-    output cfg_protect_t cfg_prot_cfg
+    output cfg_protect_t cfg_prot_cfg,
+    output cfg_telem_t cfg_telem_cfg
 );
 
   typedef struct packed {
@@ -24,6 +25,7 @@ module tk_cfg_unpack
     cfg_phase_t pm;
     cfg_seq_t seq;
     cfg_protect_t prot;
+    cfg_telem_t telem;
   } unit_cfg_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the reserved fields of every register
@@ -50,6 +52,7 @@ module tk_cfg_unpack
     reg_prot_time_t prot_time_reg;
     reg_ot_t ot_reg;
     reg_hiccup_t hiccup_reg;
+    reg_telem_t telem_reg;
     unit_cfg_t unit;
 
     ctrl_reg = reg_ctrl_t'(words[REG_CTRL]);
@@ -151,6 +154,10 @@ module tk_cfg_unpack
     unit.prot.retry_clear_ms = hiccup_reg.retry_clear_ms;
     unit.prot.irq_mask = words[REG_IRQ_MASK];
 
+    telem_reg = reg_telem_t'(words[REG_TELEM]);
+    unit.telem.enable = telem_reg.enable;
+    unit.telem.avg_shift = telem_reg.avg_shift;
+
     return unit;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,5 +186,6 @@ module tk_cfg_unpack
   assign cfg_pm_cfg = unit_cfg_q.pm;
   assign cfg_seq_cfg = unit_cfg_q.seq;
   assign cfg_prot_cfg = unit_cfg_q.prot;
+  assign cfg_telem_cfg = unit_cfg_q.telem;
 
 endmodule

@@ -160,6 +160,20 @@ package tk_pkg;
 
   localparam int unsigned LOG_ENTRY_W = $bits(log_entry_t);
   localparam int unsigned LOG_CODE_W = LOG_ENTRY_W + secded_check_w(LOG_ENTRY_W);
+  localparam int unsigned LOG_SLOT_W = 6;
+
+  // Host read of one log word, and its answer
+  typedef struct packed {
+    logic valid;
+    logic [LOG_SLOT_W-1:0] slot;
+    logic word;
+  } log_rd_req_t;
+
+  typedef struct packed {
+    logic [15:0] overflow;
+    logic [7:0] count;
+    logic [7:0] wr_ptr;
+  } log_status_t;
 
   // Store identifiers for scrub and fault values
   typedef enum logic [1:0] {
@@ -198,7 +212,7 @@ package tk_pkg;
   localparam apb_addr_t ADDR_LOG_STATUS = 12'h600;
 
   // Configuration registers, word index from ADDR_CFG_BASE
-  localparam int unsigned CFG_REGS = 24;
+  localparam int unsigned CFG_REGS = 25;
   localparam int unsigned CFG_IDX_W = 5;
 
   localparam int unsigned REG_CTRL = 0;
@@ -225,6 +239,7 @@ package tk_pkg;
   localparam int unsigned REG_HICCUP = 21;
   localparam int unsigned REG_IRQ_MASK = 22;
   localparam int unsigned REG_XS = 23;
+  localparam int unsigned REG_TELEM = 24;
 
   typedef struct packed {
     logic [19:0] reserved;
@@ -390,8 +405,19 @@ package tk_pkg;
     logic [15:0] reserved;
   } reg_xs_t;
 
+  typedef struct packed {
+    logic [26:0] reserved;
+    logic enable;
+    logic [3:0] avg_shift;
+  } reg_telem_t;
+
   typedef logic [REG_W-1:0] reg_word_t;
   typedef reg_word_t [CFG_REGS-1:0] cfg_regs_t;
+
+  typedef struct packed {
+    logic ready;
+    reg_word_t data;
+  } log_rd_rsp_t;
 
   // Writable bits of each configuration register
   function automatic reg_word_t cfg_wmask(input int unsigned idx);
@@ -420,6 +446,7 @@ package tk_pkg;
       REG_HICCUP: return 32'hffff_ffff;
       REG_IRQ_MASK: return 32'h001f_fffe;
       REG_XS: return 32'hffff_0000;
+      REG_TELEM: return 32'h0000_001f;
       default: return '0;
     endcase
   endfunction
@@ -466,6 +493,7 @@ package tk_pkg;
       REG_HICCUP: word = {12'd2, 4'd3, 16'd1000};
       REG_IRQ_MASK: word = 32'h0000_7e7e;
       REG_XS: word = {8'd10, 8'd30, 16'd0};
+      REG_TELEM: word = {27'd0, 1'b1, 4'd4};
       default: word = '0;
     endcase
     return word & cfg_wmask(idx);
@@ -560,11 +588,17 @@ package tk_pkg;
     logic [7:0] holdoff_us;
   } cfg_redund_t;
 
+  typedef struct packed {
+    logic enable;
+    logic [3:0] avg_shift;
+  } cfg_telem_t;
+
   // Host commands, one-cycle pulses from the CMD register
   typedef struct packed {
     logic clear_latch;
     logic handover;
     logic clear_counters;
+    logic clear_telem;
     logic [MAX_CH-1:0] clear_retired;
     logic [FAULT_CODES-1:0] fault_clear;
   } host_cmd_t;
@@ -637,6 +671,7 @@ package tk_pkg;
   } pm_status_t;
 
   typedef struct packed {
+    log_status_t log;
     logic [3:0] retry_count;
     logic latched;
     logic ov_hold;
@@ -687,5 +722,20 @@ package tk_pkg;
   typedef struct packed {
     itot_t itotal;
   } bal_status_t;
+
+  // Telemetry window, word index from ADDR_TELEM_BASE
+  localparam int unsigned TELEM_ADDR_W = 5;
+  localparam int unsigned TELEM_VOUT_AVG = 0;
+  localparam int unsigned TELEM_VOUT_RANGE = 1;
+  localparam int unsigned TELEM_IOUT_AVG = 2;
+  localparam int unsigned TELEM_IOUT_RANGE = 3;
+  localparam int unsigned TELEM_ENERGY_LO = 4;
+  localparam int unsigned TELEM_ENERGY_HI = 5;
+  localparam int unsigned TELEM_CHARGE_LO = 6;
+  localparam int unsigned TELEM_CHARGE_HI = 7;
+  localparam int unsigned TELEM_SAMPLES = 8;
+  localparam int unsigned TELEM_PHASE_BASE = 16;
+
+  typedef logic [TELEM_ADDR_W-1:0] telem_addr_t;
 
 endpackage

@@ -1,1 +1,2 @@
+tk_protect_log.sv
 tk_protect.sv

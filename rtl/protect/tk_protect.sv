@@ -6,14 +6,12 @@
 // and which turns into a latch-off after the retry limit. Its control flags, the
 // retry count and every detection counter and timer are voted. Fault events from
 // every source wait in a pending slot of their own and drain one per cycle, in
-// fixed source order, into the log write port and the sticky status bits.
+// fixed source order, into the fault log and the sticky status bits.
 module tk_protect
   import tk_pkg::*;
 #(
     parameter int unsigned NUM_CH = LARGE_NUM_CH,
-    /* verilator lint_off UNUSEDPARAM */  // the fault log storage that sizes from it joins later
     parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +39,13 @@ module tk_protect
     input fault_event_t scrub_prot_event,
     input logic [NUM_CH-1:0] dpwm_all_switching,
 
+    // Fault log host read and scrub ports
+    input log_rd_req_t cfg_prot_log_rd,
+    output log_rd_rsp_t prot_cfg_log_rsp,
+    input logic scrub_prot_req,
+    input logic [LOG_SLOT_W-1:0] scrub_prot_addr,
+    output scrub_rsp_t prot_scrub_rsp,
+
     output prot_ctrl_t prot_all_ctrl,
     output logic [NUM_CH-1:0] prot_pm_phase_fault,
     output prot_status_t prot_cfg_status,
@@ -66,7 +71,8 @@ module tk_protect
   localparam int unsigned SRC_BAL = SRC_START_FAIL + 1;
   localparam int unsigned SRC_PM = SRC_BAL + NUM_CH;
   localparam int unsigned SRC_CFG = SRC_PM + 1;
-  localparam int unsigned SRC_SCRUB = SRC_CFG + 1;
+  localparam int unsigned SRC_LOG = SRC_CFG + 1;
+  localparam int unsigned SRC_SCRUB = SRC_LOG + 1;
   localparam int unsigned NUM_SRC = SRC_SCRUB + 1;
 
   typedef struct packed {
@@ -94,7 +100,7 @@ module tk_protect
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_q;
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_d;
 
-  logic [2:0] tmr_err;
+  logic [3:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(ctrl_state_t)),
@@ -356,6 +362,7 @@ module tk_protect
   end
 
   // Raised events
+  fault_event_t log_event;
   logic [NUM_SRC-1:0] raise;
   fault_event_t [NUM_SRC-1:0] raise_event;
   logic [15:0] vout_value;
@@ -415,6 +422,7 @@ module tk_protect
     raise_event[SRC_PM] = pm_prot_event;
     raise_event[SRC_CFG] = cfg_prot_event;
     raise_event[SRC_SCRUB] = scrub_prot_event;
+    raise_event[SRC_LOG] = log_event;
 
     for (int src = 0; src < NUM_SRC; src++) begin
       raise[src] = raise_event[src].valid;
@@ -468,11 +476,9 @@ module tk_protect
     end
   end
 
-  // Log write port, kept registered for the fault log
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the fault log, which joins later
+  // Log write port
   logic log_wr_valid_q;
   log_entry_t log_wr_entry_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,6 +497,28 @@ module tk_protect
     end
   end
 
+  // Fault log
+  log_status_t log_status;
+  logic log_overflow;
+
+  tk_protect_log #(
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .log_wr_valid(log_wr_valid_q),
+      .log_wr_entry(log_wr_entry_q),
+      .cfg_prot_log_rd(cfg_prot_log_rd),
+      .prot_cfg_log_rsp(prot_cfg_log_rsp),
+      .scrub_prot_req(scrub_prot_req),
+      .scrub_prot_addr(scrub_prot_addr),
+      .prot_scrub_rsp(prot_scrub_rsp),
+      .log_status(log_status),
+      .log_overflow(log_overflow),
+      .log_event(log_event),
+      .log_tmr_err(tmr_err[3])
+  );
+
   // Sticky status and interrupt
   logic [FAULT_CODES-1:0] sticky_q;
   logic [FAULT_CODES-1:0] sticky_set;
@@ -501,7 +529,7 @@ module tk_protect
     if (drain_event.valid && int'(drain_event.code) < FAULT_CODES) begin
       sticky_set[drain_event.code] = 1'b1;
     end
-    if (lost) begin
+    if (lost || log_overflow) begin
       sticky_set[FLT_LOG_OVERFLOW] = 1'b1;
     end
     sticky_set[FLT_NONE] = 1'b0;
@@ -543,6 +571,7 @@ module tk_protect
       ov_raw_q <= raw_d[FLT_OV];
       uv_raw_q <= raw_d[FLT_UV];
       prot_cfg_status <= '{
+          log: log_status,
           retry_count: ctrl_d.retry_count,
           latched: ctrl_d.latched,
           ov_hold: ctrl_d.ov_hold,

@@ -1,15 +1,19 @@
-// Scrub engine for the configuration store
+// Scrub engine for the configuration store and the fault log
 //
-// A voted slot timer asks the store to scrub one word every eight cycles, and
-// the walker steps through the shadow words, the active words and both
-// coefficient banks, repeating a word whose step was dropped. The walker, the
-// word counters and the CRC over the active words sit behind a clock gate that
-// opens only in the response cycle, so the gated logic clocks one cycle in
-// eight. TMR disagreement pulses last a single cycle, so they are counted on
-// the free-running clock.
+// A voted slot timer asks a store to scrub one word every eight cycles, and
+// the walker steps through the shadow words, the active words, both
+// coefficient banks and the log slots, repeating a word whose step was
+// dropped. The walker, the word counters and the CRC over the active words sit
+// behind a clock gate that opens only in the response cycle, so the gated
+// logic clocks one cycle in eight. The log answers one cycle later than the
+// configuration store, because its step holds the RAM port for two cycles.
+// TMR disagreement pulses last a single cycle, so they are counted on the
+// free-running clock.
 module tk_scrub
   import tk_pkg::*;
-(
+#(
+    parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH
+) (
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only clear_counters concerns the scrub engine
@@ -19,6 +23,11 @@ module tk_scrub
     output logic scrub_cfg_req,
     output logic [SCRUB_ADDR_W-1:0] scrub_cfg_addr,
     input scrub_rsp_t cfg_scrub_rsp,
+    output logic scrub_prot_req,
+    output logic [LOG_SLOT_W-1:0] scrub_prot_addr,
+    /* verilator lint_off UNUSEDSIGNAL */  // the log answer carries no data word
+    input scrub_rsp_t prot_scrub_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output scrub_status_t scrub_cfg_status,
     output fault_event_t scrub_prot_event,
     output logic scrub_gate_en
@@ -27,8 +36,14 @@ module tk_scrub
   localparam int unsigned SLOT_W = 3;
   localparam logic [SLOT_W-1:0] SLOT_REQ = '0;
   localparam logic [SLOT_W-1:0] SLOT_RSP = SLOT_W'(1);
+  localparam logic [SLOT_W-1:0] SLOT_LOG_RSP = SLOT_W'(2);
 
   typedef logic [SCRUB_ADDR_W-1:0] scrub_addr_t;
+
+  typedef struct packed {
+    logic in_log;
+    scrub_addr_t addr;
+  } walk_t;
 
   localparam scrub_addr_t SHADOW_FIRST = scrub_addr_t'(SCRUB_SHADOW_BASE);
   localparam scrub_addr_t SHADOW_LAST = scrub_addr_t'(SCRUB_SHADOW_BASE + CFG_REGS - 1);
@@ -36,6 +51,7 @@ module tk_scrub
   localparam scrub_addr_t ACTIVE_LAST = scrub_addr_t'(SCRUB_ACTIVE_BASE + CFG_REGS - 1);
   localparam scrub_addr_t COEF_FIRST = scrub_addr_t'(SCRUB_COEF_BASE);
   localparam scrub_addr_t COEF_LAST = scrub_addr_t'(SCRUB_COEF_BASE + COEF_BANKS * COEF_WORDS - 1);
+  localparam scrub_addr_t LOG_LAST = scrub_addr_t'(LOG_DEPTH - 1);
 
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hffff;
@@ -52,15 +68,21 @@ module tk_scrub
     return crc;
   endfunction
 
-  function automatic scrub_addr_t walk_next(input scrub_addr_t addr);
-    if (addr >= COEF_LAST) begin
-      return SHADOW_FIRST;
+  function automatic walk_t walk_next(input walk_t walk);
+    scrub_addr_t addr;
+    addr = walk.addr;
+    if (walk.in_log && addr >= LOG_LAST) begin
+      return '{in_log: 1'b0, addr: SHADOW_FIRST};
+    end else if (walk.in_log) begin
+      return '{in_log: 1'b1, addr: addr + 1'b1};
+    end else if (addr >= COEF_LAST) begin
+      return '{in_log: 1'b1, addr: '0};
     end else if (addr == SHADOW_LAST) begin
-      return ACTIVE_FIRST;
+      return '{in_log: 1'b0, addr: ACTIVE_FIRST};
     end else if (addr == ACTIVE_LAST) begin
-      return COEF_FIRST;
+      return '{in_log: 1'b0, addr: COEF_FIRST};
     end
-    return addr + 1'b1;
+    return '{in_log: 1'b0, addr: addr + 1'b1};
   endfunction
 
   function automatic logic [15:0] count_up(input logic [15:0] count);
@@ -90,11 +112,15 @@ module tk_scrub
   assign slot_d = slot_q + 1'b1;
 
   // Request and response cycles decode the voted slot
-  logic step_req;
-  logic step_rsp;
+  logic  step_req;
+  logic  step_rsp;
+  logic  log_step_rsp;
+  walk_t walk_q;
+  walk_t walk_d;
 
   assign step_req = (slot_q == SLOT_REQ);
   assign step_rsp = (slot_q == SLOT_RSP);
+  assign log_step_rsp = (slot_q == SLOT_LOG_RSP);
 
   // Gate enable, registered ahead of the response and clear cycles
   logic gate_en_q;
@@ -105,7 +131,7 @@ module tk_scrub
       gate_en_q <= 1'b0;
       clear_q   <= 1'b0;
     end else begin
-      gate_en_q <= step_req | cfg_all_cmd.clear_counters;
+      gate_en_q <= (walk_q.in_log ? step_rsp : step_req) | cfg_all_cmd.clear_counters;
       clear_q   <= cfg_all_cmd.clear_counters;
     end
   end
@@ -128,18 +154,25 @@ module tk_scrub
   assign step_corrected = step_done & cfg_scrub_rsp.corrected;
   assign step_uncorrectable = step_done & cfg_scrub_rsp.uncorrectable;
 
-  // Walker, gated
-  scrub_addr_t walk_q;
-  scrub_addr_t walk_d;
+  logic log_step_done;
+  logic word_done;
+  logic word_corrected;
+  logic word_uncorrectable;
 
+  assign log_step_done = log_step_rsp & prot_scrub_rsp.done & ~prot_scrub_rsp.dropped;
+  assign word_done = step_done | log_step_done;
+  assign word_corrected = step_corrected | (log_step_done & prot_scrub_rsp.corrected);
+  assign word_uncorrectable = step_uncorrectable | (log_step_done & prot_scrub_rsp.uncorrectable);
+
+  // Walker, gated
   /* verilator lint_off PINCONNECTEMPTY */  // no status nibble for the engine's own registers
   tk_tmr_reg #(
-      .W(SCRUB_ADDR_W),
-      .RESET(SHADOW_FIRST)
+      .W($bits(walk_t)),
+      .RESET({1'b0, SHADOW_FIRST})
   ) u_walk (
       .clk(scrub_gclk),
       .rst_n(rst_n),
-      .en(step_done),
+      .en(word_done),
       .d(walk_d),
       .q(walk_q),
       .err()
@@ -154,7 +187,7 @@ module tk_scrub
   logic [15:0] pass_q;
   logic pass_end;
 
-  assign pass_end = step_done & (walk_q == COEF_LAST);
+  assign pass_end = log_step_done & walk_q.in_log & (walk_q.addr == LOG_LAST);
 
   always_ff @(posedge scrub_gclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,10 +199,10 @@ module tk_scrub
       uncorrectable_q <= '0;
       pass_q <= '0;
     end else begin
-      if (step_corrected) begin
+      if (word_corrected) begin
         corrected_q <= count_up(corrected_q);
       end
-      if (step_uncorrectable) begin
+      if (word_uncorrectable) begin
         uncorrectable_q <= count_up(uncorrectable_q);
       end
       if (pass_end) begin
@@ -185,8 +218,8 @@ module tk_scrub
   logic [15:0] crc_out;
   logic crc_step;
 
-  assign crc_step = step_done & (walk_q >= ACTIVE_FIRST) & (walk_q <= ACTIVE_LAST);
-  assign crc_in   = (walk_q == ACTIVE_FIRST) ? CRC_INIT : crc_acc_q;
+  assign crc_step = step_done & (walk_q.addr >= ACTIVE_FIRST) & (walk_q.addr <= ACTIVE_LAST);
+  assign crc_in   = (walk_q.addr == ACTIVE_FIRST) ? CRC_INIT : crc_acc_q;
   assign crc_out  = crc_word(crc_in, cfg_scrub_rsp.data);
 
   always_ff @(posedge scrub_gclk or negedge rst_n) begin
@@ -195,7 +228,7 @@ module tk_scrub
       cfg_crc_q <= '0;
     end else if (crc_step) begin
       crc_acc_q <= crc_out;
-      if (walk_q == ACTIVE_LAST) begin
+      if (walk_q.addr == ACTIVE_LAST) begin
         cfg_crc_q <= crc_out;
       end
     end
@@ -205,18 +238,19 @@ module tk_scrub
   fault_event_t event_q;
   store_e event_store;
 
-  assign event_store = (walk_q >= COEF_FIRST) ? STORE_COEF : STORE_CFG;
+  assign event_store = walk_q.in_log ? STORE_LOG :
+      (walk_q.addr >= COEF_FIRST) ? STORE_COEF : STORE_CFG;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= '0;
     end else begin
-      event_q.valid <= step_uncorrectable;
-      event_q.code <= step_uncorrectable ? FLT_STORE_DED : FLT_NONE;
+      event_q.valid <= word_uncorrectable;
+      event_q.code <= word_uncorrectable ? FLT_STORE_DED : FLT_NONE;
       event_q.channel <= FAULT_CH_NONE;
       // The engine cannot tell which coefficient bank is active, so bit 13
       // stays 0 here and the store's own event carries it.
-      event_q.value <= step_uncorrectable ? {event_store, 1'b0, 6'd0, walk_q} : '0;
+      event_q.value <= word_uncorrectable ? {event_store, 1'b0, 6'd0, walk_q.addr} : '0;
     end
   end
 
@@ -245,8 +279,10 @@ module tk_scrub
   end
 
   // Outputs
-  assign scrub_cfg_req = step_req;
-  assign scrub_cfg_addr = walk_q;
+  assign scrub_cfg_req = step_req & ~walk_q.in_log;
+  assign scrub_cfg_addr = walk_q.addr;
+  assign scrub_prot_req = step_req & walk_q.in_log;
+  assign scrub_prot_addr = walk_q.addr[LOG_SLOT_W-1:0];
   assign scrub_gate_en = gate_en_q;
   assign scrub_prot_event = event_q;
 

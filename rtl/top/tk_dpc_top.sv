@@ -135,10 +135,14 @@ module tk_dpc_top
   cfg_phase_t cfg_pm_cfg;
   cfg_seq_t cfg_seq_cfg;
   cfg_protect_t cfg_prot_cfg;
+  cfg_telem_t cfg_telem_cfg;
   host_cmd_t cfg_all_cmd;
   coef_t cfg_vloop_coef_data;
   scrub_rsp_t cfg_scrub_rsp;
   fault_event_t cfg_prot_event;
+  logic cfg_telem_rd;
+  telem_addr_t cfg_telem_addr;
+  log_rd_req_t cfg_prot_log_rd;
 
   logic vloop_cfg_coef_rd;
   coef_addr_t vloop_cfg_coef_addr;
@@ -191,13 +195,22 @@ module tk_dpc_top
   prot_ctrl_t prot_all_ctrl;
   logic [NUM_CH-1:0] prot_pm_phase_fault;
   prot_status_t prot_cfg_status;
+  log_rd_rsp_t prot_cfg_log_rsp;
+  scrub_rsp_t prot_scrub_rsp;
 
   logic scrub_cfg_req;
   logic [SCRUB_ADDR_W-1:0] scrub_cfg_addr;
   scrub_status_t scrub_cfg_status;
   fault_event_t scrub_prot_event;
+  logic scrub_prot_req;
+  logic [LOG_SLOT_W-1:0] scrub_prot_addr;
   /* verilator lint_off UNUSEDSIGNAL */  // clock gate enable, observed by the light-load test
   logic scrub_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg_word_t telem_cfg_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // clock gate enable, observed by the light-load test
+  logic telem_gate_en;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [TMR_UNITS-1:0] all_scrub_tmr_err;
@@ -226,6 +239,7 @@ module tk_dpc_top
     .cfg_pm_cfg(cfg_pm_cfg),
     .cfg_seq_cfg(cfg_seq_cfg),
     .cfg_prot_cfg(cfg_prot_cfg),
+    .cfg_telem_cfg(cfg_telem_cfg),
     .cfg_all_cmd(cfg_all_cmd),
     .vloop_cfg_coef_rd(vloop_cfg_coef_rd),
     .vloop_cfg_coef_addr(vloop_cfg_coef_addr),
@@ -235,6 +249,11 @@ module tk_dpc_top
     .scrub_cfg_addr(scrub_cfg_addr),
     .cfg_scrub_rsp(cfg_scrub_rsp),
     .cfg_prot_event(cfg_prot_event),
+    .cfg_telem_rd(cfg_telem_rd),
+    .cfg_telem_addr(cfg_telem_addr),
+    .telem_cfg_data(telem_cfg_data),
+    .cfg_prot_log_rd(cfg_prot_log_rd),
+    .prot_cfg_log_rsp(prot_cfg_log_rsp),
     .vloop_cfg_status(vloop_cfg_status),
     .trans_cfg_status(trans_cfg_status),
     .seq_all_status(seq_all_status),
@@ -424,6 +443,11 @@ module tk_dpc_top
     .cfg_prot_event(cfg_prot_event),
     .scrub_prot_event(scrub_prot_event),
     .dpwm_all_switching(dpwm_all_switching),
+    .cfg_prot_log_rd(cfg_prot_log_rd),
+    .prot_cfg_log_rsp(prot_cfg_log_rsp),
+    .scrub_prot_req(scrub_prot_req),
+    .scrub_prot_addr(scrub_prot_addr),
+    .prot_scrub_rsp(prot_scrub_rsp),
     .prot_all_ctrl(prot_all_ctrl),
     .prot_pm_phase_fault(prot_pm_phase_fault),
     .prot_cfg_status(prot_cfg_status),
@@ -432,7 +456,9 @@ module tk_dpc_top
   );
 
   // Scrub engine
-  tk_scrub u_scrub (
+  tk_scrub #(
+    .LOG_DEPTH(LOG_DEPTH)
+  ) u_scrub (
     .clk(clk),
     .rst_n(rst_sync_n),
     .cfg_all_cmd(cfg_all_cmd),
@@ -440,9 +466,31 @@ module tk_dpc_top
     .scrub_cfg_req(scrub_cfg_req),
     .scrub_cfg_addr(scrub_cfg_addr),
     .cfg_scrub_rsp(cfg_scrub_rsp),
+    .scrub_prot_req(scrub_prot_req),
+    .scrub_prot_addr(scrub_prot_addr),
+    .prot_scrub_rsp(prot_scrub_rsp),
     .scrub_cfg_status(scrub_cfg_status),
     .scrub_prot_event(scrub_prot_event),
     .scrub_gate_en(scrub_gate_en)
+  );
+
+  // Telemetry
+  tk_telemetry #(
+    .NUM_CH(NUM_CH)
+  ) u_telemetry (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cfg_telem_cfg(cfg_telem_cfg),
+    .cfg_all_cmd(cfg_all_cmd),
+    .vloop_all_err_s2(vloop_all_err_s2),
+    .seq_all_status(seq_all_status),
+    .bal_all_itotal(bal_all_itotal),
+    .bal_all_iavg(bal_all_iavg),
+    .bal_all_temp(bal_all_temp),
+    .cfg_telem_rd(cfg_telem_rd),
+    .cfg_telem_addr(cfg_telem_addr),
+    .telem_cfg_data(telem_cfg_data),
+    .telem_gate_en(telem_gate_en)
   );
 
 endmodule

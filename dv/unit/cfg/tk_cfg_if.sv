@@ -31,6 +31,13 @@ interface tk_cfg_if (
   fault_event_t cfg_prot_event;
   logic cfg_scrub_tmr_err;
 
+  // Telemetry and fault log read ports
+  logic cfg_telem_rd;
+  telem_addr_t cfg_telem_addr;
+  reg_word_t telem_cfg_data;
+  log_rd_req_t cfg_prot_log_rd;
+  log_rd_rsp_t prot_cfg_log_rsp;
+
   // Unit configs and commands
   cfg_vloop_t cfg_vloop_cfg;
   cfg_transient_t cfg_trans_cfg;
@@ -39,6 +46,7 @@ interface tk_cfg_if (
   cfg_phase_t cfg_pm_cfg;
   cfg_seq_t cfg_seq_cfg;
   cfg_protect_t cfg_prot_cfg;
+  cfg_telem_t cfg_telem_cfg;
   host_cmd_t cfg_all_cmd;
 
   // Status inputs, all channels wide

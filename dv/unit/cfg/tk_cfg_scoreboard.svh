@@ -23,7 +23,15 @@ class cfg_scoreboard;
   bit exp_coef_valid;
   coef_t exp_coef;
   event_expect_t exp_events[$];
-  bit [31:0] active_history[2][24];
+
+  // Read port handshakes: cycles a telemetry read has waited, and the log
+  // request expected in this cycle
+  int telem_phase;
+  bit [4:0] telem_index;
+  bit exp_log_rd;
+  bit [5:0] exp_log_slot;
+  bit exp_log_word;
+  bit [31:0] active_history[2][NUM_REGS];
   bit check_configs;
   bit tmr_err_allowed;
 
@@ -51,6 +59,8 @@ class cfg_scoreboard;
   function void clear();
     xfer = XFER_IDLE;
     exp_cmd = '0;
+    telem_phase = 0;
+    exp_log_rd = 0;
     exp_scrub = '{default: 0};
     exp_coef_valid = 0;
     exp_events.delete();
@@ -143,7 +153,7 @@ class cfg_scoreboard;
   endfunction
 
   // Unit configs from the active words, field by field
-  function void check_unit_configs(bit [31:0] w[24]);
+  function void check_unit_configs(bit [31:0] w[NUM_REGS]);
     cfg_vloop_t vloop;
     cfg_transient_t trans;
     cfg_balance_t bal;
@@ -228,6 +238,9 @@ class cfg_scoreboard;
     if (vif.cfg_pm_cfg !== pm) fail("cfg_pm_cfg");
     if (vif.cfg_seq_cfg !== seq) fail("cfg_seq_cfg");
     if (vif.cfg_prot_cfg !== prot) fail("cfg_prot_cfg");
+    if (vif.cfg_telem_cfg.enable !== w[24][4] || vif.cfg_telem_cfg.avg_shift !== w[24][3:0]) begin
+      fail("cfg_telem_cfg");
+    end
   endfunction
 
   function bit any_active_double();
@@ -358,6 +371,21 @@ class cfg_scoreboard;
       void'(exp_events.pop_front());
     end
 
+    // Read port requests
+    if (vif.cfg_telem_rd !== (telem_phase == 1)) begin
+      fail($sformatf("telemetry read %b in wait cycle %0d", vif.cfg_telem_rd, telem_phase));
+    end else if (telem_phase == 1 && vif.cfg_telem_addr !== telem_index) begin
+      fail($sformatf("telemetry index %0d expected %0d", vif.cfg_telem_addr, telem_index));
+    end
+    if (vif.cfg_prot_log_rd.valid !== exp_log_rd) begin
+      fail($sformatf("log read %b expected %b", vif.cfg_prot_log_rd.valid, exp_log_rd));
+    end else if (exp_log_rd && (vif.cfg_prot_log_rd.slot !== exp_log_slot ||
+                                vif.cfg_prot_log_rd.word !== exp_log_word)) begin
+      fail($sformatf("log read of slot %0d word %0d, expected %0d %0d", vif.cfg_prot_log_rd.slot,
+                     vif.cfg_prot_log_rd.word, exp_log_slot, exp_log_word));
+    end
+    exp_log_rd = 0;
+
     // Everything below acts at the coming rising edge
     s = snap();
     copy_cycle = model.pending && vif.vloop_cfg_idle;
@@ -368,13 +396,23 @@ class cfg_scoreboard;
     commit_req = 0;
     region = model.decode(vif.paddr, idx);
 
-    if (decide && !model.held(vif.pwrite, vif.paddr)) begin
+    // Telemetry reads wait two cycles, fault log reads until the answer
+    if (decide && !vif.pwrite && region == REGION_TELEM && telem_phase < 2) begin
+      telem_phase++;
+      telem_index = 5'(idx);
+      xfer = XFER_WAIT;
+    end else if (decide && !vif.pwrite && region == REGION_LOG && !vif.prot_cfg_log_rsp.ready) begin
+      exp_log_rd = 1;
+      exp_log_slot = 6'(idx);
+      exp_log_word = vif.paddr[2];
+      xfer = XFER_WAIT;
+    end else if (decide && !model.held(vif.pwrite, vif.paddr)) begin
       bit err;
       err = (region == REGION_NONE);
       if (vif.pwrite) begin
         case (region)
           REGION_GLOBAL: err = !(idx == 2 || idx == 3 || idx == 4);
-          REGION_CHAN, REGION_ACTIVE: err = 1;
+          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS: err = 1;
           REGION_COEF: begin
             err = cfg_model::rail_running(s.seq.state) && (idx[3] == model.active_bank());
           end
@@ -390,6 +428,13 @@ class cfg_scoreboard;
           REGION_SHADOW: exp_rdata = model.shadow[idx];
           REGION_ACTIVE: exp_rdata = model.active[idx];
           REGION_COEF: exp_rdata = 32'(model.coef[idx]);
+          REGION_TELEM: exp_rdata = telem_answer(5'(idx));
+          REGION_LOG: exp_rdata = log_answer(6'(idx), vif.paddr[2]);
+          REGION_LOG_STATUS: begin
+            exp_rdata[7:0]   = s.prot.log.wr_ptr;
+            exp_rdata[15:8]  = s.prot.log.count;
+            exp_rdata[31:16] = s.prot.log.overflow;
+          end
           REGION_CHAN: begin
             exp_rdata[9:0]   = s.iavg[idx];
             exp_rdata[23:16] = s.temp[idx];
@@ -402,6 +447,7 @@ class cfg_scoreboard;
         if (region == REGION_COEF && model.coef_upset[idx] == UPSET_DOUBLE) exp_read = 0;
       end
       write_ok = vif.pwrite && !err;
+      telem_phase = 0;
       if (write_ok && region == REGION_SHADOW) host_shadow_idx = idx;
       if (write_ok && region == REGION_COEF) host_coef_idx = idx;
       xfer = XFER_DONE;
@@ -424,11 +470,11 @@ class cfg_scoreboard;
       exp_scrub.data_known = 1;
       conflict = 0;
       u = UPSET_NONE;
-      if (a[6:5] == 2'b00 && w < 24) begin
+      if (a[6:5] == 2'b00 && w < NUM_REGS) begin
         conflict = (host_shadow_idx == w);
         u = model.shadow_upset[w];
         exp_scrub.rsp.data = model.shadow[w];
-      end else if (a[6:5] == 2'b01 && w < 24) begin
+      end else if (a[6:5] == 2'b01 && w < NUM_REGS) begin
         conflict = copy_cycle;
         u = model.active_upset[w];
         exp_scrub.rsp.data = model.active[w];
@@ -494,6 +540,7 @@ class cfg_scoreboard;
             exp_cmd.clear_latch = d[0];
             exp_cmd.handover = d[1];
             exp_cmd.clear_counters = d[2];
+            exp_cmd.clear_telem = d[3];
             for (int k = 0; k < model.num_ch; k++) exp_cmd.clear_retired[k] = d[8+k];
           end
           if (idx == 4) exp_cmd.fault_clear = {d[20:1], 1'b0};
@@ -508,7 +555,7 @@ class cfg_scoreboard;
         model.commit_error = 1;
         commit_aborts++;
       end else begin
-        for (int i = 0; i < 24; i++) begin
+        for (int i = 0; i < NUM_REGS; i++) begin
           model.active[i] = model.shadow[i];
           model.active_upset[i] = UPSET_NONE;
         end

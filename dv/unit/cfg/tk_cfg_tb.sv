@@ -39,6 +39,7 @@ module tk_cfg_tb
       .cfg_pm_cfg(bus.cfg_pm_cfg),
       .cfg_seq_cfg(bus.cfg_seq_cfg),
       .cfg_prot_cfg(bus.cfg_prot_cfg),
+      .cfg_telem_cfg(bus.cfg_telem_cfg),
       .cfg_all_cmd(bus.cfg_all_cmd),
       .vloop_cfg_coef_rd(bus.vloop_cfg_coef_rd),
       .vloop_cfg_coef_addr(bus.vloop_cfg_coef_addr),
@@ -48,6 +49,11 @@ module tk_cfg_tb
       .scrub_cfg_addr(bus.scrub_cfg_addr),
       .cfg_scrub_rsp(bus.cfg_scrub_rsp),
       .cfg_prot_event(bus.cfg_prot_event),
+      .cfg_telem_rd(bus.cfg_telem_rd),
+      .cfg_telem_addr(bus.cfg_telem_addr),
+      .telem_cfg_data(bus.telem_cfg_data),
+      .cfg_prot_log_rd(bus.cfg_prot_log_rd),
+      .prot_cfg_log_rsp(bus.prot_cfg_log_rsp),
       .vloop_cfg_status(bus.vloop_cfg_status),
       .trans_cfg_status(bus.trans_cfg_status),
       .seq_all_status(bus.seq_all_status),
@@ -61,6 +67,38 @@ module tk_cfg_tb
       .own_all_drive(bus.own_all_drive),
       .cfg_scrub_tmr_err(bus.cfg_scrub_tmr_err)
   );
+
+  // The stand-ins draw their noise from an LFSR of their own, so they leave
+  // the test's random sequence as it is
+  logic [31:0] noise = 32'h1d87_2b41;
+
+  always @(posedge clk) noise <= {noise[30:0], noise[31] ^ noise[21] ^ noise[1] ^ noise[0]};
+
+  // Telemetry stand-in: the word of the read index in the next cycle, noise otherwise
+  always @(posedge clk) begin
+    if (bus.cfg_telem_rd === 1'b1) bus.telem_cfg_data <= telem_answer(bus.cfg_telem_addr);
+    else bus.telem_cfg_data <= noise;
+  end
+
+  // Fault log stand-in: answers a request after 2 to 6 cycles, as protection
+  // does behind a burst of log writes, and ignores the request while busy
+  int log_delay;
+  log_rd_req_t log_held;
+
+  always @(posedge clk) begin
+    bus.prot_cfg_log_rsp <= '{ready: 1'b0, data: ~noise};
+    if (!bus.rst_n) begin
+      log_delay <= 0;
+    end else if (log_delay > 1) begin
+      log_delay <= log_delay - 1;
+    end else if (log_delay == 1) begin
+      log_delay <= 0;
+      bus.prot_cfg_log_rsp <= '{ready: 1'b1, data: log_answer(log_held.slot, log_held.word)};
+    end else if (bus.cfg_prot_log_rd.valid === 1'b1 && !bus.prot_cfg_log_rsp.ready) begin
+      log_held <= bus.cfg_prot_log_rd;
+      log_delay <= 2 + int'(noise[2:0]) % 5;
+    end
+  end
 
   // Environment
   cfg_model model;
@@ -247,7 +285,7 @@ module tk_cfg_tb
     bus.seq_all_status = seq_status_t'({$urandom, $urandom});
     if (keep_seq) bus.seq_all_status.state = state;
     bus.pm_cfg_status = pm_status_t'($urandom);
-    bus.prot_cfg_status = prot_status_t'({$urandom, $urandom, $urandom});
+    bus.prot_cfg_status = prot_status_t'({$urandom, $urandom, $urandom, $urandom});
     bus.scrub_cfg_status = scrub_status_t'({$urandom, $urandom, $urandom, $urandom});
     bus.bal_all_itotal = itot_t'($urandom);
     for (int k = 0; k < MAX_CH; k++) begin
@@ -368,6 +406,7 @@ module tk_cfg_tb
       "upset": test_upset();
       "random": test_random();
       "tmr": test_tmr();
+      "read_ports": test_read_ports();
       default: check(0, {"unknown test ", test_name});
     endcase
 

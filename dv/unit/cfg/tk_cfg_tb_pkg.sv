@@ -9,8 +9,21 @@ package tk_cfg_tb_pkg;
     REGION_CHAN,
     REGION_ACTIVE,
     REGION_COEF,
+    REGION_TELEM,
+    REGION_LOG,
+    REGION_LOG_STATUS,
     REGION_NONE
   } region_e;
+
+  // Answers of the telemetry and fault log stand-ins, so the scoreboard can
+  // tell which word the unit passed on
+  function automatic bit [31:0] telem_answer(bit [4:0] index);
+    return {8'h7e, 3'd0, index, 16'(index * 16'd2477 + 16'd91)};
+  endfunction
+
+  function automatic bit [31:0] log_answer(bit [5:0] slot, bit word);
+    return {word, 5'd0, slot, 20'(slot * 20'd40503 + 20'(word) * 20'd777)};
+  endfunction
 
   typedef enum int {
     UPSET_NONE   = 0,
@@ -18,17 +31,20 @@ package tk_cfg_tb_pkg;
     UPSET_DOUBLE = 2
   } upset_e;
 
+  // Configuration registers in the register description
+  localparam int NUM_REGS = 25;
+
   // Register model, written from the register description
   class cfg_model;
     int num_ch;
     int log_depth;
-    bit [31:0] shadow[24];
-    bit [31:0] active[24];
+    bit [31:0] shadow[NUM_REGS];
+    bit [31:0] active[NUM_REGS];
     bit [17:0] coef[16];
     bit pending;
     bit commit_error;
-    upset_e shadow_upset[24];
-    upset_e active_upset[24];
+    upset_e shadow_upset[NUM_REGS];
+    upset_e active_upset[NUM_REGS];
     upset_e coef_upset[16];
 
     function new(int num_ch, int log_depth);
@@ -64,12 +80,13 @@ package tk_cfg_tb_pkg;
         21: return 32'h0023_03e8;
         22: return 32'h0000_7e7e;
         23: return 32'h0a1e_0000;
+        24: return 32'h0000_0014;
         default: return 32'h0;
       endcase
     endfunction
 
     function bit [31:0] write_mask(int idx);
-      bit [31:0] masks[24] = '{
+      bit [31:0] masks[NUM_REGS] = '{
           32'h0000_0fff,
           32'h0000_03ff,
           32'h0000_ffff,
@@ -93,13 +110,14 @@ package tk_cfg_tb_pkg;
           32'h0000_ffff,
           32'hffff_ffff,
           32'h001f_fffe,
-          32'hffff_0000
+          32'hffff_0000,
+          32'h0000_001f
       };
       return masks[idx];
     endfunction
 
     function void reset();
-      for (int i = 0; i < 24; i++) begin
+      for (int i = 0; i < NUM_REGS; i++) begin
         shadow[i] = reset_value(i);
         active[i] = reset_value(i);
         shadow_upset[i] = UPSET_NONE;
@@ -124,7 +142,7 @@ package tk_cfg_tb_pkg;
       end
       if (addr < 12'h0c0) begin
         idx = word - 16;
-        return (idx < 24) ? REGION_SHADOW : REGION_NONE;
+        return (idx < NUM_REGS) ? REGION_SHADOW : REGION_NONE;
       end
       if (addr < 12'h140) begin
         idx = word - 48;
@@ -132,12 +150,21 @@ package tk_cfg_tb_pkg;
       end
       if (addr < 12'h200) begin
         idx = word - 80;
-        return (idx < 24) ? REGION_ACTIVE : REGION_NONE;
+        return (idx < NUM_REGS) ? REGION_ACTIVE : REGION_NONE;
       end
       if (addr >= 12'h200 && addr < 12'h280 && addr[5] == 1'b0) begin
         idx = {addr[6], addr[4:2]};
         return REGION_COEF;
       end
+      if (addr >= 12'h300 && addr < 12'h380) begin
+        idx = word - 192;
+        return REGION_TELEM;
+      end
+      if (addr >= 12'h400 && addr < 12'h600) begin
+        idx = (word - 256) / 2;
+        return (idx < log_depth) ? REGION_LOG : REGION_NONE;
+      end
+      if (word == 384) return REGION_LOG_STATUS;
       return REGION_NONE;
     endfunction
 

@@ -33,17 +33,17 @@ task automatic xfer(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
 endtask
 
 // Host view of every stored word
-task automatic dump(output bit [31:0] image[64]);
-  for (int i = 0; i < 24; i++) rd(shadow_addr(i), image[i]);
-  for (int i = 0; i < 24; i++) rd(active_addr(i), image[24+i]);
-  for (int i = 0; i < 16; i++) rd(coef_addr(i / 8, i % 8), image[48+i]);
+task automatic dump(output bit [31:0] image[2*NUM_REGS+16]);
+  for (int i = 0; i < NUM_REGS; i++) rd(shadow_addr(i), image[i]);
+  for (int i = 0; i < NUM_REGS; i++) rd(active_addr(i), image[NUM_REGS+i]);
+  for (int i = 0; i < 16; i++) rd(coef_addr(i / 8, i % 8), image[2*NUM_REGS+i]);
 endtask
 
 function automatic bit [11:0] random_addr();
   int pick;
   pick = $urandom_range(99);
-  if (pick < 30) return shadow_addr($urandom_range(23));
-  if (pick < 38) return active_addr($urandom_range(23));
+  if (pick < 30) return shadow_addr($urandom_range(NUM_REGS - 1));
+  if (pick < 38) return active_addr($urandom_range(NUM_REGS - 1));
   if (pick < 55) return 12'(4 * $urandom_range(15));
   if (pick < 60) return CHAN + 12'(4 * $urandom_range(NUM_CH));
   if (pick < 80) return coef_addr($urandom_range(1), $urandom_range(7));
@@ -79,7 +79,7 @@ task automatic test_reset_values();
     rd(12'(4 * i), d);
     count++;
   end
-  for (int i = 0; i < 24; i++) begin
+  for (int i = 0; i < NUM_REGS; i++) begin
     rd(shadow_addr(i), d);
     check(d == model.reset_value(i), $sformatf("shadow %0d reset %h", i, d));
     rd(active_addr(i), d);
@@ -109,7 +109,7 @@ task automatic test_access();
   bit [31:0] d;
   bit slverr;
   int waits;
-  bit [31:0] image[64];
+  bit [31:0] image[2*NUM_REGS+16];
   driver.read_noise = 1;
   for (int n = 0; n < 800; n++) begin
     bit write;
@@ -120,7 +120,15 @@ task automatic test_access();
     end
     xfer(write, random_addr() | 12'($urandom_range(3) == 0 ? $urandom_range(3) : 0), $urandom,
          random_strobe(), d, slverr, waits);
-    check(waits == 0, "no wait state with idle high");
+    // Only telemetry and fault log reads wait, for their read ports
+    begin
+      int index;
+      region_e region;
+      region = model.decode(bus.paddr, index);
+      if (!write && region == REGION_TELEM) check(waits == 2, "telemetry read waits two cycles");
+      else if (!write && region == REGION_LOG) check(waits >= 3, "log read waits for its answer");
+      else check(waits == 0, "no wait state with idle high");
+    end
   end
 
   // Reads of COMMIT and CMD with data and strobes on the bus do nothing
@@ -140,13 +148,13 @@ endtask
 // Each error response leaves every register as it was
 task automatic test_slverr();
   error_case_t cases[$];
-  bit [31:0] snapshot[64];
-  bit [31:0] readback[64];
+  bit [31:0] snapshot[2*NUM_REGS+16];
+  bit [31:0] readback[2*NUM_REGS+16];
   bit [31:0] d;
   bit slverr;
   int waits;
 
-  cases.push_back('{1, 12'h0a0});
+  cases.push_back('{1, 12'h0a4});
   cases.push_back('{0, 12'h0bc});
   cases.push_back('{1, 12'h000});
   cases.push_back('{1, 12'h004});
@@ -163,9 +171,13 @@ task automatic test_slverr();
   cases.push_back('{1, 12'h220});
   cases.push_back('{0, 12'h23c});
   cases.push_back('{1, 12'h300});
-  cases.push_back('{0, 12'h400});
+  cases.push_back('{1, 12'h37c});
+  cases.push_back('{0, 12'h380});
+  cases.push_back('{0, 12'h3fc});
   cases.push_back('{1, 12'h400});
-  cases.push_back('{0, 12'h600});
+  cases.push_back('{1, 12'h600});
+  cases.push_back('{0, 12'h604});
+  if (LOG_DEPTH < 64) cases.push_back('{0, 12'h400 + 12'(8 * LOG_DEPTH)});
   cases.push_back('{1, 12'h6fc});
   cases.push_back('{0, 12'h6fc});
   cases.push_back('{1, 12'hffc});
@@ -264,8 +276,8 @@ task automatic test_commit_atomic();
         3
     ))
       0: wr(12'h008, 32'h1);
-      1: rd(active_addr($urandom_range(23)), d);
-      default: wr(shadow_addr($urandom_range(23)), $urandom, random_strobe());
+      1: rd(active_addr($urandom_range(NUM_REGS - 1)), d);
+      default: wr(shadow_addr($urandom_range(NUM_REGS - 1)), $urandom, random_strobe());
     endcase
   end
   check(scoreboard.commits > 50, "commits exercised");
@@ -397,7 +409,7 @@ task automatic test_scrub_race();
   // Addresses outside the stores
   for (int k = 0; k < 6; k++) begin
     bit [6:0] a;
-    a = (k == 0) ? 7'h18 : (k == 1) ? 7'h1f : (k == 2) ? 7'h38 : (k == 3) ? 7'h3f
+    a = (k == 0) ? 7'h19 : (k == 1) ? 7'h1f : (k == 2) ? 7'h39 : (k == 3) ? 7'h3f
         : (k == 4) ? 7'h50 : 7'h7f;
     scrub_step(a, rsp);
     check(rsp.done && rsp.data == 0 && !rsp.corrected, $sformatf("no action at %h", a));
@@ -709,7 +721,7 @@ task automatic test_random();
       int store;
       int index;
       store = $urandom_range(2);
-      index = $urandom_range(store == 2 ? 15 : 23);
+      index = $urandom_range(store == 2 ? 15 : NUM_REGS - 1);
       if ((store == 0 && model.shadow_upset[index] == UPSET_NONE)
           || (store == 1 && model.active_upset[index] == UPSET_NONE)
           || (store == 2 && model.coef_upset[index] == UPSET_NONE)) begin
@@ -740,6 +752,38 @@ task automatic test_random();
 endtask
 
 // Upsets in one copy of the voted APB and commit state
+// Telemetry window, every log slot and LOG_STATUS through their read ports
+task automatic test_read_ports();
+  bit [31:0] d;
+  bit slverr;
+  int waits;
+  int reads;
+  reads = scoreboard.transfers;
+  for (int i = 0; i < 32; i++) begin
+    xfer(0, 12'h300 + 12'(4 * i), 0, 4'h0, d, slverr, waits);
+    check(!slverr && waits == 2 && d == telem_answer(5'(i)), $sformatf("telemetry word %0d", i));
+  end
+  for (int slot = 0; slot < LOG_DEPTH; slot++) begin
+    for (int word = 0; word < 2; word++) begin
+      xfer(0, 12'h400 + 12'(8 * slot + 4 * word), 0, 4'h0, d, slverr, waits);
+      check(!slverr && waits >= 3 && d == log_answer(6'(slot), 1'(word)),
+            $sformatf("log slot %0d word %0d", slot, word));
+    end
+  end
+  for (int n = 0; n < 4; n++) begin
+    randomize_status(1);
+    xfer(0, 12'h600, 0, 4'h0, d, slverr, waits);
+    check(!slverr && waits == 0 && d == {bus.prot_cfg_status.log.overflow,
+          bus.prot_cfg_status.log.count, bus.prot_cfg_status.log.wr_ptr}, "LOG_STATUS");
+  end
+
+  // Telemetry clear through CMD bit 3, checked as a pulse by the scoreboard
+  wr(12'h00c, 32'h0000_0008);
+  wr(12'h00c, 32'h0000_000c);
+  wait_cycles(2);
+  check(scoreboard.transfers == reads + 32 + 2 * LOG_DEPTH + 6, "every transfer completed");
+endtask
+
 task automatic test_tmr();
   bit [31:0] d;
   bit slverr;
@@ -757,7 +801,7 @@ task automatic test_tmr();
           wr(12'h008, 32'h1);
         end
         xfer($urandom_range(1), random_addr(), $urandom, 4'hf, d, slverr, waits);
-        wr(shadow_addr($urandom_range(23)), $urandom);
+        wr(shadow_addr($urandom_range(NUM_REGS - 1)), $urandom);
       end
       begin
         wait_cycles($urandom_range(3));

@@ -55,6 +55,7 @@ module tb_tk_protect;
   import tk_pkg::*;
 
   parameter int unsigned NUM_CH = LARGE_NUM_CH;
+  parameter int unsigned LOG_DEPTH = (NUM_CH == SMALL_NUM_CH) ? SMALL_LOG_DEPTH : LARGE_LOG_DEPTH;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned NUM_SRC = 2 * NUM_CH + 9;
   localparam int unsigned SPARES = (NUM_CH == LARGE_NUM_CH) ? 2 : 1;
@@ -80,6 +81,11 @@ module tb_tk_protect;
   fault_event_t cfg_event;
   fault_event_t scrub_event;
   logic [NUM_CH-1:0] switching;
+  log_rd_req_t log_rd;
+  log_rd_rsp_t log_rsp;
+  logic log_scrub_req;
+  logic [LOG_SLOT_W-1:0] log_scrub_addr;
+  scrub_rsp_t log_scrub_rsp;
 
   prot_ctrl_t prot;
   logic [NUM_CH-1:0] phase_fault;
@@ -89,7 +95,7 @@ module tb_tk_protect;
 
   tk_protect #(
       .NUM_CH(NUM_CH),
-      .LOG_DEPTH(16)
+      .LOG_DEPTH(LOG_DEPTH)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -109,6 +115,11 @@ module tb_tk_protect;
       .cfg_prot_event(cfg_event),
       .scrub_prot_event(scrub_event),
       .dpwm_all_switching(switching),
+      .cfg_prot_log_rd(log_rd),
+      .prot_cfg_log_rsp(log_rsp),
+      .scrub_prot_req(log_scrub_req),
+      .scrub_prot_addr(log_scrub_addr),
+      .prot_scrub_rsp(log_scrub_rsp),
       .prot_all_ctrl(prot),
       .prot_pm_phase_fault(phase_fault),
       .prot_cfg_status(status),
@@ -184,6 +195,7 @@ module tb_tk_protect;
   longint log_cycle[$];
   fault_event_t model_log[$];
   bit check_path;
+  int log_writes_total;
   logic [FAULT_CODES-1:0] model_sticky;
 
   function automatic fault_event_t own_event(fault_code_e code, int channel, int value);
@@ -208,6 +220,7 @@ module tb_tk_protect;
         log_seen.push_back(ev);
         log_time.push_back(dut.log_wr_entry_q.timestamp);
         log_cycle.push_back(cycle);
+        log_writes_total++;
       end
       if (prot.ov_hold && prot.shutdown) fail("ov_hold together with shutdown");
       if (seq_ctrl.state inside {SEQ_HICCUP, SEQ_LATCHED} && !prot.shutdown) begin
@@ -269,6 +282,9 @@ module tb_tk_protect;
     pm_event = '0;
     cfg_event = '0;
     scrub_event = '0;
+    log_rd = '0;
+    log_scrub_req = 1'b0;
+    log_scrub_addr = '0;
     last_phase = 1'b0;
     switching = '1;
     hiccup_cycles = 20 * CLK_PER_US;
@@ -280,6 +296,7 @@ module tb_tk_protect;
     log_seen.delete();
     log_time.delete();
     log_cycle.delete();
+    log_writes_total = 0;
     cycle = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -659,7 +676,11 @@ module tb_tk_protect;
       if (i > 0 && log_time[i] < log_time[i-1]) fail("log timestamps out of order");
     end
     $display("event burst: %0d raised in one cycle, %0d logged", raised_count, log_seen.size());
-    if (status.fault_sticky[FLT_LOG_OVERFLOW]) fail("overflow flagged with nothing lost");
+    // With nothing lost, overflow is flagged only once the log has wrapped
+    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (log_writes_total > LOG_DEPTH)) begin
+      fail($sformatf("overflow %0b with nothing lost after %0d log writes",
+                     status.fault_sticky[FLT_LOG_OVERFLOW], log_writes_total));
+    end
     for (int i = 0; i < model_log.size(); i++) begin
       if (!status.fault_sticky[model_log[i].code]) begin
         fail($sformatf("sticky bit %0d low", model_log[i].code));
@@ -676,7 +697,10 @@ module tb_tk_protect;
     wait_cycles(4);
     if (log_seen.size() != 2)
       fail($sformatf("%0d entries for two back-to-back events", log_seen.size()));
-    if (status.fault_sticky[FLT_LOG_OVERFLOW]) fail("overflow flagged for a drained slot");
+    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (log_writes_total > LOG_DEPTH)) begin
+      fail($sformatf("overflow %0b for a drained slot after %0d log writes",
+                     status.fault_sticky[FLT_LOG_OVERFLOW], log_writes_total));
+    end
 
     // A source raising again while its slot waits keeps the first event and flags the loss
     log_seen.delete();
@@ -861,6 +885,82 @@ module tb_tk_protect;
     trace_on = 1'b0;
   endtask
 
+  // Host read of one log word, held until the answer
+  task automatic log_read(int slot, bit word, output reg_word_t data);
+    int waits;
+    log_rd = '{valid: 1'b1, slot: 6'(slot), word: word};
+    waits = 0;
+    do begin
+      @(negedge clk);
+      waits++;
+    end while (!log_rsp.ready && waits < 100);
+    if (!log_rsp.ready) fail("log read not answered");
+    data = log_rsp.data;
+    log_rd = '0;
+    @(negedge clk);
+  endtask
+
+  // Drained events read back from the log, and a double error in a log word
+  // raised as an event of its own
+  task automatic test_log();
+    reg_word_t word0;
+    reg_word_t word1;
+    reg_word_t expect1;
+    logic [LOG_CODE_W-1:0] struck;
+    for (int n = 0; n < 8; n++) begin
+      pm_event = own_event(FLT_READY, n, 100 + n);
+      @(negedge clk);
+      pm_event = '0;
+      wait_cycles(1 + n * 7);
+    end
+    wait_cycles(4);
+    if (log_seen.size() != 8) fail($sformatf("%0d entries drained", log_seen.size()));
+    if (status.log.count != 8 || status.log.wr_ptr != 8 || status.log.overflow != 0) begin
+      fail($sformatf("log status %p after 8 entries", status.log));
+    end
+    for (int n = 0; n < 8 && n < log_seen.size(); n++) begin
+      log_read(n, 1'b0, word0);
+      log_read(n, 1'b1, word1);
+      expect1 = {7'd0, 5'(FLT_READY), 4'(n), 16'(100 + n)};
+      if (word0 != log_time[n] || word1 != expect1) begin
+        fail($sformatf("slot %0d reads %h %h, expected %h %h", n, word0, word1, log_time[n], expect1));
+      end
+    end
+
+    // Two flipped bits in slot 3: flagged on the read and raised through the drain
+    struck = dut.u_log.u_ram.mem[3] ^ 64'h0000_0100_0000_0010;
+    force dut.u_log.u_ram.mem[3] = struck;
+    #1 release dut.u_log.u_ram.mem[3];
+    log_read(3, 1'b1, word1);
+    wait_cycles(4);
+    if (!word1[31]) fail("double error not flagged in word 1");
+    if (log_seen.size() != 9) begin
+      fail($sformatf("%0d entries after the double error", log_seen.size()));
+    end else if (log_seen[8] != own_event(FLT_STORE_DED, 15, {STORE_LOG, 8'd0, 6'd3})) begin
+      fail($sformatf("double error logged as %p", log_seen[8]));
+    end
+    if (!status.fault_sticky[FLT_STORE_DED]) fail("STORE_DED sticky bit low");
+    if (hiccup_count != 0) fail("hiccup for a log word");
+
+    // One flipped bit in slot 5, repaired by a scrub step
+    struck = dut.u_log.u_ram.mem[5] ^ 64'h0000_0000_0040_0000;
+    force dut.u_log.u_ram.mem[5] = struck;
+    #1 release dut.u_log.u_ram.mem[5];
+    log_scrub_req = 1'b1;
+    log_scrub_addr = 6'd5;
+    @(negedge clk);
+    log_scrub_req = 1'b0;
+    @(negedge clk);
+    if (!log_scrub_rsp.done || !log_scrub_rsp.corrected) fail("scrub step did not correct slot 5");
+    log_read(5, 1'b1, word1);
+    if (word1 != {7'd0, 5'(FLT_READY), 4'd5, 16'd105}) fail("slot 5 after the repair");
+    log_scrub_req = 1'b1;
+    @(negedge clk);
+    log_scrub_req = 1'b0;
+    @(negedge clk);
+    if (!log_scrub_rsp.done || log_scrub_rsp.corrected) fail("slot 5 not clean after the repair");
+  endtask
+
   task automatic test_upset();
     int golden[$];
     upset_run(1'b0);
@@ -900,6 +1000,7 @@ module tb_tk_protect;
       "sticky_irq": test_sticky_irq();
       "events_random": test_events_random();
       "upset": test_upset();
+      "log": test_log();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);

@@ -1,9 +1,13 @@
-// Unit test of the scrub engine against a behavioural configuration store
+// Unit test of the scrub engine against behavioural configuration and log stores
 module tb_tk_scrub;
   import tk_pkg::*;
 
+  parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH;
   localparam int unsigned WATCHDOG = 60000;
-  localparam int unsigned WALK_LEN = 2 * CFG_REGS + COEF_BANKS * COEF_WORDS;
+  localparam int unsigned CFG_WALK_LEN = 2 * CFG_REGS + COEF_BANKS * COEF_WORDS;
+  localparam int unsigned WALK_LEN = CFG_WALK_LEN + LOG_DEPTH;
+  // Log slot s is word LOG_WORD + s of the behavioural store
+  localparam int unsigned LOG_WORD = 128;
   localparam int unsigned PASS_LIMIT = 4096;
 
   logic clk = 1'b0;
@@ -13,13 +17,19 @@ module tb_tk_scrub;
   logic scrub_cfg_req;
   logic [SCRUB_ADDR_W-1:0] scrub_cfg_addr;
   scrub_rsp_t cfg_scrub_rsp;
+  logic scrub_prot_req;
+  logic [LOG_SLOT_W-1:0] scrub_prot_addr;
+  scrub_rsp_t prot_scrub_rsp = '0;
+  scrub_rsp_t log_rsp_next = '0;
   scrub_status_t scrub_cfg_status;
   fault_event_t scrub_prot_event;
   logic scrub_gate_en;
 
   always #5 clk = ~clk;
 
-  tk_scrub u_dut (
+  tk_scrub #(
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_all_cmd(cfg_all_cmd),
@@ -27,6 +37,9 @@ module tb_tk_scrub;
       .scrub_cfg_req(scrub_cfg_req),
       .scrub_cfg_addr(scrub_cfg_addr),
       .cfg_scrub_rsp(cfg_scrub_rsp),
+      .scrub_prot_req(scrub_prot_req),
+      .scrub_prot_addr(scrub_prot_addr),
+      .prot_scrub_rsp(prot_scrub_rsp),
       .scrub_cfg_status(scrub_cfg_status),
       .scrub_prot_event(scrub_prot_event),
       .scrub_gate_en(scrub_gate_en)
@@ -46,8 +59,8 @@ module tb_tk_scrub;
     $fatal(1, "watchdog");
   end
 
-  // Walk order from the store's word map
-  logic [SCRUB_ADDR_W-1:0] walk_order[WALK_LEN];
+  // Walk order from the stores' word maps, the log slots last
+  int unsigned walk_order[WALK_LEN];
 
   initial begin
     for (int index = 0; index < CFG_REGS; index++) begin
@@ -56,6 +69,9 @@ module tb_tk_scrub;
     end
     for (int index = 0; index < COEF_BANKS * COEF_WORDS; index++) begin
       walk_order[2*CFG_REGS+index] = SCRUB_ADDR_W'(SCRUB_COEF_BASE + index);
+    end
+    for (int index = 0; index < LOG_DEPTH; index++) begin
+      walk_order[CFG_WALK_LEN+index] = LOG_WORD + index;
     end
   end
 
@@ -75,21 +91,25 @@ module tb_tk_scrub;
 
   // Behavioural store: each word keeps its true value and an injected fault of
   // none, one or two flipped bits
-  logic [31:0] store_true[128];
-  int unsigned store_fault[128];
-  logic [31:0] store_mask[128];
+  logic [31:0] store_true[256];
+  int unsigned store_fault[256];
+  logic [31:0] store_mask[256];
   int unsigned drop_percent = 0;
   int unsigned store_corrected = 0;
   int unsigned store_uncorrectable = 0;
   int unsigned store_drops = 0;
   int unsigned last_req_cycle = 0;
   int unsigned cycle = 0;
-  logic [SCRUB_ADDR_W-1:0] last_dropped;
+  int unsigned last_dropped;
   logic retry_due = 1'b0;
   logic event_due = 1'b0;
   logic event_next = 1'b0;
+  logic event_later = 1'b0;
   logic [15:0] event_value;
   logic [15:0] event_next_value;
+  logic [15:0] event_later_value;
+  int unsigned req_word;
+  scrub_rsp_t answer;
 
   function automatic logic [15:0] active_crc();
     logic [15:0] crc;
@@ -113,6 +133,8 @@ module tb_tk_scrub;
   always @(posedge clk) begin
     cycle++;
     cfg_scrub_rsp <= '0;
+    prot_scrub_rsp <= log_rsp_next;
+    log_rsp_next <= '0;
 
     if (rst_n) begin
       counted_cycles++;
@@ -129,57 +151,75 @@ module tb_tk_scrub;
     end else if (rst_n && scrub_prot_event.valid) begin
       fail("event without an uncorrectable word");
     end
-    event_due   = event_next;
+    event_due = event_next;
     event_value = event_next_value;
-    event_next  = 1'b0;
+    event_next = event_later;
+    event_next_value = event_later_value;
+    event_later = 1'b0;
 
-    if (rst_n && scrub_cfg_req) begin
+    if (rst_n && scrub_cfg_req && scrub_prot_req) fail("requests to both stores");
+    if (rst_n && (scrub_cfg_req || scrub_prot_req)) begin
+      req_word = scrub_prot_req ? LOG_WORD + scrub_prot_addr : scrub_cfg_addr;
       if (last_req_cycle != 0 && cycle - last_req_cycle != 8) begin
         fail($sformatf("request %0d cycles after the last one", cycle - last_req_cycle));
       end
       last_req_cycle = cycle;
 
-      if (retry_due && scrub_cfg_addr != last_dropped) begin
-        fail($sformatf("dropped step at %h not retried, got %h", last_dropped, scrub_cfg_addr));
+      if (retry_due && req_word != last_dropped) begin
+        fail($sformatf("dropped step at %h not retried, got %h", last_dropped, req_word));
       end
-      if (scrub_cfg_addr != walk_order[walk_index]) begin
-        fail($sformatf("walk at %h, expected %h", scrub_cfg_addr, walk_order[walk_index]));
+      if (req_word != walk_order[walk_index]) begin
+        fail($sformatf("walk at %h, expected %h", req_word, walk_order[walk_index]));
       end
       if (walk_index == 0 && !retry_due) begin
         pass_start = cycle;
       end
 
+      // The log answers one cycle later than the configuration store, and its
+      // answer carries no data word
+      answer = '0;
       if ($urandom_range(0, 99) < drop_percent) begin
-        cfg_scrub_rsp.dropped <= 1'b1;
+        answer.dropped = 1'b1;
         store_drops++;
         retry_due = 1'b1;
-        last_dropped = scrub_cfg_addr;
+        last_dropped = req_word;
       end else begin
         retry_due = 1'b0;
-        cfg_scrub_rsp.done <= 1'b1;
-        case (store_fault[scrub_cfg_addr])
-          0: cfg_scrub_rsp.data <= store_true[scrub_cfg_addr];
+        answer.done = 1'b1;
+        case (store_fault[req_word])
+          0: answer.data = store_true[req_word];
           1: begin
-            cfg_scrub_rsp.data <= store_true[scrub_cfg_addr];
-            cfg_scrub_rsp.corrected <= 1'b1;
-            store_fault[scrub_cfg_addr] = 0;
+            answer.data = store_true[req_word];
+            answer.corrected = 1'b1;
+            store_fault[req_word] = 0;
             store_corrected++;
           end
           default: begin
-            cfg_scrub_rsp.data <= store_true[scrub_cfg_addr] ^ store_mask[scrub_cfg_addr];
-            cfg_scrub_rsp.uncorrectable <= 1'b1;
+            answer.data = store_true[req_word] ^ store_mask[req_word];
+            answer.uncorrectable = 1'b1;
             store_uncorrectable++;
-            event_next = 1'b1;
-            event_next_value = {
-              (scrub_cfg_addr >= SCRUB_COEF_BASE) ? STORE_COEF : STORE_CFG, 7'd0, scrub_cfg_addr
-            };
+            if (scrub_prot_req) begin
+              event_later = 1'b1;
+              event_later_value = {STORE_LOG, 7'd0, 7'(scrub_prot_addr)};
+            end else begin
+              event_next = 1'b1;
+              event_next_value = {
+                (scrub_cfg_addr >= SCRUB_COEF_BASE) ? STORE_COEF : STORE_CFG, 7'd0, scrub_cfg_addr
+              };
+            end
           end
         endcase
         walk_index = (walk_index + 1) % WALK_LEN;
         if (walk_index == 0) begin
           passes++;
-          if (cycle - pass_start + 1 > longest_pass) longest_pass = cycle - pass_start + 1;
+          if (cycle - pass_start + 2 > longest_pass) longest_pass = cycle - pass_start + 2;
         end
+      end
+      if (scrub_prot_req) begin
+        answer.data = '0;
+        log_rsp_next <= answer;
+      end else begin
+        cfg_scrub_rsp <= answer;
       end
     end else if (rst_n) begin
       // Make a stray read of the response visible
@@ -257,13 +297,13 @@ module tb_tk_scrub;
 
   initial begin
     int unsigned seed;
-    int unsigned injected_at[128];
+    int unsigned injected_at[256];
     logic [15:0] expect_crc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
     cfg_all_cmd = '0;
-    for (int addr = 0; addr < 128; addr++) begin
+    for (int addr = 0; addr < 256; addr++) begin
       store_true[addr]  = $urandom;
       store_fault[addr] = 0;
       store_mask[addr]  = '0;
@@ -275,7 +315,8 @@ module tb_tk_scrub;
     if (expect_crc != 16'h29b1) fail($sformatf("reference CRC check value %h", expect_crc));
 
     repeat (4) @(posedge clk);
-    if (scrub_cfg_req || scrub_gate_en || scrub_cfg_status != '0 || scrub_prot_event != '0) begin
+    if (scrub_cfg_req || scrub_prot_req || scrub_gate_en || scrub_cfg_status != '0 ||
+        scrub_prot_event != '0) begin
       fail("outputs not idle in reset");
     end
     @(negedge clk);
@@ -302,9 +343,10 @@ module tb_tk_scrub;
     end
     inject(SCRUB_SHADOW_BASE + 5, 2);
     inject(SCRUB_COEF_BASE + 9, 2);
+    inject(LOG_WORD + LOG_DEPTH - 3, 2);
 
     for (int wait_cycle = 0; wait_cycle < PASS_LIMIT; wait_cycle++) @(posedge clk);
-    for (int addr = 0; addr < 128; addr++) begin
+    for (int addr = 0; addr < 256; addr++) begin
       if (store_fault[addr] == 1)
         fail($sformatf("single error at %h not repaired in a pass", addr));
     end
@@ -362,10 +404,13 @@ module tb_tk_scrub;
     repeat ($urandom_range(100, 300)) @(negedge clk);
     rst_n = 1'b0;
     #1;
-    if (scrub_cfg_req || scrub_gate_en || scrub_cfg_status != '0) fail("outputs after reset");
+    if (scrub_cfg_req || scrub_prot_req || scrub_gate_en || scrub_cfg_status != '0) begin
+      fail("outputs after reset");
+    end
     repeat (3) @(negedge clk);
     walk_index = 0;
     retry_due = 1'b0;
+    log_rsp_next <= '0;
     last_req_cycle = 0;
     rst_n = 1'b1;
     wait_passes(1);

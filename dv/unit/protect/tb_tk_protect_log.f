@@ -1,0 +1,14 @@
+../../../rtl/pkg/tk_pkg.sv
+../../../rtl/lib/tk_secded_pkg.sv
+../../../rtl/lib/tk_tmr_reg.sv
+../../../rtl/lib/tk_secded_enc.sv
+../../../rtl/lib/tk_secded_dec.sv
+../../../rtl/lib/tk_ram_1p.sv
+../../../rtl/protect/tk_protect_log.sv
+../../sva/tk_tmr_reg_checker.sv
+../../sva/tk_tmr_reg_bind.sv
+../../sva/tk_secded_checker.sv
+../../sva/tk_secded_bind.sv
+../../sva/tk_protect_log_checker.sv
+../../sva/tk_protect_log_bind.sv
+tb_tk_protect_log.sv

@@ -1,0 +1,1 @@
+tk_telemetry.sv
