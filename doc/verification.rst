@@ -158,29 +158,56 @@ reads its ports only. The pulse bounds are the reset values of ``DPWM``
        known response, ``pslverr`` only with ``pready``
 
 Note that the checker cannot tell a protection shutdown or the negative
-current limit from a runt, because neither is visible at the ports. No test
-triggers them on purpose, so such a cut shows up as a failure to look at.
+current limit from a runt, because neither is visible at the ports. The
+overvoltage, restart, latch-off and hiccup upset tests raise both on purpose.
+On their fixed seeds no high-side pulse is cut (the OV hold keeps the phases
+low before the hiccup), but another seed may show a shutdown cut as a runt,
+which must then be looked at before it is taken for a fault.
 
 Upsets
 ~~~~~~
 
-The upset helper takes up to four signal paths as defines
-(``TK_UPSET_PATH0`` to ``TK_UPSET_PATH3``), each with an optional reference
-(``TK_UPSET_REF<n>``). With ``TK_UPSET_SCOPE`` set to a unit's module name
-the helper is bound into that unit, so the paths start at the unit's scope
-(for example ``u_demand.copy1_q`` in ``tk_phase_mgr``) and need no instance
-name of the top. The test ``upset`` forces each path with bit ``+upset_bit``
-flipped after a falling edge and releases it before the rising edge, so the
-flipped value stays until the logic next writes the path, as a real upset
-would. This is the injection that the library part of the specification
-gives for ``tk_tmr_reg``. After
-``+upset_check_cycles`` (one 4,096-cycle scrub pass plus 256 by default) the
-path must equal its reference, or its own value from before the upset when no
-reference is given. The rail must stay within ±1 % and every pulse within
-its bounds. A voted copy (``copy0_q``, ``copy1_q`` or ``copy2_q`` of a
-``tk_tmr_reg``) is named with another copy of the same register as its
-reference. A SECDED word is named alone and must be back to its stored value
-after the scrub pass.
+The upset helper takes up to eight signal paths as defines
+(``TK_UPSET_PATH0`` to ``TK_UPSET_PATH7``), each with an optional reference
+(``TK_UPSET_REF<n>``). The paths start at ``tk_tb_top``, so a path into the
+controller begins with ``dut`` (for example
+``dut.u_phase_mgr.u_demand.copy1_q``). With ``TK_UPSET_SCOPE`` set to a unit's
+module name the helper is bound into that unit instead, and the paths start at
+the unit's scope. The test ``upset`` forces each path with one bit flipped
+after a falling edge and releases it before the rising edge, so the flipped
+value stays until the logic next writes the path, as a real upset would. This
+is the injection that the library part of the specification gives for
+``tk_tmr_reg``. A bit index past the top of the path flips its top bit, which
+is how the tests reach the top bit of a counter without knowing its width.
+
+A voted copy (``copy0_q``, ``copy1_q`` or ``copy2_q`` of a ``tk_tmr_reg``) is
+named with another copy of the same register as its reference. A SECDED word
+or an offset table entry is named alone and must come back to the value it had
+before the upset. The helper watches the path for ``+upset_check_cycles``
+cycles and reports the first cycle from which it stayed repaired, and the test
+checks that figure against ``+upset_repair_max``: one cycle for a voted
+register, and 4,096 cycles (one scrub pass, or one rewrite of the offset table)
+for the others.
+
+With ``TK_LOCKSTEP`` defined, ``tk_tb_top`` holds a second controller,
+``dut_ref``, on the same inputs as ``dut``. It is never upset, so its outputs
+are what ``dut`` would have driven without the upset. Every output of the two
+is compared on every falling edge, read data included, except the read data of
+``FAULT_STATUS``, ``FAULT_RAW``, ``STORE_STATUS`` and ``TMR_STATUS``, which
+report the upset. A test with the lockstep reference passes only with no
+differing cycle. This is the check that an upset "changes no output". An
+upset of the offset table is allowed to move turn-on instants until the next
+rewrite, so those tests run without the reference and rely on the pulse bounds
+and the rail band instead. We checked that the comparison can fail by running
+the offset table upsets with the reference, which gave 651 differing cycles.
+
+Before each upset the test can clear the counters with ``CMD.clear_counters``
+(``+upset_clear_counts``). After a voted upset the nibble of ``TMR_STATUS``
+of the register's unit must be one higher and every other nibble unchanged.
+After a SECDED upset ``STORE_STATUS.corrected`` must be one higher and
+``uncorrectable`` unchanged, and the word is read through APB while the flip
+is still in it and again after the repair, both checked against the register
+model.
 
 Tests
 -----
@@ -276,8 +303,8 @@ overcurrent limit, as it should.
        times, target, ramp rate, trim and dither, four random load levels
        and slews, and host traffic beside regulation (shadow writes with
        random strobes, reads checked against the model, writes to read-only
-       registers, accesses to unmapped addresses and the fault log window,
-       coefficient writes and reads in the inactive bank)
+       registers, accesses to unmapped addresses, coefficient writes and
+       reads in the inactive bank)
      - ±1 %, register model
    * - ``top_reset_ramp``, ``top_reset_regulate``, ``top_reset_apb``
      - Reset asserted part-way into a cycle during the ramp, during
@@ -292,25 +319,76 @@ overcurrent limit, as it should.
        register keeps the value from before it.
      - 18 wait states
    * - ``top_upset_voted``
-     - One copy each of the phase manager's voted ``u_demand``, ``u_mode``,
-       ``u_count`` and ``u_flags`` flipped during regulation at 24 A. Each
-       must agree with another copy of its register four cycles later, and
-       the phase manager's ``TMR_STATUS`` count must rise by one per upset.
-     - ±1 %, repaired
+     - One copy each of the phase manager's ``u_mode``, ``u_shed_dwell``,
+       ``u_skip_dwell``, ``u_skip_run``, ``u_demand``, ``u_count``,
+       ``u_join_duty`` and ``u_flags`` flipped during regulation at 24 A,
+       with the lockstep reference. Each copy must agree with another copy
+       of its register one cycle later, and only the phase manager's
+       ``TMR_STATUS`` nibble may rise, by one per upset.
+     - no output change, repaired in 1 cycle, ±1 %
+   * - ``top_upset_voted_seq_protect``, ``top_upset_voted_dpwm_balance``,
+       ``top_upset_voted_vloop_cfg``, ``top_upset_voted_transient_scrub``
+     - The same during regulation for every other voted register that the
+       specification lists: the sequencer's six, protection's three, the
+       DPWM master, offset sequencer, channel, guard and bias registers of
+       channel 2, balance's persistence count of channel 3, the voltage
+       loop's five, configuration's two, the transient path's four, the
+       scrub engine's two, and the role and ready timer of channel 0 and the
+       role of spare 7. The scrub walker sits behind a clock gate that runs
+       one cycle in eight, so it is given eight cycles to be repaired. The
+       specification gives the scrub engine no ``TMR_STATUS`` nibble, so its
+       two upsets are checked for repair and for no output change only.
+     - as above
    * - ``top_upset_voted_swap``
      - The same on ``u_demand``, ``u_count`` and the waking spare's
        ``g_chan[6].u_role`` and ``g_chan[6].u_timer``, while the spare wakes
-       for a channel that lost ready at 24 A. The spare must still cover
-       within 500 us.
+       for a channel that lost ready at 24 A, with the helper bound into the
+       phase manager. The spare must still cover within 500 us.
      - ±3 %, 500 us
+   * - ``top_upset_voted_swap_lockstep``, ``top_upset_voted_swap_small``
+     - Upsets while the spare wakes, with the lockstep reference: the top bit
+       of the waking spare's ready timer and role, the demand, ``N``, the
+       flags, the failed channel's role and the spare's DPWM channel and bias
+       registers. The small build loses channel 0 and wakes spare 3, the case
+       of finding R12.
+     - no output change, ±3 %, 500 us
+   * - ``top_upset_voted_hiccup``
+     - A hiccup forced by ten ADC samples at 690 mV (under ``OVUV.uv_mv``).
+       During the hiccup delay the sequencer's state, hiccup timer (top
+       bit), sample count and ramp value, protection's fault state and retry
+       count and its timers, and the loop mode are upset. The hiccup must
+       have counted one retry, must still last through the upsets, and the
+       rail must come back.
+     - no output change, ±1 % after the restart
    * - ``top_upset_voted_transient``
      - The transient path's ``u_state``, ``u_timer``, ``u_rearm`` and
        ``u_history`` during regulation, with its ``TMR_STATUS`` count
      - ±1 %, repaired
    * - ``top_upset_secded``
-     - A stored configuration word, checked after one scrub pass and by
-       ``STORE_STATUS.corrected``
-     - needs the word's path
+     - One bit in eight stored words during regulation: shadow ``DPWM`` and
+       ``HICCUP``, active ``CTRL``, ``PHASE`` and ``OVUV``, and coefficient
+       words in both banks, data and check bits. Each word must read back
+       corrected, be repaired by the scrub engine, and raise
+       ``STORE_STATUS.corrected`` by one.
+     - no output change, repaired within 4,096 cycles
+   * - ``top_upset_secded_swap``, ``top_upset_secded_hiccup``,
+       ``top_upset_secded_small``
+     - The same on three words each during a spare swap, during a hiccup
+       and in the small build (bank 1 active)
+     - as above
+   * - ``top_upset_sync``, ``top_upset_sync_swap``
+     - One flop of one copy of the voted synchronizers of ``stage_ready``
+       (channels 2 and 4) and ``drive_line`` during regulation, and of the
+       waking spare 6 and the idle spare 7 during a swap. The flop must
+       follow its input again within two cycles.
+     - no output change
+   * - ``top_upset_offset_table``, ``top_upset_offset_table_hiccup``
+     - Interleave offset table entries flipped in a low, a middle and the
+       top bit during regulation, and during a hiccup. Each entry must be
+       rewritten to its old value, and every pulse must stay in its bounds.
+       No entry is upset during a swap, because the swap itself rewrites the
+       table for the new ``N``.
+     - repaired within 4,096 cycles, ±1 %
    * - ``top_light_load``, ``top_light_load_aligned``
      - Shedding and pulse skipping enabled, 1 A. One phase switching, Vout
        inside the power-good window (±24 mV, the reset ``PGOOD.pg_window_mv``),
@@ -318,6 +396,76 @@ overcurrent limit, as it should.
        The stages take their current samples two cycles apart per channel,
        or all in the same cycle in the aligned test (``+isense_stagger=0``).
      - 15 %
+   * - ``top_log_telem``, ``top_log_telem_small``
+     - Telemetry cleared, a load step in a 200 us window, and every window
+       value against the plant's own measurement. Then an overtemperature of
+       one stage and a lost ready of another, read back from the fault log
+       through APB oldest first, each inside the timestamps read before the
+       fault and after its sticky bit. Last, one stored entry struck with a
+       single error and another with a double error: the first is repaired
+       within one scrub pass, the second is flagged in word 1 and logged as
+       STORE_DED of the log
+     - tolerances in the telemetry part, timestamps in order
+   * - ``top_ov_ccm``, ``top_ov_ccm_hold_timeout``, ``top_ov_ccm_small``
+     - Overvoltage in CCM regulation at 1 A per phase: a load of -80 A
+       (-45 A in the small build) for 10 us pushes the output over
+       ``OVUV.ov_mv``. The hold ends below the reference, or in the timeout
+       test a remaining -40 A keeps the output up until the hold times out.
+       ``PROT_STATUS.ov_hold`` is polled for the hold time. No phase may
+       turn on its high side during the hold, every phase current must stay
+       above the negative limit less one current-sample interval of
+       low-side slew (16 + 3 cycles at the highest output seen), and
+       ``FAULT_STATUS`` must show OV and HICCUP with
+       ``PROT_STATUS.retry_count`` at 1. The rail must come back.
+     - ``PROT_TIME.ov_hold_us`` plus the poll interval, ``OCP.neg_limit``
+   * - ``top_ov_skip``
+     - The same at 1 A in pulse skipping (skip and shedding on) with -15 A
+       for 30 us. The loop mode must read pulse skipping before the
+       overvoltage. START_FAIL is printed, since whether a channel counts as
+       switching depends on the skip pulses of the last two periods.
+     - as above
+   * - ``top_ov_prebias``
+     - A start into 0.95 V. Nothing may be driven, no OV hold may run, and
+       OV, HICCUP and START_FAIL must be logged with one retry counted.
+     - no drive
+   * - ``top_restart_zero``, ``top_restart_prebias``
+     - A hiccup forced by the ADC alone (UV), with 24 A or 1 A during the
+       hiccup delay, so the restart starts from 0 V or from about 0.5 V. The
+       restart must reach power-good with no fault status bit, no new
+       transient event (``IOUT_STATUS.transient_events``), no second hiccup,
+       phase currents inside the per-phase and negative limits (each plus
+       one current-sample interval of slew), and the pre-bias must not be
+       pulled down by more than 10 mV.
+     - ±1 % after the restart
+   * - ``top_interleave_n1``, ``top_interleave_n1_small``
+     - One active phase and no spare in both builds
+     - ±1 %
+   * - ``top_n_change``, ``top_n_change_small``
+     - ``PHASE.n_max`` written and committed while the rail runs, through
+       4, 5, 2, 8, 1, 3, 0 and 6 in the large build and 2, 1, 4, 3, 0 and 3
+       in the small one, at 1 A per phase. After 400 us the number of
+       switching phases and ``STATUS.n_active`` must equal the limit (0
+       counting as 1, and never above the active count), the offsets must
+       match k * PERIOD / N, and no pulse may break its bounds. The swing
+       during each change is printed.
+     - ±1 %, 1/16 count
+   * - ``top_ready_timeout``, ``top_ready_timeout_small``
+     - Channel 1 (channel 0 in the small build) loses ready at 4 A per phase
+       while the first spare's stage never raises ready. The spare must be
+       retired between ``PHASE.ready_timeout_us`` - 1 and
+       ``ready_timeout_us`` after its bias rose, with READY in
+       ``FAULT_STATUS``. In the large build the next spare must be biased
+       within a period and switch. In the small build no spare is left and
+       SPARE_EXHAUSTED must be logged, and the rail runs on two phases.
+     - ±3 % during, ±1 % after
+   * - ``top_hiccup_latch``
+     - Every start meets 0.95 V, with ``HICCUP.hiccup_delay_us`` at 200. Each
+       of the three hiccups must count one more retry and last between 200
+       and 201 us, the fourth request must latch the rail off with LATCHED
+       logged and ``irq`` high, and nothing may be driven for 400 us. The
+       host then clears the latch and ``FAULT_STATUS``, the retry count and
+       ``irq`` must drop, and the rail must start and regulate again.
+     - ±1 %
 
 Test plan
 ---------
@@ -349,11 +497,13 @@ design review to the test that measures it.
      - tested
    * - Every single upset repaired within one 4,096-cycle scrub pass, no
        pulse outside the bounds
-     - ``top_upset_voted``, ``top_upset_voted_transient``,
-       ``top_upset_secded``
-     - voted registers of the phase manager and the transient path tested;
-       the other units' voted registers and the SECDED words need their
-       paths in the specification
+     - ``top_upset_*``
+     - every voted register that the specification lists, during regulation,
+       and the phase manager, DPWM, sequencer and protection ones during a
+       swap or a hiccup; SECDED words of all three stores and offset table
+       entries in regulation, swap (not the table) and hiccup; synchronizer
+       flops of ready and the drive line. The scrub engine's own registers
+       have no ``TMR_STATUS`` nibble to check.
    * - ADC sample to duty update in at most 8 cycles
      - ``top_latency``
      - tested
@@ -367,8 +517,12 @@ design review to the test that measures it.
      - ``top_prebias_high``, ``top_prebias_high_heavy``
      - tested
    * - Upset in the phase manager during a spare swap
-     - ``top_upset_voted_swap``
-     - tested at 24 A
+     - ``top_upset_voted_swap``, ``top_upset_voted_swap_lockstep``,
+       ``top_upset_voted_swap_small``
+     - tested at 24 A, and at 12 A in the small build
+   * - Hiccup retry limit, latch-off and host clear
+     - ``top_hiccup_latch``
+     - tested
    * - Cold twin powering up while the owner is in hiccup
      - none
      - not yet tested, needs the second controller
@@ -379,17 +533,19 @@ design review to the test that measures it.
      - none
      - not yet tested, needs the second controller
    * - R3 reference step through the spike filter
-     - ``top_startup_*``, ``top_prebias_*``, ``top_reset_*``
-     - cold and pre-biased starts checked for no fault status bit; a
-       restart after a hiccup is not yet tested
+     - ``top_startup_*``, ``top_prebias_*``, ``top_reset_*``,
+       ``top_restart_zero``, ``top_restart_prebias``
+     - cold and pre-biased starts, and restarts after a hiccup from 0 V and
+       from about 0.5 V, checked for no fault status bit and no transient
+       event
    * - R4 pre-bias above target
      - ``top_prebias_*``
      - tested at 0.4 V and 0.86 V, light and heavy load
    * - R5 interleave offsets
-     - ``top_interleave_*``, ``top_startup_*``
-     - tested for N from 2 to 8 at period 192 and N = 7 at 160; N = 1 and
-       the runt check at a change of N (other than by a fault) are not yet
-       tested
+     - ``top_interleave_*``, ``top_startup_*``, ``top_n_change``,
+       ``top_n_change_small``
+     - tested for N from 1 to 8 at period 192 and N = 7 at 160, and for
+       run-time changes of ``n_max`` in both builds with no runt
    * - R6 commit atomicity
      - ``top_commit_atomic``
      - tested
@@ -404,16 +560,20 @@ design review to the test that measures it.
      - spare join and shedding covered; planned handover not yet tested
    * - R10 second fault during a swap
      - ``top_spare_swap_second_fault``, ``top_spare_swap_joining_fault``
-     - tested at 24 A. A waking spare whose ready never rose is retired by
-       the ready timeout, which no test covers yet.
+     - tested at 24 A. A waking spare whose ready never rises is retired
+       by the ready timeout and the next spare tried
+       (``top_ready_timeout``, ``top_ready_timeout_small``).
    * - R11 OV hold bound
-     - none
-     - not yet tested
+     - ``top_ov_ccm``, ``top_ov_ccm_hold_timeout``, ``top_ov_ccm_small``,
+       ``top_ov_skip``, ``top_ov_prebias``
+     - tested in CCM (hold ended below the reference and by its time
+       limit), in pulse skipping and during PREBIAS
    * - R12 unvoted counters
-     - ``top_upset_voted``, ``top_upset_voted_swap``
-     - the phase manager's demand, count and the spare's ready timer tested
-       during a swap; the hiccup, retry, dwell and heartbeat counters are
-       not yet tested
+     - ``top_upset_voted*``
+     - every listed voted counter in regulation, the spare's ready timer in
+       both builds during a swap, and the hiccup timer, retry count and
+       protection timers during a hiccup; the heartbeat and holdoff
+       counters wait for the cross-strap unit
 
 Results
 -------
@@ -441,7 +601,8 @@ the test class, and the others set its options:
    * - ``+test=NAME``
      - ``startup``, ``load_step``, ``latency``, ``interleave``,
        ``phase_fault``, ``spare_swap``, ``random``, ``reset``, ``commit``,
-       ``upset`` or ``light_load``
+       ``upset``, ``light_load``, ``ov``, ``restart``, ``n_change``,
+       ``ready_timeout`` or ``latch``
    * - ``+seed=N``
      - Seed of every random choice of the testbench
    * - ``+max_cycles=N``
@@ -472,6 +633,25 @@ the test class, and the others set its options:
    * - ``+upset_paths=N``, ``+upset_bit=N``, ``+upset_check_cycles=N``
      - Upset paths used, the bit flipped, and the cycles before the repair
        check
+   * - ``+upset_bit<n>=N``, ``+upset_unit<n>=N``, ``+upset_addr<n>=HEX``,
+       ``+upset_check_cycles<n>=N``, ``+upset_repair_max<n>=N``
+     - The same for path n alone, the ``TMR_STATUS`` nibble it must raise,
+       and the register address that reads the upset word back
+   * - ``+upset_repair_max=N``, ``+upset_clear_counts``
+     - Largest repair time in cycles, and ``CMD.clear_counters`` before each
+       upset
+   * - ``+upset_phase=WHEN``, ``+upset_gap_us=N``
+     - ``regulate``, ``swap`` or ``hiccup``, and the time between upsets
+   * - ``+define+TK_LOCKSTEP``
+     - Build the lockstep reference controller beside ``dut``
+   * - ``+ov_case=WHERE``, ``+ov_load_a=X``, ``+ov_pulse_us=X``,
+       ``+ov_tail_a=X``
+     - ``ccm``, ``skip`` or ``prebias``, and the negative load that pushes
+       the output up, its time and the load that follows it
+   * - ``+restart_from=WHERE``
+     - ``zero`` or ``prebias``
+   * - ``+hiccup_delay_us=N``
+     - Hiccup delay of ``latch``, 200 us by default
 
 The testbench also builds under Verilator 5 with ``--timing``, which is how
 line and branch coverage are measured.

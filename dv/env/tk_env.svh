@@ -26,7 +26,7 @@ class tk_env;
   // Gated-group enable counts
   bit gate_counting;
   longint unsigned gate_cycles;
-  longint unsigned gate_high[3];
+  longint unsigned gate_high[4];
 
   bit prev_bias[MAX_CH];
   bit prev_drive_oe;
@@ -146,6 +146,7 @@ class tk_env;
       if (rif.vloop_gate_en === 1'b1) gate_high[0]++;
       if (rif.bal_gate_en === 1'b1) gate_high[1]++;
       if (rif.scrub_gate_en === 1'b1) gate_high[2]++;
+      if (rif.telem_gate_en === 1'b1) gate_high[3]++;
     end
     cycle++;
   endfunction

@@ -46,6 +46,7 @@ interface tk_rail_if (
   logic vloop_gate_en;
   logic bal_gate_en;
   logic scrub_gate_en;
+  logic telem_gate_en;
 
   // Upset requests to the force helper
   logic upset_req;
@@ -53,4 +54,10 @@ interface tk_rail_if (
   int unsigned upset_bit;
   logic upset_done;
   logic upset_ok;
+  int unsigned upset_bit_used;
+  int unsigned upset_repair_cycles;
+
+  // Lockstep reference controller, present when the testbench is built with TK_LOCKSTEP
+  logic lockstep_on;
+  int unsigned lockstep_mismatches;
 endinterface

@@ -62,21 +62,39 @@ class tk_reg_model;
     return offset >= 0 && bank < COEF_BANKS && word < COEF_WORDS;
   endfunction
 
-  // Addresses that answer PSLVERR whatever the access: unmapped, the channel status of missing
-  // channels, telemetry and the fault log, which are not built yet
-  function bit is_error_window(apb_addr_t addr);
-    if (addr >= 12'h0a0 && addr <= 12'h0bf) return 1'b1;
-    if (addr >= ADDR_CHAN_BASE && addr < ADDR_ACTIVE_BASE)
-      return (addr - ADDR_CHAN_BASE) / 4 >= num_ch;
-    if (addr >= 12'h1a0 && addr <= 12'h1ff) return 1'b1;
-    if (addr >= 12'h220 && addr <= 12'h23f) return 1'b1;
-    return addr >= 12'h260;
+  // Fault log slots of the build: 64 with eight channels, 16 with four
+  function int unsigned log_depth();
+    return num_ch == SMALL_NUM_CH ? SMALL_LOG_DEPTH : LARGE_LOG_DEPTH;
   endfunction
 
-  // Global registers and channel status that only the host may read
+  // Addresses that answer PSLVERR whatever the access: unmapped, the channel status of missing
+  // channels and the log slots past the build's depth
+  function bit is_error_window(apb_addr_t addr);
+    if (addr >= 12'h0a4 && addr <= 12'h0bf) return 1'b1;
+    if (addr >= ADDR_CHAN_BASE && addr < ADDR_ACTIVE_BASE)
+      return (addr - ADDR_CHAN_BASE) / 4 >= num_ch;
+    if (addr >= 12'h1a4 && addr <= 12'h1ff) return 1'b1;
+    if (addr >= 12'h220 && addr <= 12'h23f) return 1'b1;
+    if (addr >= 12'h260 && addr <= 12'h2ff) return 1'b1;
+    if (addr >= 12'h380 && addr <= 12'h3ff) return 1'b1;
+    if (addr >= ADDR_LOG_BASE && addr < ADDR_LOG_STATUS)
+      return (addr - ADDR_LOG_BASE) / 8 >= log_depth();
+    return addr > ADDR_LOG_STATUS;
+  endfunction
+
+  static function bit is_telemetry(apb_addr_t addr);
+    return addr >= ADDR_TELEM_BASE && addr <= 12'h37c;
+  endfunction
+
+  static function bit is_log(apb_addr_t addr);
+    return addr >= ADDR_LOG_BASE && addr <= ADDR_LOG_STATUS;
+  endfunction
+
+  // Status registers, telemetry and the fault log, which only the host may read
   function bit is_read_only(apb_addr_t addr);
     if (addr <= 12'h03c)
       return addr != ADDR_COMMIT && addr != ADDR_CMD && addr != ADDR_FAULT_STATUS;
+    if (is_telemetry(addr) || is_log(addr)) return 1'b1;
     return addr >= ADDR_CHAN_BASE && addr < ADDR_ACTIVE_BASE;
   endfunction
 

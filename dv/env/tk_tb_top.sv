@@ -96,6 +96,97 @@ module tk_tb_top;
   assign rail_if.vloop_gate_en = dut.vloop_gate_en;
   assign rail_if.bal_gate_en = dut.bal_gate_en;
   assign rail_if.scrub_gate_en = dut.scrub_gate_en;
+  assign rail_if.telem_gate_en = dut.telem_gate_en;
+
+`ifdef TK_LOCKSTEP
+  // Reference controller in lockstep on the same inputs. It is never upset, so any difference at its
+  // outputs is caused by an upset in dut.
+  logic [NUM_CH-1:0] ref_stage_pwm;
+  logic [NUM_CH-1:0] ref_stage_pwm_en;
+  logic [NUM_CH-1:0] ref_stage_bias_en;
+  logic [31:0] ref_prdata;
+  logic ref_pready;
+  logic ref_pslverr;
+  ref_mv_t ref_adc_ref_code;
+  logic ref_drive_oe;
+  logic ref_drive_claim;
+  logic ref_xs_tx;
+  logic ref_pgood;
+  logic ref_irq;
+
+  tk_dpc_top #(
+      .NUM_CH(NUM_CH),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) dut_ref (
+      .clk(clk),
+      .rst_n(rail_if.rst_n),
+      .psel(apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite(apb_if.pwrite),
+      .paddr(apb_if.paddr),
+      .pwdata(apb_if.pwdata),
+      .pstrb(apb_if.pstrb),
+      .pprot(apb_if.pprot),
+      .prdata(ref_prdata),
+      .pready(ref_pready),
+      .pslverr(ref_pslverr),
+      .adc_valid(rail_if.adc_valid),
+      .adc_error(rail_if.adc_error),
+      .adc_ref_code(ref_adc_ref_code),
+      .stage_pwm(ref_stage_pwm),
+      .stage_pwm_en(ref_stage_pwm_en),
+      .stage_bias_en(ref_stage_bias_en),
+      .stage_ready(rail_if.stage_ready[NUM_CH-1:0]),
+      .stage_isense_valid(rail_if.stage_isense_valid[NUM_CH-1:0]),
+      .stage_isense(stage_isense),
+      .stage_temp_valid(rail_if.stage_temp_valid[NUM_CH-1:0]),
+      .stage_temp(stage_temp),
+      .drive_oe(ref_drive_oe),
+      .drive_claim(ref_drive_claim),
+      .drive_line(rail_if.drive_line),
+      .ctrl_id(rail_if.ctrl_id),
+      .xs_tx(ref_xs_tx),
+      .xs_rx(rail_if.xs_rx),
+      .rail_en(rail_if.rail_en),
+      .trk_valid(rail_if.trk_valid),
+      .trk_code(rail_if.trk_code),
+      .pgood(ref_pgood),
+      .irq(ref_irq)
+  );
+
+  // Read data of the status registers that count upsets (FAULT_STATUS, FAULT_RAW, STORE_STATUS and
+  // TMR_STATUS) is allowed to differ. Every other output must match in every cycle.
+  function automatic bit counts_upsets(logic [11:0] addr);
+    return addr[11:2] >= 10'(ADDR_FAULT_STATUS >> 2) && addr[11:2] <= 10'(ADDR_TMR_STATUS >> 2);
+  endfunction
+
+  initial begin
+    rail_if.lockstep_on = 1'b1;
+    rail_if.lockstep_mismatches = 0;
+  end
+
+  always @(negedge clk) begin
+    string diff;
+    diff = "";
+    if (stage_pwm !== ref_stage_pwm || stage_pwm_en !== ref_stage_pwm_en) diff = {diff, " stage_pwm"};
+    if (stage_bias_en !== ref_stage_bias_en) diff = {diff, " stage_bias_en"};
+    if (rail_if.adc_ref_code !== ref_adc_ref_code) diff = {diff, " adc_ref_code"};
+    if (rail_if.drive_oe !== ref_drive_oe || rail_if.drive_claim !== ref_drive_claim) diff = {diff, " drive"};
+    if (rail_if.xs_tx !== ref_xs_tx) diff = {diff, " xs_tx"};
+    if (rail_if.pgood !== ref_pgood || rail_if.irq !== ref_irq) diff = {diff, " pgood_irq"};
+    if (apb_if.pready !== ref_pready || apb_if.pslverr !== ref_pslverr) diff = {diff, " pready"};
+    if (apb_if.psel === 1'b1 && apb_if.penable === 1'b1 && apb_if.pready === 1'b1 &&
+        !counts_upsets(apb_if.paddr) && apb_if.prdata !== ref_prdata) begin
+      diff = {diff, $sformatf(" prdata at 0x%03h", apb_if.paddr)};
+    end
+    if (diff != "") begin
+      rail_if.lockstep_mismatches++;
+      if (rail_if.lockstep_mismatches <= 8) $display("[%0t] LOCKSTEP outputs differ:%s", $time, diff);
+    end
+  end
+`else
+  initial rail_if.lockstep_on = 1'b0;
+`endif
 
   // With TK_UPSET_SCOPE the helper is bound into that unit instead
 `ifndef TK_UPSET_SCOPE
@@ -122,6 +213,11 @@ module tk_tb_top;
     case (test_name)
       "startup": begin
         tk_test_startup t;
+        t = new(env);
+        test = t;
+      end
+      "log_telem": begin
+        tk_test_log_telem t;
         t = new(env);
         test = t;
       end
@@ -172,6 +268,31 @@ module tk_tb_top;
       end
       "light_load": begin
         tk_test_light_load t;
+        t = new(env);
+        test = t;
+      end
+      "ov": begin
+        tk_test_ov t;
+        t = new(env);
+        test = t;
+      end
+      "restart": begin
+        tk_test_restart t;
+        t = new(env);
+        test = t;
+      end
+      "n_change": begin
+        tk_test_n_change t;
+        t = new(env);
+        test = t;
+      end
+      "ready_timeout": begin
+        tk_test_ready_timeout t;
+        t = new(env);
+        test = t;
+      end
+      "latch": begin
+        tk_test_latch t;
         t = new(env);
         test = t;
       end

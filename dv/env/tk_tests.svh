@@ -636,12 +636,12 @@ class tk_test_random extends tk_test;
     apb_addr_t addr;
     apb_addr_t unmapped[6][2];
     unmapped = '{
-        '{12'h0a0, 12'h0bf},
-        '{12'h1a0, 12'h1ff},
+        '{12'h0a4, 12'h0bf},
+        '{12'h1a4, 12'h1ff},
         '{12'h220, 12'h23f},
-        '{12'h260, 12'h3ff},
-        '{12'h400, 12'h6fc},
-        '{12'h700, 12'hffc}
+        '{12'h260, 12'h2ff},
+        '{12'h380, 12'h3ff},
+        '{12'h604, 12'hffc}
     };
     while (traffic_on) begin
       idx = $urandom_range(CFG_REGS - 1, 0);
@@ -907,36 +907,85 @@ class tk_test_commit extends tk_test;
 
 endclass
 
-// Single upsets in voted registers and SECDED words
+// Single upsets in voted registers, SECDED words and the offset table
 class tk_test_upset extends tk_test;
+
+  // TMR_STATUS has no nibble for this unit index
+  localparam int unsigned NO_UNIT = TMR_UNITS;
 
   function new(tk_env env);
     super.new(env, "upset");
   endfunction
+
+  // Per-path plusarg with a common fallback
+  function int unsigned path_arg(string name, int unsigned index, int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs($sformatf("%s%0d=%%d", name, index), value)) return value;
+    if ($value$plusargs($sformatf("%s=%%d", name), value)) return value;
+    return fallback;
+  endfunction
+
+  // Register address of a stored word, in hex
+  function int unsigned path_addr(int unsigned index);
+    int unsigned value;
+    if ($value$plusargs($sformatf("upset_addr%0d=%%h", index), value)) return value;
+    return 0;
+  endfunction
+
+  // A hiccup forced by ten samples at 690 mV, under the UV threshold and inside the spike threshold
+  task force_hiccup(output longint unsigned hiccup_cycle);
+    logic [31:0] status;
+    longint unsigned start;
+    for (int i = 0; i < 10; i++) env.adc.forced_codes.push_back(adc_err_t'(55));
+    start = env.cycle;
+    do begin
+      env.apb.read(ADDR_STATUS, status);
+    end while (status[7:5] != 3'(SEQ_HICCUP) && env.cycle - start < 200 * CLK_PER_US);
+    hiccup_cycle = env.cycle;
+    sb.check(status[7:5] == 3'(SEQ_HICCUP), "hiccup_forced", $sformatf("STATUS 0x%08h", status));
+  endtask
+
+  // Counters cleared by CMD.clear_counters, so no nibble is near saturation
+  task clear_counts();
+    bit err;
+    env.apb.write(ADDR_CMD, 32'h4, 4'hf, err);
+    env.wait_cycles(4);
+  endtask
 
   virtual task run();
     real took_us;
     int unsigned paths;
     int unsigned bit_index;
     int unsigned unit;
-    bit voted;
+    int unsigned readback;
+    int unsigned repair_max;
+    int unsigned gap_us;
+    int unsigned fault_channel;
     bit stored;
+    bit clear;
+    bit swap;
+    bit hiccup;
+    string phase;
     logic [31:0] tmr_before;
     logic [31:0] tmr_after;
     logic [31:0] store_before;
     logic [31:0] store_after;
-    bit swap;
+    logic [31:0] data;
+    logic [31:0] expected_tmr;
     real band;
     longint unsigned fault_cycle;
     if (!$value$plusargs("upset_paths=%d", paths)) paths = 0;
-    if (!$value$plusargs("upset_bit=%d", bit_index)) bit_index = 0;
-
-    // A voted copy raises its unit's TMR_STATUS count, a scrubbed word STORE_STATUS.corrected
-    voted  = $value$plusargs("upset_unit=%d", unit);
+    if (!$value$plusargs("upset_phase=%s", phase)) phase = $test$plusargs("upset_swap") ? "swap" : "regulate";
+    if (!$value$plusargs("fault_ch=%d", fault_channel)) fault_channel = 1;
     stored = $test$plusargs("upset_store");
-    swap   = $test$plusargs("upset_swap");
+    clear  = $test$plusargs("upset_clear_counts");
+    swap   = phase == "swap";
+    hiccup = phase == "hiccup";
     band   = swap ? 0.03 : 0.01;
+    if (!$value$plusargs("upset_gap_us=%d", gap_us)) gap_us = swap ? 1 : 20;
     sb.check(paths > 0, "upset_paths_given", "no upset path was given to the test");
+    $display("UPSET phase %s, %0d paths, lockstep reference %0s", phase, paths,
+             env.rif.lockstep_on === 1'b1 ? "on" : "off");
     env.wait_us(2.0);
     start_rail();
     wait_pgood(2000.0, took_us);
@@ -946,39 +995,65 @@ class tk_test_upset extends tk_test;
 
     // Upsets while a spare wakes for a phase that lost ready
     if (swap) begin
-      env.stages.inject(1, STAGE_FAULT_READY_LOST);
+      env.stages.inject(fault_channel, STAGE_FAULT_READY_LOST);
       fault_cycle = env.cycle;
       while (env.rif.pad_bias_en[active_count] !== 1'b1 && env.cycle - fault_cycle < 100 * CLK_PER_US) begin
         env.wait_cycles(1);
       end
       sb.check(env.rif.pad_bias_en[active_count] === 1'b1, "swap_started",
                "first spare never biased");
-      env.retired[1] = 1'b1;
+      env.retired[fault_channel] = 1'b1;
       env.pulses.clear_counts();
     end
+
+    // Upsets in the hiccup delay after an undervoltage
+    if (hiccup) begin
+      force_hiccup(fault_cycle);
+      env.apb.read(ADDR_PROT_STATUS, data);
+      sb.measure_band("hiccup_retry_count", real'(data[3:0]), 1.0, 1.0, "count");
+    end
+
     for (int i = 0; i < paths; i++) begin
+      bit_index = path_arg("upset_bit", i, 0);
+      unit = path_arg("upset_unit", i, NO_UNIT);
+      readback = path_addr(i);
+      repair_max = path_arg("upset_repair_max", i, 4096);
+      if (clear) clear_counts();
       env.apb.read(ADDR_TMR_STATUS, tmr_before);
       env.apb.read(ADDR_STORE_STATUS, store_before);
       env.rif.upset_index = i;
       env.rif.upset_bit   = bit_index;
       env.rif.upset_req   = 1'b1;
+
+      // A stored word reads back corrected while the flipped bit is still in it
+      if (readback != 0) begin
+        env.wait_cycles(8);
+        env.apb.read(apb_addr_t'(readback), data);
+      end
       @(posedge env.rif.upset_done);
       env.rif.upset_req = 1'b0;
       sb.check(env.rif.upset_ok === 1'b1, $sformatf("upset%0d_repaired", i),
                "upset not masked or not repaired");
+      sb.measure_max($sformatf("upset%0d_bit%0d_repair_cycles", i, env.rif.upset_bit_used),
+                     env.rif.upset_ok === 1'b1 ? real'(env.rif.upset_repair_cycles) : 1.0e9,
+                     real'(repair_max), "cycles");
+      if (readback != 0) env.apb.read(apb_addr_t'(readback), data);
       env.apb.read(ADDR_TMR_STATUS, tmr_after);
       env.apb.read(ADDR_STORE_STATUS, store_after);
-      if (voted) begin
-        sb.check(tmr_after[4*unit+:4] == tmr_before[4*unit+:4] + 4'd1, $sformatf(
-                 "upset%0d_tmr_count", i), $sformatf(
-                 "TMR_STATUS 0x%08h before, 0x%08h after", tmr_before, tmr_after));
+      if (unit < NO_UNIT) begin
+        expected_tmr = tmr_before;
+        expected_tmr[4*unit+:4] = tmr_before[4*unit+:4] == 4'hf ? 4'hf : tmr_before[4*unit+:4] + 4'd1;
+        sb.check(tmr_after == expected_tmr, $sformatf("upset%0d_tmr_count", i), $sformatf(
+                 "TMR_STATUS 0x%08h before, 0x%08h after, expected 0x%08h", tmr_before, tmr_after,
+                 expected_tmr));
+      end else if (!stored) begin
+        sb.info($sformatf("upset%0d_tmr_status_change", i), real'(tmr_after != tmr_before), "flag");
       end
       if (stored) begin
-        sb.check(store_after[15:0] == store_before[15:0] + 16'd1, $sformatf(
-                 "upset%0d_corrected_count", i), $sformatf(
-                 "STORE_STATUS 0x%08h before, 0x%08h after", store_before, store_after));
+        sb.check(store_after == store_before + 32'd1, $sformatf("upset%0d_corrected_count", i),
+                 $sformatf("STORE_STATUS 0x%08h before, 0x%08h after", store_before, store_after));
       end
-      env.wait_us(swap ? 1.0 : 20.0);
+      env.wait_us(real'(gap_us));
     end
     if (swap) begin
       while (env.pulses.pulses[active_count] < 16 && env.cycle - fault_cycle < 500 * CLK_PER_US)
@@ -989,10 +1064,23 @@ class tk_test_upset extends tk_test;
                      500.0, "us");
       env.wait_us(50.0);
     end
-    sb.measure_band("upset_vout_min_mv", env.vmon.window_min_v * 1000.0, (target_v - band_v(band
-                    )) * 1000.0, (target_v + band_v(band)) * 1000.0, "mV");
-    sb.measure_band("upset_vout_max_mv", env.vmon.window_max_v * 1000.0, (target_v - band_v(band
-                    )) * 1000.0, (target_v + band_v(band)) * 1000.0, "mV");
+    if (hiccup) begin
+      env.apb.read(ADDR_STATUS, data);
+      sb.check(data[7:5] == 3'(SEQ_HICCUP), "upsets_inside_hiccup", $sformatf(
+               "the hiccup ended before the last upset, STATUS 0x%08h", data));
+      wait_pgood(3000.0, took_us);
+      sb.info("hiccup_to_pgood_us", real'(env.cycle - fault_cycle) / real'(CLK_PER_US), "us");
+      measure_regulation("after_hiccup", 100.0, 20.0, 0.01);
+    end else begin
+      sb.measure_band("upset_vout_min_mv", env.vmon.window_min_v * 1000.0, (target_v - band_v(band
+                      )) * 1000.0, (target_v + band_v(band)) * 1000.0, "mV");
+      sb.measure_band("upset_vout_max_mv", env.vmon.window_max_v * 1000.0, (target_v - band_v(band
+                      )) * 1000.0, (target_v + band_v(band)) * 1000.0, "mV");
+    end
+    if (env.rif.lockstep_on === 1'b1) begin
+      sb.measure_max("lockstep_output_mismatch_cycles", real'(env.rif.lockstep_mismatches), 0.0,
+                     "cycles");
+    end
     check_pins("upset");
   endtask
 
@@ -1027,6 +1115,8 @@ class tk_test_light_load extends tk_test;
     sb.measure_max("bal_gate_en_pct", 100.0 * real'(env.gate_high[1]) / real'(env.gate_cycles),
                    15.0, "%");
     sb.measure_max("scrub_gate_en_pct", 100.0 * real'(env.gate_high[2]) / real'(env.gate_cycles),
+                   15.0, "%");
+    sb.measure_max("telem_gate_en_pct", 100.0 * real'(env.gate_high[3]) / real'(env.gate_cycles),
                    15.0, "%");
     check_pins("light_load");
   endtask

@@ -7,113 +7,290 @@ module tk_upset (
 
   // Each path comes from TK_UPSET_PATH<n>. It is forced after a falling edge and released before the
   // rising edge, so the flipped value stays until the path is next written, as an upset would. Without a
-  // TK_UPSET_REF<n> to agree with, the path must return to its old value, as a scrubbed word does.
+  // TK_UPSET_REF<n> to agree with, the path must return to its old value, as a scrubbed word does. A bit
+  // index past the top of the path flips its top bit.
   int unsigned check_cycles;
 
   initial begin
     if (!$value$plusargs("upset_check_cycles=%d", check_cycles)) check_cycles = 4096 + 256;
   end
 
+  // A path may watch longer than the others, for example a register behind a clock gate
+  function automatic int unsigned path_check_cycles(int unsigned index);
+    int unsigned cycles;
+    if ($value$plusargs($sformatf("upset_check_cycles%0d=%%d", index), cycles)) return cycles;
+    return check_cycles;
+  endfunction
+
+  // First cycle after the upset from which the path stays repaired, 0 while it is not
+  function automatic int unsigned repair_mark(bit equal, int unsigned cycle, int unsigned mark);
+    if (!equal) return 0;
+    return mark == 0 ? cycle : mark;
+  endfunction
+
 `ifdef TK_UPSET_PATH0
   logic [1023:0] forced_0;
 
-  task automatic inject_0(int unsigned bit_index, output bit repaired);
+  task automatic inject_0(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
     logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH0)) bit_index = $bits(`TK_UPSET_PATH0) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
     original = 1024'(`TK_UPSET_PATH0);
     forced_0 = original ^ (1024'(1) << bit_index);
-    @(negedge rif.clk);
     force `TK_UPSET_PATH0 = forced_0;
     #3ns;
     release `TK_UPSET_PATH0;
-    repeat (check_cycles) @(negedge rif.clk);
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(0); c++) begin
+      @(negedge rif.clk);
 `ifdef TK_UPSET_REF0
-    repaired = 1024'(`TK_UPSET_PATH0) == 1024'(`TK_UPSET_REF0);
+      equal = 1024'(`TK_UPSET_PATH0) == 1024'(`TK_UPSET_REF0);
 `else
-    repaired = 1024'(`TK_UPSET_PATH0) == original;
+      equal = 1024'(`TK_UPSET_PATH0) == original;
 `endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
   endtask
 `endif
+
 `ifdef TK_UPSET_PATH1
   logic [1023:0] forced_1;
 
-  task automatic inject_1(int unsigned bit_index, output bit repaired);
+  task automatic inject_1(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
     logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH1)) bit_index = $bits(`TK_UPSET_PATH1) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
     original = 1024'(`TK_UPSET_PATH1);
     forced_1 = original ^ (1024'(1) << bit_index);
-    @(negedge rif.clk);
     force `TK_UPSET_PATH1 = forced_1;
     #3ns;
     release `TK_UPSET_PATH1;
-    repeat (check_cycles) @(negedge rif.clk);
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(1); c++) begin
+      @(negedge rif.clk);
 `ifdef TK_UPSET_REF1
-    repaired = 1024'(`TK_UPSET_PATH1) == 1024'(`TK_UPSET_REF1);
+      equal = 1024'(`TK_UPSET_PATH1) == 1024'(`TK_UPSET_REF1);
 `else
-    repaired = 1024'(`TK_UPSET_PATH1) == original;
+      equal = 1024'(`TK_UPSET_PATH1) == original;
 `endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
   endtask
 `endif
+
 `ifdef TK_UPSET_PATH2
   logic [1023:0] forced_2;
 
-  task automatic inject_2(int unsigned bit_index, output bit repaired);
+  task automatic inject_2(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
     logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH2)) bit_index = $bits(`TK_UPSET_PATH2) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
     original = 1024'(`TK_UPSET_PATH2);
     forced_2 = original ^ (1024'(1) << bit_index);
-    @(negedge rif.clk);
     force `TK_UPSET_PATH2 = forced_2;
     #3ns;
     release `TK_UPSET_PATH2;
-    repeat (check_cycles) @(negedge rif.clk);
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(2); c++) begin
+      @(negedge rif.clk);
 `ifdef TK_UPSET_REF2
-    repaired = 1024'(`TK_UPSET_PATH2) == 1024'(`TK_UPSET_REF2);
+      equal = 1024'(`TK_UPSET_PATH2) == 1024'(`TK_UPSET_REF2);
 `else
-    repaired = 1024'(`TK_UPSET_PATH2) == original;
+      equal = 1024'(`TK_UPSET_PATH2) == original;
 `endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
   endtask
 `endif
+
 `ifdef TK_UPSET_PATH3
   logic [1023:0] forced_3;
 
-  task automatic inject_3(int unsigned bit_index, output bit repaired);
+  task automatic inject_3(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
     logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH3)) bit_index = $bits(`TK_UPSET_PATH3) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
     original = 1024'(`TK_UPSET_PATH3);
     forced_3 = original ^ (1024'(1) << bit_index);
-    @(negedge rif.clk);
     force `TK_UPSET_PATH3 = forced_3;
     #3ns;
     release `TK_UPSET_PATH3;
-    repeat (check_cycles) @(negedge rif.clk);
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(3); c++) begin
+      @(negedge rif.clk);
 `ifdef TK_UPSET_REF3
-    repaired = 1024'(`TK_UPSET_PATH3) == 1024'(`TK_UPSET_REF3);
+      equal = 1024'(`TK_UPSET_PATH3) == 1024'(`TK_UPSET_REF3);
 `else
-    repaired = 1024'(`TK_UPSET_PATH3) == original;
+      equal = 1024'(`TK_UPSET_PATH3) == original;
 `endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
+  endtask
+`endif
+
+`ifdef TK_UPSET_PATH4
+  logic [1023:0] forced_4;
+
+  task automatic inject_4(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
+    logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH4)) bit_index = $bits(`TK_UPSET_PATH4) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
+    original = 1024'(`TK_UPSET_PATH4);
+    forced_4 = original ^ (1024'(1) << bit_index);
+    force `TK_UPSET_PATH4 = forced_4;
+    #3ns;
+    release `TK_UPSET_PATH4;
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(4); c++) begin
+      @(negedge rif.clk);
+`ifdef TK_UPSET_REF4
+      equal = 1024'(`TK_UPSET_PATH4) == 1024'(`TK_UPSET_REF4);
+`else
+      equal = 1024'(`TK_UPSET_PATH4) == original;
+`endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
+  endtask
+`endif
+
+`ifdef TK_UPSET_PATH5
+  logic [1023:0] forced_5;
+
+  task automatic inject_5(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
+    logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH5)) bit_index = $bits(`TK_UPSET_PATH5) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
+    original = 1024'(`TK_UPSET_PATH5);
+    forced_5 = original ^ (1024'(1) << bit_index);
+    force `TK_UPSET_PATH5 = forced_5;
+    #3ns;
+    release `TK_UPSET_PATH5;
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(5); c++) begin
+      @(negedge rif.clk);
+`ifdef TK_UPSET_REF5
+      equal = 1024'(`TK_UPSET_PATH5) == 1024'(`TK_UPSET_REF5);
+`else
+      equal = 1024'(`TK_UPSET_PATH5) == original;
+`endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
+  endtask
+`endif
+
+`ifdef TK_UPSET_PATH6
+  logic [1023:0] forced_6;
+
+  task automatic inject_6(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
+    logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH6)) bit_index = $bits(`TK_UPSET_PATH6) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
+    original = 1024'(`TK_UPSET_PATH6);
+    forced_6 = original ^ (1024'(1) << bit_index);
+    force `TK_UPSET_PATH6 = forced_6;
+    #3ns;
+    release `TK_UPSET_PATH6;
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(6); c++) begin
+      @(negedge rif.clk);
+`ifdef TK_UPSET_REF6
+      equal = 1024'(`TK_UPSET_PATH6) == 1024'(`TK_UPSET_REF6);
+`else
+      equal = 1024'(`TK_UPSET_PATH6) == original;
+`endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
+  endtask
+`endif
+
+`ifdef TK_UPSET_PATH7
+  logic [1023:0] forced_7;
+
+  task automatic inject_7(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
+    logic [1023:0] original;
+    bit equal;
+    if (bit_index >= $bits(`TK_UPSET_PATH7)) bit_index = $bits(`TK_UPSET_PATH7) - 1;
+    rif.upset_bit_used = bit_index;
+    @(negedge rif.clk);
+    original = 1024'(`TK_UPSET_PATH7);
+    forced_7 = original ^ (1024'(1) << bit_index);
+    force `TK_UPSET_PATH7 = forced_7;
+    #3ns;
+    release `TK_UPSET_PATH7;
+    repair_cycle = 0;
+    for (int unsigned c = 1; c <= path_check_cycles(7); c++) begin
+      @(negedge rif.clk);
+`ifdef TK_UPSET_REF7
+      equal = 1024'(`TK_UPSET_PATH7) == 1024'(`TK_UPSET_REF7);
+`else
+      equal = 1024'(`TK_UPSET_PATH7) == original;
+`endif
+      repair_cycle = repair_mark(equal, c, repair_cycle);
+    end
+    repaired = repair_cycle != 0;
   endtask
 `endif
 
   initial begin
     bit repaired;
+    int unsigned repair_cycle;
     rif.upset_done = 1'b0;
     rif.upset_ok   = 1'b0;
+    rif.upset_repair_cycles = 0;
     forever begin
       @(posedge rif.upset_req);
       repaired = 1'b0;
+      repair_cycle = 0;
       case (rif.upset_index)
 `ifdef TK_UPSET_PATH0
-        0: inject_0(rif.upset_bit, repaired);
+        0: inject_0(rif.upset_bit, repaired, repair_cycle);
 `endif
 `ifdef TK_UPSET_PATH1
-        1: inject_1(rif.upset_bit, repaired);
+        1: inject_1(rif.upset_bit, repaired, repair_cycle);
 `endif
 `ifdef TK_UPSET_PATH2
-        2: inject_2(rif.upset_bit, repaired);
+        2: inject_2(rif.upset_bit, repaired, repair_cycle);
 `endif
 `ifdef TK_UPSET_PATH3
-        3: inject_3(rif.upset_bit, repaired);
+        3: inject_3(rif.upset_bit, repaired, repair_cycle);
+`endif
+`ifdef TK_UPSET_PATH4
+        4: inject_4(rif.upset_bit, repaired, repair_cycle);
+`endif
+`ifdef TK_UPSET_PATH5
+        5: inject_5(rif.upset_bit, repaired, repair_cycle);
+`endif
+`ifdef TK_UPSET_PATH6
+        6: inject_6(rif.upset_bit, repaired, repair_cycle);
+`endif
+`ifdef TK_UPSET_PATH7
+        7: inject_7(rif.upset_bit, repaired, repair_cycle);
 `endif
         default: $display("[%0t] upset: no path %0d in this build", $time, rif.upset_index);
       endcase
-      rif.upset_ok   = repaired;
+      rif.upset_ok = repaired;
+      rif.upset_repair_cycles = repair_cycle;
       rif.upset_done = 1'b1;
       @(negedge rif.clk);
       rif.upset_done = 1'b0;

@@ -1,5 +1,6 @@
 -F ../../rtl/tk_dpc.f
 +incdir+../env
++incdir+.
 ../env/tk_apb_if.sv
 ../env/tk_rail_if.sv
 ../env/tk_tb_pkg.sv
@@ -7,4 +8,9 @@
 ../env/tk_upset_bind.sv
 ../sva/tk_top_checker.sv
 ../sva/tk_top_checker_bind.sv
+../sva/tk_protect_log_checker.sv
+../sva/tk_protect_log_bind.sv
+../sva/tk_telemetry_checker.sv
+../sva/tk_telemetry_bind.sv
+tk_log_strike.sv
 ../env/tk_tb_top.sv
