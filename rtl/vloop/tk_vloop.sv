@@ -53,6 +53,7 @@ module tk_vloop
 
   // Schedule
   logic [3:0] sched_comp_step;
+  operand_sel_t sched_comp_sel_q;
   logic sched_comp_admit;
   logic sched_comp_commit;
   logic sched_clamp_emit;
@@ -78,6 +79,7 @@ module tk_vloop
       .vloop_cfg_coef_rd(vloop_cfg_coef_rd),
       .vloop_cfg_coef_addr(vloop_cfg_coef_addr),
       .sched_comp_step(sched_comp_step),
+      .sched_comp_sel_q(sched_comp_sel_q),
       .sched_comp_admit(sched_comp_admit),
       .sched_comp_commit(sched_comp_commit),
       .sched_clamp_emit(sched_clamp_emit),
@@ -124,6 +126,7 @@ module tk_vloop
       .gclk(gclk),
       .rst_n(rst_n),
       .sched_comp_step(sched_comp_step),
+      .sched_comp_sel_q(sched_comp_sel_q),
       .sched_comp_commit(sched_comp_commit),
       .sched_comp_avp_product(sched_comp_avp_product),
       .sched_comp_preload_q(sched_comp_preload_q),

@@ -13,6 +13,7 @@ module tk_vloop_comp
     input logic gclk,
     input logic rst_n,
     input logic [3:0] sched_comp_step,
+    input operand_sel_t sched_comp_sel_q,
     input logic sched_comp_commit,
     input logic sched_comp_avp_product,
     input duty_preload_t sched_comp_preload_q,
@@ -80,9 +81,9 @@ module tk_vloop_comp
   assign error_operand = operand_t'(avp_comp_err_s3);
 
   always_comb begin
-    if (at_step6) begin
+    if (sched_comp_sel_q.operand1) begin
       operand_a = operand1_q;
-    end else if (at_step8) begin
+    end else if (sched_comp_sel_q.operand2) begin
       operand_a = operand2_q;
     end else begin
       operand_a = error_operand;
@@ -95,7 +96,7 @@ module tk_vloop_comp
       operand_b = operand_t'(bal_all_itotal);
     end else begin
       factor_b  = coef_b_q;
-      operand_b = (at_step9 && shift_q.cascade) ? operand1_q : error_operand;
+      operand_b = (sched_comp_sel_q.cascade && shift_q.cascade) ? operand1_q : error_operand;
     end
   end
 

@@ -15,6 +15,13 @@ package tk_vloop_pkg;
   typedef logic signed [VLOOP_ERR_W-1:0] verr_t;
   typedef logic [SHIFT_W-1:0] shift_t;
 
+  // Multiplier operand selects, decoded one step ahead
+  typedef struct packed {
+    logic operand1;
+    logic operand2;
+    logic cascade;
+  } operand_sel_t;
+
   // SHIFT word fields, bit 17 reserved
   typedef struct packed {
     logic   cascade;

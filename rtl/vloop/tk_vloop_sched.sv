@@ -8,6 +8,7 @@
 // is free.
 module tk_vloop_sched
   import tk_pkg::*;
+  import tk_vloop_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,7 @@ module tk_vloop_sched
     output logic vloop_cfg_coef_rd,
     output coef_addr_t vloop_cfg_coef_addr,
     output logic [3:0] sched_comp_step,
+    output operand_sel_t sched_comp_sel_q,
     output logic sched_comp_admit,
     output logic sched_comp_commit,
     output logic sched_clamp_emit,
@@ -93,6 +95,18 @@ module tk_vloop_sched
       .q(step),
       .err(vote_err[0])
   );
+
+  // Operand selects from the next step, so the voter and the step decode stay
+  // off the multiplier path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_comp_sel_q <= '0;
+    end else begin
+      sched_comp_sel_q.operand1 <= step_next == 4'd6;
+      sched_comp_sel_q.operand2 <= step_next == 4'd8;
+      sched_comp_sel_q.cascade  <= step_next == 4'd9;
+    end
+  end
 
   assign sched_comp_step   = step;
   assign sched_comp_admit  = (step == STEP_ADMIT) && capture_sched_valid_s2 && !drop;
