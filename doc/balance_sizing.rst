@@ -7,12 +7,14 @@ both the way the compensator is sized. A script runs the fixed-point
 arithmetic of the unit and a double-precision model of the same averaging and
 trim loop on identical sample streams, sweeps the number of fractional bits,
 and keeps the narrowest width that meets a stated bound. Truncation and
-rounding are compared explicitly at every shift in the loop.
+rounding are compared explicitly at every shift in the loop. The same script
+then closes the trim loop on a plant with inductor ripple, which is how we
+found why the shares spread after a spare swap.
 
-The script is ``scripts/balance_sweep.py``. All figures below are from
-``python3 scripts/balance_sweep.py`` with its default arguments (seed 1,
-3,000 samples per average stream, 400 periods per trim run, ``avg_shift`` 3
-in the trim runs). It needs NumPy and runs in about a minute and a half.
+The script is ``scripts/balance_sweep.py``, and no make target runs it yet.
+All figures below are from ``python3 scripts/balance_sweep.py`` with its
+default arguments (seed 1, 3,000 samples per average stream, 400 periods per
+trim run). It needs NumPy and runs in about two minutes.
 
 What is modelled
 ----------------
@@ -20,14 +22,16 @@ What is modelled
 The fixed-point model follows the RTL operation for operation:
 
 * average: ``A += shift(x * 2^F - A, avg_shift)``, with ``F`` fractional bits,
-* share error: ``N * A_k - S``, with ``S`` the sum of the ``N`` averages,
-* trim: ``T -= shift(N * A_k - S, F + trim_shift - G)``, with ``G``
+* period sum: ``P_k``, the exact sum of the channel's samples over one period,
+* share error: ``N * P_k - S``, with ``S`` the sum of the ``N`` period sums,
+* trim: ``T -= shift(N * P_k - S, 4 + trim_shift - G)``, with ``G``
   fractional bits below the duty LSB, clamped to ``+-trim_max * 2^G``,
 * trim output: ``shift(T, G)``,
 
 where each ``shift`` is an arithmetic right shift that either truncates or
 rounds half up. The double-precision model does the same with real numbers and
-no rounding.
+no rounding. The period sums are integers and exact in both models, so only
+the step and the output of the trim are rounded.
 
 The average streams are eight channels of random walks with steps of up to
 300 LSB every 500 samples and 3 LSB of Gaussian noise, saturated to the
@@ -55,10 +59,8 @@ Bounds
      - ``|trim_fixed - T_double|`` at most 1 duty LSB at every period
      - ``trim_shift`` 4 to 12, ``trim_max`` 64
 
-The trim bound is checked with the average width already chosen, so it
-covers the error of both stages together. Note that a truncated output alone
-can already be one LSB away from the real value, so the trim bound is met
-only narrowly when the output truncates.
+Note that a truncated output alone can already be one LSB away from the real
+value, so the trim bound is met only narrowly when the output truncates.
 
 Results
 -------
@@ -98,8 +100,7 @@ The error grows with ``avg_shift``, because a long time constant accumulates
 many small shifted-out remainders in the same direction. Rounding meets the
 bound with 10 fractional bits and truncation needs 13.
 
-Worst distance for the trim output in duty LSBs, with ``F = 10`` and a
-rounded average:
+Worst distance for the trim output in duty LSBs:
 
 .. list-table::
    :header-rows: 1
@@ -110,36 +111,39 @@ rounded average:
      - Increment round, output truncate
      - Increment round, output round
    * - 5
-     - 7.01
-     - 7.21
-     - 1.83
-     - 1.55
+     - 6.51
+     - 7.19
+     - 1.86
+     - 1.33
    * - 6
-     - 3.22
-     - 3.75
-     - 1.15
-     - 0.808
+     - 3.23
+     - 3.74
+     - 1.76
+     - 1.27
    * - 7
-     - 1.64
-     - 2.11
-     - 1.09
-     -
+     - 1.56
+     - 2.03
+     - 1.76
+     - 1.28
    * - 8
-     - 0.993
-     - 1.29
-     - 1.05
-     -
+     - 0.996
+     - 1.24
+     - 1.37
+     - 0.891
    * - 9
      -
-     - 0.891
-     - 1.02
+     - 0.866
+     - 1.19
      -
 
 A truncated increment drifts, because every period it throws away a remainder
-of the same sign, and it needs 8 or 9 bits. A rounded increment with a
-truncated output never quite gets under 1 LSB (1.005 at 15 bits), because
-the output floor alone can take up to one LSB. Rounding both meets the bound
-at 6 bits.
+of the same sign. A rounded increment with a truncated output never quite gets
+under 1 LSB (1.0005 at 15 bits), because the output floor alone can take up to
+one LSB. With rounding on both, 6 and 7 bits still miss the bound, since the
+share error of six phases is often a multiple of the step's half LSB and
+rounding half up then always goes the same way. Truncating both and rounding
+both meet it at 8 bits, and we round both because that leaves more margin
+(0.891 against 0.996).
 
 Chosen formats
 --------------
@@ -153,25 +157,174 @@ Chosen formats
    * - Average ``A``
      - signed, 10 integer and 10 fractional bits (20 bits)
      - update rounds half up, output rounds half up
+   * - Period sum ``P_k``
+     - signed, 15 bits, no fraction
+     - exact
    * - Trim integrator ``T``
-     - signed, 8 integer and 6 fractional bits plus sign (15 bits)
+     - signed, 8 integer and 8 fractional bits plus sign (17 bits)
      - increment rounds half up, output rounds half up
 
 In the RTL the rounding adds the last bit shifted out after the shift, which
 gives exactly the same result as adding half before the shift.
 
-What the sweep does not cover
+Share loop after a spare swap
 -----------------------------
 
-The sweep sizes the arithmetic. It does not tune the loop. With the 1 mOhm
-plant above, one duty LSB moves a phase current by about 1.6 A (33 LSB), so
-the trim loop gain per period is roughly ``N * 33 / 2^trim_shift`` against an
-inductor time constant of about 90 periods. At the reset ``trim_shift`` of 6
-that loop is lightly damped. The unit test ``bal_trim_closed_reset_large``
-runs it with integer trims for 1000 periods and the share spread grows from
-15 % to 57 %, so it is listed as a known issue. The passing closed-loop test
-``bal_trim_closed_large`` uses ``trim_shift`` 13 and a 2 mOhm plant and ends
-at 1.2 %. The trim resolution also limits the
-share. Half a duty LSB is about 0.8 A at 1 mOhm, which is 10 % of the 8 A
-share at full load. A suitable reset value of ``trim_shift`` should be chosen
-against the plant model and is an open item.
+The word widths do not decide the share after a swap. The second part of the
+script closes the loop on the testbench's phases (2.6 to 3.5 mOhm, 220 nH, 5 V
+in, 0.8 V out) with a triangular ripple on every phase current. The stages
+sample every 16 cycles with the testbench's stagger of two cycles per
+channel. The voltage loop is taken as ideal. Six phases run until the loop
+has settled, one of channels 0 to 5 fails, spare channel 6 switches 22
+periods (53 us) later, and the spread of the mean phase currents from their
+average is taken over 450 to 500 us after the fault, as the requirement's
+figure is. We compare three loops at ``trim_shift`` 11:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share taken from
+     - 48 A, worst
+     - 48 A, mean
+     - 40 A, worst
+     - 40 A, mean
+   * - True mean current, real trim (double precision)
+     - 2.43 %
+     - 2.39 %
+     - 2.43 %
+     - 2.39 %
+   * - Average ``A`` at the tick, integer trim (earlier design)
+     - 9.46 %
+     - 7.99 %
+     - 12.85 %
+     - 10.14 %
+   * - Period sum ``P_k``, integer trim (this design)
+     - 2.38 %
+     - 1.72 %
+     - 2.45 %
+     - 2.05 %
+
+The fixed-point loop on the averages was four times worse than the
+double-precision loop, and the trim resolution was not the reason. At 8 A a
+phase has about 7.5 A of ripple, and the average with ``avg_shift`` 3 still
+passes a quarter of the ripple's fundamental. Read at the tick, it is off by
+up to about 0.7 A, by an amount set by where the channel's pulse and samples
+sit against the tick. The loop then equalized the wrong currents, and a swap
+renumbered the interleave and moved every channel's error. With period sums
+the fixed-point loop follows the double-precision one within the trim's
+quantization.
+
+Closed-loop results at the top level
+------------------------------------
+
+The top-level tests run the whole controller on the plant model. Each one
+fails a channel and reports the cover time, the Vout window from the fault to
+the join and the share spread over 450 to 500 us after the fault (the last
+fault, where there are two). The requirement is a cover within 500 us, Vout
+within 3 % (776 to 824 mV) and a spread within 10 %. The figures are from
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Load
+     - Failed channel
+     - Cover
+     - Vout
+     - Spread
+   * - ``top_spare_swap``
+     - 48 A
+     - 1
+     - 52.7 us
+     - 793.8 to 808.5 mV
+     - 3.37 %
+   * - ``top_swap_share_48a_ch0``
+     - 48 A
+     - 0
+     - 52.7 us
+     - 793.6 to 808.2 mV
+     - 8.25 %
+   * - ``top_swap_share_48a_ch2``
+     - 48 A
+     - 2
+     - 52.7 us
+     - 793.2 to 808.3 mV
+     - 8.81 %
+   * - ``top_swap_share_48a_ch3``
+     - 48 A
+     - 3
+     - 52.7 us
+     - 790.8 to 809.6 mV
+     - 5.23 %
+   * - ``top_swap_share_48a_ch4``
+     - 48 A
+     - 4
+     - 52.7 us
+     - 790.9 to 809.4 mV
+     - 10.15 %
+   * - ``top_swap_share_48a_ch5``
+     - 48 A
+     - 5
+     - 52.7 us
+     - 787.5 to 810.5 mV
+     - 3.80 %
+   * - ``top_swap_share_44a_ch2``
+     - 44 A
+     - 2
+     - 52.7 us
+     - 792.5 to 808.7 mV
+     - 4.80 %
+   * - ``top_swap_share_40a_ch0``
+     - 40 A
+     - 0
+     - 52.7 us
+     - 796.0 to 807.4 mV
+     - 9.81 %
+   * - ``top_swap_share_40a_ch3``
+     - 40 A
+     - 3
+     - 52.7 us
+     - 791.5 to 809.8 mV
+     - 7.22 %
+   * - ``top_swap_share_40a_ch5``
+     - 40 A
+     - 5
+     - 52.7 us
+     - 789.5 to 810.3 mV
+     - 4.72 %
+   * - ``top_spare_swap_half_load``
+     - 24 A
+     - 1
+     - 52.7 us
+     - 797.2 to 806.7 mV
+     - 3.62 %
+   * - ``top_spare_swap_second_fault``
+     - 24 A
+     - 1, then 3
+     - 67.0 us
+     - 793.2 to 808.7 mV
+     - 6.01 %
+   * - ``top_spare_swap_joining_fault``
+     - 24 A
+     - 1, then 6
+     - 53.0 us
+     - 797.2 to 806.8 mV
+     - 5.33 %
+
+With the shares taken from the averages, the ten cases at 40 to 48 A in this
+table spread by 7.2 % to 16.1 % (10.4 % on average), and six of them failed.
+They now spread by 3.4 % to 10.2 % (6.6 % on average), and
+``top_swap_share_48a_ch4`` still misses the bound, so it is listed as a known
+issue. The three cases at 24 A spread by 12.5 % to 22.8 % before and pass
+now.
+
+The remaining spread is not in the balance loop. The duty word from the
+voltage loop moves by about 9 duty LSB (standard deviation) from one update
+to the next at full load, and every channel takes its on-time from it at its
+own point of the period. Averaged over 20 periods, the duty seen in
+different 16-cycle slots of the period still differs by 1 to 2 LSB, and the
+pattern changes from one 50 us window to the next. That is 0.5 to 1 A of
+current that comes and goes faster than the trim loop (about 50 periods) and
+the phase inductor (L / R of about 30 periods) can follow. It also makes the
+figure of any one case depend on small changes anywhere in the loop.

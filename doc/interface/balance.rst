@@ -4,14 +4,14 @@ Current balance
 The balance unit (``tk_balance``) captures every stage's current and
 temperature samples, keeps an exponential average of each phase current,
 sums the averages into the total current, and trims the duty of each ACTIVE
-channel toward an equal share. It also flags per-phase overcurrent, the
+channel toward an equal share of the per-period current sums. It also flags per-phase overcurrent, the
 negative current limit and the zero crossing for the DPWM, turns an
 overcurrent that persists into a phase fault, and reports negative current
 events to protection. Detection of stuck sensors and
 of open and shorted phases is not part of this release.
 
 Samples are captured on the free-running clock, and so are the level flags,
-the overcurrent persistence and every output register. The averages and the
+the overcurrent persistence, the period sums and every output register. The averages and the
 trim integrators sit behind the clock gate wrapper and are clocked only in
 the cycle after a sample from a switching (ACTIVE or JOINING) channel, in the
 four cycles after a period tick, and while an average or a trim integrator
@@ -109,8 +109,7 @@ other channel is cleared to zero within five cycles, because a channel that
 stops switching carries no current a few microseconds later, and averaging
 biased SHED phases would keep the gate open at light load.
 When the update falls in the cycle after a period tick, it is applied one
-cycle later, so that the share snapshot and the trim step see the same
-averages.
+cycle later.
 
 ``bal_all_iavg[k]`` is ``A`` rounded to the current LSB (half up, saturated
 at 511) and follows ``A`` by one cycle. ``bal_all_itotal`` is the sum of
@@ -122,31 +121,49 @@ that is not counted.
 Trims
 ~~~~~
 
+The trims work on period sums rather than on the averages. The sum ``P_k``
+of channel k adds every sample of the channel while it is ACTIVE or JOINING,
+from the cycle after one period tick up to and including the next tick
+cycle, and it restarts from zero at every tick. It is cleared while the
+channel does not switch. At the tick the finished sum is copied into a
+snapshot that holds for one period. At P = 192 every stage delivers 12
+samples a period, so ``P_k`` is 12 times the mean sampled current.
+
+We use the sum because the inductor ripple is several amperes peak to peak
+at full load, and an exponential average read at the tick still holds part of
+it. That part depends on where the channel's pulse sits against the tick, so
+every phase got a fixed share error of its own, and the error moved whenever
+a swap renumbered the interleave. A sum over exactly one period contains
+whole ripple cycles and has no such error.
+
 The set of ACTIVE channels is taken at the period tick. In the cycle after
-it the unit takes a snapshot of ``S``, the sum of their averages, and ``N``,
-their count. The share error ``N * A_k - S``, its shift and the integrator
-update then take one cycle each, so the trim integrator ``T`` of every
-channel that was ACTIVE at the tick and still is becomes
+it the unit forms ``S``, the sum of the snapshots of those channels, and
+``N``, their count. The share error ``N * P_k - S``, its shift and the
+integrator update then take one cycle each, so the trim integrator ``T`` of
+every channel that was ACTIVE at the tick and still is becomes
 
-``T - round((N * A_k - S) * 2^6 / 2^(10 + trim_shift))``
+``T - round((N * P_k - S) * 2^8 / 2^(4 + trim_shift))``
 
-four cycles after the tick, clamped to ``+-trim_max * 2^6``. ``T`` keeps 6
+four cycles after the tick, clamped to ``+-trim_max * 2^8``. ``T`` keeps 8
 fractional bits below the duty LSB. A channel that carries more than the
-average share has a positive ``N * A_k - S`` and its trim falls, so its duty
+average share has a positive ``N * P_k - S``, so its trim falls and its duty
 falls. The gain is ``2^-trim_shift`` duty LSB per period for each current LSB
-of ``N * A_k - S``. The comparison needs no divide because the share ``S / N``
-is never formed.
+of ``(N * P_k - S) / 16``, which is 0.75 times the gain per current LSB of
+the share error of the means at P = 192. The comparison needs no divide,
+because the share ``S / N`` is never formed.
 
-``bal_dpwm_trim[k]`` is ``T`` rounded to the duty LSB and is loaded one cycle
-after the integrator, five cycles after the tick. It is 0 whenever
+``bal_dpwm_trim[k]`` is ``T`` rounded half up to the duty LSB and is loaded
+one cycle after the integrator, five cycles after the tick. It is 0 whenever
 ``trim_en`` is low or the channel is not ACTIVE (from the cycle after), and
 then the integrator is cleared within two cycles, so a channel that comes
 back starts from zero.
 
-The fractional widths (10 bits for the averages, 6 for the trims) and the
-rounding were chosen by the sweep described in the balance sizing note.
-``avg_shift``, ``trim_shift`` and ``trim_max`` are copied into local
-registers, so a commit reaches them one cycle later.
+The fractional width of ``T`` and the rounding were chosen by the sweep
+described in the balance sizing note. The sums are exact, so they need no
+fractional bits. A sum holds 15 bits signed, enough for 32 samples at full
+scale where the longest period of 255 counts gives at most 16. ``trim_shift``
+and ``trim_max`` are copied into local registers, so a commit reaches them
+one cycle later.
 
 Overcurrent persistence
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -112,10 +112,20 @@ every channel's duty register is written with
 
   duty_k = clamp(u + trim_k, 0, 4095)
 
-where u is the duty word of the update. For a JOINING channel, while
+where u is the duty word of the update and trim_k is the balance trim, a
+signed count of duty LSBs (``trim_t``, 13 bits). For a JOINING channel, while
 ``join_valid`` is high, duty_k is then limited to at most ``join_duty``. The
 registers hold their value in every other cycle. Balance sends a zero trim
 for channels that are not ACTIVE.
+
+The trim is a whole number of duty LSBs, and one LSB is 1/16 count, so it
+goes through the same sigma-delta dither as the fraction of u. Apart from
+dropping to zero, a trim changes at most once per period, five cycles after
+the tick. Note that u changes with every update, and each channel takes its
+on-time from the duty register three cycles before its own period start. The
+channels therefore see different samples of u, which is the largest
+remaining source of share error after a spare swap, as described in the
+balance sizing note.
 
 Master counter and offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

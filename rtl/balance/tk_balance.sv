@@ -4,8 +4,9 @@
 // flags for the DPWM and the overcurrent persistence live. The exponential
 // averages of switching channels and the trim integrators run a cycle later on
 // a gated clock that is only enabled for a sample, a period tick or a clear.
-// Each period the trim of every ACTIVE channel integrates N * avg_k minus the
-// sum of the ACTIVE averages, so no divide is needed to find the share.
+// Each period the trim of every ACTIVE channel integrates N times its sample
+// sum over that period minus the sum over the ACTIVE channels, so no divide is
+// needed to find the share.
 module tk_balance
   import tk_pkg::*;
 #(
@@ -38,15 +39,18 @@ module tk_balance
   // Widths from the balance sweep
   localparam int unsigned AVG_FRAC = 10;
   localparam int unsigned AVG_W = ISENSE_W + AVG_FRAC;
-  localparam int unsigned TRIM_FRAC = 6;
+  localparam int unsigned TRIM_FRAC = 8;
   localparam int unsigned TRIM_ACC_W = 8 + TRIM_FRAC + 1;
-  localparam int unsigned SUM_W = AVG_W + CH_IDX_W + 1;
-  localparam int unsigned ERR_W = SUM_W + 2;
-  localparam int unsigned STEP_W = ERR_W - 3;
+  localparam int unsigned SHARE_FRAC = 4;
+  localparam int unsigned SHARE_W = ISENSE_W + SHARE_FRAC + 1;
+  localparam int unsigned SUM_W = SHARE_W + CH_IDX_W + 1;
+  localparam int unsigned ERR_W = SUM_W + 2 + TRIM_FRAC - SHARE_FRAC;
+  localparam int unsigned STEP_W = ERR_W;
   localparam int unsigned PERSIST_W = 8;
   localparam int unsigned NUM_W = 4;
 
   typedef logic signed [AVG_W-1:0] avg_t;
+  typedef logic signed [SHARE_W-1:0] share_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic signed [AVG_W:0] diff_t;
@@ -170,9 +174,8 @@ module tk_balance
   // left at its last value.
   //
   // The difference to the average is taken at capture, the shift and add one
-  // cycle later on the gated clock. An update that falls on the share
-  // snapshot is held for one cycle, so the snapshot sum and the per-channel
-  // averages used by the trim step agree.
+  // cycle later on the gated clock. An update that falls in the cycle after
+  // the tick is held for one cycle.
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       avg_q <= '0;
@@ -183,6 +186,37 @@ module tk_balance
         end else if (sample_pend_q[ch] && !tick_d1_q) begin
           avg_q[ch] <= avg_q[ch] + avg_t'(diff_q[ch] >>> avg_shift_q[ch]) +
               avg_t'((diff_q[ch] & avg_round_mask_q[ch]) != '0);
+        end
+      end
+    end
+  end
+
+  // Period sums
+  //
+  // The trims compare each channel's sample sum over a whole switching period,
+  // not its running average. The average keeps part of the inductor ripple,
+  // and that part depends on where the channel's pulse sits against the tick,
+  // so trimming on it left every phase with its own fixed share error. These
+  // registers run on the free clock with enables because a sample in the tick
+  // cycle must reach the snapshot in the same edge.
+  share_t [NUM_CH-1:0] period_sum_q;
+  share_t [NUM_CH-1:0] share_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_sum_q <= '0;
+      share_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        share_t sample;
+        sample = (stage_isense_valid[ch] && switching[ch]) ? share_t'(stage_isense[ch]) : '0;
+        if (dpwm_all_period_tick) begin
+          share_q[ch] <= period_sum_q[ch] + sample;
+          period_sum_q[ch] <= '0;
+        end else if (!switching[ch]) begin
+          period_sum_q[ch] <= '0;
+        end else if (stage_isense_valid[ch]) begin
+          period_sum_q[ch] <= period_sum_q[ch] + sample;
         end
       end
     end
@@ -199,7 +233,7 @@ module tk_balance
     active_count = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (active_mask_q[ch]) begin
-        active_sum   = active_sum + sum_t'(avg_q[ch]);
+        active_sum   = active_sum + sum_t'(share_q[ch]);
         active_count = active_count + NUM_W'(1);
       end
     end
@@ -224,12 +258,12 @@ module tk_balance
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trim_limit <= '0;
-      trim_step_shift <= 5'(AVG_FRAC - TRIM_FRAC);
+      trim_step_shift <= '0;
       avg_shift_q <= '0;
       avg_round_mask_q <= '0;
     end else begin
       trim_limit <= trim_acc_t'({cfg_bal_cfg.trim_max, {TRIM_FRAC{1'b0}}});
-      trim_step_shift <= 5'(AVG_FRAC - TRIM_FRAC) + {1'b0, cfg_bal_cfg.trim_shift};
+      trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift};
       for (int ch = 0; ch < NUM_CH; ch++) begin
         avg_shift_q[ch] <= cfg_bal_cfg.avg_shift;
         avg_round_mask_q[ch] <= (cfg_bal_cfg.avg_shift == '0) ? '0 :
@@ -253,7 +287,9 @@ module tk_balance
 
   // Share error, shifted step, then the integrator, one cycle each. The
   // rounding bit of the step is kept apart and enters the integrator's adder
-  // as a carry, so the shifter stage has no adder behind it.
+  // as a carry, so the shifter stage has no adder behind it. The error is
+  // scaled so that a sum of 16 samples counts as one average, which keeps the
+  // gain per trim_shift close to the old per-average loop.
   err_t  [NUM_CH-1:0] share_error_q;
   step_t [NUM_CH-1:0] trim_step_q;
   logic  [NUM_CH-1:0] trim_round_q;
@@ -263,7 +299,8 @@ module tk_balance
       share_error_q <= '0;
     end else if (tick_d2_q) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        share_error_q[ch] <= err_t'(active_count_q) * err_t'(avg_q[ch]) - err_t'(active_sum_q);
+        share_error_q[ch] <= (err_t'(active_count_q) * err_t'(share_q[ch]) - err_t'(active_sum_q))
+            <<< (TRIM_FRAC - SHARE_FRAC);
       end
     end
   end

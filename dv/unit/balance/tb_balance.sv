@@ -105,6 +105,8 @@ module tb_balance;
 
   // Samples and the reference model, in one process so the order is fixed
   real model_avg[NUM_CH];
+  real model_sum[NUM_CH];
+  real model_share[NUM_CH];
   real model_trim[NUM_CH];
   int unsigned sample_count = 0;
   int unsigned gate_cycles = 0;
@@ -112,21 +114,34 @@ module tb_balance;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Period decisions see the averages of samples before the tick
+      // Period sums of switching channels, a sample in the tick cycle included
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!(role[ch] inside {ROLE_JOINING, ROLE_ACTIVE})) begin
+          model_sum[ch] = 0.0;
+        end else if (isense_valid[ch]) begin
+          model_sum[ch] += real'($signed(isense[ch]));
+        end
+      end
+
+      // Period decisions see the sums of the period that ends at the tick
       if (period_tick) begin
         real sum;
         int unsigned active;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          model_share[ch] = model_sum[ch] / 16.0;
+          model_sum[ch] = 0.0;
+        end
         sum = 0.0;
         active = 0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (role[ch] == ROLE_ACTIVE) begin
-            sum += model_avg[ch];
+            sum += model_share[ch];
             active++;
           end
         end
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (cfg.trim_en && role[ch] == ROLE_ACTIVE) begin
-            model_trim[ch] -= (real'(active) * model_avg[ch] - sum) / real'(2 ** cfg.trim_shift);
+            model_trim[ch] -= (real'(active) * model_share[ch] - sum) / real'(2 ** cfg.trim_shift);
             if (model_trim[ch] > real'(cfg.trim_max)) model_trim[ch] = real'(cfg.trim_max);
             if (model_trim[ch] < -real'(cfg.trim_max)) model_trim[ch] = -real'(cfg.trim_max);
           end else begin
@@ -305,6 +320,8 @@ module tb_balance;
       current[ch] = 0.0;
       mismatch[ch] = 0.0;
       model_avg[ch] = 0.0;
+      model_sum[ch] = 0.0;
+      model_share[ch] = 0.0;
       model_trim[ch] = 0.0;
       force_sample[ch] = 0;
     end
@@ -379,7 +396,14 @@ module tb_balance;
     if (NUM_CH > 3) role[NUM_CH-1] = ROLE_SHED;
     wait_tick(2);
     step(8);
-    for (int ch = 0; ch < NUM_CH; ch++) model_trim[ch] = real'($signed(trim[ch]));
+
+    // Both integrators start from zero, so the bound only has to cover the
+    // output rounding and the rounding of 60 steps
+    cfg.trim_en = 1'b0;
+    wait_tick();
+    step(2);
+    cfg.trim_en = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) model_trim[ch] = 0.0;
     for (int p = 0; p < 60; p++) begin
       wait_tick();
       step(8);
@@ -670,6 +694,7 @@ module tb_balance;
     rst_n = 1'b1;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       model_avg[ch]  = 0.0;
+      model_sum[ch]  = 0.0;
       model_trim[ch] = 0.0;
     end
 
