@@ -164,7 +164,11 @@ channel's period start, and the counter then counts up by one per cycle. At
 each period start the channel latches a start value s for its next period
 start. s is the integer part of its offset plus the carry of a second 4-bit
 accumulator that adds the offset's fraction at every period start, so the
-average of s is exactly the table offset.
+average of s is exactly the table offset. A channel that does not switch,
+and has no pulse latched for its period, loads s from its table entry in
+every cycle instead. A channel that begins switching therefore has its first
+period start at its own offset, so channels that begin together (the phases
+at the start of a ramp, for example) never share a first pulse.
 
 The next period start is the cycle after the first cycle in which both hold:
 
@@ -434,6 +438,10 @@ computes the expected values from the rules above. Its tests run in the
        ``shutdown``, ``ov_hold``, ``allon``, ``run``, ready and bias,
        bias rising in the cycle of the period start decision
      - All as specified
+   * - ``dpwm_first_start``, ``dpwm_first_start_small``
+     - Every channel turned from WAKING to ACTIVE in the cycle after a
+       tick, ``run`` raised three cycles later
+     - Each first pulse at tick + k * P / N + D + 2, none shared
    * - ``dpwm_reset``
      - Four resets asserted between clock edges in mid-traffic, a duty
        update in the first cycle after each, every later width exact

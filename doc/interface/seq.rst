@@ -179,8 +179,9 @@ cycle after the ramp value equals the goal.
 ``diode_emul`` is high in RAMP while the ramp value is below the goal. An
 up-ramp therefore runs in diode emulation until it ends, and a pre-bias above
 the target is brought down in CCM from the first cycle of RAMP. The negative
-current limit in the balance and DPWM units is always active, so the phases
-are held to that limit on the way down.
+current limit in the balance and DPWM units stays active as a bound. At the
+soft-start rate the phases sink well inside it, because each phase takes its
+first pulse at its own interleave offset (see the DPWM part).
 
 Tracking and margining
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -161,6 +161,12 @@ module tk_dpwm_channel
       state_d.pulse_now = stage_pwm;
       state_d.pulse_last = state_q.pulse_now;
     end else begin
+      // An idle channel takes a new start value at once. Waiting for its next
+      // period start would leave every channel that begins switching together
+      // on the old start value, so their first pulses would coincide.
+      if (!state_q.switching && !state_q.fire) begin
+        state_d.start_at = place_start_q;
+      end
       state_d.count = state_q.count + 1'b1;
       state_d.due = state_q.due || match;
       state_d.switching = state_q.switching && gate_open && !prot_dpwm_shutdown;

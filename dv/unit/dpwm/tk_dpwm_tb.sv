@@ -452,6 +452,7 @@ module tk_dpwm_tb;
       "overrides": test_overrides();
       "cuts": test_cuts();
       "example": test_example();
+      "first_start": test_first_start();
       "reset": test_reset();
       "skip": begin
         diode_watch = 1;

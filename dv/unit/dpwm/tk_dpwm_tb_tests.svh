@@ -807,6 +807,66 @@
     measure_offsets(mask, settled, "after table upsets");
   endtask
 
+  // Channels that start switching together, as at a pre-biased start, where
+  // the phase manager turns them ACTIVE in the cycle after a tick and the
+  // sequencer raises run a few cycles later. Each first pulse must sit at the
+  // channel's own offset, never on the start value of the empty table.
+  task automatic test_first_start();
+    longint run_cycle;
+    longint first_rise[NUM_CH];
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b0);
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_WAKING;
+    bias_en = '1;
+    ready = '1;
+    own = 1'b1;
+    count_roles();
+    loop_duty = 20 * 16;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(4 * 192);
+
+    wait_tick();
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_ACTIVE;
+    count_roles();
+    wait_cycles(3);
+    seq.run = 1'b1;
+    run_cycle = cycle;
+    wait_cycles(3 * 192);
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      int index;
+      int expected;
+      longint rise;
+      longint tick;
+      index = first_rise_after(ch, run_cycle);
+      first_rise[ch] = -1;
+      if (index < 0) begin
+        fail($sformatf("first start: ch%0d never switched", ch));
+        continue;
+      end
+      rise = monitor[ch].pulses[index].rise;
+      first_rise[ch] = rise;
+      tick = -1;
+      foreach (tick_cycles[k]) if (tick_cycles[k] < rise) tick = tick_cycles[k];
+      expected = ch * spec_period / NUM_CH + spec_dead + 2;
+      $display("first start: ch%0d first pulse %0d cycles after run, tick + %0d (expected tick + %0d)",
+               ch, rise - run_cycle, rise - tick, expected);
+      if (rise - tick != expected) begin
+        fail($sformatf("first start: ch%0d turned on at tick + %0d, expected tick + %0d", ch,
+                       rise - tick, expected));
+      end
+      if (rise - run_cycle > 2 * spec_period) begin
+        fail($sformatf("first start: ch%0d waited %0d cycles", ch, rise - run_cycle));
+      end
+    end
+    for (int ch = 1; ch < NUM_CH; ch++) begin
+      if (first_rise[ch] >= 0 && first_rise[ch] == first_rise[0]) begin
+        fail($sformatf("first start: ch%0d turned on together with ch0", ch));
+      end
+    end
+  endtask
+
   // Directed override timing on one phase at offset 0, whose high interval
   // begins dead_time + 2 cycles after the period tick
   task automatic wait_tick();
