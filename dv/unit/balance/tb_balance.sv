@@ -388,6 +388,49 @@ module tb_balance;
     end
   endtask
 
+  // Averages bit for bit against the formula of the specification, with 10
+  // fractional bits, the step rounded half up and the output rounded half up
+  task automatic test_average_exact();
+    int shifts[4] = '{2, 3, 4, 6};
+    longint exact[NUM_CH];
+    int mismatches;
+    noise_lsb = 6.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = -60.0 + 37.0 * ch;
+
+    // A shift of zero loads the sample, which lines the model up with the design
+    cfg.avg_shift = 4'd0;
+    @(posedge clk iff isense_valid != '0);
+    for (int ch = 0; ch < NUM_CH; ch++) exact[ch] = longint'($signed(isense[ch])) * 1024;
+    step(6);
+
+    mismatches = 0;
+    foreach (shifts[i]) begin
+      cfg.avg_shift = 4'(shifts[i]);
+      for (int n = 0; n < 1500; n++) begin
+        @(posedge clk iff isense_valid != '0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          longint diff;
+          diff = longint'($signed(isense[ch])) * 1024 - exact[ch];
+          exact[ch] += (diff + (longint'(1) << (shifts[i] - 1))) >>> shifts[i];
+        end
+        if (n % 100 == 0) begin
+          for (int ch = 0; ch < NUM_CH; ch++) current[ch] = -150.0 + 300.0 * real'($urandom_range(0, 10000)) / 10000.0;
+        end
+        step(6);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          longint expected;
+          expected = (exact[ch] + 512) >>> 10;
+          if (expected > 511) expected = 511;
+          if (longint'($signed(iavg[ch])) != expected && mismatches < 10) begin
+            mismatches++;
+            fail($sformatf("avg_shift %0d sample %0d: average of channel %0d is %0d, expected %0d",
+                           shifts[i], n, ch, $signed(iavg[ch]), expected));
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic test_trim_open();
     // Fixed unequal currents, the integrator against the double model
     noise_lsb = 2.0;
@@ -729,6 +772,7 @@ module tb_balance;
 
     case (test_name)
       "average": test_average();
+      "average_exact": test_average_exact();
       "trim_open": test_trim_open();
       "trim_closed": test_trim_closed(13);
       "trim_closed_reset": begin

@@ -849,6 +849,24 @@ module tb_phase_mgr;
     if (vloop_hold || !preload.valid) fail("no handback after the transient");
   endtask
 
+  // The skip comparison is strict, so a total at skip_thr is not light
+  task automatic test_skip_threshold();
+    start_rail();
+    run_rail();
+    cfg.n_max   = 4'd1;
+    cfg.skip_en = 1'b1;
+    wait_tick();
+    expect_n("one phase for skip", 1);
+
+    itotal = itot_t'(cfg.skip_thr);
+    repeat (cfg.dwell_periods + 3) wait_tick();
+    if (dpwm_ctrl.skip_mode || status.mode == LOOP_SKIP) fail("skip entered at skip_thr");
+
+    itotal = itot_t'(cfg.skip_thr - 1);
+    repeat (cfg.dwell_periods + 1) wait_tick();
+    if (!dpwm_ctrl.skip_mode) fail("skip not entered one under skip_thr");
+  endtask
+
   task automatic test_reset();
     role_e expected[NUM_CH];
     start_rail();
@@ -1268,6 +1286,7 @@ module tb_phase_mgr;
       "upset": test_upset();
       "shed_add": test_shed_add();
       "skip": test_skip();
+      "skip_threshold": test_skip_threshold();
       "reset": test_reset();
       "random": test_random();
       "join_prebias": test_join_prebias();
