@@ -17,10 +17,11 @@ SciPy's lfilter. It has four parts.
        e[n], d * e[n], branch updates, saturation, clamp, rounding,
        anti-windup, preload, status clamp flags and ``sat_count``
    * - ``dv/env/ref/tk_ref_pm.sv``
-     - Phase-manager decisions: roles at start and stop, retirement, spare
-       demand, the rescue from a SHED channel, host clear, the period
-       decisions (wake, join, limit, add, shed), pulse skipping and its
-       exit preload
+     - Phase manager, cycle by cycle: roles at start and stop, retirement,
+       ready timers, spare demand, the rescue from a SHED channel, host
+       clear, the period decisions (limit, wake, join, add, shed, skip
+       entry) with their dwell counters, the join ramp from the pre-bias
+       duty, pulse skipping and its exit preload, events and summary outputs
    * - ``dv/model/closed_loop.py``
      - Double-precision closed loop of controller and averaged buck, which
        predicts the 12 A to 36 A load step
@@ -113,53 +114,251 @@ cycles. The host's coefficient writes go to the inactive bank only.
 Phase-manager decisions
 -----------------------
 
-``tk_ref_pm`` follows the phase manager part of the specification with one
-method per kind of input: ``sequencer()`` for a change of sequencer state,
-``serve_demand()``, ``faults()`` for the phase faults and ready levels seen in
-a cycle, ``tick_us()``, ``clear_retired()``, ``transient_event()`` and
-``check_skip()`` for the immediate ends of pulse skipping, and
-``period_tick()`` for the period decisions in the specified order. Its
-outputs are the roles, ``N``, the bias vector, ``pm_prot_last_phase``,
-``pm_seq_phases_ready``, the spare count, the fault events with their values
-and the exit preload. Like the compensator class it has no cycles. A caller
-that steps it once a cycle must serve the spare demand before that cycle's
-faults, because the demand is a register, and take the ready timeout before
-that cycle's microsecond tick, because the timer is one.
+``tk_ref_pm`` follows the phase-manager part of the specification one clock
+cycle at a time. ``step()`` takes the inputs of one cycle and computes the
+registered outputs of the next, so a testbench can compare them with the
+design in every cycle. Inside a step the model works on the roles at the
+start of the cycle and calls one method per kind of decision:
+``start()`` and ``stop()`` for the sequencer, ``faults()`` for the retirement
+causes, ``decide()`` for a period decision in the cycle after a due tick,
+``serve_demand()``, ``retire_and_rescue()``, ``clear_retired()`` and
+``skip_exits()`` for the immediate ends of pulse skipping. It also keeps the
+registers whose timing the specification states: the load comparisons and
+join done taken in the tick cycle, the local copies of ``n_max`` and
+``ready_timeout_us``, the skip-fire comparison, the common duty, the pre-bias
+product that is done 11 cycles after its sample, the pending events and the
+exit preload. The summary outputs are formed from the state at the start of
+the cycle, so they follow the roles one cycle later.
 
-We compared it once, cycle by cycle, with the phase manager RTL on one
-scenario in a harness that is not part of the project: a start with a spare
-that never becomes ready, a phase fault and a spare join, shedding down to one
-phase, pulse skipping in and out, a host clear, a fault that needs the rescue
-from SHED, and the stop. Once the harness takes the tick decisions one cycle
-later (the first row below), spare wake-ups, the ready timeout, retirement,
-the rescue, shedding, skip exit and the stop agree. The differences are
-below. In
-each the model follows the specification's words, so the harness stays out of
-the test list until the specification or the design settles them.
+Where the specification gives no order, the model takes the readings below.
+The testbench keeps the combinations marked "not driven" out of its stimulus,
+because a difference there would say nothing about the design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 34 66
+
+   * - Case
+     - Reading of the model
+   * - A fault in the decision cycle
+     - The decision is formed as if there were no fault, and the retirement
+       then replaces its result for that channel only. Ranks and the add and
+       shed choices do not skip a faulting channel.
+   * - The rescue
+     - Runs when the roles after the decision and the retirements of the
+       cycle have ``N`` = 0, and takes the lowest SHED channel with ready
+       that is not retiring
+   * - SPARE_EXHAUSTED
+     - Raised in the first cycle with demand and no SPARE, also while a
+       channel is WAKING or JOINING (see the disagreements below)
+   * - A decision over the limit
+     - Counts as a decision that sheds, so both dwell counters clear (see the
+       disagreements below)
+   * - Skip entry and an immediate exit in one cycle
+     - An immediate exit needs the mode to be SKIP at the start of the cycle,
+       so it does not cancel an entry made in that cycle
+   * - ``skip_on`` in SKIP and in the exit preload
+     - The configured value of the cycle before the output, like every other
+       registered output. The fired count of the preload is fixed at the
+       exit, but a commit in the cycle after the exit changes its
+       ``skip_on``.
+   * - Ready lost or timeout together with a phase fault on one channel
+     - Not driven
+   * - A phase fault on a SPARE channel while the demand is not zero
+     - Not driven
+   * - A fault, a ready timeout or a host clear in the cycle in which the
+       sequencer enters or leaves OFF
+     - Not driven (the testbench holds the stop back by one cycle)
+   * - The sequencer going from REGULATE straight to OFF in SKIP
+     - Not driven (the stop always passes through STOP)
+
+Phase-manager testbench
+-----------------------
+
+The testbench in ``dv/unit/pm_ref`` drives ``tk_phase_mgr`` alone, with its
+bound checker, and steps ``tk_ref_pm`` once a cycle with the same inputs.
+The traffic comes from the testbench's own xorshift generator on the test's
+seed, so the simulator and Verilator see the same cycles. A run has sixteen
+episodes from OFF to OFF and a reset in mid-traffic. Each episode commits a
+random configuration (counts, ``n_max`` from 0 to 15, dwell, ready timeout,
+thresholds, skip and join settings, ``vin_recip``), starts through PREBIAS and
+RAMP, and then runs 6 to 16 load segments in REGULATE before STOP and OFF.
+The first episode starts a slow join from a low pre-bias duty so that ready
+channels queue behind it, and the second wakes more channels than the limit
+takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Stimulus
+     - How it is drawn
+   * - Load
+     - Per segment, relative to ``N`` and the thresholds: above the add
+       threshold, inside the hysteresis band, light, below ``skip_thr``, or
+       anywhere in the 13-bit range, with noise
+   * - Ready
+     - At each bias rise a stage draws normal (inside the timeout), late
+       (within 1 us of the timeout), missing or early (already high).
+       Ready can drop while powered (ready lost) and can be high on an
+       unpowered channel.
+   * - Faults
+     - Pulses on balance or protection on any channel, more often in
+       decision cycles, and on the ACTIVE channel when ``N`` is 1, so the
+       rescue is reached
+   * - Commands
+     - Host clears of retired channels while running and while OFF, commits
+       of ``n_max`` below ``N``, of thresholds and of the enables, half of
+       them in a decision cycle, and ``skip_en`` dropped in SKIP
+   * - Sequencer
+     - Margin ramps in REGULATE and in SKIP, visits to HICCUP, LATCHED and
+       STANDBY with ``run`` high or low, short PREBIAS so that channels
+       become ready into a running rail
+   * - Loop
+     - Samples every 16 cycles and now and then 6 to 30 cycles apart, so the
+       pre-bias product restarts, errors centred on and above ``skip_band``,
+       the common duty 5 cycles after each sample, transient events with a
+       hold of up to 40 cycles, period ticks 48 to 192 cycles apart with an
+       occasional short period
+
+Every cycle the roles, bias, ``N``, ``skip_mode``, ``join_valid``,
+``pm_vloop_hold``, ``pm_vloop_preload``, the event, ``pm_prot_last_phase``,
+``pm_seq_phases_ready``, ``pm_cfg_status`` and ``pm_scrub_tmr_err`` (low) are
+compared. ``skip_fire`` and ``skip_on`` are compared while ``skip_mode`` is
+expected high and ``join_duty`` while ``join_valid`` is. A difference in the
+roles or the loop outputs ends the run, because the two no longer share a
+state. Differences in the events and summary outputs do not feed back, so
+they are counted by output and the run goes on. Each run prints its counts of
+decisions, sheds, adds, swaps (joins done), skip entries and exits by cause,
+rescues, timeouts, lost readies, exhausted spares and host clears, and it
+fails if any of 23 listed behaviours was never reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Compares
+   * - ``pm_ref_large_1`` to ``_3``, ``pm_ref_small_1`` to ``_3``
+     - Every output, seeds 1 to 3 on each build
+   * - ``pm_ref_decisions_large_1`` to ``_3``,
+       ``pm_ref_decisions_small_1`` to ``_3``
+     - The same traffic with the events and summary outputs left out, so the
+       decisions stay under test while the event timing is open
+   * - ``pm_ref_exhaust_clear``
+     - Directed: three channels wake with no spare, channel 0 never gets
+       ready, channel 2 joins slowly, channel 0 times out during the join
+       and the host clears it before the join ends
+
+.. list-table:: Results (``make test``)
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Result
+   * - ``pm_ref_decisions_large_1``, ``pm_ref_decisions_small_1`` to ``_3``
+     - Passed, with every listed behaviour reached (large seed 1: 888,176
+       cycles, 17 swaps, 12 sheds, 7 adds, 109 skip entries, 14 rescues)
+   * - ``pm_ref_decisions_large_2``, ``_3``
+     - Fail on a decision over the limit (third row below) after 6,762 and
+       39,246 cycles, listed as known issues
+   * - ``pm_ref_large_1`` to ``_3``, ``pm_ref_small_1`` to ``_3``
+     - Fail on the event timing and ``pm_prot_last_phase``, seeds 2 and 3 of
+       the large build also on a decision over the limit, listed as known
+       issues
+   * - ``pm_ref_exhaust_clear``
+     - Fails on the fourth row below, listed as a known issue
+
+``pm_ref_decisions_small_1`` also builds and passes under Verilator 5
+(``--binary --timing --assert``), with the same 853,716 cycles as in the
+simulator. The other tests were not run in Verilator.
+
+The model and the design disagree in four ways, and no other difference was
+seen in the thirteen runs. A run that meets the third or fourth case stops
+there, so its later cycles are not compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
 
    * - Case
      - Specification and model
      - RTL
-   * - Any decision at a period tick
-     - Roles change one cycle after the tick
-     - Two cycles after the tick
-   * - A channel becomes JOINING at a tick
-     - The join ramp rises at that tick
-     - It rises from the next tick, so the join ends one period later
-   * - The shed step leaves ``N`` = 1 at a light-load tick
-     - That tick counts toward the skip dwell
-     - Counting starts at the next tick, so SKIP comes one period later
-   * - A channel joins at a tick while ``itotal > N * i_add`` and a SHED
-       channel has ready
-     - The lowest SHED channel is added at the same tick
-     - No add at that tick
-   * - A role change
-     - ``pm_seq_phases_ready`` changes with the roles
-     - One cycle after the roles, which the specification does not rule out
+   * - A retirement by ready lost or timeout, and SPARE_EXHAUSTED
+     - The event is loaded from the next state, so it appears in the cycle
+       after the fault together with the RETIRED role
+     - The event appears one cycle after the role
+   * - ``pm_prot_last_phase`` while the loop mode is OFF (also in the first
+       cycle after a start)
+     - High, because ``N`` is 0 and no SHED channel has ready
+     - Low
+   * - A decision over the limit after light decisions, for example
+       ``n_max`` lowered from 5 to 4 in REGULATE at light load with
+       ``dwell_periods`` = 5 (``pm_ref_large_2``, cycle 6,537)
+     - The decision sheds, so the shed dwell counter clears and the next
+       shed comes at the sixth light decision after it
+     - The counter keeps counting through the decision, and channel 3 is
+       shed four decisions after it
+   * - Demand left with no SPARE while a channel is WAKING or JOINING
+       (``pm_ref_exhaust_clear``: channel 0 times out in cycle 480 while
+       channel 2 joins, the host clears channel 0 in cycle 820, the join
+       ends in cycle 9,361)
+     - SPARE_EXHAUSTED at once and the demand clears, so channel 0 stays
+       SPARE
+     - SPARE_EXHAUSTED only once no channel is WAKING or JOINING, and the
+       kept demand wakes channel 0 in cycle 9,363
+
+The first two follow the specification's words and are design issues. The
+last two are open readings of the specification. "A decision over the limit
+leaves the counters to these rules too" does not say whether the shedding of
+the limit step counts as the decision shedding, and "when the demand is not
+zero and no SPARE is left" does not say whether it waits for the wake-up
+sequence like the wake-up rule before it. The model keeps the literal
+readings until the specification settles them.
+
+While the events come one cycle late, every event is counted as a
+difference, so the event check cannot see a wrong payload. We compared the
+event streams of five full runs (up to where each stops) outside the
+test, shifted by one cycle. Code, channel and value agreed for every event,
+and the only other differences were the SPARE_EXHAUSTED events of the
+fourth case.
+
+To show that the comparison can fail, we planted deliberate test bugs in
+copies of the model, outside the project, and ran each against the RTL with
+the traffic of ``pm_ref_decisions_large_1`` (or ``pm_ref_large_1`` for the
+summary outputs). All but one were caught.
+
+.. list-table:: Deliberate test bugs in copies of the model
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault
+     - Seen as a difference in
+   * - The join ramp also rises at the decision that starts it
+     - ``join_duty``
+   * - The pre-bias product used one cycle early
+     - ``join_duty``
+   * - No rescue from SHED
+     - roles and ``N``
+   * - Ready timeout on ``>`` instead of ``>=``
+     - roles and bias
+   * - A SHED channel added in the decision in which a spare starts joining
+     - Not caught
+   * - ``n_max`` used without its one-cycle copy
+     - roles and ``N``
+   * - The decision that sheds from two phases to one counted toward the
+       skip dwell
+     - ``skip_mode`` and ``pm_vloop_hold``
+   * - The exit decision left out of the preload's fired count
+     - ``pm_vloop_preload``
+   * - ``pm_seq_phases_ready`` without its one-cycle lag
+     - ``pm_seq_phases_ready``
+
+The missed one also passed the traffic of the three passing small-build
+tests. That rule needs a SHED channel with ready and the add condition true
+in the very decision in which a spare starts joining, and the random traffic
+does not build that state, so it is listed as a known weakness until a
+directed case is written.
 
 Closed-loop model
 -----------------
@@ -393,5 +592,9 @@ What the model leaves out
   sigma-delta dither, no ripple in the averaged run, no capacitor ESR and no
   minimum on- or off-time. The transient path would act only above a 40 mV
   error with the reset configuration, and the predicted dip stays below it.
-* The phase-manager model has been compared with the RTL on one scenario
-  only, outside the test list.
+* The phase-manager model does not model the voted registers. No upset is
+  injected, so ``pm_scrub_tmr_err`` is only checked to stay low.
+* The phase-manager model gives no value for ``skip_fire`` and ``skip_on``
+  outside SKIP or for ``join_duty`` without ``join_valid``, because the
+  specification does not, and the cases marked "not driven" above are never
+  exercised.
