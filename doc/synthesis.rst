@@ -9,8 +9,7 @@ the small build (four channels, 16-entry fault log) one after the other, and
 fails if either misses timing or loses a register that must stay. Every figure
 in this document was measured by ``make synth`` on the RTL as it stood when
 this document was written, and those of the section without the margin by
-``make synth SYNTH_MARGIN=``. The units that are still being written will
-move them. ``tools/README.rst`` says which tool runs the step and what each output
+``make synth SYNTH_MARGIN=``. ``tools/README.rst`` says which tool runs the step and what each output
 file holds.
 
 How a run is set up
@@ -32,15 +31,17 @@ run reads the register record and fails if any copy bit was merged or removed,
 or if the three copies of one instance kept different numbers of bits.
 
 Synthesis trades any slack it sees against its own layout estimate for
-area. Left alone it builds the deepest paths to meet that
-estimate by a few picoseconds, and a static timing of the same netlist, with
-ideal clocks and wires estimated by fan-out, then misses by about 1.5 ns. We
-therefore build the netlist under a margin (``syn/tk_dpc_margin.sdc``, a 12 %
-late derate on data paths) and clear it again before any report. The 12 % was
-chosen to cover the gap of 1.3 ns to 1.8 ns that runs without the margin
-showed. The clock is never relaxed, and every slack in this document is
-against ``syn/tk_dpc.sdc`` alone. ``make synth SYNTH_MARGIN=`` runs without
-the margin.
+area. Left alone it builds the deepest paths to meet that estimate by a few
+picoseconds, and a static timing of the same netlist, with ideal clocks and
+wires estimated by fan-out, then misses by 1.3 ns to 1.8 ns. We therefore
+build the netlist under a margin (``syn/tk_dpc_margin.sdc``, a 20 % late
+derate on data paths) and clear it again before any report. The margin was
+first set to 12 % from the gap that runs without it showed. Once the fault log
+and telemetry were added, the large build missed by 0.46 ns on the 18x18
+multiply of the compensator with 12 %, so the margin was raised to 20 %. Both
+values were chosen from results. The clock is never relaxed, and every slack
+in this document is against ``syn/tk_dpc.sdc`` alone.
+``make synth SYNTH_MARGIN=`` runs without the margin.
 
 A run passes when both of these are zero or positive:
 
@@ -54,77 +55,57 @@ Results
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              74,536            57,289
-Flip-flops                         9,147             6,999
-Clock gate cells                   3                 3
-Cell area (um²)                    1,077,635         841,519
-Worst setup slack                  +0.100 ns         +0.323 ns
-Least slack of the layout estimate +0.302 ns         +0.147 ns
-Failing endpoints                  0 of 18,286       0 of 14,008
-Voted registers                    82                58
-Flip-flops in their copies         3,186             2,091
-Registers stored inverted          785, reset to one 791, reset to one
+Cells                              110,745           75,435
+Flip-flops                         15,244            9,486
+Worst setup slack                  +0.624 ns         +1.165 ns
+Least slack of the layout estimate +0.372 ns         +0.493 ns
+Failing endpoints                  0 of 26,321       0 of 17,895
+Voted registers                    83                59
+Flip-flops in their copies         3,276             2,169
 ================================== ================= =================
 
-The worst path of the large build runs from the voted step counter
-``u_vloop.u_sched.u_step`` through the operand select of multiplier A to
-``u_vloop.u_comp.product_a_q[34]``. The step is decoded in the same cycle in
-which it selects the operand, so the decode sits ahead of the 18x18 multiply.
-The worst path of the small build runs from the same counter to
-``u_vloop.u_comp.x2_q[22]``, the branch state that is written at the commit.
+The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
+bits, at the limit below which the RAM wrapper keeps flops), which is most of
+the difference in flip-flops between the builds.
 
-The worst slack under each instance of the top is given below, with the start
-and end point of its worst path. The rows in brackets hold the endpoints that
-lie in no unit: output ports, and the top's own synchronizers, whose reset
-pins are timed from the reset synchronizer.
+The worst path of the large build runs from the coefficient register
+``u_vloop.u_comp.coef_a_q`` through the 18x18 multiply to
+``u_vloop.u_comp.product_a_q``. The operand selects of the multipliers are
+registered one step ahead in the schedule, so the voted step counter no
+longer sits in front of the multiply. The worst path of the small build runs
+from the step counter to multiplier B's product register.
+
+The worst slack under each instance of the top is given below. The rows in
+brackets hold the endpoints that lie in no unit: output ports, and the top's
+own synchronizers, whose reset pins are timed from the reset synchronizer.
 
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_vloop``         +0.100 ns   +0.323 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_a_q``
-``u_seq``           +0.934 ns   +1.075 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``seq_all_ctrl``
-``u_balance``       +1.137 ns   +0.984 ns   ``active_count_q`` to ``share_error_q``, count times average
-``u_phase_mgr``     +1.256 ns   +3.245 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_dpwm``          +1.459 ns   +2.214 ns   ``u_offset.period_q`` to ``u_offset.step_q``
-``u_cfg``           +1.752 ns   +1.431 ns   ``paddr`` to a shadow codeword, the host write
-``u_timebase``      +2.206 ns   +1.071 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_scrub``         +3.185 ns   +3.646 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-``u_protect``       +4.145 ns   +4.252 ns   ``u_vloop.u_capture.capture_err_s2`` to ``prot_cfg_status``
-``u_transient``     +4.870 ns   +4.974 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-(outputs)           +5.688 ns   +5.843 ns   ``u_phase_mgr.pm_all_role`` to ``stage_pwm_en``
-(synchronizers)     +9.470 ns   +9.544 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
+``u_vloop``         +0.624 ns   +1.165 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
+``u_telemetry``     +0.999 ns   +1.602 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``phase_iavg_q``
+``u_seq``           +1.283 ns   +1.478 ns   ``u_vloop.u_capture.capture_err_s2`` to ``seq_all_ctrl``
+``u_balance``       +1.339 ns   +2.176 ns   ``trim_round_q`` to ``trim_acc_q``
+``u_timebase``      +1.375 ns   +1.459 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_phase_mgr``     +1.407 ns   +3.307 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_dpwm``          +1.560 ns   +2.490 ns   ``u_offset.period_q`` to ``u_offset.step_q``
+``u_cfg``           +1.758 ns   +1.818 ns   ``paddr`` to a shadow codeword, the host write
+``u_protect``       +2.490 ns   +2.626 ns   ``pending_q`` to ``log_wr_entry_q``
+``u_scrub``         +3.829 ns   +3.284 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+``u_transient``     +4.161 ns   +4.420 ns   ``u_vloop.u_capture.capture_err_s2`` to ``u_rearm``
+(outputs)           +5.923 ns   +5.604 ns   ``u_phase_mgr.pm_all_role`` to ``stage_pwm_en``
+(synchronizers)     +9.072 ns   +9.470 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
-
-The ten latest path groups of both builds lie in the compensator of the
-voltage loop, between +0.100 ns and +0.701 ns: the multiplier operands, the
-branch and integrator updates, the sum on the sample's path, the state sum
-and the saturation count. The next unit is the sequencer in the large build
-and current balance in the small build, both about 1 ns later.
 
 Without the margin
 ------------------
 
-``make synth SYNTH_MARGIN=`` on the same RTL gave the figures below. Both
-builds fail, and the misses sit on the paths that the estimate met by a few
-picoseconds.
-
-================================== ====================== ======================
-Figure                             Large build            Small build
-================================== ====================== ======================
-Cells                              74,123                 57,142
-Worst setup slack                  -1.756 ns              -1.505 ns
-Least slack of the layout estimate +0.009 ns              +0.027 ns
-Failing endpoints                  146                    139
-Failing in ``u_vloop``             143 (worst -1.756 ns)  139 (worst -1.505 ns)
-Failing in ``u_balance``           2 (worst -0.221 ns)    none
-Failing in ``u_cfg``               1 (worst -0.025 ns)    none
-================================== ====================== ======================
-
-The margin costs 0.6 % of the cells and 0.3 % of the area in the large build. In
-earlier runs without the margin, with other units at other states, the worst
-slack lay between -1.3 ns and -1.8 ns, and the few failing endpoints outside
-the voltage loop moved between the configuration unit, current balance and
-the sequencer.
+``make synth SYNTH_MARGIN=`` was run on an earlier state of the RTL, before
+the fault log, telemetry and the registered operand selects. Both builds
+failed then (large -1.756 ns with 146 failing endpoints, small -1.505 ns with
+139), with the misses on the paths that the estimate met by a few
+picoseconds, nearly all in the compensator. It was not repeated on the RTL of
+this document.
 
 Compensator rounding
 --------------------
