@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth model sweep mutants clean
+.PHONY: all lint test elab synth model sweep mutants coverage clean
 
 all: lint test elab
 
@@ -56,6 +56,27 @@ model:
 
 mutants:
 	python3 scripts/mutants.py run --sim $(SIM) --build $(BUILD)/mutants
+
+# Line and branch coverage, measured in Verilator because the simulator
+# measures none. Every test runs in both, and a test that passes in the
+# simulator must pass in Verilator too, unless dv/known_issues_verilator.txt
+# lists it. Not part of CI yet.
+COVERAGE := $(BUILD)/coverage
+COVERAGE_TARGET ?= 90
+# A test's time limit includes its wait for the build that it shares
+COVERAGE_TIMEOUT ?= 1200
+
+coverage:
+	rm -f $(COVERAGE)/sim/summary.json $(COVERAGE)/verilator/summary.json
+	-python3 scripts/run_tests.py --sim $(SIM) --build $(COVERAGE)/sim --jobs $(JOBS) \
+		--summary $(COVERAGE)/sim/summary.json
+	-SIM_VERILATOR_CACHE=$(abspath $(COVERAGE))/models python3 scripts/run_tests.py \
+		--sim scripts/sim_verilator --build $(COVERAGE)/verilator --jobs $(JOBS) \
+		--timeout $(COVERAGE_TIMEOUT) --summary $(COVERAGE)/verilator/summary.json
+	python3 scripts/coverage.py --sim-summary $(COVERAGE)/sim/summary.json \
+		--verilator-summary $(COVERAGE)/verilator/summary.json \
+		--known dv/known_issues_verilator.txt --exclusions dv/coverage_exclusions.txt \
+		--target $(COVERAGE_TARGET) --out $(COVERAGE)/report
 
 clean:
 	rm -rf $(BUILD)
