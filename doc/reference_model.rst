@@ -126,9 +126,11 @@ causes, ``decide()`` for a period decision in the cycle after a due tick,
 registers whose timing the specification states: the load comparisons and
 join done taken in the tick cycle, the local copies of ``n_max`` and
 ``ready_timeout_us``, the skip-fire comparison, the common duty, the pre-bias
-product that is done 11 cycles after its sample, the pending events and the
-exit preload. The summary outputs are formed from the state at the start of
-the cycle, so they follow the roles one cycle later.
+product that is done 11 cycles after its sample, the pending events, the
+event taken in each cycle and the exit preload. The event taken in a cycle
+waits one more register before it is shown, so it appears one cycle after
+the role change. The summary outputs are formed from the state at the start
+of the cycle, so they follow the roles one cycle later.
 
 Where the specification gives no order, the model takes the readings below.
 The testbench keeps the combinations marked "not driven" out of its stimulus,
@@ -148,12 +150,6 @@ because a difference there would say nothing about the design.
      - Runs when the roles after the decision and the retirements of the
        cycle have ``N`` = 0, and takes the lowest SHED channel with ready
        that is not retiring
-   * - SPARE_EXHAUSTED
-     - Raised in the first cycle with demand and no SPARE, also while a
-       channel is WAKING or JOINING (see the disagreements below)
-   * - A decision over the limit
-     - Counts as a decision that sheds, so both dwell counters clear (see the
-       disagreements below)
    * - Skip entry and an immediate exit in one cycle
      - An immediate exit needs the mode to be SKIP at the start of the cycle,
        so it does not cancel an entry made in that cycle
@@ -243,90 +239,84 @@ fails if any of 23 listed behaviours was never reached.
      - Every output, seeds 1 to 3 on each build
    * - ``pm_ref_decisions_large_1`` to ``_3``,
        ``pm_ref_decisions_small_1`` to ``_3``
-     - The same traffic with the events and summary outputs left out, so the
-       decisions stay under test while the event timing is open
+     - The same traffic with the events and summary outputs left out
    * - ``pm_ref_exhaust_clear``
      - Directed: three channels wake with no spare, channel 0 never gets
        ready, channel 2 joins slowly, channel 0 times out during the join
        and the host clears it before the join ends
+   * - ``pm_ref_add_during_join``
+     - Directed, every output: four phases shed to two at 150 LSB
+       (``i_add`` = 200, ``i_shed`` = 100), channel 1 is retired so spare 4
+       wakes, and a few cycles after a tick the load steps to 700 LSB and
+       spare 4 gets ready. The decision after the next tick must make
+       channel 4 JOINING and leave channels 2 and 3 SHED, and a later
+       decision must add a SHED channel.
 
-.. list-table:: Results (``make test``)
+.. list-table:: Results (``scripts/run_tests.py``, which ``make test`` runs)
    :header-rows: 1
    :widths: 34 66
 
    * - Test
      - Result
-   * - ``pm_ref_decisions_large_1``, ``pm_ref_decisions_small_1`` to ``_3``
-     - Passed, with every listed behaviour reached (large seed 1: 888,176
-       cycles, 17 swaps, 12 sheds, 7 adds, 109 skip entries, 14 rescues)
-   * - ``pm_ref_decisions_large_2``, ``_3``
-     - Fail on a decision over the limit (third row below) after 6,762 and
-       39,246 cycles, listed as known issues
    * - ``pm_ref_large_1`` to ``_3``, ``pm_ref_small_1`` to ``_3``
-     - Fail on the event timing and ``pm_prot_last_phase``, seeds 2 and 3 of
-       the large build also on a decision over the limit, listed as known
-       issues
+     - Passed, every output compared, with every listed behaviour reached
+       (large seed 1: 888,176 cycles, 17 swaps, 12 sheds, 7 adds, 109 skip
+       entries, 14 rescues)
+   * - ``pm_ref_decisions_large_1`` to ``_3``,
+       ``pm_ref_decisions_small_1`` to ``_3``
+     - Passed, on the same cycles as the full comparison
    * - ``pm_ref_exhaust_clear``
-     - Fails on the fourth row below, listed as a known issue
+     - Passed. Channel 0 times out in cycle 480, the host clears it in cycle
+       820, the join ends in cycle 9,361 and the kept demand wakes channel
+       0 in cycle 9,362. It times out again in cycle 9,840 and the spares
+       are exhausted in cycle 9,841.
+   * - ``pm_ref_add_during_join``
+     - Passed. Channel 4 starts joining in cycle 1,409 with 700 LSB on one
+       phase, channels 2 and 3 stay SHED, and they are added at the next two
+       decisions (cycles 1,473 and 1,537).
 
-``pm_ref_decisions_small_1`` also builds and passes under Verilator 5
-(``--binary --timing --assert``), with the same 853,716 cycles as in the
+The cycle numbers are those of the testbench's trace, each the cycle in which
+the change is decided, so the roles show it one cycle later.
+
+``pm_ref_large_1`` (888,176 cycles), ``pm_ref_small_1`` and
+``pm_ref_decisions_small_1`` (853,716 cycles each) and
+``pm_ref_add_during_join`` also build and pass under Verilator 5
+(``--binary --timing --assert``), with the same cycle counts as in the
 simulator. The other tests were not run in Verilator.
 
-The model and the design disagree in four ways, and no other difference was
-seen in the thirteen runs. A run that meets the third or fourth case stops
-there, so its later cycles are not compared.
+The model and the design used to disagree in four ways. The specification
+now settles each of them, and the model follows it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 37 37
+   :widths: 34 66
 
    * - Case
-     - Specification and model
-     - RTL
-   * - A retirement by ready lost or timeout, and SPARE_EXHAUSTED
-     - The event is loaded from the next state, so it appears in the cycle
-       after the fault together with the RETIRED role
-     - The event appears one cycle after the role
-   * - ``pm_prot_last_phase`` while the loop mode is OFF (also in the first
-       cycle after a start)
-     - High, because ``N`` is 0 and no SHED channel has ready
-     - Low
-   * - A decision over the limit after light decisions, for example
-       ``n_max`` lowered from 5 to 4 in REGULATE at light load with
-       ``dwell_periods`` = 5 (``pm_ref_large_2``, cycle 6,537)
-     - The decision sheds, so the shed dwell counter clears and the next
-       shed comes at the sixth light decision after it
-     - The counter keeps counting through the decision, and channel 3 is
-       shed four decisions after it
+     - Rule now in the specification
+   * - Fault events of the unit (READY, SPARE_EXHAUSTED)
+     - The event appears one cycle after the role change or the exhaustion,
+       not with it. Code, channel and value are as before.
+   * - ``pm_prot_last_phase`` while the loop mode is OFF
+     - Low, so also in the first cycle after a start
+   * - A decision over the limit after light decisions
+     - The limit step's shed does not clear the shed dwell counter, which
+       keeps counting by its own rules, so a load-based shed can follow
+       sooner
    * - Demand left with no SPARE while a channel is WAKING or JOINING
-       (``pm_ref_exhaust_clear``: channel 0 times out in cycle 480 while
-       channel 2 joins, the host clears channel 0 in cycle 820, the join
-       ends in cycle 9,361)
-     - SPARE_EXHAUSTED at once and the demand clears, so channel 0 stays
-       SPARE
-     - SPARE_EXHAUSTED only once no channel is WAKING or JOINING, and the
-       kept demand wakes channel 0 in cycle 9,363
+     - SPARE_EXHAUSTED only once no channel is WAKING or JOINING. The demand
+       is kept until then, so a channel that the host clears from RETIRED
+       in the meantime is woken when the join ends.
 
-The first two follow the specification's words and are design issues. The
-last two are open readings of the specification. "A decision over the limit
-leaves the counters to these rules too" does not say whether the shedding of
-the limit step counts as the decision shedding, and "when the demand is not
-zero and no SPARE is left" does not say whether it waits for the wake-up
-sequence like the wake-up rule before it. The model keeps the literal
-readings until the specification settles them.
-
-While the events come one cycle late, every event is counted as a
-difference, so the event check cannot see a wrong payload. We compared the
-event streams of five full runs (up to where each stops) outside the
-test, shifted by one cycle. Code, channel and value agreed for every event,
-and the only other differences were the SPARE_EXHAUSTED events of the
-fourth case.
+With the model changed, all fourteen tests pass and no difference is left.
+The events are now compared cycle by cycle with their code, channel and
+value.
 
 To show that the comparison can fail, we planted deliberate test bugs in
 copies of the model, outside the project, and ran each against the RTL with
 the traffic of ``pm_ref_decisions_large_1`` (or ``pm_ref_large_1`` for the
-summary outputs). All but one were caught.
+summary outputs). Every row except the add in a join decision was run on the
+model as it was before the four rules above were settled, and was not
+repeated after the change.
 
 .. list-table:: Deliberate test bugs in copies of the model
    :header-rows: 1
@@ -343,7 +333,10 @@ summary outputs). All but one were caught.
    * - Ready timeout on ``>`` instead of ``>=``
      - roles and bias
    * - A SHED channel added in the decision in which a spare starts joining
-     - Not caught
+     - Missed by ``pm_ref_decisions_large_1`` and
+       ``pm_ref_decisions_small_1`` to ``_3``, also after the change. Caught
+       by ``pm_ref_add_during_join`` in the roles and ``N`` (cycle 1,410), and
+       by the test's own check of the model's roles.
    * - ``n_max`` used without its one-cycle copy
      - roles and ``N``
    * - The decision that sheds from two phases to one counted toward the
@@ -354,11 +347,16 @@ summary outputs). All but one were caught.
    * - ``pm_seq_phases_ready`` without its one-cycle lag
      - ``pm_seq_phases_ready``
 
-The missed one also passed the traffic of the three passing small-build
-tests. That rule needs a SHED channel with ready and the add condition true
-in the very decision in which a spare starts joining, and the random traffic
-does not build that state, so it is listed as a known weakness until a
-directed case is written.
+The add in a join decision needs a SHED channel with ready and the add
+condition true in the very decision in which a spare starts joining. The
+random traffic does not build that state, so ``pm_ref_add_during_join``
+builds it. Besides comparing with the model, the test checks the rule itself
+on the design's roles and on the model's. A decision that makes a channel
+JOINING must not move a SHED channel to ACTIVE, the join must have come with
+the add comparison true and a SHED channel ready, and a later decision must
+add a SHED channel. The copy of the model that adds makes the test fail. We
+did not plant the fault in a copy of the design, so the design side of the
+check was not shown to fail.
 
 Closed-loop model
 -----------------

@@ -11,13 +11,15 @@ own period start. Each channel's role and ready timer, ``N``, the loop mode,
 the dwell counters, the skip exit count, the spare demand and the join ramp
 are held in voted registers.
 
-Roles, bias, ``N``, ``pm_dpwm_ctrl``, ``pm_vloop_hold`` and the events are
-registered and loaded from the next state, so a role change and the outputs
-that go with it appear in the same cycle. That is the cycle after a fault, a
-host clear or a sequencer change, and the second cycle after the tick for a
-period decision, because the decision itself runs in the cycle after the
-tick (see Period decisions). ``n_max`` and ``ready_timeout_us`` are copied
-into local registers, so a commit reaches them one cycle later.
+Roles, bias, ``N``, ``pm_dpwm_ctrl`` and ``pm_vloop_hold`` are registered
+and loaded from the next state, so a role change and the outputs that go with
+it appear in the same cycle. That is the cycle after a fault, a host clear or
+a sequencer change, and the second cycle after the tick for a period
+decision, because the decision itself runs in the cycle after the tick (see
+Period decisions). Fault events come one cycle after the role change or the
+exhaustion that causes them (see Fault events). ``n_max`` and
+``ready_timeout_us`` are copied into local registers, so a commit reaches
+them one cycle later.
 
 ``pm_prot_last_phase``, ``pm_seq_phases_ready`` and ``pm_cfg_status`` are
 registered from the outputs, so their value in cycle ``c`` is computed from
@@ -146,7 +148,8 @@ Ports
      - Fault events, at most one per cycle
    * - ``pm_prot_last_phase``
      - out
-     - ``N`` is at most 1 and no SHED channel has ready
+     - The loop mode is not OFF, ``N`` is at most 1 and no SHED channel has
+       ready
    * - ``pm_seq_phases_ready``
      - out
      - No channel is WAKING and at least one is ACTIVE
@@ -216,16 +219,45 @@ raises the spare demand by one. While the demand is not zero and no channel
 is WAKING or JOINING, the lowest-numbered SPARE becomes WAKING and the demand
 falls by one. So wake-ups run one at a time in channel order, and a spare that
 misses its ready timeout is retired and replaced by the next one. When the
-demand is not zero and no SPARE is left, a SPARE_EXHAUSTED event is raised
-and the demand is cleared.
+demand is not zero, no channel is WAKING or JOINING and no SPARE is left,
+SPARE_EXHAUSTED is raised and the demand is cleared.
+
+Both rules look at the demand and the roles at the start of the cycle, so a
+spare shows WAKING one cycle after the last WAKING or JOINING channel has
+changed role. While a channel is WAKING or JOINING the demand is kept, even
+with no SPARE left. A channel that the host clears from RETIRED in the
+meantime becomes SPARE and is woken for the kept demand once the wake-up or
+join in progress has ended. For example, with three channels waking and no
+spare, channel 0 times out while channel 2 joins. The demand is 1, and
+nothing is raised. If the host clears channel 0 before the join ends,
+channel 0 shows WAKING one cycle after channel 2 shows ACTIVE. Without the
+clear, SPARE_EXHAUSTED is raised instead, and the event appears two cycles
+after channel 2 shows ACTIVE (see Fault events).
+
+Protection uses ``pm_prot_last_phase`` to answer a stage overtemperature
+with a hiccup instead of retiring the phase. It is high when the loop mode is
+not OFF, ``N`` is at most 1 and no SHED channel has ready, one cycle after
+the roles like the other summary outputs. It is low while the loop mode is
+OFF, because with the rail off a stage fault should retire the phase and not
+start a hiccup. Note that it is therefore also low in the first cycle after a
+start, because the mode was still OFF in the cycle before.
 
 Fault events
 ~~~~~~~~~~~~
 
 Events are held in a pending flag per source and sent one per cycle on
 ``pm_prot_event``, READY events first (lowest channel first), then
-SPARE_EXHAUSTED. Overcurrent and overtemperature retirements are logged by
-balance and protection, not here.
+SPARE_EXHAUSTED. A flag is set in the cycle in which the retirement or the
+exhaustion is decided, which is the cycle before the role reads RETIRED (or
+the demand reads 0). In every cycle the unit takes the first flag in this
+order, among those already pending and those set in that cycle, and clears
+it. The event appears on ``pm_prot_event`` two cycles after it is taken, so
+one cycle after the role change. For example, a ready timeout seen in cycle
+``c`` shows RETIRED from cycle ``c + 1`` and its READY event in cycle
+``c + 2``, when no other event is waiting. When two channels lose ready in
+cycle ``c``, the lower one's event appears in ``c + 2`` and the other's in
+``c + 3``. Overcurrent and overtemperature retirements are logged by balance
+and protection, not here.
 
 .. list-table::
    :header-rows: 1
@@ -246,8 +278,8 @@ Host clear
 ~~~~~~~~~~
 
 ``clear_retired[k]`` moves a RETIRED channel to SPARE while the rail is on,
-so it can be woken by the next fault, and to OFF while the sequencer is in
-OFF. A clear of a channel that is not RETIRED does nothing.
+so it can be woken for a kept demand or the next fault, and to OFF while the
+sequencer is in OFF. A clear of a channel that is not RETIRED does nothing.
 
 Period decisions
 ~~~~~~~~~~~~~~~~
@@ -329,17 +361,27 @@ starts joining.
 
 Both dwell counters are updated at every decision. The shed dwell counter
 rises by one when every condition of the shed step except the dwell itself
-holds and the decision adds, sheds and gives a slot to no channel, and it
-clears otherwise. So a shed happens at the ``dwell_periods + 1``-th
-consecutive light decision and the counter starts again from 0. The skip
-dwell counter works the same way with the conditions of the skip entry. A
-decision over the limit leaves the counters to these rules too. Because
-``N`` is taken at the start of the decision, the decision that sheds from
-two phases to one does not count toward the skip dwell. For example, with
-``dwell_periods = 3`` and the load below both thresholds, the three
-decisions after that shed count and the mode becomes SKIP at the fourth. We
-prefer this to counting the shed decision, because that period still ran on
-two phases.
+holds and the decision adds no channel, gives a slot to no channel and sheds
+no channel by the shed step, and it clears otherwise. So a shed happens at the
+``dwell_periods + 1``-th consecutive light decision and the counter starts
+again from 0. The skip dwell counter works the same way with the conditions
+of the skip entry. Because ``N`` is taken at the start of the decision, the
+decision that sheds from two phases to one does not count toward the skip
+dwell. For example, with ``dwell_periods = 3`` and the load below both
+thresholds, the three decisions after that shed count and the mode becomes
+SKIP at the fourth. We prefer this to counting the shed decision, because
+that period still ran on two phases.
+
+The channels shed by the over-limit step do not count as a shed of the
+decision, so in a decision over the limit the shed dwell counter rises when
+every condition of the shed step except the dwell holds, and clears
+otherwise. A load-based shed can
+therefore come sooner than ``dwell_periods + 1`` decisions after it. For
+example, take ``dwell_periods = 5`` at light load, with the counter at 1 when
+a commit lowers ``n_max`` below ``N``. The decision over the limit sheds the
+excess channels and raises the counter to 2, and the shed step sheds one
+more channel at the fourth decision after it. The skip dwell counter always
+clears in a decision over the limit, because ``N`` is then at least 2.
 
 The two thresholds form the hysteresis band. For example, with six phases,
 ``i_add = 160`` and ``i_shed = 100``, a phase is shed below 25 A

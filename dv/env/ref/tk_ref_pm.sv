@@ -68,6 +68,7 @@ class tk_ref_pm #(
   logic ready_pending[NUM_CH];
   logic [15:0] ready_value[NUM_CH];
   logic exhausted_pending;
+  tk_pkg::fault_event_t event_taken;
   logic preload_armed;
   int unsigned preload_fired;
 
@@ -103,6 +104,7 @@ class tk_ref_pm #(
     product_age = 0;
     product_value = 0;
     exhausted_pending = 1'b0;
+    event_taken = '0;
     preload_armed = 1'b0;
     preload_fired = 0;
     out = reset_outputs();
@@ -255,6 +257,14 @@ class tk_ref_pm #(
     cleared = 1'b0;
     served  = 1'b0;
     if (owed == 0) return;
+
+    // A wake-up or join in progress holds the demand, exhaustion included
+    if (count_of(
+            start_role, tk_pkg::ROLE_WAKING
+        ) != 0 || count_of(
+            start_role, tk_pkg::ROLE_JOINING
+        ) != 0)
+      return;
     if (count_of(start_role, tk_pkg::ROLE_SPARE) == 0) begin
       exhausted_pending = 1'b1;
       cleared = 1'b1;
@@ -262,12 +272,6 @@ class tk_ref_pm #(
       count_stat("spare_exhausted");
       return;
     end
-    if (count_of(
-            start_role, tk_pkg::ROLE_WAKING
-        ) != 0 || count_of(
-            start_role, tk_pkg::ROLE_JOINING
-        ) != 0)
-      return;
     foreach (start_role[k]) begin
       if (start_role[k] == tk_pkg::ROLE_SPARE) begin
         if (!retire[k]) role[k] = tk_pkg::ROLE_WAKING;
@@ -407,10 +411,10 @@ class tk_ref_pm #(
       note("skip entry");
       count_stat("skip_entry");
     end
-    if (shed_cond && !added && !over && !shed_step && !takes_slot)
+    if (shed_cond && !added && !shed_step && !takes_slot)
       shed_dwell = (shed_dwell < DWELL_MAX) ? shed_dwell + 1 : DWELL_MAX;
     else shed_dwell = 0;
-    if (skip_cond && !added && !over && !shed_step && !takes_slot && !skip_step)
+    if (skip_cond && !added && !shed_step && !takes_slot && !skip_step)
       skip_dwell = (skip_dwell < DWELL_MAX) ? skip_dwell + 1 : DWELL_MAX;
     else skip_dwell = 0;
 
@@ -532,26 +536,29 @@ class tk_ref_pm #(
     next.hold = mode == tk_pkg::LOOP_SKIP || start_mode == tk_pkg::LOOP_SKIP;
     next.preload.valid = armed;
     next.preload.duty = armed ? tk_pkg::duty_t'(in.cfg.skip_on * armed_fired) : '0;
-    next.event_out = '0;
+
+    // Events, one register behind the roles
+    next.event_out = event_taken;
+    event_taken = '0;
     foreach (ready_pending[k]) begin
-      if (ready_pending[k] && !next.event_out.valid) begin
-        next.event_out.valid = 1'b1;
-        next.event_out.code = tk_pkg::FLT_READY;
-        next.event_out.channel = 4'(k);
-        next.event_out.value = ready_value[k];
+      if (ready_pending[k] && !event_taken.valid) begin
+        event_taken.valid = 1'b1;
+        event_taken.code = tk_pkg::FLT_READY;
+        event_taken.channel = 4'(k);
+        event_taken.value = ready_value[k];
         ready_pending[k] = 1'b0;
       end
     end
-    if (exhausted_pending && !next.event_out.valid) begin
-      next.event_out.valid = 1'b1;
-      next.event_out.code = tk_pkg::FLT_SPARE_EXHAUSTED;
-      next.event_out.channel = tk_pkg::FAULT_CH_NONE;
-      next.event_out.value = '0;
+    if (exhausted_pending && !event_taken.valid) begin
+      event_taken.valid = 1'b1;
+      event_taken.code = tk_pkg::FLT_SPARE_EXHAUSTED;
+      event_taken.channel = tk_pkg::FAULT_CH_NONE;
+      event_taken.value = '0;
       exhausted_pending = 1'b0;
     end
 
     // Summary outputs, one cycle behind the roles
-    next.last_phase = start_n <= 1;
+    next.last_phase = start_mode != tk_pkg::LOOP_OFF && start_n <= 1;
     foreach (start_role[k])
     if (start_role[k] == tk_pkg::ROLE_SHED && in.ready[k]) next.last_phase = 1'b0;
     next.phases_ready = count_of(start_role, tk_pkg::ROLE_WAKING) == 0 &&

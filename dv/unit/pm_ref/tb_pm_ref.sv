@@ -82,6 +82,7 @@ module tb_pm_ref #(
   );
 
   model_t model;
+  inputs_t last_in;
   cfg_phase_t cfg_next;
   cfg_phase_t cfg_live;
   logic commit_in_decision = 1'b0;
@@ -112,6 +113,7 @@ module tb_pm_ref #(
   int unsigned event_rate = 0;
   int unsigned stray_ready_rate = 0;
   logic [NUM_CH-1:0] clear_request = '0;
+  logic [NUM_CH-1:0] fault_request = '0;
 
   // Per-cycle generator state
   int unsigned period_count = 1;
@@ -345,6 +347,8 @@ module tb_pm_ref #(
     if (!stopping && !starting) begin
       in.clear_retired = clear_request;
       clear_request = '0;
+      in.phase_fault |= fault_request;
+      fault_request = '0;
     end
     in.trans = '0;
     if (event_rate != 0 && model.mode != LOOP_OFF && !starting && chance(event_rate)) begin
@@ -559,6 +563,7 @@ module tb_pm_ref #(
       apply_inputs(in);
       model.step(in);
       remember(in);
+      last_in = in;
       cycle++;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
     end
@@ -776,6 +781,163 @@ module tb_pm_ref #(
     run_cycles(40);
   endtask
 
+  // A spare gets ready in the decision in which the load would also add a SHED
+  // channel
+  int unsigned join_decisions = 0;
+  int unsigned join_decisions_loaded = 0;
+  int unsigned adds_with_join = 0;
+  int unsigned adds_after_join = 0;
+  string directed_errors[$];
+
+  function automatic void directed_error(string text);
+    directed_errors.push_back($sformatf("cycle %0d: %s", cycle, text));
+    $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Checks one role change of either side and tells whether a join started in it
+  function automatic logic check_join_step(string side, input role_e earlier[NUM_CH],
+                                           input role_e later[NUM_CH], output logic added);
+    logic joined = 1'b0;
+    added = 1'b0;
+    foreach (later[k]) begin
+      if (earlier[k] == ROLE_WAKING && later[k] == ROLE_JOINING) joined = 1'b1;
+      if (earlier[k] == ROLE_SHED && later[k] == ROLE_ACTIVE) added = 1'b1;
+    end
+    if (joined && added)
+      directed_error($sformatf("%s added a SHED channel in the decision of a join", side));
+    return joined;
+  endfunction
+
+  task automatic add_during_join();
+    localparam int unsigned SPARE = 4;
+    model_t::outputs_t shown;
+    role_e dut_before[NUM_CH];
+    role_e dut_after[NUM_CH];
+    role_e model_before[NUM_CH];
+    logic tick_seen = 1'b0;
+    logic add_at_tick = 1'b0;
+    logic loaded = 1'b0;
+    logic added;
+
+    cfg_next = random_cfg();
+    cfg_next.active_count = 4'd4;
+    cfg_next.spare_count = 2'd1;
+    cfg_next.n_max = 4'(NUM_CH);
+    cfg_next.dwell_periods = 8'd0;
+    cfg_next.ready_timeout_us = 12'd4000;
+    cfg_next.shed_en = 1'b1;
+    cfg_next.skip_en = 1'b0;
+    cfg_next.i_add = 10'd200;
+    cfg_next.i_shed = 10'd100;
+    cfg_next.join_rate = 8'd2;
+    cfg_next.vin_recip = 16'd40265;
+    ref_mv = 10'd800;
+    duty_center = 640;
+    load_level = 150;
+    load_noise = 0;
+    period_cycles = 64;
+    for (int k = 0; k < 4; k++) forced_delay[k] = US_CYCLES;
+    forced_delay[SPARE] = READY_NEVER;
+    run_cycles(20);
+
+    // Start on four phases, then shed to two at 150 LSB
+    seq_state = SEQ_PREBIAS;
+    run_us(4);
+    seq_state = SEQ_RAMP;
+    seq_run = 1'b1;
+    seq_ramping = 1'b1;
+    run_us(4);
+    seq_state = SEQ_REGULATE;
+    seq_ramping = 1'b0;
+    run_periods(6);
+    if (pm_dpwm_n_active != 2 || pm_all_role[2] != ROLE_SHED || pm_all_role[3] != ROLE_SHED)
+      directed_error($sformatf("expected N = 2 with channels 2 and 3 SHED, seen N = %0d:%s",
+                               pm_dpwm_n_active, dut_roles_text()));
+
+    // Retire channel 1, so N is 1 and the spare wakes
+    fault_request[1] = 1'b1;
+    run_periods(4);
+    if (pm_dpwm_n_active != 1 || pm_all_role[SPARE] != ROLE_WAKING)
+      directed_error($sformatf("expected N = 1 with channel %0d WAKING, seen N = %0d:%s", SPARE,
+                               pm_dpwm_n_active, dut_roles_text()));
+
+    // A few cycles after a tick, raise the load above 3 * i_add and give the
+    // spare its ready, so the next decision sees both
+    do run_cycles(1); while (!last_in.period_tick);
+    run_cycles(4);
+    load_level = 700;
+    ready_kind[SPARE] = READY_NORMAL;
+    ready_left[SPARE] = 0;
+
+    // Follow every role change of the design and the model for four periods
+    shown = model.out;
+    run_cycles(1);
+    foreach (dut_before[k]) begin
+      dut_before[k] = pm_all_role[k];
+      model_before[k] = shown.role[k];
+    end
+    repeat (4 * period_cycles) begin
+      shown = model.out;
+      run_cycles(1);
+      foreach (dut_after[k]) dut_after[k] = pm_all_role[k];
+      if (check_join_step("design", dut_before, dut_after, added)) begin
+        join_decisions++;
+        if (loaded) join_decisions_loaded++;
+        if (added) adds_with_join++;
+      end else if (added && join_decisions != 0) begin
+        adds_after_join++;
+      end
+      if (check_join_step("model", model_before, shown.role, added) && added) adds_with_join++;
+      dut_before = dut_after;
+      model_before = shown.role;
+
+      // The decision of this cycle: the add comparison of the tick, a ready
+      // WAKING channel and a ready SHED channel
+      loaded = 1'b0;
+      if (tick_seen && add_at_tick) begin
+        logic waking_ready = 1'b0;
+        logic shed_ready = 1'b0;
+        foreach (shown.role[k]) begin
+          if (shown.role[k] == ROLE_WAKING && last_in.ready[k]) waking_ready = 1'b1;
+          if (shown.role[k] == ROLE_SHED && last_in.ready[k]) shed_ready = 1'b1;
+        end
+        loaded = waking_ready && shed_ready;
+      end
+      tick_seen = last_in.period_tick;
+      add_at_tick = last_in.itotal > int'(shown.n_active * last_in.cfg.i_add);
+    end
+
+    seq_state = SEQ_STOP;
+    seq_ramping = 1'b1;
+    run_us(2);
+    seq_state = SEQ_OFF;
+    seq_run = 1'b0;
+    seq_ramping = 1'b0;
+    foreach (forced_delay[k]) forced_delay[k] = -1;
+    run_cycles(40);
+  endtask
+
+  function automatic void finish_add_during_join();
+    foreach (mismatch_kinds[kind])
+    $display("  mismatch %-21s %0d cycles", kind, mismatch_kinds[kind]);
+    $display("  design: %0d joins (%0d with the add condition), %0d adds after the first",
+             join_decisions, join_decisions_loaded, adds_after_join);
+    $display("  adds in a join decision, design or model: %0d", adds_with_join);
+    if (join_decisions_loaded == 0) directed_error("no join started with the add condition true");
+    if (adds_after_join == 0)
+      directed_error("the SHED channel was never added after the join started");
+    if (mismatch_kinds.size() != 0) begin
+      $display("TEST FAILED: outputs differ from the model");
+      $error("model and design differ");
+    end else if (directed_errors.size() != 0) begin
+      $display("TEST FAILED: %0d directed checks failed", directed_errors.size());
+      $error("directed check failed");
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  endfunction
+
   // Reset while the rail regulates, then restart from the first cycle after it
   task automatic release_reset();
     inputs_t in = make_idle_inputs();
@@ -922,6 +1084,10 @@ module tb_pm_ref #(
     if (scenario == "exhaust_clear") begin
       exhaust_then_clear();
       finish_directed();
+    end
+    if (scenario == "add_during_join") begin
+      add_during_join();
+      finish_add_during_join();
     end
     for (int unsigned index = 0; index < episodes; index++) begin
       episode(index);
