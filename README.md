@@ -132,8 +132,8 @@ Features not built yet:
 - Stuck-sensor, open-phase and shorted-phase detection in current balance.
   Persistent per-phase overcurrent, overtemperature and ready loss already
   retire a phase.
-- Place and route (`make pnr`), hold timing, the fast corner and equivalence
-  checks of netlists have not been run. `make coverage` and `make model` run
+- Place and route has not been run and has no make target yet. Hold timing,
+  the fast corner and equivalence checks of netlists have not been run either. `make coverage` and `make model` run
   outside CI, and no formal proofs exist yet.
 
 Failing tests and missed targets:
