@@ -28,228 +28,91 @@ module tk_upset (
     return mark == 0 ? cycle : mark;
   endfunction
 
-`ifdef TK_UPSET_PATH0
-  logic [1023:0] forced_0;
-
-  task automatic inject_0(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH0)) bit_index = $bits(`TK_UPSET_PATH0) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH0);
-    forced_0 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH0 = forced_0;
-    #3ns;
-    release `TK_UPSET_PATH0;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(0); c++) begin
-      @(negedge rif.clk);
-`ifdef TK_UPSET_REF0
-      equal = 1024'(`TK_UPSET_PATH0) == 1024'(`TK_UPSET_REF0);
-`else
-      equal = 1024'(`TK_UPSET_PATH0) == original;
-`endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
+  // One injection task a path. REFERENCE is the value the path must return to.
+`define TK_UPSET_INJECT(TASK, FORCED, INDEX, PATH, REFERENCE) \
+  logic [1023:0] FORCED; \
+  task automatic TASK(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle); \
+    logic [1023:0] original; \
+    bit equal; \
+    if (bit_index >= $bits(PATH)) bit_index = $bits(PATH) - 1; \
+    rif.upset_bit_used = bit_index; \
+    @(negedge rif.clk); \
+    original = 1024'(PATH); \
+    FORCED = original ^ (1024'(1) << bit_index); \
+    force PATH = FORCED; \
+    #3ns; \
+    release PATH; \
+    repair_cycle = 0; \
+    for (int unsigned c = 1; c <= path_check_cycles(INDEX); c++) begin \
+      @(negedge rif.clk); \
+      equal = 1024'(PATH) == REFERENCE; \
+      repair_cycle = repair_mark(equal, c, repair_cycle); \
+    end \
+    repaired = repair_cycle != 0; \
   endtask
+
+`ifdef TK_UPSET_PATH0
+`ifdef TK_UPSET_REF0
+  `TK_UPSET_INJECT(inject_0, forced_0, 0, `TK_UPSET_PATH0, 1024'(`TK_UPSET_REF0))
+`else
+  `TK_UPSET_INJECT(inject_0, forced_0, 0, `TK_UPSET_PATH0, original)
+`endif
 `endif
 
 `ifdef TK_UPSET_PATH1
-  logic [1023:0] forced_1;
-
-  task automatic inject_1(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH1)) bit_index = $bits(`TK_UPSET_PATH1) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH1);
-    forced_1 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH1 = forced_1;
-    #3ns;
-    release `TK_UPSET_PATH1;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(1); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF1
-      equal = 1024'(`TK_UPSET_PATH1) == 1024'(`TK_UPSET_REF1);
+  `TK_UPSET_INJECT(inject_1, forced_1, 1, `TK_UPSET_PATH1, 1024'(`TK_UPSET_REF1))
 `else
-      equal = 1024'(`TK_UPSET_PATH1) == original;
+  `TK_UPSET_INJECT(inject_1, forced_1, 1, `TK_UPSET_PATH1, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
 `ifdef TK_UPSET_PATH2
-  logic [1023:0] forced_2;
-
-  task automatic inject_2(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH2)) bit_index = $bits(`TK_UPSET_PATH2) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH2);
-    forced_2 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH2 = forced_2;
-    #3ns;
-    release `TK_UPSET_PATH2;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(2); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF2
-      equal = 1024'(`TK_UPSET_PATH2) == 1024'(`TK_UPSET_REF2);
+  `TK_UPSET_INJECT(inject_2, forced_2, 2, `TK_UPSET_PATH2, 1024'(`TK_UPSET_REF2))
 `else
-      equal = 1024'(`TK_UPSET_PATH2) == original;
+  `TK_UPSET_INJECT(inject_2, forced_2, 2, `TK_UPSET_PATH2, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
 `ifdef TK_UPSET_PATH3
-  logic [1023:0] forced_3;
-
-  task automatic inject_3(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH3)) bit_index = $bits(`TK_UPSET_PATH3) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH3);
-    forced_3 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH3 = forced_3;
-    #3ns;
-    release `TK_UPSET_PATH3;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(3); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF3
-      equal = 1024'(`TK_UPSET_PATH3) == 1024'(`TK_UPSET_REF3);
+  `TK_UPSET_INJECT(inject_3, forced_3, 3, `TK_UPSET_PATH3, 1024'(`TK_UPSET_REF3))
 `else
-      equal = 1024'(`TK_UPSET_PATH3) == original;
+  `TK_UPSET_INJECT(inject_3, forced_3, 3, `TK_UPSET_PATH3, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
 `ifdef TK_UPSET_PATH4
-  logic [1023:0] forced_4;
-
-  task automatic inject_4(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH4)) bit_index = $bits(`TK_UPSET_PATH4) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH4);
-    forced_4 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH4 = forced_4;
-    #3ns;
-    release `TK_UPSET_PATH4;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(4); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF4
-      equal = 1024'(`TK_UPSET_PATH4) == 1024'(`TK_UPSET_REF4);
+  `TK_UPSET_INJECT(inject_4, forced_4, 4, `TK_UPSET_PATH4, 1024'(`TK_UPSET_REF4))
 `else
-      equal = 1024'(`TK_UPSET_PATH4) == original;
+  `TK_UPSET_INJECT(inject_4, forced_4, 4, `TK_UPSET_PATH4, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
 `ifdef TK_UPSET_PATH5
-  logic [1023:0] forced_5;
-
-  task automatic inject_5(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH5)) bit_index = $bits(`TK_UPSET_PATH5) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH5);
-    forced_5 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH5 = forced_5;
-    #3ns;
-    release `TK_UPSET_PATH5;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(5); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF5
-      equal = 1024'(`TK_UPSET_PATH5) == 1024'(`TK_UPSET_REF5);
+  `TK_UPSET_INJECT(inject_5, forced_5, 5, `TK_UPSET_PATH5, 1024'(`TK_UPSET_REF5))
 `else
-      equal = 1024'(`TK_UPSET_PATH5) == original;
+  `TK_UPSET_INJECT(inject_5, forced_5, 5, `TK_UPSET_PATH5, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
 `ifdef TK_UPSET_PATH6
-  logic [1023:0] forced_6;
-
-  task automatic inject_6(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH6)) bit_index = $bits(`TK_UPSET_PATH6) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH6);
-    forced_6 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH6 = forced_6;
-    #3ns;
-    release `TK_UPSET_PATH6;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(6); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF6
-      equal = 1024'(`TK_UPSET_PATH6) == 1024'(`TK_UPSET_REF6);
+  `TK_UPSET_INJECT(inject_6, forced_6, 6, `TK_UPSET_PATH6, 1024'(`TK_UPSET_REF6))
 `else
-      equal = 1024'(`TK_UPSET_PATH6) == original;
+  `TK_UPSET_INJECT(inject_6, forced_6, 6, `TK_UPSET_PATH6, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
 `ifdef TK_UPSET_PATH7
-  logic [1023:0] forced_7;
-
-  task automatic inject_7(int unsigned bit_index, output bit repaired, output int unsigned repair_cycle);
-    logic [1023:0] original;
-    bit equal;
-    if (bit_index >= $bits(`TK_UPSET_PATH7)) bit_index = $bits(`TK_UPSET_PATH7) - 1;
-    rif.upset_bit_used = bit_index;
-    @(negedge rif.clk);
-    original = 1024'(`TK_UPSET_PATH7);
-    forced_7 = original ^ (1024'(1) << bit_index);
-    force `TK_UPSET_PATH7 = forced_7;
-    #3ns;
-    release `TK_UPSET_PATH7;
-    repair_cycle = 0;
-    for (int unsigned c = 1; c <= path_check_cycles(7); c++) begin
-      @(negedge rif.clk);
 `ifdef TK_UPSET_REF7
-      equal = 1024'(`TK_UPSET_PATH7) == 1024'(`TK_UPSET_REF7);
+  `TK_UPSET_INJECT(inject_7, forced_7, 7, `TK_UPSET_PATH7, 1024'(`TK_UPSET_REF7))
 `else
-      equal = 1024'(`TK_UPSET_PATH7) == original;
+  `TK_UPSET_INJECT(inject_7, forced_7, 7, `TK_UPSET_PATH7, original)
 `endif
-      repair_cycle = repair_mark(equal, c, repair_cycle);
-    end
-    repaired = repair_cycle != 0;
-  endtask
 `endif
 
   initial begin
@@ -298,3 +161,5 @@ module tk_upset (
   end
 
 endmodule
+
+`undef TK_UPSET_INJECT
