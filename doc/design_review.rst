@@ -1,12 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and who worked concrete cases through it. A second reading of the plan
-against the requirements added six more cases (S1 to S6). Each row gives the
-failing case, its severity, the fix now in the design, and the test or run
-that covers it. Tests are named as in the ``tests.txt`` files and run by
-``make test``; the models run by ``make model``.
+The plan was reviewed against the requirements before design work, by
+working concrete cases through it (R1 to R12). A second reading of the plan
+added six more cases (S1 to S6). Each row gives the failing case, its
+severity, the fix now in the design, and the test or run that covers it.
+Tests are named as in the ``tests.txt`` files and run by ``make test``, and
+the models by ``make model``.
 
 Findings of the first review
 ----------------------------
