@@ -298,6 +298,10 @@ overcurrent limit, as it should.
        channel must lose bias within 8 cycles and the next spare must cover
        within 500 us of the second fault.
      - as above
+   * - ``top_swap_share_48a_ch0`` and the other ``top_swap_share_*`` tests
+     - The ``top_spare_swap`` check with the fault on channels 0, 2, 3, 4 or
+       5 at 48 A, on channel 2 at 44 A, and on channels 0, 3 or 5 at 40 A
+     - as above
    * - ``top_random_s1`` to ``top_random_s3``, ``top_random_small_s4``
      - Random active and spare counts, period, dead time, minimum on and off
        times, target, ramp rate, trim and dither, four random load levels
