@@ -1,32 +1,44 @@
 Redundancy and drive ownership
 ------------------------------
 
-The cross-strap unit is not built in this release, and the controller acts as
-the sole owner (see Drive ownership above). The ownership protocol below is
-fixed already, because it was model-checked before any of its RTL is written.
-``make model`` runs the two Murphi models in ``model/`` outside CI.
+Two controllers (twins) share the power stages. Every ``stage_*`` output of a
+controller is enabled by its ``drive_oe`` pad enable, and only one controller
+may have ``drive_oe`` high. Ownership is decided on the shared drive-enable
+line itself, which each controller pulls with ``drive_claim`` and reads back
+through ``drive_line``. The cross-strap link carries heartbeats, the owner's
+dynamic state and the handover token, so a lost or corrupted frame can delay a
+takeover but can never give two owners.
+
+The unit (``tk_redund``) contains the link layer (``tk_xs_phy_tx``,
+``tk_xs_phy_rx``, ``tk_xs_frame_tx``, ``tk_xs_frame_rx``), the ownership state
+machine (``tk_redund_own``), the transmit scheduler (``tk_redund_sched``) and
+the state mirror (``tk_redund_mirror``). Its state machines and every timer
+and counter that decides one of their transitions are voted.
 
 Rules
 ~~~~~
 
 A controller drives its stage pins only while it is owner, holds
 ``drive_claim`` and reads ``drive_line`` asserted. The owner keeps the line
-claimed for as long as it owns, through hiccup and latch-off too, and it keeps
-sending frames, so a twin that powers up while the owner is in hiccup hears
-heartbeats and stays standby.
+claimed for as long as it owns, through hiccup, latch-off and a rail that is
+off, and it keeps sending frames, so a twin that powers up while the owner is
+in hiccup hears heartbeats and stays standby.
 
-Every frame carries the sender's role, and any valid frame from an OWNER sender
-is a heartbeat. A standby may claim only after it has seen no heartbeat for the
-heartbeat timeout and has read the line released for its whole holdoff. A
-controller that has just powered up listens for the heartbeat timeout plus its
-holdoff before it may claim.
+Every frame carries the sender's role, and any valid frame from an OWNER
+sender is a heartbeat. A standby may claim only after it has seen no
+heartbeat for the heartbeat timeout and has read the line released for its
+holdoff. The two times are counted at once: the heartbeat timer from the end
+of the last heartbeat, the holdoff timer from the first released sample, and
+the claim starts when both have run out. A controller that has just powered
+up, or left reset, listens for the heartbeat timeout plus the holdoff before
+it may claim, and becomes standby at the first heartbeat.
 
-A claim is an arbitration on the line. The claimer asserts the line for a pulse
-whose length depends on ``ctrl_id``, releases it, lets its synchronizer drain,
-and then samples a window. It wins only if every sample in the window reads
-the line released, then reasserts the line and enables ``drive_oe`` once it
-reads the line asserted. A claimer that reads the line asserted in its window
-backs off and starts its holdoff again.
+A claim is an arbitration on the line. The claimer asserts the line for a
+pulse whose length depends on ``ctrl_id``, releases it, lets its synchronizer
+drain, and then samples a window. It wins only if every sample in the window
+reads the line released, then reasserts the line and enables ``drive_oe``
+once it reads the line asserted. A claimer that reads the line asserted in
+its window backs off to standby and starts its holdoff again.
 
 The pulse of ID 0 must be longer than the pulse of ID 1 by at least the
 synchronizer depth plus the window length plus one cycle. The cycle-level model
@@ -36,40 +48,459 @@ asserted, ID 0's pulse ends before ID 1's window is over, and both win. With a
 two-flop synchronizer and a two-sample window the checked values are 9 cycles
 for ID 0 and 4 for ID 1.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Claim step
+     - Cycles
+     - Line
+   * - Pulse
+     - 9 (ID 0), 4 (ID 1)
+     - ``drive_claim`` high
+   * - Drain
+     - 3
+     - ``drive_claim`` low, samples ignored
+   * - Window
+     - 2
+     - ``drive_claim`` low, every sample must read released
+   * - Confirm
+     - until asserted, at most 8
+     - ``drive_claim`` high, ``drive_oe`` rises in the cycle after the
+       synchronized line reads asserted. Not asserted after 8 cycles means
+       the pad is faulty, and the claimer backs off as if it had lost.
+
+Link layer
+~~~~~~~~~~
+
+The link sends UART-style bytes: idle high, a start bit 0, eight data bits
+LSB first and a stop bit 1. One bit is 8 cycles (10 Mb/s), one byte 80
+cycles (1 us). Inside a frame the bytes follow each other with no idle, and
+between two frames the line stays idle for at least 16 cycles.
+
+The receiver samples ``xs_rx`` through a voted synchronizer. A falling edge
+while it hunts starts a byte, and that first low sample is sample 0 of the
+start bit. Samples 3, 4 and 5 of each bit are taken and their majority is the
+bit. A start bit that does not read 0 is a glitch, and the receiver hunts
+again. A stop bit that does not read 1 is a framing error. The receiver hunts
+for the next falling edge right after the stop bit's decision, so it
+resynchronizes on every start bit and follows a twin whose clock differs by a
+few hundred ppm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Byte
+     - Field
+     - Contents
+   * - 0
+     - SOF
+     - 0x7E
+   * - 1
+     - ``type``, ``seq``
+     - Frame type in [7:4], sender's frame sequence number in [3:0]
+   * - 2
+     - ``len``, ``role``
+     - Payload length 0 to 8 in [7:4], sender's role in [3:0]
+   * - 3 to 2 + ``len``
+     - payload
+     - See the frame types
+   * - 3 + ``len``, 4 + ``len``
+     - CRC
+     - CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, no reflection,
+       no final XOR) over bytes 1 to 2 + ``len``, high byte first
+
+A frame is 5 to 13 bytes long. The receiver hunts for the SOF byte and
+ignores other bytes while it hunts. Inside a frame the next start edge must
+come within 12 cycles of the previous stop-bit decision, otherwise the frame
+was cut. A frame is dropped and counted when it was cut, a byte had a framing
+error, ``len`` is above 8, the type or role is unknown, or the CRC does not
+match. Only a complete frame with a good CRC is delivered, so nothing acts on
+part of a frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 60
+
+   * - Type
+     - Name
+     - ``len``
+     - Payload
+   * - 1
+     - STATUS
+     - 3
+     - Byte 0: adopted set number in [3:0], ``set_valid`` in [4]. Bytes 1
+       and 2: the sender's configuration CRC, low byte first
+   * - 2
+     - MIRROR
+     - 8
+     - Byte 0: set number in [7:4], part 0 to 4 in [3:0]. Bytes 1 to 7:
+       bytes 7p to 7p + 6 of the mirror image for part p
+   * - 3
+     - OFFER
+     - 4
+     - Byte 0: the set number the standby acknowledged. Byte 1: the owner's
+       DPWM period. Byte 2: ``release_periods``. Byte 3: zero
+   * - 4
+     - ACCEPT
+     - 1
+     - Byte 0: the set number of the offer
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Role
+     - Meaning
+   * - 0
+     - LISTEN
+     - After power-up or reset, not yet allowed to claim
+   * - 1
+     - STANDBY
+     - Not owner, may claim by the timeout rules
+   * - 2
+     - ARMED
+     - Standby that accepted a token offer
+   * - 3
+     - CLAIMING
+     - In the claim pulse, drain, window or confirm
+   * - 4
+     - OWNER
+     - Owns the drive. Its frames are heartbeats
+   * - 5
+     - HANDING_OVER
+     - Owns the drive but has offered it. Its frames are not heartbeats
+
+Transmit schedule
+~~~~~~~~~~~~~~~~~
+
+Both controllers transmit without pause, one frame after the other with the
+16-cycle gap between them. The owner (OWNER or HANDING_OVER) sends the five
+MIRROR parts of a set in order and then the next set, with an OFFER put in
+between two sets when a handover is under way. Every other role sends STATUS
+frames, with an ACCEPT sent as the next frame after an accepted offer. The
+``seq`` field counts every frame a controller sends, modulo 16.
+
+The longest frame is 13 bytes, so the end of one OWNER frame follows the end
+of the previous one within 13 * 80 + 16 = 1,056 cycles (13.2 us). At the
+receiver this gap grows by at most 2 cycles of synchronizer and clock
+difference. The heartbeat timer counts ``tb_all_tick_us`` pulses, and at most
+14 of them fall into 13.2 us, so ``hb_timeout_us`` = 15 is the smallest safe
+value and is its reset value. A single lost OWNER frame can therefore start
+the timeout, but a lost heartbeat alone never causes a claim, because the
+owner holds the line and the holdoff never runs out.
+
+State mirror
+~~~~~~~~~~~~
+
+The owner takes a consistent snapshot of its dynamic state in one cycle in
+which the voltage loop is idle (``vloop_cfg_idle``), right before it sends
+part 0 of a set. It sends the snapshot as the mirror image of 35 bytes in the
+five MIRROR parts of the set, and numbers the set (modulo 16). A full set
+takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0 to 2
+     - ``x0``
+     - Integrator state of the compensator, 24-bit two's complement, low byte
+       first
+   * - 3 to 5
+     - ``x1``
+     - First-order branch 1 state, as ``x0``
+   * - 6 to 8
+     - ``x2``
+     - First-order branch 2 state, as ``x0``
+   * - 9
+     - flags
+     - [0] active coefficient bank, [3:1] sequencer state, [5:4] margin
+       state, [6] tracking enabled, [7] zero
+   * - 10, 11
+     - ``ref_mv``
+     - Reference, 10 bits, low byte first
+   * - 12 to 14
+     - roles
+     - Channel k role in bits [3k+2:3k] of the 24-bit field, low byte first.
+       Channels at and above ``NUM_CH`` read OFF
+   * - 15
+     - counts
+     - [3:0] ``n_active``, [7:4] hiccup retry count
+   * - 16
+     - phase faults
+     - Bit k: channel k has a phase fault reported and not yet cleared
+   * - 17 to 29
+     - trims
+     - Channel k trim, 13-bit two's complement, in bits [13k+12:13k] of the
+       104-bit field, low byte first
+   * - 30
+     - ``dpwm_count``
+     - The owner's DPWM master count in the snapshot cycle
+   * - 31, 32
+     - ``cfg_crc``
+     - The owner's configuration CRC from its scrub engine
+   * - 33, 34
+     - reserved
+     - Zero
+
+A controller that is not owner adopts a set only when all five parts of it
+arrived valid, in order, from a sender in the role OWNER or HANDING_OVER, and
+with the same set number. A missing part, a part out of order or a change of
+set number discards the partial set, so two sets are never mixed. The
+adopted image replaces the previous one in one cycle, and ``set_valid`` is
+then high. The snapshot and the staging and adopted images carry one parity
+bit per byte. A parity error in the owner's snapshot skips that set, and one
+in the standby's adopted image clears ``set_valid`` until the next set is
+adopted. The standby acknowledges the set in every STATUS frame.
+
+While it is not owner, a controller uses the adopted image as follows.
+
+* The compensator is held, and its three states and bank are loaded from
+  every adopted image.
+* The sequencer stays in STANDBY (or OFF when the rail is not requested) and
+  drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
+  high, and 512 mV otherwise.
+* The phase manager ignores ready faults and keeps its roles. It takes the
+  mirrored roles only at a takeover.
+
+The standby compares the owner's ``cfg_crc`` with its own from its scrub
+engine. A mismatch sets ``XS_STATUS.cfg_mismatch`` and raises a CFG_MISMATCH
+event. It refuses a planned handover, but it never blocks an unplanned
+takeover, because a rail with a differently configured controller is better
+than no rail at all.
+
 Planned handover
 ~~~~~~~~~~~~~~~~
 
-The host asks the owner for a handover. The owner sends a fresh mirror and a
-token offer, and a standby that receives the offer answers with a token accept
-and arms. The owner then changes its role to HANDING_OVER, so its frames stop
-being heartbeats, waits one heartbeat timeout, stops starting pulses at the
-release instant and releases the line when its running pulses have ended. The
-armed standby claims without an arbitration pulse once it has read the line
-released for several consecutive samples (two in the model). The consecutive
-samples keep a single upset in its synchronizer from letting it claim while the
-owner still drives.
+The host asks the owner for a handover by writing ``CMD.handover``. The
+owner starts it only when it is OWNER, the sequencer is in REGULATE, it has
+received a STATUS frame from a STANDBY peer within the heartbeat timeout,
+and the peer's configuration CRC equals its own. Otherwise the request is
+refused and ``XS_STATUS.handover_result`` shows it.
 
-A heartbeat (an OWNER frame) disarms an armed standby. So when the offer or the
-accept is lost, the owner returns to OWNER after its offer timeout, its next
-heartbeat disarms the standby, and the owner stays owner. A late accept that
-reaches an owner which has already returned to OWNER is ignored. A controller
-that is still listening after power-up ignores a token offer.
+1. The owner takes a fresh snapshot at the next set boundary and sends that
+   set.
+2. When a STATUS frame acknowledges the set, the owner sends an OFFER as its
+   next frame, starting at one of its own DPWM period starts. The release
+   instant is the owner's period start ``release_periods`` periods after the
+   one at which the OFFER started. When the acknowledgement does not arrive
+   within ``offer_timeout_us`` after the set was sent, the handover is
+   cancelled.
+3. A STANDBY (not LISTEN) controller that receives an OFFER for the set it
+   has adopted, with a period equal to its own, sends an ACCEPT as its next
+   frame and becomes ARMED. It aligns its DPWM master counter to the
+   owner's, to within 2 cycles, from the OFFER's arrival (the OFFER started
+   at the owner's count 0 and its length and the receive latency are fixed),
+   and finds the release instant in its own count.
+4. After the OFFER the owner is HANDING_OVER, so its frames stop being
+   heartbeats, but it keeps regulating and sending sets. Without an ACCEPT
+   within ``offer_timeout_us`` after the OFFER ended, it returns to OWNER.
+5. At the release instant the owner compares its channel roles, sequencer
+   state and phase faults with the acknowledged set. Any difference cancels
+   the handover and it returns to OWNER. Otherwise it stops starting pulses
+   (``xs_dpwm_ctrl.stop``), and in the first cycle in which no channel is in
+   its high-side interval it drops ``drive_claim`` and ``drive_oe`` together
+   and becomes STANDBY.
+6. Once armed, the standby claims as soon as the line reads released in
+   two consecutive synchronized samples, normally right after the release
+   instant and earlier only if the owner dies. It asserts ``drive_claim``
+   with no arbitration pulse, enables ``drive_oe`` once it reads the line
+   asserted, and becomes OWNER. Its roles, trims, retry
+   count, compensator and reference come from the adopted image, and each
+   channel resumes on the owner's schedule at its own next period start.
 
-The owner must also cancel the handover, and stay OWNER, when its channel
-roles, sequencer state or faults differ from the state that the standby last
-acknowledged. Otherwise a phase retired just before the release instant would
-be driven again by the new owner from a stale mirror.
+An OWNER frame disarms an armed standby. So when the offer or the accept is
+lost, or the owner cancels, the owner's next frame disarms the standby and
+the old owner stays owner. An armed standby that has not seen the line
+released within two periods after the release instant disarms as well. A
+late accept that reaches an owner which has already returned to OWNER is
+ignored. A controller that is still listening ignores an offer.
+
+The release instant must leave the heartbeat timeout between the end of the
+OFFER and the release, so ``release_periods`` times the period must be at
+least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us. The reset values (32
+periods of 2.4 us against 15 + 20 + 9 us) meet it, and at the shortest period
+(96 counts) it takes 37 periods.
 
 Unplanned takeover
 ~~~~~~~~~~~~~~~~~~
 
 When the owner dies, its pins go high-impedance and the standby claims after
-the heartbeat timeout and its holdoff. Stage bias is lost during that time if
-the stage hold-up is shorter, so the new owner ignores ready faults while it is
-not owner, moves every mirrored ACTIVE, JOINING and SHED channel to WAKING on
-an unplanned claim, and starts regulation only when each of them is ready or
-has timed out. It resumes from the mirrored state only inside the power-good
-window and otherwise restarts through PREBIAS.
+the heartbeat timeout and the holdoff, with the arbitration pulse. Stage bias
+is lost during that time, because the stage hold-up (5 us in the testbench
+model) is shorter than the holdoff, so the new owner moves every mirrored
+ACTIVE, JOINING and SHED channel to WAKING, keeps SPARE, RETIRED and OFF
+channels as mirrored, and starts regulation only when the phase manager
+reports the phases ready (each ready, or retired on its ready timeout). At
+that moment the sequencer resumes in REGULATE from the adopted reference and
+compensator states if the last sample was inside the power-good window around
+the adopted reference and the adopted sequencer state was REGULATE, and
+otherwise it starts through PREBIAS. With no valid adopted image the new
+owner starts as a controller that was never standby, through PREBIAS with its
+configured roles.
+
+With the reset configuration the new owner claims between 10 us (holdoff
+after the death) and 15.2 us (heartbeat timeout after the last heartbeat)
+after the owner died, and its first pulse comes after the stages' ready delay
+and the next period decision. The output falls by about I t / C in that time
+(16 mV per us at 48 A, 0.33 mV per us at 1 A), so at full load the new owner
+restarts through PREBIAS. The takeover tests measure and report the time and
+the dip.
+
+Registers
+~~~~~~~~~
+
+The timing fields are in ``XS`` (configuration register 23, see the register
+part). Every time is counted in ``tb_all_tick_us`` pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 60
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``release_periods``
+     - [7:0]
+     - 32
+     - Periods from the OFFER's start to the release instant
+   * - ``offer_timeout_us``
+     - [15:8]
+     - 20
+     - Time the owner waits for an acknowledgement or an ACCEPT
+   * - ``hb_timeout_us``
+     - [23:16]
+     - 15
+     - Heartbeat timeout
+   * - ``holdoff_us``
+     - [31:24]
+     - 10
+     - Line released time before a claim
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Register
+     - Field (bits)
+     - Meaning
+   * - ``XS_STATUS`` (0x038)
+     - ``owner`` [0]
+     - This controller drives (``own_all_drive``)
+   * -
+     - ``role`` [3:1]
+     - This controller's role, coded as on the link
+   * -
+     - ``peer_alive`` [4]
+     - A valid frame arrived within the heartbeat timeout
+   * -
+     - ``peer_role`` [7:5]
+     - Role in the last valid frame
+   * -
+     - ``set_valid`` [8]
+     - An adopted image is valid
+   * -
+     - ``cfg_mismatch`` [9]
+     - The peer's configuration CRC differs from this controller's
+   * -
+     - ``handover_result`` [12:10]
+     - 0 none, 1 completed (this controller released), 2 taken over
+       (this controller claimed as armed standby), 3 refused, 4 no
+       acknowledgement or accept, 5 cancelled for a state change,
+       6 taken over unplanned
+   * -
+     - ``ctrl_id`` [13]
+     - The ``ctrl_id`` strap
+   * -
+     - ``tmr_count`` [19:16]
+     - Disagreements of the unit's voted registers, saturating
+   * - ``XS_ERRORS`` (0x610)
+     - [7:0], [15:8], [23:16], [31:24]
+     - Dropped frames with a CRC error, a framing error or cut, a bad length
+       or type, and stray bytes outside a frame, each 8 bits saturating
+   * - ``XS_COUNTS`` (0x614)
+     - [15:0], [23:16], [31:24]
+     - Good frames received (16 bits), sets adopted and takeovers (8 bits
+       each), saturating
+
+``CMD.clear_counters`` clears ``XS_ERRORS``, ``XS_COUNTS`` and
+``tmr_count``.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Code
+     - Raised when
+     - Value
+   * - XS_LINK
+     - The peer was alive and no valid frame arrived for the heartbeat
+       timeout
+     - Last peer role
+   * - OWNER
+     - This controller became owner or released the drive
+     - 1 claimed unplanned, 2 claimed as armed standby, 3 released in a
+       handover, 4 handover cancelled or without accept, 5 handover refused
+   * - CFG_MISMATCH
+     - ``cfg_mismatch`` rises
+     - The peer's CRC
+
+Interfaces between the unit and the others
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``vloop_xs_state``, ``seq_xs_state``, ``pm_xs_state``,
+       ``bal_xs_trim``, ``prot_xs_retry``, ``dpwm_xs_count``,
+       ``scrub_xs_crc``
+     - in
+     - The owner's snapshot sources, taken in one idle cycle of the loop
+   * - ``xs_all_mirror``
+     - out
+     - The adopted image (``xs_mirror_t``) with ``set_valid``
+   * - ``xs_all_ctrl``
+     - out
+     - ``standby`` (not owner), ``adopt`` (one cycle, an image was adopted),
+       ``takeover`` (one cycle, this controller became owner),
+       ``planned`` (with ``takeover``, from an armed standby),
+       ``resume_ok`` (with ``takeover``, a valid image is in use)
+   * - ``xs_dpwm_ctrl``
+     - out
+     - ``stop`` (start no new pulse), ``align`` (one cycle) with ``count``
+       (the master count to load)
+   * - ``own_all_drive``
+     - out
+     - Owner, claiming and line read asserted, which is ``drive_oe``
+   * - ``xs_prot_event``
+     - out
+     - Fault events
+   * - ``xs_cfg_status``
+     - out
+     - The ``XS_STATUS``, ``XS_ERRORS`` and ``XS_COUNTS`` fields
+
+Reset
+~~~~~
+
+While ``rst_n`` is low ``drive_claim`` and ``drive_oe`` are low and ``xs_tx``
+is high. After release a controller is LISTEN, so a reset of the owner drops
+its drive, and the twin takes over by the unplanned rules. A reset of the
+standby alone changes nothing for the owner except that the peer's STATUS
+frames stop until it listens again.
 
 What the models check
 ~~~~~~~~~~~~~~~~~~~~~
@@ -106,8 +537,7 @@ holdoff and pulse values are the smallest at which the requests collide.
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each counterexample found while the models were written becomes a directed
-test when the unit is built:
+Each counterexample found while the models were written is a directed test:
 
 * Claim race with ID 1 starting three edges after ID 0 and the pulse
   difference one cycle short of the rule. The test uses the shipped pulse
