@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed against the requirements before design work, by
 working concrete cases through it (R1 to R12). A second reading of the plan
-added six more cases (S1 to S6). Each row gives the failing case, its
+added six more cases (S1 to S6), and the detailed design of the cross-strap
+unit was worked through the same way before its RTL (X1 to X13). Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
@@ -183,3 +184,154 @@ Cases of the second reading
      - The offset table is recomputed on every change of N or PERIOD and at
        least once every 4,096 cycles, by a voted sequencer
      - ``dpwm_upset_table``, ``top_upset_offset_table``
+
+Cases of the cross-strap review
+-------------------------------
+
+The detailed design of the cross-strap unit was worked through with the
+stated numbers before its RTL was written. No fix is in the design yet, and
+each row names the test that will cover it. ``make model`` passes on the
+unchanged models, which already count the heartbeat timeout and the holdoff
+at the same time (3,725 states for the ownership model, 1,162 for the claim
+model). The ownership model only checks that some controller drives
+eventually, so it cannot show X2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - A planned takeover goes STANDBY to PREBIAS, because the sequencer has no
+       resume path, the loop cannot load x1 and x2, and the DPWM and phase
+       manager have no stop, align or role-load inputs. Nothing switches for at
+       least 20 samples (4 us), so the output falls 64 mV at 48 A and then
+       ramps back for 80 us
+     - high
+     - A sequencer transition from STANDBY to REGULATE on a takeover with a
+       valid image, a state-load input of the loop, a role-load input of the
+       phase manager with the WAKING rule, and stop and align inputs of the
+       DPWM with their rank among the overrides
+     - ``top_xs_handover_bumpless`` (to be written)
+   * - X2
+     - The standby is reset, loses power or has its image invalidated by an
+       upset after its ACCEPT. The owner still releases at the release instant,
+       nobody is armed, and the old owner claims again only after its 10 us
+       holdoff, with the bias lost and its sequencer in STOP, which ramps the
+       rail down for up to 1 ms
+     - high
+     - Release only after a STATUS frame with role ARMED and a valid image
+       within the last 10 us, otherwise cancel. An armed standby with an
+       invalid image disarms and reports it. A controller that has just
+       released claims again with a short holdoff, and the ownership model gets
+       this rule
+     - ``top_xs_handover_standby_reset``, ``top_xs_handover_image_upset``,
+       ``xs_release_needs_armed_status`` (to be written)
+   * - X3
+     - A period change committed between the OFFER and the release. With P
+       raised from 192 to 255 one period after the OFFER, the owner releases at
+       8,097 cycles, but the standby counts 6,144 and disarms at 6,528, so the
+       release finds nobody armed
+     - medium
+     - The owner cancels when its period or configuration CRC changes before
+       the release, the standby disarms on a change of its own period, and the
+       release check compares both
+     - ``top_xs_handover_period_change`` (to be written)
+   * - X4
+     - At eight phases two pulses are lost. The 2-cycle alignment plus 5.4
+       cycles of drift over 32 periods at 1,000 ppm put the standby 7 cycles
+       ahead, so channel 1 decides its period at count 17 while drive_oe rises
+       at 18 to 19. Without drift an on-time of 37 counts does the same, and
+       the standby's offset table follows its own roles until the claim
+     - medium
+     - Re-align the standby on every HANDING_OVER frame, started at an owner
+       period start, let the first-period decision use the pending planned
+       claim, let the armed standby's offset table follow the mirrored roles,
+       and state the bound for eight phases
+     - ``top_xs_handover_n8_drift``, ``top_xs_handover_after_swap`` (to be
+       written)
+   * - X5
+     - One upset in the owner's drive_claim or drive_oe output flop. The owner
+       reads its own line released for a cycle, or its pads float for a cycle,
+       and every running pulse is cut below min_on
+     - high
+     - Drive both pins from voted registers with the voter on the pad, drop
+       own_all_drive only after two consecutive released samples, and list both
+       as upset injection points
+     - ``top_xs_upset_drive_outputs`` (to be written)
+   * - X6
+     - The image has no spare demand, join ramp or loop mode. A takeover during
+       a swap with a second fault pending leaves a healthy spare unused and the
+       rail on 5 of 6 phases, a JOINING channel restarts its ramp from 0 (64
+       decisions instead of 3), and a takeover in pulse skipping resumes the
+       linear loop from states frozen at skip entry
+     - medium
+     - Demand and join duty in the reserved bytes 33 and 34, the loop mode in
+       bit 7 of byte 9, a skip exit through the phase manager's preload, and
+       demand and mode in the release check
+     - ``top_xs_takeover_during_swap``, ``top_xs_handover_skip`` (to be
+       written)
+   * - X7
+     - A phase fault between the release-instant check (count 0) and the line
+       drop (count 11, up to 185 cycles at high duty). The new owner gets the
+       phase as ACTIVE from the image, its ready still high for the 5 us hold-
+       up, and drives it at its next period start
+     - medium
+     - Repeat the check in every cycle up to the drop and on a difference keep
+       the line and return to OWNER
+     - ``top_xs_handover_fault_at_release`` (to be written)
+   * - X8
+     - The register part gives XS a reset of 0x0A1E0000, so hb_timeout_us is 30
+       and release_periods and offer_timeout_us are 0. Nothing enforces the
+       release rule, 32 periods at P = 96 give 38.4 us against 44 us, and the
+       owner may release before an ACCEPT
+     - medium
+     - One XS table with all four fields and reset 0x0A0F1420, a handover
+       refused when the rule fails (a product and a compare), and a release
+       only after an ACCEPT
+     - ``xs_reg_reset``, ``xs_handover_rule_refused``,
+       ``xs_release_without_accept`` (to be written)
+   * - X9
+     - The OFFER goes as the next frame in step 2 but between two sets in the
+       transmit schedule. Between sets the standby has already adopted the next
+       set, the OFFER names the old one and every handover ends without an
+       ACCEPT
+     - medium
+     - Send the OFFER as the next frame, between parts if need be, let a
+       partial set continue across it, and let the standby accept the set it
+       last acknowledged
+     - ``xs_offer_mid_set`` (to be written)
+   * - X10
+     - pgood drops for at least pg_delay_us (100 us) at every planned handover
+       and at a resuming takeover, because the old owner leaves REGULATE and
+       the new one starts its timer from zero, and no rule says who drives the
+       pin
+     - medium
+     - Only the owner drives pgood, behind drive_oe, and a new owner that
+       resumes inside the window starts with the mirrored pgood
+     - ``top_xs_handover_pgood``, ``top_xs_takeover_light_pgood`` (to be
+       written)
+   * - X11
+     - The 4-bit set number wraps. A standby stuck on set 5 for 16 sets (1.056
+       ms) acknowledges the owner's fresh set 5, and the new owner takes roles
+       and a reference 1 ms old
+     - low
+     - The standby clears set_valid after two set times without an adoption,
+       and the owner takes only an acknowledgement sent after the set ended
+     - ``xs_stale_ack_wrap`` (to be written)
+   * - X12
+     - One lost MIRROR frame ages the image to 198 us, and an OFFER adds up to
+       12 us, so the stated 132 us bound does not hold for the resume decision
+     - low
+     - State the bound with one lost frame and use it in the takeover tests
+     - ``xs_image_age`` (to be written)
+   * - X13
+     - An owner latched off after its retries dies or is reset, and the standby
+       restarts the rail through PREBIAS into the same fault
+     - low
+     - A new owner whose image shows LATCHED stays latched until clear_latch
+     - ``top_xs_takeover_latched`` (to be written)
