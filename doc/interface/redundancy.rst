@@ -33,6 +33,12 @@ the claim starts when both have run out. A controller that has just powered
 up, or left reset, listens for the heartbeat timeout plus the holdoff before
 it may claim, and becomes standby at the first heartbeat.
 
+``drive_claim`` and ``drive_oe`` are the voter outputs of voted registers,
+so one upset in their flops never reaches the pads. The owner drops
+``drive_oe`` only when it drops its own claim, or when its synchronized line
+reads released in two consecutive samples, so one upset in the line's sample
+register cuts no pulse.
+
 A claim is an arbitration on the line. The claimer asserts the line for a
 pulse whose length depends on ``ctrl_id``, releases it, lets its synchronizer
 drain, and then samples a window. It wins only if every sample in the window
@@ -178,8 +184,10 @@ Transmit schedule
 
 Both controllers transmit without pause, one frame after the other with the
 16-cycle gap between them. The owner (OWNER or HANDING_OVER) sends the five
-MIRROR parts of a set in order and then the next set, with an OFFER put in
-between two sets when a handover is under way. Every other role sends STATUS
+MIRROR parts of a set in order and then the next set. An OFFER goes out as
+the next frame when it is due, between two parts if need be, and the set
+continues after it, because frames of other types between two parts do not
+break a set. Every other role sends STATUS
 frames, with an ACCEPT sent as the next frame after an accepted offer. The
 ``seq`` field counts every frame a controller sends, modulo 16.
 
@@ -199,7 +207,11 @@ The owner takes a consistent snapshot of its dynamic state in one cycle in
 which the voltage loop is idle (``vloop_cfg_idle``), right before it sends
 part 0 of a set. It sends the snapshot as the mirror image of 35 bytes in the
 five MIRROR parts of the set, and numbers the set (modulo 16). A full set
-takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
+takes 5 * 13.2 = 66 us, so an adopted image is normally at most 132 us old,
+and about 210 us after one lost frame (its set is discarded) with an OFFER in
+between. A standby that has adopted no set for 264 us (four set times) clears
+``set_valid``, so a set number that wrapped can never acknowledge a stale
+image.
 
 .. list-table::
    :header-rows: 1
@@ -221,7 +233,7 @@ takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
    * - 9
      - flags
      - [0] active coefficient bank, [3:1] sequencer state, [5:4] margin
-       state, [6] tracking enabled, [7] zero
+       state, [6] tracking enabled, [7] power-good
    * - 10, 11
      - ``ref_mv``
      - Reference, 10 bits, low byte first
@@ -245,9 +257,12 @@ takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
    * - 31, 32
      - ``cfg_crc``
      - The owner's configuration CRC from its scrub engine
-   * - 33, 34
-     - reserved
-     - Zero
+   * - 33
+     - phase manager
+     - [3:0] spare wake-ups still owed, [5:4] loop mode, [7:6] zero
+   * - 34
+     - ``join_duty``
+     - Bits [11:4] of the join ramp's duty
 
 A controller that is not owner adopts a set only when all five parts of it
 arrived valid, in order, from a sender in the role OWNER or HANDING_OVER, and
@@ -257,7 +272,10 @@ adopted image replaces the previous one in one cycle, and ``set_valid`` is
 then high. The snapshot and the staging and adopted images carry one parity
 bit per byte. A parity error in the owner's snapshot skips that set, and one
 in the standby's adopted image clears ``set_valid`` until the next set is
-adopted. The standby acknowledges the set in every STATUS frame.
+adopted. The standby acknowledges the set in every STATUS frame. The owner takes an
+acknowledgement only from a STATUS frame with ``set_valid`` high that it
+received at least 8 us after it finished sending the set, so the frame was
+started after the adoption.
 
 While it is not owner, a controller uses the adopted image as follows.
 
@@ -281,8 +299,10 @@ Planned handover
 The host asks the owner for a handover by writing ``CMD.handover``. The
 owner starts it only when it is OWNER, the sequencer is in REGULATE, it has
 received a STATUS frame from a STANDBY peer within the heartbeat timeout,
-and the peer's configuration CRC equals its own. Otherwise the request is
-refused and ``XS_STATUS.handover_result`` shows it.
+the peer's configuration CRC equals its own, and ``release_periods`` times
+the period is at least (``hb_timeout_us`` + ``offer_timeout_us`` + 9) * 80
+cycles (an 8 by 8 bit product against a count, no divide). Otherwise the
+request is refused and ``XS_STATUS.handover_result`` shows it.
 
 1. The owner takes a fresh snapshot at the next set boundary and sends that
    set.
@@ -292,24 +312,39 @@ refused and ``XS_STATUS.handover_result`` shows it.
    one at which the OFFER started. When the acknowledgement does not arrive
    within ``offer_timeout_us`` after the set was sent, the handover is
    cancelled.
-3. A STANDBY (not LISTEN) controller that receives an OFFER for the set it
-   has adopted, with a period equal to its own, sends an ACCEPT as its next
-   frame and becomes ARMED. It aligns its DPWM master counter to the
+3. A STANDBY (not LISTEN) controller that receives an OFFER naming the set
+   it acknowledged in its last STATUS frame, with ``set_valid`` high and a
+   period equal to its own, sends an ACCEPT as its next frame and becomes
+   ARMED. Its STATUS frames then carry the role ARMED. It aligns its DPWM master counter to the
    owner's, to within 2 cycles, from the OFFER's arrival (the OFFER started
    at the owner's count 0 and its length and the receive latency are fixed),
    and finds the release instant in its own count.
 4. After the OFFER the owner is HANDING_OVER, so its frames stop being
-   heartbeats, but it keeps regulating and sending sets. Without an ACCEPT
-   within ``offer_timeout_us`` after the OFFER ended, it returns to OWNER.
-5. At the release instant the owner compares its channel roles, sequencer
-   state and phase faults with the acknowledged set. Any difference cancels
-   the handover and it returns to OWNER. Otherwise it stops starting pulses
-   (``xs_dpwm_ctrl.stop``), and in the first cycle in which no channel is in
-   its high-side interval it drops ``drive_claim`` and ``drive_oe`` together
-   and becomes STANDBY.
-6. Once armed, the standby claims as soon as the line reads released in
-   two consecutive synchronized samples, normally right after the release
-   instant and earlier only if the owner dies. It asserts ``drive_claim``
+   heartbeats, but it keeps regulating and sending sets. Each of its frames
+   then starts at one of its period starts, and the armed standby aligns its
+   master counter again on every one of them, so the clock difference
+   (up to 1,000 ppm between two twins) never adds up to more than a cycle.
+   Without an ACCEPT within ``offer_timeout_us`` after the OFFER ended, the
+   owner returns to OWNER.
+5. The owner releases only when it has received the ACCEPT, a STATUS frame
+   with role ARMED and ``set_valid`` high has arrived within the last 10 us,
+   and its period and configuration CRC are those it had at the OFFER. From
+   the release instant it compares, in every cycle until the drop, its
+   channel roles, sequencer state, phase faults, spare wake-ups and loop
+   mode with the acknowledged set. Any failed condition or difference
+   cancels the handover: it clears ``xs_dpwm_ctrl.stop`` if set and returns
+   to OWNER, and each channel starts again at its next period start.
+   Otherwise it stops starting pulses (``xs_dpwm_ctrl.stop``) at the release
+   instant, and in the first cycle in which no channel is in its high-side
+   interval it drops ``drive_claim`` and ``drive_oe`` together and becomes
+   STANDBY. When the line does not read asserted within 128 cycles after the
+   drop, it claims again at once by the normal arbitration, without the
+   heartbeat timeout or the holdoff.
+6. Once armed, and until 64 cycles after the release instant, the standby
+   claims as soon as the line reads released in two consecutive
+   synchronized samples, normally right after the release instant and
+   earlier only if the owner dies. The 64-cycle limit keeps it clear of the
+   old owner's reclaim, which starts 128 cycles after the drop. It asserts ``drive_claim``
    with no arbitration pulse, enables ``drive_oe`` once it reads the line
    asserted, and becomes OWNER. Its roles, trims, retry
    count, compensator and reference come from the adopted image, and each
@@ -317,16 +352,34 @@ refused and ``XS_STATUS.handover_result`` shows it.
 
 An OWNER frame disarms an armed standby. So when the offer or the accept is
 lost, or the owner cancels, the owner's next frame disarms the standby and
-the old owner stays owner. An armed standby that has not seen the line
-released within two periods after the release instant disarms as well. A
+the old owner stays owner. An armed standby also disarms when it has not
+claimed by 64 cycles after the release instant, when its own period changes
+and when its ``set_valid`` falls. A disarmed standby is STANDBY again and
+follows the ordinary timeout rules. A
 late accept that reaches an owner which has already returned to OWNER is
 ignored. A controller that is still listening ignores an offer.
 
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
-least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us. The reset values (32
-periods of 2.4 us against 15 + 20 + 9 us) meet it, and at the shortest period
-(96 counts) it takes 37 periods.
+least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us, which the owner checks
+before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
+9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
+
+The drive is off from the owner's drop until the new owner's ``drive_oe``,
+about 8 cycles, and no pulse starts from the release instant until then. A
+channel loses one pulse when its period start falls between the release
+instant and the new owner's ``drive_oe``, which spans the longest running
+on-time plus those cycles. With six phases at the reset period (32 counts
+between period starts) and an on-time below 24 counts that is one channel,
+and with eight phases or longer on-times it can be two. The handover tests
+measure and report it.
+
+``xs_dpwm_ctrl.stop`` acts like a role that does not switch: it only keeps a
+channel from starting a high-side interval, never cuts one, and retirement,
+protection and the negative current limit keep their priority over it.
+``xs_dpwm_ctrl.align`` loads the master counter, and the channels follow it at
+their next period starts as for an offset change. It comes only while the
+controller is not owner.
 
 Unplanned takeover
 ~~~~~~~~~~~~~~~~~~
@@ -341,9 +394,16 @@ reports the phases ready (each ready, or retired on its ready timeout). At
 that moment the sequencer resumes in REGULATE from the adopted reference and
 compensator states if the last sample was inside the power-good window around
 the adopted reference and the adopted sequencer state was REGULATE, and
-otherwise it starts through PREBIAS. With no valid adopted image the new
+otherwise it starts through PREBIAS. A new owner whose image shows LATCHED
+stays in LATCHED until the host clears it, so a takeover never restarts a
+rail that protection had latched off. With no valid adopted image the new
 owner starts as a controller that was never standby, through PREBIAS with its
 configured roles.
+
+Only the owner drives ``pgood`` high, and a controller that is not owner
+holds it low. A new owner that resumes in REGULATE with the mirrored
+power-good high and its first sample inside the window starts with ``pgood``
+high, so a handover does not drop power-good for the power-good delay.
 
 With the reset configuration the new owner claims between 10 us (holdoff
 after the death) and 15.2 us (heartbeat timeout after the last heartbeat)
