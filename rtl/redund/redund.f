@@ -2,3 +2,5 @@ tk_xs_pkg.sv
 tk_xs_crc16.sv
 tk_xs_phy_rx.sv
 tk_xs_phy_tx.sv
+tk_xs_frame_rx.sv
+tk_xs_frame_tx.sv
