@@ -4,7 +4,8 @@
 // header bytes, len payload bytes and the CRC to the byte transmitter, which
 // sends them back to back, and the CRC is updated as each covered byte leaves.
 // After the last stop bit we keep the line idle for the frame gap before we
-// are ready again. A request with len above 8 is sent as it stands, with the
+// are ready again. Leaving reset we wait a byte and a gap, because a reset can
+// cut a byte that the receiver is still sampling. A request with len above 8 is sent as it stands, with the
 // payload bytes repeating, so that the receiver drops it as a length error.
 module tk_xs_frame_tx
   import tk_xs_pkg::*;
@@ -22,14 +23,17 @@ module tk_xs_frame_tx
 );
 
   localparam int unsigned INDEX_W = 5;
-  localparam int unsigned GAP_W = $clog2(XS_FRAME_GAP);
+  localparam int unsigned BYTE_CYCLES = XS_BIT_CYCLES * XS_BYTE_BITS;
+  localparam int unsigned GAP_W = $clog2(BYTE_CYCLES + XS_FRAME_GAP);
   localparam logic [INDEX_W-1:0] INDEX_SOF = '0;
   localparam logic [INDEX_W-1:0] INDEX_TYPE = INDEX_W'(1);
   localparam logic [INDEX_W-1:0] INDEX_LEN = INDEX_W'(2);
   localparam logic [INDEX_W-1:0] INDEX_PAYLOAD = INDEX_W'(3);
-  // The request needs one cycle to reach the byte transmitter, so the gap
-  // timer ends early by that cycle and the idle line lasts XS_FRAME_GAP.
-  localparam logic [GAP_W-1:0] GAP_LAST = GAP_W'(XS_FRAME_GAP - 3);
+  // The gap timer counts down to 0, where we are ready. The request needs one
+  // more cycle to reach the byte transmitter, so the idle line lasts exactly
+  // XS_FRAME_GAP after a frame.
+  localparam logic [GAP_W-1:0] GAP_FRAME = GAP_W'(XS_FRAME_GAP - 3);
+  localparam logic [GAP_W-1:0] GAP_RESET = GAP_W'(BYTE_CYCLES + XS_FRAME_GAP - 3);
 
   typedef enum logic [1:0] {
     TX_IDLE,
@@ -45,7 +49,7 @@ module tk_xs_frame_tx
     logic [GAP_W-1:0] gap;
   } frame_ctrl_t;
 
-  localparam frame_ctrl_t CTRL_RESET = '{state: TX_IDLE, index: '0, len: '0, gap: '0};
+  localparam frame_ctrl_t CTRL_RESET = '{state: TX_GAP, index: '0, len: '0, gap: GAP_RESET};
 
   frame_ctrl_t ctrl_q;
   frame_ctrl_t ctrl_d;
@@ -167,12 +171,12 @@ module tk_xs_frame_tx
       TX_LAST: begin
         if (phy_stop_end) begin
           ctrl_d.state = TX_GAP;
-          ctrl_d.gap   = '0;
+          ctrl_d.gap   = GAP_FRAME;
         end
       end
       default: begin
-        ctrl_d.gap = ctrl_q.gap + 1'b1;
-        if (ctrl_q.gap == GAP_LAST) begin
+        ctrl_d.gap = ctrl_q.gap - 1'b1;
+        if (ctrl_q.gap == '0) begin
           ctrl_d.state = TX_IDLE;
         end
       end
