@@ -81,7 +81,13 @@ module tb_xs_link;
   logic chan_low = 1'b0;
   logic chan_glitch = 1'b0;
 
-  assign xs_rx = chan_low ? 1'b0 : chan_high ? 1'b1 : (xs_tx ^ chan_flip ^ chan_glitch);
+  // The testbench can also drive the line itself, to set the idle time
+  // between the bytes of a frame
+  logic tb_drive = 1'b0;
+  logic tb_line = 1'b1;
+
+  assign xs_rx = tb_drive ? tb_line : chan_low ? 1'b0 : chan_high ? 1'b1 :
+      (xs_tx ^ chan_flip ^ chan_glitch);
 
   // Byte layer on its own, wired straight
   logic phy_tx_valid = 1'b0;
@@ -307,8 +313,12 @@ module tb_xs_link;
           end
         end
         ACT_GLITCH_BIT: begin
-          wait_tx_position(bit_start + 3);
-          glitch_now(GLITCH_BIT_WIDTH);
+          // Anywhere over samples 3 to 5 of the bit
+          wait_tx_position(bit_start + $urandom_range(2, 5));
+          #($urandom_range(0, 99) * tx_period / 100.0);
+          chan_glitch = 1'b1;
+          #(GLITCH_BIT_WIDTH);
+          chan_glitch = 1'b0;
           wait_sent();
         end
         ACT_GLITCH_GAP: begin
@@ -401,7 +411,7 @@ module tb_xs_link;
       end
       ACT_GLITCH_BIT: begin
         item.at_byte = $urandom_range(0, last_byte);
-        item.at_bit  = $urandom_range(1, 8);
+        item.at_bit  = $urandom_range(0, 9);
       end
       ACT_FLIP_FRAMING: begin
         if ($urandom_range(0, 1) == 0) begin
@@ -627,6 +637,65 @@ module tb_xs_link;
     if (upsets < count) fail($sformatf("only %0d upsets", upsets));
   endtask
 
+  // Bytes driven by the testbench on the transmitter clock
+  task automatic drive_bit(input bit value);
+    @(posedge clk_tx);
+    tb_line <= value;
+    repeat (XS_BIT_CYCLES - 1) @(posedge clk_tx);
+  endtask
+
+  task automatic drive_byte(input byte unsigned value);
+    drive_bit(1'b0);
+    for (int bit_idx = 0; bit_idx < 8; bit_idx++) drive_bit(value[bit_idx]);
+    drive_bit(1'b1);
+  endtask
+
+  // Idle inserted after one byte of a frame. With equal clocks the start
+  // edge comes 3 + idle cycles after the stop-bit decision, so an idle of 10
+  // or more cuts the frame.
+  task automatic test_gap(input int unsigned count);
+    xs_frame_item item;
+    byte unsigned data[$];
+    item_t items[$];
+    item_t one;
+    int unsigned cut_after;
+    int unsigned idle;
+    if (ppm != 0) fail("the gap test needs equal clocks");
+    tb_drive = 1'b1;
+    repeat (count) begin
+      item = new();
+      item.make_good();
+      item.action = ACT_GAP;
+      item.line_bytes(data);
+      cut_after = $urandom_range(0, data.size() - 2);
+      idle = $urandom_range(0, 3) == 0 ? $urandom_range(0, 20) : $urandom_range(8, 11);
+      item.at_byte = cut_after;
+      item.at_bit = idle;
+      items.delete();
+      foreach (data[index]) begin
+        one.kind = ITEM_BYTE;
+        one.value = data[index];
+        items.push_back(one);
+        if (index == cut_after && 3 + idle > XS_BYTE_TIMEOUT) begin
+          one.kind = ITEM_QUIET;
+          items.push_back(one);
+        end
+      end
+      one.kind = ITEM_QUIET;
+      items.push_back(one);
+      sb.feed(items, item);
+      if (verbose) $display("%0t: %s", $realtime, item.describe());
+      foreach (data[index]) begin
+        drive_byte(data[index]);
+        if (index == cut_after) repeat (idle) @(posedge clk_tx);
+      end
+      repeat (XS_FRAME_GAP + $urandom_range(0, 20)) @(posedge clk_tx);
+      if ($urandom_range(0, 39) == 0) checkpoint();
+    end
+    checkpoint();
+    tb_drive = 1'b0;
+  endtask
+
   initial begin
     string test;
     int unsigned seed;
@@ -658,13 +727,15 @@ module tb_xs_link;
       "messy": test_messy(count);
       "reset": test_reset(count);
       "upset": test_upset(count);
+      "gap": test_gap(count);
       default: fail($sformatf("unknown test %s", test));
     endcase
 
     errors += sb.errors;
-    if (sb.matched > 0) begin
-      $display("ppm %0d: %0d frames matched, latency %0.3f to %0.3f rx cycles", ppm, sb.matched,
-               sb.latency_min / RX_PERIOD, sb.latency_max / RX_PERIOD);
+    $display("ppm %0d: %0d frames matched", ppm, sb.matched);
+    if (sb.latency_max >= sb.latency_min) begin
+      $display("latency %0.3f to %0.3f rx cycles", sb.latency_min / RX_PERIOD,
+               sb.latency_max / RX_PERIOD);
     end
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -34,7 +34,8 @@ package tb_xs_link_pkg;
     ACT_GLITCH_GAP,
     ACT_FLIP_FRAMING,
     ACT_RESET_RX,
-    ACT_RESET_TX
+    ACT_RESET_TX,
+    ACT_GAP
   } action_e;
 
   // Receiver input at byte level: a byte, a stop bit read low, or a quiet
