@@ -404,8 +404,10 @@ bits in one word must raise a STORE_DED event.
        ``u_transient.u_rearm``, ``u_transient.u_history``
      - Override state, override timer, rearm count, slope history
    * - Balance
-     - ``u_balance.g_persist[k].u_persist``
-     - Overcurrent persistence count of channel k
+     - ``u_balance.g_persist[k].u_persist``,
+       ``u_balance.u_detect.g_chan[k].u_count``
+     - Overcurrent persistence count of channel k, detector counts, period
+       flags and pending fault of channel k
    * - Voltage loop
      - ``u_vloop.u_sched.u_step``, ``u_vloop.u_sched.u_avp_state``,
        ``u_vloop.u_capture.u_spike_count``,

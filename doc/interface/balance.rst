@@ -7,8 +7,9 @@ sums the averages into the total current, and trims the duty of each ACTIVE
 channel toward an equal share of the per-period current sums. It also flags per-phase overcurrent, the
 negative current limit and the zero crossing for the DPWM, turns an
 overcurrent that persists into a phase fault, and reports negative current
-events to protection. Detection of stuck sensors and
-of open and shorted phases is not part of this release.
+events to protection. Beside it, the detector block (``tk_balance_detect``)
+watches every phase for a stuck current sensor, an open phase and a shorted
+phase, and retires a faulty phase through the same phase fault output.
 
 Samples are captured on the free-running clock, and so are the level flags,
 the overcurrent persistence, the period sums and every output register. The averages and the
@@ -44,6 +45,24 @@ Ports
    * - ``dpwm_all_period_tick``
      - in
      - Master period start
+   * - ``cfg_bal_detect``
+     - in
+     - Detector configuration from ``DETECT`` and ``DETECT_TIME``
+   * - ``stage_pwm[k]``, ``stage_pwm_en[k]``
+     - in
+     - Channel pins as driven by the DPWM
+   * - ``dpwm_all_chan_duty[k]``
+     - in
+     - Channel duty registers of the DPWM
+   * - ``seq_all_ctrl``
+     - in
+     - Uses ``run`` and ``diode_emul``
+   * - ``pm_dpwm_ctrl``
+     - in
+     - Uses ``skip_mode``
+   * - ``trans_all_ctrl``
+     - in
+     - Uses ``allon`` and ``blank``
    * - ``bal_all_iavg[k]``
      - out
      - Average phase current, 50 mA per LSB
@@ -67,17 +86,18 @@ Ports
      - Latest sample at or below 0
    * - ``bal_pm_phase_fault[k]``
      - out
-     - One-cycle pulse, persistent overcurrent
+     - One-cycle pulse, persistent overcurrent or a detector fault
    * - ``bal_prot_event[k]``
      - out
-     - OC_PHASE event, in the same cycle as the phase fault, or NEG_CURRENT
-       event
+     - OC_PHASE, STUCK, OPEN or SHORT event, in the same cycle as the phase
+       fault, or NEG_CURRENT event
    * - ``bal_gate_en``
      - out
      - Registered enable of the averaging and trim clock gate
    * - ``bal_scrub_tmr_err``
      - out
-     - A persistence register saw a disagreement in the last cycle
+     - A persistence or detector register saw a disagreement in the last
+       cycle
 
 A channel is powered when its role is WAKING, JOINING, ACTIVE or SHED.
 
@@ -223,12 +243,311 @@ powered never raises the event.
 
 A sample cannot be over the overcurrent limit and under the negative one at
 once, and the overcurrent event needs every sample of its period over the
-limit, so the two events never fall in the same cycle. ``bal_pm_phase_fault``
+limit, so the two events never fall in the same cycle. A detector event in
+the same cycle takes the port instead (see Events and priority below). ``bal_pm_phase_fault``
 stays low for a NEG_CURRENT event. The negative limit also acts during a
 down-ramp of a pre-biased start above target, where it holds the phases by
 design, so such a start raises these events too. The flag that allows one
 event per period is not voted. An upset there can drop or add one event,
 and the next tick clears it.
+
+Phase fault detectors
+~~~~~~~~~~~~~~~~~~~~~
+
+The detectors look at each channel's own samples, its pins and the state of
+the rail, and answer three questions. Does the sensor still move while the
+phase switches (stuck sensor)? Does a phase that switches with a normal duty
+carry current while its neighbours do (open phase)? Does the current rise
+where the power train can only let it fall (shorted phase)? A detector that
+decides retires the phase through ``bal_pm_phase_fault[k]``, which the phase
+manager acts on like an overcurrent fault, so the spare swap starts as for
+any other retirement. The fields are in ``DETECT`` and ``DETECT_TIME`` (see
+the register part).
+
+A short is judged sample by sample and retires the phase at once. Stuck and
+open phases are judged once per period and retire the phase after its
+running pulse has ended, so retirement never cuts a pulse of a phase that may
+still be healthy.
+
+Terms
+^^^^^
+
+The following terms are used for channel k.
+
+* The channel is *high* in a cycle when ``stage_pwm[k]`` and
+  ``stage_pwm_en[k]`` are both 1 in that cycle.
+* ``x`` is a sample of the channel (the cycle with ``stage_isense_valid[k]``)
+  and ``x'`` the channel's previous sample, whatever the role was. ``x'`` is
+  0 for the first sample after reset.
+* A sample is *off* when the channel was not high in any cycle after the
+  sample before ``x'`` up to and including the cycle of ``x``. That is two
+  sample intervals (32 cycles at one sample every 16 cycles). We take two so
+  that the current sense may lag the pins by up to one sample interval.
+* *Full scale* is a sample of 511 or -512.
+* A *period* is the same as for the period sums: from the cycle after one
+  period tick up to and including the next tick cycle. A sample in the tick
+  cycle belongs to the period that ends there.
+* The channel is *powered* in a cycle when its role is WAKING, JOINING,
+  ACTIVE or SHED, as elsewhere in this unit.
+* A period is *regular* for the channel when, in every cycle of the period,
+  its role is ACTIVE, ``seq_all_ctrl.run`` is high, and
+  ``seq_all_ctrl.diode_emul``, ``pm_dpwm_ctrl.skip_mode``,
+  ``trans_all_ctrl.allon`` and ``trans_all_ctrl.blank`` are low.
+* The channel *moves* in a period when at least one of its samples in the
+  period differs from the sample before it by more than ``stuck_band``
+  (``|x - x'| > stuck_band``).
+
+Shorted phase
+^^^^^^^^^^^^^
+
+A sample of a powered channel counts toward a short when either of these
+holds:
+
+* *Rise while off*: the sample is off, ``x' >= 0``, ``x`` is not full scale
+  and ``x - x' >= short_rise``.
+* *Negative runaway*: ``x < -neg_limit``, ``x' < -neg_limit``, ``x <= x'``
+  and ``x`` is not -512.
+
+The short count of the channel rises by one with every counting sample and
+clears with every other sample of the channel. When a counting sample brings
+it to ``short_count`` (0 counts as 1), the count clears and
+``bal_pm_phase_fault[k]`` pulses two cycles after that sample (sample in
+cycle ``s``, pulse in ``s + 2``), together with the SHORT event.
+
+A healthy phase cannot do either. While the channel is not high the switch
+node sits at ground or a diode drop below it, so a positive current can only
+fall, by about 14 LSB per sample at 0.8 V. A negative current below the
+limit is cut by the DPWM (the phase is tri-stated from the cycle after the
+flag) and then returns toward zero through the high-side body diode, by about
+70 LSB per sample, so two samples below the limit of which the second is not
+higher only occur when the low side stays on although the DPWM has turned it
+off. A shorted high side raises the current by about 76 LSB per sample with
+the reset plant, so with the reset fields a short is seen within two or three
+samples of its start, before the sample can clip.
+
+A period also counts as a short (*overcurrent at minimum duty*) when the
+channel was powered in every cycle of the period, had at least one sample in
+it, every sample in it was above ``oc_phase_limit`` and below 511, and the
+channel was never high in the period. The DPWM starts no pulse while
+``bal_dpwm_oc_fast`` is high, so such a channel runs at no duty at all, and
+a healthy one would lose several amperes in the period. The phase fault then
+pulses two cycles after the tick cycle (tick in ``t``, pulse in
+``t + 2``), together with the SHORT event.
+
+Because the phase manager retires the channel in the cycle after the pulse
+and the DPWM drive gate tri-states a RETIRED channel in the same cycle, the
+pins of a shorted channel are tri-stated three cycles after the sample (or
+the tick) that decided. The stage bias drops in that cycle as well.
+
+Stuck sensor
+^^^^^^^^^^^^
+
+A period counts as stuck for the channel when either of these holds:
+
+* *Frozen*: the period is regular for the channel, the channel does not
+  move in it, at least one of its samples in the period has ``|x| >
+  open_band``, and at least one other channel, for which the period is also
+  regular, moves in it.
+* *Pinned*: the channel was powered in every cycle of the period, had at
+  least one sample in it, and every sample in it was full scale or below
+  ``-neg_limit``.
+
+A frozen period needs another phase that moves, which is how we tell a stuck
+sensor from a rail whose current really does not change, and which means
+that with a single ACTIVE phase only the pinned condition acts. A sample
+near zero is left to the open detector, because an open phase and a sensor
+stuck at zero look the same, so a sensor stuck within ``open_band`` of zero
+is reported as OPEN. A sensor stuck above ``oc_phase_limit`` but below full
+scale blocks every pulse through ``bal_dpwm_oc_fast`` and is reported by the
+overcurrent persistence as OC_PHASE. A healthy phase in a regular period has
+at least a minimum pulse and the low side on for the rest of it, so its
+samples step by tens of LSB.
+
+The stuck count rises at every tick that ends a stuck period and clears at
+every other tick. At the tick that brings it to ``stuck_periods`` (0 counts
+as 1) it clears and the fault becomes pending (see Release below).
+
+Open phase
+^^^^^^^^^^
+
+A period counts as open for the channel when all of these hold:
+
+* the period is regular for the channel,
+* the channel was high in at least one cycle of the period,
+* ``dpwm_all_chan_duty[k]`` was at least ``open_duty`` in every cycle of the
+  period,
+* the channel had at least one sample in the period, and every sample in
+  it had ``|x| <= open_band``,
+* in the tick cycle at least one other channel is ACTIVE, and every other
+  ACTIVE channel j has ``bal_all_iavg[j] >= open_current``.
+
+With the reset ``open_duty`` of 256 (16 counts) a healthy phase has a ripple
+of about 3.8 A peak to peak, so one of its twelve samples is always well
+outside ``open_band``. The open count rises at every tick that ends an open
+period and clears at every other tick. At the tick that brings it to
+``open_periods`` (0 counts as 1) it clears and the fault becomes pending.
+
+Release
+^^^^^^^
+
+Stuck and open faults decided at the tick in cycle ``t`` are pending from
+cycle ``t + 2``. A pending fault of channel k is released in the first cycle
+``c >= t + 2`` in which either
+
+* the channel was high in cycle ``c - 1`` and is not high in cycle ``c``
+  (its pulse has just ended), or
+* ``c`` is a tick cycle and the channel was not high in any cycle from
+  ``t + 2`` up to ``c``,
+
+and ``bal_pm_phase_fault[k]`` pulses in ``c + 1`` with the event. The phase
+manager retires the channel one cycle later, so the DPWM tri-states it at
+least two cycles before its next pulse could start, as long as
+``min_off_eff`` is at least 3. A pending fault is dropped when the channel
+stops being powered, and while a fault is pending the stuck and open counts
+of the channel are held at zero.
+
+Events and priority
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event field
+     - Value
+   * - ``code``
+     - SHORT, STUCK or OPEN
+   * - ``channel``
+     - k
+   * - ``value``
+     - Bits [11:0]: the deciding sample sign-extended to 12 bits. Bits
+       [13:12]: the condition, 0 rise while off, 1 negative runaway, 2
+       overcurrent at minimum duty (SHORT), 0 frozen, 1 pinned (STUCK), 0
+       (OPEN). Bits [15:14]: 0.
+
+The deciding sample is the sample that completed the count for a
+sample-based short, and the last sample of the channel in the deciding period
+otherwise. When a stuck and a short condition decide for the same period,
+the short wins. When two faults of one channel pulse in the same
+cycle, one ``bal_pm_phase_fault[k]`` pulse is sent and the event carries the
+first of SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent,
+because the phase is retired anyway. With the reset fields the pinned stuck
+condition (4 periods) comes before the overcurrent persistence (8 periods).
+
+Every count, the per-period flags that feed them and the pending flags are
+held at zero while the channel is not powered, and the counts of a detector
+whose enable (``stuck_en``, ``open_en``, ``short_en``) is low are held at
+zero, so it never fires. A retired, OFF or SPARE channel therefore never
+faults, and a channel that comes back from SPARE starts from zero. The
+counts, flags and pending state of channel k are voted together
+(``u_balance.u_detect.g_chan[k].u_count``).
+
+Modes
+^^^^^
+
+The table gives the detectors that can count in each mode and why. "Short"
+means the two sample conditions and the period condition together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 10 46
+
+   * - Mode
+     - Short
+     - Stuck
+     - Open
+     - Why
+   * - OFF, SPARE, RETIRED
+     - no
+     - no
+     - no
+     - No bias, so the stage has no current to judge
+   * - WAKING
+     - yes
+     - pinned
+     - no
+     - Biased but not switching. A shorted high side already conducts, and
+       a healthy stage reads zero
+   * - SHED
+     - yes
+     - pinned
+     - no
+     - Biased, switching only during an all-on, when its pins are high and
+       its samples are not off
+   * - JOINING (join ramp)
+     - yes
+     - pinned
+     - no
+     - Diode emulation at a duty that holds the current near zero by design,
+       so an open phase looks healthy and a healthy one looks frozen
+   * - ACTIVE in LINEAR, ``run`` high, no diode emulation
+     - yes
+     - yes
+     - yes
+     - Every phase switches in CCM with several amperes of ripple
+   * - Pulse skipping
+     - yes
+     - pinned
+     - no
+     - Diode emulation with pulses in some periods only, so a healthy phase
+       sits at zero in periods without a pulse
+   * - Diode emulation of an up-ramp (``diode_emul``)
+     - yes
+     - pinned
+     - no
+     - As for pulse skipping. A pre-biased start below the target runs here
+   * - Pre-biased start above the target
+     - yes
+     - yes
+     - yes
+     - CCM down-ramp. The phases sink current, which the negative limit
+       cuts, so negative samples return toward zero (no negative runaway),
+       and the other phases carry less than ``open_current``, so the open
+       detector waits
+   * - Soft stop (STOP)
+     - yes
+     - yes
+     - yes
+     - CCM with ``run`` high. As the output falls the duty falls below
+       ``open_duty`` and the load current toward zero, which ends the open
+       and frozen conditions in time
+   * - Transient all-on and blanking
+     - yes
+     - pinned
+     - no
+     - A period with ``allon`` or ``blank`` is not regular. During all-on
+       the pins are high, so no sample is off, and during blanking every
+       current falls
+   * - Shedding and adding
+     - yes
+     - yes
+     - yes
+     - The period in which a channel changes between ACTIVE and SHED is not
+       regular for it, so its counts clear. The other channels go on
+   * - HICCUP, LATCHED, STANDBY, protection shutdown
+     - yes
+     - pinned
+     - no
+     - ``run`` is low, or the pins are tri-stated and the currents decay to
+       zero
+
+Fault after the last spare
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The detectors do not depend on spares. A phase that faults after both spares
+are used is retired like any other, and the phase manager raises
+SPARE_EXHAUSTED when it finds the spare demand with no SPARE left. The rail
+then runs on fewer phases, and no further limit is applied by this unit. Each
+remaining phase is still bounded pulse by pulse at ``oc_phase_limit``, so
+the current the rail can deliver falls to about the number of remaining
+phases times that limit. A load above it ends in OC_PHASE retirements or an
+undervoltage, which protection answers with a hiccup. If the retirement
+leaves no ACTIVE or JOINING channel, the phase manager makes a ready SHED
+channel ACTIVE, and with none left the rail stops switching and protection
+sees the undervoltage. The host can lower ``oc_total_limit`` to match the
+remaining phases. The open and frozen conditions need another ACTIVE phase,
+so the last remaining phase is only watched by the short and pinned
+conditions.
 
 Gate activity
 ~~~~~~~~~~~~~

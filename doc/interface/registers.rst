@@ -152,13 +152,13 @@ A transfer ends with ``pslverr`` high, and changes nothing, in these cases:
    * - Access
      - Addresses
    * - Read or write of an unmapped address
-     - 0x0A4 to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1A4 to
+     - 0x0AC to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1AC to
        0x1FF, 0x220 to 0x23F, 0x260 to 0x2FF, 0x380 to 0x3FF, fault log slots
        i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x604 to
        0xFFF
    * - Write to a read-only register
      - 0x000 to 0x03C except ``COMMIT``, ``CMD`` and ``FAULT_STATUS``,
-       channel status, the active view 0x140 to 0x1A0, the telemetry window,
+       channel status, the active view 0x140 to 0x1A8, the telemetry window,
        the fault log slots and ``LOG_STATUS``
    * - Write to the active coefficient bank while the rail runs
      - Bank ``STATUS.active_bank`` while the sequencer is in PREBIAS, RAMP,
@@ -195,7 +195,7 @@ Address map
      - Identification, status, commit and commands
    * - 0x040 + 4 i
      - Shadow registers
-     - Configuration register i, i = 0 to 24, read and write
+     - Configuration register i, i = 0 to 26, read and write
    * - 0x0C0 + 4 k
      - Channel status
      - Channel k, k = 0 to ``NUM_CH`` - 1, read only
@@ -754,6 +754,20 @@ specification defines how each field acts.
      - 0x00000014
      - same
      - telemetry
+   * - 25
+     - ``DETECT``
+     - 0x0A4
+     - 0x1A4
+     - 0x280A2210
+     - same
+     - balance
+   * - 26
+     - ``DETECT_TIME``
+     - 0x0A8
+     - 0x1A8
+     - 0x71000804
+     - same
+     - balance
 
 CTRL (shadow 0x040, active 0x140)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1365,6 +1379,81 @@ Telemetry averaging.
      - 1
      - Samples update the telemetry values
 
+DETECT (shadow 0x0A4, active 0x1A4)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Phase fault detector thresholds. The balance part gives the conditions in
+which they act.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``open_current``
+     - [31:24]
+     - 40
+     - Average current every other ACTIVE phase must carry for an open
+       period, 50 mA
+   * - ``open_band``
+     - [23:16]
+     - 10
+     - Largest sample magnitude of an open phase, 50 mA
+   * - ``stuck_band``
+     - [15:12]
+     - 2
+     - Largest sample step of a frozen sensor, 50 mA
+   * - ``short_count``
+     - [11:8]
+     - 2
+     - Consecutive counting samples that decide a short (0 counts as 1)
+   * - ``short_rise``
+     - [7:0]
+     - 16
+     - Smallest rise between two off samples that counts toward a short,
+       50 mA
+
+DETECT_TIME (shadow 0x0A8, active 0x1A8)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Phase fault detector enables, counts and duty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``short_en``
+     - [30]
+     - 1
+     - Shorted phase detector on
+   * - ``open_en``
+     - [29]
+     - 1
+     - Open phase detector on
+   * - ``stuck_en``
+     - [28]
+     - 1
+     - Stuck sensor detector on
+   * - ``open_duty``
+     - [27:16]
+     - 256
+     - Smallest channel duty word of an open period, duty LSB (1/16 count)
+   * - ``open_periods``
+     - [15:8]
+     - 8
+     - Consecutive open periods that decide an open phase (0 counts as 1)
+   * - ``stuck_periods``
+     - [7:0]
+     - 4
+     - Consecutive stuck periods that decide a stuck sensor (0 counts as 1)
+
 Commit
 ~~~~~~
 
@@ -1441,9 +1530,9 @@ high in that cycle, and both are low in every cycle without a response.
    * - Scrub address
      - Word
    * - 0x00 + i
-     - Shadow word i, i = 0 to 24
+     - Shadow word i, i = 0 to 26
    * - 0x20 + i
-     - Active word i, i = 0 to 24
+     - Active word i, i = 0 to 26
    * - 0x40 + w
      - Bank 0 word w
    * - 0x48 + w
