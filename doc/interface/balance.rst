@@ -32,7 +32,8 @@ Ports
    * - ``cfg_bal_cfg``
      - in
      - ``trim_en``, ``avg_shift``, ``trim_shift``, ``trim_max``,
-       ``oc_phase_limit``, ``oc_persist``, ``neg_limit``
+       ``oc_phase_limit``, ``oc_persist``, ``neg_limit`` and the detector
+       fields of ``DETECT`` and ``DETECT_TIME``
    * - ``stage_isense_valid[k]``, ``stage_isense[k]``
      - in
      - Signed current sample, 50 mA per LSB
@@ -45,9 +46,6 @@ Ports
    * - ``dpwm_all_period_tick``
      - in
      - Master period start
-   * - ``cfg_bal_detect``
-     - in
-     - Detector configuration from ``DETECT`` and ``DETECT_TIME``
    * - ``stage_pwm[k]``, ``stage_pwm_en[k]``
      - in
      - Channel pins as driven by the DPWM
@@ -344,10 +342,10 @@ Stuck sensor
 
 A period counts as stuck for the channel when either of these holds:
 
-* *Frozen*: the period is regular for the channel, the channel does not
-  move in it, at least one of its samples in the period has ``|x| >
-  open_band``, and at least one other channel, for which the period is also
-  regular, moves in it.
+* *Frozen*: the period is regular for the channel, the channel was high in
+  at least one cycle of the period, it does not move in the period, at least
+  one of its samples in the period has ``|x| > open_band``, and at least one
+  other channel, for which the period is also regular, moves in it.
 * *Pinned*: the channel was powered in every cycle of the period, had at
   least one sample in it, and every sample in it was full scale or below
   ``-neg_limit``.
@@ -359,9 +357,12 @@ near zero is left to the open detector, because an open phase and a sensor
 stuck at zero look the same, so a sensor stuck within ``open_band`` of zero
 is reported as OPEN. A sensor stuck above ``oc_phase_limit`` but below full
 scale blocks every pulse through ``bal_dpwm_oc_fast`` and is reported by the
-overcurrent persistence as OC_PHASE. A healthy phase in a regular period has
-at least a minimum pulse and the low side on for the rest of it, so its
-samples step by tens of LSB.
+overcurrent persistence as OC_PHASE. A healthy phase that is high in a
+regular period has at least a pulse of ``min_on`` counts and the low side on
+for the rest of the period, so the sample interval that holds the pulse
+steps by more than 10 LSB even at a low output voltage. We require the pulse
+because a phase without one, for example at zero duty near the end of a soft
+stop, can decay by less than ``stuck_band`` per sample.
 
 The stuck count rises at every tick that ends a stuck period and clears at
 every other tick. At the tick that brings it to ``stuck_periods`` (0 counts
@@ -386,6 +387,9 @@ of about 3.8 A peak to peak, so one of its twelve samples is always well
 outside ``open_band``. The open count rises at every tick that ends an open
 period and clears at every other tick. At the tick that brings it to
 ``open_periods`` (0 counts as 1) it clears and the fault becomes pending.
+
+The detector fields, ``oc_phase_limit`` and ``neg_limit`` are copied into
+local registers of the detectors, so a commit reaches them one cycle later.
 
 Release
 ^^^^^^^
@@ -428,7 +432,8 @@ Events and priority
 The deciding sample is the sample that completed the count for a
 sample-based short, and the last sample of the channel in the deciding period
 otherwise. When a stuck and a short condition decide for the same period,
-the short wins. When two faults of one channel pulse in the same
+the short wins, and a sample short wins over the period short. When two
+faults of one channel pulse in the same
 cycle, one ``bal_pm_phase_fault[k]`` pulse is sent and the event carries the
 first of SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent,
 because the phase is retired anyway. With the reset fields the pinned stuck

@@ -86,13 +86,15 @@ module tk_balance_checker
 
     a_fault_event :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (bal_prot_event[ch].valid && (bal_prot_event[ch].code == FLT_OC_PHASE)) ==
+      (bal_prot_event[ch].valid &&
+       (bal_prot_event[ch].code inside {FLT_OC_PHASE, FLT_STUCK, FLT_OPEN, FLT_SHORT})) ==
         bal_pm_phase_fault[ch]);
 
     a_event_code :
     assert property (@(posedge clk) disable iff (!rst_n)
       bal_prot_event[ch].valid |->
-        ((bal_prot_event[ch].code inside {FLT_OC_PHASE, FLT_NEG_CURRENT}) &&
+        ((bal_prot_event[ch].code inside
+          {FLT_OC_PHASE, FLT_NEG_CURRENT, FLT_STUCK, FLT_OPEN, FLT_SHORT}) &&
          (bal_prot_event[ch].channel == 4'(ch))));
 
     // A negative current event follows a sample under the limit on a powered channel

@@ -1,1 +1,2 @@
+tk_balance_detect.sv
 tk_balance.sv

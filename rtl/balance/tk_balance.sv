@@ -22,6 +22,12 @@ module tk_balance
     input temp_t [NUM_CH-1:0] stage_temp,
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic dpwm_all_period_tick,
+    input logic [NUM_CH-1:0] stage_pwm,
+    input logic [NUM_CH-1:0] stage_pwm_en,
+    input duty_t [NUM_CH-1:0] dpwm_all_chan_duty,
+    input seq_ctrl_t seq_all_ctrl,
+    input pm_dpwm_t pm_dpwm_ctrl,
+    input trans_ctrl_t trans_all_ctrl,
 
     output isense_t [NUM_CH-1:0] bal_all_iavg,
     output itot_t bal_all_itotal,
@@ -476,19 +482,52 @@ module tk_balance
     end
   end
 
+  // Stuck-sensor, open-phase and shorted-phase detectors
+  logic [NUM_CH-1:0] detect_fire;
+  fault_code_e [NUM_CH-1:0] detect_code;
+  logic [NUM_CH-1:0][15:0] detect_value;
+  logic detect_tmr_err;
+
+  tk_balance_detect #(
+      .NUM_CH(NUM_CH)
+  ) u_detect (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bal_cfg(cfg_bal_cfg),
+      .stage_isense_valid(stage_isense_valid),
+      .stage_isense(stage_isense),
+      .stage_pwm(stage_pwm),
+      .stage_pwm_en(stage_pwm_en),
+      .dpwm_all_chan_duty(dpwm_all_chan_duty),
+      .pm_all_role(pm_all_role),
+      .dpwm_all_period_tick(dpwm_all_period_tick),
+      .seq_all_ctrl(seq_all_ctrl),
+      .pm_dpwm_ctrl(pm_dpwm_ctrl),
+      .trans_all_ctrl(trans_all_ctrl),
+      .bal_all_iavg(bal_all_iavg),
+      .detect_fire(detect_fire),
+      .detect_code(detect_code),
+      .detect_value(detect_value),
+      .detect_tmr_err(detect_tmr_err)
+  );
+
   // Events. A sample is either over the overcurrent limit or under the
-  // negative one, so the two kinds never meet in a cycle.
+  // negative one, so those two never meet in a cycle, and a detector fault
+  // takes the port before either.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bal_pm_phase_fault <= '0;
       bal_prot_event <= '0;
       bal_scrub_tmr_err <= 1'b0;
     end else begin
-      bal_pm_phase_fault <= oc_fire;
+      bal_pm_phase_fault <= oc_fire | detect_fire;
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        bal_prot_event[ch].valid   <= oc_fire[ch] || neg_fire[ch];
+        bal_prot_event[ch].valid   <= detect_fire[ch] || oc_fire[ch] || neg_fire[ch];
         bal_prot_event[ch].channel <= 4'(ch);
-        if (oc_fire[ch]) begin
+        if (detect_fire[ch]) begin
+          bal_prot_event[ch].code  <= detect_code[ch];
+          bal_prot_event[ch].value <= detect_value[ch];
+        end else if (oc_fire[ch]) begin
           bal_prot_event[ch].code  <= FLT_OC_PHASE;
           bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
         end else if (neg_fire[ch]) begin
@@ -499,7 +538,7 @@ module tk_balance
           bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
         end
       end
-      bal_scrub_tmr_err <= |persist_err;
+      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err;
     end
   end
 

@@ -53,6 +53,8 @@ module tk_cfg_unpack
     reg_ot_t ot_reg;
     reg_hiccup_t hiccup_reg;
     reg_telem_t telem_reg;
+    reg_detect_t detect_reg;
+    reg_detect_time_t detect_time_reg;
     unit_cfg_t unit;
 
     ctrl_reg = reg_ctrl_t'(words[REG_CTRL]);
@@ -77,6 +79,8 @@ module tk_cfg_unpack
     prot_time_reg = reg_prot_time_t'(words[REG_PROT_TIME]);
     ot_reg = reg_ot_t'(words[REG_OT]);
     hiccup_reg = reg_hiccup_t'(words[REG_HICCUP]);
+    detect_reg = reg_detect_t'(words[REG_DETECT]);
+    detect_time_reg = reg_detect_time_t'(words[REG_DETECT_TIME]);
 
     // Voltage loop
     unit.vloop.bank_sel = ctrl_reg.bank_sel;
@@ -104,6 +108,17 @@ module tk_cfg_unpack
     unit.bal.oc_phase_limit = ocp_reg.oc_phase_limit;
     unit.bal.oc_persist = ocp_reg.oc_persist;
     unit.bal.neg_limit = ocp_reg.neg_limit;
+    unit.bal.short_en = detect_time_reg.short_en;
+    unit.bal.open_en = detect_time_reg.open_en;
+    unit.bal.stuck_en = detect_time_reg.stuck_en;
+    unit.bal.short_rise = detect_reg.short_rise;
+    unit.bal.short_count = detect_reg.short_count;
+    unit.bal.stuck_band = detect_reg.stuck_band;
+    unit.bal.stuck_periods = detect_time_reg.stuck_periods;
+    unit.bal.open_band = detect_reg.open_band;
+    unit.bal.open_current = detect_reg.open_current;
+    unit.bal.open_duty = detect_time_reg.open_duty;
+    unit.bal.open_periods = detect_time_reg.open_periods;
 
     // DPWM
     unit.dpwm.period = dpwm_reg.period;

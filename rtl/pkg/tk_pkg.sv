@@ -212,7 +212,7 @@ package tk_pkg;
   localparam apb_addr_t ADDR_LOG_STATUS = 12'h600;
 
   // Configuration registers, word index from ADDR_CFG_BASE
-  localparam int unsigned CFG_REGS = 25;
+  localparam int unsigned CFG_REGS = 27;
   localparam int unsigned CFG_IDX_W = 5;
 
   localparam int unsigned REG_CTRL = 0;
@@ -240,6 +240,8 @@ package tk_pkg;
   localparam int unsigned REG_IRQ_MASK = 22;
   localparam int unsigned REG_XS = 23;
   localparam int unsigned REG_TELEM = 24;
+  localparam int unsigned REG_DETECT = 25;
+  localparam int unsigned REG_DETECT_TIME = 26;
 
   typedef struct packed {
     logic [19:0] reserved;
@@ -411,6 +413,24 @@ package tk_pkg;
     logic [3:0] avg_shift;
   } reg_telem_t;
 
+  typedef struct packed {
+    logic [7:0] open_current;
+    logic [7:0] open_band;
+    logic [3:0] stuck_band;
+    logic [3:0] short_count;
+    logic [7:0] short_rise;
+  } reg_detect_t;
+
+  typedef struct packed {
+    logic reserved;
+    logic short_en;
+    logic open_en;
+    logic stuck_en;
+    duty_t open_duty;
+    logic [7:0] open_periods;
+    logic [7:0] stuck_periods;
+  } reg_detect_time_t;
+
   typedef logic [REG_W-1:0] reg_word_t;
   typedef reg_word_t [CFG_REGS-1:0] cfg_regs_t;
 
@@ -447,6 +467,8 @@ package tk_pkg;
       REG_IRQ_MASK: return 32'h001f_fffe;
       REG_XS: return 32'hffff_0000;
       REG_TELEM: return 32'h0000_001f;
+      REG_DETECT: return 32'hffff_ffff;
+      REG_DETECT_TIME: return 32'h7fff_ffff;
       default: return '0;
     endcase
   endfunction
@@ -494,6 +516,8 @@ package tk_pkg;
       REG_IRQ_MASK: word = 32'h0000_7e7e;
       REG_XS: word = {8'd10, 8'd30, 16'd0};
       REG_TELEM: word = {27'd0, 1'b1, 4'd4};
+      REG_DETECT: word = {8'd40, 8'd10, 4'd2, 4'd2, 8'd16};
+      REG_DETECT_TIME: word = {1'b0, 1'b1, 1'b1, 1'b1, 12'd256, 8'd8, 8'd4};
       default: word = '0;
     endcase
     return word & cfg_wmask(idx);
@@ -528,6 +552,17 @@ package tk_pkg;
     logic [9:0] oc_phase_limit;
     logic [7:0] oc_persist;
     logic [9:0] neg_limit;
+    logic short_en;
+    logic open_en;
+    logic stuck_en;
+    logic [7:0] short_rise;
+    logic [3:0] short_count;
+    logic [3:0] stuck_band;
+    logic [7:0] stuck_periods;
+    logic [7:0] open_band;
+    logic [7:0] open_current;
+    duty_t open_duty;
+    logic [7:0] open_periods;
   } cfg_balance_t;
 
   typedef struct packed {

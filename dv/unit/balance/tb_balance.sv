@@ -29,6 +29,12 @@ module tb_balance;
   temp_t [NUM_CH-1:0] temp;
   role_e [NUM_CH-1:0] role;
   logic period_tick;
+  logic [NUM_CH-1:0] pwm;
+  logic [NUM_CH-1:0] pwm_en;
+  duty_t [NUM_CH-1:0] chan_duty;
+  seq_ctrl_t seq_ctrl;
+  pm_dpwm_t pm_ctrl;
+  trans_ctrl_t trans_ctrl;
 
   isense_t [NUM_CH-1:0] iavg;
   itot_t itotal;
@@ -54,6 +60,12 @@ module tb_balance;
       .stage_temp(temp),
       .pm_all_role(role),
       .dpwm_all_period_tick(period_tick),
+      .stage_pwm(pwm),
+      .stage_pwm_en(pwm_en),
+      .dpwm_all_chan_duty(chan_duty),
+      .seq_all_ctrl(seq_ctrl),
+      .pm_dpwm_ctrl(pm_ctrl),
+      .trans_all_ctrl(trans_ctrl),
       .bal_all_iavg(iavg),
       .bal_all_itotal(itotal),
       .bal_all_temp(temp_out),
@@ -326,6 +338,12 @@ module tb_balance;
       force_sample[ch] = 0;
     end
     force_en = '0;
+    pwm = '0;
+    pwm_en = '0;
+    chan_duty = '0;
+    seq_ctrl = '0;
+    pm_ctrl = '0;
+    trans_ctrl = '0;
   endtask
 
   task automatic compare_averages(input string tag, input real tolerance);

@@ -185,6 +185,17 @@ class cfg_scoreboard;
     bal.oc_phase_limit = w[16][9:0];
     bal.oc_persist = w[16][17:10];
     bal.neg_limit = w[16][27:18];
+    bal.short_en = w[26][30];
+    bal.open_en = w[26][29];
+    bal.stuck_en = w[26][28];
+    bal.short_rise = w[25][7:0];
+    bal.short_count = w[25][11:8];
+    bal.stuck_band = w[25][15:12];
+    bal.stuck_periods = w[26][7:0];
+    bal.open_band = w[25][23:16];
+    bal.open_current = w[25][31:24];
+    bal.open_duty = w[26][27:16];
+    bal.open_periods = w[26][15:8];
 
     dpwm.period = w[10][7:0];
     dpwm.dead_time = w[10][11:8];

@@ -32,7 +32,7 @@ package tk_cfg_tb_pkg;
   } upset_e;
 
   // Configuration registers in the register description
-  localparam int NUM_REGS = 25;
+  localparam int NUM_REGS = 27;
 
   // Register model, written from the register description
   class cfg_model;
@@ -81,6 +81,8 @@ package tk_cfg_tb_pkg;
         22: return 32'h0000_7e7e;
         23: return 32'h0a1e_0000;
         24: return 32'h0000_0014;
+        25: return 32'h280a_2210;
+        26: return 32'h7100_0804;
         default: return 32'h0;
       endcase
     endfunction
@@ -111,7 +113,9 @@ package tk_cfg_tb_pkg;
           32'hffff_ffff,
           32'h001f_fffe,
           32'hffff_0000,
-          32'h0000_001f
+          32'h0000_001f,
+          32'hffff_ffff,
+          32'h7fff_ffff
       };
       return masks[idx];
     endfunction
