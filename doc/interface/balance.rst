@@ -277,10 +277,10 @@ The following terms are used for channel k.
 * ``x`` is a sample of the channel (the cycle with ``stage_isense_valid[k]``)
   and ``x'`` the channel's previous sample, whatever the role was. ``x'`` is
   0 for the first sample after reset.
-* A sample is *off* when the channel was not high in any cycle after the
-  sample before ``x'`` up to and including the cycle of ``x``. That is two
-  sample intervals (32 cycles at one sample every 16 cycles). We take two so
-  that the current sense may lag the pins by up to one sample interval.
+* A sample is *off* when the channel was not high in any of the 24 cycles
+  up to and including the cycle of ``x``. That is one sample interval of 16
+  cycles and 8 more, so the current sense may lag the pins by up to 8 cycles
+  (100 ns).
 * *Full scale* is a sample of 511 or -512.
 * A *period* is the same as for the period sums: from the cycle after one
   period tick up to and including the next tick cycle. A sample in the tick
@@ -301,9 +301,9 @@ Shorted phase
 A sample of a powered channel counts toward a short when either of these
 holds:
 
-* *Rise while off*: the sample is off, ``x' >= 0``, ``x`` is not full scale
-  and ``x - x' >= short_rise``.
-* *Negative runaway*: ``x < -neg_limit``, ``x' < -neg_limit``, ``x <= x'``
+* *Rise while off*: the sample is off, ``x >= short_rise`` and
+  ``x - x' >= short_rise``.
+* *Negative runaway*: ``x < -neg_limit``, ``x' < -neg_limit``, ``x < x'``
   and ``x`` is not -512.
 
 The short count of the channel rises by one with every counting sample and
@@ -314,14 +314,25 @@ cycle ``s``, pulse in ``s + 2``), together with the SHORT event.
 
 A healthy phase cannot do either. While the channel is not high the switch
 node sits at ground or a diode drop below it, so a positive current can only
-fall, by about 14 LSB per sample at 0.8 V. A negative current below the
-limit is cut by the DPWM (the phase is tri-stated from the cycle after the
-flag) and then returns toward zero through the high-side body diode, by about
-70 LSB per sample, so two samples below the limit of which the second is not
-higher only occur when the low side stays on although the DPWM has turned it
-off. A shorted high side raises the current by about 76 LSB per sample with
-the reset plant, so with the reset fields a short is seen within two or three
-samples of its start, before the sample can clip.
+fall, by about 14 LSB per sample at 0.8 V, and a negative current can only
+rise toward zero and stop there, which ``x >= short_rise`` excludes. A
+negative current below the limit is cut by the DPWM (the phase is
+tri-stated from the cycle after the flag) and then returns toward zero
+through the high-side body diode, by about 70 LSB per sample, so two samples
+below the limit of which the second is lower only occur when the low side stays on although the DPWM has turned it
+off. A sensor stuck below the limit gives equal samples and is left to the
+stuck detector. A shorted high side raises the current by about 76 LSB per sample with
+the reset plant (5 V in, 220 nH), and ``bal_dpwm_oc_fast`` stops the next
+pulses once the current passes ``oc_phase_limit``. With the reset fields
+the short is therefore decided by the second of two consecutive off samples
+taken at least one sample interval after it starts (the first sample may see
+only a few cycles of the rise), as long as the current has not clipped at
+511 for two samples by then. A sample
+that has clipped still counts when it rose by ``short_rise``. The first off
+sample comes at most 24 + 15 cycles after the end of the pulse that was
+running when the short started, so with a pulse of 36 counts (12 A per
+phase at 0.8 V) the pulse on ``bal_pm_phase_fault`` follows the start by at
+most about 110 cycles (1.4 us).
 
 A period also counts as a short (*overcurrent at minimum duty*) when the
 channel was powered in every cycle of the period, had at least one sample in
@@ -356,8 +367,9 @@ that with a single ACTIVE phase only the pinned condition acts. A sample
 near zero is left to the open detector, because an open phase and a sensor
 stuck at zero look the same, so a sensor stuck within ``open_band`` of zero
 is reported as OPEN. A sensor stuck above ``oc_phase_limit`` but below full
-scale blocks every pulse through ``bal_dpwm_oc_fast`` and is reported by the
-overcurrent persistence as OC_PHASE. A healthy phase that is high in a
+scale blocks every pulse through ``bal_dpwm_oc_fast``, which the samples
+cannot tell from a short, so it is reported as SHORT (overcurrent at minimum
+duty) after one whole period. A healthy phase that is high in a
 regular period has at least a pulse of ``min_on`` counts and the low side on
 for the rest of the period, so the sample interval that holds the pulse
 steps by more than 10 LSB even at a low output voltage. We require the pulse

@@ -41,6 +41,8 @@ module tk_balance_detect
   localparam int unsigned STEP_W = ISENSE_W + 1;
   localparam int unsigned SHORT_COUNT_W = 4;
   localparam int unsigned PERIOD_COUNT_W = 8;
+  localparam int unsigned QUIET_W = 5;
+  localparam int unsigned OFF_WINDOW = 24;
 
   localparam logic [1:0] CAUSE_RISE = 2'd0;
   localparam logic [1:0] CAUSE_NEGATIVE = 2'd1;
@@ -82,8 +84,7 @@ module tk_balance_detect
 
   // Voted state of one channel
   typedef struct packed {
-    logic high_recent;
-    logic high_before;
+    logic [QUIET_W-1:0] quiet;
     logic sample_off;
     logic [SHORT_COUNT_W-1:0] short_count;
     logic [PERIOD_COUNT_W-1:0] stuck_count;
@@ -96,8 +97,7 @@ module tk_balance_detect
   } chan_state_t;
 
   localparam chan_state_t STATE_RESET = '{
-      high_recent: 1'b0,
-      high_before: 1'b0,
+      quiet: '0,
       sample_off: 1'b0,
       short_count: '0,
       stuck_count: '0,
@@ -258,10 +258,10 @@ module tk_balance_detect
       step = step_t'(value) - step_t'(previous);
       magnitude = (value < 0) ? -step_t'(value) : step_t'(value);
 
-      short_sample[ch] = state_q[ch].sample_off && (previous >= 0) &&
-          (value != FULL_SCALE_HIGH) && (step >= short_rise_q);
+      short_sample[ch] = state_q[ch].sample_off && (step_t'(value) >= short_rise_q) &&
+          (step >= short_rise_q);
       negative_sample[ch] = (value < neg_threshold_q) && (previous < neg_threshold_q) &&
-          (value <= previous) && (value != FULL_SCALE_LOW);
+          (value < previous) && (value != FULL_SCALE_LOW);
 
       near = magnitude <= step_t'({1'b0, open_band_q});
       pinned = (value == FULL_SCALE_HIGH) || (value == FULL_SCALE_LOW) ||
@@ -338,13 +338,14 @@ module tk_balance_detect
       store_value = 1'b0;
       powered = is_powered(pm_all_role[ch]);
 
-      // Pin history over the last two sample intervals
+      // Cycles since the channel was last high, the sample's own included
+      if (high[ch]) begin
+        next.quiet = '0;
+      end else if (state_q[ch].quiet != '1) begin
+        next.quiet = state_q[ch].quiet + 1'b1;
+      end
       if (stage_isense_valid[ch]) begin
-        next.sample_off  = !(state_q[ch].high_recent || high[ch] || state_q[ch].high_before);
-        next.high_before = state_q[ch].high_recent || high[ch];
-        next.high_recent = 1'b0;
-      end else begin
-        next.high_recent = state_q[ch].high_recent || high[ch];
+        next.sample_off = !high[ch] && (32'(state_q[ch].quiet) + 1 >= OFF_WINDOW);
       end
 
       // Shorts, sample by sample

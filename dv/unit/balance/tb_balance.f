@@ -4,4 +4,5 @@
 -F ../../../rtl/balance/balance.f
 ../../sva/tk_balance_checker.sv
 ../../sva/tk_balance_bind.sv
++incdir+.
 tb_balance.sv

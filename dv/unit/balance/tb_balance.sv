@@ -770,6 +770,8 @@ module tb_balance;
     end
   endtask
 
+`include "tb_balance_detect.svh"
+
   initial begin
     fork
       begin
@@ -806,6 +808,10 @@ module tb_balance;
       "reset": test_reset();
       "gate_shed": test_gate_shed();
       "neg_current": test_neg_current();
+      "detect_modes": test_detect_modes();
+      "detect_faults": test_detect_faults();
+      "detect_pinned": test_detect_pinned();
+      "detect_upset": test_detect_upset();
       default: fail("unknown test");
     endcase
 
