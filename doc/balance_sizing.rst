@@ -328,3 +328,78 @@ pattern changes from one 50 us window to the next. That is 0.5 to 1 A of
 current that comes and goes faster than the trim loop (about 50 periods) and
 the phase inductor (L / R of about 30 periods) can follow. It also makes the
 figure of any one case depend on small changes anywhere in the loop.
+
+Phase fault detector arithmetic
+-------------------------------
+
+The detectors have little arithmetic of their own. Per channel they form the
+step ``x - x'`` between two samples and compare it with ``short_rise`` and
+``stuck_band``, compare the magnitude ``|x|`` with ``open_band`` and the
+samples with the two current limits, and count. The counts are as wide as
+their fields and exact. The only narrow choices are the width of the step and
+of the magnitude, and how many bits of the previous sample ``x'`` each channel
+keeps. We size them the same way as the loop above, with
+``scripts/detect_sweep.py`` (``python3 scripts/detect_sweep.py``, seed 1, 40
+periods per stream, a few seconds). It forms every comparison in a narrow
+format and in double precision on the same samples and counts the decisions
+that differ, for every ``short_rise`` from 1 to 255, every ``stuck_band``
+from 0 to 15 and every ``open_band`` from 0 to 255. The bound is no
+differing decision at all, because a detector decision that differs by one
+sample can retire a healthy phase or miss a fault.
+
+The streams are 12,184 sample steps of single phases at -8 to 20 A with the
+ripple of the reset plant and 2 LSB of noise, healthy, open, shorted (a rise
+of 76 LSB per sample into full scale) and stuck, plus a ramp over the whole
+sample range in steps of 3 LSB and jumps between the two full-scale codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step width
+     - Wrapped
+     - Saturated
+   * - 7 bits
+     - 45,891
+     - 7,877
+   * - 8 bits
+     - 830
+     - 384
+   * - 9 bits
+     - 830
+     - 0
+   * - 10 bits
+     - 544
+     - 0
+   * - 11 bits
+     - 0
+     - 0
+
+Dropping low bits of the stored previous sample always changes decisions
+(8,662 with one bit dropped and rounded, 9,092 truncated), because the
+thresholds are whole sample LSBs, so each channel keeps all 10 bits of
+``x'``. The magnitude needs 9 bits with saturation (3,410 differing
+decisions at 8 bits, where 256 and more reads as 255).
+
+A saturated 9-bit step would decide the same as the exact one, but it needs
+the full 11-bit difference before the clamp, and the step is never stored.
+The RTL therefore forms the exact 11-bit step and the exact 11-bit magnitude,
+and stores only ``x'`` and ``x`` at 10 bits each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Rounding
+   * - Previous and latest sample
+     - signed, 10 bits
+     - none, the sample itself
+   * - Step ``x - x'`` and magnitude ``|x|``
+     - signed, 11 bits, not stored
+     - exact
+   * - Short count, stuck and open counts
+     - 4, 8 and 8 bits, as the fields
+     - exact
+   * - Cycles since the channel was high
+     - 5 bits, saturating at 31
+     - exact up to the 24-cycle window
