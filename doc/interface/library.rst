@@ -114,7 +114,7 @@ leaves the address as it is, so the same word is asked for again eight
 cycles later. A pass of 134 words (86 in the small build) therefore takes
 1,072 cycles (688) when nothing is dropped, and the 4,096-cycle bound of the
 specification leaves room for 378 retries in one pass. The scrub unit test
-(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 1,562
+(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 1,634
 cycles for its longest pass.
 
 The walker address, with a flag for the log part of the walk, and the slot

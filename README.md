@@ -16,7 +16,7 @@ log) and a small build (four channels, 16-entry log) from one top,
   adc_ref_code <-|   +--> tk_transient  all-on / blank ------->    ^   ^                 |
                  |   +--> tk_protect  OV UV OC OT, hiccup, log     |   |                 |
                  |   +--> tk_seq  reference, pre-bias, ramp, pgood-+   |                 |--> pgood, irq
-  stage_isense ->| tk_balance  averages, trims, phase OC ------------->|                 |
+  stage_isense ->| tk_balance  averages, trims, phase OC, detectors -->|                 |
   stage_temp --->|   +--> tk_phase_mgr  roles, retire, swap, shed, skip --> stage_bias_en[N]
   stage_ready -->| voted synchronizers                                                   |
   drive_line --->| drive ownership (sole owner until the cross-strap unit)               |--> drive_oe, drive_claim
@@ -49,7 +49,8 @@ log) and a small build (four channels, 16-entry log) from one top,
   pulse skipping, and a rescue from a shed phase when the last active one is
   lost.
 - Current balance with per-phase averages, trim integrators, per-phase and
-  negative current limits. Transient path with all-on and blanking overrides
+  negative current limits, and detectors that retire a phase with a stuck
+  current sensor, an open power train or a shorted switch. Transient path with all-on and blanking overrides
   and a bumpless handback.
 - Sequencer with pre-biased start (up in diode emulation, down in CCM),
   tracking, exact 5 % margining, power-good and soft stop. Protection with
@@ -129,9 +130,6 @@ Features not built yet:
   planned handover and the unplanned takeover (R1, R2, S3, S4, and the
   armed-standby half of S2) are therefore specified and model-checked but not
   tested in RTL.
-- Stuck-sensor, open-phase and shorted-phase detection in current balance.
-  Persistent per-phase overcurrent, overtemperature and ready loss already
-  retire a phase.
 - Place and route has not been run and has no make target yet. Hold timing,
   the fast corner and equivalence checks of netlists have not been run either. `make coverage` and `make model` run
   outside CI, and no formal proofs exist yet.
@@ -170,6 +168,24 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the compensator's 18x18 multiply is the worst path with
   +0.624 ns (`make synth`, `doc/synthesis.rst`).
+- The phase fault detectors judge a sensor from its own samples, so some
+  faults are reported under a neighbouring code: a sensor stuck near zero as
+  OPEN, one stuck above the per-phase limit as SHORT. Frozen-sensor and
+  open-phase detection need another ACTIVE phase, so the last phase is only
+  watched for shorts and pinned sensors, and an open phase is not seen while
+  the other phases carry less than `open_current` (2 A each at reset).
+- A shorted high side is missed by the rise condition if the sample clips at
+  full scale for two samples before the second consecutive off sample, which
+  the reset plant does not reach below about 12 A per phase. It then retires
+  as a pinned STUCK sensor after `stuck_periods`. A shorted low side shows
+  only once the phase current is driven below the negative limit; the
+  top-level plant has no such fault, so it is tested in the balance unit
+  only.
+- Stuck and open retirements wait for the end of the running pulse rather
+  than the channel's own period start, which balance cannot see. This needs
+  a minimum off-time of at least 3 counts to rule out a cut pulse. The sample
+  registers of the detectors are not voted, so with `short_count` of 1 one
+  upset there could retire a healthy phase.
 - Mutant rows M001 to M007 were drawn with a biased random source and kept by
   the table's rule. The tolerance of the closed-loop prediction file was set
   after the RTL's figures were seen.
