@@ -457,7 +457,19 @@ whose enable (``stuck_en``, ``open_en``, ``short_en``) is low are held at
 zero, so it never fires. A retired, OFF or SPARE channel therefore never
 faults, and a channel that comes back from SPARE starts from zero. The
 counts, flags and pending state of channel k are voted together
-(``u_balance.u_detect.g_chan[k].u_count``).
+(``u_balance.u_detect.g_chan[k].u_count``), with the count of cycles since
+the channel was last high. The latest and previous samples and the stored
+event value are not voted. An upset there can add or drop one counting
+sample or change one event value, so a short needs ``short_count`` of 2 or
+more to be safe from a single upset.
+
+The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
+``bal_detect_pinned`` and ``bal_detect_upset`` (both builds) run a buck
+plant per channel and compare every cycle of ``bal_pm_phase_fault`` and the
+detector events with a model of this section. The first runs healthy phases
+through every mode of the table below and requires no detector event, the
+others inject each fault and require its code within the times given
+here.
 
 Modes
 ^^^^^
