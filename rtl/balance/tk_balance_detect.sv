@@ -182,6 +182,16 @@ module tk_balance_detect
 
   assign high = stage_pwm & stage_pwm_en;
 
+  logic [NUM_CH-1:0] loaded;
+  logic [NUM_CH-1:0] active;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      active[ch] = pm_all_role[ch] == ROLE_ACTIVE;
+      loaded[ch] = !active[ch] || ($signed(bal_all_iavg[ch]) >= $signed(open_current_q));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_q <= 1'b0;
@@ -204,7 +214,7 @@ module tk_balance_detect
           sample_value_q[ch]   <= stage_isense[ch];
           previous_value_q[ch] <= sample_value_q[ch];
         end
-        active_q[ch] <= pm_all_role[ch] == ROLE_ACTIVE;
+        active_q[ch] <= active[ch];
         powered_q[ch] <= is_powered(pm_all_role[ch]);
         duty_ok_q[ch] <= dpwm_all_chan_duty[ch] >= open_duty_q;
       end
@@ -219,18 +229,9 @@ module tk_balance_detect
       others_loaded_q <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        logic all_loaded;
-        logic any_active;
-        all_loaded = 1'b1;
-        any_active = 1'b0;
-        for (int other = 0; other < NUM_CH; other++) begin
-          if (other != ch) begin
-            all_loaded = all_loaded && ((pm_all_role[other] != ROLE_ACTIVE) ||
-                ($signed(bal_all_iavg[other]) >= $signed(open_current_q)));
-            any_active = any_active || (pm_all_role[other] == ROLE_ACTIVE);
-          end
-        end
-        others_loaded_q[ch] <= all_loaded && any_active;
+        logic [NUM_CH-1:0] others;
+        others = ~(NUM_CH'(1) << ch);
+        others_loaded_q[ch] <= ((loaded | ~others) == '1) && ((active & others) != '0);
       end
     end
   end
