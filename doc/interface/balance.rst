@@ -318,21 +318,22 @@ fall, by about 14 LSB per sample at 0.8 V, and a negative current can only
 rise toward zero and stop there, which ``x >= short_rise`` excludes. A
 negative current below the limit is cut by the DPWM (the phase is
 tri-stated from the cycle after the flag) and then returns toward zero
-through the high-side body diode, by about 70 LSB per sample, so two samples
-below the limit of which the second is lower only occur when the low side stays on although the DPWM has turned it
-off. A sensor stuck below the limit gives equal samples and is left to the
-stuck detector. A shorted high side raises the current by about 76 LSB per sample with
-the reset plant (5 V in, 220 nH), and ``bal_dpwm_oc_fast`` stops the next
-pulses once the current passes ``oc_phase_limit``. With the reset fields
-the short is therefore decided by the second of two consecutive off samples
-taken at least one sample interval after it starts (the first sample may see
-only a few cycles of the rise), as long as the current has not clipped at
-511 for two samples by then. A sample
-that has clipped still counts when it rose by ``short_rise``. The first off
-sample comes at most 24 + 15 cycles after the end of the pulse that was
-running when the short started, so with a pulse of 36 counts (12 A per
-phase at 0.8 V) the pulse on ``bal_pm_phase_fault`` follows the start by at
-most about 110 cycles (1.4 us).
+through the high-side body diode, by about 70 LSB per sample. Two samples
+below the limit of which the second is lower therefore only occur when the
+low side stays on although the DPWM has turned it off. A sensor stuck below
+the limit gives equal samples and is left to the stuck detector.
+
+A shorted high side raises the current by about 76 LSB per sample with the
+reset plant (5 V in, 220 nH), and ``bal_dpwm_oc_fast`` stops the next pulses
+once the current passes ``oc_phase_limit``. With the reset fields the short
+is therefore decided by the second of two consecutive off samples taken at
+least one sample interval after it starts (the first sample may see only a
+few cycles of the rise), as long as the current has not clipped at 511 for
+two samples by then. A sample that has clipped still counts when it rose by
+``short_rise``. The first off sample comes at most 24 + 15 cycles after the
+end of the pulse that was running when the short started, so with a pulse of
+36 counts (12 A per phase at 0.8 V) the pulse on ``bal_pm_phase_fault``
+follows the start by at most about 110 cycles (1.4 us).
 
 A period also counts as a short (*overcurrent at minimum duty*) when the
 channel was powered in every cycle of the period, had at least one sample in
@@ -441,27 +442,29 @@ Events and priority
        overcurrent at minimum duty (SHORT), 0 frozen, 1 pinned (STUCK), 0
        (OPEN). Bits [15:14]: 0.
 
-The deciding sample is the sample that completed the count for a
-sample-based short, and the last sample of the channel in the deciding period
-otherwise. When a stuck and a short condition decide for the same period,
-the short wins, and a sample short wins over the period short. When two
-faults of one channel pulse in the same
-cycle, one ``bal_pm_phase_fault[k]`` pulse is sent and the event carries the
-first of SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent,
-because the phase is retired anyway. With the reset fields the pinned stuck
+No pulse and no event are sent for a channel that is not powered in the
+cycle before the pulse (``s + 1``, ``t + 1`` or ``c``). The deciding sample
+is the sample that completed the count for a sample-based short, and the
+last sample of the channel in the deciding period otherwise. A sample short
+wins over a period short and over a stuck or open release in the same
+cycle, and a period short wins over a release. When detector and
+persistence faults of one channel pulse in the same cycle, one
+``bal_pm_phase_fault[k]`` pulse is sent and the event carries the first of
+SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent, because
+the phase is retired anyway. With the reset fields the pinned stuck
 condition (4 periods) comes before the overcurrent persistence (8 periods).
 
-Every count, the per-period flags that feed them and the pending flags are
-held at zero while the channel is not powered, and the counts of a detector
-whose enable (``stuck_en``, ``open_en``, ``short_en``) is low are held at
-zero, so it never fires. A retired, OFF or SPARE channel therefore never
-faults, and a channel that comes back from SPARE starts from zero. The
-counts, flags and pending state of channel k are voted together
-(``u_balance.u_detect.g_chan[k].u_count``), with the count of cycles since
-the channel was last high. The latest and previous samples and the stored
-event value are not voted. An upset there can add or drop one counting
-sample or change one event value, so a short needs ``short_count`` of 2 or
-more to be safe from a single upset.
+The short, stuck and open counts and the pending fault of a channel are
+cleared in every cycle that follows a cycle in which the channel is not
+powered, and the counts of a detector whose enable (``stuck_en``,
+``open_en``, ``short_en``) is low stay at zero, so it never fires. A
+retired, OFF or SPARE channel therefore never faults, and a channel that
+comes back from SPARE starts from zero. The counts, the period flags, the
+pending state and the count of cycles since the channel was last high are
+voted together (``u_balance.u_detect.g_chan[k].u_count``). The latest and
+previous samples and the stored event value are not voted. An upset there
+can add or drop one counting sample or change one event value, so a short
+needs ``short_count`` of 2 or more to be safe from a single upset.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
 ``bal_detect_pinned`` and ``bal_detect_upset`` (both builds) run a buck
