@@ -37,7 +37,8 @@ Units
    * - Current balance
      - ``tk_balance``
      - Stage samples, per-phase averages, trims, per-phase overcurrent and
-       negative current
+       negative current, stuck-sensor, open-phase and shorted-phase
+       detectors (``tk_balance_detect``)
    * - DPWM
      - ``tk_dpwm``
      - Duty mixer, offset table, one channel per phase, output guard and drive

@@ -110,7 +110,8 @@ Ports
      - Total current, 50 mA per LSB
    * - ``bal_pm_phase_fault[k]``, ``prot_pm_phase_fault[k]``
      - in
-     - Phase fault pulses from balance (overcurrent) and protection (OT)
+     - Phase fault pulses from balance (overcurrent, stuck sensor, open or
+       shorted phase) and protection (OT)
    * - ``dpwm_all_period_tick``
      - in
      - Master period start
@@ -256,8 +257,8 @@ one cycle after the role change. For example, a ready timeout seen in cycle
 ``c`` shows RETIRED from cycle ``c + 1`` and its READY event in cycle
 ``c + 2``, when no other event is waiting. When two channels lose ready in
 cycle ``c``, the lower one's event appears in ``c + 2`` and the other's in
-``c + 3``. Overcurrent and overtemperature retirements are logged by balance
-and protection, not here.
+``c + 3``. Overcurrent, stuck-sensor, open-phase, shorted-phase and
+overtemperature retirements are logged by balance and protection, not here.
 
 .. list-table::
    :header-rows: 1
