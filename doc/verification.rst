@@ -286,8 +286,11 @@ overcurrent limit, as it should.
    * - ``top_spare_swap``
      - Ready lost on channel 1 at 48 A. The channel must lose bias within 8
        cycles, the first spare must switch within 500 us, the rail must stay
-       within ±3 %, and the shares of the switching phases, averaged over
-       450 to 500 us after the fault, must be within 10 % of their average.
+       within ±3 %, and the shares of the switching phases must be within
+       10 % of their average. A share is the phase current averaged over
+       whole switching periods in the window that ends 500 us after the
+       fault, as the current balance part of the specification defines it
+       (Phase shares), so the inductor ripple drops out exactly.
      - 500 us, ±3 %, 10 %
    * - ``top_spare_swap_half_load``
      - The same at 24 A

@@ -165,6 +165,27 @@ scale where the longest period of 255 counts gives at most 16. ``trim_shift``
 and ``trim_max`` are copied into local registers, so a commit reaches them
 one cycle later.
 
+Phase shares
+~~~~~~~~~~~~
+
+The share of a phase is the mean of its inductor current over a window of
+exactly 20 switching periods, that is 20 P clock cycles (48 us at P = 192),
+with the current taken once every clock cycle. The spread is the largest
+difference between the share of one switching phase and the mean share of
+all switching phases, as a fraction of that mean. After a spare swap the
+spread must be at most 10 %, and the window ends 500 us after the fault (the
+second fault where there are two), because that is when the cover must be
+complete.
+
+We measure over whole periods because every phase carries a triangular
+ripple of about 7 A peak to peak at 5 V in and 0.8 V out, whatever its load,
+and the ripple adds up to zero only over a whole period. A window with part
+of a period left over keeps a piece of the ripple, up to about 0.025 A, and
+the piece is different for every phase because each pulse sits at its own
+offset. Twenty periods are short against the 500 us of the cover, so the
+figure gives the shares at the end of the swap rather than an average over
+it.
+
 Overcurrent persistence
 ~~~~~~~~~~~~~~~~~~~~~~~
 

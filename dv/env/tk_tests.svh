@@ -477,6 +477,9 @@ endclass
 // A spare covers a failed phase at full load
 class tk_test_spare_swap extends tk_test;
 
+  // Share window in switching periods, as the specification gives it
+  localparam int unsigned SHARE_PERIODS = 20;
+
   function new(tk_env env);
     super.new(env, "spare_swap");
   endfunction
@@ -501,6 +504,8 @@ class tk_test_spare_swap extends tk_test;
     real join_us;
     int unsigned second_fault;
     real load_a;
+    reg_dpwm_t dpwm;
+    longint unsigned window;
     if (!$value$plusargs("fault_ch=%d", channel)) channel = 1;
     if (!$value$plusargs("second_fault=%d", second_fault)) second_fault = 0;
     if (!$value$plusargs("swap_load_a=%f", load_a)) load_a = 8.0 * active_count;
@@ -553,10 +558,12 @@ class tk_test_spare_swap extends tk_test;
     sb.measure_band("swap_vout_max_mv", env.vmon.window_max_v * 1000.0, (target_v - band_v(0.03
                     )) * 1000.0, (target_v + band_v(0.03)) * 1000.0, "mV");
 
-    // Shares over the last 50 us of the 500 us allowed for the cover
-    while (env.cycle - fault_cycle < 450 * CLK_PER_US) env.wait_cycles(1);
+    // Shares over the whole periods that end when the 500 us allowed for the cover run out
+    dpwm = env.regs.active[REG_DPWM];
+    window = SHARE_PERIODS * ((dpwm.period < 8'd96) ? 96 : int'(dpwm.period));
+    while (env.cycle - fault_cycle < 500 * CLK_PER_US - window) env.wait_cycles(1);
     env.share.start();
-    env.wait_us(50.0);
+    env.wait_cycles(window);
     for (int k = 0; k < MAX_CH; k++) begin
       use_ch[k] = (k < env.num_ch) && !env.retired[k] && (env.pulses.pulses[k] > 0);
     end
