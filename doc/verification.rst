@@ -303,7 +303,12 @@ overcurrent limit, as it should.
      - as above
    * - ``top_swap_share_48a_ch0`` and the other ``top_swap_share_*`` tests
      - The ``top_spare_swap`` check with the fault on channels 0, 2, 3, 4 or
-       5 at 48 A, on channel 2 at 44 A, and on channels 0, 3 or 5 at 40 A
+       5 at 24 A and 48 A, on each of channels 0 to 5 at 36 A, on channel 2
+       at 44 A, and on channels 0, 3 or 5 at 40 A. Together with
+       ``top_spare_swap`` and ``top_spare_swap_half_load`` every active
+       channel of the large build fails at 24, 36 and 48 A. The
+       ``top_swap_share_small_ch*`` tests fail each of channels 0 to 2 of the
+       small build at its full load of 24 A
      - as above
    * - ``top_random_s1`` to ``top_random_s3``, ``top_random_small_s4``
      - Random active and spare counts, period, dead time, minimum on and off
@@ -496,7 +501,8 @@ design review to the test that measures it.
      - tested
    * - Phase failure at full load covered by a spare within 500 us, rail
        within ±3 %, shares within 10 %
-     - ``top_spare_swap``, ``top_spare_swap_half_load``
+     - ``top_spare_swap``, ``top_spare_swap_half_load``,
+       ``top_swap_share_*``
      - tested
    * - At 1 A one phase in pulse skipping, gated logic enabled in at most
        15 % of cycles

@@ -175,7 +175,8 @@ difference between the share of one switching phase and the mean share of
 all switching phases, as a fraction of that mean. After a spare swap the
 spread must be at most 10 %, and the window ends 500 us after the fault (the
 second fault where there are two), because that is when the cover must be
-complete.
+complete. Full load is 8 A per default active phase, which is 48 A in the
+large build and 24 A in the small build.
 
 We measure over whole periods because every phase carries a triangular
 ripple of about 7 A peak to peak at 5 V in and 0.8 V out, whatever its load,
