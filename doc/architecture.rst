@@ -74,9 +74,9 @@ sample leaves the loop here, because the transient path, protection, the
 sequencer and the phase manager all want it early. Cycle 3 subtracts the AVP
 term and gives e[n]. Cycle 4 multiplies by d, cycle 5 adds the three branch
 states with saturation, and cycle 6 clamps, rounds to the 12-bit duty word and
-decides anti-windup. In cycle 7 the DPWM mixer adds each channel's trim,
-limits a joining channel to its ramp, clamps and writes the channel duty
-registers.
+decides anti-windup. In cycle 7 the DPWM mixer adds each channel's trim and
+sample correction, limits a joining channel to its ramp, clamps and writes
+the channel duty registers.
 
 The compensator is in parallel form, u[n] = d e[n] + x0[n] + x1[n] + x2[n],
 with an integrator branch whose pole is exactly one and two first-order
@@ -143,8 +143,9 @@ fresh check bits.
 
 Every control state machine keeps its state in ``tk_tmr_reg``, three copies
 with a majority voter that feeds the next-state logic. The voted state
-includes every counter, timer and queue that decides a transition, and each
-DPWM channel's period counter and guard state. A single upset is outvoted at
+includes every counter, timer and queue that decides a transition, the DPWM
+period tick, and each DPWM channel's period counter, on-time pipeline and
+guard state. A single upset is outvoted at
 once and overwritten one cycle later. Datapath registers such as the
 compensator states and averages are not voted, because the closed loop absorbs
 an upset in them. The asynchronous inputs that gate the drive (stage ready and

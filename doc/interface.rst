@@ -393,12 +393,14 @@ bits in one word must raise a STORE_DED event.
        queue and join ramp
    * - DPWM
      - ``u_dpwm.u_master.u_count_tmr``, ``u_dpwm.u_master.u_limits_tmr``,
-       ``u_dpwm.u_offset.u_seq_tmr``,
+       ``u_dpwm.u_master.u_tick_tmr``, ``u_dpwm.u_offset.u_seq_tmr``,
        ``u_dpwm.g_chan[k].u_channel.u_state_tmr``,
+       ``u_dpwm.g_chan[k].u_channel.u_modulator.u_pipe_tmr``,
        ``u_dpwm.g_chan[k].u_channel.u_guard.u_state_tmr``,
        ``u_dpwm.g_chan[k].u_channel.u_gate.u_bias_tmr``
-     - Master counter, derived limits, offset recompute sequencer, channel
-       counter and state, guard state, bias history
+     - Master counter, derived limits, period tick, offset recompute
+       sequencer, channel counter and state, on-time pipeline and dither
+       accumulator, guard state, bias history
    * - Transient path
      - ``u_transient.u_state``, ``u_transient.u_timer``,
        ``u_transient.u_rearm``, ``u_transient.u_history``

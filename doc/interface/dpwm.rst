@@ -2,8 +2,8 @@ DPWM and interleaver
 --------------------
 
 The DPWM (``tk_dpwm``) turns the loop's common duty word into one pulse train
-per channel. A duty mixer adds each channel's balance trim and writes the
-channel duty registers. A master counter, which is the same for every
+per channel. A duty mixer adds each channel's balance trim and its sample
+correction and writes the channel duty registers. A master counter, which is the same for every
 channel, runs from 0 to PERIOD - 1, and an offset table places each switching
 channel's turn-on at k * PERIOD / N behind it. Each channel then runs its own
 period counter, a trailing-edge modulator with sigma-delta dither and dead
@@ -110,22 +110,60 @@ Duty mixer
 In the cycle after ``vloop_dpwm_duty_s6.valid`` (cycle 7 of the main path)
 every channel's duty register is written with
 
-  duty_k = clamp(u + trim_k, 0, 4095)
+  duty_k = clamp(u + trim_k + c_k, 0, 4095)
 
-where u is the duty word of the update and trim_k is the balance trim, a
-signed count of duty LSBs (``trim_t``, 13 bits). For a JOINING channel, while
+where u is the duty word of the update, trim_k is the balance trim, a
+signed count of duty LSBs (``trim_t``, 13 bits), and c_k is the sample
+correction described below. For a JOINING channel, while
 ``join_valid`` is high, duty_k is then limited to at most ``join_duty``. The
 registers hold their value in every other cycle. Balance sends a zero trim
 for channels that are not ACTIVE.
 
-The trim is a whole number of duty LSBs, and one LSB is 1/16 count, so it
-goes through the same sigma-delta dither as the fraction of u. Apart from
-dropping to zero, a trim changes at most once per period, five cycles after
-the tick. Note that u changes with every update, and each channel takes its
-on-time from the duty register three cycles before its own period start. The
-channels therefore see different samples of u, which is the largest
-remaining source of share error after a spare swap, as described in the
-balance sizing note.
+The trim and the correction are whole numbers of duty LSBs, and one LSB is
+1/16 count, so they go through the same sigma-delta dither as the fraction
+of u. Apart from dropping to zero, a trim changes at most once per period,
+five cycles after the tick, and a correction six cycles after it.
+
+Sample correction
+~~~~~~~~~~~~~~~~~
+
+The word u moves by several duty LSB from one update to the next, because
+the ADC resolves 2 mV and the compensator turns one ADC LSB into about 20
+duty LSB at once. Each channel takes its on-time from u at its own point of
+the period, so each channel gets its own samples of that movement. Averaged
+over the few tens of periods that a phase current needs to follow (L / R is
+about 30 periods), the samples of two channels differ by one or two duty
+LSB, and at 5 V in one LSB moves a phase by about 0.5 A. The balance trims
+follow far too slowly to remove this, so the DPWM evens out the words
+itself. The correction c_k of every ACTIVE channel settles on the distance
+of the mean word from the word the channel latches, so every channel uses
+the same mean duty.
+
+The word a channel latches in a period is the word register as it stood two
+cycles before the channel's period start, which is the word its on-time is
+computed from. Only period starts at which the channel fires a pulse in
+linear mode (not pulse skipping) count, and with two such starts in one
+period the later one counts. At every tick the unit takes, for the ACTIVE
+channels that latched a word w_k in the period that ends there, the sum S of
+those words and their number N. The integrator C_k of each of these
+channels, in 1/256 duty LSB, then becomes
+
+  C_k - floor((256 (N w_k - S) + N C_k) / 16)
+
+four cycles after the tick, limited to -16255 to +16255. The correction is
+c_k = floor((C_k + 128) / 256), registered in the next cycle, so it
+reaches the mixer six cycles after the tick. An ACTIVE channel that latched
+no word keeps C_k. For a channel that is not ACTIVE, C_k is cleared and c_k
+is 0 from the next cycle, so a channel that comes back starts from zero.
+
+Without the N C_k term C_k would integrate the sample error for ever. With
+it, C_k settles where 256 (w_k - S / N) + C_k is zero, which gives c_k the
+rounded value of S / N - w_k, and it follows a change of the sample error
+with a pole at 1 - N / 16 per period (about 30 kHz at N = 6). The corrections
+of the ACTIVE channels add up to zero apart from rounding, so the mean duty
+that the voltage loop sees does not move. For example, with six channels
+that latch 0x1F0, 0x1F4, 0x1EE, 0x1F2, 0x1F0 and 0x1F4 every period, the
+mean is 0x1F1 and the corrections settle on 1, -3, 3, -1, 1 and -3.
 
 Master counter and offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -364,15 +402,18 @@ whole one.
 Voted state
 ~~~~~~~~~~~
 
-The master counter, the derived limits, every channel's period counter,
-latched compare values and flags, every guard's level and run counters, the
-bias history of every drive gate and the offset sequencer live in
-``tk_tmr_reg``. A single upset in one copy is masked at once and repaired at
-the next clock edge, and it raises ``dpwm_scrub_tmr_err`` one cycle later.
-The duty registers, the on-time pipeline, the dither and offset accumulators
-and the offset table are not voted. An upset in the on-time pipeline can
-change the width of one pulse, still inside the guard's bounds, and an upset
-in the offset table is repaired by the next rewrite.
+The master counter, the derived limits, the period tick, every channel's
+period counter, latched compare values and flags, both stages of every
+channel's on-time pipeline with its dither accumulator, every guard's level
+and run counters, the bias history of every drive gate and the offset
+sequencer live in ``tk_tmr_reg``. A single upset in one copy is masked at
+once and repaired at the next clock edge, and it raises
+``dpwm_scrub_tmr_err`` one cycle later. The duty registers, the sample
+correction, the offset accumulators and the offset table are not voted. An
+upset in a duty register or a correction changes the width of a few pulses,
+still inside the guard's bounds, until the next update or the next periods
+correct it, and an upset in the offset table is repaired by the next
+rewrite.
 
 Worked example
 ~~~~~~~~~~~~~~
@@ -457,9 +498,15 @@ computes the expected values from the rules above. Its tests run in the
    * - ``dpwm_skip``
      - Pulse skipping with random ``skip_fire`` and diode emulation
      - A ``skip_on`` pulse in exactly the fired periods
+   * - ``dpwm_equalize``, ``dpwm_equalize_small``
+     - A word pattern that repeats every period gives every channel its own
+       latched word. Every duty register exact against the correction
+       rules, then each correction against the rounded S / N - w_k, their
+       sum, and the clearing of a shed channel
+     - Every correction equal to the expected value, sum at most N / 2
    * - ``dpwm_upset_counter``
-     - 80 single-bit upsets in one copy of voted registers, every width
-       exact
+     - 80 single-bit upsets in one copy of voted registers, including the
+       period tick and the on-time pipelines, every width exact
      - All flagged, no pulse changed
    * - ``dpwm_upset_table``
      - Upset offset table entries, one just after its rewrite
@@ -475,5 +522,3 @@ Known limitations
 - The offsets are measured after N has settled. The phase error of a
   channel during the two periods in which it adopts a new offset is not
   measured.
-- The period tick flop is not voted, so an upset can give one extra tick to
-  the units that count periods.
