@@ -1,6 +1,8 @@
 // DPWM and interleaver
 //
-// The mixer turns the loop's common duty into one duty register per channel.
+// The mixer turns the loop's common duty into one duty register per channel,
+// with the balance trim and a correction that evens out the duty each channel
+// latches from the moving word.
 // A voted master counter and the offset table place each channel's period
 // start at k * PERIOD / N among the switching channels, and every channel runs
 // its own counter, modulator, output guard and drive gate from there.
@@ -37,6 +39,7 @@ module tk_dpwm
 );
 
   localparam int unsigned OFFSET_W = CNT_W + DUTY_FRAC_W;
+  localparam int unsigned EQUAL_W = 7;
 
   // Master timing
   count_t master_count;
@@ -86,9 +89,27 @@ module tk_dpwm
       .offset_tmr_err(offset_err)
   );
 
+  // Sample correction
+  logic [NUM_CH-1:0] chan_latched;
+  logic [NUM_CH-1:0][EQUAL_W-1:0] equal_corr;
+
+  tk_dpwm_equalize #(
+      .NUM_CH (NUM_CH),
+      .EQUAL_W(EQUAL_W)
+  ) u_equalize (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
+      .pm_all_role(pm_all_role),
+      .master_equal_tick(dpwm_all_period_tick),
+      .chan_equal_latched(chan_latched),
+      .equal_mixer_corr(equal_corr)
+  );
+
   // Duty mixer
   tk_dpwm_mixer #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH (NUM_CH),
+      .EQUAL_W(EQUAL_W)
   ) u_mixer (
       .clk(clk),
       .rst_n(rst_n),
@@ -96,6 +117,7 @@ module tk_dpwm
       .pm_all_role(pm_all_role),
       .pm_dpwm_ctrl(pm_dpwm_ctrl),
       .bal_dpwm_trim(bal_dpwm_trim),
+      .equal_mixer_corr(equal_corr),
       .dpwm_all_chan_duty(dpwm_all_chan_duty)
   );
 
@@ -134,6 +156,7 @@ module tk_dpwm
         .stage_pwm(stage_pwm[ch]),
         .stage_pwm_en(stage_pwm_en[ch]),
         .chan_all_switching(dpwm_all_switching[ch]),
+        .chan_equal_latched(chan_latched[ch]),
         .chan_tmr_err(chan_err[ch])
     );
   end

@@ -47,6 +47,7 @@ module tk_dpwm_channel
     output logic stage_pwm,
     output logic stage_pwm_en,
     output logic chan_all_switching,
+    output logic chan_equal_latched,
     output logic chan_tmr_err
 );
 
@@ -77,6 +78,7 @@ module tk_dpwm_channel
   logic state_err;
   logic guard_err;
   logic gate_err;
+  logic mod_err;
 
   assign state_q = chan_state_t'(state_bits_q);
 
@@ -220,7 +222,8 @@ module tk_dpwm_channel
       .chan_mod_low_hold(prot_dpwm_ov_hold),
       .chan_mod_diode_tri(diode_mode && state_q.diode_tri),
       .chan_mod_cut(cut),
-      .mod_guard_request(request)
+      .mod_guard_request(request),
+      .mod_tmr_err(mod_err)
   );
 
   // Output guard
@@ -251,7 +254,8 @@ module tk_dpwm_channel
       .gate_tmr_err(gate_err)
   );
 
+  assign chan_equal_latched = start && mod_fire && !pm_dpwm_skip_mode;
   assign chan_all_switching = state_q.pulse_now || state_q.pulse_last;
-  assign chan_tmr_err = state_err || guard_err || gate_err;
+  assign chan_tmr_err = state_err || mod_err || guard_err || gate_err;
 
 endmodule

@@ -112,16 +112,22 @@ module tk_dpwm_master
       .err(count_err)
   );
 
-  // Period tick, high while the master count is 0
+  // Period tick, high while the master count is 0. It is voted because
+  // balance, the voltage loop and the phase manager count periods with it.
   logic tick_q;
+  logic tick_err;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_q <= 1'b0;
-    end else begin
-      tick_q <= wrap;
-    end
-  end
+  tk_tmr_reg #(
+      .W(1),
+      .RESET(1'b0)
+  ) u_tick_tmr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(wrap),
+      .q(tick_q),
+      .err(tick_err)
+  );
 
   assign master_all_count = count_q;
   assign master_all_period = limits_q.period;
@@ -132,6 +138,6 @@ module tk_dpwm_master
   assign master_all_on_max = limits_q.on_max;
   assign master_all_dither_en = limits_q.dither_en;
   assign dpwm_all_period_tick = tick_q;
-  assign master_tmr_err = count_err || limits_err;
+  assign master_tmr_err = count_err || limits_err || tick_err;
 
 endmodule

@@ -1,8 +1,12 @@
 // Duty mixer, cycle 7 of the main path
+//
+// Each channel's duty register takes the loop's word plus the balance trim and
+// the channel's sample correction, clamped and limited for a joining channel.
 module tk_dpwm_mixer
   import tk_pkg::*;
 #(
-    parameter int unsigned NUM_CH = LARGE_NUM_CH
+    parameter int unsigned NUM_CH  = LARGE_NUM_CH,
+    parameter int unsigned EQUAL_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +16,7 @@ module tk_dpwm_mixer
     input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input trim_t [NUM_CH-1:0] bal_dpwm_trim,
+    input logic [NUM_CH-1:0][EQUAL_W-1:0] equal_mixer_corr,
     output duty_t [NUM_CH-1:0] dpwm_all_chan_duty
 );
 
@@ -25,8 +30,9 @@ module tk_dpwm_mixer
     logic signed [SUM_W-1:0] sum;
     duty_t clamped;
 
-    // Trim and clamp
-    assign sum = signed'({2'b00, vloop_dpwm_duty_s6.duty}) + SUM_W'(signed'(bal_dpwm_trim[ch]));
+    // Trim, correction and clamp
+    assign sum = signed'({2'b00, vloop_dpwm_duty_s6.duty}) + SUM_W'(signed'(bal_dpwm_trim[ch])) +
+        SUM_W'(signed'(equal_mixer_corr[ch]));
 
     always_comb begin
       if (sum < 0) begin
