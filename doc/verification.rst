@@ -351,6 +351,12 @@ overcurrent limit, as it should.
        specification gives the scrub engine no ``TMR_STATUS`` nibble, so its
        two upsets are checked for repair and for no output change only.
      - as above
+   * - ``top_upset_voted_dpwm_pipe``
+     - The same for the DPWM period tick (two copies) and the on-time
+       pipelines of channels 0, 2, 4 and 5, one bit each in the on-time,
+       the on-end and earliest compare values, the fire flag and the dither
+       accumulator
+     - as above
    * - ``top_upset_voted_swap``
      - The same on ``u_demand``, ``u_count`` and the waking spare's
        ``g_chan[6].u_role`` and ``g_chan[6].u_timer``, while the spare wakes

@@ -12,6 +12,7 @@ module tk_dpwm_checker
     input logic [NUM_CH-1:0] pm_all_bias_en,
     input pm_dpwm_t pm_dpwm_ctrl,
     input trim_t [NUM_CH-1:0] bal_dpwm_trim,
+    input logic [NUM_CH-1:0][6:0] equal_corr,
     input logic [NUM_CH-1:0] bal_dpwm_neg_limit,
     input prot_ctrl_t prot_all_ctrl,
     input logic [NUM_CH-1:0] sync_all_ready,
@@ -29,7 +30,8 @@ module tk_dpwm_checker
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       int sum;
-      sum = int'(vloop_dpwm_duty_s6.duty) + int'(signed'(bal_dpwm_trim[ch]));
+      sum = int'(vloop_dpwm_duty_s6.duty) + int'(signed'(bal_dpwm_trim[ch])) +
+          int'(signed'(equal_corr[ch]));
       if (sum < 0) begin
         sum = 0;
       end else if (sum > 4095) begin

@@ -89,6 +89,9 @@ module tk_dpwm_tb;
   int loop_low;
   int loop_high;
   int loop_phase;
+  int loop_pattern[$];
+  int loop_updates;
+  int word_hist[HIST];
 
   // Spec values of the current configuration
   int spec_period;
@@ -111,6 +114,22 @@ module tk_dpwm_tb;
   logic [NUM_CH-1:0] cut_prev;
   int tmr_err_seen;
 
+  // Sample correction model, one variable for each register of the specified timing
+  int eq_word[3];
+  int eq_sample[NUM_CH];
+  bit eq_seen[NUM_CH];
+  int eq_snap[NUM_CH];
+  bit eq_used[NUM_CH];
+  bit eq_tick[1:4];
+  int eq_sum;
+  int eq_count;
+  longint eq_err[NUM_CH];
+  longint eq_scaled[NUM_CH];
+  longint eq_step[NUM_CH];
+  longint eq_integ[NUM_CH];
+  int eq_corr[NUM_CH];
+  int eq_corr_max;
+
   function automatic void fail(string what);
     failures++;
     $error("cycle %0d: %s", cycle, what);
@@ -124,6 +143,91 @@ module tk_dpwm_tb;
     if (d > 4095) d = 4095;
     if (r == ROLE_JOINING && join_valid && d > join_duty) d = join_duty;
     return d;
+  endfunction
+
+  // Sample correction, written from the specification. The latch instants
+  // are taken from the channels, whose period starts the pulse checks verify.
+  localparam int EQ_FRAC = 8;
+  localparam int EQ_SHIFT = 4;
+  localparam longint EQ_LIMIT = (1 << 14) - (1 << 7) - 1;
+
+  function automatic void equalize_clear();
+    foreach (eq_word[i]) eq_word[i] = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      eq_sample[ch] = 0;
+      eq_seen[ch] = 0;
+      eq_snap[ch] = 0;
+      eq_used[ch] = 0;
+      eq_err[ch] = 0;
+      eq_scaled[ch] = 0;
+      eq_step[ch] = 0;
+      eq_integ[ch] = 0;
+      eq_corr[ch] = 0;
+    end
+    foreach (eq_tick[i]) eq_tick[i] = 0;
+    eq_sum = 0;
+    eq_count = 0;
+  endfunction
+
+  // One clock edge, from the values of the cycle before it
+  function automatic void equalize_clock(bit valid, int word, bit tick, logic [NUM_CH-1:0] latched);
+    int sum;
+    int count;
+    bit active[NUM_CH];
+    for (int ch = 0; ch < NUM_CH; ch++) active[ch] = role[ch] == ROLE_ACTIVE;
+
+    // Output, integrator, step and error, each from the stage before
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      eq_corr[ch] = active[ch] ? int'((eq_integ[ch] + (1 << (EQ_FRAC - 1))) >>> EQ_FRAC) : 0;
+      if (eq_corr[ch] > eq_corr_max) eq_corr_max = eq_corr[ch];
+      if (-eq_corr[ch] > eq_corr_max) eq_corr_max = -eq_corr[ch];
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      longint next;
+      next = eq_integ[ch] - eq_step[ch];
+      if (next > EQ_LIMIT) next = EQ_LIMIT;
+      if (next < -EQ_LIMIT) next = -EQ_LIMIT;
+      if (eq_tick[2]) eq_scaled[ch] = longint'(eq_count) * eq_integ[ch];
+      if (!active[ch]) eq_integ[ch] = 0;
+      else if (eq_tick[4] && eq_used[ch]) eq_integ[ch] = next;
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (eq_tick[3]) eq_step[ch] = ((eq_err[ch] <<< EQ_FRAC) + eq_scaled[ch]) >>> EQ_SHIFT;
+      if (eq_tick[2]) eq_err[ch] = longint'(eq_count * eq_snap[ch] - eq_sum);
+    end
+
+    // Period mean of the latched words
+    if (eq_tick[1]) begin
+      sum = 0;
+      count = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (eq_used[ch]) begin
+          sum += eq_snap[ch];
+          count++;
+        end
+      end
+      eq_sum = sum;
+      eq_count = count;
+    end
+    eq_tick[4] = eq_tick[3];
+    eq_tick[3] = eq_tick[2];
+    eq_tick[2] = eq_tick[1];
+    eq_tick[1] = tick;
+
+    // Latched words, the word two cycles behind its register
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (tick) begin
+        eq_snap[ch] = eq_sample[ch];
+        eq_used[ch] = eq_seen[ch] && active[ch];
+        eq_seen[ch] = latched[ch] && active[ch];
+      end else begin
+        eq_seen[ch] = (eq_seen[ch] || latched[ch]) && active[ch];
+      end
+      if (latched[ch]) eq_sample[ch] = eq_word[2];
+    end
+    eq_word[2] = eq_word[1];
+    eq_word[1] = eq_word[0];
+    if (valid) eq_word[0] = word;
   endfunction
 
   function automatic int spec_on_max();
@@ -201,6 +305,7 @@ module tk_dpwm_tb;
         model_next[ch] = 0;
         sd_acc[ch] = 0;
       end
+      equalize_clear();
       model_write = 0;
       bias_prev = '0;
       cut_prev = '1;
@@ -227,7 +332,7 @@ module tk_dpwm_tb;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           model_next[ch] = mix(
             int'(duty_s6.duty),
-            int'(trim[ch]),
+            int'(trim[ch]) + eq_corr[ch],
             role[ch],
             pm_ctrl.join_valid,
             int'(pm_ctrl.join_duty)
@@ -238,6 +343,8 @@ module tk_dpwm_tb;
         tick_cycles.push_back(cycle);
         tick_fire.push_back(pm_ctrl.skip_fire);
       end
+      word_hist[idx] = eq_word[0];
+      equalize_clock(duty_s6.valid, int'(duty_s6.duty), period_tick, u_dut.chan_latched);
       if (tmr_err) tmr_err_seen++;
 
       // Pins
@@ -276,6 +383,10 @@ module tk_dpwm_tb;
       loop_phase = (loop_phase + 1) % ADC_SAMPLE_CYCLES;
       if (loop_phase == 0) begin
         if (loop_random) loop_duty = rng.range(loop_low, loop_high);
+        if (loop_pattern.size() > 0) begin
+          loop_duty = loop_low + loop_pattern[loop_updates % loop_pattern.size()];
+        end
+        loop_updates++;
         duty_s6.valid <= 1'b1;
         duty_s6.duty  <= duty_t'(loop_duty);
       end
@@ -320,6 +431,9 @@ module tk_dpwm_tb;
     loop_auto = 0;
     loop_random = 0;
     loop_phase = 0;
+    loop_pattern.delete();
+    loop_updates = 0;
+    eq_corr_max = 0;
     duty_s6 = '0;
     for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_OFF;
     bias_en = '0;
@@ -460,6 +574,7 @@ module tk_dpwm_tb;
       end
       "upset_counter": test_upset_counter();
       "upset_table": test_upset_table();
+      "equalize": test_equalize();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

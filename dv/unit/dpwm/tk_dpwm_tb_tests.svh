@@ -714,7 +714,7 @@
     repeat (80) begin
       wait_cycles(rng.range(30, 500));
       prior_count = tmr_err_seen;
-      target = rng.range(0, 14);
+      target = rng.range(0, 18);
       case (target)
         0: `TB_UPSET(u_dut.g_chan[0].u_channel.u_state_tmr.copy0_q)
         1: `TB_UPSET(u_dut.g_chan[1].u_channel.u_state_tmr.copy1_q)
@@ -730,6 +730,10 @@
         11: `TB_UPSET(u_dut.u_offset.u_seq_tmr.copy1_q)
         12: `TB_UPSET(u_dut.g_chan[2].u_channel.u_state_tmr.copy1_q)
         13: `TB_UPSET(u_dut.u_master.u_limits_tmr.copy1_q)
+        14: `TB_UPSET(u_dut.u_master.u_tick_tmr.copy1_q)
+        15: `TB_UPSET(u_dut.g_chan[1].u_channel.u_modulator.u_pipe_tmr.copy0_q)
+        16: `TB_UPSET(u_dut.g_chan[3].u_channel.u_modulator.u_pipe_tmr.copy2_q)
+        17: `TB_UPSET(u_dut.g_chan[0].u_channel.u_modulator.u_pipe_tmr.copy1_q)
         default: `TB_UPSET(u_dut.g_chan[0].u_channel.u_guard.u_state_tmr.copy2_q)
       endcase
       upsets++;
@@ -743,6 +747,62 @@
     wait_cycles(4 * 192);
     $display("%0d single-bit upsets in voted registers, %0d flagged on dpwm_scrub_tmr_err", upsets,
              flagged);
+  endtask
+
+  // Sample correction: a word pattern that repeats every period gives each
+  // channel its own latched word, and the corrections must settle on minus its
+  // distance from the mean, while every duty register stays exact
+  task automatic test_equalize();
+    int word[NUM_CH];
+    real mean;
+    int expected;
+    int got;
+    int sum;
+    int largest;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++) trim[ch] = trim_t'(rng.range(-20, 20));
+    run_with('1);
+    set_checks(CHECK_EXACT);
+    for (int i = 0; i < 12; i++) loop_pattern.push_back(rng.range(-12, 12));
+    loop_low  = 28 * 16 + 9;
+    loop_auto = 1;
+    wait_cycles(80 * 192);
+
+    mean = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      longint start;
+      start = monitor[ch].pulses[$].rise - spec_dead - 1;
+      word[ch] = word_hist[int'((start - 2) % HIST)];
+      mean += real'(word[ch]) / real'(NUM_CH);
+    end
+    sum = 0;
+    largest = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expected = int'($floor(mean - real'(word[ch]) + 0.5));
+      got = int'(signed'(u_dut.equal_corr[ch]));
+      sum += got;
+      if (got > largest) largest = got;
+      if (-got > largest) largest = -got;
+      $display("ch%0d latched word 0x%03h, correction %0d, expected %0d (mean 0x%03h + %0.3f)", ch,
+               word[ch], got, expected, int'(mean), mean - $floor(mean));
+      if (got - expected > 1 || expected - got > 1) begin
+        fail($sformatf("ch%0d correction %0d, expected %0d", ch, got, expected));
+      end
+    end
+    $display("corrections sum to %0d, largest %0d, largest seen by the model %0d", sum, largest,
+             eq_corr_max);
+    if (sum > int'(NUM_CH) / 2 || -sum > int'(NUM_CH) / 2) begin
+      fail($sformatf("corrections sum to %0d", sum));
+    end
+    if (largest < 2) fail("the word pattern gave no correction to check");
+
+    // A channel that leaves ACTIVE drops its correction
+    role[2] = ROLE_SHED;
+    count_roles();
+    wait_cycles(3);
+    if (u_dut.equal_corr[2] != '0) fail("correction of a shed channel not cleared");
+    wait_cycles(20 * 192);
   endtask
 
   // An upset offset table entry is rewritten within 4,096 cycles
