@@ -10,7 +10,7 @@ bind tk_dpwm tk_dpwm_checker #(
     .pm_all_bias_en(pm_all_bias_en),
     .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .bal_dpwm_trim(bal_dpwm_trim),
-    .equal_corr(equal_corr),
+    .equal_corr(u_mixer.equal_corr),
     .bal_dpwm_neg_limit(bal_dpwm_neg_limit),
     .prot_all_ctrl(prot_all_ctrl),
     .sync_all_ready(sync_all_ready),

@@ -1,6 +1,5 @@
 tk_dpwm_master.sv
 tk_dpwm_offset.sv
-tk_dpwm_equalize.sv
 tk_dpwm_mixer.sv
 tk_dpwm_modulator.sv
 tk_dpwm_guard.sv

@@ -39,7 +39,6 @@ module tk_dpwm
 );
 
   localparam int unsigned OFFSET_W = CNT_W + DUTY_FRAC_W;
-  localparam int unsigned EQUAL_W = 7;
 
   // Master timing
   count_t master_count;
@@ -89,27 +88,11 @@ module tk_dpwm
       .offset_tmr_err(offset_err)
   );
 
-  // Sample correction
+  // Duty mixer and sample correction
   logic [NUM_CH-1:0] chan_latched;
-  logic [NUM_CH-1:0][EQUAL_W-1:0] equal_corr;
 
-  tk_dpwm_equalize #(
-      .NUM_CH (NUM_CH),
-      .EQUAL_W(EQUAL_W)
-  ) u_equalize (
-      .clk(clk),
-      .rst_n(rst_n),
-      .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
-      .pm_all_role(pm_all_role),
-      .master_equal_tick(dpwm_all_period_tick),
-      .chan_equal_latched(chan_latched),
-      .equal_mixer_corr(equal_corr)
-  );
-
-  // Duty mixer
   tk_dpwm_mixer #(
-      .NUM_CH (NUM_CH),
-      .EQUAL_W(EQUAL_W)
+      .NUM_CH(NUM_CH)
   ) u_mixer (
       .clk(clk),
       .rst_n(rst_n),
@@ -117,7 +100,8 @@ module tk_dpwm
       .pm_all_role(pm_all_role),
       .pm_dpwm_ctrl(pm_dpwm_ctrl),
       .bal_dpwm_trim(bal_dpwm_trim),
-      .equal_mixer_corr(equal_corr),
+      .master_mixer_tick(dpwm_all_period_tick),
+      .chan_mixer_latched(chan_latched),
       .dpwm_all_chan_duty(dpwm_all_chan_duty)
   );
 
@@ -156,7 +140,7 @@ module tk_dpwm
         .stage_pwm(stage_pwm[ch]),
         .stage_pwm_en(stage_pwm_en[ch]),
         .chan_all_switching(dpwm_all_switching[ch]),
-        .chan_equal_latched(chan_latched[ch]),
+        .chan_mixer_latched(chan_latched[ch]),
         .chan_tmr_err(chan_err[ch])
     );
   end

@@ -47,7 +47,7 @@ module tk_dpwm_channel
     output logic stage_pwm,
     output logic stage_pwm_en,
     output logic chan_all_switching,
-    output logic chan_equal_latched,
+    output logic chan_mixer_latched,
     output logic chan_tmr_err
 );
 
@@ -254,7 +254,7 @@ module tk_dpwm_channel
       .gate_tmr_err(gate_err)
   );
 
-  assign chan_equal_latched = start && mod_fire && !pm_dpwm_skip_mode;
+  assign chan_mixer_latched = start && mod_fire && !pm_dpwm_skip_mode;
   assign chan_all_switching = state_q.pulse_now || state_q.pulse_last;
   assign chan_tmr_err = state_err || mod_err || guard_err || gate_err;
 

@@ -780,7 +780,7 @@
     largest = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       expected = int'($floor(mean - real'(word[ch]) + 0.5));
-      got = int'(signed'(u_dut.equal_corr[ch]));
+      got = int'(signed'(u_dut.u_mixer.equal_corr[ch]));
       sum += got;
       if (got > largest) largest = got;
       if (-got > largest) largest = -got;
@@ -801,7 +801,7 @@
     role[2] = ROLE_SHED;
     count_roles();
     wait_cycles(3);
-    if (u_dut.equal_corr[2] != '0) fail("correction of a shed channel not cleared");
+    if (u_dut.u_mixer.equal_corr[2] != '0) fail("correction of a shed channel not cleared");
     wait_cycles(20 * 192);
   endtask
 
