@@ -148,7 +148,7 @@ channels that latched a word w_k in the period that ends there, the sum S of
 those words and their number N. The integrator C_k of each of these
 channels, in 1/256 duty LSB, then becomes
 
-  C_k - floor((256 (N w_k - S) + N C_k) / 16)
+  C_k - floor((256 (N w_k - S) + N C_k) / 8)
 
 four cycles after the tick, limited to -16255 to +16255. The correction is
 c_k = floor((C_k + 128) / 256), registered in the next cycle, so it
@@ -158,10 +158,10 @@ is 0 from the next cycle, so a channel that comes back starts from zero.
 
 Without the N C_k term C_k would integrate the sample error for ever. With
 it, C_k settles where 256 (w_k - S / N) + C_k is zero, which gives c_k the
-rounded value of S / N - w_k, and it follows a change of the sample error
-with a pole at 1 - N / 16 per period (about 30 kHz at N = 6). The corrections
-of the ACTIVE channels add up to zero apart from rounding, so the mean duty
-that the voltage loop sees does not move. For example, with six channels
+rounded value of S / N - w_k. It follows a change of the sample error with a
+pole at 1 - N / 8 per period, so within one or two periods at N = 6 and at
+once at N = 8. The corrections of the ACTIVE channels add up to zero apart
+from rounding, so the mean duty that the voltage loop sees does not move. For example, with six channels
 that latch 0x1F0, 0x1F4, 0x1EE, 0x1F2, 0x1F0 and 0x1F4 every period, the
 mean is 0x1F1 and the corrections settle on 1, -3, 3, -1, 1 and -3.
 

@@ -32,7 +32,7 @@ module tk_dpwm_mixer
   localparam int unsigned CORR_FRAC = 8;
   localparam int unsigned CORR_W = EQUAL_W + CORR_FRAC;
   localparam int unsigned STEP_W = ERR_W + CORR_FRAC + 2;
-  localparam int unsigned STEP_SHIFT = 4;
+  localparam int unsigned STEP_SHIFT = 3;
 
   typedef logic signed [WORD_SUM_W-1:0] word_sum_t;
   typedef logic signed [ERR_W-1:0] err_t;

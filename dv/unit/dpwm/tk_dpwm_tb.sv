@@ -148,7 +148,7 @@ module tk_dpwm_tb;
   // Sample correction, written from the specification. The latch instants
   // are taken from the channels, whose period starts the pulse checks verify.
   localparam int EQ_FRAC = 8;
-  localparam int EQ_SHIFT = 4;
+  localparam int EQ_SHIFT = 3;
   localparam longint EQ_LIMIT = (1 << 14) - (1 << 7) - 1;
 
   function automatic void equalize_clear();
