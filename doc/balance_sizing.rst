@@ -177,8 +177,10 @@ sample every 16 cycles with the testbench's stagger of two cycles per
 channel. The voltage loop is taken as ideal. Six phases run until the loop
 has settled, one of channels 0 to 5 fails, spare channel 6 switches 22
 periods (53 us) later, and the spread of the mean phase currents from their
-average is taken over 450 to 500 us after the fault, as the requirement's
-figure is. We compare three loops at ``trim_shift`` 11:
+average is taken over 450 to 500 us after the fault. Because the script
+takes the voltage loop as ideal, it cannot show the spread that the moving
+duty word causes, which the top-level results below describe. We compare
+three loops at ``trim_shift`` 11:
 
 .. list-table::
    :header-rows: 1
@@ -219,10 +221,12 @@ Closed-loop results at the top level
 
 The top-level tests run the whole controller on the plant model. Each one
 fails a channel and reports the cover time, the Vout window from the fault to
-the join and the share spread over 450 to 500 us after the fault (the last
-fault, where there are two). The requirement is a cover within 500 us, Vout
-within 3 % (776 to 824 mV) and a spread within 10 %. The figures are from
-``make test``.
+the join and the share spread, measured as the current balance part of the
+specification defines it (Phase shares), over the 20 whole periods that end
+500 us after the fault (the last fault, where there are two). The
+requirement is a cover within 500 us, Vout within 3 % (776 to 824 mV) and a
+spread within 10 %. The figures are from ``make test`` on this revision, with
+the DPWM's sample correction in place.
 
 .. list-table::
    :header-rows: 1
@@ -236,95 +240,220 @@ within 3 % (776 to 824 mV) and a spread within 10 %. The figures are from
    * - ``top_spare_swap``
      - 48 A
      - 1
-     - 52.7 us
-     - 793.8 to 808.5 mV
-     - 3.37 %
-   * - ``top_swap_share_48a_ch0``
-     - 48 A
-     - 0
-     - 52.7 us
+     - 52.6 us
      - 793.6 to 808.2 mV
-     - 8.25 %
-   * - ``top_swap_share_48a_ch2``
-     - 48 A
-     - 2
-     - 52.7 us
-     - 793.2 to 808.3 mV
-     - 8.81 %
-   * - ``top_swap_share_48a_ch3``
-     - 48 A
-     - 3
-     - 52.7 us
-     - 790.8 to 809.6 mV
-     - 5.23 %
-   * - ``top_swap_share_48a_ch4``
-     - 48 A
-     - 4
-     - 52.7 us
-     - 790.9 to 809.4 mV
-     - 10.15 %
-   * - ``top_swap_share_48a_ch5``
-     - 48 A
-     - 5
-     - 52.7 us
-     - 787.5 to 810.5 mV
-     - 3.80 %
-   * - ``top_swap_share_44a_ch2``
-     - 44 A
-     - 2
-     - 52.7 us
-     - 792.5 to 808.7 mV
-     - 4.80 %
-   * - ``top_swap_share_40a_ch0``
-     - 40 A
-     - 0
-     - 52.7 us
-     - 796.0 to 807.4 mV
-     - 9.81 %
-   * - ``top_swap_share_40a_ch3``
-     - 40 A
-     - 3
-     - 52.7 us
-     - 791.5 to 809.8 mV
-     - 7.22 %
-   * - ``top_swap_share_40a_ch5``
-     - 40 A
-     - 5
-     - 52.7 us
-     - 789.5 to 810.3 mV
-     - 4.72 %
-   * - ``top_spare_swap_half_load``
-     - 24 A
-     - 1
-     - 52.7 us
-     - 797.2 to 806.7 mV
-     - 3.62 %
+     - 1.72 %
    * - ``top_spare_swap_second_fault``
      - 24 A
      - 1, then 3
      - 67.0 us
-     - 793.2 to 808.7 mV
-     - 6.01 %
+     - 791.8 to 809.1 mV
+     - 2.20 %
    * - ``top_spare_swap_joining_fault``
      - 24 A
      - 1, then 6
-     - 53.0 us
-     - 797.2 to 806.8 mV
-     - 5.33 %
+     - 52.8 us
+     - 795.9 to 806.6 mV
+     - 1.52 %
+   * - ``top_spare_swap_half_load``
+     - 24 A
+     - 1
+     - 52.6 us
+     - 795.9 to 807.5 mV
+     - 1.53 %
+   * - ``top_swap_share_48a_ch0``
+     - 48 A
+     - 0
+     - 52.6 us
+     - 793.6 to 807.7 mV
+     - 2.07 %
+   * - ``top_swap_share_48a_ch2``
+     - 48 A
+     - 2
+     - 52.6 us
+     - 792.6 to 809.0 mV
+     - 2.46 %
+   * - ``top_swap_share_48a_ch3``
+     - 48 A
+     - 3
+     - 52.6 us
+     - 791.4 to 809.0 mV
+     - 1.29 %
+   * - ``top_swap_share_48a_ch4``
+     - 48 A
+     - 4
+     - 52.6 us
+     - 790.0 to 809.9 mV
+     - 1.65 %
+   * - ``top_swap_share_48a_ch5``
+     - 48 A
+     - 5
+     - 52.6 us
+     - 787.9 to 810.7 mV
+     - 2.13 %
+   * - ``top_swap_share_44a_ch2``
+     - 44 A
+     - 2
+     - 52.6 us
+     - 793.7 to 808.6 mV
+     - 1.63 %
+   * - ``top_swap_share_40a_ch0``
+     - 40 A
+     - 0
+     - 52.6 us
+     - 795.1 to 807.7 mV
+     - 2.29 %
+   * - ``top_swap_share_40a_ch3``
+     - 40 A
+     - 3
+     - 52.6 us
+     - 792.3 to 809.1 mV
+     - 2.30 %
+   * - ``top_swap_share_40a_ch5``
+     - 40 A
+     - 5
+     - 52.6 us
+     - 789.4 to 810.5 mV
+     - 2.11 %
+   * - ``top_swap_share_24a_ch0``
+     - 24 A
+     - 0
+     - 52.6 us
+     - 796.2 to 806.6 mV
+     - 4.83 %
+   * - ``top_swap_share_24a_ch2``
+     - 24 A
+     - 2
+     - 52.6 us
+     - 795.6 to 807.8 mV
+     - 3.48 %
+   * - ``top_swap_share_24a_ch3``
+     - 24 A
+     - 3
+     - 52.6 us
+     - 794.4 to 808.3 mV
+     - 1.26 %
+   * - ``top_swap_share_24a_ch4``
+     - 24 A
+     - 4
+     - 52.6 us
+     - 793.9 to 808.3 mV
+     - 1.91 %
+   * - ``top_swap_share_24a_ch5``
+     - 24 A
+     - 5
+     - 52.6 us
+     - 792.7 to 808.9 mV
+     - 2.85 %
+   * - ``top_swap_share_36a_ch0``
+     - 36 A
+     - 0
+     - 52.6 us
+     - 795.7 to 807.1 mV
+     - 1.11 %
+   * - ``top_swap_share_36a_ch1``
+     - 36 A
+     - 1
+     - 52.6 us
+     - 795.4 to 807.8 mV
+     - 2.01 %
+   * - ``top_swap_share_36a_ch2``
+     - 36 A
+     - 2
+     - 52.6 us
+     - 794.1 to 808.4 mV
+     - 2.17 %
+   * - ``top_swap_share_36a_ch3``
+     - 36 A
+     - 3
+     - 52.6 us
+     - 792.7 to 808.8 mV
+     - 3.34 %
+   * - ``top_swap_share_36a_ch4``
+     - 36 A
+     - 4
+     - 52.6 us
+     - 792.1 to 809.2 mV
+     - 3.08 %
+   * - ``top_swap_share_36a_ch5``
+     - 36 A
+     - 5
+     - 52.6 us
+     - 790.3 to 810.6 mV
+     - 1.82 %
+   * - ``top_swap_share_small_ch0``
+     - 24 A
+     - 0 (small)
+     - 51.5 us
+     - 789.4 to 803.4 mV
+     - 4.51 %
+   * - ``top_swap_share_small_ch1``
+     - 24 A
+     - 1 (small)
+     - 51.5 us
+     - 783.0 to 806.4 mV
+     - 6.54 %
+   * - ``top_swap_share_small_ch2``
+     - 24 A
+     - 2 (small)
+     - 51.5 us
+     - 780.6 to 809.9 mV
+     - 4.69 %
 
-With the shares taken from the averages, the ten cases at 40 to 48 A in this
-table spread by 7.2 % to 16.1 % (10.4 % on average), and six of them failed.
-They now spread by 3.4 % to 10.2 % (6.6 % on average), and
-``top_swap_share_48a_ch4`` still misses the bound, so it is listed as a known
-issue. The three cases at 24 A spread by 12.5 % to 22.8 % before and pass
-now.
+Before the sample correction, the same 27 cases measured in the same way
+spread by 2.3 % to 18.9 %, and four of them failed
+(``top_spare_swap_half_load`` 12.2 %, ``top_swap_share_44a_ch2`` 11.4 %,
+``top_swap_share_36a_ch1`` 10.8 % and ``top_swap_share_36a_ch5`` 18.9 %).
 
-The remaining spread is not in the balance loop. The duty word from the
-voltage loop moves by about 9 duty LSB (standard deviation) from one update
-to the next at full load, and every channel takes its on-time from it at its
-own point of the period. Averaged over 20 periods, the duty seen in
-different 16-cycle slots of the period still differs by 1 to 2 LSB, and the
-pattern changes from one 50 us window to the next. That is 0.5 to 1 A of
-current that comes and goes faster than the trim loop (about 50 periods) and
-the phase inductor (L / R of about 30 periods) can follow. It also makes the
-figure of any one case depend on small changes anywhere in the loop.
+Cause of the spread after a swap
+--------------------------------
+
+The spread was not in the balance loop. In regulation the ADC reads the
+output as 0 in about nine of ten samples and as +1 or -1 LSB in the others,
+and the compensator turns each such sample into a step of about 20 duty LSB,
+so the duty word moves with a standard deviation of about 9 duty LSB around
+its mean. Every channel used to take its on-time from the word at its own
+point of the period. We measured this on ``top_spare_swap_half_load`` with
+the earlier design, over the 178 periods from 60 us after the join to the
+end of the test:
+
+- The word a channel latched differed from the mean of the word over the
+  same period by 6 to 10 duty LSB (standard deviation) from period to
+  period.
+- The means of that difference over the 178 periods lay within 0.7 LSB of
+  zero for every channel, which is what independent samples give
+  (9 / sqrt(178) is about 0.7). A fixed pattern of the word along the period,
+  as an alias of the interleaved output ripple would give, was not needed to
+  explain them.
+- Filtered with a phase's L / R of about 30 periods, the differences between
+  the channels' latched duty followed the measured differences between their
+  currents with a correlation of 0.60. The phase currents moved by 0.15 to
+  0.27 A (standard deviation) about their mean of 4 A, while the trims stayed
+  between -1 and +1 duty LSB.
+
+Two probes on the five worst cases then separated the candidates. When every
+channel took one word per period at the tick, the spread fell from 3.4 % to
+12.2 % to 0.9 % to 2.5 %, so the latch scheme was the cause, but the
+undershoot of ``top_load_step`` grew from 25.5 mV to 31.3 mV, because the
+later channels then act on an older word. With a trim loop four times faster
+(``trim_shift`` 9 instead of 11) the spread only fell to 2.6 % to 6.5 %.
+
+The DPWM therefore keeps each channel's own latch, which keeps the loop's
+delay, and adds a per-channel sample correction that removes the slow part
+of each channel's difference from the mean latched word (see the DPWM part of
+the specification). A first version integrated that difference without a
+leak. With gains of N / 16 to N / 64 per period its corrections ran away to
+as much as 114 duty LSB, and the five worst cases spread by 12 % to 192 %. A
+channel's own pulses leave output ripple in the ADC samples before its next
+latch, and in one of those runs a channel carrying more than the mean current
+latched about 0.24 duty LSB lower per ampere, which closed a positive loop
+through the phase current. The leak bounds it.
+
+We chose the gain on the swap cases themselves, so they are not independent
+of the choice. With a gain of N / 16 per period the large build's cases
+spread by at most 4.1 %, the small build's by at most 8.2 %, and the load
+step undershot by 26.3 mV and settled in 15.3 us. With N / 8, the shipped
+gain, the large build spreads by at most 4.8 %, the small build by at most
+6.5 %, and the load step gives 25.8 mV and 15.1 us against 25.5 mV and
+15.2 us before the change. A gain of N / 32 left up to 6.1 % in the large
+build.
