@@ -121,8 +121,8 @@ for channels that are not ACTIVE.
 
 The trim and the correction are whole numbers of duty LSBs, and one LSB is
 1/16 count, so they go through the same sigma-delta dither as the fraction
-of u. Apart from dropping to zero, a trim changes at most once per period,
-five cycles after the tick, and a correction six cycles after it.
+of u. Apart from dropping to zero, a trim or a correction changes at most
+once per period, five cycles after the tick.
 
 Sample correction
 ~~~~~~~~~~~~~~~~~
@@ -150,9 +150,9 @@ channels, in 1/256 duty LSB, then becomes
 
   C_k - floor((256 (N w_k - S) + N C_k) / 8)
 
-four cycles after the tick, limited to -16255 to +16255. The correction is
-c_k = floor((C_k + 128) / 256), registered in the next cycle, so it
-reaches the mixer six cycles after the tick. An ACTIVE channel that latched
+four cycles after the tick, limited to -16255 to +16255. The correction
+c_k = floor((C_k + 128) / 256) is loaded one cycle later, five cycles after
+the tick, like the balance trim. An ACTIVE channel that latched
 no word keeps C_k. For a channel that is not ACTIVE, C_k is cleared and c_k
 is 0 from the next cycle, so a channel that comes back starts from zero.
 
