@@ -143,7 +143,9 @@ The word a channel latches in a period is the word register as it stood two
 cycles before the channel's period start, which is the word its on-time is
 computed from. Only period starts at which the channel fires a pulse in
 linear mode (not pulse skipping) count, and with two such starts in one
-period the later one counts. At every tick the unit takes, for the ACTIVE
+period the later one counts. A period runs from a tick cycle up to the cycle
+before the next tick, so a word latched in the tick cycle itself belongs to
+the period that starts there. At every tick the unit takes, for the ACTIVE
 channels that latched a word w_k in the period that ends there, the sum S of
 those words and their number N. The integrator C_k of each of these
 channels, in 1/256 duty LSB, then becomes
