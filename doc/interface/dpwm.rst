@@ -152,20 +152,21 @@ channels, in 1/256 duty LSB, then becomes
 
   C_k - floor((256 (N w_k - S) + N C_k) / 8)
 
-four cycles after the tick, limited to -16255 to +16255. The correction
-c_k = floor((C_k + 128) / 256) is loaded one cycle later, five cycles after
-the tick, like the balance trim. An ACTIVE channel that latched
-no word keeps C_k. For a channel that is not ACTIVE, C_k is cleared and c_k
-is 0 from the next cycle, so a channel that comes back starts from zero.
+four cycles after the tick, limited to -16255 to +16255. The correction,
+c_k = floor((C_k + 128) / 256), is loaded one cycle later, five cycles after
+the tick, like the balance trim. An ACTIVE channel that latched no word
+keeps C_k. For a channel that is not ACTIVE, C_k is cleared and c_k is 0 from the
+next cycle, so a channel that comes back starts from zero.
 
 Without the N C_k term C_k would integrate the sample error for ever. With
 it, C_k settles where 256 (w_k - S / N) + C_k is zero, which gives c_k the
 rounded value of S / N - w_k. It follows a change of the sample error with a
 pole at 1 - N / 8 per period, so within one or two periods at N = 6 and at
 once at N = 8. The corrections of the ACTIVE channels add up to zero apart
-from rounding, so the mean duty that the voltage loop sees does not move. For example, with six channels
-that latch 0x1F0, 0x1F4, 0x1EE, 0x1F2, 0x1F0 and 0x1F4 every period, the
-mean is 0x1F1 and the corrections settle on 1, -3, 3, -1, 1 and -3.
+from rounding, so the mean duty that the voltage loop sees does not move.
+For example, with six channels that latch 0x1F0, 0x1F4, 0x1EE, 0x1F2, 0x1F0
+and 0x1F4 every period, the mean is 0x1F1 and the corrections settle on 1,
+-3, 3, -1, 1 and -3.
 
 Master counter and offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
