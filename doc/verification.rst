@@ -286,8 +286,11 @@ overcurrent limit, as it should.
    * - ``top_spare_swap``
      - Ready lost on channel 1 at 48 A. The channel must lose bias within 8
        cycles, the first spare must switch within 500 us, the rail must stay
-       within ±3 %, and the shares of the switching phases, averaged over
-       450 to 500 us after the fault, must be within 10 % of their average.
+       within ±3 %, and the shares of the switching phases must be within
+       10 % of their average. A share is the phase current averaged over
+       whole switching periods in the window that ends 500 us after the
+       fault, as the current balance part of the specification defines it
+       (Phase shares), so the inductor ripple drops out exactly.
      - 500 us, ±3 %, 10 %
    * - ``top_spare_swap_half_load``
      - The same at 24 A
@@ -300,7 +303,12 @@ overcurrent limit, as it should.
      - as above
    * - ``top_swap_share_48a_ch0`` and the other ``top_swap_share_*`` tests
      - The ``top_spare_swap`` check with the fault on channels 0, 2, 3, 4 or
-       5 at 48 A, on channel 2 at 44 A, and on channels 0, 3 or 5 at 40 A
+       5 at 24 A and 48 A, on each of channels 0 to 5 at 36 A, on channel 2
+       at 44 A, and on channels 0, 3 or 5 at 40 A. Together with
+       ``top_spare_swap`` and ``top_spare_swap_half_load`` every active
+       channel of the large build fails at 24, 36 and 48 A. The
+       ``top_swap_share_small_ch*`` tests fail each of channels 0 to 2 of the
+       small build at its full load of 24 A
      - as above
    * - ``top_random_s1`` to ``top_random_s3``, ``top_random_small_s4``
      - Random active and spare counts, period, dead time, minimum on and off
@@ -342,6 +350,12 @@ overcurrent limit, as it should.
        one cycle in eight, so it is given eight cycles to be repaired. The
        specification gives the scrub engine no ``TMR_STATUS`` nibble, so its
        two upsets are checked for repair and for no output change only.
+     - as above
+   * - ``top_upset_voted_dpwm_pipe``
+     - The same for the DPWM period tick (two copies) and the on-time
+       pipelines of channels 0, 2, 4 and 5, one bit each in the on-time,
+       the on-end and earliest compare values, the fire flag and the dither
+       accumulator
      - as above
    * - ``top_upset_voted_swap``
      - The same on ``u_demand``, ``u_count`` and the waking spare's
@@ -493,7 +507,8 @@ design review to the test that measures it.
      - tested
    * - Phase failure at full load covered by a spare within 500 us, rail
        within ±3 %, shares within 10 %
-     - ``top_spare_swap``, ``top_spare_swap_half_load``
+     - ``top_spare_swap``, ``top_spare_swap_half_load``,
+       ``top_swap_share_*``
      - tested
    * - At 1 A one phase in pulse skipping, gated logic enabled in at most
        15 % of cycles

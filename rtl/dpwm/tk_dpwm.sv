@@ -1,6 +1,8 @@
 // DPWM and interleaver
 //
-// The mixer turns the loop's common duty into one duty register per channel.
+// The mixer turns the loop's common duty into one duty register per channel,
+// with the balance trim and a correction that evens out the duty each channel
+// latches from the moving word.
 // A voted master counter and the offset table place each channel's period
 // start at k * PERIOD / N among the switching channels, and every channel runs
 // its own counter, modulator, output guard and drive gate from there.
@@ -86,7 +88,9 @@ module tk_dpwm
       .offset_tmr_err(offset_err)
   );
 
-  // Duty mixer
+  // Duty mixer and sample correction
+  logic [NUM_CH-1:0] chan_latched;
+
   tk_dpwm_mixer #(
       .NUM_CH(NUM_CH)
   ) u_mixer (
@@ -96,6 +100,8 @@ module tk_dpwm
       .pm_all_role(pm_all_role),
       .pm_dpwm_ctrl(pm_dpwm_ctrl),
       .bal_dpwm_trim(bal_dpwm_trim),
+      .master_mixer_tick(dpwm_all_period_tick),
+      .chan_mixer_latched(chan_latched),
       .dpwm_all_chan_duty(dpwm_all_chan_duty)
   );
 
@@ -134,6 +140,7 @@ module tk_dpwm
         .stage_pwm(stage_pwm[ch]),
         .stage_pwm_en(stage_pwm_en[ch]),
         .chan_all_switching(dpwm_all_switching[ch]),
+        .chan_mixer_latched(chan_latched[ch]),
         .chan_tmr_err(chan_err[ch])
     );
   end
