@@ -15,6 +15,7 @@ class tk_env;
   tk_pulse_monitor pulses;
   tk_vout_monitor vmon;
   tk_share_monitor share;
+  tk_model_check_base model;
 
   longint unsigned cycle;
   longint unsigned watchdog_cycles = 400000;
@@ -119,6 +120,7 @@ class tk_env;
     adc.step(cycle, int'(rif.adc_ref_code), plant.vout_v, valid, code);
     rif.adc_valid = valid;
     rif.adc_error = code;
+    if (model != null) model.observe(longint'(cycle), rif.rst_n, valid, code);
 
     // Pins as the stages see them
     for (int k = 0; k < num_ch; k++) begin

@@ -5,6 +5,9 @@ package tk_tb_pkg;
 
   `include "tk_scoreboard.svh"
   `include "tk_reg_model.svh"
+  `include "tk_ref_comp.sv"
+  `include "tk_ref_pm.sv"
+  `include "tk_model_check.svh"
   `include "tk_apb_agent.svh"
   `include "tk_plant.svh"
   `include "tk_adc_model.svh"

@@ -15,6 +15,7 @@ module tk_tb_top;
 
   tk_apb_if apb_if (.clk(clk));
   tk_rail_if rail_if (.clk(clk));
+  tk_obs_if obs_if (.clk(clk));
 
   logic [NUM_CH-1:0] stage_pwm;
   logic [NUM_CH-1:0] stage_pwm_en;
@@ -79,6 +80,13 @@ module tk_tb_top;
       assign rail_if.pad_pwm_en[ch] = rail_if.drive_oe === 1'b1 ? stage_pwm_en[ch] : 1'b0;
       assign rail_if.pad_bias_en[ch] = rail_if.drive_oe === 1'b1 ? stage_bias_en[ch] : 1'b0;
       assign rail_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
+      assign obs_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
+      assign obs_if.trim[ch] = dut.bal_dpwm_trim[ch];
+      assign obs_if.role[ch] = dut.pm_all_role[ch];
+      assign obs_if.ready[ch] = dut.sync_all_ready[ch];
+      assign obs_if.bal_fault[ch] = dut.bal_pm_phase_fault[ch];
+      assign obs_if.prot_fault[ch] = dut.prot_pm_phase_fault[ch];
+      assign obs_if.bias[ch] = dut.pm_all_bias_en[ch];
     end else begin : g_unused
       assign rail_if.stage_pwm[ch] = 1'b0;
       assign rail_if.stage_pwm_en[ch] = 1'b0;
@@ -87,8 +95,34 @@ module tk_tb_top;
       assign rail_if.pad_pwm_en[ch] = 1'b0;
       assign rail_if.pad_bias_en[ch] = 1'b0;
       assign rail_if.chan_duty[ch] = '0;
+      assign obs_if.chan_duty[ch] = '0;
+      assign obs_if.trim[ch] = '0;
+      assign obs_if.role[ch] = ROLE_OFF;
+      assign obs_if.ready[ch] = 1'b0;
+      assign obs_if.bal_fault[ch] = 1'b0;
+      assign obs_if.prot_fault[ch] = 1'b0;
+      assign obs_if.bias[ch] = 1'b0;
     end
   end
+
+  // Observation points of the model checker
+  assign obs_if.cfg_vloop = dut.cfg_vloop_cfg;
+  assign obs_if.seq_ctrl = dut.seq_all_ctrl;
+  assign obs_if.seq_status = dut.seq_all_status;
+  assign obs_if.trans_ctrl = dut.trans_all_ctrl;
+  assign obs_if.pm_hold = dut.pm_vloop_hold;
+  assign obs_if.seq_preload = dut.seq_vloop_preload;
+  assign obs_if.trans_preload = dut.trans_vloop_preload;
+  assign obs_if.pm_preload = dut.pm_vloop_preload;
+  assign obs_if.itotal = dut.bal_all_itotal;
+  assign obs_if.period_tick = dut.dpwm_all_period_tick;
+  assign obs_if.err_s2 = dut.vloop_all_err_s2;
+  assign obs_if.duty_s6 = dut.vloop_dpwm_duty_s6;
+  assign obs_if.pm_ctrl = dut.pm_dpwm_ctrl;
+  assign obs_if.cfg_phase = dut.cfg_pm_cfg;
+  assign obs_if.cmd = dut.cfg_all_cmd;
+  assign obs_if.tick_us = dut.tb_all_tick_us;
+  assign obs_if.n_active = dut.pm_dpwm_n_active;
 
   // Shared drive-enable line with no twin on it
   assign rail_if.drive_line = rail_if.drive_claim;
@@ -208,6 +242,11 @@ module tk_tb_top;
     #1ns;
     rail_if.rst_n = 1'b0;
     env = new(rail_if, apb_if, NUM_CH);
+    begin
+      tk_model_check #(NUM_CH) check;
+      check = new(obs_if, env.regs);
+      env.model = check;
+    end
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "startup";
     case (test_name)
@@ -307,6 +346,7 @@ module tk_tb_top;
     rail_if.rst_n = 1'b1;
     $display("TEST %s on %0d channels", test_name, NUM_CH);
     test.run();
+    env.model.report(env.sb);
     env.sb.final_report(test_name);
     $finish;
   end

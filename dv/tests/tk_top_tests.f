@@ -1,8 +1,10 @@
 -F ../../rtl/tk_dpc.f
 +incdir+../env
++incdir+../env/ref
 +incdir+.
 ../env/tk_apb_if.sv
 ../env/tk_rail_if.sv
+../env/tk_obs_if.sv
 ../env/tk_tb_pkg.sv
 ../env/tk_upset.sv
 ../env/tk_upset_bind.sv
