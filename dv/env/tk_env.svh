@@ -4,6 +4,7 @@ class tk_env;
 
   virtual tk_rail_if rif;
   virtual tk_apb_if aif;
+  virtual tk_obs_if oif;
   int unsigned num_ch;
 
   tk_scoreboard sb;

@@ -13,7 +13,7 @@ class tk_model_check_base;
   longint unsigned pm_errors;
   bit regulated;
   string skip_reason;
-  string skip_seen[string];
+  bit skip_seen[string];
   int unsigned max_reports = 12;
 
   // Comparisons stop while a test runs a mode the models do not cover

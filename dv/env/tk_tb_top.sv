@@ -242,10 +242,18 @@ module tk_tb_top;
     #1ns;
     rail_if.rst_n = 1'b0;
     env = new(rail_if, apb_if, NUM_CH);
+    // The checker's objects would take seeds from this thread and move every later random draw, so the
+    // generator state is put back after they are built
     begin
       tk_model_check #(NUM_CH) check;
+      process self;
+      string state;
+      self = process::self();
+      state = self.get_randstate();
       check = new(obs_if, env.regs);
       env.model = check;
+      env.oif = obs_if;
+      self.set_randstate(state);
     end
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "startup";
