@@ -470,6 +470,121 @@ overcurrent limit, as it should.
        host then clears the latch and ``FAULT_STATUS``, the retry count and
        ``irq`` must drop, and the rail must start and regulate again.
      - ±1 %
+   * - ``top_margin``, ``top_margin_small``
+     - At 2 A per active phase, ``CTRL.margin`` is committed up, down and
+       back to none. ``adc_ref_code`` must move by 1 mV at a time, never
+       sooner than ``ramp_div`` cycles after the previous step, and stop at
+       exactly 840, 760 and 800 mV (m = floor((target + 10) / 20) = 40).
+       100 us after each commit Vout is taken over a 50 us window. Power-good
+       drops are printed, since the specification gives no rule for them
+       beyond the window following the reference.
+     - exact reference, ±1 % of the margined target
+   * - ``top_tracking``, ``top_tracking_small``
+     - ``CTRL.track_en`` with ``trk_valid`` high and ``trk_code`` at 400 mV
+       before the start. After 200 us the reference must be exactly 400 mV,
+       the sequencer still in RAMP and ``pgood`` low, with Vout over a 50 us
+       window. ``trk_code`` then rises by 1 mV every 2 ``ramp_div`` cycles
+       to 700 mV, and in every cycle the reference must be at most the
+       ``trk_code`` of two cycles before and, once ``ramp_div`` cycles have
+       passed since its last rise, at least that value less 1 mV. With
+       ``trk_code`` at 1023 the rail must reach power-good and regulate.
+       Then ``trk_code`` falls in one step to 700 mV. The reference must
+       follow two cycles later, the loop must reseed (``ref_step`` within 4
+       cycles of the reference change, design-review finding R3), no
+       transient event and no fault status bit other than NEG_CURRENT may be
+       raised, and after 200 us Vout is taken over 50 us. Last, ``trk_code``
+       goes back to 1023 and the rail regulates at 800 mV.
+     - exact reference, ±1 %
+   * - ``top_soft_stop``, ``top_soft_stop_small``
+     - ``OCP.neg_limit`` of 100 (5 A) and a 0.5 A load, so that the down-ramp
+       needs more sink current per phase in the ripple valleys than the
+       limit allows. ``CTRL.sw_en`` is cleared and committed in regulation.
+       ``pgood`` must fall within 20 cycles of the commit (16 for the copy,
+       two for the unit configuration and one for the state), the reference
+       must fall by 1 mV every ``ramp_div`` cycles and reach 0 within
+       800 ``ramp_div`` cycles plus or minus one step, the sequencer must
+       then show OFF, no phase current may pass the negative limit by more
+       than one sample interval of slew, NEG_CURRENT must be logged, and for
+       50 us after OFF no stage may be biased or enabled.
+     - 20 cycles, 800 ``ramp_div`` ± ``ramp_div`` cycles
+   * - ``top_oc_total``, ``top_oc_total_small``
+     - ``OCT.oc_total_limit`` of 600 (30 A, 300 in the small build) and a
+       200 us hiccup delay. The load steps from 20 A to 40 A (10 A to 20 A)
+       at 10 A/us. Every stage must be tri-stated within
+       ``oc_total_count`` * 16 + 4 cycles of the first cycle with
+       ``bal_all_itotal`` above the limit, OC_TOTAL and HICCUP must be logged
+       with a retry count of 1, and with the load back at 20 A (10 A) the
+       rail must restart and regulate.
+     - count * 16 + 4 cycles, ±1 %
+   * - ``top_oc_phase``
+     - The high-side FET of channel 2 shorts at 12 A (the plant holds its
+       switch node at the input while it is biased). Its bias must drop
+       within (``oc_persist`` + 1) periods plus 20 cycles of the first cycle
+       with its current above ``oc_phase_limit``, OC_PHASE must be logged,
+       the channel must never be biased again and the first spare must
+       switch within 500 us. Vout is taken over a 50 us window 300 us after
+       the fault.
+     - (persist + 1) periods + 20 cycles, 500 us, ±1 %
+   * - ``top_neg_limit``
+     - ``OCP.neg_limit`` of 100 (5 A). At 6 A the load steps to -30 A for
+       20 us and back. No phase current may pass the limit by more than one
+       sample interval of slew at the highest output seen, NEG_CURRENT must
+       be logged, OV and HICCUP must not be, and the rail must regulate
+       100 us later.
+     - ``neg_limit``, ±1 %
+   * - ``top_uv_short``, ``top_uv_short_small``
+     - The output is shorted through 50 uOhm at 12 A (6 A) with the total
+       and per-phase current limits out of reach, so undervoltage is what
+       acts. The first UV must raise a hiccup, each of the three hiccups must
+       count one more retry and last between 200 and 201 us, every restart
+       meets the short, the fourth request must latch the rail off with UV,
+       HICCUP and LATCHED logged and ``irq`` high, and nothing may be driven
+       for 400 us. With the short removed, the host clears the latch and the
+       rail must regulate again.
+     - retries 1, 2, 3, latch on the 4th, ±1 %
+   * - ``top_ot_last_phase``, ``top_ot_last_phase_small``
+     - One active phase and no spare at 4 A, and the stage overheats
+       (160 degC). Since it is the last phase, protection must answer with a
+       hiccup and not a retirement. Every stage must be tri-stated within
+       ``ot_count`` + 1 us plus 84 cycles (one temperature sample interval
+       and the pipeline) of the fault, OT and HICCUP must be logged, and the
+       channel must not read RETIRED. The stage cools during the hiccup, and
+       the rail must restart and regulate.
+     - (count + 1) us + 84 cycles, ±1 %
+   * - ``top_transient``, ``top_transient_small``
+     - ``TRANS.level_thr`` 5 and ``slope_thr`` 1, because with a 3 mF output
+       and the reset thresholds (40 mV and 24 mV per sample) a 24 A step
+       never starts an override. The load steps from 12 A to 36 A in 1 us
+       (6 A to 18 A in the small build) and back. The step must start an
+       all-on and the release a blank (each seen on ``trans_all_ctrl`` and
+       counted in ``IOUT_STATUS``). At each handback the preload duty must
+       equal clamp(D0 + floor((I1 - I0) / 2^7), 0, 4095), with D0, I0 and I1
+       taken from the transient path's inputs as its part defines them, and
+       the next channel duty words are checked by the model checker. The
+       undershoot and settling of the large build's step are held to the
+       requirement.
+     - exact handback duty, 35 mV, 25 us
+   * - ``top_bank_switch``, ``top_bank_switch_small``
+     - At 4 A per active phase the other coefficient bank is committed, and
+       200 us later the first one again. ``STATUS.active_bank`` must follow,
+       ``pgood`` must stay high, and Vout is taken from 10 us before to
+       100 us after each switch. The specification gives no figure for a
+       switching bump, so the requirement's regulation band is used.
+     - ±1 %
+   * - ``top_load_sweep``, ``top_load_sweep_small``
+     - Shedding and pulse skipping enabled. 300 us at 1 A, then 1 A to 48 A
+       (24 A in the small build) at 0.05 A/us, 100 us there, and back to
+       1 A at the same rate. ``N`` must rise through every value from 1 to
+       the active count on the way up and fall through them on the way down,
+       with no other change (no chatter). The load at each add must be within
+       2 A of N * ``i_add`` (8 A per phase) and at each shed within 2 A above
+       and 2 A plus the load change over ``dwell_periods`` + 2 periods below
+       (N - 1) * ``i_shed`` (5 A per phase). The 2 A cover the ripple that
+       the 8-sample current averages still hold. Pulse skipping must be
+       entered before the up-ramp and on the way down, and left on the way
+       up, each at a load between 1 A and 5 A. Vout must stay inside the
+       power-good window and ``pgood`` high throughout.
+     - 2 A, 1 A to 5 A, ±24 mV
 
 Test plan
 ---------
