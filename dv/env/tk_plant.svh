@@ -17,6 +17,9 @@ class tk_plant;
   real load_target_a;
   real load_slew_a_per_s;
 
+  // Output short to ground, 0 when absent
+  real short_ohm;
+
   // Power-train faults
   bit open_phase[MAX_CH];
   bit shorted_high_side[MAX_CH];
@@ -105,7 +108,8 @@ class tk_plant;
       if (phase_a[k] < lowest_phase_a) lowest_phase_a = phase_a[k];
     end
 
-    vout_v += (total_phase_current() - load_current()) * step_s / capacitance_f;
+    vout_v += (total_phase_current() - load_current() - (short_ohm > 0.0 ? vout_v / short_ohm : 0.0)) *
+        step_s / capacitance_f;
     if (vout_v < 0.0) vout_v = 0.0;
   endfunction
 

@@ -16,5 +16,6 @@ package tk_tb_pkg;
   `include "tk_env.svh"
   `include "tk_tests.svh"
   `include "tk_tests_faults.svh"
+  `include "tk_tests_features.svh"
   `include "tk_tests_log_telem.svh"
 endpackage

@@ -343,6 +343,41 @@ module tk_tb_top;
         t = new(env);
         test = t;
       end
+      "margin": begin
+        tk_test_margin t;
+        t = new(env);
+        test = t;
+      end
+      "tracking": begin
+        tk_test_tracking t;
+        t = new(env);
+        test = t;
+      end
+      "soft_stop": begin
+        tk_test_soft_stop t;
+        t = new(env);
+        test = t;
+      end
+      "protect": begin
+        tk_test_protect t;
+        t = new(env);
+        test = t;
+      end
+      "transient": begin
+        tk_test_transient t;
+        t = new(env);
+        test = t;
+      end
+      "bank_switch": begin
+        tk_test_bank_switch t;
+        t = new(env);
+        test = t;
+      end
+      "load_sweep": begin
+        tk_test_load_sweep t;
+        t = new(env);
+        test = t;
+      end
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
