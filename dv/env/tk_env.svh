@@ -56,7 +56,20 @@ class tk_env;
       apb.monitor.run();
       tick_loop();
       watchdog();
+      trace();
     join_none
+  endtask
+
+  // Rail trace for reading a failing log, every +trace_us microseconds
+  task trace();
+    real every_us;
+    if (!$value$plusargs("trace_us=%f", every_us)) return;
+    forever begin
+      wait_us(every_us);
+      $display("TRACE %0d cycles ref %0d mV vout %.1f mV load %.2f A duty0 %0d pgood %0b bias %b en %b pulses0 %0d i0 %.2f A",
+               cycle, rif.adc_ref_code, plant.vout_v * 1000.0, plant.load_a, rif.chan_duty[0], rif.pgood,
+               rif.pad_bias_en, rif.pad_pwm_en, pulses.pulses[0], plant.phase_a[0]);
+    end
   endtask
 
   task drive_idle_pins();
