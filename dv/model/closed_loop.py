@@ -10,7 +10,8 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import signal
 
-from lfilter_vectors import BANK_DESIGN, design_bank, split_integrator
+from lfilter_vectors import (BANK_DESIGN, ROOT, design_bank, parallel_tf, parse_coef_pkg,
+                             split_integrator, words_to_real)
 
 CLK_HZ = 80e6
 ADC_CYCLES = 16
@@ -72,11 +73,15 @@ def adc_code(vref, vout):
     return min(max(code, ADC_MIN), ADC_MAX)
 
 
-def simulate(controller, plant, step, vref=0.8, duty_max=1536, duty_min=0, step_count=0):
+def simulate(controller, plant, step, vref=0.8, duty_max=1536, duty_min=0, step_count=0,
+             quantize=()):
     """Run one load step, one clock cycle per integration step.
 
     The controller maps an error sample in ADC LSB to a duty word in 1/16
     count. step_count moves the load step within the switching period.
+    quantize adds what the design quantizes and the double-precision run does
+    not: "duty" rounds the duty word to one duty LSB, "dpwm" gives each period
+    a whole number of counts from a 4-bit sigma-delta accumulator per phase.
     """
     dt = 1.0 / CLK_HZ
     cycles = int(round(step.t_end * CLK_HZ))
@@ -96,8 +101,11 @@ def simulate(controller, plant, step, vref=0.8, duty_max=1536, duty_min=0, step_
     controller.preload(duty0)
 
     vcap = v0
-    phase_duty = np.full(plant.phases, duty0)
+    if "duty" in quantize or "dpwm" in quantize:
+        duty0 = math.floor(duty0 + 0.5)
+    phase_duty = np.full(plant.phases, float(duty0))
     duty_reg = duty0
+    dither = np.zeros(plant.phases, dtype=int)
     t_offset = step_count / CLK_HZ
 
     # Pipeline: a conversion started at cycle t delivers at t + 16, the duty
@@ -118,8 +126,10 @@ def simulate(controller, plant, step, vref=0.8, duty_max=1536, duty_min=0, step_
             pending_samples.append((cycle + ADC_CYCLES, adc_code(vref, vout)))
         while pending_samples and pending_samples[0][0] == cycle:
             _, code = pending_samples.pop(0)
-            u = controller.step(code)
-            pending_duty.append((cycle + PIPE_CYCLES, min(max(u, duty_min), duty_max)))
+            u = min(max(controller.step(code), duty_min), duty_max)
+            if "duty" in quantize or "dpwm" in quantize:
+                u = math.floor(u + 0.5)
+            pending_duty.append((cycle + PIPE_CYCLES, u))
         while pending_duty and pending_duty[0][0] == cycle:
             _, duty_reg = pending_duty.pop(0)
 
@@ -127,7 +137,14 @@ def simulate(controller, plant, step, vref=0.8, duty_max=1536, duty_min=0, step_
         count = cycle % plant.period
         for k in range(plant.phases):
             if count == offsets[k]:
-                phase_duty[k] = duty_reg
+                if "dpwm" in quantize:
+                    word = int(duty_reg)
+                    dither[k] += word & 15
+                    carry = dither[k] >> 4
+                    dither[k] &= 15
+                    phase_duty[k] = 16.0 * ((word >> 4) + carry)
+                else:
+                    phase_duty[k] = duty_reg
 
         # Semi-implicit Euler on the phase currents, then the output
         if plant.modulator == "averaged":
@@ -214,28 +231,45 @@ UNDERSHOOT_LIMIT_MV = 35.0
 SETTLE_LIMIT_US = 25.0
 
 
-def perturbed_runs(b, a, plant, step):
-    """Nominal run first, then the spread that sets the tolerance, then sensitivities."""
-    spread = [("nominal", plant, 0, 1.0)]
-    for count in range(plant.period // 8, plant.period, plant.period // 8):
-        spread.append((f"step at count {count}", plant, count, 1.0))
-    spread.append(("loop gain -10 %", plant, 0, 0.9))
-    spread.append(("loop gain +10 %", plant, 0, 1.1))
+def reset_word_tf(bank_index):
+    """Transfer function of the reset coefficient words, as the design stores them."""
+    words = parse_coef_pkg(ROOT / "rtl/pkg/tk_coef_pkg.sv")[bank_index]
+    return parallel_tf(words_to_real(words))
 
-    # The averaged modulator delays every duty change by about half a period
-    # against trailing-edge switching, which the testbench plant does
+
+def perturbed_runs(b, a, plant, step, bank_index):
+    """Nominal run first, then the quantized runs that set the tolerance, then sensitivities.
+
+    The tolerance comes from the model alone: how far its figures move when the
+    quantization it leaves out is put back (the duty word, whole DPWM counts
+    with dither, the 18-bit coefficient words), each at eight places of the
+    step in the period. The other runs are printed for information only.
+    """
+    b_words, a_words = reset_word_tf(bank_index)
+    positions = list(range(0, plant.period, plant.period // 8))
+    spread = [("nominal", plant, 0, (b, a), ())]
+    for count in positions:
+        spread.append((f"duty word, step at count {count}", plant, count, (b, a), ("duty",)))
+        spread.append((f"DPWM counts and dither, step at count {count}", plant, count, (b, a),
+                       ("dpwm",)))
+        spread.append((f"coefficient words, step at count {count}", plant, count,
+                       (b_words, a_words), ()))
+        spread.append((f"all three, step at count {count}", plant, count, (b_words, a_words),
+                       ("dpwm",)))
     interval = Plant(modulator="interval")
-    for count in range(0, plant.period, plant.period // 4):
-        spread.append((f"interval modulator, step at count {count}", interval, count, 1.0))
     sensitivity = [
-        ("no dead-time diode drop", Plant(dead_time=0), 0, 1.0),
-        ("phase resistance halved", Plant(r_phase=[r / 2 for r in plant.r_phase]), 0, 1.0),
-        ("phase resistance doubled", Plant(r_phase=[r * 2 for r in plant.r_phase]), 0, 1.0),
+        ("loop gain -10 %", plant, 0, (0.9 * b, a), ()),
+        ("loop gain +10 %", plant, 0, (1.1 * b, a), ()),
+        ("interval modulator", interval, 0, (b, a), ()),
+        ("no dead-time diode drop", Plant(dead_time=0), 0, (b, a), ()),
+        ("phase resistance halved", Plant(r_phase=[r / 2 for r in plant.r_phase]), 0, (b, a), ()),
+        ("phase resistance doubled", Plant(r_phase=[r * 2 for r in plant.r_phase]), 0, (b, a), ()),
     ]
     results = []
     for group, runs in (("spread", spread), ("sensitivity", sensitivity)):
-        for name, variant, count, gain in runs:
-            result = simulate(DoubleComp(gain * b, a), variant, step, step_count=count)
+        for name, variant, count, (num, den), quantize in runs:
+            result = simulate(DoubleComp(num, den), variant, step, step_count=count,
+                              quantize=quantize)
             results.append((group, name, result))
     return results
 
@@ -244,15 +278,15 @@ def write_prediction(path, bank_index, results):
     spread = [r for group, _, r in results if group == "spread"]
     nominal = spread[0]
 
-    # Tolerance: the spread over the step's place in the period and a 10 % loop
-    # gain error, with a floor of one ADC LSB for the voltages
-    def tolerance(values, floor):
+    # Tolerance: the largest move of a figure from the nominal run over the
+    # quantized runs, with no floor
+    def tolerance(values):
         values = np.array(values)
-        return max(floor, float(np.max(np.abs(values - values[0]))))
+        return float(np.max(np.abs(values - values[0])))
 
-    undershoot_tol = tolerance([r.undershoot_mv for r in spread], 2.0)
-    overshoot_tol = tolerance([r.overshoot_mv for r in spread], 2.0)
-    settle_tol = tolerance([r.settle_us for r in spread], 2.0)
+    undershoot_tol = tolerance([r.undershoot_mv for r in spread])
+    overshoot_tol = tolerance([r.overshoot_mv for r in spread])
+    settle_tol = tolerance([r.settle_us for r in spread])
 
     lines = [
         "# Generated by dv/model/closed_loop.py, do not edit.",
@@ -264,9 +298,10 @@ def write_prediction(path, bank_index, results):
         "# the peak above 800 mV after the dip, and settling the time from the start of the",
         "# load ramp to the last instant outside 800 mV +-1 %. The settling time is",
         "# ill-conditioned when the overshoot peak lies near the band edge, so the overshoot",
-        "# is predicted too. Tolerances are the spread over the step's place in the period,",
-        "# a 10 % loop-gain error and a modulator with the high interval placed right after",
-        "# turn-on instead of averaged over the period, at least 2 mV or 2 us.",
+        "# is predicted too. Each tolerance is the largest move of its figure when the",
+        "# quantization that the model leaves out is put back (duty word, whole DPWM counts",
+        "# with dither, coefficient words), each with the step at eight places in the period.",
+        "# The sensitivity lines are for information and do not enter the tolerances.",
         "# name value unit",
         f"undershoot_mv {nominal.undershoot_mv:.2f} mV",
         f"undershoot_tolerance_mv {undershoot_tol:.2f} mV",
@@ -297,10 +332,10 @@ def main():
     b, a = design_bank(*BANK_DESIGN[args.bank])
     plant = Plant()
     step = Step()
-    results = perturbed_runs(b, a, plant, step)
+    results = perturbed_runs(b, a, plant, step, args.bank)
     nominal, undershoot_tol, settle_tol = write_prediction(args.out, args.bank, results)
     for group, name, result in results:
-        print(f"{group:11s} {name:26s} undershoot {result.undershoot_mv:6.2f} mV  "
+        print(f"{group:11s} {name:44s} undershoot {result.undershoot_mv:6.2f} mV  "
               f"overshoot {result.overshoot_mv:6.2f} mV  settling {result.settle_us:6.2f} us")
 
     ok = nominal.undershoot_mv <= UNDERSHOOT_LIMIT_MV and nominal.settle_us <= SETTLE_LIMIT_US
