@@ -354,12 +354,21 @@ class tk_test_protect extends tk_test_feature;
     env.apb.write_reg(REG_HICCUP, hiccup);
   endtask
 
-  // Cycles until no stage is enabled
+  // First cycle of a stretch of a whole period with no stage enabled; the dead times alone tri-state
+  // every stage of a single phase for a few cycles
   task wait_all_released(longint unsigned limit_cycles, output longint unsigned seen_cycle);
     longint unsigned start;
+    reg_dpwm_t dpwm;
+    dpwm = env.regs.active[REG_DPWM];
     start = env.cycle;
-    while (any_stage_enabled() && env.cycle - start < limit_cycles) env.wait_cycles(1);
-    seen_cycle = env.cycle;
+    seen_cycle = 0;
+    while (env.cycle - start < limit_cycles) begin
+      env.wait_cycles(1);
+      if (any_stage_enabled()) seen_cycle = 0;
+      else if (seen_cycle == 0) seen_cycle = env.cycle;
+      if (seen_cycle != 0 && env.cycle - seen_cycle > longint'(dpwm.period) + 8) break;
+    end
+    if (seen_cycle == 0) seen_cycle = env.cycle;
   endtask
 
   task oc_total();
@@ -393,16 +402,20 @@ class tk_test_protect extends tk_test_feature;
     env.plant.set_load(high_a, 10.0);
     over = 0;
     first_over = 0;
-    while (any_stage_enabled() && env.cycle < env.watchdog_cycles) begin
-      env.wait_cycles(1);
-      if (int'(env.oif.itotal) > int'(limit)) begin
-        if (first_over == 0) first_over = env.cycle;
-      end else begin
-        over = env.cycle;
+    fork
+      begin
+        wait_all_released(200 * CLK_PER_US, released);
       end
-    end
-    sb.info("oc_total_first_over_to_shutdown_cycles", real'(env.cycle - first_over), "cycles");
-    wait_all_released(2000, released);
+      while (env.oif.seq_ctrl.state != SEQ_HICCUP && env.cycle < env.watchdog_cycles) begin
+        env.wait_cycles(1);
+        if (int'(env.oif.itotal) > int'(limit)) begin
+          if (first_over == 0) first_over = env.cycle;
+        end else begin
+          over = env.cycle;
+        end
+      end
+    join
+    sb.info("oc_total_first_over_to_shutdown_cycles", real'(released - first_over), "cycles");
     sb.measure_max("oc_total_shutdown_cycles", real'(released - over), real'(oct.oc_total_count * 16 + 4),
                    "cycles");
     env.plant.set_load(low_a, 100.0);
