@@ -374,51 +374,50 @@ in the fixed-point loop. The clamps are 0 and 1536.
 
 The model represents the DPWM as an averaged duty, which spreads the
 volt-seconds over the whole period. Trailing-edge switching delivers them
-right after turn-on, about half a period earlier, so the model also runs with
-the high interval placed right after turn-on (the interval modulator). The
-prediction is the averaged run, and its tolerance is the largest distance to
-the other runs of the spread: the step at eight places in the period, the
-loop gain 10 % low and high, and the interval modulator at four places, with
-at least 2 mV or 2 us.
+right after turn-on, about half a period earlier, so the model can also run
+with the high interval placed right after turn-on (the interval modulator).
+The prediction is the averaged run. Its tolerance is the largest move of each
+figure when the quantization that the model leaves out is put back (the duty
+word, whole DPWM counts with dither, the coefficient words), as described in
+the closed-loop prediction section of the verification document.
 
 .. list-table:: Prediction (``python3 dv/model/closed_loop.py``)
    :header-rows: 1
 
    * - Figure
      - Averaged
-     - Interval modulator
      - Tolerance
+     - Interval modulator (sensitivity)
      - Limit
    * - Undershoot
      - 29.23 mV
+     - 1.89 mV
      - 24.91 mV
-     - 4.36 mV
      - 35 mV
    * - Overshoot after the dip
      - 11.84 mV
+     - 0.89 mV
      - 5.05 mV
-     - 7.05 mV
      -
    * - Settling to 800 mV +-1 %
      - 19.42 us
+     - 0.41 us
      - 10.92 us
-     - 8.54 us
      - 25 us
 
-The file ``dv/tests/cases/closed_loop_prediction.txt`` holds these figures
-for the top-level test. The settling time is ill-conditioned, because the
-averaged run overshoots to 811.8 mV, just above the 808 mV band edge, and a
-few millivolts less overshoot cut the settling time in half (the interval
-run). The overshoot figure is given so that a comparison does not rest on the
-settling time alone.
+The file ``dv/tests/cases/closed_loop_prediction.txt`` holds these figures.
+The settling time is ill-conditioned, because the averaged run overshoots to
+811.8 mV, just above the 808 mV band edge, and a few millivolts less
+overshoot cut the settling time in half (the interval run). The overshoot
+figure is given so that a comparison does not rest on the settling time
+alone.
 
-We ran the top-level test ``top_load_step`` (``make test``) once against the
-RTL. It measured 26.35 mV of undershoot and 14.93 us of settling, between the
-averaged and the interval runs. Our first prediction had only the averaged
-run in its spread (tolerance 2.00 mV and 2.09 us), and the RTL's figures fell
-outside it. The interval modulator was added to the spread after that run,
-so the present tolerance was chosen knowing the RTL's figures. Both the model
-and the RTL meet the requirements' limits.
+An earlier tolerance (4.36 mV, 7.05 mV and 8.54 us) included the interval
+modulator, which was added to the spread after the RTL's figures had been
+seen. It is replaced by the one above. The top-level ``top_load_step``
+measures 25.49 mV and 15.23 us, outside the new tolerance and close to the
+interval run, so the averaged model's modulator timing is the larger error.
+Both the model and the RTL meet the requirements' limits.
 
 lfilter check
 -------------
