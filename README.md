@@ -107,6 +107,8 @@ this revision. The targets are the customer's figures.
 | Phase failure at 48 A, spare cover | within 500 us | 52.7 us | `make test` (`top_spare_swap`) |
 | Same, rail during the swap | within +-3 % | 793 to 808 mV | `make test` (`top_spare_swap`) |
 | Same, phase shares at 500 us | within 10 % of average | 4.6 %; 3.1 % to 8.4 % over eight more cases at 40 to 48 A, and 11.3 % in one (known issue) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Margining up and down, and back | exactly 5 % (840 and 760 mV at 800 mV) | reference 840, 760 and 800 mV exactly, Vout means 839.9, 760.4 and 799.8 mV | `make test` (`top_margin`, `top_margin_small`) |
+| Hiccup retries on a shorted output | bounded in count (3, then latch-off) | retries 1, 2 and 3 of 200.8 to 201.0 us each, latched on the 4th request, no drive while latched | `make test` (`top_uv_short`, `top_uv_short_small`) |
 | 1 A load | one phase in pulse skipping | one phase switching, compensator held | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words 27 to 944 cycles, offset table at most 3,635 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
