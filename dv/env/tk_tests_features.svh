@@ -96,31 +96,31 @@ class tk_test_margin extends tk_test_feature;
 
   virtual task run();
     reg_ctrl_t ctrl;
-    margin_e margins[3];
-    int unsigned expected[3];
-    string names[3];
     longint unsigned seen;
     logic [31:0] faults;
-    margins = '{MARGIN_UP, MARGIN_DOWN, MARGIN_NONE};
-    expected = '{840, 760, 800};
-    names = '{"margin_up", "margin_down", "margin_none"};
 
     start_and_regulate(2.0 * active_count);
     measure_regulation("nominal", 100.0, 50.0, 0.01);
     watch_reference();
-    foreach (margins[i]) begin
+    for (int i = 0; i < 3; i++) begin
       longint unsigned committed;
+      margin_e margin;
+      int unsigned expected;
+      string name;
+      margin = i == 0 ? MARGIN_UP : i == 1 ? MARGIN_DOWN : MARGIN_NONE;
+      expected = i == 0 ? 840 : i == 1 ? 760 : 800;
+      name = i == 0 ? "margin_up" : i == 1 ? "margin_down" : "margin_none";
       ctrl = env.regs.get(REG_CTRL);
-      ctrl.margin = margins[i];
+      ctrl.margin = margin;
       commit_ctrl(ctrl);
       committed = env.cycle;
-      wait_ref(expected[i], 100.0, {names[i], "_reference"}, seen);
-      sb.info({names[i], "_slew_us"}, real'(seen - committed) / real'(CLK_PER_US), "us");
-      target_v = real'(expected[i]) / 1000.0;
+      wait_ref(expected, 100.0, {name, "_reference"}, seen);
+      sb.info({name, "_slew_us"}, real'(seen - committed) / real'(CLK_PER_US), "us");
+      target_v = real'(expected) / 1000.0;
       if (env.cycle - committed < 100 * CLK_PER_US) env.wait_cycles(100 * CLK_PER_US - (env.cycle - committed));
-      measure_regulation(names[i], 0.0, 50.0, 0.01);
-      sb.measure_band({names[i], "_reference_mv"}, real'(ref_mv()), real'(expected[i]),
-                      real'(expected[i]), "mV");
+      measure_regulation(name, 0.0, 50.0, 0.01);
+      sb.measure_band({name, "_reference_mv"}, real'(ref_mv()), real'(expected),
+                      real'(expected), "mV");
     end
     watching_ref = 1'b0;
     sb.measure_max("margin_reference_steps_over_1mv", real'(big_steps), 0.0, "count");
@@ -279,6 +279,7 @@ class tk_test_soft_stop extends tk_test_feature;
     int unsigned big_steps;
     real vout_at_zero;
     logic [31:0] faults;
+    bit slverr;
 
     start_and_regulate(0.5);
     measure_regulation("before_stop", 100.0, 50.0, 0.01);
@@ -292,7 +293,7 @@ class tk_test_soft_stop extends tk_test_feature;
     ctrl = env.regs.get(REG_CTRL);
     ctrl.sw_en = 1'b0;
     env.apb.write_reg(REG_CTRL, ctrl);
-    env.apb.write(ADDR_COMMIT, 32'h1, 4'hf, err_unused);
+    env.apb.write(ADDR_COMMIT, 32'h1, 4'hf, slverr);
     committed = env.cycle;
     while (env.rif.pgood === 1'b1 && env.cycle - committed < 1000) env.wait_cycles(1);
     pgood_fall = env.cycle;
@@ -335,8 +336,6 @@ class tk_test_soft_stop extends tk_test_feature;
     env.regs.rail_running = 1'b0;
     check_pins("soft_stop");
   endtask
-
-  bit err_unused;
 
 endclass
 
