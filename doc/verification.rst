@@ -969,6 +969,13 @@ turn-on, and the interval-modulator run, printed as a sensitivity, gives
 limits. No test reads the prediction file, so this comparison is not checked
 by ``make test``.
 
+Under Verilator (``scripts/sim_verilator``) we ran ``top_load_step``,
+``top_margin`` and ``top_oc_total_small``, which pass with the same model
+checker counts as in the simulator to within a few hold cycles (23,688 duty
+words in ``top_load_step``). A first build of ``top_margin`` crashed at run
+time on an unpacked array of strings set from an assignment pattern, so the
+test no longer uses one. The other new tests were not run in Verilator.
+
 How to run
 ----------
 
