@@ -970,11 +970,17 @@ limits. No test reads the prediction file, so this comparison is not checked
 by ``make test``.
 
 Under Verilator (``scripts/sim_verilator``) we ran ``top_load_step``,
-``top_margin`` and ``top_oc_total_small``, which pass with the same model
-checker counts as in the simulator to within a few hold cycles (23,688 duty
-words in ``top_load_step``). A first build of ``top_margin`` crashed at run
-time on an unpacked array of strings set from an assignment pattern, so the
-test no longer uses one. The other new tests were not run in Verilator.
+``top_margin``, ``top_oc_total_small``, ``top_soft_stop``, ``top_oc_phase``,
+``top_oc_fast``, ``top_neg_limit``, ``top_uv_short``, ``top_ot_last_phase``,
+``top_bank_switch``, ``top_tracking``, ``top_transient`` and
+``top_load_sweep``. The model checker counts agree with the simulator's to
+within a few hold cycles (23,688 duty words in ``top_load_step``), since the
+random gaps of the APB driver differ between the two. The last three fail
+there for the causes listed as known issues, and ``top_neg_limit`` passes,
+because on Verilator's random stream no pulse was cut in a valley. A first
+build of ``top_margin`` crashed at run time on an unpacked array of strings
+set from an assignment pattern, so the test no longer uses one. The other new
+tests were not run in Verilator.
 
 How to run
 ----------
