@@ -5,6 +5,9 @@ package tk_tb_pkg;
 
   `include "tk_scoreboard.svh"
   `include "tk_reg_model.svh"
+  `include "tk_ref_comp.sv"
+  `include "tk_ref_pm.sv"
+  `include "tk_model_check.svh"
   `include "tk_apb_agent.svh"
   `include "tk_plant.svh"
   `include "tk_adc_model.svh"
@@ -13,5 +16,6 @@ package tk_tb_pkg;
   `include "tk_env.svh"
   `include "tk_tests.svh"
   `include "tk_tests_faults.svh"
+  `include "tk_tests_features.svh"
   `include "tk_tests_log_telem.svh"
 endpackage
