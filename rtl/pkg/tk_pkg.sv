@@ -738,4 +738,56 @@ package tk_pkg;
 
   typedef logic [TELEM_ADDR_W-1:0] telem_addr_t;
 
+  // Cross-strap mirror
+  typedef struct packed {
+    logic signed [ACC_W-1:0] x0;
+    logic signed [ACC_W-1:0] x1;
+    logic signed [ACC_W-1:0] x2;
+    logic bank;
+  } vloop_xs_state_t;
+
+  typedef struct packed {
+    seq_state_e state;
+    ref_mv_t ref_mv;
+    margin_e margin;
+    logic trk_en;
+  } seq_xs_state_t;
+
+  typedef struct packed {
+    role_e [MAX_CH-1:0] role;
+    logic [3:0] n_active;
+    logic [MAX_CH-1:0] phase_fault;
+  } pm_xs_state_t;
+
+  typedef struct packed {
+    logic set_valid;
+    logic [3:0] set_id;
+    vloop_xs_state_t vloop;
+    seq_xs_state_t seq;
+    pm_xs_state_t pm;
+    logic [3:0] retry;
+    trim_t [MAX_CH-1:0] trim;
+    logic [CNT_W-1:0] dpwm_count;
+    logic [15:0] cfg_crc;
+  } xs_mirror_t;
+
+  typedef struct packed {
+    logic standby;
+    logic adopt;
+    logic takeover;
+    logic planned;
+    logic resume_ok;
+  } xs_ctrl_t;
+
+  typedef struct packed {
+    logic stop;
+    logic align;
+    logic [CNT_W-1:0] count;
+  } xs_dpwm_ctrl_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [7:0][7:0] payload;
+  } xs_part_t;
+
 endpackage
