@@ -61,6 +61,15 @@ Ports
    * - ``dpwm_all_period_tick``
      - in
      - One-cycle pulse at every master period start
+   * - ``xs_all_ctrl``
+     - in
+     - Uses ``standby`` and ``adopt`` (see `Standby and takeover`_)
+   * - ``xs_all_mirror``
+     - in
+     - Uses the compensator states of the adopted image
+   * - ``vloop_xs_state``
+     - out
+     - x0, x1 and x2 as after the last commit, and the active bank
    * - ``vloop_all_err_s2``
      - out
      - Filtered sample ``{valid, seed, err}``, cycle 2
@@ -80,8 +89,8 @@ Ports
      - OR of the disagreement flags of the unit's voted registers,
        registered
 
-Every output is a flop output, except ``vloop_cfg_status.bank_active``,
-which passes ``cfg_vloop_cfg.bank_sel`` through.
+Every output is a flop output, except ``vloop_cfg_status.bank_active`` and
+``vloop_xs_state.bank``, which pass ``cfg_vloop_cfg.bank_sel`` through.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -377,8 +386,8 @@ Hold
 ~~~~
 
 The hold condition is ``seq_all_ctrl.hold | trans_all_ctrl.hold |
-pm_vloop_hold``. A hold or any preload request in one of cycles 1 to 10 of a
-sample drops that sample at the end of that cycle:
+pm_vloop_hold | xs_all_ctrl.standby``. A hold or any preload request in one
+of cycles 1 to 10 of a sample drops that sample at the end of that cycle:
 
 * The sample is admitted in cycle 2 only if its ``vloop_all_err_s2.valid``
   is 1 and no hold or preload was high in cycles 1 and 2.
@@ -409,6 +418,31 @@ flags follow it. A preload is applied whatever the hold inputs are, and it
 drops any sample in flight as described above. Requests in two consecutive
 cycles are both applied in turn, so the later one stands.
 
+Standby and takeover
+~~~~~~~~~~~~~~~~~~~~
+
+A controller that does not own the drive keeps its compensator ready for a
+takeover. ``xs_all_ctrl.standby`` is one of the hold sources, so the states
+never move from a sample while it is high, although the filtered samples
+still reach the other units.
+
+An ``xs_all_ctrl.adopt`` pulse in cycle t while ``standby`` is high loads
+the states at the end of cycle t + 1:
+
+* x0, x1 and x2 take the values of ``xs_all_mirror.vloop``.
+
+The standby hold has dropped every sample by then, so a load never meets a
+commit. A load has priority over a commit and a preload request in cycle t
+takes priority over the load. An adoption while ``standby`` is low loads
+nothing. The mirrored bank is not loaded, because the bank is part of the
+configuration, whose CRC the redundancy unit compares. When ``standby``
+falls at the takeover, the first admitted sample computes its duty from the
+loaded states exactly as after a commit.
+
+``vloop_xs_state`` carries the three states as the registers hold them, so
+between commits they are the states after the last committed sample. The
+redundancy unit samples them in a cycle in which ``vloop_cfg_idle`` is high.
+
 Idle and bank switching
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -430,8 +464,8 @@ enable is a register, ``vloop_gate_en``, that is high in cycle k when
 
 * a sample is in cycles 2 to 11 of the schedule in cycle k, or
 * an AVP request is in its product or update cycle in cycle k, or
-* a preload is being applied in cycle k, or its state sum is recomputed in
-  cycle k.
+* a preload or a mirror load is being applied in cycle k, or the state sum
+  of a preload is recomputed in cycle k.
 
 A sample or AVP request never runs while ``pm_vloop_hold`` is high, so
 the enable is low then. A preload still raises it. With the nominal sample

@@ -14,6 +14,9 @@ module tk_vloop_checker
     input logic pm_vloop_hold,
     input logic preload_any,
     input logic preload_apply,
+    input logic xs_load_request,
+    input logic xs_load_apply,
+    input vloop_xs_state_t xs_load_state,
     input logic [3:0] step,
     input logic commit,
     input acc_t x0,
@@ -84,7 +87,8 @@ module tk_vloop_checker
 
   // Hold freezes the states and stops duty updates
   a_hold_freezes_states :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_any && !preload_apply |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_any && !preload_apply && !xs_load_apply |=> $stable(
       x0
   ) && $stable(
       x1
@@ -99,7 +103,8 @@ module tk_vloop_checker
   ));
 
   a_states_move_only_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit && !preload_apply |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !commit && !preload_apply && !xs_load_apply |=> $stable(
       x0
   ) && $stable(
       x1
@@ -110,11 +115,20 @@ module tk_vloop_checker
   // Clock gate off under the phase manager's hold
   a_gate_off_in_pm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pm_vloop_hold && !preload_any && !preload_apply |=> !vloop_gate_en);
+    pm_vloop_hold && !preload_any && !preload_apply && !xs_load_request |=> !vloop_gate_en);
 
   a_gate_covers_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-    step inside {[4'd2 : 4'd11]} || preload_apply |-> vloop_gate_en);
+    step inside {[4'd2 : 4'd11]} || preload_apply || xs_load_apply |-> vloop_gate_en);
+
+  // Mirror load
+  a_xs_load_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) xs_load_apply |-> !commit);
+
+  a_xs_load_states :
+  assert property (@(posedge clk) disable iff (!rst_n) xs_load_apply && !preload_apply |=>
+    x0 == $past(xs_load_state.x0) && x1 == $past(xs_load_state.x1) &&
+    x2 == $past(xs_load_state.x2));
 
   a_idle_means_no_sample :
   assert property (@(posedge clk) disable iff (!rst_n) vloop_cfg_idle |-> step == 4'd0);

@@ -215,6 +215,21 @@ module tk_dpc_top
 
   logic [TMR_UNITS-1:0] all_scrub_tmr_err;
 
+  // Cross-strap mirror sources and controls
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
+  vloop_xs_state_t vloop_xs_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  xs_ctrl_t xs_all_ctrl;
+  xs_mirror_t xs_all_mirror;
+
+  // Tie-off until the cross-strap unit is connected
+  always_comb begin
+    xs_all_ctrl = '0;
+    xs_all_ctrl.standby = !own_all_drive;
+  end
+
+  assign xs_all_mirror = '0;
+
   // Configuration and host interface
   tk_cfg #(
     .NUM_CH(NUM_CH),
@@ -287,6 +302,9 @@ module tk_dpc_top
     .pm_vloop_preload(pm_vloop_preload),
     .bal_all_itotal(bal_all_itotal),
     .dpwm_all_period_tick(dpwm_all_period_tick),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
+    .vloop_xs_state(vloop_xs_state),
     .vloop_all_err_s2(vloop_all_err_s2),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .vloop_cfg_status(vloop_cfg_status),

@@ -28,6 +28,11 @@ module tk_vloop
     input duty_preload_t pm_vloop_preload,
     input itot_t bal_all_itotal,
     input logic dpwm_all_period_tick,
+    /* verilator lint_off UNUSEDSIGNAL */  // the loop uses standby and adopt
+    input xs_ctrl_t xs_all_ctrl,
+    input xs_mirror_t xs_all_mirror,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output vloop_xs_state_t vloop_xs_state,
     output err_sample_t vloop_all_err_s2,
     output duty_preload_t vloop_dpwm_duty_s6,
     output vloop_status_t vloop_cfg_status,
@@ -60,6 +65,7 @@ module tk_vloop
   logic sched_comp_avp_product;
   logic sched_comp_avp_update;
   duty_preload_t sched_comp_preload_q;
+  logic sched_comp_xs_load_q;
   logic sched_gate_en_q;
   logic sched_idle_q;
   logic sched_tmr_err;
@@ -72,6 +78,8 @@ module tk_vloop
       .seq_hold(seq_all_ctrl.hold),
       .trans_hold(trans_all_ctrl.hold),
       .pm_vloop_hold(pm_vloop_hold),
+      .xs_standby(xs_all_ctrl.standby),
+      .xs_adopt(xs_all_ctrl.adopt),
       .seq_vloop_preload(seq_vloop_preload),
       .trans_vloop_preload(trans_vloop_preload),
       .pm_vloop_preload(pm_vloop_preload),
@@ -86,6 +94,7 @@ module tk_vloop
       .sched_comp_avp_product(sched_comp_avp_product),
       .sched_comp_avp_update(sched_comp_avp_update),
       .sched_comp_preload_q(sched_comp_preload_q),
+      .sched_comp_xs_load_q(sched_comp_xs_load_q),
       .sched_gate_en_q(sched_gate_en_q),
       .sched_idle_q(sched_idle_q),
       .sched_tmr_err(sched_tmr_err)
@@ -118,6 +127,9 @@ module tk_vloop
 
   // Compensator datapath
   acc_t comp_clamp_sum_s5;
+  acc_t comp_xs_x0;
+  acc_t comp_xs_x1;
+  acc_t comp_xs_x2;
   logic comp_saturated;
   logic clamp_comp_hi_q;
   logic clamp_comp_lo_q;
@@ -130,6 +142,8 @@ module tk_vloop
       .sched_comp_commit(sched_comp_commit),
       .sched_comp_avp_product(sched_comp_avp_product),
       .sched_comp_preload_q(sched_comp_preload_q),
+      .sched_comp_xs_load_q(sched_comp_xs_load_q),
+      .xs_comp_state(xs_all_mirror.vloop),
       .cfg_vloop_coef_data(cfg_vloop_coef_data),
       .avp_comp_err_s3(avp_comp_err_s3),
       .clamp_comp_hi_q(clamp_comp_hi_q),
@@ -137,6 +151,9 @@ module tk_vloop
       .cfg_avp_gain(cfg_vloop_cfg.avp_gain[17:1]),
       .bal_all_itotal(bal_all_itotal),
       .comp_clamp_sum_s5(comp_clamp_sum_s5),
+      .comp_xs_x0(comp_xs_x0),
+      .comp_xs_x1(comp_xs_x1),
+      .comp_xs_x2(comp_xs_x2),
       .comp_avp_product_q(comp_avp_product_q),
       .comp_saturated(comp_saturated)
   );
@@ -183,6 +200,11 @@ module tk_vloop
   assign vloop_cfg_status.busy = !sched_idle_q;
   assign vloop_cfg_status.bank_active = cfg_vloop_cfg.bank_sel;
   assign vloop_cfg_status.sat_count = sat_count_q;
+
+  assign vloop_xs_state.x0 = comp_xs_x0;
+  assign vloop_xs_state.x1 = comp_xs_x1;
+  assign vloop_xs_state.x2 = comp_xs_x2;
+  assign vloop_xs_state.bank = cfg_vloop_cfg.bank_sel;
 
   assign vloop_cfg_idle = sched_idle_q;
   assign vloop_gate_en = sched_gate_en_q;

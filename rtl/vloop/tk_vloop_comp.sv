@@ -17,6 +17,10 @@ module tk_vloop_comp
     input logic sched_comp_commit,
     input logic sched_comp_avp_product,
     input duty_preload_t sched_comp_preload_q,
+    input logic sched_comp_xs_load_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // the bank is the configuration's, not loaded here
+    input vloop_xs_state_t xs_comp_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     input coef_t cfg_vloop_coef_data,
     input verr_t avp_comp_err_s3,
     input logic clamp_comp_hi_q,
@@ -24,6 +28,9 @@ module tk_vloop_comp
     input logic [16:0] cfg_avp_gain,
     input itot_t bal_all_itotal,
     output acc_t comp_clamp_sum_s5,
+    output acc_t comp_xs_x0,
+    output acc_t comp_xs_x1,
+    output acc_t comp_xs_x2,
     output prod_t comp_avp_product_q,
     output logic comp_saturated
 );
@@ -274,7 +281,7 @@ module tk_vloop_comp
 
   assign comp_saturated = saturated_q || branch_clips;
 
-  // Commit and preload
+  // Commit, preload and mirror load
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       x0_q <= '0;
@@ -284,6 +291,10 @@ module tk_vloop_comp
       x0_q <= acc_t'({sched_comp_preload_q.duty, STATE_FRAC'(0)});
       x1_q <= '0;
       x2_q <= '0;
+    end else if (sched_comp_xs_load_q) begin
+      x0_q <= xs_comp_state.x0;
+      x1_q <= xs_comp_state.x1;
+      x2_q <= xs_comp_state.x2;
     end else if (sched_comp_commit) begin
       x0_q <= x0_next_q;
       x1_q <= x1_next_q;
@@ -292,6 +303,9 @@ module tk_vloop_comp
   end
 
   assign comp_clamp_sum_s5  = sum_s5_q;
+  assign comp_xs_x0 = x0_q;
+  assign comp_xs_x1 = x1_q;
+  assign comp_xs_x2 = x2_q;
   assign comp_avp_product_q = product_b_q;
 
 endmodule

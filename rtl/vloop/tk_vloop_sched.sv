@@ -17,6 +17,8 @@ module tk_vloop_sched
     input logic seq_hold,
     input logic trans_hold,
     input logic pm_vloop_hold,
+    input logic xs_standby,
+    input logic xs_adopt,
     input duty_preload_t seq_vloop_preload,
     input duty_preload_t trans_vloop_preload,
     input duty_preload_t pm_vloop_preload,
@@ -31,6 +33,7 @@ module tk_vloop_sched
     output logic sched_comp_avp_product,
     output logic sched_comp_avp_update,
     output duty_preload_t sched_comp_preload_q,
+    output logic sched_comp_xs_load_q,
     output logic sched_gate_en_q,
     output logic sched_idle_q,
     output logic sched_tmr_err
@@ -60,7 +63,7 @@ module tk_vloop_sched
   logic preload_any;
   logic drop;
 
-  assign hold_any = seq_hold | trans_hold | pm_vloop_hold;
+  assign hold_any = seq_hold | trans_hold | pm_vloop_hold | xs_standby;
   assign preload_any = seq_vloop_preload.valid | trans_vloop_preload.valid | pm_vloop_preload.valid;
   assign drop = hold_any | preload_any;
 
@@ -178,6 +181,20 @@ module tk_vloop_sched
     end
   end
 
+  // Mirror load a cycle after the adoption. The standby hold has dropped
+  // every sample by then, so no commit can meet the load.
+  logic xs_load;
+
+  assign xs_load = xs_adopt & xs_standby;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_comp_xs_load_q <= 1'b0;
+    end else begin
+      sched_comp_xs_load_q <= xs_load;
+    end
+  end
+
   // Coefficient reads, one word per step
   coef_addr_t read_addr;
   logic read_en;
@@ -214,7 +231,7 @@ module tk_vloop_sched
 
   assign work_next = ((step_next >= STEP_ADMIT) && (step_next <= STEP_LAST))
       || (avp_next == AVP_TRY) || (avp_next == AVP_RETRY) || (avp_next == AVP_UPDATE)
-      || preload_any || sched_comp_preload_q.valid;
+      || preload_any || sched_comp_preload_q.valid || xs_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -41,6 +41,9 @@ module tk_vloop_tb;
   vloop_status_t status;
   logic gate_en;
   logic tmr_err;
+  xs_ctrl_t xs_ctrl;
+  xs_mirror_t xs_mirror;
+  vloop_xs_state_t xs_state;
 
   tk_vloop dut (
       .clk(clk),
@@ -60,6 +63,9 @@ module tk_vloop_tb;
       .pm_vloop_preload(pm_preload),
       .bal_all_itotal(itotal),
       .dpwm_all_period_tick(period_tick),
+      .xs_all_ctrl(xs_ctrl),
+      .xs_all_mirror(xs_mirror),
+      .vloop_xs_state(xs_state),
       .vloop_all_err_s2(err_s2),
       .vloop_dpwm_duty_s6(duty_s6),
       .vloop_cfg_status(status),
@@ -187,6 +193,8 @@ module tk_vloop_tb;
     pm_preload = '0;
     itotal = '0;
     period_tick = 1'b0;
+    xs_ctrl = '0;
+    xs_mirror = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -652,6 +660,126 @@ module tk_vloop_tb;
     drain();
   endtask
 
+  // Standby hold and mirror loads at every step of a sample, then the first
+  // duty after the standby ends from the loaded states
+  function automatic longint sat24(input longint value);
+    if (value > 64'sd8388607) return 64'sd8388607;
+    if (value < -64'sd8388608) return -64'sd8388608;
+    return value;
+  endfunction
+
+  function automatic int state_duty(input int bank, input vloop_xs_state_t state, input int e);
+    longint kd;
+    longint product;
+    longint shift;
+    longint sum;
+    longint duty;
+    kd = longint'(banks[bank][COEF_KD]);
+    shift = longint'(banks[bank][COEF_SHIFT][3:0]);
+    product = kd * e;
+    if (shift > 0) product = (product + (64'sd1 <<< (shift - 1))) >>> shift;
+    product = sat24(product);
+    sum = sat24(sat24(longint'(state.x0) + longint'(state.x1)) + longint'(state.x2));
+    sum = sat24(sum + product);
+    duty = (sum + 512) >>> 10;
+    if (duty > int'(cfg.duty_max)) duty = int'(cfg.duty_max);
+    if (duty < int'(cfg.duty_min)) duty = int'(cfg.duty_min);
+    return int'(duty);
+  endfunction
+
+  function automatic vloop_xs_state_t random_state();
+    vloop_xs_state_t state;
+    state.x0 = ACC_W'($urandom_range(900 * 1024, 100 * 1024));
+    state.x1 = ACC_W'(int'($urandom_range(40000, 0)) - 20000);
+    state.x2 = ACC_W'(int'($urandom_range(40000, 0)) - 20000);
+    state.bank = 1'b0;
+    return state;
+  endfunction
+
+  task automatic check_states(input vloop_xs_state_t want, input string where);
+    if (xs_state.x0 != want.x0 || xs_state.x1 != want.x1 || xs_state.x2 != want.x2) begin
+      fail($sformatf("%s: states %0d %0d %0d, expected %0d %0d %0d", where, xs_state.x0,
+                     xs_state.x1, xs_state.x2, want.x0, want.x1, want.x2));
+    end
+  endtask
+
+  task automatic adopt(input vloop_xs_state_t state);
+    xs_mirror.vloop = state;
+    xs_ctrl.adopt = 1'b1;
+    @(negedge clk);
+    xs_ctrl.adopt = 1'b0;
+  endtask
+
+  task automatic test_xs_mirror();
+    vloop_xs_state_t held;
+    vloop_xs_state_t loaded;
+    int filtered;
+
+    void'($urandom(7));
+    preload(768);
+    idle_cycles(4);
+    send_sample(12, 1'b1, 0, 1'b0, first_duty(0, 768, 12));
+    idle_cycles(SAMPLE_CYCLES);
+
+    // Standby: samples are still filtered, but no duty and no state moves
+    xs_ctrl.standby = 1'b1;
+    held = xs_state;
+    filtered = 0;
+    for (int n = 0; n < 6; n++) begin
+      send_sample(20 * n - 50, 1'b0);
+      repeat (SAMPLE_CYCLES - 1) begin
+        @(negedge clk);
+        if (err_s2.valid) filtered++;
+        check_states(held, "standby hold");
+      end
+    end
+    if (filtered != 6) fail($sformatf("%0d of 6 samples filtered in standby", filtered));
+
+    // An adoption in every cycle of a sample loads the states two cycles later
+    for (int k = 0; k < SAMPLE_CYCLES; k++) begin
+      loaded = random_state();
+      fork
+        send_sample(30, 1'b0);
+        begin
+          repeat (k) @(negedge clk);
+          adopt(loaded);
+          check_states(held, "cycle after the adoption");
+          @(negedge clk);
+          check_states(loaded, $sformatf("adoption %0d cycles into a sample", k));
+          held = loaded;
+        end
+      join
+      repeat (SAMPLE_CYCLES + 4) begin
+        @(negedge clk);
+        check_states(held, "after the load");
+      end
+    end
+
+    // An adoption outside standby loads nothing
+    xs_ctrl.standby = 1'b0;
+    preload(500);
+    idle_cycles(4);
+    held = xs_state;
+    adopt(random_state());
+    idle_cycles(4);
+    check_states(held, "adoption outside standby");
+
+    // The first sample after the standby starts from the loaded states
+    for (int e = -40; e <= 40; e += 20) begin
+      xs_ctrl.standby = 1'b1;
+      idle_cycles(3);
+      loaded = random_state();
+      adopt(loaded);
+      idle_cycles(3);
+      check_states(loaded, "load before the standby ends");
+      xs_ctrl.standby = 1'b0;
+      @(negedge clk);
+      send_sample(e, 1'b1, 0, 1'b0, state_duty(0, loaded, e));
+      idle_cycles(SAMPLE_CYCLES);
+    end
+    drain();
+  endtask
+
   initial begin
     string test;
     int bank;
@@ -668,6 +796,7 @@ module tk_vloop_tb;
       "avp": test_avp();
       "avp_open_loop": test_avp_open_loop(bank);
       "sat_count": test_sat_count();
+      "xs_mirror": test_xs_mirror();
       default: $fatal(1, "TEST FAILED: unknown test %s", test);
     endcase
     drain();
