@@ -53,6 +53,13 @@ Ports
    * - ``own_all_drive``
      - in
      - This controller owns the phase drive
+   * - ``xs_all_ctrl``
+     - in
+     - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see
+       `Standby and takeover`_)
+   * - ``xs_all_mirror``
+     - in
+     - Uses ``set_valid`` and the sequencer part of the adopted image
    * - ``adc_ref_code``
      - out
      - Reference of the window ADC, 1 mV per LSB
@@ -67,6 +74,10 @@ Ports
      - out
      - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
        ``vout_sensed``, ``pgood``
+   * - ``seq_xs_state``
+     - out
+     - The voted state, ``adc_ref_code``, the configured margin and whether
+       tracking is in effect (``track_en`` and ``trk_valid``)
    * - ``pgood``
      - out
      - Power-good
@@ -105,19 +116,28 @@ Otherwise the transitions are these.
      - Not requested
      - OFF
    * - PREBIAS
-     - Not enabled
+     - Requested, drive not owned
+     - STANDBY
+   * - PREBIAS
+     - Not requested
      - OFF
    * - PREBIAS
      - Average done and ``pm_seq_phases_ready`` high
      - RAMP
+   * - RAMP, REGULATE, STOP
+     - Drive not owned, requested
+     - STANDBY
+   * - RAMP, REGULATE, STOP
+     - Drive not owned, not requested
+     - OFF
    * - RAMP
-     - Not enabled
+     - Not requested
      - STOP
    * - RAMP
      - Ramp value equal to the margined target
      - REGULATE
    * - REGULATE
-     - Not enabled
+     - Not requested
      - STOP
    * - STOP
      - Ramp value 0
@@ -135,15 +155,19 @@ Otherwise the transitions are these.
 The hiccup delay counts the ``tb_all_tick_us`` pulses after HICCUP is
 entered, so HICCUP lasts between ``hiccup_delay_us`` and
 ``hiccup_delay_us`` + 1 microseconds. STANDBY is where a controller that does
-not own the drive waits with its rail requested. Losing the drive while the
-rail runs is an enable going low, so the rail goes through STOP to OFF and
-then to STANDBY.
+not own the drive waits with its rail requested. A controller that loses the
+drive can no longer ramp the output down, so it goes straight to STANDBY (or
+OFF when the rail is not requested) from every running state. The OFF and
+STANDBY rows above apply unless a takeover decides otherwise (see `Standby
+and takeover`_).
 
 Pre-bias start
 ~~~~~~~~~~~~~~
 
 In every state outside RAMP, REGULATE and STOP the reference is 512 mV, so
 the ADC window covers 0 to 1024 mV and the output is measured whatever it is.
+A standby and a takeover in progress are the exceptions described in
+`Standby and takeover`_.
 On every entry to PREBIAS, ``ref_step`` pulses. The voltage loop then
 discards its settling samples and flags the first sample against the new
 reference as the seed. The sequencer ignores the seed sample and adds up the
@@ -225,7 +249,9 @@ Control outputs
    * - Field
      - High when
    * - ``ref_step``
-     - One cycle, on entry to PREBIAS and on entry to RAMP from PREBIAS
+     - One cycle, on entry to PREBIAS, on entry to RAMP from PREBIAS, and
+       when a mirrored or held reference moves ``adc_ref_code`` by more
+       than 1 mV (see `Standby and takeover`_)
    * - ``run``
      - State is RAMP, REGULATE or STOP
    * - ``hold``
@@ -242,12 +268,69 @@ Protection masks its undervoltage check while ``ramping`` is high.
 ``vout_sensed`` in the status is ``adc_ref_code - 2 * err`` of the latest
 filtered sample, clipped to [0, 1023].
 
+Standby and takeover
+~~~~~~~~~~~~~~~~~~~~
+
+While ``xs_all_ctrl.standby`` and ``xs_all_mirror.set_valid`` are both high,
+the reference in every state outside RAMP, REGULATE and STOP is the adopted
+``xs_all_mirror.seq.ref_mv`` instead of 512 mV. The standby's window ADC then
+measures the shared output against the owner's reference, and the sequencer
+keeps the result of the last sample, "inside" when ``|2 * err| <=
+pg_window_mv`` as for power-good. A ``ref_step`` pulse clears that result.
+Whenever the mirrored or held reference moves ``adc_ref_code`` by more than
+1 mV, in either direction and also back to 512 mV when ``set_valid`` falls,
+``ref_step`` pulses with it, so the loop discards the samples that were
+converted against the old reference. A move of 1 mV is a ramp step and does
+not pulse.
+
+A takeover is decided in the cycle of ``xs_all_ctrl.takeover`` when the
+sequencer is in OFF or STANDBY, the rail is enabled, no latch or hiccup pulse
+is present, and both ``resume_ok`` and ``set_valid`` are high. Otherwise the
+normal rows of the state table apply, which is a start through PREBIAS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Takeover
+     - Mirrored state
+     - Next state
+   * - Planned
+     - REGULATE
+     - REGULATE with the ramp value set to the mirrored reference
+   * - Planned
+     - Any other
+     - PREBIAS, the normal start
+   * - Unplanned
+     - Any
+     - STANDBY, waiting for the phases, with the ramp value and
+       ``adc_ref_code`` held at the mirrored reference and ``hold`` high
+
+While the unplanned takeover waits, the first cycle with
+``pm_seq_phases_ready`` high decides. The sequencer resumes in REGULATE at the
+held reference if the mirrored state was REGULATE and the last sample was
+inside the window, and otherwise it enters PREBIAS with its ``ref_step``. A
+drive loss, a request going low, or a latch or hiccup pulse ends the wait by
+the normal rows. At a resume the ramp value is the mirrored reference and the
+goal is the margined target of this controller's own configuration. The
+mirrored reference already carries the owner's margin, and in a planned
+handover both configurations are equal because their CRCs were compared, so
+the reference does not move. After an unplanned takeover with a different
+margin it slews to the own goal at the ramp rate. A resume gives no preload,
+and the compensator runs from the states loaded at the last adoption.
+Power-good rises ``pg_delay_us`` after the first sample inside the window in
+REGULATE, as after any start.
+
+``seq_xs_state`` carries the voted state and ``adc_ref_code``, which are
+loaded at the same edge, with the configured margin and the tracking flag.
+
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
 The state, the ramp value, the ramp divider, the power-good timer and its
-in-window flag, the hiccup timer and the pre-bias sample counter are each held
-in a ``tk_tmr_reg`` that reloads every cycle, so an upset in one copy is
+in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
+flags (waiting, mirrored REGULATE, last sample inside) are each held in a
+``tk_tmr_reg`` that reloads every cycle, so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
 margined target and the output registers are plain registers that are
 recomputed or reloaded from voted values.
@@ -304,6 +387,20 @@ test.
      - 400 random actions on fixed seeds (enable, drive ownership, hiccup,
        latch and clear, margin, target, output steps) under the scoreboard
        and a model of the state table
+   * - ``seq_xs_standby_ref``
+     - Standby reference from the image, steps above 1 mV, back to 512 mV
+       without an image, OFF standby
+   * - ``seq_xs_planned``
+     - Planned takeover resuming in REGULATE, from a RAMP image, without an
+       image and without a request
+   * - ``seq_xs_unplanned``
+     - Unplanned takeovers resuming or restarting by the window and the
+       mirrored state, the wait ended by a drive loss and by a hiccup
+   * - ``seq_xs_drive_loss``
+     - Drive loss in REGULATE, RAMP, STOP and PREBIAS
+   * - ``seq_xs_random_1``, ``_2``
+     - 150 random actions with takeovers of random kind after random
+       adoptions, under the scoreboard
 
 Limitations
 ~~~~~~~~~~~

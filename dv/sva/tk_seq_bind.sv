@@ -7,5 +7,9 @@ bind tk_seq tk_seq_checker u_checker (
     .seq_all_ctrl(seq_all_ctrl),
     .seq_vloop_preload(seq_vloop_preload),
     .seq_all_status(seq_all_status),
-    .pgood(pgood)
+    .pgood(pgood),
+    .own_all_drive(own_all_drive),
+    .xs_follow(xs_all_ctrl.standby && xs_all_mirror.set_valid),
+    .xs_mirror_ref(xs_all_mirror.seq.ref_mv),
+    .xs_pending(xs_q.pending)
 );

@@ -9,7 +9,11 @@ module tk_seq_checker
     input seq_ctrl_t seq_all_ctrl,
     input duty_preload_t seq_vloop_preload,
     input seq_status_t seq_all_status,
-    input logic pgood
+    input logic pgood,
+    input logic own_all_drive,
+    input logic xs_follow,
+    input ref_mv_t xs_mirror_ref,
+    input logic xs_pending
 );
 
   logic running;
@@ -36,20 +40,35 @@ module tk_seq_checker
 
   // Reference steps
   a_ref_step_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_all_ctrl.ref_step |=> !seq_all_ctrl.ref_step);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_all_ctrl.ref_step |=>
+    !seq_all_ctrl.ref_step || (!running && (adc_ref_code != $past(adc_ref_code) ||
+                                            seq_all_ctrl.state == SEQ_PREBIAS)));
 
   a_ref_step_states :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_all_ctrl.ref_step |-> seq_all_ctrl.state inside {SEQ_PREBIAS, SEQ_RAMP});
+    seq_all_ctrl.ref_step |-> seq_all_ctrl.state inside {SEQ_PREBIAS, SEQ_RAMP} ||
+    (!running && adc_ref_code != $past(adc_ref_code)));
 
   a_preload_with_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_vloop_preload.valid |-> seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP);
 
   a_idle_reference :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !running |-> adc_ref_code == REF_W'(512));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !running && !xs_pending && !$past(xs_follow) |-> adc_ref_code == REF_W'(512));
+
+  a_standby_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !running && !xs_pending && $past(xs_follow) |->
+    adc_ref_code == $past(xs_mirror_ref));
+
+  a_pending_standby :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xs_pending |-> seq_all_ctrl.state == SEQ_STANDBY && seq_all_ctrl.hold);
+
+  // A controller that does not drive cannot ramp
+  a_drive_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) !own_all_drive |=> !running);
 
   a_ramp_slope :
   assert property (@(posedge clk) disable iff (!rst_n) running && $past(
@@ -82,7 +101,7 @@ module tk_seq_checker
   a_stop_exit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       seq_all_ctrl.state
-  ) == SEQ_STOP && seq_all_ctrl.state == SEQ_OFF |-> $past(
+  ) == SEQ_STOP && seq_all_ctrl.state == SEQ_OFF && $past(own_all_drive) |-> $past(
       adc_ref_code
   ) == '0);
 

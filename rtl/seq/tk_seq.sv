@@ -26,11 +26,16 @@ module tk_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic pm_seq_phases_ready,
     input logic own_all_drive,
+    /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads its own part of the image
+    input xs_ctrl_t xs_all_ctrl,
+    input xs_mirror_t xs_all_mirror,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output ref_mv_t adc_ref_code,
     output seq_ctrl_t seq_all_ctrl,
     output duty_preload_t seq_vloop_preload,
     output seq_status_t seq_all_status,
+    output seq_xs_state_t seq_xs_state,
     output logic pgood,
     output logic seq_scrub_tmr_err
 );
@@ -56,6 +61,14 @@ module tk_seq
     logic [TIMER_W-1:0] timer;
   } pg_state_t;
 
+  // Takeover resume: waiting for the phases, mirrored state was REGULATE,
+  // last sample inside the window
+  typedef struct packed {
+    logic pending;
+    logic regulate;
+    logic last_in;
+  } xs_state_t;
+
   // Voted state
   seq_state_e state_q;
   seq_state_e state_d;
@@ -70,8 +83,10 @@ module tk_seq
   logic [TIMER_W-1:0] hiccup_timer_d;
   logic [SAMPLE_CNT_W-1:0] sample_cnt_q;
   logic [SAMPLE_CNT_W-1:0] sample_cnt_d;
+  xs_state_t xs_q;
+  xs_state_t xs_d;
 
-  logic [5:0] tmr_err;
+  logic [6:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -147,12 +162,42 @@ module tk_seq
       .err(tmr_err[5])
   );
 
+  tk_tmr_reg #(
+      .W($bits(xs_state_t)),
+      .RESET('0)
+  ) u_xs_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(xs_d),
+      .q(xs_q),
+      .err(tmr_err[6])
+  );
+
   // Enable
   logic request;
   logic enable;
 
   assign request = cfg_seq_cfg.en_pin_sel ? sync_seq_rail_en : cfg_seq_cfg.sw_en;
   assign enable  = request & own_all_drive;
+
+  // Takeover from the mirror, decided in OFF or STANDBY
+  logic waiting;
+  logic xs_image;
+  logic xs_resume_now;
+  logic xs_wait_now;
+  logic xs_decide;
+  logic xs_resume_decided;
+
+  assign waiting = (state_q == SEQ_OFF || state_q == SEQ_STANDBY) && !prot_all_ctrl.latch &&
+      !prot_all_ctrl.hiccup;
+  assign xs_image = xs_all_ctrl.takeover && xs_all_ctrl.resume_ok && xs_all_mirror.set_valid &&
+      enable && !xs_q.pending;
+  assign xs_resume_now = waiting && xs_image && xs_all_ctrl.planned &&
+      (xs_all_mirror.seq.state == SEQ_REGULATE);
+  assign xs_wait_now = waiting && xs_image && !xs_all_ctrl.planned;
+  assign xs_decide = waiting && xs_q.pending && enable && pm_seq_phases_ready;
+  assign xs_resume_decided = xs_decide && xs_q.regulate && xs_q.last_in;
 
   // Tracking input
   logic trk_valid_q;
@@ -279,7 +324,13 @@ module tk_seq
     end else begin
       case (state_q)
         SEQ_OFF, SEQ_STANDBY: begin
-          if (enable) begin
+          if (xs_resume_now) begin
+            state_d = SEQ_REGULATE;
+          end else if (xs_wait_now || (xs_q.pending && enable && !pm_seq_phases_ready)) begin
+            state_d = SEQ_STANDBY;
+          end else if (xs_decide) begin
+            state_d = xs_resume_decided ? SEQ_REGULATE : SEQ_PREBIAS;
+          end else if (enable) begin
             state_d = SEQ_PREBIAS;
           end else if (request) begin
             state_d = SEQ_STANDBY;
@@ -289,25 +340,31 @@ module tk_seq
         end
         SEQ_PREBIAS: begin
           if (!enable) begin
-            state_d = SEQ_OFF;
+            state_d = (request && !own_all_drive) ? SEQ_STANDBY : SEQ_OFF;
           end else if (prebias_done) begin
             state_d = SEQ_RAMP;
           end
         end
         SEQ_RAMP: begin
-          if (!enable) begin
+          if (!own_all_drive) begin
+            state_d = request ? SEQ_STANDBY : SEQ_OFF;
+          end else if (!request) begin
             state_d = SEQ_STOP;
           end else if (ramp_ref_q == goal_q) begin
             state_d = SEQ_REGULATE;
           end
         end
         SEQ_REGULATE: begin
-          if (!enable) begin
+          if (!own_all_drive) begin
+            state_d = request ? SEQ_STANDBY : SEQ_OFF;
+          end else if (!request) begin
             state_d = SEQ_STOP;
           end
         end
         SEQ_STOP: begin
-          if (ramp_ref_q == '0) begin
+          if (!own_all_drive) begin
+            state_d = request ? SEQ_STANDBY : SEQ_OFF;
+          end else if (ramp_ref_q == '0) begin
             state_d = SEQ_OFF;
           end
         end
@@ -351,7 +408,9 @@ module tk_seq
 
   always_comb begin
     ramp_next = ramp_ref_q;
-    if (state_q == SEQ_PREBIAS) begin
+    if (xs_resume_now || xs_wait_now) begin
+      ramp_next = xs_all_mirror.seq.ref_mv;
+    end else if (state_q == SEQ_PREBIAS) begin
       if (sample_valid && sample_cnt_q == CNT_LAST) begin
         ramp_next = prebias_vout_mv;
       end
@@ -359,7 +418,7 @@ module tk_seq
       if (ramp_step) begin
         ramp_next = (ramp_ref_q < ramp_goal) ? ramp_ref_q + REF_W'(1) : ramp_ref_q - REF_W'(1);
       end
-    end else begin
+    end else if (!xs_q.pending || (xs_decide && !xs_resume_decided)) begin
       ramp_next = '0;
     end
   end
@@ -400,10 +459,40 @@ module tk_seq
 
   assign pg_good_d = pg_d.in_window && pg_d.timer >= cfg_seq_cfg.pg_delay_us;
 
-  // Reference
+  // Reference. A standby follows the mirrored reference, so its samples
+  // already measure the rail against it when it takes over.
   ref_mv_t ref_d;
+  logic standby_ref;
+  logic xs_pending_d;
+  logic xs_ref_d;
+  logic xs_ref_q;
+  logic [REF_W:0] ref_jump;
 
-  assign ref_d = running_d ? ramp_ref_d : PREBIAS_REF_MV;
+  assign standby_ref = xs_all_ctrl.standby && xs_all_mirror.set_valid;
+  assign xs_pending_d = (state_d == SEQ_STANDBY) && (xs_wait_now || xs_q.pending) && enable;
+
+  always_comb begin
+    if (running_d || xs_pending_d) begin
+      ref_d = ramp_ref_d;
+    end else if (standby_ref) begin
+      ref_d = xs_all_mirror.seq.ref_mv;
+    end else begin
+      ref_d = PREBIAS_REF_MV;
+    end
+  end
+
+  assign xs_ref_d = xs_pending_d || (!running_d && standby_ref) || xs_resume_now ||
+      xs_resume_decided;
+  assign ref_jump = (ref_d > adc_ref_code) ? {1'b0, ref_d} - {1'b0, adc_ref_code} :
+      {1'b0, adc_ref_code} - {1'b0, ref_d};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xs_ref_q <= 1'b0;
+    end else begin
+      xs_ref_q <= xs_ref_d;
+    end
+  end
 
   // Pre-bias duty
   logic [REF_W+16-1:0] prebias_duty_prod;
@@ -417,7 +506,26 @@ module tk_seq
   logic preload_d;
 
   assign preload_d  = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
-  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS);
+  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS) ||
+      ((xs_ref_d || xs_ref_q) && (ref_jump > (REF_W + 1)'(1)));
+
+  // Resume flags. The last sample counts only when it was taken against the
+  // reference now in use, so a reference step clears it.
+  always_comb begin
+    xs_d.pending = xs_pending_d;
+    if (xs_resume_now || xs_wait_now) begin
+      xs_d.regulate = xs_all_mirror.seq.state == SEQ_REGULATE;
+    end else begin
+      xs_d.regulate = xs_q.regulate && xs_pending_d;
+    end
+    if (ref_step_d) begin
+      xs_d.last_in = 1'b0;
+    end else if (sample_valid) begin
+      xs_d.last_in = inside_window;
+    end else begin
+      xs_d.last_in = xs_q.last_in;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,6 +580,12 @@ module tk_seq
       end
     end
   end
+
+  // Mirror source, as the outputs show it
+  assign seq_xs_state.state = state_q;
+  assign seq_xs_state.ref_mv = adc_ref_code;
+  assign seq_xs_state.margin = cfg_seq_cfg.margin;
+  assign seq_xs_state.trk_en = tracking;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -218,6 +218,7 @@ module tk_dpc_top
   // Cross-strap mirror sources and controls
   /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
   vloop_xs_state_t vloop_xs_state;
+  seq_xs_state_t seq_xs_state;
   /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
@@ -430,10 +431,13 @@ module tk_dpc_top
     .prot_all_ctrl(prot_all_ctrl),
     .pm_seq_phases_ready(pm_seq_phases_ready),
     .own_all_drive(own_all_drive),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .adc_ref_code(adc_ref_code),
     .seq_all_ctrl(seq_all_ctrl),
     .seq_vloop_preload(seq_vloop_preload),
     .seq_all_status(seq_all_status),
+    .seq_xs_state(seq_xs_state),
     .pgood(pgood),
     .seq_scrub_tmr_err(all_scrub_tmr_err[TMR_SEQ])
   );

@@ -8,16 +8,23 @@ class tk_seq_plant;
   real vout_mv;
   real tau_cycles;
   real leak_mv;
+  bit twin_on;
+  real twin_mv;
 
   function new();
     vout_mv = 0.0;
     tau_cycles = 400.0;
     leak_mv = 0.0004;
+    twin_on = 1'b0;
+    twin_mv = 0.0;
   endfunction
 
+  // A twin that owns the drive holds the output at its own reference
   function void step(logic run, logic diode_emul, int ref_mv);
     real dv;
-    if (run) begin
+    if (!run && twin_on) begin
+      dv = (twin_mv - vout_mv) / tau_cycles;
+    end else if (run) begin
       dv = (real'(ref_mv) - vout_mv) / tau_cycles;
       if (diode_emul && dv < 0.0) dv = -leak_mv;
     end else begin
@@ -66,6 +73,23 @@ module tb_tk_seq;
   logic pgood;
   logic tmr_err;
 
+  // Cross-strap controls: standby follows the drive, the rest from the tests
+  logic xs_adopt;
+  logic xs_takeover;
+  logic xs_planned;
+  logic xs_resume_ok;
+  xs_ctrl_t xs_ctrl;
+  xs_mirror_t xs_mirror;
+  seq_xs_state_t xs_state;
+
+  assign xs_ctrl = '{
+          standby: !own,
+          adopt: xs_adopt,
+          takeover: xs_takeover,
+          planned: xs_planned,
+          resume_ok: xs_resume_ok
+      };
+
   tk_seq dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -79,10 +103,13 @@ module tb_tk_seq;
       .prot_all_ctrl(prot),
       .pm_seq_phases_ready(phases_ready),
       .own_all_drive(own),
+      .xs_all_ctrl(xs_ctrl),
+      .xs_all_mirror(xs_mirror),
       .adc_ref_code(adc_ref_code),
       .seq_all_ctrl(ctrl),
       .seq_vloop_preload(preload),
       .seq_all_status(status),
+      .seq_xs_state(xs_state),
       .pgood(pgood),
       .seq_scrub_tmr_err(tmr_err)
   );
@@ -125,6 +152,8 @@ module tb_tk_seq;
   int ready_count;
   int err_override;
   bit err_override_en;
+  bit ready_forced;
+  bit ready_force_value;
   int err_script[$];
 
   always @(negedge clk or negedge rst_n) begin
@@ -167,7 +196,10 @@ module tb_tk_seq;
 
       tick <= (cycle % CLK_PER_US) == 0;
 
-      if (ctrl.state inside {SEQ_OFF, SEQ_LATCHED, SEQ_STANDBY}) begin
+      if (ready_forced) begin
+        phases_ready <= ready_force_value;
+      end else if (ctrl.state inside {SEQ_OFF, SEQ_LATCHED} ||
+                   (ctrl.state == SEQ_STANDBY && !own)) begin
         ready_count = 0;
         phases_ready <= 1'b0;
       end else if (ready_count >= ready_delay_cycles) begin
@@ -192,6 +224,8 @@ module tb_tk_seq;
   logic s_rail_en;
   logic s_own;
   logic s_phases_ready;
+  xs_ctrl_t s_xs_ctrl;
+  xs_mirror_t s_xs_mirror;
 
   always @(posedge clk) begin
     s_prot <= prot;
@@ -199,6 +233,8 @@ module tb_tk_seq;
     s_rail_en <= rail_en;
     s_own <= own;
     s_phases_ready <= phases_ready;
+    s_xs_ctrl <= xs_ctrl;
+    s_xs_mirror <= xs_mirror;
     s1_cfg <= s_cfg;
     s_cfg <= cfg;
     s_err <= err_s2;
@@ -231,6 +267,17 @@ module tb_tk_seq;
   int prev_ref;
   int hiccup_ticks;
   bit check_ramp_model;
+  bit m_pending;
+  bit pending_next;
+  bit m_regulate;
+  bit m_last_in;
+  int m_held_ref;
+  bit resumed;
+  int resume_ref;
+  bit follow_prev;
+  int mirror_steps;
+  int takeover_resumes;
+  int takeover_restarts;
   int state_trace[$];
   int ref_trace[$];
   bit trace_on;
@@ -246,32 +293,19 @@ module tb_tk_seq;
                             });
       end
 
-      // Reference steps only at pre-bias entry and ramp start
-      if (ctrl.ref_step) begin
-        ref_steps++;
-        if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
-          prebias_entries++;
-        end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
-          ramp_entries++;
-        end else begin
-          fail($sformatf("ref_step in state %s after %s", ctrl.state.name(), prev_state.name()));
-        end
-      end else if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
-        fail("PREBIAS entered without ref_step");
-      end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
-        fail("RAMP entered without ref_step");
-      end
-
-      // State transitions that the inputs decide
+      // State transitions that the inputs decide, with the takeover rules
       begin
         bit requested;
         bit enabled;
         bit checked;
+        bit image;
         seq_state_e expected;
         requested = s_cfg.en_pin_sel ? s_rail_en : s_cfg.sw_en;
         enabled   = requested && s_own;
         checked   = 1'b1;
         expected  = prev_state;
+        pending_next = 1'b0;
+        resumed = 1'b0;
         if (s_prot.latch) begin
           expected = SEQ_LATCHED;
         end else if (s_prot.hiccup && prev_state != SEQ_LATCHED) begin
@@ -279,18 +313,51 @@ module tb_tk_seq;
         end else begin
           case (prev_state)
             SEQ_OFF, SEQ_STANDBY: begin
-              expected = enabled ? SEQ_PREBIAS : (requested ? SEQ_STANDBY : SEQ_OFF);
+              image = s_xs_ctrl.takeover && s_xs_ctrl.resume_ok && s_xs_mirror.set_valid &&
+                  enabled && !m_pending;
+              if (image && s_xs_ctrl.planned && s_xs_mirror.seq.state == SEQ_REGULATE) begin
+                expected = SEQ_REGULATE;
+                resumed = 1'b1;
+                resume_ref = int'(s_xs_mirror.seq.ref_mv);
+              end else if (image && !s_xs_ctrl.planned) begin
+                expected = SEQ_STANDBY;
+                pending_next = 1'b1;
+                m_regulate = s_xs_mirror.seq.state == SEQ_REGULATE;
+                m_held_ref = int'(s_xs_mirror.seq.ref_mv);
+              end else if (m_pending && enabled && !s_phases_ready) begin
+                expected = SEQ_STANDBY;
+                pending_next = 1'b1;
+              end else if (m_pending && enabled) begin
+                if (m_regulate && m_last_in) begin
+                  expected = SEQ_REGULATE;
+                  resumed = 1'b1;
+                  resume_ref = m_held_ref;
+                  takeover_resumes++;
+                end else begin
+                  expected = SEQ_PREBIAS;
+                  takeover_restarts++;
+                end
+              end else begin
+                expected = enabled ? SEQ_PREBIAS : (requested ? SEQ_STANDBY : SEQ_OFF);
+              end
             end
             SEQ_PREBIAS: begin
-              if (!enabled) expected = SEQ_OFF;
+              if (!enabled) expected = (requested && !s_own) ? SEQ_STANDBY : SEQ_OFF;
               else if (exp_vout_valid && s_phases_ready) expected = SEQ_RAMP;
             end
             SEQ_RAMP: begin
-              if (!enabled) expected = SEQ_STOP;
+              if (!s_own) expected = requested ? SEQ_STANDBY : SEQ_OFF;
+              else if (!requested) expected = SEQ_STOP;
               else checked = 1'b0;
             end
-            SEQ_REGULATE: expected = enabled ? SEQ_REGULATE : SEQ_OFF;
-            SEQ_STOP: expected = (prev_ref == 0) ? SEQ_OFF : SEQ_STOP;
+            SEQ_REGULATE: begin
+              if (!s_own) expected = requested ? SEQ_STANDBY : SEQ_OFF;
+              else expected = requested ? SEQ_REGULATE : SEQ_STOP;
+            end
+            SEQ_STOP: begin
+              if (!s_own) expected = requested ? SEQ_STANDBY : SEQ_OFF;
+              else expected = (prev_ref == 0) ? SEQ_OFF : SEQ_STOP;
+            end
             SEQ_HICCUP: begin
               if (hiccup_ticks > int'(s_cfg.hiccup_delay_us)) begin
                 expected = enabled ? SEQ_PREBIAS : SEQ_OFF;
@@ -299,7 +366,6 @@ module tb_tk_seq;
             SEQ_LATCHED: expected = s_cmd.clear_latch ? SEQ_OFF : SEQ_LATCHED;
             default: checked = 1'b0;
           endcase
-          if (prev_state == SEQ_REGULATE && !enabled) expected = SEQ_STOP;
         end
         if (cycle > 1 && checked && ctrl.state != expected) begin
           fail($sformatf(
@@ -312,10 +378,55 @@ module tb_tk_seq;
         if (ctrl.state != SEQ_HICCUP || prev_state != SEQ_HICCUP || s_prot.hiccup) begin
           hiccup_ticks = 0;
         end else if (s_tick) hiccup_ticks++;
+        m_pending = pending_next;
       end
 
-      if (cycle > 1 && !is_running(ctrl.state) && adc_ref_code != 10'd512) begin
-        fail($sformatf("reference %0d in %s, expected 512", adc_ref_code, ctrl.state.name()));
+      // Reference outside RAMP, REGULATE and STOP: held while a takeover
+      // waits, the mirrored one in standby with a valid image, else 512
+      begin
+        bit follow_now;
+        int idle_ref;
+        int jump;
+        bit step_expected;
+        follow_now = m_pending || resumed ||
+            (!is_running(ctrl.state) && s_xs_ctrl.standby && s_xs_mirror.set_valid);
+        if (m_pending) idle_ref = m_held_ref;
+        else if (s_xs_ctrl.standby && s_xs_mirror.set_valid) idle_ref = int'(s_xs_mirror.seq.ref_mv);
+        else idle_ref = 512;
+        if (cycle > 1 && !is_running(ctrl.state) && int'(adc_ref_code) != idle_ref) begin
+          fail($sformatf(
+               "reference %0d in %s, expected %0d", adc_ref_code, ctrl.state.name(), idle_ref));
+        end
+        if (m_pending && (ctrl.state != SEQ_STANDBY || !ctrl.hold)) begin
+          fail("takeover wait outside STANDBY or without the hold");
+        end
+
+        // Reference steps at pre-bias entry, ramp start and mirror jumps above 1 mV
+        jump = int'(adc_ref_code) - prev_ref;
+        if (jump < 0) jump = -jump;
+        step_expected = (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) ||
+            (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) ||
+            (cycle > 1 && (follow_now || follow_prev) && jump > 1);
+        if (ctrl.ref_step) begin
+          ref_steps++;
+          if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) prebias_entries++;
+          else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) ramp_entries++;
+          else mirror_steps++;
+        end
+        if (ctrl.ref_step != step_expected) begin
+          fail($sformatf(
+               "ref_step %0b in %s after %s, reference %0d from %0d", ctrl.ref_step,
+               ctrl.state.name(), prev_state.name(), adc_ref_code, prev_ref));
+        end
+        follow_prev = follow_now;
+
+        // Last sample against the reference in use
+        if (ctrl.ref_step) begin
+          m_last_in = 1'b0;
+        end else if (s_err.valid) begin
+          m_last_in = 2 * int'(s_err.err) <= int'(s_cfg.pg_window_mv) &&
+              2 * int'(s_err.err) >= -int'(s_cfg.pg_window_mv);
+        end
       end
       if (pgood && ctrl.state != SEQ_REGULATE) fail("pgood outside REGULATE");
       if (ctrl.run != is_running(ctrl.state)) fail("run does not follow the state");
@@ -325,6 +436,7 @@ module tb_tk_seq;
       // Pre-bias average over the 16 samples after the seed
       if (prev_state != SEQ_PREBIAS || ctrl.state != SEQ_PREBIAS) begin
         avg_active = 1'b0;
+        if (ctrl.state != SEQ_RAMP || prev_state != SEQ_PREBIAS) exp_vout_valid = 1'b0;
       end else if (s_err.valid) begin
         if (s_err.seed && !avg_active) begin
           avg_active = 1'b1;
@@ -361,6 +473,13 @@ module tb_tk_seq;
         exp_vout_valid = 1'b0;
       end else if (preload.valid) begin
         fail("preload outside the ramp start");
+      end else if (resumed) begin
+        model_ref = resume_ref;
+        if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
+          model_ref = int'(s1_trk_code);
+        end
+        model_div = 0;
+        model_on = 1'b1;
       end
       if (status.ref_mv != adc_ref_code) fail("status reference differs");
       if (!is_running(ctrl.state)) model_on = 1'b0;
@@ -409,7 +528,7 @@ module tb_tk_seq;
           model_ref = int'(s_trk_code);
         end
       end
-      if (prev_state == SEQ_STOP && ctrl.state == SEQ_OFF && prev_ref != 0) begin
+      if (prev_state == SEQ_STOP && ctrl.state == SEQ_OFF && prev_ref != 0 && s_own) begin
         fail($sformatf("STOP left at %0d mV", prev_ref));
       end
       prev_ref = int'(adc_ref_code);
@@ -475,6 +594,20 @@ module tb_tk_seq;
     expect_regulate = 1'b0;
     model_on = 1'b0;
     prev_state = SEQ_OFF;
+    prev_ref = 0;
+    xs_adopt = 1'b0;
+    xs_takeover = 1'b0;
+    xs_planned = 1'b0;
+    xs_resume_ok = 1'b0;
+    xs_mirror = '0;
+    m_pending = 1'b0;
+    m_regulate = 1'b0;
+    m_last_in = 1'b0;
+    follow_prev = 1'b0;
+    resumed = 1'b0;
+    ready_forced = 1'b0;
+    ready_force_value = 1'b0;
+    plant.twin_on = 1'b0;
     pg_in = 1'b0;
     pg_timer = 0;
     prev_pgood = 1'b0;
@@ -743,10 +876,7 @@ module tb_tk_seq;
     wait_state(SEQ_REGULATE, 200_000);
     own = 1'b0;
     wait_cycles(2);
-    if (ctrl.state != SEQ_STOP) fail("lost drive did not enter STOP");
-    wait_state(SEQ_OFF, 100_000);
-    wait_cycles(2);
-    if (ctrl.state != SEQ_STANDBY) fail("STANDBY not entered after the stop");
+    if (ctrl.state != SEQ_STANDBY) fail("lost drive did not enter STANDBY at once");
     rail_en = 1'b0;
     wait_cycles(2);
     if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF");
@@ -852,6 +982,11 @@ module tb_tk_seq;
     #1;
     if (inject) release dut.u_hiccup_reg.copy1_q;
     @(negedge clk);
+    if (inject) force dut.u_xs_reg.copy2_q = 3'b111;
+    #1;
+    if (inject) release dut.u_xs_reg.copy2_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the takeover flags");
     wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
     wait_cycles(200);
     trace_on = 1'b0;
@@ -884,6 +1019,258 @@ module tb_tk_seq;
     end
   endtask
 
+  // Cross-strap: a standby follows the mirrored reference
+  task automatic set_image(seq_state_e state, int ref_mv);
+    xs_mirror.set_valid = 1'b1;
+    xs_mirror.seq.state = state;
+    xs_mirror.seq.ref_mv = ref_mv_t'(ref_mv);
+    xs_adopt = 1'b1;
+    @(negedge clk);
+    xs_adopt = 1'b0;
+  endtask
+
+  task automatic takeover(bit planned, bit resume_ok);
+    own = 1'b1;
+    xs_takeover = 1'b1;
+    xs_planned = planned;
+    xs_resume_ok = resume_ok;
+    @(negedge clk);
+    xs_takeover = 1'b0;
+    xs_planned = 1'b0;
+    xs_resume_ok = 1'b0;
+  endtask
+
+  // Standby with the twin regulating at ref_mv, image adopted, samples settled
+  task automatic enter_standby(seq_state_e state, int ref_mv, real vout);
+    own = 1'b0;
+    plant.twin_on = 1'b1;
+    plant.twin_mv = vout;
+    plant.vout_mv = vout;
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_STANDBY, 10);
+    set_image(state, ref_mv);
+    wait_cycles(10 * ADC_SAMPLE_CYCLES);
+  endtask
+
+  task automatic leave_to_off();
+    cfg.sw_en = 1'b0;
+    plant.twin_on = 1'b0;
+    ready_forced = 1'b0;
+    xs_mirror = '0;
+    wait_state(SEQ_OFF, 200_000);
+    wait_cycles(4);
+  endtask
+
+  task automatic test_xs_standby_ref();
+    int steps;
+    own = 1'b0;
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_STANDBY, 10);
+    wait_cycles(5);
+    if (adc_ref_code != 10'd512) fail("standby without an image is not at 512 mV");
+    steps = mirror_steps;
+    set_image(SEQ_REGULATE, 780);
+    wait_cycles(3);
+    if (adc_ref_code != 10'd780) fail($sformatf("standby reference %0d, expected 780", adc_ref_code));
+    set_image(SEQ_REGULATE, 781);
+    wait_cycles(3);
+    set_image(SEQ_REGULATE, 840);
+    wait_cycles(3);
+    if (adc_ref_code != 10'd840) fail("standby reference did not follow the image");
+    xs_mirror.set_valid = 1'b0;
+    wait_cycles(3);
+    if (adc_ref_code != 10'd512) fail("standby reference not back at 512 mV without an image");
+    if (mirror_steps - steps != 3) begin
+      fail($sformatf("%0d reference steps in standby, expected 3", mirror_steps - steps));
+    end
+    if (xs_state.state != SEQ_STANDBY || xs_state.ref_mv != adc_ref_code) begin
+      fail("exported state differs from the outputs");
+    end
+
+    // Not requested: OFF, still following
+    set_image(SEQ_REGULATE, 800);
+    cfg.sw_en = 1'b0;
+    wait_cycles(3);
+    if (ctrl.state != SEQ_OFF || adc_ref_code != 10'd800) fail("OFF standby does not follow");
+  endtask
+
+  task automatic test_xs_planned();
+    int steps;
+
+    // Resume in REGULATE at the mirrored reference, no pre-bias, no preload
+    enter_standby(SEQ_REGULATE, 812, 812.0);
+    steps = ref_steps;
+    takeover(1'b1, 1'b1);
+    if (ctrl.state != SEQ_REGULATE || adc_ref_code != 10'd812) begin
+      fail($sformatf("planned takeover in %s at %0d mV", ctrl.state.name(), adc_ref_code));
+    end
+    plant.twin_on = 1'b0;
+    wait_cycles(40 * CLK_PER_US);
+    if (!pgood) fail("pgood low after a planned takeover");
+    if (ref_steps != steps) fail("reference step at a planned takeover");
+    if (adc_ref_code != 10'd800) fail("reference did not slew to the target");
+    own = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STANDBY) fail("drive loss after a takeover did not enter STANDBY");
+    leave_to_off();
+
+    // Mirrored state not REGULATE: normal start
+    enter_standby(SEQ_RAMP, 500, 500.0);
+    takeover(1'b1, 1'b1);
+    if (ctrl.state != SEQ_PREBIAS) fail("planned takeover from RAMP did not start in PREBIAS");
+    plant.twin_on = 1'b0;
+    wait_state(SEQ_REGULATE, 200_000);
+    leave_to_off();
+
+    // No valid image: normal start
+    enter_standby(SEQ_REGULATE, 800, 800.0);
+    takeover(1'b1, 1'b0);
+    if (ctrl.state != SEQ_PREBIAS) fail("takeover without an image did not start in PREBIAS");
+    plant.twin_on = 1'b0;
+    wait_state(SEQ_REGULATE, 200_000);
+    leave_to_off();
+
+    // Not requested: stays OFF
+    enter_standby(SEQ_REGULATE, 800, 800.0);
+    cfg.sw_en = 1'b0;
+    wait_cycles(3);
+    takeover(1'b1, 1'b1);
+    wait_cycles(3);
+    if (ctrl.state != SEQ_OFF) fail("takeover without a request left OFF");
+    leave_to_off();
+  endtask
+
+  // Unplanned: wait for the phases, then resume or start through PREBIAS
+  task automatic unplanned_case(seq_state_e state, int ref_mv, real vout, int ready_after,
+                                seq_state_e want);
+    enter_standby(state, ref_mv, vout);
+    ready_forced = 1'b1;
+    ready_force_value = 1'b0;
+    takeover(1'b0, 1'b1);
+    plant.twin_on = 1'b0;
+    plant.leak_mv = 0.0;
+    wait_cycles(ready_after);
+    if (ctrl.state != SEQ_STANDBY || !ctrl.hold || adc_ref_code != ref_mv_t'(ref_mv)) begin
+      fail($sformatf("takeover wait in %s at %0d mV", ctrl.state.name(), adc_ref_code));
+    end
+    ready_force_value = 1'b1;
+    wait_cycles(3);
+    if (ctrl.state != want) begin
+      fail($sformatf("unplanned takeover of a %s image at %0.0f mV went to %s, expected %s",
+                     state.name(), vout, ctrl.state.name(), want.name()));
+    end
+    plant.leak_mv = 0.0004;
+    wait_state(SEQ_REGULATE, 200_000);
+    wait_cycles(40 * CLK_PER_US);
+    if (!pgood) fail("pgood low after an unplanned takeover");
+    leave_to_off();
+  endtask
+
+  task automatic test_xs_unplanned();
+    unplanned_case(SEQ_REGULATE, 800, 800.0, 500, SEQ_REGULATE);
+    unplanned_case(SEQ_REGULATE, 800, 806.0, 3000, SEQ_REGULATE);
+    unplanned_case(SEQ_REGULATE, 800, 760.0, 500, SEQ_PREBIAS);
+    unplanned_case(SEQ_REGULATE, 800, 830.0, 500, SEQ_PREBIAS);
+    unplanned_case(SEQ_RAMP, 640, 640.0, 500, SEQ_PREBIAS);
+    unplanned_case(SEQ_REGULATE, 760, 760.0, 10, SEQ_REGULATE);
+
+    // Drive lost again while waiting
+    enter_standby(SEQ_REGULATE, 800, 800.0);
+    ready_forced = 1'b1;
+    ready_force_value = 1'b0;
+    takeover(1'b0, 1'b1);
+    wait_cycles(200);
+    own = 1'b0;
+    wait_cycles(3);
+    ready_force_value = 1'b1;
+    wait_cycles(50);
+    if (ctrl.state != SEQ_STANDBY) fail("takeover wait survived a drive loss");
+    leave_to_off();
+
+    // A hiccup while waiting ends the wait
+    enter_standby(SEQ_REGULATE, 800, 800.0);
+    ready_forced = 1'b1;
+    ready_force_value = 1'b0;
+    takeover(1'b0, 1'b1);
+    wait_cycles(100);
+    pulse_prot(1'b0);
+    if (ctrl.state != SEQ_HICCUP) fail("hiccup during the takeover wait");
+    ready_force_value = 1'b1;
+    plant.twin_on = 1'b0;
+    wait_state(SEQ_REGULATE, 300_000);
+    leave_to_off();
+    $display("takeovers: %0d resumed, %0d restarted", takeover_resumes, takeover_restarts);
+    if (takeover_resumes != 3 || takeover_restarts != 3) fail("takeover decisions miscounted");
+  endtask
+
+  // Drive loss from every running state
+  task automatic test_xs_drive_loss();
+    start_rail(0.0);
+    own = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STANDBY || ctrl.run) fail("REGULATE drive loss");
+    own = 1'b1;
+    wait_state(SEQ_RAMP, 5000);
+    wait_cycles(500);
+    own = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STANDBY) fail("RAMP drive loss");
+    own = 1'b1;
+    wait_state(SEQ_REGULATE, 200_000);
+    cfg.sw_en = 1'b0;
+    wait_cycles(1000);
+    if (ctrl.state != SEQ_STOP) fail("STOP not entered on a soft stop");
+    own = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_OFF) fail("STOP drive loss without a request");
+    own = 1'b1;
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_cycles(20);
+    own = 1'b0;
+    wait_cycles(2);
+    if (ctrl.state != SEQ_STANDBY) fail("PREBIAS drive loss");
+  endtask
+
+  // Random takeovers among the other random actions
+  task automatic test_xs_random();
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg.ramp_div = 16'($urandom_range(40, 2));
+    cfg.pg_delay_us = 16'($urandom_range(30, 0));
+    ready_delay_cycles = $urandom_range(1500, 0);
+    repeat (150) begin
+      wait_cycles($urandom_range(20000, 10));
+      case ($urandom_range(7, 0))
+        0: cfg.sw_en = !cfg.sw_en;
+        1: pulse_prot(1'b0);
+        2: cfg.margin = margin_e'($urandom_range(2, 0));
+        3: plant.vout_mv = plant.vout_mv + real'($urandom_range(60, 0)) - 30.0;
+        default: begin
+          seq_state_e state;
+          state = ($urandom_range(3, 0) == 0) ? SEQ_RAMP : SEQ_REGULATE;
+          own = 1'b0;
+          plant.twin_on = 1'b1;
+          plant.twin_mv = real'($urandom_range(830, 770));
+          repeat ($urandom_range(4, 1)) begin
+            wait_cycles($urandom_range(3000, 1));
+            set_image(state, $urandom_range(830, 770));
+            if ($urandom_range(5, 0) == 0) xs_mirror.set_valid = 1'b0;
+          end
+          wait_cycles($urandom_range(2000, 1));
+          takeover($urandom_range(1, 0), xs_mirror.set_valid && $urandom_range(4, 0) != 0);
+          plant.twin_on = 1'b0;
+        end
+      endcase
+    end
+    own = 1'b1;
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_REGULATE, 400_000);
+    $display("xs random: %0d resumed, %0d restarted, %0d mirror reference steps", takeover_resumes,
+             takeover_restarts, mirror_steps);
+  endtask
+
   initial begin
     plant = new();
     errors = 0;
@@ -904,6 +1291,11 @@ module tb_tk_seq;
       "hiccup_latch": test_hiccup_latch();
       "upset": test_upset();
       "random": test_random();
+      "xs_standby_ref": test_xs_standby_ref();
+      "xs_planned": test_xs_planned();
+      "xs_unplanned": test_xs_unplanned();
+      "xs_drive_loss": test_xs_drive_loss();
+      "xs_random": test_xs_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
