@@ -26,7 +26,9 @@ registered from the outputs, so their value in cycle ``c`` is computed from
 ``pm_all_role``, ``pm_dpwm_n_active``, ``sync_all_ready``, the loop mode and
 ``trans_all_ctrl.hold`` as they were in cycle ``c - 1``. For example,
 ``pm_seq_phases_ready`` rises exactly one cycle after the last WAKING
-channel of a start becomes ACTIVE. We keep this extra cycle so the
+channel of a start becomes ACTIVE. It is also low in the cycle after a
+takeover, because the summary of that cycle still shows the roles from before
+the load. We keep this extra cycle so the
 sequencer and protection are not fed from the role next-state logic, and the
 sequencer only waits on it.
 
@@ -124,6 +126,13 @@ Ports
    * - ``trans_all_ctrl``
      - in
      - Uses ``event_pulse`` (ends pulse skipping) and ``hold`` (status only)
+   * - ``xs_all_ctrl``
+     - in
+     - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see `Standby
+       and takeover`_)
+   * - ``xs_all_mirror``
+     - in
+     - Uses the mirrored roles
    * - ``pm_all_role[k]``
      - out
      - Role, ``role_e``
@@ -157,6 +166,11 @@ Ports
      - out
      - ``mode``, ``n_active``, ``spares_left`` (SPARE channels, saturating
        at 3)
+   * - ``pm_xs_state``
+     - out
+     - The voted roles and ``N``, and per channel a phase fault reported and
+       not yet cleared, which is the role RETIRED. Channels at and above
+       ``NUM_CH`` read OFF and no fault
    * - ``pm_scrub_tmr_err``
      - out
      - A voted register of the unit saw a disagreement in the last cycle
@@ -188,6 +202,45 @@ When the sequencer returns to OFF, every channel that is not RETIRED becomes
 OFF, so its bias drops, and the timers, dwell counters, demand and join ramp
 clear. Other sequencer states (HICCUP, LATCHED, STANDBY) leave the roles
 alone.
+
+Standby and takeover
+~~~~~~~~~~~~~~~~~~~~
+
+A controller that does not own the drive runs its roles by the same rules,
+but while ``xs_all_ctrl.standby`` is high it ignores ready faults. Neither a
+lost ready nor a ready timeout retires a channel or raises an event, because
+the stages are biased by the owner and this controller has no say in them.
+Phase faults from balance and protection still retire.
+
+In the cycle of ``xs_all_ctrl.takeover``, if the sequencer is not in OFF,
+every channel takes its role from the table below at the next edge, the ready
+timers, dwell counters, skip count and demand clear, the mode becomes LINEAR
+and ``join_duty`` is set to the pre-bias duty as for a new joiner. ``N`` is
+counted from the loaded roles. Ready faults are ignored in that cycle too, so
+the roles from before the load cause no retirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Takeover
+     - Role of channel k
+   * - Planned, ``resume_ok``
+     - The mirrored role
+   * - Unplanned, ``resume_ok``
+     - WAKING if the mirrored role is ACTIVE, JOINING or SHED, otherwise the
+       mirrored role (SPARE, WAKING, RETIRED, OFF)
+   * - Without ``resume_ok``
+     - The start rule of `Start and stop`_: RETIRED kept, then WAKING, SPARE
+       and OFF from the configuration
+
+After an unplanned takeover the stages have lost their bias, so the woken
+channels go through the normal start, ACTIVE on ready at a period decision
+while the rail does not run, or RETIRED on the ready timeout.
+``pm_seq_phases_ready`` tells the sequencer when they are done. For example,
+with the mirrored roles ACTIVE, JOINING, SHED, RETIRED, ACTIVE, SPARE,
+ACTIVE and OFF, an unplanned takeover loads WAKING, WAKING, WAKING, RETIRED,
+WAKING, SPARE, WAKING and OFF.
 
 Phase faults
 ~~~~~~~~~~~~

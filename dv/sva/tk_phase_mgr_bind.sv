@@ -12,5 +12,6 @@ bind tk_phase_mgr tk_phase_mgr_checker #(
     .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .pm_vloop_hold(pm_vloop_hold),
     .pm_prot_event(pm_prot_event),
-    .pm_cfg_status(pm_cfg_status)
+    .pm_cfg_status(pm_cfg_status),
+    .xs_takeover(xs_all_ctrl.takeover)
 );

@@ -14,7 +14,8 @@ module tk_phase_mgr_checker
     input pm_dpwm_t pm_dpwm_ctrl,
     input logic pm_vloop_hold,
     input fault_event_t pm_prot_event,
-    input pm_status_t pm_cfg_status
+    input pm_status_t pm_cfg_status,
+    input logic xs_takeover
 );
 
   logic [NUM_CH-1:0] counted;
@@ -66,7 +67,9 @@ module tk_phase_mgr_checker
     a_retired_stays :
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
         pm_all_role[ch]
-    ) == ROLE_RETIRED) |-> (pm_all_role[ch] inside {ROLE_RETIRED, ROLE_SPARE, ROLE_OFF}));
+    ) == ROLE_RETIRED) && !$past(
+        xs_takeover
+    ) |-> (pm_all_role[ch] inside {ROLE_RETIRED, ROLE_SPARE, ROLE_OFF}));
   end
 
   // Pulse skipping

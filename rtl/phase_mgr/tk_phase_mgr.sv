@@ -38,6 +38,10 @@ module tk_phase_mgr
     /* verilator lint_off UNUSEDSIGNAL */  // allon and blank act in the DPWM, not here
     input trans_ctrl_t trans_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the phase manager reads its own part of the image
+    input xs_ctrl_t xs_all_ctrl,
+    input xs_mirror_t xs_all_mirror,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output role_e [NUM_CH-1:0] pm_all_role,
     output logic [NUM_CH-1:0] pm_all_bias_en,
@@ -49,6 +53,7 @@ module tk_phase_mgr
     output logic pm_prot_last_phase,
     output logic pm_seq_phases_ready,
     output pm_status_t pm_cfg_status,
+    output pm_xs_state_t pm_xs_state,
     output logic pm_scrub_tmr_err
 );
 
@@ -399,6 +404,44 @@ module tk_phase_mgr
     end
   end
 
+  // Takeover roles. A planned takeover keeps the mirrored roles. After an
+  // unplanned one the stages have lost their bias, so every powered phase
+  // wakes again. Without a valid image the start is the configured one.
+  logic xs_load;
+  logic ready_ignored;
+  role_e [NUM_CH-1:0] xs_role;
+  num_t xs_count;
+  logic xs_joining;
+
+  assign xs_load = xs_all_ctrl.takeover && rail_on;
+  assign ready_ignored = xs_all_ctrl.standby || xs_all_ctrl.takeover;
+
+  always_comb begin
+    xs_count = '0;
+    xs_joining = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!xs_all_ctrl.resume_ok) begin
+        if (role_q[ch] == ROLE_RETIRED) begin
+          xs_role[ch] = ROLE_RETIRED;
+        end else if (num_t'(ch) < active_count) begin
+          xs_role[ch] = ROLE_WAKING;
+        end else if (num_t'(ch) < spare_end) begin
+          xs_role[ch] = ROLE_SPARE;
+        end else begin
+          xs_role[ch] = ROLE_OFF;
+        end
+      end else if (!xs_all_ctrl.planned && ((xs_all_mirror.pm.role[ch] == ROLE_ACTIVE) ||
+                                            (xs_all_mirror.pm.role[ch] == ROLE_JOINING) ||
+                                            (xs_all_mirror.pm.role[ch] == ROLE_SHED))) begin
+        xs_role[ch] = ROLE_WAKING;
+      end else begin
+        xs_role[ch] = xs_all_mirror.pm.role[ch];
+      end
+      xs_count = xs_count + num_t'((xs_role[ch] == ROLE_ACTIVE) || (xs_role[ch] == ROLE_JOINING));
+      xs_joining = xs_joining || (xs_role[ch] == ROLE_JOINING);
+    end
+  end
+
   // Phase faults
   logic [NUM_CH-1:0] fault;
   logic [NUM_CH-1:0] ready_event;
@@ -411,7 +454,7 @@ module tk_phase_mgr
     for (int ch = 0; ch < NUM_CH; ch++) begin
       ready_timeout[ch] = (role_q[ch] == ROLE_WAKING) && !sync_all_ready[ch] &&
           (timer_q[ch] >= ready_timeout_q);
-      ready_event[ch] = (mode_q != LOOP_OFF) && rail_on &&
+      ready_event[ch] = (mode_q != LOOP_OFF) && rail_on && !ready_ignored &&
           (ready_timeout[ch] || ((role_q[ch] == ROLE_JOINING) || (role_q[ch] == ROLE_ACTIVE) ||
                                  (role_q[ch] == ROLE_SHED)) && !sync_all_ready[ch]);
       fault[ch] = ready_event[ch] || ((mode_q != LOOP_OFF) && rail_on &&
@@ -589,7 +632,18 @@ module tk_phase_mgr
     skip_exit = 1'b0;
     skip_preload = 1'b0;
 
-    if (rail_stop) begin
+    if (xs_load) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        role_next[ch]  = xs_role[ch];
+        timer_next[ch] = '0;
+      end
+      mode_next = LOOP_LINEAR;
+      shed_dwell_next = '0;
+      skip_dwell_next = '0;
+      skip_run_next = '0;
+      demand_next = '0;
+      join_duty_next = prebias_duty_q;
+    end else if (rail_stop) begin
       // Back at OFF
       for (int ch = 0; ch < NUM_CH; ch++) begin
         role_next[ch]  = (role_q[ch] == ROLE_RETIRED) ? ROLE_RETIRED : ROLE_OFF;
@@ -810,7 +864,10 @@ module tk_phase_mgr
                                    (merged_role[ch] == ROLE_JOINING));
       any_joining_next = any_joining_next || (merged_role[ch] == ROLE_JOINING);
     end
-    if (rail_start || rail_stop || (mode_q == LOOP_OFF)) begin
+    if (xs_load) begin
+      n_out = xs_count;
+      any_joining_next = xs_joining;
+    end else if (rail_start || rail_stop || (mode_q == LOOP_OFF)) begin
       n_out = '0;
       any_joining_next = 1'b0;
     end else if (rescue_pick != '0) begin
@@ -854,6 +911,17 @@ module tk_phase_mgr
     end
   end
 
+  // Mirror source. A retired channel is one whose phase fault was reported
+  // and not yet cleared by the host.
+  always_comb begin
+    pm_xs_state = '0;
+    pm_xs_state.n_active = n_q;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      pm_xs_state.role[ch] = role_q[ch];
+      pm_xs_state.phase_fault[ch] = role_q[ch] == ROLE_RETIRED;
+    end
+  end
+
   // Summaries for the sequencer, protection and status, a cycle after the roles
   num_t spare_count_q;
   logic shed_usable_q;
@@ -881,7 +949,8 @@ module tk_phase_mgr
     end else begin
       pm_prot_last_phase <= (mode_q != LOOP_OFF) && (pm_dpwm_n_active <= num_t'(1)) &&
           !shed_usable_q;
-      pm_seq_phases_ready <= !waking_out_q && active_out_q;
+      // The summary still shows the old roles in the takeover cycle
+      pm_seq_phases_ready <= !waking_out_q && active_out_q && !xs_all_ctrl.takeover;
       pm_cfg_status.mode <= (trans_all_ctrl.hold && (mode_q != LOOP_OFF)) ? LOOP_OVERRIDE : mode_q;
       pm_cfg_status.n_active <= pm_dpwm_n_active;
       pm_cfg_status.spares_left <= (spare_count_q > num_t'(3)) ? 2'd3 : spare_count_q[1:0];

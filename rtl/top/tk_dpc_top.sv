@@ -219,6 +219,7 @@ module tk_dpc_top
   /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
   vloop_xs_state_t vloop_xs_state;
   seq_xs_state_t seq_xs_state;
+  pm_xs_state_t pm_xs_state;
   /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
@@ -402,6 +403,8 @@ module tk_dpc_top
     .vloop_all_err_s2(vloop_all_err_s2),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .trans_all_ctrl(trans_all_ctrl),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .pm_all_role(pm_all_role),
     .pm_all_bias_en(pm_all_bias_en),
     .pm_dpwm_n_active(pm_dpwm_n_active),
@@ -412,6 +415,7 @@ module tk_dpc_top
     .pm_prot_last_phase(pm_prot_last_phase),
     .pm_seq_phases_ready(pm_seq_phases_ready),
     .pm_cfg_status(pm_cfg_status),
+    .pm_xs_state(pm_xs_state),
     .pm_scrub_tmr_err(all_scrub_tmr_err[TMR_PM])
   );
 

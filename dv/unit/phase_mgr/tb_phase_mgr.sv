@@ -40,6 +40,9 @@ module tb_phase_mgr;
   logic phases_ready;
   pm_status_t status;
   logic tmr_err;
+  xs_ctrl_t xs_ctrl;
+  xs_mirror_t xs_mirror;
+  pm_xs_state_t xs_state;
 
   tk_phase_mgr #(
       .NUM_CH(NUM_CH)
@@ -59,6 +62,8 @@ module tb_phase_mgr;
       .vloop_all_err_s2(err_s2),
       .vloop_dpwm_duty_s6(duty_s6),
       .trans_all_ctrl(trans),
+      .xs_all_ctrl(xs_ctrl),
+      .xs_all_mirror(xs_mirror),
       .pm_all_role(role),
       .pm_all_bias_en(bias),
       .pm_dpwm_n_active(n_active),
@@ -69,6 +74,7 @@ module tb_phase_mgr;
       .pm_prot_last_phase(last_phase),
       .pm_seq_phases_ready(phases_ready),
       .pm_cfg_status(status),
+      .pm_xs_state(xs_state),
       .pm_scrub_tmr_err(tmr_err)
   );
 
@@ -192,6 +198,7 @@ module tb_phase_mgr;
   // Invariants checked every cycle, independent of the scenario
   role_e [NUM_CH-1:0] role_prev;
   logic rst_prev_n = 1'b0;
+  logic takeover_prev = 1'b0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -205,7 +212,7 @@ module tb_phase_mgr;
         waking_prev = waking_prev || (role_prev[ch] == ROLE_WAKING);
         active_prev = active_prev || (role_prev[ch] == ROLE_ACTIVE);
       end
-      if (rst_prev_n && (phases_ready !== (!waking_prev && active_prev))) begin
+      if (rst_prev_n && (phases_ready !== (!waking_prev && active_prev && !takeover_prev))) begin
         fail($sformatf("phases_ready %b does not follow the roles of the cycle before", phases_ready
              ));
       end
@@ -224,6 +231,7 @@ module tb_phase_mgr;
     end
     role_prev  = role;
     rst_prev_n = rst_n;
+    takeover_prev = xs_ctrl.takeover;
   end
 
   // Stimulus helpers
@@ -258,6 +266,8 @@ module tb_phase_mgr;
     trans = '0;
     ready_kill = '0;
     ready_never = '0;
+    xs_ctrl = '0;
+    xs_mirror = '0;
   endtask
 
   task automatic reset_dut();
@@ -1261,6 +1271,161 @@ module tb_phase_mgr;
     if (retirements < 20) fail("too few retirements to mean anything");
   endtask
 
+  // Cross-strap: standby ignores ready faults, takeover loads the mirrored roles
+  function automatic role_e mirror_pattern(input int unsigned ch);
+    role_e pattern[8];
+    pattern = '{ROLE_ACTIVE, ROLE_JOINING, ROLE_SHED, ROLE_RETIRED, ROLE_ACTIVE, ROLE_SPARE,
+                ROLE_ACTIVE, ROLE_OFF};
+    return pattern[ch];
+  endfunction
+
+  task automatic check_export(input string tag);
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      role_e want;
+      want = (ch < NUM_CH) ? role[ch] : ROLE_OFF;
+      if (xs_state.role[ch] != want || xs_state.phase_fault[ch] != (want == ROLE_RETIRED)) begin
+        fail($sformatf("%s: exported channel %0d is %s fault %b", tag, ch,
+                       role_text(xs_state.role[ch]), xs_state.phase_fault[ch]));
+      end
+    end
+    if (xs_state.n_active != n_active) fail($sformatf("%s: exported N differs", tag));
+  endtask
+
+  // Standby controller with its rail requested and the roles it found
+  task automatic enter_standby();
+    role_e expected[NUM_CH];
+    logic [NUM_CH-1:0] retired;
+    for (int ch = 0; ch < NUM_CH; ch++) retired[ch] = role[ch] == ROLE_RETIRED;
+    xs_ctrl.standby = 1'b1;
+    seq.state = SEQ_STANDBY;
+    step();
+    wait (phases_ready === 1'b1);
+    #1;
+    initial_roles(expected, cfg.active_count, cfg.spare_count, retired, ROLE_ACTIVE);
+    expect_roles("standby roles", expected);
+  endtask
+
+  task automatic takeover(input bit planned, input bit resume_ok);
+    xs_ctrl.standby = 1'b0;
+    xs_ctrl.takeover = 1'b1;
+    xs_ctrl.planned = planned;
+    xs_ctrl.resume_ok = resume_ok;
+    step();
+    xs_ctrl = '0;
+  endtask
+
+  task automatic set_mirror();
+    xs_mirror = '0;
+    xs_mirror.set_valid = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) xs_mirror.pm.role[ch] = mirror_pattern(ch);
+  endtask
+
+  task automatic test_xs_standby();
+    int unsigned events_before;
+    enter_standby();
+    check_export("standby");
+
+    // Ready lost and a ready timeout while standby retire nothing
+    events_before = event_log.size();
+    ready_kill[0] = 1'b1;
+    step(READY_HOLD + 200);
+    expect_role("ready lost in standby", 0, ROLE_ACTIVE);
+    ready_kill = '0;
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+    ready_never[1] = 1'b1;
+    seq.state = SEQ_STANDBY;
+    step(30 * CLK_PER_US);
+    expect_role("ready timeout in standby", 1, ROLE_WAKING);
+    if (event_log.size() != events_before) fail("event raised for a ready fault in standby");
+    ready_never = '0;
+
+    // A phase fault from balance still retires, and the export shows it
+    bal_fault[2] = 1'b1;
+    step();
+    bal_fault = '0;
+    expect_role("phase fault in standby", 2, ROLE_RETIRED);
+    step();
+    check_export("after a retirement");
+
+    // Owner again: ready loss retires at once
+    xs_ctrl.standby = 1'b0;
+    step(READY_DELAY + 2 * PERIOD);
+    ready_kill[0] = 1'b1;
+    step(2);
+    expect_role("ready lost as owner", 0, ROLE_RETIRED);
+  endtask
+
+  task automatic test_xs_takeover();
+    logic [NUM_CH-1:0] retired;
+    role_e expected[NUM_CH];
+    role_e loaded[NUM_CH];
+    int unsigned count;
+    int unsigned events_before;
+
+    // Planned: the mirrored roles as they are, even with every ready lost
+    enter_standby();
+    set_mirror();
+    ready_kill = '1;
+    events_before = event_log.size();
+    takeover(1'b1, 1'b1);
+    ready_kill = '0;
+    count = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expected[ch] = mirror_pattern(ch);
+      if (expected[ch] inside {ROLE_ACTIVE, ROLE_JOINING}) count++;
+    end
+    expect_roles("planned takeover", expected);
+    expect_n("planned takeover", count);
+    if (event_log.size() != events_before) fail("event raised at the takeover");
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+
+    // Unplanned: powered phases wake, the rest as mirrored, then the normal rules
+    enter_standby();
+    set_mirror();
+    ready_never[0] = 1'b1;
+    takeover(1'b0, 1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      loaded[ch] = mirror_pattern(ch);
+      if (loaded[ch] inside {ROLE_ACTIVE, ROLE_JOINING, ROLE_SHED}) loaded[ch] = ROLE_WAKING;
+    end
+    expect_roles("unplanned takeover", loaded);
+    expect_n("unplanned takeover", 0);
+    if (phases_ready) fail("phases ready right after an unplanned takeover");
+    step(READY_DELAY + 2 * PERIOD);
+    for (int ch = 1; ch < NUM_CH; ch++) begin
+      if (loaded[ch] == ROLE_WAKING) expect_role("woken after the takeover", ch, ROLE_ACTIVE);
+      else expect_role("kept after the takeover", ch, loaded[ch]);
+    end
+    expect_role("waiting for ready", 0, ROLE_WAKING);
+    step(int'(cfg.ready_timeout_us) * CLK_PER_US + 2 * PERIOD);
+    expect_role("ready timeout after the takeover", 0, ROLE_RETIRED);
+    wait (phases_ready === 1'b1);
+    ready_never = '0;
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+
+    // No valid image: the configured start, retirements kept
+    enter_standby();
+    set_mirror();
+    bal_fault[1] = 1'b1;
+    step();
+    bal_fault = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) retired[ch] = role[ch] == ROLE_RETIRED;
+    takeover(1'b0, 1'b0);
+    initial_roles(expected, cfg.active_count, cfg.spare_count, retired, ROLE_WAKING);
+    expect_roles("takeover without an image", expected);
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+
+    // Rail off: nothing to load
+    set_mirror();
+    takeover(1'b1, 1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++) expected[ch] = retired[ch] ? ROLE_RETIRED : ROLE_OFF;
+    expect_roles("takeover with the rail off", expected);
+  endtask
+
   // Main
   initial begin
     fork
@@ -1294,6 +1459,8 @@ module tb_phase_mgr;
       "decision_timing": test_decision_timing();
       "skip_after_shed": test_skip_after_shed();
       "add_during_join": test_add_during_join();
+      "xs_standby": test_xs_standby();
+      "xs_takeover": test_xs_takeover();
       default: fail("unknown test");
     endcase
 

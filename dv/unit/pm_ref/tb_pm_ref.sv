@@ -68,6 +68,8 @@ module tb_pm_ref #(
       .vloop_all_err_s2(vloop_all_err_s2),
       .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
       .trans_all_ctrl(trans_all_ctrl),
+      .xs_all_ctrl('0),
+      .xs_all_mirror('0),
       .pm_all_role(pm_all_role),
       .pm_all_bias_en(pm_all_bias_en),
       .pm_dpwm_n_active(pm_dpwm_n_active),
@@ -78,6 +80,7 @@ module tb_pm_ref #(
       .pm_prot_last_phase(pm_prot_last_phase),
       .pm_seq_phases_ready(pm_seq_phases_ready),
       .pm_cfg_status(pm_cfg_status),
+      .pm_xs_state(),
       .pm_scrub_tmr_err(pm_scrub_tmr_err)
   );
 
