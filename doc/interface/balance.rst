@@ -44,6 +44,12 @@ Ports
    * - ``dpwm_all_period_tick``
      - in
      - Master period start
+   * - ``xs_all_ctrl``
+     - in
+     - Uses ``takeover`` and ``resume_ok``
+   * - ``xs_all_mirror``
+     - in
+     - Uses the mirrored trims
    * - ``bal_all_iavg[k]``
      - out
      - Average phase current, 50 mA per LSB
@@ -56,6 +62,10 @@ Ports
    * - ``bal_dpwm_trim[k]``
      - out
      - Signed duty trim in duty LSBs (1/16 count)
+   * - ``bal_xs_trim[k]``
+     - out
+     - ``bal_dpwm_trim[k]`` for the state mirror, ``MAX_CH`` wide, 0 at and
+       above ``NUM_CH``
    * - ``bal_dpwm_oc_fast[k]``
      - out
      - Latest sample above ``oc_phase_limit``
@@ -165,6 +175,14 @@ scale where the longest period of 255 counts gives at most 16. ``trim_shift``
 and ``trim_max`` are copied into local registers, so a commit reaches them
 one cycle later.
 
+A takeover with ``xs_all_ctrl.resume_ok`` in cycle t loads every trim
+integrator from the mirror at the end of cycle t + 1, with the mirrored trim
+k times 2^8 clamped to ``+-trim_max * 2^8``. The load has priority over the
+update and the clear of that cycle, and ``bal_dpwm_trim[k]`` shows the loaded
+trim in cycle t + 3. The normal rules then go on, so the trim of a channel
+that is not ACTIVE after the takeover is cleared again, which is the case
+for every powered phase after an unplanned takeover.
+
 Overcurrent persistence
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -234,8 +252,8 @@ Gate activity
 ~~~~~~~~~~~~~
 
 ``bal_gate_en`` is high in the cycle after any sample of a switching
-channel, in the four cycles after a period tick, and while an average or an
-integrator is being cleared. With one switching phase sampled every 16 cycles
+channel, in the four cycles after a period tick, in the cycle after a
+takeover, and while an average or an integrator is being cleared. With one switching phase sampled every 16 cycles
 and a period of 192, it is high in 16 of every 192 cycles (8.3 %), whether or
 not the other stages are biased. Each further switching stage that samples in
 a cycle of its own adds one cycle in 16.

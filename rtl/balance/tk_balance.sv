@@ -22,11 +22,16 @@ module tk_balance
     input temp_t [NUM_CH-1:0] stage_temp,
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic dpwm_all_period_tick,
+    /* verilator lint_off UNUSEDSIGNAL */  // balance loads only the trims
+    input xs_ctrl_t xs_all_ctrl,
+    input xs_mirror_t xs_all_mirror,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output isense_t [NUM_CH-1:0] bal_all_iavg,
     output itot_t bal_all_itotal,
     output temp_t [NUM_CH-1:0] bal_all_temp,
     output trim_t [NUM_CH-1:0] bal_dpwm_trim,
+    output trim_t [MAX_CH-1:0] bal_xs_trim,
     output logic [NUM_CH-1:0] bal_dpwm_oc_fast,
     output logic [NUM_CH-1:0] bal_dpwm_neg_limit,
     output logic [NUM_CH-1:0] bal_dpwm_izero,
@@ -101,6 +106,7 @@ module tk_balance
   logic tick_d3_q;
   logic tick_d4_q;
   logic gate_en_q;
+  logic xs_load_q;
 
   logic signed [ISENSE_W:0] neg_threshold;
   assign neg_threshold = -$signed({1'b0, cfg_bal_cfg.neg_limit});
@@ -145,13 +151,15 @@ module tk_balance
       tick_d3_q <= 1'b0;
       tick_d4_q <= 1'b0;
       gate_en_q <= 1'b0;
+      xs_load_q <= 1'b0;
     end else begin
+      xs_load_q <= xs_all_ctrl.takeover && xs_all_ctrl.resume_ok;
       tick_d1_q <= dpwm_all_period_tick;
       tick_d2_q <= tick_d1_q;
       tick_d3_q <= tick_d2_q;
       tick_d4_q <= tick_d3_q;
       gate_en_q <= (|(stage_isense_valid & switching)) || dpwm_all_period_tick || tick_d1_q ||
-          tick_d2_q || tick_d3_q || (|trim_clear) || (|avg_clear);
+          tick_d2_q || tick_d3_q || (|trim_clear) || (|avg_clear) || xs_all_ctrl.takeover;
     end
   end
 
@@ -323,8 +331,18 @@ module tk_balance
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         err_t next;
+        err_t loaded;
         next = err_t'(trim_acc_q[ch]) - err_t'(trim_step_q[ch]) - err_t'(trim_round_q[ch]);
-        if (trim_clear[ch]) begin
+        loaded = err_t'(xs_all_mirror.trim[ch]) <<< TRIM_FRAC;
+        if (xs_load_q) begin
+          if (loaded > err_t'(trim_limit)) begin
+            trim_acc_q[ch] <= trim_limit;
+          end else if (loaded < -err_t'(trim_limit)) begin
+            trim_acc_q[ch] <= -trim_limit;
+          end else begin
+            trim_acc_q[ch] <= trim_acc_t'(loaded);
+          end
+        end else if (trim_clear[ch]) begin
           trim_acc_q[ch] <= '0;
         end else if (!tick_d4_q || !cfg_bal_cfg.trim_en || (pm_all_role[ch] != ROLE_ACTIVE) ||
                      !active_mask_q[ch]) begin
@@ -374,6 +392,12 @@ module tk_balance
       end
       bal_all_itotal <= itotal;
     end
+  end
+
+  // Mirror source
+  always_comb begin
+    bal_xs_trim = '0;
+    bal_xs_trim[NUM_CH-1:0] = bal_dpwm_trim;
   end
 
   // Overcurrent persistence, counted in periods

@@ -220,6 +220,7 @@ module tk_dpc_top
   vloop_xs_state_t vloop_xs_state;
   seq_xs_state_t seq_xs_state;
   pm_xs_state_t pm_xs_state;
+  trim_t [MAX_CH-1:0] bal_xs_trim;
   /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
@@ -342,10 +343,13 @@ module tk_dpc_top
     .stage_temp(stage_temp),
     .pm_all_role(pm_all_role),
     .dpwm_all_period_tick(dpwm_all_period_tick),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .bal_all_iavg(bal_all_iavg),
     .bal_all_itotal(bal_all_itotal),
     .bal_all_temp(bal_all_temp),
     .bal_dpwm_trim(bal_dpwm_trim),
+    .bal_xs_trim(bal_xs_trim),
     .bal_dpwm_oc_fast(bal_dpwm_oc_fast),
     .bal_dpwm_neg_limit(bal_dpwm_neg_limit),
     .bal_dpwm_izero(bal_dpwm_izero),

@@ -41,6 +41,9 @@ module tb_balance;
   fault_event_t [NUM_CH-1:0] prot_event;
   logic gate_en;
   logic tmr_err;
+  xs_ctrl_t xs_ctrl;
+  xs_mirror_t xs_mirror;
+  trim_t [MAX_CH-1:0] xs_trim;
 
   tk_balance #(
       .NUM_CH(NUM_CH)
@@ -54,10 +57,13 @@ module tb_balance;
       .stage_temp(temp),
       .pm_all_role(role),
       .dpwm_all_period_tick(period_tick),
+      .xs_all_ctrl(xs_ctrl),
+      .xs_all_mirror(xs_mirror),
       .bal_all_iavg(iavg),
       .bal_all_itotal(itotal),
       .bal_all_temp(temp_out),
       .bal_dpwm_trim(trim),
+      .bal_xs_trim(xs_trim),
       .bal_dpwm_oc_fast(oc_fast),
       .bal_dpwm_neg_limit(neg_limit),
       .bal_dpwm_izero(izero),
@@ -326,6 +332,8 @@ module tb_balance;
       force_sample[ch] = 0;
     end
     force_en = '0;
+    xs_ctrl = '0;
+    xs_mirror = '0;
   endtask
 
   task automatic compare_averages(input string tag, input real tolerance);
@@ -717,6 +725,76 @@ module tb_balance;
     neg_check = 1'b0;
   endtask
 
+  // Trims exported every cycle and loaded from the mirror at a takeover
+  task automatic check_export(input string tag);
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      trim_t want;
+      want = (ch < NUM_CH) ? trim[ch] : '0;
+      if (xs_trim[ch] != want) begin
+        fail($sformatf("%s: exported trim %0d of channel %0d, expected %0d", tag,
+                       $signed(xs_trim[ch]), ch, $signed(want)));
+      end
+    end
+  endtask
+
+  task automatic xs_takeover(input bit resume_ok);
+    xs_ctrl.takeover = 1'b1;
+    xs_ctrl.resume_ok = resume_ok;
+    step();
+    xs_ctrl = '0;
+  endtask
+
+  task automatic test_xs_trim();
+    int loaded[NUM_CH];
+    noise_lsb = 2.0;
+    cfg.trim_shift = 4'd8;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 100.0 + 6.0 * ch;
+    for (int p = 0; p < 20; p++) begin
+      wait_tick();
+      step(8);
+      check_export($sformatf("period %0d", p));
+    end
+
+    // Mirrored trims, one beyond trim_max and clamped, one on a SHED channel
+    xs_mirror.set_valid = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      loaded[ch] = int'($urandom_range(120, 0)) - 60;
+      if (ch == 1) loaded[ch] = 200;
+      if (ch == 2) loaded[ch] = -300;
+      xs_mirror.trim[ch] = trim_t'(loaded[ch]);
+      if (loaded[ch] > int'(cfg.trim_max)) loaded[ch] = int'(cfg.trim_max);
+      if (loaded[ch] < -int'(cfg.trim_max)) loaded[ch] = -int'(cfg.trim_max);
+    end
+    loaded[NUM_CH-1] = 0;
+
+    // Without a valid image nothing is loaded
+    wait_cycle_in_period(20);
+    xs_takeover(1'b0);
+    step(3);
+    compare_trims("takeover without an image", 1.0);
+
+    wait_cycle_in_period(20);
+    role[NUM_CH-1] = ROLE_SHED;
+    xs_takeover(1'b1);
+    step(3);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if ($signed(trim[ch]) != loaded[ch]) begin
+        fail($sformatf("trim of channel %0d is %0d after the load, expected %0d", ch,
+                       $signed(trim[ch]), loaded[ch]));
+      end
+      model_trim[ch] = real'(loaded[ch]);
+    end
+    check_export("after the load");
+
+    // The loop goes on from the loaded trims
+    for (int p = 0; p < 20; p++) begin
+      wait_tick();
+      step(8);
+      compare_trims($sformatf("period %0d after the load", p), 1.0);
+      check_export("after the load");
+    end
+  endtask
+
   task automatic test_reset();
     noise_lsb = 2.0;
     for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 300.0 + 5.0 * ch;
@@ -788,6 +866,7 @@ module tb_balance;
       "reset": test_reset();
       "gate_shed": test_gate_shed();
       "neg_current": test_neg_current();
+      "xs_trim": test_xs_trim();
       default: fail("unknown test");
     endcase
 
