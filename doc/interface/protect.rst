@@ -57,6 +57,9 @@ Ports
    * - ``dpwm_all_switching``
      - in
      - Channels that produced a pulse in this or the previous period
+   * - ``xs_all_ctrl``, ``xs_all_mirror``
+     - in
+     - Takeover and the mirrored retry count (see `Fault response`_)
    * - ``cfg_prot_log_rd``
      - in
      - Host read of a log word, ``{valid, slot, word}``, held until answered
@@ -80,6 +83,9 @@ Ports
      - ``log`` (write pointer, count, overflow count), ``retry_count``,
        ``latched``, ``ov_hold``, ``fault_sticky``, ``fault_raw``,
        ``timestamp``
+   * - ``prot_xs_retry``
+     - out
+     - The voted retry count, for the state mirror
    * - ``irq``
      - out
      - Interrupt level
@@ -172,6 +178,12 @@ cycle is then treated as the first of a new series. The retry count is also
 cleared once ``pgood`` has been high without a break for ``retry_clear_ms``
 milliseconds, counted as 1,000 microsecond pulses each. A hiccup request in
 that cycle wins over the clearing.
+
+A controller that takes over the drive continues the owner's series. In the
+cycle of ``xs_all_ctrl.takeover`` with ``resume_ok`` the count is replaced by
+``xs_all_mirror.retry`` before the rules above apply, so a request in that
+cycle is decided against the mirrored count, and a mirrored count at or above
+``retry_limit`` latches at the next request.
 
 Event path
 ~~~~~~~~~~
@@ -402,6 +414,9 @@ LOG_OVERFLOW, and the interrupt rule.
        new series after the clear
    * - ``protect_retry_clear``
      - Retry count kept after 0.9 ms of power-good and cleared after 1 ms
+   * - ``protect_xs_retry``
+     - Exported count, takeover without an image, a loaded count continued
+       by a hiccup and a latch, a loaded count above the limit
    * - ``protect_store_ded``
      - Double errors outside the active bank logged only, in the active bank
        from configuration and from scrub a hiccup

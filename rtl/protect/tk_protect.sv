@@ -38,6 +38,10 @@ module tk_protect
     input fault_event_t cfg_prot_event,
     input fault_event_t scrub_prot_event,
     input logic [NUM_CH-1:0] dpwm_all_switching,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection loads only the retry count
+    input xs_ctrl_t xs_all_ctrl,
+    input xs_mirror_t xs_all_mirror,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Fault log host read and scrub ports
     input log_rd_req_t cfg_prot_log_rd,
@@ -49,6 +53,7 @@ module tk_protect
     output prot_ctrl_t prot_all_ctrl,
     output logic [NUM_CH-1:0] prot_pm_phase_fault,
     output prot_status_t prot_cfg_status,
+    output logic [3:0] prot_xs_retry,
     output logic irq,
     output logic prot_scrub_tmr_err
 );
@@ -246,8 +251,19 @@ module tk_protect
   assign request = ov_hold_end || ov_start_fail || uv_detect || oc_detect || ot_hiccup ||
       ded_hiccup;
 
-  // A clear_latch in the request cycle acts first, so the request opens a new series
-  assign retry_base = cfg_all_cmd.clear_latch ? '0 : ctrl_q.retry_count;
+  // A clear_latch in the request cycle acts first, so the request opens a new
+  // series. A takeover continues the owner's series.
+  always_comb begin
+    if (xs_all_ctrl.takeover && xs_all_ctrl.resume_ok) begin
+      retry_base = xs_all_mirror.retry;
+    end else if (cfg_all_cmd.clear_latch) begin
+      retry_base = '0;
+    end else begin
+      retry_base = ctrl_q.retry_count;
+    end
+  end
+
+  assign prot_xs_retry = ctrl_q.retry_count;
   assign latch_now = request && retry_base >= cfg_prot_cfg.retry_limit;
   assign hiccup_now = request && !latch_now;
   assign retry_clear = seq_all_status.pgood && timers_q.clear_ms >= cfg_prot_cfg.retry_clear_ms;

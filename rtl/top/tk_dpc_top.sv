@@ -221,6 +221,7 @@ module tk_dpc_top
   seq_xs_state_t seq_xs_state;
   pm_xs_state_t pm_xs_state;
   trim_t [MAX_CH-1:0] bal_xs_trim;
+  logic [3:0] prot_xs_retry;
   /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
@@ -473,6 +474,8 @@ module tk_dpc_top
     .cfg_prot_event(cfg_prot_event),
     .scrub_prot_event(scrub_prot_event),
     .dpwm_all_switching(dpwm_all_switching),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .cfg_prot_log_rd(cfg_prot_log_rd),
     .prot_cfg_log_rsp(prot_cfg_log_rsp),
     .scrub_prot_req(scrub_prot_req),
@@ -481,6 +484,7 @@ module tk_dpc_top
     .prot_all_ctrl(prot_all_ctrl),
     .prot_pm_phase_fault(prot_pm_phase_fault),
     .prot_cfg_status(prot_cfg_status),
+    .prot_xs_retry(prot_xs_retry),
     .irq(irq),
     .prot_scrub_tmr_err(all_scrub_tmr_err[TMR_PROT])
   );

@@ -92,6 +92,9 @@ module tb_tk_protect;
   prot_status_t status;
   logic irq;
   logic tmr_err;
+  xs_ctrl_t xs_ctrl;
+  xs_mirror_t xs_mirror;
+  logic [3:0] xs_retry;
 
   tk_protect #(
       .NUM_CH(NUM_CH),
@@ -115,6 +118,8 @@ module tb_tk_protect;
       .cfg_prot_event(cfg_event),
       .scrub_prot_event(scrub_event),
       .dpwm_all_switching(switching),
+      .xs_all_ctrl(xs_ctrl),
+      .xs_all_mirror(xs_mirror),
       .cfg_prot_log_rd(log_rd),
       .prot_cfg_log_rsp(log_rsp),
       .scrub_prot_req(log_scrub_req),
@@ -123,6 +128,7 @@ module tb_tk_protect;
       .prot_all_ctrl(prot),
       .prot_pm_phase_fault(phase_fault),
       .prot_cfg_status(status),
+      .prot_xs_retry(xs_retry),
       .irq(irq),
       .prot_scrub_tmr_err(tmr_err)
   );
@@ -267,6 +273,8 @@ module tb_tk_protect;
     cfg.retry_clear_ms = 12'd1;
     cfg.irq_mask = 32'h0000_7e7e;
     cmd = '0;
+    xs_ctrl = '0;
+    xs_mirror = '0;
     err_s2 = '0;
     seq_ctrl = '0;
     seq_status = '0;
@@ -549,6 +557,50 @@ module tb_tk_protect;
     if (status.retry_count != 4'd2) fail("count cleared first_entry 1 ms");
     wait_cycles(10 * CLK_PER_US);
     if (status.retry_count != 4'd0) fail("count not cleared after 1 ms of pgood");
+  endtask
+
+  // Retry count exported and continued from the mirror at a takeover
+  task automatic xs_takeover(bit resume_ok, int retry);
+    xs_mirror.retry = 4'(retry);
+    xs_ctrl.takeover = 1'b1;
+    xs_ctrl.resume_ok = resume_ok;
+    @(negedge clk);
+    xs_ctrl = '0;
+  endtask
+
+  task automatic test_xs_retry();
+    run_regulate();
+    repeat (8) sample (600);
+    wait_cycles(3);
+    if (xs_retry != 4'd1 || status.retry_count != 4'd1) fail("exported count after one hiccup");
+    wait_restart();
+
+    // Without a valid image the count stays
+    xs_takeover(1'b0, 0);
+    wait_cycles(2);
+    if (xs_retry != 4'd1) fail("count changed at a takeover without an image");
+
+    // Loaded count, one hiccup on top, then the latch at the limit
+    xs_takeover(1'b1, 2);
+    wait_cycles(2);
+    if (xs_retry != 4'd2 || status.retry_count != 4'd2) fail("count not loaded at the takeover");
+    repeat (8) sample (600);
+    wait_cycles(3);
+    if (xs_retry != 4'd3 || hiccup_count != 2) fail("hiccup after the load not counted from it");
+    wait_restart();
+    repeat (8) sample (600);
+    wait_cycles(3);
+    if (latch_count != 1 || !status.latched) fail("no latch at the limit after the load");
+    pulse_cmd_clear_latch();
+    wait_cycles(4);
+
+    // A loaded count above the limit latches at the next request
+    run_regulate();
+    xs_takeover(1'b1, 5);
+    wait_cycles(2);
+    repeat (8) sample (600);
+    wait_cycles(3);
+    if (latch_count != 2 || hiccup_count != 2) fail("loaded count above the limit did not latch");
   endtask
 
   // Uncorrectable store words
@@ -995,6 +1047,7 @@ module tb_tk_protect;
       "ot": test_ot();
       "retry_latch": test_retry_latch();
       "retry_clear": test_retry_clear();
+      "xs_retry": test_xs_retry();
       "store_ded": test_store_ded();
       "events_all": test_events_all();
       "sticky_irq": test_sticky_irq();
