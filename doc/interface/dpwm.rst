@@ -71,6 +71,10 @@ Ports
    * - ``own_all_drive``
      - in
      - High while this controller owns the drive
+   * - ``xs_dpwm_ctrl``
+     - in
+     - ``stop`` level, ``align`` pulse with ``count`` (see `Handover
+       controls`_)
    * - ``stage_pwm``, ``stage_pwm_en``
      - out
      - Channel pins, the guard's registered level gated by the drive gate
@@ -84,6 +88,9 @@ Ports
    * - ``dpwm_all_switching``
      - out
      - Channel was high in its current or its previous period
+   * - ``dpwm_xs_count``
+     - out
+     - The voted master count, for the state mirror and the handover
    * - ``dpwm_scrub_tmr_err``
      - out
      - OR of the disagreement flags of the unit's voted registers,
@@ -299,6 +306,28 @@ period start and never cut or start a pulse in the middle of a period.
    * - ``bal_dpwm_neg_limit``
      - Tri-stated from the next cycle until the channel's next period start
 
+Handover controls
+~~~~~~~~~~~~~~~~~
+
+The redundancy unit uses two controls when the drive passes to the twin.
+While ``xs_dpwm_ctrl.stop`` is high, no channel starts a new high-side
+pulse. A channel whose period starts while ``stop`` is high takes the
+period without a pulse (as a period of zero on-time, so the low side stays
+on while the channel switches), and ``allon`` raises no pulse either. A pulse
+whose period started before ``stop`` rose runs to its normal end, and the
+guard's ``min_on`` and dead time apply as always. So no new rising edge
+appears at the pins later than D + 2 cycles after the cycle in which ``stop``
+is first high, and pulses resume at each channel's first period start after
+``stop`` falls.
+
+An ``xs_dpwm_ctrl.align`` pulse in cycle t loads the master counter with
+``xs_dpwm_ctrl.count`` at the end of cycle t, so the count is ``count`` in
+cycle t + 1 and goes on from there. A count above P - 1 loads 0. The channels
+are not restarted. Each one meets its start value s at the new count and
+takes its next period start from there as for any offset change, so a period
+can be stretched or shortened once, and the off-time rule of `Channel
+period`_ still holds. ``dpwm_all_period_tick`` follows the new count.
+
 Overrides
 ~~~~~~~~~
 
@@ -464,6 +493,11 @@ computes the expected values from the rules above. Its tests run in the
    * - ``dpwm_upset_table``
      - Upset offset table entries, one just after its rewrite
      - Repaired after at most 4,063 cycles (bound 4,096)
+   * - ``dpwm_xs``, ``dpwm_xs_small``
+     - Exported count, ``stop`` at six random instants with an ``allon``
+       under it, ``align`` to random counts and to a count above P - 1
+     - No rise later than D + 2 cycles after ``stop``, pulses resume, the
+       count loaded, offsets within 1/16 count after an alignment
 
 The bound checker ``tk_dpwm_checker`` is bound to every instance and asserts
 the drive gate, ``min_on``, ``min_off``, the dead time on both sides of every

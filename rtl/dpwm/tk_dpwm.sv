@@ -28,11 +28,13 @@ module tk_dpwm
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_CH-1:0] sync_all_ready,
     input logic own_all_drive,
+    input xs_dpwm_ctrl_t xs_dpwm_ctrl,
     output logic [NUM_CH-1:0] stage_pwm,
     output logic [NUM_CH-1:0] stage_pwm_en,
     output logic dpwm_all_period_tick,
     output duty_t [NUM_CH-1:0] dpwm_all_chan_duty,
     output logic [NUM_CH-1:0] dpwm_all_switching,
+    output logic [CNT_W-1:0] dpwm_xs_count,
     output logic dpwm_scrub_tmr_err
 );
 
@@ -53,6 +55,8 @@ module tk_dpwm
       .clk(clk),
       .rst_n(rst_n),
       .cfg_dpwm_cfg(cfg_dpwm_cfg),
+      .xs_master_align(xs_dpwm_ctrl.align),
+      .xs_master_count(xs_dpwm_ctrl.count),
       .master_all_count(master_count),
       .master_all_period(master_period),
       .master_all_half(master_half),
@@ -119,6 +123,7 @@ module tk_dpwm
         .pm_dpwm_bias_en(pm_all_bias_en[ch]),
         .sync_dpwm_ready(sync_all_ready[ch]),
         .own_dpwm_drive(own_all_drive),
+        .xs_dpwm_stop(xs_dpwm_ctrl.stop),
         .seq_dpwm_run(seq_all_ctrl.run),
         .seq_dpwm_diode_emul(seq_all_ctrl.diode_emul),
         .pm_dpwm_skip_mode(pm_dpwm_ctrl.skip_mode),
@@ -150,5 +155,6 @@ module tk_dpwm
   end
 
   assign dpwm_scrub_tmr_err = tmr_err_q;
+  assign dpwm_xs_count = master_count;
 
 endmodule

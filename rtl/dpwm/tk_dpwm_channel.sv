@@ -29,6 +29,7 @@ module tk_dpwm_channel
     input logic  pm_dpwm_bias_en,
     input logic  sync_dpwm_ready,
     input logic  own_dpwm_drive,
+    input logic  xs_dpwm_stop,
     input logic  seq_dpwm_run,
     input logic  seq_dpwm_diode_emul,
 
@@ -137,9 +138,14 @@ module tk_dpwm_channel
   assign cut = !gate_open || prot_dpwm_shutdown || bal_dpwm_neg_limit || state_q.neg_cut;
   assign enable_next = role_runs && seq_dpwm_run && gate_open && !prot_dpwm_shutdown;
   assign allon_go = trans_dpwm_allon && role_allows && seq_dpwm_run && !trans_dpwm_blank &&
-      !bal_dpwm_oc_fast && !state_q.oc_cut;
+      !bal_dpwm_oc_fast && !state_q.oc_cut && !xs_dpwm_stop;
   assign block = bal_dpwm_oc_fast || state_q.oc_cut || state_q.override_seen || trans_dpwm_blank;
   assign diode_mode = seq_dpwm_diode_emul || pm_dpwm_skip_mode || (pm_dpwm_role == ROLE_JOINING);
+
+  // A stop for the handover lets no new pulse start
+  logic start_fire;
+
+  assign start_fire = mod_fire && !xs_dpwm_stop;
 
   // Next state
   always_comb begin
@@ -149,14 +155,14 @@ module tk_dpwm_channel
       state_d.on_end = mod_on_end;
       state_d.earliest = mod_earliest;
       state_d.start_at = place_start_q;
-      state_d.fire = mod_fire;
+      state_d.fire = start_fire;
       state_d.switching = enable_next;
       state_d.due = 1'b0;
       state_d.neg_cut = bal_dpwm_neg_limit;
       state_d.oc_cut = bal_dpwm_oc_fast;
       // A period without a pulse keeps a tri-stated low side, so diode
       // emulation never turns the low FET on into zero current.
-      state_d.diode_tri = !mod_fire && (state_q.diode_tri || !state_q.switching);
+      state_d.diode_tri = !start_fire && (state_q.diode_tri || !state_q.switching);
       state_d.override_seen = trans_dpwm_allon || trans_dpwm_blank;
       state_d.pulse_now = stage_pwm;
       state_d.pulse_last = state_q.pulse_now;

@@ -10,6 +10,8 @@ module tk_dpwm_master
     input logic clk,
     input logic rst_n,
     input cfg_dpwm_t cfg_dpwm_cfg,
+    input logic xs_master_align,
+    input count_t xs_master_count,
     output count_t master_all_count,
     output count_t master_all_period,
     output count_t master_all_half,
@@ -98,7 +100,18 @@ module tk_dpwm_master
   logic   wrap;
 
   assign wrap = (count_q >= limits_q.last);
-  assign count_d = wrap ? '0 : count_q + 8'd1;
+
+  // An alignment to the twin loads its count; the channels follow at their
+  // next period starts
+  always_comb begin
+    if (xs_master_align) begin
+      count_d = (xs_master_count > limits_q.last) ? '0 : xs_master_count;
+    end else if (wrap) begin
+      count_d = '0;
+    end else begin
+      count_d = count_q + 8'd1;
+    end
+  end
 
   tk_tmr_reg #(
       .W(CNT_W),

@@ -222,9 +222,11 @@ module tk_dpc_top
   pm_xs_state_t pm_xs_state;
   trim_t [MAX_CH-1:0] bal_xs_trim;
   logic [3:0] prot_xs_retry;
+  logic [CNT_W-1:0] dpwm_xs_count;
   /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
+  xs_dpwm_ctrl_t xs_dpwm_ctrl;
 
   // Tie-off until the cross-strap unit is connected
   always_comb begin
@@ -233,6 +235,7 @@ module tk_dpc_top
   end
 
   assign xs_all_mirror = '0;
+  assign xs_dpwm_ctrl = '0;
 
   // Configuration and host interface
   tk_cfg #(
@@ -381,11 +384,13 @@ module tk_dpc_top
     .seq_all_ctrl(seq_all_ctrl),
     .sync_all_ready(sync_all_ready),
     .own_all_drive(own_all_drive),
+    .xs_dpwm_ctrl(xs_dpwm_ctrl),
     .stage_pwm(stage_pwm),
     .stage_pwm_en(stage_pwm_en),
     .dpwm_all_period_tick(dpwm_all_period_tick),
     .dpwm_all_chan_duty(dpwm_all_chan_duty),
     .dpwm_all_switching(dpwm_all_switching),
+    .dpwm_xs_count(dpwm_xs_count),
     .dpwm_scrub_tmr_err(all_scrub_tmr_err[TMR_DPWM])
   );
 

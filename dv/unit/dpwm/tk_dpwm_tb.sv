@@ -44,6 +44,8 @@ module tk_dpwm_tb;
   duty_t [NUM_CH-1:0] chan_duty;
   logic [NUM_CH-1:0] switching;
   logic tmr_err;
+  xs_dpwm_ctrl_t xs_ctrl;
+  logic [CNT_W-1:0] xs_count;
 
   tk_dpwm #(
       .NUM_CH(NUM_CH)
@@ -65,11 +67,13 @@ module tk_dpwm_tb;
       .seq_all_ctrl(seq),
       .sync_all_ready(ready),
       .own_all_drive(own),
+      .xs_dpwm_ctrl(xs_ctrl),
       .stage_pwm(stage_pwm),
       .stage_pwm_en(stage_pwm_en),
       .dpwm_all_period_tick(period_tick),
       .dpwm_all_chan_duty(chan_duty),
       .dpwm_all_switching(switching),
+      .dpwm_xs_count(xs_count),
       .dpwm_scrub_tmr_err(tmr_err)
   );
 
@@ -334,6 +338,7 @@ module tk_dpwm_tb;
     seq = '0;
     ready = '0;
     own = 1'b0;
+    xs_ctrl = '0;
     tick_cycles.delete();
     tick_fire.delete();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -460,6 +465,7 @@ module tk_dpwm_tb;
       end
       "upset_counter": test_upset_counter();
       "upset_table": test_upset_table();
+      "xs": test_xs();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

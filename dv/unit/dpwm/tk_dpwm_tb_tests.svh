@@ -1171,3 +1171,73 @@
     end
     $display("%0d resets in mid-traffic, every pulse after them checked", resets);
   endtask
+
+  // Cross-strap: exported count, stop for a handover and alignment to the twin
+  function automatic int rises_after(int ch, longint from_cycle);
+    int count;
+    count = 0;
+    foreach (monitor[ch].pulses[i]) if (monitor[ch].pulses[i].rise > from_cycle) count++;
+    return count;
+  endfunction
+
+  task automatic test_xs();
+    longint stop_at;
+    longint settled;
+    int previous;
+    int target;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    loop_duty = 40 * 16 + 5;
+    loop_auto = 1;
+    set_checks(CHECK_RANGE);
+    run_with('1);
+    wait_cycles(10 * 192);
+
+    // The export is the master count
+    previous = int'(xs_count);
+    repeat (400) begin
+      @(negedge clk);
+      if (int'(xs_count) != (previous + 1) % 192) begin
+        fail($sformatf("exported count %0d after %0d", xs_count, previous));
+      end
+      previous = int'(xs_count);
+    end
+
+    // Stop at several instants: running pulses end, none starts later, all-on too
+    for (int k = 0; k < 6; k++) begin
+      wait_cycles(rng.range(1, 191));
+      xs_ctrl.stop = 1'b1;
+      stop_at = cycle;
+      wait_cycles(192);
+      pulse_allon(20);
+      wait_cycles(2 * 192);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (rises_after(ch, stop_at + spec_dead + 2) != 0) begin
+          fail($sformatf("ch%0d started a pulse under stop", ch));
+        end
+      end
+      xs_ctrl.stop = 1'b0;
+      stop_at = cycle;
+      wait_cycles(3 * 192);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (rises_after(ch, stop_at) < 2) fail($sformatf("ch%0d did not resume after the stop", ch));
+      end
+    end
+
+    // Alignment loads the count, and the channels keep their offsets
+    for (int k = 0; k < 3; k++) begin
+      wait_cycles(rng.range(1, 191));
+      target = (k == 2) ? 250 : rng.range(0, 191);
+      xs_ctrl.align = 1'b1;
+      xs_ctrl.count = count_t'(target);
+      @(negedge clk);
+      xs_ctrl.align = 1'b0;
+      if (int'(xs_count) != ((target > 191) ? 0 : target)) begin
+        fail($sformatf("count %0d after an alignment to %0d", xs_count, target));
+      end
+      wait_cycles(6 * 192);
+      settled = cycle;
+      wait_cycles(36 * 192);
+      measure_offsets('1, settled, $sformatf("after alignment %0d", k));
+    end
+  endtask
