@@ -140,6 +140,9 @@ whose index is ``TMR_*`` in ``tk_pkg``. The TMR nibbles run on the free clock,
 because a disagreement lasts one cycle. A ``clear_counters`` command clears
 the nibbles in the next cycle and the other counts one cycle later.
 
+The same ``cfg_crc`` leaves the engine as ``scrub_xs_crc`` for the
+cross-strap state mirror, which compares it with the twin's.
+
 ``cfg_crc`` is CRC-16-CCITT with polynomial 0x1021, initial value 0xffff and
 no final inversion, over the 25 corrected active words from 0x20 to 0x38, each
 taken most significant bit first. It equals the usual byte-wise CRC over the

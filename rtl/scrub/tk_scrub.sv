@@ -29,6 +29,7 @@ module tk_scrub
     input scrub_rsp_t prot_scrub_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     output scrub_status_t scrub_cfg_status,
+    output logic [15:0] scrub_xs_crc,
     output fault_event_t scrub_prot_event,
     output logic scrub_gate_en
 );
@@ -290,6 +291,7 @@ module tk_scrub
   assign scrub_cfg_status.uncorrectable = uncorrectable_q;
   assign scrub_cfg_status.tmr_counts = tmr_count_q;
   assign scrub_cfg_status.cfg_crc = cfg_crc_q;
+  assign scrub_xs_crc = cfg_crc_q;
   assign scrub_cfg_status.pass_count = pass_q;
 
 endmodule

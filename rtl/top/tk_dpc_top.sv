@@ -223,6 +223,7 @@ module tk_dpc_top
   trim_t [MAX_CH-1:0] bal_xs_trim;
   logic [3:0] prot_xs_retry;
   logic [CNT_W-1:0] dpwm_xs_count;
+  logic [15:0] scrub_xs_crc;
   /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
@@ -509,6 +510,7 @@ module tk_dpc_top
     .scrub_prot_addr(scrub_prot_addr),
     .prot_scrub_rsp(prot_scrub_rsp),
     .scrub_cfg_status(scrub_cfg_status),
+    .scrub_xs_crc(scrub_xs_crc),
     .scrub_prot_event(scrub_prot_event),
     .scrub_gate_en(scrub_gate_en)
   );

@@ -24,6 +24,7 @@ module tb_tk_scrub;
   scrub_status_t scrub_cfg_status;
   fault_event_t scrub_prot_event;
   logic scrub_gate_en;
+  logic [15:0] scrub_xs_crc;
 
   always #5 clk = ~clk;
 
@@ -41,6 +42,7 @@ module tb_tk_scrub;
       .scrub_prot_addr(scrub_prot_addr),
       .prot_scrub_rsp(prot_scrub_rsp),
       .scrub_cfg_status(scrub_cfg_status),
+      .scrub_xs_crc(scrub_xs_crc),
       .scrub_prot_event(scrub_prot_event),
       .scrub_gate_en(scrub_gate_en)
   );
@@ -328,6 +330,9 @@ module tb_tk_scrub;
     if (scrub_cfg_status.cfg_crc != active_crc()) begin
       fail($sformatf("CRC %h, expected %h", scrub_cfg_status.cfg_crc, active_crc()));
     end
+    if (scrub_xs_crc != active_crc()) begin
+      fail($sformatf("mirror CRC %h, expected %h", scrub_xs_crc, active_crc()));
+    end
     if (scrub_cfg_status.corrected != 0 || scrub_cfg_status.uncorrectable != 0) begin
       fail("counts on a clean store");
     end
@@ -369,6 +374,7 @@ module tb_tk_scrub;
            ));
     end
     if (scrub_cfg_status.cfg_crc != active_crc()) fail("CRC after repairs");
+    if (scrub_xs_crc != active_crc()) fail("mirror CRC after repairs");
 
     // Light-load share of the gated clock
     if (gate_cycles * 100 > counted_cycles * 15) begin
