@@ -168,9 +168,10 @@ Ports
        at 3)
    * - ``pm_xs_state``
      - out
-     - The voted roles and ``N``, and per channel a phase fault reported and
-       not yet cleared, which is the role RETIRED. Channels at and above
-       ``NUM_CH`` read OFF and no fault
+     - The voted roles and ``N``, per channel a phase fault reported and
+       not yet cleared (the role RETIRED), the spare demand, ``join_duty``
+       and whether the mode is SKIP. Channels at and above ``NUM_CH`` read
+       OFF and no fault
    * - ``pm_scrub_tmr_err``
      - out
      - A voted register of the unit saw a disagreement in the last cycle
@@ -214,9 +215,11 @@ Phase faults from balance and protection still retire.
 
 In the cycle of ``xs_all_ctrl.takeover``, if the sequencer is not in OFF,
 every channel takes its role from the table below at the next edge, the ready
-timers, dwell counters, skip count and demand clear, the mode becomes LINEAR
-and ``join_duty`` is set to the pre-bias duty as for a new joiner. ``N`` is
-counted from the loaded roles. Ready faults are ignored in that cycle too, so
+timers, dwell counters and skip count clear, and the mode becomes LINEAR.
+With ``resume_ok`` the spare demand is the mirrored one, so a swap that was
+under way goes on, and a planned takeover also takes the mirrored
+``join_duty``, so a joining channel continues its ramp. Otherwise both are
+cleared. ``N`` is counted from the loaded roles. Ready faults are ignored in that cycle too, so
 the roles from before the load cause no retirement.
 
 .. list-table::

@@ -76,8 +76,8 @@ Ports
        ``vout_sensed``, ``pgood``
    * - ``seq_xs_state``
      - out
-     - The voted state, ``adc_ref_code``, the configured margin and whether
-       tracking is in effect (``track_en`` and ``trk_valid``)
+     - The voted state, ``adc_ref_code``, the configured margin, whether
+       tracking is in effect (``track_en`` and ``trk_valid``) and ``pgood``
    * - ``pgood``
      - out
      - Power-good
@@ -286,7 +286,10 @@ not pulse.
 A takeover is decided in the cycle of ``xs_all_ctrl.takeover`` when the
 sequencer is in OFF or STANDBY, the rail is enabled, no latch or hiccup pulse
 is present, and both ``resume_ok`` and ``set_valid`` are high. Otherwise the
-normal rows of the state table apply, which is a start through PREBIAS.
+normal rows of the state table apply, which is a start through PREBIAS. An
+image in LATCHED is the exception. It takes the sequencer to LATCHED at the
+takeover whether or not the rail is enabled, so a rail that latched off on
+the owner stays off until ``clear_latch``.
 
 .. list-table::
    :header-rows: 1
@@ -318,8 +321,13 @@ handover both configurations are equal because their CRCs were compared, so
 the reference does not move. After an unplanned takeover with a different
 margin it slews to the own goal at the ramp rate. A resume gives no preload,
 and the compensator runs from the states loaded at the last adoption.
-Power-good rises ``pg_delay_us`` after the first sample inside the window in
-REGULATE, as after any start.
+Power-good normally rises ``pg_delay_us`` after the first sample inside the
+window in REGULATE, as after any start. When the owner's ``pgood`` was high
+in the image and the last sample before the resume was inside the window,
+the timer starts full and the in-window flag set, so ``pgood`` is high from
+the first cycle in REGULATE and drops only on a sample outside the window.
+For a planned takeover this uses the image adopted last, and for an
+unplanned one the image in use at the takeover.
 
 ``seq_xs_state`` carries the voted state and ``adc_ref_code``, which are
 loaded at the same edge, with the configured margin and the tracking flag.

@@ -641,8 +641,13 @@ module tk_phase_mgr
       shed_dwell_next = '0;
       skip_dwell_next = '0;
       skip_run_next = '0;
-      demand_next = '0;
-      join_duty_next = prebias_duty_q;
+      if (!xs_all_ctrl.resume_ok) begin
+        demand_next = '0;
+        join_duty_next = '0;
+      end else begin
+        demand_next = xs_all_mirror.pm.demand;
+        join_duty_next = xs_all_ctrl.planned ? xs_all_mirror.pm.join_duty : '0;
+      end
     end else if (rail_stop) begin
       // Back at OFF
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -916,6 +921,9 @@ module tk_phase_mgr
   always_comb begin
     pm_xs_state = '0;
     pm_xs_state.n_active = n_q;
+    pm_xs_state.skip = mode_q == LOOP_SKIP;
+    pm_xs_state.demand = demand_q;
+    pm_xs_state.join_duty = join_duty_q;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       pm_xs_state.role[ch] = role_q[ch];
       pm_xs_state.phase_fault[ch] = role_q[ch] == ROLE_RETIRED;

@@ -751,12 +751,16 @@ package tk_pkg;
     ref_mv_t ref_mv;
     margin_e margin;
     logic trk_en;
+    logic pgood;
   } seq_xs_state_t;
 
   typedef struct packed {
     role_e [MAX_CH-1:0] role;
     logic [3:0] n_active;
     logic [MAX_CH-1:0] phase_fault;
+    logic skip;
+    logic [3:0] demand;
+    duty_t join_duty;
   } pm_xs_state_t;
 
   typedef struct packed {

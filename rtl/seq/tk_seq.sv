@@ -62,10 +62,11 @@ module tk_seq
   } pg_state_t;
 
   // Takeover resume: waiting for the phases, mirrored state was REGULATE,
-  // last sample inside the window
+  // mirrored power-good, last sample inside the window
   typedef struct packed {
     logic pending;
     logic regulate;
+    logic pgood;
     logic last_in;
   } xs_state_t;
 
@@ -188,16 +189,22 @@ module tk_seq
   logic xs_wait_now;
   logic xs_decide;
   logic xs_resume_decided;
+  logic xs_latched;
+  logic xs_pgood_credit;
 
   assign waiting = (state_q == SEQ_OFF || state_q == SEQ_STANDBY) && !prot_all_ctrl.latch &&
       !prot_all_ctrl.hiccup;
   assign xs_image = xs_all_ctrl.takeover && xs_all_ctrl.resume_ok && xs_all_mirror.set_valid &&
       enable && !xs_q.pending;
+  assign xs_latched = waiting && xs_all_ctrl.takeover && xs_all_ctrl.resume_ok &&
+      xs_all_mirror.set_valid && (xs_all_mirror.seq.state == SEQ_LATCHED);
   assign xs_resume_now = waiting && xs_image && xs_all_ctrl.planned &&
       (xs_all_mirror.seq.state == SEQ_REGULATE);
   assign xs_wait_now = waiting && xs_image && !xs_all_ctrl.planned;
   assign xs_decide = waiting && xs_q.pending && enable && pm_seq_phases_ready;
   assign xs_resume_decided = xs_decide && xs_q.regulate && xs_q.last_in;
+  assign xs_pgood_credit = (xs_resume_now && xs_all_mirror.seq.pgood && xs_q.last_in) ||
+      (xs_resume_decided && xs_q.pgood);
 
   // Tracking input
   logic trk_valid_q;
@@ -324,7 +331,9 @@ module tk_seq
     end else begin
       case (state_q)
         SEQ_OFF, SEQ_STANDBY: begin
-          if (xs_resume_now) begin
+          if (xs_latched) begin
+            state_d = SEQ_LATCHED;
+          end else if (xs_resume_now) begin
             state_d = SEQ_REGULATE;
           end else if (xs_wait_now || (xs_q.pending && enable && !pm_seq_phases_ready)) begin
             state_d = SEQ_STANDBY;
@@ -444,9 +453,14 @@ module tk_seq
 
   assign outside_sample = sample_valid && !inside_window;
 
+  // A resume with the owner's power-good and the last sample inside the
+  // window keeps power-good high, so the pin does not drop at a handover
   always_comb begin
     pg_d = '0;
-    if (state_q == SEQ_REGULATE && state_d == SEQ_REGULATE && !outside_sample) begin
+    if (xs_pgood_credit) begin
+      pg_d.in_window = 1'b1;
+      pg_d.timer = '1;
+    end else if (state_q == SEQ_REGULATE && state_d == SEQ_REGULATE && !outside_sample) begin
       pg_d.in_window = pg_q.in_window | sample_valid;
       if (pg_q.in_window) begin
         pg_d.timer = pg_q.timer;
@@ -515,8 +529,10 @@ module tk_seq
     xs_d.pending = xs_pending_d;
     if (xs_resume_now || xs_wait_now) begin
       xs_d.regulate = xs_all_mirror.seq.state == SEQ_REGULATE;
+      xs_d.pgood = xs_all_mirror.seq.pgood;
     end else begin
       xs_d.regulate = xs_q.regulate && xs_pending_d;
+      xs_d.pgood = xs_q.pgood && xs_pending_d;
     end
     if (ref_step_d) begin
       xs_d.last_in = 1'b0;
@@ -586,6 +602,7 @@ module tk_seq
   assign seq_xs_state.ref_mv = adc_ref_code;
   assign seq_xs_state.margin = cfg_seq_cfg.margin;
   assign seq_xs_state.trk_en = tracking;
+  assign seq_xs_state.pgood = pgood;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1289,6 +1289,9 @@ module tb_phase_mgr;
       end
     end
     if (xs_state.n_active != n_active) fail($sformatf("%s: exported N differs", tag));
+    if (xs_state.skip != dpwm_ctrl.skip_mode) fail($sformatf("%s: exported mode differs", tag));
+    if (xs_state.join_duty != dpwm_ctrl.join_duty) fail($sformatf("%s: exported join duty", tag));
+    if (xs_state.demand != dut.demand_q) fail($sformatf("%s: exported demand differs", tag));
   endtask
 
   // Standby controller with its rail requested and the roles it found
@@ -1317,6 +1320,8 @@ module tb_phase_mgr;
   task automatic set_mirror();
     xs_mirror = '0;
     xs_mirror.set_valid = 1'b1;
+    xs_mirror.pm.demand = 4'd1;
+    xs_mirror.pm.join_duty = 12'd300;
     for (int ch = 0; ch < NUM_CH; ch++) xs_mirror.pm.role[ch] = mirror_pattern(ch);
   endtask
 
@@ -1377,6 +1382,10 @@ module tb_phase_mgr;
     end
     expect_roles("planned takeover", expected);
     expect_n("planned takeover", count);
+    check_export("planned takeover");
+    if (xs_state.demand != 4'd1 || dpwm_ctrl.join_duty != 12'd300 || !dpwm_ctrl.join_valid) begin
+      fail("demand or join ramp not loaded at a planned takeover");
+    end
     if (event_log.size() != events_before) fail("event raised at the takeover");
     seq.state = SEQ_OFF;
     step(READY_HOLD + 2);
@@ -1392,6 +1401,10 @@ module tb_phase_mgr;
     end
     expect_roles("unplanned takeover", loaded);
     expect_n("unplanned takeover", 0);
+    check_export("unplanned takeover");
+    if (xs_state.demand != 4'd1 || dpwm_ctrl.join_valid) begin
+      fail("demand not loaded or a joiner left at an unplanned takeover");
+    end
     if (phases_ready) fail("phases ready right after an unplanned takeover");
     step(READY_DELAY + 2 * PERIOD);
     for (int ch = 1; ch < NUM_CH; ch++) begin

@@ -268,6 +268,8 @@ module tb_tk_seq;
   int hiccup_ticks;
   bit check_ramp_model;
   bit m_pending;
+  bit m_pgood;
+  bit pg_credit;
   bit pending_next;
   bit m_regulate;
   bit m_last_in;
@@ -277,6 +279,8 @@ module tb_tk_seq;
   bit follow_prev;
   int mirror_steps;
   int takeover_resumes;
+  int takeover_latched;
+  int pg_credits;
   int takeover_restarts;
   int state_trace[$];
   int ref_trace[$];
@@ -306,6 +310,7 @@ module tb_tk_seq;
         expected  = prev_state;
         pending_next = 1'b0;
         resumed = 1'b0;
+        pg_credit = 1'b0;
         if (s_prot.latch) begin
           expected = SEQ_LATCHED;
         end else if (s_prot.hiccup && prev_state != SEQ_LATCHED) begin
@@ -315,14 +320,20 @@ module tb_tk_seq;
             SEQ_OFF, SEQ_STANDBY: begin
               image = s_xs_ctrl.takeover && s_xs_ctrl.resume_ok && s_xs_mirror.set_valid &&
                   enabled && !m_pending;
-              if (image && s_xs_ctrl.planned && s_xs_mirror.seq.state == SEQ_REGULATE) begin
+              if (s_xs_ctrl.takeover && s_xs_ctrl.resume_ok && s_xs_mirror.set_valid &&
+                  s_xs_mirror.seq.state == SEQ_LATCHED) begin
+                expected = SEQ_LATCHED;
+                takeover_latched++;
+              end else if (image && s_xs_ctrl.planned && s_xs_mirror.seq.state == SEQ_REGULATE) begin
                 expected = SEQ_REGULATE;
                 resumed = 1'b1;
                 resume_ref = int'(s_xs_mirror.seq.ref_mv);
+                pg_credit = s_xs_mirror.seq.pgood && m_last_in;
               end else if (image && !s_xs_ctrl.planned) begin
                 expected = SEQ_STANDBY;
                 pending_next = 1'b1;
                 m_regulate = s_xs_mirror.seq.state == SEQ_REGULATE;
+                m_pgood = s_xs_mirror.seq.pgood;
                 m_held_ref = int'(s_xs_mirror.seq.ref_mv);
               end else if (m_pending && enabled && !s_phases_ready) begin
                 expected = SEQ_STANDBY;
@@ -332,6 +343,7 @@ module tb_tk_seq;
                   expected = SEQ_REGULATE;
                   resumed = 1'b1;
                   resume_ref = m_held_ref;
+                  pg_credit = m_pgood;
                   takeover_resumes++;
                 end else begin
                   expected = SEQ_PREBIAS;
@@ -534,7 +546,11 @@ module tb_tk_seq;
       prev_ref = int'(adc_ref_code);
 
       // Power-good: the pg_delay_us-th tick after the first in-window sample
-      if (ctrl.state != SEQ_REGULATE || prev_state != SEQ_REGULATE) begin
+      if (pg_credit) begin
+        pg_in = 1'b1;
+        pg_timer = 65535;
+        pg_credits++;
+      end else if (ctrl.state != SEQ_REGULATE || prev_state != SEQ_REGULATE) begin
         pg_in = 1'b0;
         pg_timer = 0;
       end else if (s_err.valid && (2 * int'(s_err.err) > int'(s_cfg.pg_window_mv) ||
@@ -601,6 +617,8 @@ module tb_tk_seq;
     xs_resume_ok = 1'b0;
     xs_mirror = '0;
     m_pending = 1'b0;
+    m_pgood = 1'b0;
+    pg_credit = 1'b0;
     m_regulate = 1'b0;
     m_last_in = 1'b0;
     follow_prev = 1'b0;
@@ -1114,6 +1132,39 @@ module tb_tk_seq;
     if (ctrl.state != SEQ_STANDBY) fail("drive loss after a takeover did not enter STANDBY");
     leave_to_off();
 
+    // The owner's power-good carried over with the last sample inside the window
+    enter_standby(SEQ_REGULATE, 800, 800.0);
+    xs_mirror.seq.pgood = 1'b1;
+    takeover(1'b1, 1'b1);
+    if (ctrl.state != SEQ_REGULATE || !pgood) fail("pgood not kept at a planned takeover");
+    plant.twin_on = 1'b0;
+    wait_cycles(40 * CLK_PER_US);
+    if (!pgood) fail("pgood lost after a planned takeover");
+    leave_to_off();
+
+    // Mirrored power-good but the output outside the window
+    enter_standby(SEQ_REGULATE, 800, 760.0);
+    xs_mirror.seq.pgood = 1'b1;
+    takeover(1'b1, 1'b1);
+    if (ctrl.state != SEQ_REGULATE || pgood) fail("pgood kept with the output outside the window");
+    plant.twin_on = 1'b0;
+    leave_to_off();
+
+    // A latched owner stays latched
+    for (int planned = 0; planned < 2; planned++) begin
+      enter_standby(SEQ_LATCHED, 800, 0.0);
+      takeover(planned[0], 1'b1);
+      if (ctrl.state != SEQ_LATCHED) fail("takeover of a latched image did not latch");
+      plant.twin_on = 1'b0;
+      wait_cycles(200);
+      if (ctrl.state != SEQ_LATCHED) fail("latched takeover left LATCHED");
+      cmd.clear_latch = 1'b1;
+      @(negedge clk);
+      cmd.clear_latch = 1'b0;
+      wait_state(SEQ_REGULATE, 200_000);
+      leave_to_off();
+    end
+
     // Mirrored state not REGULATE: normal start
     enter_standby(SEQ_RAMP, 500, 500.0);
     takeover(1'b1, 1'b1);
@@ -1174,6 +1225,21 @@ module tb_tk_seq;
     unplanned_case(SEQ_RAMP, 640, 640.0, 500, SEQ_PREBIAS);
     unplanned_case(SEQ_REGULATE, 760, 760.0, 10, SEQ_REGULATE);
 
+    // Power-good carried over by an unplanned resume
+    enter_standby(SEQ_REGULATE, 800, 800.0);
+    xs_mirror.seq.pgood = 1'b1;
+    ready_forced = 1'b1;
+    ready_force_value = 1'b0;
+    takeover(1'b0, 1'b1);
+    plant.twin_on = 1'b0;
+    plant.leak_mv = 0.0;
+    wait_cycles(500);
+    ready_force_value = 1'b1;
+    wait_cycles(3);
+    if (ctrl.state != SEQ_REGULATE || !pgood) fail("pgood not kept at an unplanned resume");
+    plant.leak_mv = 0.0004;
+    leave_to_off();
+
     // Drive lost again while waiting
     enter_standby(SEQ_REGULATE, 800, 800.0);
     ready_forced = 1'b1;
@@ -1200,7 +1266,7 @@ module tb_tk_seq;
     wait_state(SEQ_REGULATE, 300_000);
     leave_to_off();
     $display("takeovers: %0d resumed, %0d restarted", takeover_resumes, takeover_restarts);
-    if (takeover_resumes != 3 || takeover_restarts != 3) fail("takeover decisions miscounted");
+    if (takeover_resumes != 4 || takeover_restarts != 3) fail("takeover decisions miscounted");
   endtask
 
   // Drive loss from every running state
@@ -1242,14 +1308,24 @@ module tb_tk_seq;
     ready_delay_cycles = $urandom_range(1500, 0);
     repeat (150) begin
       wait_cycles($urandom_range(20000, 10));
-      case ($urandom_range(7, 0))
+      case ($urandom_range(8, 0))
         0: cfg.sw_en = !cfg.sw_en;
         1: pulse_prot(1'b0);
+        8: begin
+          cmd.clear_latch = 1'b1;
+          @(negedge clk);
+          cmd.clear_latch = 1'b0;
+        end
         2: cfg.margin = margin_e'($urandom_range(2, 0));
         3: plant.vout_mv = plant.vout_mv + real'($urandom_range(60, 0)) - 30.0;
         default: begin
           seq_state_e state;
-          state = ($urandom_range(3, 0) == 0) ? SEQ_RAMP : SEQ_REGULATE;
+          case ($urandom_range(7, 0))
+            0: state = SEQ_RAMP;
+            1: state = SEQ_LATCHED;
+            default: state = SEQ_REGULATE;
+          endcase
+          xs_mirror.seq.pgood = $urandom_range(1, 0);
           own = 1'b0;
           plant.twin_on = 1'b1;
           plant.twin_mv = real'($urandom_range(830, 770));
@@ -1266,9 +1342,12 @@ module tb_tk_seq;
     end
     own = 1'b1;
     cfg.sw_en = 1'b1;
+    cmd.clear_latch = 1'b1;
+    @(negedge clk);
+    cmd.clear_latch = 1'b0;
     wait_state(SEQ_REGULATE, 400_000);
-    $display("xs random: %0d resumed, %0d restarted, %0d mirror reference steps", takeover_resumes,
-             takeover_restarts, mirror_steps);
+    $display("xs random: %0d resumed, %0d restarted, %0d latched, %0d power-good carried, %0d mirror reference steps",
+             takeover_resumes, takeover_restarts, takeover_latched, pg_credits, mirror_steps);
   endtask
 
   initial begin
