@@ -419,6 +419,12 @@ bits in one word must raise a STORE_DED event.
    * - Scrub
      - ``u_scrub.u_slot``, ``u_scrub.u_walk``
      - Step slot and walk address
+   * - State mirror
+     - ``u_redund.u_mirror.u_send_reg``, ``u_redund.u_mirror.u_sent_reg``,
+       ``u_redund.u_mirror.u_rx_reg``, ``u_redund.u_mirror.u_adopted_reg``,
+       ``u_redund.u_mirror.u_age_reg``
+     - Send position and set number, last sent set and its compared fields,
+       staging position, ``set_valid`` and adopted set number, image age
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +445,13 @@ bits in one word must raise a STORE_DED event.
    * - ``u_protect.u_log.u_ram.mem[i]``
      - 64
      - Fault log slot i (an array element of the RAM model)
+
+The state mirror's images carry one parity bit per byte instead:
+``u_redund.u_mirror.snap_q`` (the owner's snapshot), ``stage_q`` (the staging
+image) and ``image_q`` (the adopted image), each with its ``*_parity_q``. One
+flipped bit must raise ``mirror_parity_err``, skip the set in the snapshot or
+the staging image, and clear ``set_valid`` in the adopted image until the
+next set is adopted.
 
 The synchronizers of ``stage_ready[k]`` and ``drive_line`` are three
 two-flop synchronizers behind a voter. Their flops are

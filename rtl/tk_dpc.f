@@ -11,4 +11,5 @@ pkg/tk_coef_pkg.sv
 -F protect/protect.f
 -F scrub/scrub.f
 -F telemetry/telemetry.f
+redund/tk_redund_mirror.sv
 top/tk_dpc_top.sv

@@ -197,9 +197,14 @@ State mirror
 
 The owner takes a consistent snapshot of its dynamic state in one cycle in
 which the voltage loop is idle (``vloop_cfg_idle``), right before it sends
-part 0 of a set. It sends the snapshot as the mirror image of 35 bytes in the
-five MIRROR parts of the set, and numbers the set (modulo 16). A full set
-takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
+part 0 of a set. It refreshes the snapshot in every idle cycle until the
+scheduler takes part 0, except in the cycle of that take, so the set carries
+the state of the last idle cycle before part 0 left. It sends the snapshot
+as the mirror image of 35 bytes in the five MIRROR parts of the set, and
+numbers the set (modulo 16). A full set takes 5 * 13.2 = 66 us. An adopted
+image is normally at most two set times (132 us) old. One lost frame discards
+its set and ages the image to three set times, and an OFFER between two sets
+adds up to 13 us, so the bound with one lost frame is about 210 us.
 
 .. list-table::
    :header-rows: 1
@@ -221,10 +226,11 @@ takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
    * - 9
      - flags
      - [0] active coefficient bank, [3:1] sequencer state, [5:4] margin
-       state, [6] tracking enabled, [7] zero
+       state, [6] tracking enabled, [7] loop mode SKIP
    * - 10, 11
-     - ``ref_mv``
-     - Reference, 10 bits, low byte first
+     - ``ref_mv``, ``pgood``
+     - Reference in [9:0] of the 16-bit field, low byte first, the owner's
+       ``pgood`` in [15], [14:10] zero
    * - 12 to 14
      - roles
      - Channel k role in bits [3k+2:3k] of the 24-bit field, low byte first.
@@ -246,34 +252,125 @@ takes 5 * 13.2 = 66 us, so an adopted image is at most 132 us old.
      - ``cfg_crc``
      - The owner's configuration CRC from its scrub engine
    * - 33, 34
-     - reserved
-     - Zero
+     - ``demand``, ``join_duty``
+     - The phase manager's spare demand in [3:0] and its join ramp duty in
+       [15:4] of the 16-bit field, low byte first
+
+A set number is used once. It advances after part 4 of a set has been taken,
+and also when the owner gives up a set, because ``own_mirror_send`` fell or
+its snapshot failed the parity check after part 0 had gone.
 
 A controller that is not owner adopts a set only when all five parts of it
 arrived valid, in order, from a sender in the role OWNER or HANDING_OVER, and
-with the same set number. A missing part, a part out of order or a change of
-set number discards the partial set, so two sets are never mixed. The
-adopted image replaces the previous one in one cycle, and ``set_valid`` is
-then high. The snapshot and the staging and adopted images carry one parity
-bit per byte. A parity error in the owner's snapshot skips that set, and one
-in the standby's adopted image clears ``set_valid`` until the next set is
-adopted. The standby acknowledges the set in every STATUS frame.
+with the same set number. Part 0 always starts a new set. A missing part, a
+part out of order, a repeated part or a change of set number discards the
+partial set, so two sets are never mixed. Frames of other types and from
+other roles leave a partial set as it is, so a set continues across an
+OFFER. The adopted image replaces the previous one in one cycle, and
+``set_valid`` is then high. The snapshot and the staging and adopted images
+carry one parity bit per byte. A parity error in the owner's snapshot skips
+that set, one in the standby's staging image skips the set being completed,
+and one in the adopted image clears ``set_valid`` until the next set is
+adopted. An image that no new set has replaced for 250 us is dropped the
+same way, so an acknowledgement of an old image cannot match again when the
+set number has wrapped, which needs 16 sets (1.06 ms), while a single lost
+frame does not drop it. The standby acknowledges the set in every STATUS
+frame.
 
 While it is not owner, a controller uses the adopted image as follows.
 
-* The compensator is held, and its three states and bank are loaded from
-  every adopted image.
+* The compensator is held, and its three states are loaded from every
+  adopted image.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
 * The phase manager ignores ready faults and keeps its roles. It takes the
-  mirrored roles only at a takeover.
+  mirrored roles, spare demand and join ramp only at a takeover.
+
+At the takeover the balance unit loads the trims and protection the retry
+count. A new owner whose image shows LATCHED enters LATCHED and stays there
+until ``clear_latch``, so a rail that latched off on the owner does not start
+again into the fault. A new owner that resumes in REGULATE with the owner's
+``pgood`` high in the image and its last sample inside the window keeps
+``pgood`` high from the first cycle. The unit parts give the cycle rules.
+
+The owner keeps the compared fields of the last completely sent set (roles,
+sequencer state, phase faults, spare demand and the SKIP flag). They are
+frozen while ``own_mirror_keep`` is high, and ``mirror_own_same`` is high
+while the live values equal them. The comparison is combinational on the
+live inputs, so it shows a change in the cycle after the unit's register
+changed.
 
 The standby compares the owner's ``cfg_crc`` with its own from its scrub
 engine. A mismatch sets ``XS_STATUS.cfg_mismatch`` and raises a CFG_MISMATCH
 event. It refuses a planned handover, but it never blocks an unplanned
 takeover, because a rail with a differently configured controller is better
 than no rail at all.
+
+The mirror (``tk_redund_mirror``) connects to the rest of the unit as below.
+Outputs are registered unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``vloop_cfg_idle``
+     - in
+     - Loop idle, the snapshot is taken in such a cycle
+   * - ``vloop_xs_state``, ``seq_xs_state``, ``pm_xs_state``,
+       ``bal_xs_trim``, ``prot_xs_retry``, ``dpwm_xs_count``,
+       ``scrub_xs_crc``
+     - in
+     - Live state of the owner
+   * - ``own_mirror_send``
+     - in
+     - Level, this controller is OWNER or HANDING_OVER and sends sets
+   * - ``own_mirror_keep``
+     - in
+     - Level, freeze the compared fields of the last completely sent set
+   * - ``sched_mirror_take``
+     - in
+     - One cycle, the scheduler took ``mirror_sched_part``
+   * - ``mirror_sched_part``
+     - out
+     - Combinational. Valid while ``own_mirror_send`` is high, a snapshot
+       exists and its parity is good. Payload byte 0 holds the set number
+       in [7:4] and the part in [3:0], bytes 1 to 7 the image bytes 7p to
+       7p + 6
+   * - ``mirror_own_set_id``
+     - out
+     - Set number of the last set whose part 4 was taken, voted
+   * - ``mirror_own_set_done``
+     - out
+     - One cycle, in the cycle after the take of part 4
+   * - ``mirror_own_same``
+     - out
+     - Combinational, the live compared fields equal the kept ones
+   * - ``rx_frame_valid``, ``rx_frame_type``, ``rx_frame_role``,
+       ``rx_frame_payload``
+     - in
+     - A good frame from the receiver, one cycle
+   * - ``xs_all_mirror``
+     - out
+     - The adopted image with ``set_valid`` and ``set_id``
+   * - ``mirror_adopt``
+     - out
+     - One cycle, two cycles after the frame that completed the set, in the
+       first cycle in which ``xs_all_mirror`` holds it
+   * - ``mirror_parity_err``
+     - out
+     - One cycle, a parity error skipped a set or cleared ``set_valid``
+   * - ``mirror_tmr_err``
+     - out
+     - OR of the disagreement flags of the mirror's voted registers
+
+The mirror's send position and set number, the last sent set number with the
+compared fields, the staging position with its set number, ``set_valid``
+with the adopted set number, and the age timer are voted. The three images
+are plain registers with their parity bits.
 
 Planned handover
 ~~~~~~~~~~~~~~~~
@@ -302,7 +399,8 @@ refused and ``XS_STATUS.handover_result`` shows it.
    heartbeats, but it keeps regulating and sending sets. Without an ACCEPT
    within ``offer_timeout_us`` after the OFFER ended, it returns to OWNER.
 5. At the release instant the owner compares its channel roles, sequencer
-   state and phase faults with the acknowledged set. Any difference cancels
+   state, phase faults, spare demand and loop mode with the acknowledged
+   set. Any difference cancels
    the handover and it returns to OWNER. Otherwise it stops starting pulses
    (``xs_dpwm_ctrl.stop``), and in the first cycle in which no channel is in
    its high-side interval it drops ``drive_claim`` and ``drive_oe`` together
@@ -341,9 +439,9 @@ reports the phases ready (each ready, or retired on its ready timeout). At
 that moment the sequencer resumes in REGULATE from the adopted reference and
 compensator states if the last sample was inside the power-good window around
 the adopted reference and the adopted sequencer state was REGULATE, and
-otherwise it starts through PREBIAS. With no valid adopted image the new
-owner starts as a controller that was never standby, through PREBIAS with its
-configured roles.
+otherwise it starts through PREBIAS. An image in LATCHED keeps the new owner
+latched. With no valid adopted image the new owner starts as a controller
+that was never standby, through PREBIAS with its configured roles.
 
 With the reset configuration the new owner claims between 10 us (holdoff
 after the death) and 15.2 us (heartbeat timeout after the last heartbeat)

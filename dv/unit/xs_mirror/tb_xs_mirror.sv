@@ -1,0 +1,890 @@
+// Unit testbench for the cross-strap state mirror
+`timescale 1ns / 1ps
+
+package tb_xs_mirror_pkg;
+  import tk_pkg::*;
+
+  typedef logic [34:0][7:0] image_t;
+
+  // Live state of the owner's units
+  typedef struct {
+    vloop_xs_state_t vloop;
+    seq_xs_state_t seq;
+    pm_xs_state_t pm;
+    trim_t [MAX_CH-1:0] trim;
+    logic [3:0] retry;
+    logic [CNT_W-1:0] count;
+    logic [15:0] crc;
+  } live_t;
+
+  // A frame on the link, with the serial number of the set it came from
+  typedef struct {
+    logic [3:0] kind;
+    logic [3:0] role;
+    logic [7:0][7:0] payload;
+    int serial;
+  } frame_t;
+
+  class xs_state_gen;
+    live_t state;
+
+    function automatic logic [31:0] word();
+      return $urandom();
+    endfunction
+
+    function void randomize_all();
+      state.vloop.x0 = 24'(word());
+      state.vloop.x1 = 24'(word());
+      state.vloop.x2 = 24'(word());
+      state.vloop.bank = 1'(word());
+      state.seq.state = seq_state_e'(3'(word()));
+      state.seq.ref_mv = 10'(word());
+      state.seq.margin = margin_e'($urandom_range(2, 0));
+      state.seq.trk_en = 1'(word());
+      state.seq.pgood = 1'(word());
+      for (int ch = 0; ch < MAX_CH; ch++) begin
+        state.pm.role[ch] = role_e'($urandom_range(6, 0));
+        state.trim[ch] = 13'(word());
+      end
+      state.pm.n_active = 4'($urandom_range(8, 0));
+      state.pm.phase_fault = 8'(word());
+      state.pm.skip = 1'(word());
+      state.pm.demand = 4'(word());
+      state.pm.join_duty = 12'(word());
+      state.retry = 4'(word());
+      state.count = 8'(word());
+      state.crc = 16'(word());
+    endfunction
+
+    // Byte layout of the image, written from the table of the specification
+    function automatic image_t pack(live_t s);
+      image_t image;
+      logic [23:0] roles;
+      logic [103:0] trims;
+      image = '0;
+      for (int b = 0; b < 3; b++) begin
+        image[b] = s.vloop.x0[8*b+:8];
+        image[3+b] = s.vloop.x1[8*b+:8];
+        image[6+b] = s.vloop.x2[8*b+:8];
+      end
+      image[9][0] = s.vloop.bank;
+      image[9][3:1] = s.seq.state;
+      image[9][5:4] = s.seq.margin;
+      image[9][6] = s.seq.trk_en;
+      image[9][7] = s.pm.skip;
+      image[10] = s.seq.ref_mv[7:0];
+      image[11][1:0] = s.seq.ref_mv[9:8];
+      image[11][7] = s.seq.pgood;
+      for (int ch = 0; ch < 8; ch++) begin
+        roles[3*ch+:3] = s.pm.role[ch];
+        trims[13*ch+:13] = s.trim[ch];
+      end
+      for (int b = 0; b < 3; b++) image[12+b] = roles[8*b+:8];
+      image[15] = {s.retry, s.pm.n_active};
+      image[16] = s.pm.phase_fault;
+      for (int b = 0; b < 13; b++) image[17+b] = trims[8*b+:8];
+      image[30] = s.count;
+      image[31] = s.crc[7:0];
+      image[32] = s.crc[15:8];
+      image[33] = {s.pm.join_duty[3:0], s.pm.demand};
+      image[34] = s.pm.join_duty[11:4];
+      return image;
+    endfunction
+  endclass
+
+  // Link between the twins: fixed latency, drops, swaps of neighbours,
+  // duplicates and frames of other kinds or roles
+  class xs_link;
+    int latency;
+    int drop_pct;
+    int swap_pct;
+    int dup_pct;
+    int foreign_pct;
+    frame_t queue[$];
+    longint due[$];
+    int sent;
+    int dropped;
+    int swapped;
+    int duplicated;
+    int foreign;
+
+    function new();
+      latency = 30;
+      drop_pct = 0;
+      swap_pct = 0;
+      dup_pct = 0;
+      foreign_pct = 0;
+    endfunction
+
+    function void push(frame_t frame, longint now);
+      frame_t extra;
+      sent++;
+      if ($urandom_range(99, 0) < foreign_pct) begin
+        extra = frame;
+        extra.serial = -1;
+        if ($urandom_range(1, 0) == 0) begin
+          extra.kind = 4'($urandom_range(4, 1));
+          if (extra.kind == 4'd2) extra.kind = 4'd3;
+        end else begin
+          extra.role = 4'($urandom_range(3, 0));
+        end
+        queue.push_back(extra);
+        due.push_back(now + latency / 2);
+        foreign++;
+      end
+      if ($urandom_range(99, 0) < drop_pct) begin
+        dropped++;
+        return;
+      end
+      queue.push_back(frame);
+      due.push_back(now + latency);
+      if ($urandom_range(99, 0) < dup_pct) begin
+        queue.push_back(frame);
+        due.push_back(now + latency + 3);
+        duplicated++;
+      end
+      if (queue.size() >= 2 && $urandom_range(99, 0) < swap_pct) begin
+        frame_t last;
+        last = queue[queue.size()-1];
+        queue[queue.size()-1] = queue[queue.size()-2];
+        queue[queue.size()-2] = last;
+        swapped++;
+      end
+    endfunction
+
+    function bit pop(longint now, output frame_t frame);
+      if (due.size() == 0 || due[0] > now) return 1'b0;
+      frame = queue.pop_front();
+      void'(due.pop_front());
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Expected images by set serial, and the receiver rule of the standby
+  class xs_scoreboard;
+    live_t snapshots[int];
+    int set_of[int];
+    bit active;
+    int next_part;
+    int set_id;
+    int serials[5];
+
+    function void start();
+      active = 1'b0;
+    endfunction
+
+    // Returns the serial of a set that a delivered frame completes, or -1
+    function int receive(frame_t frame, output bit mixed);
+      int part;
+      int set;
+      mixed = 1'b0;
+      if (frame.kind != 4'd2 || !(frame.role inside {4'd4, 4'd5})) return -1;
+      part = int'(frame.payload[0][3:0]);
+      set = int'(frame.payload[0][7:4]);
+      if (part == 0) begin
+        active = 1'b1;
+        next_part = 1;
+        set_id = set;
+        serials[0] = frame.serial;
+      end else if (active && part == next_part && set == set_id) begin
+        serials[part] = frame.serial;
+        next_part++;
+        if (part == 4) begin
+          active = 1'b0;
+          for (int p = 1; p < 5; p++) if (serials[p] != serials[0]) mixed = 1'b1;
+          return serials[0];
+        end
+      end else begin
+        active = 1'b0;
+      end
+      return -1;
+    endfunction
+
+    function xs_mirror_t expected(int serial);
+      xs_mirror_t image;
+      live_t s;
+      s = snapshots[serial];
+      image.set_valid = 1'b1;
+      image.set_id = 4'(set_of[serial]);
+      image.vloop = s.vloop;
+      image.seq = s.seq;
+      image.pm = s.pm;
+      image.retry = s.retry;
+      image.trim = s.trim;
+      image.dpwm_count = s.count;
+      image.cfg_crc = s.crc;
+      return image;
+    endfunction
+  endclass
+
+endpackage
+
+module tb_xs_mirror;
+  import tk_pkg::*;
+  import tb_xs_mirror_pkg::*;
+
+  localparam longint WATCHDOG = 400_000;
+  localparam int FRAME_CYCLES = 40;
+  localparam int AGE_LIMIT = 250 * CLK_PER_US;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #6.25 clk = ~clk;
+
+  // Owner side
+  logic idle;
+  live_t live;
+  logic owner_send;
+  logic owner_keep;
+  logic take;
+  xs_part_t part;
+  logic [3:0] owner_set_id;
+  logic owner_set_done;
+  logic owner_same;
+  xs_mirror_t owner_mirror;
+  logic owner_adopt;
+  logic owner_parity_err;
+  logic owner_tmr_err;
+
+  // Standby side
+  logic standby_send;
+  logic rx_valid;
+  logic [3:0] rx_type;
+  logic [3:0] rx_role;
+  logic [7:0][7:0] rx_payload;
+  xs_part_t standby_part;
+  logic [3:0] standby_set_id;
+  logic standby_set_done;
+  logic standby_same;
+  xs_mirror_t mirror;
+  logic adopt;
+  logic parity_err;
+  logic tmr_err;
+
+  tk_redund_mirror u_owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vloop_cfg_idle(idle),
+      .vloop_xs_state(live.vloop),
+      .seq_xs_state(live.seq),
+      .pm_xs_state(live.pm),
+      .bal_xs_trim(live.trim),
+      .prot_xs_retry(live.retry),
+      .dpwm_xs_count(live.count),
+      .scrub_xs_crc(live.crc),
+      .own_mirror_send(owner_send),
+      .own_mirror_keep(owner_keep),
+      .sched_mirror_take(take),
+      .mirror_sched_part(part),
+      .mirror_own_set_id(owner_set_id),
+      .mirror_own_set_done(owner_set_done),
+      .mirror_own_same(owner_same),
+      .rx_frame_valid(rx_valid),
+      .rx_frame_type(rx_type),
+      .rx_frame_role(rx_role),
+      .rx_frame_payload(rx_payload),
+      .xs_all_mirror(owner_mirror),
+      .mirror_adopt(owner_adopt),
+      .mirror_parity_err(owner_parity_err),
+      .mirror_tmr_err(owner_tmr_err)
+  );
+
+  tk_redund_mirror u_standby (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vloop_cfg_idle(idle),
+      .vloop_xs_state(live.vloop),
+      .seq_xs_state(live.seq),
+      .pm_xs_state(live.pm),
+      .bal_xs_trim(live.trim),
+      .prot_xs_retry(live.retry),
+      .dpwm_xs_count(live.count),
+      .scrub_xs_crc(live.crc),
+      .own_mirror_send(standby_send),
+      .own_mirror_keep(1'b0),
+      .sched_mirror_take(1'b0),
+      .mirror_sched_part(standby_part),
+      .mirror_own_set_id(standby_set_id),
+      .mirror_own_set_done(standby_set_done),
+      .mirror_own_same(standby_same),
+      .rx_frame_valid(rx_valid),
+      .rx_frame_type(rx_type),
+      .rx_frame_role(rx_role),
+      .rx_frame_payload(rx_payload),
+      .xs_all_mirror(mirror),
+      .mirror_adopt(adopt),
+      .mirror_parity_err(parity_err),
+      .mirror_tmr_err(tmr_err)
+  );
+
+  xs_state_gen gen;
+  xs_link link;
+  xs_scoreboard board;
+
+  int errors;
+  longint cycle;
+  string test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d %s: %s", cycle, test_name, msg);
+  endfunction
+
+  // Knobs and counts
+  int change_pct;
+  int idle_pct;
+  bit taking;
+  int next_take;
+  int take_part;
+  int take_set;
+  int serial;
+  live_t pending_snap;
+  bit pending_ok;
+  int sets_sent;
+  int sets_done;
+  int adoptions;
+  int expected_adoptions;
+  int owner_skips;
+  int standby_parity;
+  int adopted_serial;
+  longint adopt_due[$];
+  int adopt_serial[$];
+  bit skip_stage_set;
+  bit expect_invalid;
+  longint last_adopt_cycle;
+  bit kept_valid;
+  pm_xs_state_t kept_pm;
+  seq_state_e kept_state;
+  bit owner_send_prev;
+
+  // Stimulus that must line up with the scheduler is applied by the
+  // per-cycle process, so no two processes race on one edge
+  typedef enum int {
+    ACT_NONE,
+    ACT_SEND_ON,
+    ACT_SEND_OFF,
+    ACT_STANDBY_SEND_ON,
+    ACT_STANDBY_SEND_OFF,
+    ACT_KEEP_ON,
+    ACT_KEEP_OFF,
+    ACT_FLIP_SNAP,
+    ACT_FLIP_STAGE,
+    ACT_FLIP_IMAGE
+  } action_e;
+
+  action_e action;
+  int action_byte;
+  int action_bit;
+  int forced;
+  bit suppress_take;
+
+  // Fields compared at the release instant, from the specification
+  function automatic bit same_fields(live_t s, pm_xs_state_t pm, seq_state_e state);
+    return s.pm.role == pm.role && s.seq.state == state && s.pm.phase_fault == pm.phase_fault &&
+        s.pm.demand == pm.demand && s.pm.skip == pm.skip;
+  endfunction
+
+  // One process per cycle: observe what the last edge produced, then drive
+  // the inputs of the next edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      frame_t frame;
+      logic [34:0][7:0] value;
+      case (forced)
+        1: release u_owner.snap_q;
+        2: release u_standby.stage_q;
+        3: release u_standby.image_q;
+        default: ;
+      endcase
+      forced = 0;
+      suppress_take = 1'b0;
+      cycle++;
+      if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+
+      // Owner: set done and number, compared fields
+      if (owner_set_done) begin
+        sets_done++;
+        if (owner_set_id != 4'(take_set - 1)) begin
+          fail($sformatf("set %0d done, expected %0d", owner_set_id, 4'(take_set - 1)));
+        end
+      end
+      if (owner_parity_err) begin
+        owner_skips++;
+        if (take_part != 0) take_set++;
+        take_part = 0;
+      end
+      if (kept_valid && owner_same != same_fields(live, kept_pm, kept_state)) begin
+        fail($sformatf("mirror_own_same %0b against the kept fields", owner_same));
+      end
+      if (owner_adopt && owner_send_prev) fail("the owner adopted a set while sending");
+      owner_send_prev = owner_send;
+      if (parity_err) standby_parity++;
+
+      // Standby: adoption exactly when the receiver rule completes a set
+      if (adopt_due.size() > 0 && adopt_due[0] == cycle) begin
+        int s;
+        void'(adopt_due.pop_front());
+        s = adopt_serial.pop_front();
+        if (skip_stage_set) begin
+          skip_stage_set = 1'b0;
+          if (adopt) fail("a set with a staging parity error was adopted");
+          if (!parity_err) fail("no parity error for a bad staged set");
+        end else begin
+          if (!adopt) fail($sformatf("set of serial %0d not adopted", s));
+          adopted_serial = s;
+          expect_invalid = 1'b0;
+          last_adopt_cycle = cycle;
+        end
+      end else if (adopt) begin
+        fail("adoption without a complete set");
+      end
+      if (adopt) adoptions++;
+
+      // Adopted image equal to one snapshot of the owner
+      if (mirror.set_valid) begin
+        xs_mirror_t want;
+        if (adopted_serial < 0 || expect_invalid) begin
+          fail("set_valid without a good adopted set");
+        end else begin
+          want = board.expected(adopted_serial);
+          if (mirror != want) begin
+            fail($sformatf("adopted image differs from the snapshot of serial %0d", adopted_serial));
+          end
+        end
+        if (cycle - last_adopt_cycle > AGE_LIMIT + 1) fail("image older than the age limit");
+      end else if (adopted_serial >= 0 && !expect_invalid &&
+                   cycle - last_adopt_cycle < AGE_LIMIT - 1) begin
+        fail("set_valid low with a fresh adopted set");
+      end
+
+      // Requested stimulus
+      case (action)
+        ACT_SEND_ON: owner_send = 1'b1;
+        ACT_SEND_OFF: begin
+          owner_send = 1'b0;
+          if (take_part != 0) take_set++;
+          take_part = 0;
+          pending_ok = 1'b0;
+          suppress_take = 1'b1;
+        end
+        ACT_STANDBY_SEND_ON: begin
+          // A set that completes in the coming cycle is no longer adopted
+          standby_send = 1'b1;
+          if (adopt_due.size() > 0 && adopt_due[0] == cycle + 1) begin
+            void'(adopt_due.pop_front());
+            void'(adopt_serial.pop_front());
+            expected_adoptions--;
+          end
+        end
+        ACT_STANDBY_SEND_OFF: standby_send = 1'b0;
+        ACT_KEEP_ON: owner_keep = 1'b1;
+        ACT_KEEP_OFF: owner_keep = 1'b0;
+        ACT_FLIP_SNAP: begin
+          value = u_owner.snap_q;
+          value[action_byte][action_bit] = !value[action_byte][action_bit];
+          force u_owner.snap_q = value;
+          forced = 1;
+          suppress_take = 1'b1;
+        end
+        ACT_FLIP_STAGE: begin
+          value = u_standby.stage_q;
+          value[action_byte][action_bit] = !value[action_byte][action_bit];
+          force u_standby.stage_q = value;
+          forced = 2;
+          skip_stage_set = 1'b1;
+        end
+        ACT_FLIP_IMAGE: begin
+          value = u_standby.image_q;
+          value[action_byte][action_bit] = !value[action_byte][action_bit];
+          force u_standby.image_q = value;
+          forced = 3;
+          expect_invalid = 1'b1;
+        end
+        default: ;
+      endcase
+      action = ACT_NONE;
+
+      // Deliver a frame from the link
+      rx_valid = 1'b0;
+      if (link.pop(cycle, frame)) begin
+        bit mixed;
+        int done;
+        rx_valid = 1'b1;
+        rx_type = frame.kind;
+        rx_role = frame.role;
+        rx_payload = frame.payload;
+        if (!standby_send) begin
+          done = board.receive(frame, mixed);
+          if (mixed) fail("the frames of two sets completed one set");
+          if (done >= 0) begin
+            adopt_due.push_back(cycle + 2);
+            adopt_serial.push_back(done);
+            expected_adoptions++;
+          end
+        end else begin
+          board.start();
+        end
+      end
+
+      // Scheduler: take the next part once the previous frame has gone
+      take = 1'b0;
+      if (taking && owner_send && !suppress_take && cycle >= next_take && part.valid) begin
+        image_t want;
+        take = 1'b1;
+        next_take = cycle + FRAME_CYCLES;
+        if (take_part == 0) begin
+          if (!pending_ok) fail("part 0 offered without a snapshot in an idle cycle");
+          serial++;
+          board.snapshots[serial] = pending_snap;
+          board.set_of[serial] = take_set % 16;
+          sets_sent++;
+        end
+        want = gen.pack(board.snapshots[serial]);
+        if (part.payload[0] != {4'(take_set), 4'(take_part)}) begin
+          fail($sformatf("part header %02h, expected set %0d part %0d", part.payload[0], take_set % 16,
+                         take_part));
+        end
+        for (int i = 0; i < 7; i++) begin
+          if (part.payload[1+i] != want[7*take_part+i]) begin
+            fail($sformatf("set %0d part %0d byte %0d is %02h, expected %02h", take_set % 16,
+                           take_part, i, part.payload[1+i], want[7*take_part+i]));
+          end
+        end
+        frame.kind = 4'd2;
+        frame.role = ($urandom_range(3, 0) == 0) ? 4'd5 : 4'd4;
+        frame.payload = part.payload;
+        frame.serial = serial;
+        link.push(frame, cycle);
+        if (take_part == 4) begin
+          take_part = 0;
+          take_set++;
+          if (!owner_keep) begin
+            kept_valid = 1'b1;
+            kept_pm = board.snapshots[serial].pm;
+            kept_state = board.snapshots[serial].seq.state;
+          end
+        end else begin
+          take_part++;
+        end
+      end
+
+      // Live state and loop idle for the next edge. The owner refreshes its
+      // snapshot in every idle cycle until part 0 leaves, except in the take
+      // cycle.
+      if ($urandom_range(99, 0) < change_pct) gen.randomize_all();
+      live = gen.state;
+      idle = $urandom_range(99, 0) < idle_pct;
+      if (owner_send && take_part == 0 && idle && !take) begin
+        pending_snap = live;
+        pending_ok = 1'b1;
+      end
+      if (take && take_part == 1) pending_ok = 1'b0;
+    end
+  end
+
+  // Helpers
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    idle = 1'b0;
+    owner_send = 1'b0;
+    owner_keep = 1'b0;
+    standby_send = 1'b0;
+    take = 1'b0;
+    rx_valid = 1'b0;
+    rx_type = '0;
+    rx_role = '0;
+    rx_payload = '0;
+    gen.randomize_all();
+    live = gen.state;
+    board.start();
+    taking = 1'b1;
+    action = ACT_NONE;
+    forced = 0;
+    owner_send_prev = 1'b0;
+    next_take = 0;
+    take_part = 0;
+    take_set = 0;
+    serial = 0;
+    pending_ok = 1'b0;
+    adopted_serial = -1;
+    expect_invalid = 1'b0;
+    skip_stage_set = 1'b0;
+    kept_valid = 1'b0;
+    cycle = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic request(action_e code, int byte_index = 0, int bit_index = 0);
+    action = code;
+    action_byte = byte_index;
+    action_bit = bit_index;
+    while (action != ACT_NONE) @(negedge clk);
+  endtask
+
+  task automatic report();
+    $display("%s: %0d sets sent, %0d done, %0d adopted of %0d expected, %0d owner skips, %0d standby parity errors",
+             test_name, sets_sent, sets_done, adoptions, expected_adoptions, owner_skips,
+             standby_parity);
+    $display("link: %0d frames, %0d dropped, %0d swapped, %0d duplicated, %0d foreign", link.sent,
+             link.dropped, link.swapped, link.duplicated, link.foreign);
+  endtask
+
+  // Scenarios
+  task automatic start_sending();
+    request(ACT_SEND_ON);
+  endtask
+
+  task automatic test_clean();
+    start_sending();
+    wait_cycles(60 * 5 * FRAME_CYCLES);
+    if (adoptions < 55) fail($sformatf("only %0d sets adopted on a clean link", adoptions));
+    if (adoptions != expected_adoptions) fail("adoptions differ from the receiver rule");
+
+    // No idle cycle, no snapshot and no part
+    idle_pct = 0;
+    wait_cycles(6 * FRAME_CYCLES);
+    request(ACT_SEND_OFF);
+    wait_cycles(3);
+    request(ACT_SEND_ON);
+    wait_cycles(200);
+    if (part.valid) fail("part valid without an idle cycle since sending started");
+    idle_pct = 30;
+    wait_cycles(20 * 5 * FRAME_CYCLES);
+  endtask
+
+  task automatic test_link();
+    link.drop_pct = 12;
+    link.swap_pct = 8;
+    link.dup_pct = 5;
+    link.foreign_pct = 10;
+    start_sending();
+    wait_cycles(300 * 5 * FRAME_CYCLES);
+    if (adoptions < 30) fail($sformatf("only %0d sets adopted", adoptions));
+    if (adoptions != expected_adoptions) fail("adoptions differ from the receiver rule");
+  endtask
+
+  // Standby taking over: it ignores frames while it sends itself
+  task automatic test_roles();
+    start_sending();
+    wait_cycles(10 * 5 * FRAME_CYCLES);
+    request(ACT_STANDBY_SEND_ON);
+    wait_cycles(10 * 5 * FRAME_CYCLES);
+    request(ACT_STANDBY_SEND_OFF);
+    wait_cycles(10 * 5 * FRAME_CYCLES);
+    if (adoptions < 12) fail($sformatf("only %0d sets adopted", adoptions));
+  endtask
+
+  task automatic test_parity();
+    start_sending();
+    wait_cycles(5 * 5 * FRAME_CYCLES);
+
+    // Snapshot upsets in the middle of a set and while waiting for part 0
+    for (int k = 0; k < 6; k++) begin
+      int skips;
+      skips = owner_skips;
+      while (take_part != ((k % 2 == 0) ? 2 : 0) || !u_owner.send_q.snap_ok ||
+             next_take < cycle + 5) begin
+        @(negedge clk);
+      end
+      request(ACT_FLIP_SNAP, $urandom_range(34, 0), $urandom_range(7, 0));
+      wait_cycles(3);
+      if (owner_skips != skips + 1) fail("snapshot parity error not reported");
+      wait_cycles(7 * 5 * FRAME_CYCLES);
+    end
+
+    // A staged byte upset in the middle of a set
+    for (int k = 0; k < 4; k++) begin
+      while (!(u_standby.rx_q.active && u_standby.rx_q.next_part == 3)) @(negedge clk);
+      request(ACT_FLIP_STAGE, $urandom_range(13, 0), $urandom_range(7, 0));
+      wait_cycles(5 * 5 * FRAME_CYCLES);
+      if (skip_stage_set) fail("bad staged set never completed");
+    end
+
+    // An adopted image upset clears set_valid until the next adoption
+    for (int k = 0; k < 4; k++) begin
+      int parity_before;
+      while (!mirror.set_valid || board.active || adopt_due.size() != 0) @(negedge clk);
+      parity_before = standby_parity;
+      request(ACT_FLIP_IMAGE, $urandom_range(34, 0), $urandom_range(7, 0));
+      wait_cycles(3);
+      if (mirror.set_valid) fail("set_valid high with a bad adopted image");
+      if (standby_parity != parity_before + 1) fail("adopted image parity error not reported once");
+      wait_cycles(5 * 5 * FRAME_CYCLES);
+      if (!mirror.set_valid) fail("set_valid not back after the next adoption");
+    end
+  endtask
+
+  // Release comparison on the kept fields
+  task automatic test_keep();
+    start_sending();
+    wait_cycles(5 * 5 * FRAME_CYCLES);
+    change_pct = 0;
+    begin
+      int done_before;
+      done_before = sets_done;
+      while (sets_done < done_before + 2) @(negedge clk);
+    end
+    request(ACT_KEEP_ON);
+    wait_cycles(10);
+    if (!owner_same) fail("kept fields differ from an unchanged state");
+    gen.state.pm.demand = gen.state.pm.demand + 4'd1;
+    wait_cycles(3);
+    if (owner_same) fail("a demand change not seen");
+    gen.state.pm.demand = gen.state.pm.demand - 4'd1;
+    gen.state.pm.skip = !gen.state.pm.skip;
+    wait_cycles(3);
+    if (owner_same) fail("a mode change not seen");
+    gen.state.pm.skip = !gen.state.pm.skip;
+    gen.state.pm.role[3] = role_e'((int'(gen.state.pm.role[3]) + 1) % 7);
+    wait_cycles(3);
+    if (owner_same) fail("a role change not seen");
+    change_pct = 30;
+    wait_cycles(10 * 5 * FRAME_CYCLES);
+    request(ACT_KEEP_OFF);
+    wait_cycles(10 * 5 * FRAME_CYCLES);
+  endtask
+
+  // An image without a new set ages out, and comes back with the next set
+  task automatic test_age();
+    start_sending();
+    wait_cycles(5 * 5 * FRAME_CYCLES);
+    taking = 1'b0;
+    wait_cycles(AGE_LIMIT + 50);
+    if (mirror.set_valid) fail("image did not age out");
+    if (cycle - last_adopt_cycle > AGE_LIMIT + 60) fail("no adoption before the pause");
+    if (standby_parity != 0) fail("ageing reported as a parity error");
+    expect_invalid = 1'b1;
+    taking = 1'b1;
+    wait_cycles(3 * 5 * FRAME_CYCLES);
+    if (!mirror.set_valid) fail("no adoption after the pause");
+  endtask
+
+  // One-copy upsets in the voted registers of both instances
+  task automatic test_upset();
+    int flagged;
+    start_sending();
+    flagged = 0;
+    for (int k = 0; k < 40; k++) begin
+      wait_cycles($urandom_range(300, 20));
+      case (k % 5)
+        0: begin
+          logic [$bits(u_owner.u_send_reg.copy1_q)-1:0] value;
+          value = u_owner.u_send_reg.copy1_q;
+          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          force u_owner.u_send_reg.copy1_q = value;
+          #1;
+          release u_owner.u_send_reg.copy1_q;
+        end
+        1: begin
+          logic [$bits(u_owner.u_sent_reg.copy0_q)-1:0] value;
+          value = u_owner.u_sent_reg.copy0_q;
+          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          force u_owner.u_sent_reg.copy0_q = value;
+          #1;
+          release u_owner.u_sent_reg.copy0_q;
+        end
+        2: begin
+          logic [$bits(u_standby.u_rx_reg.copy2_q)-1:0] value;
+          value = u_standby.u_rx_reg.copy2_q;
+          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          force u_standby.u_rx_reg.copy2_q = value;
+          #1;
+          release u_standby.u_rx_reg.copy2_q;
+        end
+        3: begin
+          logic [$bits(u_standby.u_adopted_reg.copy1_q)-1:0] value;
+          value = u_standby.u_adopted_reg.copy1_q;
+          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          force u_standby.u_adopted_reg.copy1_q = value;
+          #1;
+          release u_standby.u_adopted_reg.copy1_q;
+        end
+        default: begin
+          logic [$bits(u_standby.u_age_reg.copy0_q)-1:0] value;
+          value = u_standby.u_age_reg.copy0_q;
+          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          force u_standby.u_age_reg.copy0_q = value;
+          #1;
+          release u_standby.u_age_reg.copy0_q;
+        end
+      endcase
+      @(negedge clk);
+      if (owner_tmr_err || tmr_err) flagged++;
+    end
+    wait_cycles(10 * 5 * FRAME_CYCLES);
+    if (flagged != 40) fail($sformatf("%0d of 40 upsets flagged", flagged));
+    if (owner_skips != 0 || standby_parity != 0) fail("an upset in a voted copy changed the mirror");
+  endtask
+
+  task automatic test_random();
+    link.drop_pct = $urandom_range(20, 0);
+    link.swap_pct = $urandom_range(10, 0);
+    link.dup_pct = $urandom_range(10, 0);
+    link.foreign_pct = $urandom_range(20, 0);
+    start_sending();
+    for (int k = 0; k < 40; k++) begin
+      wait_cycles($urandom_range(3000, 100));
+      case ($urandom_range(5, 0))
+        0: begin
+          while (!u_owner.send_q.snap_ok || next_take < cycle + 5) @(negedge clk);
+          request(ACT_FLIP_SNAP, $urandom_range(34, 0), $urandom_range(7, 0));
+        end
+        1: begin
+          if (mirror.set_valid && !board.active && adopt_due.size() == 0) begin
+            request(ACT_FLIP_IMAGE, $urandom_range(34, 0), $urandom_range(7, 0));
+          end
+        end
+        2: begin
+          request(ACT_SEND_OFF);
+          wait_cycles($urandom_range(400, 1));
+          request(ACT_SEND_ON);
+        end
+        default: idle_pct = $urandom_range(60, 5);
+      endcase
+    end
+    wait_cycles(20 * 5 * FRAME_CYCLES);
+    if (adoptions < 20) fail($sformatf("only %0d sets adopted", adoptions));
+  endtask
+
+  initial begin
+    int seed;
+    gen = new();
+    link = new();
+    board = new();
+    errors = 0;
+    change_pct = 30;
+    idle_pct = 30;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    reset_all();
+    case (test_name)
+      "clean": test_clean();
+      "link": test_link();
+      "roles": test_roles();
+      "parity": test_parity();
+      "keep": test_keep();
+      "age": test_age();
+      "upset": test_upset();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(10);
+    report();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "%s failed", test_name);
+    end
+    $finish;
+  end
+
+endmodule

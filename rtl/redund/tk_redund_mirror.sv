@@ -1,0 +1,476 @@
+// Cross-strap state mirror
+//
+// On the owner we snapshot the dynamic state of the other units in a loop-idle
+// cycle, keep refreshing it until the scheduler takes part 0, and then send the
+// frozen 35-byte image in five MIRROR parts under one set number. On the
+// standby we stage the parts of one set in order and adopt the image in one
+// cycle when part 4 completes it. Snapshot, staging and adopted images carry
+// even parity per byte. The set counters, the staging position and the
+// compared fields of the last sent set are voted.
+module tk_redund_mirror
+  import tk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Owner side
+    input logic vloop_cfg_idle,
+    input vloop_xs_state_t vloop_xs_state,
+    input seq_xs_state_t seq_xs_state,
+    input pm_xs_state_t pm_xs_state,
+    input trim_t [MAX_CH-1:0] bal_xs_trim,
+    input logic [3:0] prot_xs_retry,
+    input logic [CNT_W-1:0] dpwm_xs_count,
+    input logic [15:0] scrub_xs_crc,
+    input logic own_mirror_send,
+    input logic own_mirror_keep,
+    input logic sched_mirror_take,
+    output xs_part_t mirror_sched_part,
+    output logic [3:0] mirror_own_set_id,
+    output logic mirror_own_set_done,
+    output logic mirror_own_same,
+
+    // Standby side
+    input logic rx_frame_valid,
+    input logic [3:0] rx_frame_type,
+    input logic [3:0] rx_frame_role,
+    input logic [7:0][7:0] rx_frame_payload,
+    output xs_mirror_t xs_all_mirror,
+    output logic mirror_adopt,
+    output logic mirror_parity_err,
+    output logic mirror_tmr_err
+);
+
+  localparam int unsigned IMAGE_BYTES = 35;
+  localparam int unsigned PART_BYTES = 7;
+  localparam int unsigned PARTS = 5;
+  localparam int unsigned ROLE_W = $bits(role_e);
+  localparam int unsigned TRIM_W = $bits(trim_t);
+  localparam logic [3:0] TYPE_MIRROR = 4'd2;
+  localparam logic [3:0] ROLE_OWNER = 4'd4;
+  localparam logic [3:0] ROLE_HANDING_OVER = 4'd5;
+  localparam logic [2:0] PART_LAST = 3'(PARTS - 1);
+
+  // An adopted image older than this is dropped. One lost frame ages it to
+  // about three set times (210 us), and a stale set number can match again
+  // only after 16 sets (1.06 ms), so 250 us lies between the two.
+  localparam int unsigned AGE_W = 15;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(250 * CLK_PER_US);
+
+  typedef logic [IMAGE_BYTES-1:0][7:0] image_t;
+  typedef logic [IMAGE_BYTES-1:0] parity_t;
+
+  // Fields compared at the release instant
+  typedef struct packed {
+    role_e [MAX_CH-1:0] role;
+    seq_state_e state;
+    logic [MAX_CH-1:0] phase_fault;
+    logic [3:0] demand;
+    logic skip;
+  } compare_t;
+
+  function automatic parity_t parity_of(input image_t image);
+    parity_t parity;
+    for (int i = 0; i < IMAGE_BYTES; i++) begin
+      parity[i] = ^image[i];
+    end
+    return parity;
+  endfunction
+
+  // Image layout
+  function automatic image_t pack_image(
+      input vloop_xs_state_t vloop, input seq_xs_state_t seq, input pm_xs_state_t pm,
+      input trim_t [MAX_CH-1:0] trim, input logic [3:0] retry, input logic [CNT_W-1:0] count,
+      input logic [15:0] crc);
+    image_t image;
+    logic [MAX_CH*ROLE_W-1:0] roles;
+    logic [MAX_CH*TRIM_W-1:0] trims;
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      roles[ROLE_W*ch+:ROLE_W] = pm.role[ch];
+      trims[TRIM_W*ch+:TRIM_W] = trim[ch];
+    end
+    image = '0;
+    {image[2], image[1], image[0]} = vloop.x0;
+    {image[5], image[4], image[3]} = vloop.x1;
+    {image[8], image[7], image[6]} = vloop.x2;
+    image[9] = {pm.skip, seq.trk_en, seq.margin, seq.state, vloop.bank};
+    {image[11], image[10]} = {seq.pgood, 5'd0, seq.ref_mv};
+    {image[14], image[13], image[12]} = roles;
+    image[15] = {retry, pm.n_active};
+    image[16] = pm.phase_fault;
+    for (int i = 0; i < 13; i++) begin
+      image[17+i] = trims[8*i+:8];
+    end
+    image[30] = count;
+    {image[32], image[31]} = crc;
+    {image[34], image[33]} = {pm.join_duty, pm.demand};
+    return image;
+  endfunction
+
+  // Owner: snapshot and send position
+  typedef struct packed {
+    logic snap_ok;
+    logic active;
+    logic [2:0] part;
+    logic [3:0] set;
+  } send_state_t;
+
+  send_state_t send_q;
+  send_state_t send_d;
+  image_t snap_q;
+  parity_t snap_parity_q;
+  logic snap_bad;
+  logic snap_take;
+  logic part_taken;
+  logic set_done;
+  logic snap_skip;
+  logic [4:0] tmr_err;
+
+  tk_tmr_reg #(
+      .W($bits(send_state_t)),
+      .RESET('0)
+  ) u_send_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(send_d),
+      .q(send_q),
+      .err(tmr_err[0])
+  );
+
+  assign snap_bad = (parity_of(snap_q) != snap_parity_q) && send_q.snap_ok;
+  assign part_taken = sched_mirror_take && mirror_sched_part.valid;
+  assign set_done = part_taken && (send_q.part == PART_LAST);
+  assign snap_skip = own_mirror_send && snap_bad;
+
+  // The snapshot is refreshed in every idle cycle until part 0 goes out,
+  // but never in the cycle in which the scheduler takes it
+  assign snap_take = own_mirror_send && !send_q.active && vloop_cfg_idle && !part_taken;
+
+  always_comb begin
+    send_d = send_q;
+    if (!own_mirror_send) begin
+      // A set cut short is given up, so its number is never reused
+      send_d.snap_ok = 1'b0;
+      send_d.active = 1'b0;
+      send_d.part = '0;
+      if (send_q.active) begin
+        send_d.set = send_q.set + 4'd1;
+      end
+    end else if (snap_skip) begin
+      send_d.snap_ok = 1'b0;
+      send_d.active = 1'b0;
+      send_d.part = '0;
+      if (send_q.active) begin
+        send_d.set = send_q.set + 4'd1;
+      end
+    end else if (set_done) begin
+      send_d.snap_ok = 1'b0;
+      send_d.active = 1'b0;
+      send_d.part = '0;
+      send_d.set = send_q.set + 4'd1;
+    end else if (part_taken) begin
+      send_d.active = 1'b1;
+      send_d.part = send_q.part + 3'd1;
+    end else if (snap_take) begin
+      send_d.snap_ok = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_q <= '0;
+      snap_parity_q <= '0;
+    end else if (snap_take) begin
+      snap_q <= pack_image(vloop_xs_state, seq_xs_state, pm_xs_state, bal_xs_trim, prot_xs_retry,
+                           dpwm_xs_count, scrub_xs_crc);
+      snap_parity_q <= parity_of(pack_image(vloop_xs_state, seq_xs_state, pm_xs_state,
+                                            bal_xs_trim, prot_xs_retry, dpwm_xs_count,
+                                            scrub_xs_crc));
+    end
+  end
+
+  // Part payload
+  always_comb begin
+    mirror_sched_part.valid = own_mirror_send && send_q.snap_ok && !snap_bad;
+    mirror_sched_part.payload = '0;
+    mirror_sched_part.payload[0] = {send_q.set, 1'b0, send_q.part};
+    for (int i = 0; i < PART_BYTES; i++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (send_q.part == 3'(p)) begin
+          mirror_sched_part.payload[1+i] = snap_q[PART_BYTES*p+i];
+        end
+      end
+    end
+  end
+
+  // Last sent set and its compared fields, frozen while the core keeps them
+  typedef struct packed {
+    logic [3:0] set;
+    compare_t fields;
+  } sent_t;
+
+  sent_t sent_q;
+  sent_t sent_d;
+  compare_t snap_fields;
+  compare_t live_fields;
+
+  logic [MAX_CH*ROLE_W-1:0] snap_roles;
+
+  assign snap_roles = {snap_q[14], snap_q[13], snap_q[12]};
+
+  always_comb begin
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      snap_fields.role[ch] = role_e'(snap_roles[ROLE_W*ch+:ROLE_W]);
+    end
+    snap_fields.phase_fault = snap_q[16];
+    snap_fields.state = seq_state_e'(snap_q[9][3:1]);
+    snap_fields.demand = snap_q[33][3:0];
+    snap_fields.skip = snap_q[9][7];
+  end
+
+  assign live_fields.role = pm_xs_state.role;
+  assign live_fields.state = seq_xs_state.state;
+  assign live_fields.phase_fault = pm_xs_state.phase_fault;
+  assign live_fields.demand = pm_xs_state.demand;
+  assign live_fields.skip = pm_xs_state.skip;
+
+  always_comb begin
+    sent_d = sent_q;
+    if (set_done) begin
+      sent_d.set = send_q.set;
+      if (!own_mirror_keep) begin
+        sent_d.fields = snap_fields;
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(sent_t)),
+      .RESET('0)
+  ) u_sent_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(sent_d),
+      .q(sent_q),
+      .err(tmr_err[1])
+  );
+
+  assign mirror_own_set_id = sent_q.set;
+  assign mirror_own_same = live_fields == sent_q.fields;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_own_set_done <= 1'b0;
+    end else begin
+      mirror_own_set_done <= set_done;
+    end
+  end
+
+  // Standby: staging of one set, parts in order
+  typedef struct packed {
+    logic active;
+    logic complete;
+    logic [2:0] next_part;
+    logic [3:0] set;
+  } rx_state_t;
+
+  rx_state_t rx_q;
+  rx_state_t rx_d;
+  image_t stage_q;
+  parity_t stage_parity_q;
+  logic rx_mirror;
+  logic [3:0] rx_set;
+  logic [3:0] rx_part;
+  logic rx_store;
+  logic stage_bad;
+
+  assign rx_mirror = rx_frame_valid && !own_mirror_send && (rx_frame_type == TYPE_MIRROR) &&
+      ((rx_frame_role == ROLE_OWNER) || (rx_frame_role == ROLE_HANDING_OVER));
+  assign rx_set = rx_frame_payload[0][7:4];
+  assign rx_part = rx_frame_payload[0][3:0];
+
+  always_comb begin
+    rx_d = rx_q;
+    rx_d.complete = 1'b0;
+    rx_store = 1'b0;
+    if (own_mirror_send) begin
+      rx_d.active = 1'b0;
+    end else if (rx_mirror) begin
+      if (rx_part == 4'd0) begin
+        rx_store = 1'b1;
+        rx_d.active = 1'b1;
+        rx_d.next_part = 3'd1;
+        rx_d.set = rx_set;
+      end else if (rx_q.active && (rx_part == {1'b0, rx_q.next_part}) && (rx_set == rx_q.set)) begin
+        rx_store = 1'b1;
+        rx_d.next_part = rx_q.next_part + 3'd1;
+        if (rx_q.next_part == PART_LAST) begin
+          rx_d.active = 1'b0;
+          rx_d.complete = 1'b1;
+        end
+      end else begin
+        // A missing part, a part out of order or a new set number
+        rx_d.active = 1'b0;
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(rx_state_t)),
+      .RESET('0)
+  ) u_rx_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(rx_d),
+      .q(rx_q),
+      .err(tmr_err[2])
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+      stage_parity_q <= '0;
+    end else if (rx_store) begin
+      for (int i = 0; i < PART_BYTES; i++) begin
+        for (int p = 0; p < PARTS; p++) begin
+          if (rx_part == 4'(p)) begin
+            stage_q[PART_BYTES*p+i] <= rx_frame_payload[1+i];
+            stage_parity_q[PART_BYTES*p+i] <= ^rx_frame_payload[1+i];
+          end
+        end
+      end
+    end
+  end
+
+  assign stage_bad = parity_of(stage_q) != stage_parity_q;
+
+  // Adoption in the cycle after part 4
+  typedef struct packed {
+    logic valid;
+    logic [3:0] set;
+  } adopted_t;
+
+  adopted_t adopted_q;
+  adopted_t adopted_d;
+  logic [AGE_W-1:0] age_q;
+  logic [AGE_W-1:0] age_d;
+  image_t image_q;
+  parity_t image_parity_q;
+  logic adopt;
+  logic image_bad;
+  logic parity_err;
+
+  assign adopt = rx_q.complete && !own_mirror_send && !stage_bad;
+  assign image_bad = adopted_q.valid && (parity_of(image_q) != image_parity_q);
+
+  always_comb begin
+    adopted_d = adopted_q;
+    if (adopt) begin
+      adopted_d.valid = 1'b1;
+      adopted_d.set = rx_q.set;
+    end else if (image_bad || (age_q >= AGE_LIMIT)) begin
+      adopted_d.valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (adopt || !adopted_q.valid) begin
+      age_d = '0;
+    end else if (age_q < AGE_LIMIT) begin
+      age_d = age_q + AGE_W'(1);
+    end else begin
+      age_d = age_q;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(adopted_t)),
+      .RESET('0)
+  ) u_adopted_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(adopted_d),
+      .q(adopted_q),
+      .err(tmr_err[3])
+  );
+
+  tk_tmr_reg #(
+      .W(AGE_W),
+      .RESET('0)
+  ) u_age_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(age_d),
+      .q(age_q),
+      .err(tmr_err[4])
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_q <= '0;
+      image_parity_q <= '0;
+    end else if (adopt) begin
+      image_q <= stage_q;
+      image_parity_q <= stage_parity_q;
+    end
+  end
+
+  // A bad snapshot, a bad staged set and a bad adopted image are all reported
+  assign parity_err = snap_skip || (rx_q.complete && stage_bad) || image_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_adopt <= 1'b0;
+      mirror_parity_err <= 1'b0;
+      mirror_tmr_err <= 1'b0;
+    end else begin
+      mirror_adopt <= adopt;
+      mirror_parity_err <= parity_err;
+      mirror_tmr_err <= |tmr_err;
+    end
+  end
+
+  // Adopted image
+  logic [MAX_CH*ROLE_W-1:0] image_roles;
+  logic [MAX_CH*TRIM_W-1:0] image_trims;
+
+  assign image_roles = {image_q[14], image_q[13], image_q[12]};
+
+  always_comb begin
+    for (int i = 0; i < 13; i++) begin
+      image_trims[8*i+:8] = image_q[17+i];
+    end
+  end
+
+  always_comb begin
+    xs_all_mirror.set_valid = adopted_q.valid;
+    xs_all_mirror.set_id = adopted_q.set;
+    xs_all_mirror.vloop.x0 = {image_q[2], image_q[1], image_q[0]};
+    xs_all_mirror.vloop.x1 = {image_q[5], image_q[4], image_q[3]};
+    xs_all_mirror.vloop.x2 = {image_q[8], image_q[7], image_q[6]};
+    xs_all_mirror.vloop.bank = image_q[9][0];
+    xs_all_mirror.seq.state = seq_state_e'(image_q[9][3:1]);
+    xs_all_mirror.seq.margin = margin_e'(image_q[9][5:4]);
+    xs_all_mirror.seq.trk_en = image_q[9][6];
+    xs_all_mirror.seq.ref_mv = {image_q[11][1:0], image_q[10]};
+    xs_all_mirror.seq.pgood = image_q[11][7];
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      xs_all_mirror.pm.role[ch] = role_e'(image_roles[ROLE_W*ch+:ROLE_W]);
+      xs_all_mirror.trim[ch] = image_trims[TRIM_W*ch+:TRIM_W];
+    end
+    xs_all_mirror.pm.n_active = image_q[15][3:0];
+    xs_all_mirror.pm.phase_fault = image_q[16];
+    xs_all_mirror.pm.skip = image_q[9][7];
+    xs_all_mirror.pm.demand = image_q[33][3:0];
+    xs_all_mirror.pm.join_duty = {image_q[34], image_q[33][7:4]};
+    xs_all_mirror.retry = image_q[15][7:4];
+    xs_all_mirror.dpwm_count = image_q[30];
+    xs_all_mirror.cfg_crc = {image_q[32], image_q[31]};
+  end
+
+endmodule
