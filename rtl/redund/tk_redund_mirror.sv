@@ -78,10 +78,10 @@ module tk_redund_mirror
   endfunction
 
   // Image layout
-  function automatic image_t pack_image(
-      input vloop_xs_state_t vloop, input seq_xs_state_t seq, input pm_xs_state_t pm,
-      input trim_t [MAX_CH-1:0] trim, input logic [3:0] retry, input logic [CNT_W-1:0] count,
-      input logic [15:0] crc);
+  function automatic image_t pack_image(input vloop_xs_state_t vloop, input seq_xs_state_t seq,
+                                        input pm_xs_state_t pm, input trim_t [MAX_CH-1:0] trim,
+                                        input logic [3:0] retry, input logic [CNT_W-1:0] count,
+                                        input logic [15:0] crc);
     image_t image;
     logic [MAX_CH*ROLE_W-1:0] roles;
     logic [MAX_CH*TRIM_W-1:0] trims;
@@ -138,14 +138,14 @@ module tk_redund_mirror
       .err(tmr_err[0])
   );
 
-  assign snap_bad = (parity_of(snap_q) != snap_parity_q) && send_q.snap_ok;
+  assign snap_bad   = (parity_of(snap_q) != snap_parity_q) && send_q.snap_ok;
   assign part_taken = sched_mirror_take && mirror_sched_part.valid;
-  assign set_done = part_taken && (send_q.part == PART_LAST);
-  assign snap_skip = own_mirror_send && snap_bad;
+  assign set_done   = part_taken && (send_q.part == PART_LAST);
+  assign snap_skip  = own_mirror_send && snap_bad;
 
   // The snapshot is refreshed in every idle cycle until part 0 goes out,
   // but never in the cycle in which the scheduler takes it
-  assign snap_take = own_mirror_send && !send_q.active && vloop_cfg_idle && !part_taken;
+  assign snap_take  = own_mirror_send && !send_q.active && vloop_cfg_idle && !part_taken;
 
   always_comb begin
     send_d = send_q;
@@ -171,22 +171,31 @@ module tk_redund_mirror
       send_d.set = send_q.set + 4'd1;
     end else if (part_taken) begin
       send_d.active = 1'b1;
-      send_d.part = send_q.part + 3'd1;
+      send_d.part   = send_q.part + 3'd1;
     end else if (snap_take) begin
       send_d.snap_ok = 1'b1;
     end
   end
+
+  image_t live_image;
+
+  assign live_image = pack_image(
+      vloop_xs_state,
+      seq_xs_state,
+      pm_xs_state,
+      bal_xs_trim,
+      prot_xs_retry,
+      dpwm_xs_count,
+      scrub_xs_crc
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_q <= '0;
       snap_parity_q <= '0;
     end else if (snap_take) begin
-      snap_q <= pack_image(vloop_xs_state, seq_xs_state, pm_xs_state, bal_xs_trim, prot_xs_retry,
-                           dpwm_xs_count, scrub_xs_crc);
-      snap_parity_q <= parity_of(pack_image(vloop_xs_state, seq_xs_state, pm_xs_state,
-                                            bal_xs_trim, prot_xs_retry, dpwm_xs_count,
-                                            scrub_xs_crc));
+      snap_q <= live_image;
+      snap_parity_q <= parity_of(live_image);
     end
   end
 
@@ -207,7 +216,7 @@ module tk_redund_mirror
   // Last sent set and its compared fields, frozen while the core keeps them
   typedef struct packed {
     logic [3:0] set;
-    compare_t fields;
+    compare_t   fields;
   } sent_t;
 
   sent_t sent_q;
@@ -258,7 +267,7 @@ module tk_redund_mirror
   );
 
   assign mirror_own_set_id = sent_q.set;
-  assign mirror_own_same = live_fields == sent_q.fields;
+  assign mirror_own_same   = live_fields == sent_q.fields;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,7 +316,7 @@ module tk_redund_mirror
         rx_store = 1'b1;
         rx_d.next_part = rx_q.next_part + 3'd1;
         if (rx_q.next_part == PART_LAST) begin
-          rx_d.active = 1'b0;
+          rx_d.active   = 1'b0;
           rx_d.complete = 1'b1;
         end
       end else begin
@@ -370,7 +379,7 @@ module tk_redund_mirror
     adopted_d = adopted_q;
     if (adopt) begin
       adopted_d.valid = 1'b1;
-      adopted_d.set = rx_q.set;
+      adopted_d.set   = rx_q.set;
     end else if (image_bad || (age_q >= AGE_LIMIT)) begin
       adopted_d.valid = 1'b0;
     end

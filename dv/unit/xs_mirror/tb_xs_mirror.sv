@@ -33,15 +33,15 @@ package tb_xs_mirror_pkg;
     endfunction
 
     function void randomize_all();
-      state.vloop.x0 = 24'(word());
-      state.vloop.x1 = 24'(word());
-      state.vloop.x2 = 24'(word());
+      state.vloop.x0   = 24'(word());
+      state.vloop.x1   = 24'(word());
+      state.vloop.x2   = 24'(word());
       state.vloop.bank = 1'(word());
-      state.seq.state = seq_state_e'(3'(word()));
+      state.seq.state  = seq_state_e'(3'(word()));
       state.seq.ref_mv = 10'(word());
       state.seq.margin = margin_e'($urandom_range(2, 0));
       state.seq.trk_en = 1'(word());
-      state.seq.pgood = 1'(word());
+      state.seq.pgood  = 1'(word());
       for (int ch = 0; ch < MAX_CH; ch++) begin
         state.pm.role[ch] = role_e'($urandom_range(6, 0));
         state.trim[ch] = 13'(word());
@@ -63,7 +63,7 @@ package tb_xs_mirror_pkg;
       logic [103:0] trims;
       image = '0;
       for (int b = 0; b < 3; b++) begin
-        image[b] = s.vloop.x0[8*b+:8];
+        image[b]   = s.vloop.x0[8*b+:8];
         image[3+b] = s.vloop.x1[8*b+:8];
         image[6+b] = s.vloop.x2[8*b+:8];
       end
@@ -76,7 +76,7 @@ package tb_xs_mirror_pkg;
       image[11][1:0] = s.seq.ref_mv[9:8];
       image[11][7] = s.seq.pgood;
       for (int ch = 0; ch < 8; ch++) begin
-        roles[3*ch+:3] = s.pm.role[ch];
+        roles[3*ch+:3]   = s.pm.role[ch];
         trims[13*ch+:13] = s.trim[ch];
       end
       for (int b = 0; b < 3; b++) image[12+b] = roles[8*b+:8];
@@ -180,7 +180,7 @@ package tb_xs_mirror_pkg;
       mixed = 1'b0;
       if (frame.kind != 4'd2 || !(frame.role inside {4'd4, 4'd5})) return -1;
       part = int'(frame.payload[0][3:0]);
-      set = int'(frame.payload[0][7:4]);
+      set  = int'(frame.payload[0][7:4]);
       if (part == 0) begin
         active = 1'b1;
         next_part = 1;
@@ -432,8 +432,8 @@ module tb_xs_mirror;
           if (!parity_err) fail("no parity error for a bad staged set");
         end else begin
           if (!adopt) fail($sformatf("set of serial %0d not adopted", s));
-          adopted_serial = s;
-          expect_invalid = 1'b0;
+          adopted_serial   = s;
+          expect_invalid   = 1'b0;
           last_adopt_cycle = cycle;
         end
       end else if (adopt) begin
@@ -449,7 +449,8 @@ module tb_xs_mirror;
         end else begin
           want = board.expected(adopted_serial);
           if (mirror != want) begin
-            fail($sformatf("adopted image differs from the snapshot of serial %0d", adopted_serial));
+            fail($sformatf("adopted image differs from the snapshot of serial %0d", adopted_serial
+                 ));
           end
         end
         if (cycle - last_adopt_cycle > AGE_LIMIT + 1) fail("image older than the age limit");
@@ -503,7 +504,7 @@ module tb_xs_mirror;
         end
         default: ;
       endcase
-      action = ACT_NONE;
+      action   = ACT_NONE;
 
       // Deliver a frame from the link
       rx_valid = 1'b0;
@@ -542,13 +543,23 @@ module tb_xs_mirror;
         end
         want = gen.pack(board.snapshots[serial]);
         if (part.payload[0] != {4'(take_set), 4'(take_part)}) begin
-          fail($sformatf("part header %02h, expected set %0d part %0d", part.payload[0], take_set % 16,
-                         take_part));
+          fail($sformatf(
+               "part header %02h, expected set %0d part %0d",
+               part.payload[0],
+               take_set % 16,
+               take_part
+               ));
         end
         for (int i = 0; i < 7; i++) begin
           if (part.payload[1+i] != want[7*take_part+i]) begin
-            fail($sformatf("set %0d part %0d byte %0d is %02h, expected %02h", take_set % 16,
-                           take_part, i, part.payload[1+i], want[7*take_part+i]));
+            fail($sformatf(
+                 "set %0d part %0d byte %0d is %02h, expected %02h",
+                 take_set % 16,
+                 take_part,
+                 i,
+                 part.payload[1+i],
+                 want[7*take_part+i]
+                 ));
           end
         end
         frame.kind = 4'd2;
@@ -577,7 +588,7 @@ module tb_xs_mirror;
       idle = $urandom_range(99, 0) < idle_pct;
       if (owner_send && take_part == 0 && idle && !take) begin
         pending_snap = live;
-        pending_ok = 1'b1;
+        pending_ok   = 1'b1;
       end
       if (take && take_part == 1) pending_ok = 1'b0;
     end
@@ -629,9 +640,10 @@ module tb_xs_mirror;
   endtask
 
   task automatic report();
-    $display("%s: %0d sets sent, %0d done, %0d adopted of %0d expected, %0d owner skips, %0d standby parity errors",
-             test_name, sets_sent, sets_done, adoptions, expected_adoptions, owner_skips,
-             standby_parity);
+    $display(
+        "%s: %0d sets sent, %0d done, %0d adopted of %0d expected, %0d owner skips, %0d standby parity errors",
+        test_name, sets_sent, sets_done, adoptions, expected_adoptions, owner_skips,
+        standby_parity);
     $display("link: %0d frames, %0d dropped, %0d swapped, %0d duplicated, %0d foreign", link.sent,
              link.dropped, link.swapped, link.duplicated, link.foreign);
   endtask
@@ -738,7 +750,7 @@ module tb_xs_mirror;
     wait_cycles(3);
     if (owner_same) fail("a demand change not seen");
     gen.state.pm.demand = gen.state.pm.demand - 4'd1;
-    gen.state.pm.skip = !gen.state.pm.skip;
+    gen.state.pm.skip   = !gen.state.pm.skip;
     wait_cycles(3);
     if (owner_same) fail("a mode change not seen");
     gen.state.pm.skip = !gen.state.pm.skip;
@@ -777,7 +789,7 @@ module tb_xs_mirror;
         0: begin
           logic [$bits(u_owner.u_send_reg.copy1_q)-1:0] value;
           value = u_owner.u_send_reg.copy1_q;
-          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
           force u_owner.u_send_reg.copy1_q = value;
           #1;
           release u_owner.u_send_reg.copy1_q;
@@ -785,7 +797,7 @@ module tb_xs_mirror;
         1: begin
           logic [$bits(u_owner.u_sent_reg.copy0_q)-1:0] value;
           value = u_owner.u_sent_reg.copy0_q;
-          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
           force u_owner.u_sent_reg.copy0_q = value;
           #1;
           release u_owner.u_sent_reg.copy0_q;
@@ -793,7 +805,7 @@ module tb_xs_mirror;
         2: begin
           logic [$bits(u_standby.u_rx_reg.copy2_q)-1:0] value;
           value = u_standby.u_rx_reg.copy2_q;
-          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
           force u_standby.u_rx_reg.copy2_q = value;
           #1;
           release u_standby.u_rx_reg.copy2_q;
@@ -801,7 +813,7 @@ module tb_xs_mirror;
         3: begin
           logic [$bits(u_standby.u_adopted_reg.copy1_q)-1:0] value;
           value = u_standby.u_adopted_reg.copy1_q;
-          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
           force u_standby.u_adopted_reg.copy1_q = value;
           #1;
           release u_standby.u_adopted_reg.copy1_q;
@@ -809,7 +821,7 @@ module tb_xs_mirror;
         default: begin
           logic [$bits(u_standby.u_age_reg.copy0_q)-1:0] value;
           value = u_standby.u_age_reg.copy0_q;
-          value[$urandom_range($bits(value) - 1, 0)] ^= 1'b1;
+          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
           force u_standby.u_age_reg.copy0_q = value;
           #1;
           release u_standby.u_age_reg.copy0_q;
@@ -820,7 +832,8 @@ module tb_xs_mirror;
     end
     wait_cycles(10 * 5 * FRAME_CYCLES);
     if (flagged != 40) fail($sformatf("%0d of 40 upsets flagged", flagged));
-    if (owner_skips != 0 || standby_parity != 0) fail("an upset in a voted copy changed the mirror");
+    if (owner_skips != 0 || standby_parity != 0)
+      fail("an upset in a voted copy changed the mirror");
   endtask
 
   task automatic test_random();
@@ -831,7 +844,9 @@ module tb_xs_mirror;
     start_sending();
     for (int k = 0; k < 40; k++) begin
       wait_cycles($urandom_range(3000, 100));
-      case ($urandom_range(5, 0))
+      case ($urandom_range(
+          5, 0
+      ))
         0: begin
           while (!u_owner.send_q.snap_ok || next_take < cycle + 5) @(negedge clk);
           request(ACT_FLIP_SNAP, $urandom_range(34, 0), $urandom_range(7, 0));
