@@ -183,7 +183,10 @@ A controller that takes over the drive continues the owner's series. In the
 cycle of ``xs_all_ctrl.takeover`` with ``resume_ok`` the count is replaced by
 ``xs_all_mirror.retry`` before the rules above apply, so a request in that
 cycle is decided against the mirrored count, and a mirrored count at or above
-``retry_limit`` latches at the next request.
+``retry_limit`` latches at the next request. When the image shows the
+sequencer in LATCHED, ``latched`` and ``shutdown`` rise at the takeover as
+the sequencer enters LATCHED, with no new event, and ``clear_latch`` ends
+them as after any latch-off.
 
 Event path
 ~~~~~~~~~~
@@ -416,7 +419,8 @@ LOG_OVERFLOW, and the interrupt rule.
      - Retry count kept after 0.9 ms of power-good and cleared after 1 ms
    * - ``protect_xs_retry``
      - Exported count, takeover without an image, a loaded count continued
-       by a hiccup and a latch, a loaded count above the limit
+       by a hiccup and a latch, a loaded count above the limit, a latched
+       image
    * - ``protect_store_ded``
      - Double errors outside the active bank logged only, in the active bank
        from configuration and from scrub a hiccup

@@ -264,6 +264,11 @@ module tk_protect
   end
 
   assign prot_xs_retry = ctrl_q.retry_count;
+
+  logic xs_latch;
+
+  assign xs_latch = xs_all_ctrl.takeover && xs_all_ctrl.resume_ok && xs_all_mirror.set_valid &&
+      (xs_all_mirror.seq.state == SEQ_LATCHED);
   assign latch_now = request && retry_base >= cfg_prot_cfg.retry_limit;
   assign hiccup_now = request && !latch_now;
   assign retry_clear = seq_all_status.pgood && timers_q.clear_ms >= cfg_prot_cfg.retry_clear_ms;
@@ -298,8 +303,13 @@ module tk_protect
       ctrl_d.latched = 1'b1;
     end
 
+    // A takeover of a latched image latches here too, as the sequencer does
+    if (xs_latch) begin
+      ctrl_d.latched = 1'b1;
+    end
+
     // Shutdown lasts until the sequencer has been in HICCUP or LATCHED and left it
-    if (request) begin
+    if (request || xs_latch) begin
       ctrl_d.shutdown = 1'b1;
       ctrl_d.seq_down_seen = 1'b0;
       ctrl_d.ov_hold = 1'b0;

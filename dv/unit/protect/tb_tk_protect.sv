@@ -601,6 +601,23 @@ module tb_tk_protect;
     repeat (8) sample (600);
     wait_cycles(3);
     if (latch_count != 2 || hiccup_count != 2) fail("loaded count above the limit did not latch");
+    pulse_cmd_clear_latch();
+    wait_cycles(4);
+
+    // A latched image latches at the takeover, and the host clear ends it
+    run_regulate();
+    xs_mirror.set_valid = 1'b1;
+    xs_mirror.seq.state = SEQ_LATCHED;
+    xs_takeover(1'b1, 1);
+    set_state(SEQ_LATCHED);
+    wait_cycles(2);
+    if (!status.latched || !prot.shutdown) fail("latched image did not latch protection");
+    wait_cycles(100);
+    if (!prot.shutdown) fail("shutdown dropped while latched");
+    pulse_cmd_clear_latch();
+    wait_cycles(4);
+    if (status.latched || prot.shutdown) fail("clear_latch did not end a latched takeover");
+    xs_mirror = '0;
   endtask
 
   // Uncorrectable store words
