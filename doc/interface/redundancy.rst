@@ -645,3 +645,39 @@ Each counterexample found while the models were written is a directed test:
   the next heartbeat.
 * Owner death while the standby is armed: the standby claims after the line
   reads released for the confirm count, with no arbitration pulse.
+
+The state mirror has a unit testbench (dv/unit/xs_mirror) with an owner and a
+standby instance joined by a link model that drops, swaps and repeats frames
+and slips in frames of other types and roles. The testbench packs the image
+from its own copy of the table above, keeps every snapshot that the owner
+should have taken (the live state of the last idle cycle before part 0), and
+checks every part sent against it. Its model of the receiving rule predicts
+each adoption to the cycle, and every adopted image must equal the snapshot
+of the one set whose five parts completed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - ``xs_mirror_clean``
+     - 80 sets on a clean link, and no part without an idle cycle
+   * - ``xs_mirror_link``
+     - Drops, swaps, repeats and foreign frames on 300 sets
+   * - ``xs_mirror_roles``
+     - The standby ignores frames while it sends itself
+   * - ``xs_mirror_parity``
+     - Snapshot upsets in a set and before part 0, staging upsets, adopted
+       image upsets
+   * - ``xs_mirror_keep``
+     - Kept fields frozen while ``own_mirror_keep`` is high, a change of
+       demand, mode and role seen by ``mirror_own_same``
+   * - ``xs_mirror_age``
+     - ``set_valid`` drops 250 us after the last adoption and returns with
+       the next set
+   * - ``xs_mirror_upset``
+     - One-bit upsets in one copy of each voted register, all flagged, no
+       change
+   * - ``xs_mirror_random_1``, ``_2``
+     - Random link faults, upsets, pauses of the owner and idle rates

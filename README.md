@@ -122,10 +122,13 @@ fail only in Verilator are in `dv/known_issues_verilator.txt`.
 
 Features not built yet:
 
-- The cross-strap redundancy unit (PHY, framing and CRC, heartbeat, state
-  mirror, token and drive ownership). Until it is built the controller claims
-  the drive line as the sole owner right after reset, `xs_tx` stays idle high
-  and `xs_rx` and `ctrl_id` are unused. The design-review cases of the
+- The cross-strap redundancy unit (PHY, framing and CRC, heartbeat, token
+  and drive ownership). The state mirror (`tk_redund_mirror`) and the standby
+  and takeover inputs of the other units are built and unit-tested, but
+  nothing instantiates the mirror yet. Until the unit is connected the
+  controller claims the drive line as the sole owner right after reset, the
+  units' cross-strap inputs are tied off, `xs_tx` stays idle high and `xs_rx`
+  and `ctrl_id` are unused. The design-review cases of the
   planned handover and the unplanned takeover (R1, R2, S3, S4, and the
   armed-standby half of S2) are therefore specified and model-checked but not
   tested in RTL.
