@@ -4,9 +4,7 @@
 // cycle, keep refreshing it until the scheduler takes part 0, and then send the
 // frozen 35-byte image in five MIRROR parts under one set number. On the
 // standby we stage the parts of one set in order and adopt the image in one
-// cycle when part 4 completes it. Snapshot, staging and adopted images carry
-// even parity per byte. The set counters, the staging position and the
-// compared fields of the last sent set are voted.
+// cycle when part 4 completes it. All three images carry even parity per byte.
 module tk_redund_mirror
   import tk_pkg::*;
 (
