@@ -38,6 +38,10 @@ module tk_protect
     input fault_event_t cfg_prot_event,
     input fault_event_t scrub_prot_event,
     input logic [NUM_CH-1:0] dpwm_all_switching,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection loads only the retry count
+    input xs_ctrl_t xs_all_ctrl,
+    input xs_mirror_t xs_all_mirror,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Fault log host read and scrub ports
     input log_rd_req_t cfg_prot_log_rd,
@@ -49,6 +53,7 @@ module tk_protect
     output prot_ctrl_t prot_all_ctrl,
     output logic [NUM_CH-1:0] prot_pm_phase_fault,
     output prot_status_t prot_cfg_status,
+    output logic [3:0] prot_xs_retry,
     output logic irq,
     output logic prot_scrub_tmr_err
 );
@@ -246,8 +251,24 @@ module tk_protect
   assign request = ov_hold_end || ov_start_fail || uv_detect || oc_detect || ot_hiccup ||
       ded_hiccup;
 
-  // A clear_latch in the request cycle acts first, so the request opens a new series
-  assign retry_base = cfg_all_cmd.clear_latch ? '0 : ctrl_q.retry_count;
+  // A clear_latch in the request cycle acts first, so the request opens a new
+  // series. A takeover continues the owner's series.
+  always_comb begin
+    if (xs_all_ctrl.takeover && xs_all_ctrl.resume_ok) begin
+      retry_base = xs_all_mirror.retry;
+    end else if (cfg_all_cmd.clear_latch) begin
+      retry_base = '0;
+    end else begin
+      retry_base = ctrl_q.retry_count;
+    end
+  end
+
+  assign prot_xs_retry = ctrl_q.retry_count;
+
+  logic xs_latch;
+
+  assign xs_latch = xs_all_ctrl.takeover && xs_all_ctrl.resume_ok && xs_all_mirror.set_valid &&
+      (xs_all_mirror.seq.state == SEQ_LATCHED);
   assign latch_now = request && retry_base >= cfg_prot_cfg.retry_limit;
   assign hiccup_now = request && !latch_now;
   assign retry_clear = seq_all_status.pgood && timers_q.clear_ms >= cfg_prot_cfg.retry_clear_ms;
@@ -282,8 +303,13 @@ module tk_protect
       ctrl_d.latched = 1'b1;
     end
 
+    // A takeover of a latched image latches here too, as the sequencer does
+    if (xs_latch) begin
+      ctrl_d.latched = 1'b1;
+    end
+
     // Shutdown lasts until the sequencer has been in HICCUP or LATCHED and left it
-    if (request) begin
+    if (request || xs_latch) begin
       ctrl_d.shutdown = 1'b1;
       ctrl_d.seq_down_seen = 1'b0;
       ctrl_d.ov_hold = 1'b0;

@@ -4,3 +4,4 @@ tk_xs_phy_rx.sv
 tk_xs_phy_tx.sv
 tk_xs_frame_rx.sv
 tk_xs_frame_tx.sv
+tk_redund_mirror.sv
