@@ -306,7 +306,10 @@ registers of every switching channel hold the new value in cycle 7.
 
 The duty registers are the verification observation point for this budget.
 They are visible as the internal signal ``dpwm_all_chan_duty`` of
-``tk_dpc_top`` (one duty word per channel).
+``tk_dpc_top`` (one duty word per channel). The two per-channel terms that
+the mixer adds to the loop's word are visible too, the balance trim as
+``bal_dpwm_trim`` and the sample correction c_k as
+``u_dpwm.u_mixer.equal_corr`` (7-bit two's complement).
 
 Where requests meet
 -------------------

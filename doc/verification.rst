@@ -221,9 +221,11 @@ can pause the comparison for a mode that the models do not cover, and the
 skipped words are then counted. No test pauses it at present. The transient
 overrides, the join ramp's limit and the trims need no pause, because they
 reach the duty registers only through the preload, ``join_duty`` and the
-trims, which the checker reads. Note that this leaves two inputs of the words
-unpredicted: the trims and the transient path's handback duty come from units
-that have no reference model. ``join_duty`` is predicted by the
+trims, which the checker reads. The DPWM's sample correction is read the same way
+(``u_dpwm.u_mixer.equal_corr``). Note that this leaves three inputs of the
+words unpredicted at the top level: the trims and the transient path's
+handback duty come from units that have no reference model, and the sample
+correction is predicted only in the DPWM's own testbench (``dpwm_equalize``). ``join_duty`` is predicted by the
 phase-manager model, and the handback duty is checked against its formula in
 ``top_transient``.
 

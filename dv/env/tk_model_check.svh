@@ -72,6 +72,7 @@ class tk_model_check #(
     logic period_tick;
     duty_preload_t duty_s6;
     trim_t trim[NUM_CH];
+    int correction[NUM_CH];
     pm_dpwm_t pm_ctrl;
     role_e role[NUM_CH];
     duty_t chan_duty[NUM_CH];
@@ -205,6 +206,7 @@ class tk_model_check #(
     o.pm_ctrl = oif.pm_ctrl;
     for (int k = 0; k < NUM_CH; k++) begin
       o.trim[k] = oif.trim[k];
+      o.correction[k] = int'(oif.correction[k]);
       o.role[k] = oif.role[k];
       o.chan_duty[k] = oif.chan_duty[k];
     end
@@ -341,9 +343,9 @@ class tk_model_check #(
     end
   endfunction
 
-  // Mixer: clamp(u + trim, 0, 4095), a JOINING channel limited to join_duty
+  // Mixer: clamp(u + trim + correction, 0, 4095), a JOINING channel limited to join_duty
   function duty_t mixed(duty_t u, obs_t at, int k);
-    int value = int'(u) + int'(at.trim[k]);
+    int value = int'(u) + int'(at.trim[k]) + at.correction[k];
     if (value < 0) value = 0;
     if (value > 4095) value = 4095;
     if (at.role[k] == ROLE_JOINING && at.pm_ctrl.join_valid && value > int'(at.pm_ctrl.join_duty))

@@ -21,6 +21,7 @@ interface tk_obs_if (
 
   // Duty mixer
   trim_t [MAX_CH-1:0] trim;
+  logic signed [6:0] correction[MAX_CH];
   pm_dpwm_t pm_ctrl;
   role_e [MAX_CH-1:0] role;
   duty_t [MAX_CH-1:0] chan_duty;
