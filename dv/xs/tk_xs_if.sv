@@ -1,0 +1,89 @@
+// Controls and counts of one direction of the cross-strap link model
+`timescale 1ns / 1ps
+interface tk_xs_link_if;
+
+  // Stimulus
+  real delay_ns;
+  int unsigned ber_ppm;
+  int unsigned drop_ppm;
+  int unsigned drop_next;
+  int unsigned cut_next;
+  int corrupt_type;
+  int unsigned corrupt_count;
+  int late_type;
+  real late_us;
+  int unsigned late_count;
+  bit stuck_en;
+  bit stuck_level;
+
+  // What the link did, counted at the sender
+  int unsigned frames;
+  int unsigned dropped;
+  int unsigned cut;
+  int unsigned corrupted;
+  int unsigned delayed;
+  int unsigned flips;
+  int unsigned flips_in_frame;
+  realtime type_start[16];
+  realtime type_end[16];
+  int unsigned type_count[16];
+
+  initial begin
+    delay_ns = 5.0;
+    ber_ppm = 0;
+    drop_ppm = 0;
+    drop_next = 0;
+    cut_next = 0;
+    corrupt_type = -1;
+    corrupt_count = 0;
+    late_type = -1;
+    late_us = 0.0;
+    late_count = 0;
+    stuck_en = 1'b0;
+    stuck_level = 1'b1;
+    frames = 0;
+    dropped = 0;
+    cut = 0;
+    corrupted = 0;
+    delayed = 0;
+    flips = 0;
+    flips_in_frame = 0;
+    foreach (type_count[t]) begin
+      type_count[t] = 0;
+      type_start[t] = 0;
+      type_end[t] = 0;
+    end
+  end
+
+endinterface
+
+// Board-level state shared by both controllers, and the checker's counts
+interface tk_xs_board_if (
+    input logic plant_clk
+);
+  import tk_pkg::*;
+
+  logic [1:0] power;
+  logic [1:0] pad_oe;
+  logic [1:0] pad_claim;
+  logic drive_line;
+
+  // Shared stage pins
+  logic [MAX_CH-1:0] pin_pwm;
+  logic [MAX_CH-1:0] pin_pwm_en;
+  logic [MAX_CH-1:0] pin_bias_en;
+  logic [MAX_CH-1:0] stage_ready;
+
+  // Roles read back over APB, RETIRED per channel and controller
+  logic [MAX_CH-1:0] retired_read[2];
+
+  // Checker results
+  int unsigned contention;
+  int unsigned double_driven;
+  int unsigned no_bias;
+  int unsigned no_ready;
+  int unsigned retired_driven;
+  int unsigned runt_on;
+  int unsigned runt_off;
+  int unsigned cut_pulses;
+endinterface

@@ -1,0 +1,11 @@
+// Two-controller testbench classes
+`timescale 1ns / 1ps
+package tk_xs_pkg;
+  import tk_pkg::*;
+  import tk_tb_pkg::*;
+
+  `include "tk_xs_frames.svh"
+  `include "tk_xs_env.svh"
+  `include "tk_xs_tests_base.svh"
+  `include "tk_xs_tests.svh"
+endpackage

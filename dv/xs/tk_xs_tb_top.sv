@@ -1,0 +1,304 @@
+// Two controllers on one set of stages, with the cross-strap link between them
+`timescale 1ns / 1ps
+
+module tk_xs_tb_top;
+  import tk_pkg::*;
+  import tk_tb_pkg::*;
+  import tk_xs_pkg::*;
+
+  parameter int unsigned NUM_CH = LARGE_NUM_CH;
+  parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH;
+
+  // Clocks: the plant on an exact 80 MHz, controller 1 off by +ppm and started at a random phase
+  logic plant_clk;
+  logic clk0;
+  logic clk1;
+  real half_ns[2];
+  real phase_ns[2];
+
+  initial begin
+    int unsigned seed;
+    int ppm;
+    int phase_ps;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
+    half_ns[0] = 6.25;
+    half_ns[1] = 6.25 * (1.0 + real'(ppm) * 1.0e-6);
+    phase_ns[0] = 0.0;
+    if ($value$plusargs("phase_ps=%d", phase_ps)) phase_ns[1] = real'(phase_ps) / 1000.0;
+    else phase_ns[1] = real'($urandom_range(12499, 0)) / 1000.0;
+    $display("CLOCKS ctrl1 %0d ppm from ctrl0, phase %.3f ns", ppm, phase_ns[1]);
+  end
+
+  initial begin
+    plant_clk = 1'b0;
+    forever #6.25 plant_clk = ~plant_clk;
+  end
+
+  // Edges are placed from the start time, so the 1 ps resolution does not accumulate
+  initial begin
+    longint n;
+    realtime start;
+    clk0 = 1'b0;
+    #0.001;
+    #(phase_ns[0] * 1ns);
+    start = $realtime;
+    n = 0;
+    forever begin
+      n++;
+      #(start + real'(n) * half_ns[0] * 1ns - $realtime);
+      clk0 = ~clk0;
+    end
+  end
+
+  initial begin
+    longint n;
+    realtime start;
+    clk1 = 1'b0;
+    #0.001;
+    #(phase_ns[1] * 1ns);
+    start = $realtime;
+    n = 0;
+    forever begin
+      n++;
+      #(start + real'(n) * half_ns[1] * 1ns - $realtime);
+      clk1 = ~clk1;
+    end
+  end
+
+  tk_apb_if apb0 (.clk(clk0));
+  tk_apb_if apb1 (.clk(clk1));
+  tk_rail_if rail0 (.clk(clk0));
+  tk_rail_if rail1 (.clk(clk1));
+  tk_xs_board_if board (.plant_clk(plant_clk));
+  tk_xs_link_if link01 ();
+  tk_xs_link_if link10 ();
+
+  assign apb0.presetn = rail0.rst_n;
+  assign apb1.presetn = rail1.rst_n;
+
+  logic [NUM_CH-1:0] pwm0, pwm_en0, bias_en0;
+  logic [NUM_CH-1:0] pwm1, pwm_en1, bias_en1;
+  isense_t [NUM_CH-1:0] isense0, isense1;
+  temp_t [NUM_CH-1:0] temp0, temp1;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_sense
+    assign isense0[ch] = rail0.stage_isense[ch];
+    assign isense1[ch] = rail1.stage_isense[ch];
+    assign temp0[ch] = rail0.stage_temp[ch];
+    assign temp1[ch] = rail1.stage_temp[ch];
+  end
+
+  tk_dpc_top #(
+      .NUM_CH(NUM_CH),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) dut0 (
+      .clk(clk0),
+      .rst_n(rail0.rst_n),
+      .psel(apb0.psel),
+      .penable(apb0.penable),
+      .pwrite(apb0.pwrite),
+      .paddr(apb0.paddr),
+      .pwdata(apb0.pwdata),
+      .pstrb(apb0.pstrb),
+      .pprot(apb0.pprot),
+      .prdata(apb0.prdata),
+      .pready(apb0.pready),
+      .pslverr(apb0.pslverr),
+      .adc_valid(rail0.adc_valid),
+      .adc_error(rail0.adc_error),
+      .adc_ref_code(rail0.adc_ref_code),
+      .stage_pwm(pwm0),
+      .stage_pwm_en(pwm_en0),
+      .stage_bias_en(bias_en0),
+      .stage_ready(rail0.stage_ready[NUM_CH-1:0]),
+      .stage_isense_valid(rail0.stage_isense_valid[NUM_CH-1:0]),
+      .stage_isense(isense0),
+      .stage_temp_valid(rail0.stage_temp_valid[NUM_CH-1:0]),
+      .stage_temp(temp0),
+      .drive_oe(rail0.drive_oe),
+      .drive_claim(rail0.drive_claim),
+      .drive_line(board.drive_line),
+      .ctrl_id(rail0.ctrl_id),
+      .xs_tx(rail0.xs_tx),
+      .xs_rx(rail0.xs_rx),
+      .rail_en(rail0.rail_en),
+      .trk_valid(rail0.trk_valid),
+      .trk_code(rail0.trk_code),
+      .pgood(rail0.pgood),
+      .irq(rail0.irq)
+  );
+
+  tk_dpc_top #(
+      .NUM_CH(NUM_CH),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) dut1 (
+      .clk(clk1),
+      .rst_n(rail1.rst_n),
+      .psel(apb1.psel),
+      .penable(apb1.penable),
+      .pwrite(apb1.pwrite),
+      .paddr(apb1.paddr),
+      .pwdata(apb1.pwdata),
+      .pstrb(apb1.pstrb),
+      .pprot(apb1.pprot),
+      .prdata(apb1.prdata),
+      .pready(apb1.pready),
+      .pslverr(apb1.pslverr),
+      .adc_valid(rail1.adc_valid),
+      .adc_error(rail1.adc_error),
+      .adc_ref_code(rail1.adc_ref_code),
+      .stage_pwm(pwm1),
+      .stage_pwm_en(pwm_en1),
+      .stage_bias_en(bias_en1),
+      .stage_ready(rail1.stage_ready[NUM_CH-1:0]),
+      .stage_isense_valid(rail1.stage_isense_valid[NUM_CH-1:0]),
+      .stage_isense(isense1),
+      .stage_temp_valid(rail1.stage_temp_valid[NUM_CH-1:0]),
+      .stage_temp(temp1),
+      .drive_oe(rail1.drive_oe),
+      .drive_claim(rail1.drive_claim),
+      .drive_line(board.drive_line),
+      .ctrl_id(rail1.ctrl_id),
+      .xs_tx(rail1.xs_tx),
+      .xs_rx(rail1.xs_rx),
+      .rail_en(rail1.rail_en),
+      .trk_valid(rail1.trk_valid),
+      .trk_code(rail1.trk_code),
+      .pgood(rail1.pgood),
+      .irq(rail1.irq)
+  );
+
+  // Pads: an unpowered controller releases every pin, and drive_oe gates its stage pins
+  assign board.pad_oe[0] = board.power[0] === 1'b1 && rail0.drive_oe === 1'b1;
+  assign board.pad_oe[1] = board.power[1] === 1'b1 && rail1.drive_oe === 1'b1;
+  assign board.pad_claim[0] = board.power[0] === 1'b1 && rail0.drive_claim === 1'b1;
+  assign board.pad_claim[1] = board.power[1] === 1'b1 && rail1.drive_claim === 1'b1;
+
+  // The drive-enable line is the wired OR of both claims, pulled low
+  assign board.drive_line = board.pad_claim[0] | board.pad_claim[1];
+
+  // Shared stage pins, unknown where two drivers disagree and low where none drives
+  function automatic logic pin(logic oe0, logic v0, logic oe1, logic v1);
+    if (oe0 && oe1) return v0 === v1 ? v0 : 1'bx;
+    if (oe0) return v0;
+    if (oe1) return v1;
+    return 1'b0;
+  endfunction
+
+  for (genvar ch = 0; ch < MAX_CH; ch++) begin : g_pin
+    if (ch < NUM_CH) begin : g_used
+      assign board.pin_pwm[ch] = pin(board.pad_oe[0], pwm0[ch], board.pad_oe[1], pwm1[ch]);
+      assign board.pin_pwm_en[ch] = pin(board.pad_oe[0], pwm_en0[ch], board.pad_oe[1], pwm_en1[ch]);
+      assign board.pin_bias_en[ch] = pin(board.pad_oe[0], bias_en0[ch], board.pad_oe[1], bias_en1[ch]);
+      assign rail0.chan_duty[ch] = dut0.dpwm_all_chan_duty[ch];
+      assign rail1.chan_duty[ch] = dut1.dpwm_all_chan_duty[ch];
+      assign rail0.stage_pwm[ch] = pwm0[ch];
+      assign rail0.stage_pwm_en[ch] = pwm_en0[ch];
+      assign rail0.stage_bias_en[ch] = bias_en0[ch];
+      assign rail1.stage_pwm[ch] = pwm1[ch];
+      assign rail1.stage_pwm_en[ch] = pwm_en1[ch];
+      assign rail1.stage_bias_en[ch] = bias_en1[ch];
+    end else begin : g_unused
+      assign board.pin_pwm[ch] = 1'b0;
+      assign board.pin_pwm_en[ch] = 1'b0;
+      assign board.pin_bias_en[ch] = 1'b0;
+      assign rail0.chan_duty[ch] = '0;
+      assign rail1.chan_duty[ch] = '0;
+      assign rail0.stage_pwm[ch] = 1'b0;
+      assign rail0.stage_pwm_en[ch] = 1'b0;
+      assign rail0.stage_bias_en[ch] = 1'b0;
+      assign rail1.stage_pwm[ch] = 1'b0;
+      assign rail1.stage_pwm_en[ch] = 1'b0;
+      assign rail1.stage_bias_en[ch] = 1'b0;
+    end
+  end
+
+  for (genvar ch = 0; ch < MAX_CH; ch++) begin : g_pad_view
+    assign rail0.pad_pwm[ch] = board.pin_pwm[ch];
+    assign rail0.pad_pwm_en[ch] = board.pin_pwm_en[ch];
+    assign rail0.pad_bias_en[ch] = board.pin_bias_en[ch];
+    assign rail1.pad_pwm[ch] = board.pin_pwm[ch];
+    assign rail1.pad_pwm_en[ch] = board.pin_pwm_en[ch];
+    assign rail1.pad_bias_en[ch] = board.pin_bias_en[ch];
+  end
+
+  assign rail0.vloop_gate_en = dut0.vloop_gate_en;
+  assign rail0.bal_gate_en = dut0.bal_gate_en;
+  assign rail0.scrub_gate_en = dut0.scrub_gate_en;
+  assign rail0.telem_gate_en = dut0.telem_gate_en;
+  assign rail1.vloop_gate_en = dut1.vloop_gate_en;
+  assign rail1.bal_gate_en = dut1.bal_gate_en;
+  assign rail1.scrub_gate_en = dut1.scrub_gate_en;
+  assign rail1.telem_gate_en = dut1.telem_gate_en;
+
+  // Cross-strap link, an unpowered sender leaves its line to the pull-up
+  logic tx0_pad;
+  logic tx1_pad;
+  assign tx0_pad = board.power[0] === 1'b1 ? rail0.xs_tx : 1'b1;
+  assign tx1_pad = board.power[1] === 1'b1 ? rail1.xs_tx : 1'b1;
+
+  tk_xs_link u_link01 (
+      .tx_clk(clk0),
+      .tx(tx0_pad),
+      .rx(rail1.xs_rx),
+      .ctl(link01)
+  );
+
+  tk_xs_link u_link10 (
+      .tx_clk(clk1),
+      .tx(tx1_pad),
+      .rx(rail0.xs_rx),
+      .ctl(link10)
+  );
+
+  tk_xs_checker #(
+      .NUM_CH(NUM_CH)
+  ) u_xs_checker (
+      .clk(plant_clk),
+      .pad_oe(board.pad_oe),
+      .drive_en0(pwm_en0),
+      .drive_en1(pwm_en1),
+      .pin_pwm(board.pin_pwm[NUM_CH-1:0]),
+      .pin_pwm_en(board.pin_pwm_en[NUM_CH-1:0]),
+      .pin_bias_en(board.pin_bias_en[NUM_CH-1:0]),
+      .stage_ready(board.stage_ready[NUM_CH-1:0]),
+      .retired0(board.retired_read[0][NUM_CH-1:0]),
+      .retired1(board.retired_read[1][NUM_CH-1:0]),
+      .contention(board.contention),
+      .double_driven(board.double_driven),
+      .no_bias(board.no_bias),
+      .no_ready(board.no_ready),
+      .retired_driven(board.retired_driven),
+      .runt_on(board.runt_on),
+      .runt_off(board.runt_off),
+      .cut_pulses(board.cut_pulses)
+  );
+
+  // Upsets on the paths named by TK_UPSET_PATH<n>, for example dut1.u_drive_line_sync...
+  tk_upset u_upset (.rif(rail0));
+
+  initial begin
+    tk_xs_env env;
+    tk_xs_test test;
+    string test_name;
+    int unsigned max_cycles;
+
+    #0.0005;
+    env = new(board, link01, link10, rail0, rail1, apb0, apb1, NUM_CH);
+    if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "handover";
+    test = tk_xs_make_test(test_name, env);
+    if (test == null) begin
+      $display("TEST FAILED");
+      $fatal(1, "unknown test %s", test_name);
+    end
+    env.start();
+    $display("TEST xs_%s on %0d channels", test_name, NUM_CH);
+    test.run();
+    test.final_checks();
+    env.sb.final_report({"xs_", test_name});
+    $finish;
+  end
+
+endmodule

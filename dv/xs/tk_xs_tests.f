@@ -1,0 +1,15 @@
+-F ../../rtl/tk_dpc.f
++incdir+../env
++incdir+.
++incdir+../tests
+../env/tk_apb_if.sv
+../env/tk_rail_if.sv
+../env/tk_tb_pkg.sv
+../env/tk_upset.sv
+../sva/tk_top_checker.sv
+../sva/tk_top_checker_bind.sv
+../sva/tk_xs_checker.sv
+tk_xs_if.sv
+tk_xs_link.sv
+tk_xs_pkg.sv
+tk_xs_tb_top.sv
