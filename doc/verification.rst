@@ -659,3 +659,239 @@ the test class, and the others set its options:
 
 The testbench also builds under Verilator 5 with ``--timing``, which is how
 line and branch coverage are measured.
+
+Two-controller testbench
+------------------------
+
+The cross-strap tests put two instances of ``tk_dpc_top`` (``dut0`` with
+``ctrl_id`` 0 and ``dut1`` with ``ctrl_id`` 1) on one plant and one set of
+stages, as on a board with a twin controller. The top is ``tk_xs_tb_top`` in
+``dv/xs``, and it reuses the plant, stage, ADC, APB and register model classes
+of the single-controller environment. The tests are listed in
+``dv/xs/tests.txt`` and run by ``make test`` like the others.
+
+Each controller has its own clock, host, window ADC and current and
+temperature sampling, because those ports are synchronous to its clock.
+Controller 1 runs ``+ppm`` parts per million slower than controller 0 (200 by
+default, negative for faster) and starts at a random phase (``+phase_ps``
+fixes it). The plant, the stage ready model and the checker run on a third,
+exact 80 MHz clock. Both controllers see the same ``stage_ready``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Job
+   * - Pads
+     - Each controller's ``stage_*`` outputs reach the shared pins only while
+       its ``drive_oe`` is high. Where both drive a pin and disagree the pin
+       is unknown, and where none drives it is low. ``drive_line`` is the OR
+       of both ``drive_claim`` outputs and goes back to both inputs without a
+       clock.
+   * - Power control
+     - ``power_off`` releases every output of one controller (stage pins,
+       ``drive_claim``, ``xs_tx``, ``pgood``) and holds it in reset.
+       ``power_on`` applies a ten-cycle power-on reset, and ``reset`` pulls
+       ``rst_n`` alone. Each can happen at any moment.
+   * - ``tk_xs_link``
+     - One per direction, stepped on the sender's clock. It finds bytes and
+       frames at the sender (a frame ends after 16 idle cycles) and can
+       delay the line, flip bit-time windows at a bit-error rate, drop whole
+       frames, cut a frame in the middle of byte 1 to 3, flip one bit of the
+       CRC of the next frame of a given type (a lost OFFER or ACCEPT), hold a
+       frame of a given type back and send it in place of a later frame (a
+       late ACCEPT), and hold the line at 0 or 1.
+   * - ``tk_xs_decoder``
+     - The receiver of the redundancy part, written from its text: samples
+       3, 4 and 5 of each bit, glitch, framing and cut rules, SOF hunt, the
+       length, type and role checks, CRC-16-CCITT, heartbeats, and the
+       adoption rule for mirror sets. One decodes what each controller
+       receives, and one what each sends. Note that the specification does
+       not say whether a frame with a bad header is dropped at byte 2 or at
+       its end, nor where a framing error outside a frame is counted. The
+       decoder drops at byte 2, and the counter checks accept both readings.
+   * - ``tk_xs_model``
+     - Ownership decisions from the pins and the decoded frames. Every claim
+       must come after the listen time, the heartbeat timeout and the
+       holdoff (each less 1 us for the microsecond tick), except the claim of
+       a controller whose last frame said ARMED, which needs the line
+       released for two samples. The first arbitration pulse must last 9
+       cycles for ID 0 and 4 for ID 1, and ``drive_oe`` may rise only with
+       the claim and the line. It also gives the roles that ``XS_STATUS`` may
+       show, and gives none within 2 us of a frame, a claim or a drive change.
+   * - ``tk_xs_checker``
+     - Bound checker in ``dv/sva``, described below
+   * - Per-cycle rules
+     - ``pgood`` of a powered controller without the drive for more than four
+       cycles, and a standby's ``adc_ref_code`` other than the adopted
+       ``ref_mv`` (512 mV without a valid set), checked 2 us after each
+       adoption and 100 us after the controller last drove
+
+``XS_STATUS`` is read over APB and compared with the model: ``owner`` with
+``drive_oe``, ``ctrl_id`` with the strap, ``role`` with the allowed roles,
+``set_valid`` with the decoder's adoption state, ``peer_alive`` against the
+last valid frame (high within the heartbeat timeout less 2 us, low after it
+plus 2 us) and ``peer_role`` with the role of the last valid frame.
+``XS_ERRORS`` and ``XS_COUNTS`` are read raw, since the register model does
+not know them yet. Addresses and fields that the register header lacks
+(``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at 0x614, the new ``XS_STATUS``
+fields and the ``XS`` timing fields with their reset value 0x0A0F1420) are
+taken from the redundancy part.
+
+Shared-pin checker
+~~~~~~~~~~~~~~~~~~
+
+``dv/sva/tk_xs_checker.sv`` is instantiated in ``tk_xs_tb_top`` and runs in
+every two-controller test. Overlaps of the two ``drive_oe`` pads are found
+in simulated time, so an overlap of any length above zero fails, whichever
+clock edges it falls between. The pulse bounds are measured in time as well,
+since the pulses at the shared pins may come from either clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_one_drive_oe``, ``a_one_drive_oe_held``
+     - Never both ``drive_oe`` pads high
+   * - ``a_pin_one_driver``
+     - No stage pin enabled by both controllers
+   * - ``a_pin_needs_bias``
+     - No ``stage_pwm_en`` at a shared pin without its bias enable
+   * - ``a_pin_needs_ready``
+     - ``stage_pwm_en`` low within four plant cycles of ready falling (three
+       controller cycles and the clock offset)
+   * - ``a_pin_not_retired``
+     - No ``stage_pwm_en`` on a channel that the driving controller's
+       ``ROLES`` reads RETIRED. The roles are read every 5 us, so the check
+       lags a retirement by up to that time.
+   * - ``a_min_on``
+     - High-side interval at least the reset minimum on-time (4 counts,
+       50 ns) less 1 ns, unless a pad was released or bias or ready lost
+       within 30 ns of its end
+   * - ``a_min_off``
+     - Gap between two high-side intervals at least the reset minimum
+       off-time (4 counts, 50 ns) less 1 ns, also when the two pulses come
+       from different controllers
+
+``tk_top_checker`` stays bound to both controllers.
+
+Tests
+~~~~~
+
+Each test starts controller 0 alone, which takes the drive after it has
+listened, starts the rail and regulates. Controller 1 is powered 60 us after
+controller 0 took the drive, gets the same configuration, and must stay
+standby and adopt a mirror set. The load is then set and given 150 us. The
+rail band is ±1 % of the 800 mV target (792 to 808 mV) unless the table says
+otherwise. The pulse lost in a handover is counted per channel as the whole
+periods (2.4 us) between the old owner's last and the new owner's first
+turn-on, less one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Stimulus and checks
+     - Window and limits
+   * - ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a``,
+       ``top_xs_handover_small`` (12 A on three phases)
+     - ``CMD.handover`` to the owner. The rail band, lost pulses, the checker,
+       and the new owner's first duty word of each channel against the old
+       owner's last (``dpwm_all_chan_duty`` at each turn-on). Afterwards
+       controller 0 is STANDBY with ``handover_result`` 1 and controller 1
+       OWNER with 2, and no arbitration pulse was seen.
+     - from the command to 200 us after the new owner's ``drive_oe``; at most
+       one pulse of one channel; 24 duty LSB (1.5 counts)
+   * - ``top_xs_death_1a``, ``_12a``, ``_48a``, ``top_xs_death_bias_lost``
+       (24 A), ``top_xs_death_small`` (12 A)
+     - The owner loses power. Time from the death to the standby's claim,
+       which must fall within 10 to 15.2 us of the part plus 1 us of tick
+       each side, to ``drive_oe`` and to the first pulse. The lowest Vout,
+       the time until Vout stays inside ±1 %, and from the first pulse to
+       ``pgood`` are reported. ``pgood`` must rise within 1.5 ms and not
+       earlier than ``pg_delay_us`` (100 us) less 1 us after the first pulse.
+       Every channel that was ACTIVE must read WAKING on the new owner before
+       the first pulse if bias was lost, and ``handover_result`` must be 6.
+     - 9 to 16.2 us; ±1 % over 50 us at the end
+   * - ``top_xs_cold_twin_hiccup``
+     - A hiccup (ten ADC samples at 690 mV, 200 us delay), and controller 1
+       powered 20 us into it. Controller 0 keeps ``drive_oe`` high, controller
+       1 never claims and reads STANDBY, and controller 0 returns to
+       power-good with one retry counted.
+     - 600 us from power-up; ±1 % over 50 us after
+   * - ``top_xs_race_same_edge``, ``top_xs_race_id1_late3``,
+       ``top_xs_race_power_up``, ``top_xs_race_power_up_small``
+     - Both controllers leave reset on the same edge of one clock, controller
+       1 three edges later, or both powered at once on clocks 300 ppm apart.
+       Exactly one ``drive_oe`` ever rises, the winner reads OWNER and the
+       loser STANDBY, and the ``XS`` register reads its specified reset value.
+     - 100 us after the power-up
+   * - ``top_xs_lost_offer``, ``top_xs_lost_accept``, ``top_xs_late_accept``
+     - The OFFER or the ACCEPT loses its CRC, or the ACCEPT arrives 40 us
+       after it was sent. The owner keeps ``drive_oe``, its
+       ``handover_result`` is 4, the standby never claims, and after ARMED it
+       sends STANDBY again.
+     - 250 us after the command, ±1 %
+   * - ``top_xs_death_armed``
+     - The owner loses power 5 us after the standby sent ARMED. The standby
+       claims within 1 us with no arbitration pulse and takes over with
+       ``handover_result`` 2. The rail during the takeover is reported.
+     - ±1 % over 50 us at the end
+   * - ``top_xs_armed_sync_upset``
+     - One flop in each of two copies of the armed standby's drive-line
+       synchronizer reads released for one cycle. No claim while the owner
+       drives, each flop repaired within two cycles, and the handover
+       completes afterwards.
+     - 
+   * - ``top_xs_retire_before_release``
+     - At 24 A, channel 2 loses ready 5 us before the release instant
+       (the OFFER's start plus 32 periods). Its bias must drop within 8
+       cycles, it is never biased or driven again by either controller, the
+       handover is cancelled (``handover_result`` 5) and the standby never
+       claims.
+     - 250 us; the band is reported at ±3 %
+   * - ``top_xs_link_ber``, ``top_xs_link_ber_small``
+     - 1,000 bit flips per million bit times in both directions for 1 ms. The
+       good frames and adopted sets in ``XS_COUNTS`` must equal the decoder's,
+       and each ``XS_ERRORS`` field must lie between the decoder's count and
+       that count plus the errors whose place the specification leaves open.
+       ``set_valid`` and the standby's reference follow the decoder's
+       adoptions, and nobody claims.
+     - counters read 150 us after the flips stop
+   * - ``top_xs_link_cut``
+     - 30 frames cut from owner to standby and 10 back, checked as above
+     - 
+   * - ``top_xs_link_stuck``
+     - The owner's line held at 0 for 60 us, then at 1 for 60 us.
+       ``peer_alive`` must fall, XS_LINK must be raised, nobody claims, and
+       the counters are checked as above.
+     - ±1 %
+   * - ``top_xs_reset_owner``, ``top_xs_reset_standby``
+     - ``rst_n`` of one controller low for six cycles at 24 A, with a read of
+       ``VOUT`` starting in the first cycle after it. The read must complete
+       with the reset value, and the controller reads LISTEN 3 us later. The
+       standby takes over within 9 to 16.2 us of the owner's reset and the
+       old owner becomes STANDBY. After a reset of the standby the owner
+       keeps the drive and the rail stays in band.
+     - ±1 %
+   * - ``top_xs_upset_sync``
+     - One flop of one copy of the drive-line synchronizers, two in the
+       owner and two in the standby, in regulation. Each flop is repaired
+       within two cycles and nothing changes owner.
+     - ±1 %
+
+The upset test takes its paths as ``TK_UPSET_PATH<n>`` defines, from
+``tk_xs_tb_top`` (``dut0`` or ``dut1``), with ``+upset_ctrl<n>`` naming the
+controller and ``+upset_tmr<n>`` asking for ``XS_STATUS.tmr_count`` to rise by
+one. The voted registers of the redundancy unit get their lines once their
+instance names exist.
+
+Until the redundancy unit is merged these tests fail, because today's top
+claims the drive right after reset in both controllers. The first failure
+of each is the overlap of both ``drive_oe`` pads, found by
+``a_one_drive_oe_held`` when controller 1 leaves reset. They are listed in
+``dv/known_issues.txt``.
