@@ -350,6 +350,8 @@ class tk_xs_env;
       bif.retired_read[c] = '0;
     end
     bif.power = 2'b00;
+    bif.loopback = 1'b0;
+    bif.loop_line = 1'b1;
     side[0].apb.driver.idle();
     side[1].apb.driver.idle();
     fork
@@ -378,7 +380,7 @@ class tk_xs_env;
   task automatic decode_loop(int c);
     forever begin
       @(negedge rif[c].clk);
-      if (!side[c].powered || rif[c].rst_n !== 1'b1) begin
+      if ((!side[c].powered || rif[c].rst_n !== 1'b1) && !(c == 1 && bif.loopback === 1'b1)) begin
         rx[c].reset();
         tx[c].reset();
         continue;

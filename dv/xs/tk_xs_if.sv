@@ -27,6 +27,8 @@ interface tk_xs_link_if;
   realtime type_start[16];
   realtime type_end[16];
   int unsigned type_count[16];
+  realtime held_start;
+  realtime replay_start;
 
   initial begin
     delay_ns = 5.0;
@@ -48,6 +50,8 @@ interface tk_xs_link_if;
     delayed = 0;
     flips = 0;
     flips_in_frame = 0;
+    held_start = 0;
+    replay_start = 0;
     foreach (type_count[t]) begin
       type_count[t] = 0;
       type_start[t] = 0;
@@ -64,6 +68,10 @@ interface tk_xs_board_if (
   import tk_pkg::*;
 
   logic [1:0] power;
+
+  // Test frames in place of controller 0's xs_tx
+  logic loopback;
+  logic loop_line;
   logic [1:0] pad_oe;
   logic [1:0] pad_claim;
   logic drive_line;

@@ -55,6 +55,7 @@ module tk_xs_link (
         replay.push_back(1'b1);
       end
       held.delete();
+      ctl.replay_start = $realtime;
       replay_cycle = 0;
       masking = 1'b1;
       ctl.delayed++;
@@ -90,6 +91,7 @@ module tk_xs_link (
         held.push_back(8'h7e);
         held.push_back(data);
         release_at = frame_start_time + ctl.late_us * 1us;
+        ctl.held_start = frame_start_time;
         masking = 1'b1;
       end
     end else if (holding) begin

@@ -7,5 +7,6 @@ package tk_xs_pkg;
   `include "tk_xs_frames.svh"
   `include "tk_xs_env.svh"
   `include "tk_xs_tests_base.svh"
+  `include "tk_xs_loopback.svh"
   `include "tk_xs_tests.svh"
 endpackage

@@ -235,7 +235,7 @@ module tk_xs_tb_top;
   // Cross-strap link, an unpowered sender leaves its line to the pull-up
   logic tx0_pad;
   logic tx1_pad;
-  assign tx0_pad = board.power[0] === 1'b1 ? rail0.xs_tx : 1'b1;
+  assign tx0_pad = board.loopback === 1'b1 ? board.loop_line : (board.power[0] === 1'b1 ? rail0.xs_tx : 1'b1);
   assign tx1_pad = board.power[1] === 1'b1 ? rail1.xs_tx : 1'b1;
 
   tk_xs_link u_link01 (
