@@ -698,10 +698,15 @@ exact 80 MHz clock. Both controllers see the same ``stage_ready``.
      - One per direction, stepped on the sender's clock. It finds bytes and
        frames at the sender (a frame ends after 16 idle cycles) and can
        delay the line, flip bit-time windows at a bit-error rate, drop whole
-       frames, cut a frame in the middle of byte 1 to 3, flip one bit of the
+       frames, cut a frame at a data bit of byte 1 to 3, flip one bit of the
        CRC of the next frame of a given type (a lost OFFER or ACCEPT), hold a
        frame of a given type back and send it in place of a later frame (a
-       late ACCEPT), and hold the line at 0 or 1.
+       late ACCEPT), and hold the line at 0 or 1. Flips, cuts and the stuck
+       line start on the sender's bit grid. An edge off that grid can fall on
+       sample 3 or 5 of a bit, where the receiver under test and the
+       receiver model may read it one sample apart, so their counts could
+       differ for no fault. For the same reason the flips stay inside frames
+       unless ``ber_idle`` is set.
    * - ``tk_xs_decoder``
      - The receiver of the redundancy part, written from its text: samples
        3, 4 and 5 of each bit, glitch, framing and cut rules, SOF hunt, the
@@ -863,7 +868,8 @@ turn-on, less one.
        adoptions, and nobody claims.
      - counters read 150 us after the flips stop
    * - ``top_xs_link_cut``
-     - 30 frames cut from owner to standby and 10 back, checked as above
+     - 30 frames cut from owner to standby and 10 back, one every 20 us,
+       checked as above
      - 
    * - ``top_xs_link_stuck``
      - The owner's line held at 0 for 60 us, then at 1 for 60 us.
@@ -878,6 +884,17 @@ turn-on, less one.
        old owner becomes STANDBY. After a reset of the standby the owner
        keeps the drive and the rail stays in band.
      - ±1 %
+   * - ``top_xs_link_model``, ``top_xs_link_model_fast_rx``
+     - Self-test of the testbench with no controller powered. Frames built
+       by the transmit schedule's rules go into the link in place of
+       controller 0's ``xs_tx`` and are decoded on controller 1's clock,
+       300 ppm slow or fast. The CRC must give 0x29B1 for the ASCII digits 1
+       to 9. With a clean link every frame arrives unchanged, and with 5
+       dropped, 5 cut, 3 corrupted or 1 held frames exactly those are
+       missing, counted or late. Under 2,000 flips per million bit times no
+       changed frame is delivered and a flip costs at most two frames. A line
+       held at 0 delivers nothing, and the frames after it all arrive.
+     - exact counts
    * - ``top_xs_upset_sync``
      - One flop of one copy of the drive-line synchronizers, two in the
        owner and two in the standby, in regulation. Each flop is repaired

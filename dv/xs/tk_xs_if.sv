@@ -5,6 +5,7 @@ interface tk_xs_link_if;
   // Stimulus
   real delay_ns;
   int unsigned ber_ppm;
+  bit ber_idle;
   int unsigned drop_ppm;
   int unsigned drop_next;
   int unsigned cut_next;
@@ -33,6 +34,7 @@ interface tk_xs_link_if;
   initial begin
     delay_ns = 5.0;
     ber_ppm = 0;
+    ber_idle = 1'b0;
     drop_ppm = 0;
     drop_next = 0;
     cut_next = 0;

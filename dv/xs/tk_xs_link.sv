@@ -35,9 +35,11 @@ module tk_xs_link (
   bit replay[$];
   int unsigned replay_cycle;
 
-  // Bit flips over windows of one bit time
+  // Bit flips over windows of one bit time, and a stuck line, both on the sender's bit grid
   int unsigned window_cycle;
   bit flipping;
+  bit stuck;
+  bit stuck_level;
 
   initial rx = 1'b1;
 
@@ -71,7 +73,7 @@ module tk_xs_link (
       ctl.cut_next--;
       cut_armed = 1'b1;
       cut_byte = $urandom_range(3, 1);
-      cut_cycle = $urandom_range(75, 12);
+      cut_cycle = BIT_CYCLES * $urandom_range(8, 2);
     end
   endfunction
 
@@ -157,7 +159,9 @@ module tk_xs_link (
     // Bit-time windows follow the byte timing inside a byte and run free outside
     if (in_byte && byte_cycle % BIT_CYCLES == 0) window_cycle = 0;
     if (window_cycle % BIT_CYCLES == 0) begin
-      flipping = ctl.ber_ppm > 0 && $urandom_range(999999, 0) < ctl.ber_ppm;
+      stuck = ctl.stuck_en;
+      stuck_level = ctl.stuck_level;
+      flipping = ctl.ber_ppm > 0 && (in_frame || ctl.ber_idle) && $urandom_range(999999, 0) < ctl.ber_ppm;
       if (flipping) begin
         ctl.flips++;
         if (in_frame) ctl.flips_in_frame++;
@@ -165,7 +169,7 @@ module tk_xs_link (
     end
     window_cycle++;
     if (flipping) out = !out;
-    if (ctl.stuck_en) out = ctl.stuck_level;
+    if (stuck) out = stuck_level;
 
     if (in_byte) begin
       byte_cycle++;

@@ -191,6 +191,7 @@ class tk_xs_test_loopback extends tk_xs_test;
     env.lnk[0].stuck_en = 1'b1;
     phase("stuck", 4, delivered, dropped);
     env.lnk[0].stuck_en = 1'b0;
+    env.wait_us(1.0);
     sb.measure_band("stuck_delivered", real'(delivered), 0.0, 0.0, "frames");
     phase("after_stuck", 20, delivered, dropped);
     sb.measure_band("after_stuck_delivered", real'(delivered), 20.0, 20.0, "frames");

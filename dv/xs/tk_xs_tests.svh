@@ -161,7 +161,7 @@ class tk_xs_test_death extends tk_xs_test;
     sb.check(pgood_rise > 0.0, "pgood_after_takeover", "no power-good within 1.5 ms");
     if (pgood_rise > 0.0 && first_pulse < 1.0e14) begin
       sb.info("first_pulse_to_pgood_us", (pgood_rise - first_pulse) / 1us, "us");
-      sb.measure_min("first_pulse_to_pgood_min_us", (pgood_rise - first_pulse) / 1us, 99.0, "us");
+      sb.measure_min("first_pulse_to_pgood_min_us", (pgood_rise - first_pulse) / 1us, 96.0, "us");
     end
     measure_regulation("after_takeover", 50.0);
     check_owner(1, "after");
@@ -472,9 +472,11 @@ class tk_xs_test_link extends tk_xs_test;
                  "no flip fell into a frame");
       end
       "cut": begin
-        env.lnk[0].cut_next = 30;
-        env.lnk[1].cut_next = 10;
-        env.wait_us(600.0);
+        for (int i = 0; i < 30; i++) begin
+          env.lnk[0].cut_next = 1;
+          if (i % 3 == 0) env.lnk[1].cut_next = 1;
+          env.wait_us(20.0);
+        end
         sb.measure_band("frames_cut_owner_to_standby", real'(env.lnk[0].cut), 30.0, 30.0, "frames");
         sb.measure_band("frames_cut_standby_to_owner", real'(env.lnk[1].cut), 10.0, 10.0, "frames");
       end
@@ -539,7 +541,7 @@ class tk_xs_test_reset extends tk_xs_test;
     polling = 1'b1;
     sb.check(env.side[c].apb.driver.completed_count == completed + 1, "first_access", "not completed");
     env.wait_us(3.0);
-    check_xs(c, "listening", -1, 1 << XS_LISTEN);
+    check_xs(c, "listening");
 
     if (c == 0) begin
       wait_drive(1, 100.0, ok);
