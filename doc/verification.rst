@@ -723,8 +723,11 @@ exact 80 MHz clock. Both controllers see the same ``stage_ready``.
        a controller whose last frame said ARMED, which needs the line
        released for two samples. The first arbitration pulse must last 9
        cycles for ID 0 and 4 for ID 1, and ``drive_oe`` may rise only with
-       the claim and the line. It also gives the roles that ``XS_STATUS`` may
-       show, and gives none within 2 us of a frame, a claim or a drive change.
+       the claim and the line. A line left released for the heartbeat
+       timeout plus the holdoff plus 2 us, while a controller has run that
+       long, fails as well. The model also gives the roles that
+       ``XS_STATUS`` may show, and gives none within 2 us of a frame, a claim
+       or a drive change.
    * - ``tk_xs_checker``
      - Bound checker in ``dv/sva``, described below
    * - Per-cycle rules
@@ -739,7 +742,9 @@ exact 80 MHz clock. Both controllers see the same ``stage_ready``.
 last valid frame (high within the heartbeat timeout less 2 us, low after it
 plus 2 us) and ``peer_role`` with the role of the last valid frame.
 ``XS_ERRORS`` and ``XS_COUNTS`` are read raw, since the register model does
-not know them yet. Addresses and fields that the register header lacks
+not know them yet. They are cleared and read 16 cycles after the receiver
+model has taken a frame, so that no frame ends while the controller, a few
+synchronizer cycles behind, may not have taken it yet. Addresses and fields that the register header lacks
 (``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at 0x614, the new ``XS_STATUS``
 fields and the ``XS`` timing fields with their reset value 0x0A0F1420) are
 taken from the redundancy part.

@@ -142,6 +142,10 @@ class tk_xs_model;
   int unsigned first_pulse_cycles[2];
   bit pulse_open[2];
 
+  // A released line that nobody claims although a controller has listened long enough
+  int unsigned unclaimed_line;
+  bit unclaimed_reported;
+
   function new(tk_scoreboard sb, tk_xs_decoder rx[2], tk_xs_decoder tx[2]);
     this.sb = sb;
     this.rx = rx;
@@ -190,6 +194,18 @@ class tk_xs_model;
     if (line_now != line) line_change = now;
     if (!line_now && line) line_fall = now;
     line = line_now;
+    if (line) unclaimed_reported = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      realtime limit;
+      limit = (XS_HB_TIMEOUT_US + XS_HOLDOFF_US + 2) * 1us;
+      if (running[c] && !line && !unclaimed_reported && now - line_fall > limit &&
+          now - release_time[c] > limit) begin
+        unclaimed_line++;
+        unclaimed_reported = 1'b1;
+        sb.check(1'b0, "line_claimed", $sformatf("ctrl%0d running and the line released for %.3f us",
+                 c, (now - line_fall) / 1us));
+      end
+    end
   endfunction
 
   // The confirm phase reasserts the claim shortly after the arbitration pulse, which is not a new claim

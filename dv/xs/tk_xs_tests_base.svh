@@ -203,11 +203,23 @@ class tk_xs_test;
     sb.check(ok, $sformatf("xs_counts_read_ctrl%0d", c), "XS_COUNTS read failed or answered PSLVERR");
   endtask
 
+  // Counters are cleared and read just after a frame has arrived, so that no frame ends while the
+  // receiver model and the controller disagree by the synchronizer's few cycles about its arrival
+  task automatic after_frame(int c);
+    int unsigned good;
+    realtime start;
+    good = env.rx[c].good;
+    start = $realtime;
+    while (env.rx[c].good == good && $realtime - start < 30us) env.wait_cycles(1);
+    env.wait_cycles(16);
+  endtask
+
   task clear_counters();
-    env.side[0].command(CMD_CLEAR_COUNTERS);
-    env.side[1].command(CMD_CLEAR_COUNTERS);
-    env.rx[0].clear_counts();
-    env.rx[1].clear_counts();
+    for (int c = 0; c < 2; c++) begin
+      after_frame(c);
+      env.side[c].command(CMD_CLEAR_COUNTERS);
+      env.rx[c].clear_counts();
+    end
   endtask
 
   // Every frame the receiver model dropped must be counted, and every good frame and adopted set
@@ -218,6 +230,7 @@ class tk_xs_test;
     int unsigned low;
     int unsigned high;
     rx = env.rx[c];
+    after_frame(c);
     read_counters(c, errors, counts);
     $display("XS_ERRORS ctrl%0d 0x%08h XS_COUNTS 0x%08h; model: good %0d crc %0d framing %0d cut %0d header %0d role %0d stray %0d outside %0d sets %0d",
              c, errors, counts, rx.good, rx.crc_errors, rx.framing_errors, rx.cut_frames,
