@@ -734,7 +734,10 @@ exact 80 MHz clock. Both controllers see the same ``stage_ready``.
      - ``pgood`` of a powered controller without the drive for more than four
        cycles, and a standby's ``adc_ref_code`` other than the adopted
        ``ref_mv`` (512 mV without a valid set), checked 2 us after each
-       adoption and 100 us after the controller last drove
+       adoption and 100 us after the controller last drove. Every STATUS
+       frame a controller sends must acknowledge the set and ``set_valid``
+       that the frames it received give, unless a set was adopted within the
+       last 10 us (the length of a STATUS frame and its gap).
 
 ``XS_STATUS`` is read over APB and compared with the model: ``owner`` with
 ``drive_oe``, ``ctrl_id`` with the strap, ``role`` with the allowed roles,
@@ -809,11 +812,16 @@ turn-on, less one.
      - Window and limits
    * - ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a``,
        ``top_xs_handover_small`` (12 A on three phases)
-     - ``CMD.handover`` to the owner. The rail band, lost pulses, the checker,
-       and the new owner's first duty word of each channel against the old
-       owner's last (``dpwm_all_chan_duty`` at each turn-on). Afterwards
-       controller 0 is STANDBY with ``handover_result`` 1 and controller 1
-       OWNER with 2, and no arbitration pulse was seen.
+     - ``CMD.handover`` to the owner. Before it, the standby's adopted image
+       must hold the owner's ``ROLES``, the target as ``ref_mv`` and REGULATE.
+       The rail band, lost pulses, the checker, and the new owner's first
+       duty word of each channel against the old owner's last
+       (``dpwm_all_chan_duty`` at each turn-on). The OFFER must carry the set
+       of the last STATUS frame before it, period 192, 32 periods and a zero
+       byte, and the ACCEPT its set. The owner's ``drive_oe`` must fall within
+       one period after the release instant (the OFFER's start plus 32
+       periods). Afterwards controller 0 is STANDBY with ``handover_result``
+       1 and controller 1 OWNER with 2, and no arbitration pulse was seen.
      - from the command to 200 us after the new owner's ``drive_oe``; at most
        one pulse of one channel; 24 duty LSB (1.5 counts)
    * - ``top_xs_death_1a``, ``_12a``, ``_48a``, ``top_xs_death_bias_lost``
@@ -846,6 +854,12 @@ turn-on, less one.
        ``handover_result`` is 4, the standby never claims, and after ARMED it
        sends STANDBY again.
      - 250 us after the command, ±1 %
+   * - ``top_xs_handover_refused_alone``, ``top_xs_handover_refused_cfg``
+     - ``CMD.handover`` with no twin powered, or with a twin whose
+       ``IRQ_MASK`` differs, which must raise ``cfg_mismatch`` and
+       CFG_MISMATCH on the twin. The owner sends no OFFER, keeps the drive
+       and reads ``handover_result`` 3.
+     - 200 us, ±1 %
    * - ``top_xs_death_armed``
      - The owner loses power 5 us after the standby sent ARMED. The standby
        claims within 1 us with no arbitration pulse and takes over with

@@ -321,6 +321,10 @@ class tk_xs_env;
   int unsigned ref_mismatch_cycles[2];
   int unsigned ref_checked_cycles[2];
 
+  // STATUS frames against the sender's own adoptions
+  int unsigned status_frames_checked[2];
+  int unsigned status_frame_mismatch[2];
+
   // Channels that must never be driven again
   bit retired[MAX_CH];
   int unsigned retired_violations;
@@ -394,6 +398,7 @@ class tk_xs_env;
 
   // Each end decodes what it receives on its own clock, and what it sends
   task automatic decode_loop(int c);
+    int unsigned sent;
     forever begin
       @(negedge rif[c].clk);
       if ((!side[c].powered || rif[c].rst_n !== 1'b1) && !(c == 1 && bif.loopback === 1'b1)) begin
@@ -402,9 +407,28 @@ class tk_xs_env;
         continue;
       end
       rx[c].step(rif[c].xs_rx !== 1'b0, $realtime);
+      sent = tx[c].good;
       tx[c].step(rif[c].xs_tx !== 1'b0, $realtime);
+      if (tx[c].good != sent) check_sent(c, tx[c].frames[$]);
     end
   endtask
+
+  // A STATUS frame acknowledges what its sender has adopted, so it must agree with the frames the
+  // sender received
+  function void check_sent(int c, tk_xs_frame f);
+    realtime now;
+    now = $realtime;
+    if (f.frame_type != XS_STATUS_FRAME || !rx[c].set_valid_known || now - rx[c].last_adopt_time < 10us ||
+        now - model.oe_fall[c] < 100us)
+      return;
+    status_frames_checked[c]++;
+    if (f.payload[0][4] != rx[c].set_valid || (rx[c].set_valid && f.payload[0][3:0] != rx[c].adopted_set)) begin
+      status_frame_mismatch[c]++;
+      if (status_frame_mismatch[c] <= 3)
+        $display("[%0t] ctrl%0d STATUS acknowledges set %0d valid %0d, its received frames give set %0d valid %0d",
+                 now, c, f.payload[0][3:0], f.payload[0][4], rx[c].adopted_set, rx[c].set_valid);
+    end
+  endfunction
 
   task plant_loop();
     forever begin

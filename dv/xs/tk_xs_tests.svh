@@ -60,6 +60,49 @@ class tk_xs_test_handover extends tk_xs_test;
     sb.measure_max({label, "_duty_step"}, worst_duty, 24.0, "duty LSB");
   endtask
 
+  // The standby's adopted image against the owner's state in steady regulation
+  task automatic check_image(string label);
+    logic [31:0] roles;
+    int unsigned wrong;
+    env.side[0].apb.read(ADDR_ROLES, roles);
+    for (int k = 0; k < env.num_ch; k++) if (env.rx[1].image_role(k) != roles[4*k+:3]) wrong++;
+    sb.check(env.rx[1].set_valid, {label, "_image_received"}, "no set adopted from the frames");
+    sb.measure_max({label, "_image_roles_wrong"}, real'(wrong), 0.0, "channels");
+    sb.measure_band({label, "_image_ref_mv"}, real'(env.rx[1].image_ref_mv()), target_v * 1000.0,
+                    target_v * 1000.0, "mV");
+    sb.measure_band({label, "_image_seq_state"}, real'(env.rx[1].image_seq_state()), real'(SEQ_REGULATE),
+                    real'(SEQ_REGULATE), "state");
+  endtask
+
+  // OFFER and ACCEPT contents, and the release at the instant the OFFER gave
+  task automatic check_token(realtime t_cmd);
+    tk_xs_frame offer;
+    tk_xs_frame accept;
+    int acknowledged;
+    realtime offer_start;
+    realtime release_at;
+    offer = env.tx[0].last_offer;
+    accept = env.tx[1].last_accept;
+    sb.check(offer != null && offer.end_time > t_cmd, "offer_sent", "the owner sent no OFFER");
+    sb.check(accept != null && accept.end_time > t_cmd, "accept_sent", "the standby sent no ACCEPT");
+    if (offer == null || accept == null) return;
+    acknowledged = -1;
+    foreach (env.rx[0].frames[i]) begin
+      if (env.rx[0].frames[i].frame_type == XS_STATUS_FRAME && env.rx[0].frames[i].end_time < offer.end_time)
+        acknowledged = env.rx[0].frames[i].payload[0][3:0];
+    end
+    sb.measure_band("offer_set", real'(offer.payload[0]), real'(acknowledged), real'(acknowledged), "set");
+    sb.measure_band("offer_period", real'(offer.payload[1]), 192.0, 192.0, "counts");
+    sb.measure_band("offer_release_periods", real'(offer.payload[2]), real'(XS_RELEASE_PERIODS),
+                    real'(XS_RELEASE_PERIODS), "periods");
+    sb.measure_band("offer_byte3", real'(offer.payload[3]), 0.0, 0.0, "");
+    sb.measure_band("accept_set", real'(accept.payload[0]), real'(offer.payload[0]), real'(offer.payload[0]), "set");
+    offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
+    release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
+    sb.measure_band("release_after_instant_us", (env.model.oe_fall[0] - release_at) / 1us, 0.0,
+                    XS_PERIOD / 1us, "us");
+  endtask
+
   virtual task run();
     real load_a;
     bit ok;
@@ -68,6 +111,7 @@ class tk_xs_test_handover extends tk_xs_test;
     standard_start(load_a);
     check_xs(0, "before_ctrl0");
     check_xs(1, "before_ctrl1", -1, 1 << XS_STANDBY);
+    check_image("before");
 
     band_start(0.01);
     t_cmd = $realtime;
@@ -82,6 +126,7 @@ class tk_xs_test_handover extends tk_xs_test;
     env.wait_us(200.0);
     band_check("handover", 0.01);
     lost_pulses(env.model.oe_fall[0], "handover");
+    check_token(t_cmd);
     check_owner(1, "after");
     check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
     check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
@@ -620,6 +665,57 @@ class tk_xs_test_upset extends tk_xs_test;
 
 endclass
 
+// A handover the owner must refuse: +refuse=absent (no standby) or cfg (different configuration)
+class tk_xs_test_refuse extends tk_xs_test;
+
+  function new(tk_xs_env env);
+    super.new(env, "refuse");
+  endfunction
+
+  virtual task run();
+    string kind;
+    bit ok;
+    real took_us;
+    realtime t_cmd;
+    xs_status_t s;
+    logic [31:0] word;
+    logic [31:0] faults;
+    if (!$value$plusargs("refuse=%s", kind)) kind = "absent";
+    if (kind == "absent") begin
+      start_pollers();
+      env.power_on(0);
+      configure(0);
+      wait_drive(0, 40.0, ok);
+      wait_pgood(0, 1500.0, took_us);
+      env.plant.set_load(12.0, 10.0);
+      env.wait_us(100.0);
+    end else begin
+      standard_start(12.0);
+
+      // Another interrupt mask on the standby alone changes its configuration CRC
+      env.side[1].apb.write_reg(REG_IRQ_MASK, 32'h0000_7e7c);
+      env.side[1].apb.commit();
+      env.wait_us(150.0);
+      env.side[1].read_xs(s, word);
+      sb.check(s.cfg_mismatch, "cfg_mismatch_standby", $sformatf("XS_STATUS 0x%08h", word));
+      env.side[1].apb.read(ADDR_FAULT_STATUS, faults);
+      sb.check(faults[18], "cfg_mismatch_event", $sformatf("FAULT_STATUS 0x%08h", faults));
+    end
+    band_start(0.01);
+    t_cmd = $realtime;
+    env.side[0].command(CMD_HANDOVER);
+    env.wait_us(200.0);
+    band_check({"refused_", kind}, 0.01);
+    sb.check(env.model.oe_fall[0] < t_cmd, "owner_kept_drive", "controller 0 released the drive");
+    sb.check(env.tx[0].last_offer == null || env.tx[0].last_offer.end_time < t_cmd, "no_offer",
+             "the owner sent an OFFER");
+    check_owner(0, "after");
+    check_xs(0, "after_ctrl0", 3, 1 << XS_OWNER);
+    if (kind != "absent") check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_test(string name, tk_xs_env env);
   case (name)
     "handover": begin
@@ -656,6 +752,10 @@ function automatic tk_xs_test tk_xs_make_test(string name, tk_xs_env env);
     end
     "upset": begin
       tk_xs_test_upset t = new(env);
+      return t;
+    end
+    "refuse": begin
+      tk_xs_test_refuse t = new(env);
       return t;
     end
     "loopback": begin

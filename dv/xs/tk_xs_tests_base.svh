@@ -265,6 +265,10 @@ class tk_xs_test;
     sb.measure_max("pgood_without_drive_ctrl0", real'(env.pgood_without_drive[0]), 0.0, "count");
     sb.measure_max("pgood_without_drive_ctrl1", real'(env.pgood_without_drive[1]), 0.0, "count");
     sb.measure_max("retired_channel_driven", real'(env.retired_violations), 0.0, "cycles");
+    if (env.status_frames_checked[0] + env.status_frames_checked[1] > 0) begin
+      sb.measure_max("status_frames_wrong_set", real'(env.status_frame_mismatch[0] + env.status_frame_mismatch[1]),
+                     0.0, "frames");
+    end
     if (env.ref_checked_cycles[0] + env.ref_checked_cycles[1] > 0) begin
       sb.measure_max("standby_reference_mismatch", real'(env.ref_mismatch_cycles[0] + env.ref_mismatch_cycles[1]),
                      0.0, "cycles");
