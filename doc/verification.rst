@@ -920,6 +920,37 @@ turn-on, less one.
        within two cycles and nothing changes owner.
      - ±1 %
 
+The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
+``+max_cycles``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Meaning
+   * - ``+test=NAME``
+     - ``handover``, ``death``, ``cold_twin``, ``race``, ``token``,
+       ``review``, ``link``, ``reset``, ``refuse``, ``upset`` or ``loopback``
+   * - ``+ppm=N``, ``+phase_ps=N``
+     - Clock of controller 1 against controller 0, and its start phase
+   * - ``+load_a=X``
+     - Load of ``handover`` and ``death``
+   * - ``+race=KIND``
+     - ``same_edge``, ``id1_late`` or ``power_up``
+   * - ``+token=KIND``
+     - ``lost_offer``, ``lost_accept``, ``late_accept`` or ``death_armed``
+   * - ``+review=KIND``
+     - ``armed_sync_upset`` or ``retire_before_release``
+   * - ``+link=KIND``, ``+ber_ppm=N``
+     - ``ber``, ``cut`` or ``stuck``, and the flips per million bit times
+   * - ``+reset_ctrl=N``, ``+refuse=KIND``
+     - Controller reset alone, and ``absent`` or ``cfg``
+   * - ``+upset_paths=N``, ``+upset_bit<n>=N``, ``+upset_ctrl<n>=N``,
+       ``+upset_tmr<n>``, ``+upset_repair_max=N``
+     - As in ``upset`` above, with the controller of each path and the
+       ``XS_STATUS.tmr_count`` check
+
 The upset test takes its paths as ``TK_UPSET_PATH<n>`` defines, from
 ``tk_xs_tb_top`` (``dut0`` or ``dut1``), with ``+upset_ctrl<n>`` naming the
 controller and ``+upset_tmr<n>`` asking for ``XS_STATUS.tmr_count`` to rise by
