@@ -747,10 +747,10 @@ plus 2 us) and ``peer_role`` with the role of the last valid frame.
 ``XS_ERRORS`` and ``XS_COUNTS`` are read raw, since the register model does
 not know them yet. They are cleared and read 16 cycles after the receiver
 model has taken a frame, so that no frame ends while the controller, a few
-synchronizer cycles behind, may not have taken it yet. Addresses and fields that the register header lacks
-(``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at 0x614, the new ``XS_STATUS``
-fields and the ``XS`` timing fields with their reset value 0x0A0F1420) are
-taken from the redundancy part.
+synchronizer cycles behind, may not have taken it yet. Addresses and fields
+that the register header lacks (``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at
+0x614, the new ``XS_STATUS`` fields and the ``XS`` timing fields with their
+reset value 0x0A0F1420) are taken from the redundancy part.
 
 Shared-pin checker
 ~~~~~~~~~~~~~~~~~~
@@ -794,8 +794,8 @@ since the pulses at the shared pins may come from either clock.
 Tests
 ~~~~~
 
-Each test starts controller 0 alone, which takes the drive after it has
-listened, starts the rail and regulates. Controller 1 is powered 60 us after
+Unless the table says otherwise, a test starts controller 0 alone, which
+takes the drive after it has listened, starts the rail and regulates. Controller 1 is powered 60 us after
 controller 0 took the drive, gets the same configuration, and must stay
 standby and adopt a mirror set. The load is then set and given 150 us. The
 rail band is ±1 % of the 800 mV target (792 to 808 mV) unless the table says
