@@ -721,7 +721,10 @@ exact 80 MHz clock. Both controllers see the same ``stage_ready``.
        must come after the listen time, the heartbeat timeout and the
        holdoff (each less 1 us for the microsecond tick), except the claim of
        a controller whose last frame said ARMED, which needs the line
-       released for two samples. The first arbitration pulse must last 9
+       released for two samples, an OFFER received and an ACCEPT sent after
+       it. A running controller may drop ``drive_oe`` only after it sent an
+       OFFER for a ``CMD.handover`` of its host, and not before the release
+       instant less 1 us. The first arbitration pulse must last 9
        cycles for ID 0 and 4 for ID 1, and ``drive_oe`` may rise only with
        the claim and the line. A line left released for the heartbeat
        timeout plus the holdoff plus 2 us, while a controller has run that

@@ -142,6 +142,9 @@ class tk_xs_model;
   int unsigned first_pulse_cycles[2];
   bit pulse_open[2];
 
+  realtime handover_cmd[2];
+  int unsigned releases[2];
+
   // A released line that nobody claims although a controller has listened long enough
   int unsigned unclaimed_line;
   bit unclaimed_reported;
@@ -156,6 +159,7 @@ class tk_xs_model;
       claim_fall[c] = -1.0e12;
       oe_rise[c] = -1.0e12;
       oe_fall[c] = -1.0e12;
+      handover_cmd[c] = 1.0e15;
     end
     line_fall = 0;
     line_change = 0;
@@ -186,7 +190,10 @@ class tk_xs_model;
         sb.check(claim_now[c] && line_now, $sformatf("oe_with_claim_ctrl%0d", c),
                  "drive_oe rose without the claim and the line");
       end
-      if (!oe_now[c] && oe[c]) oe_fall[c] = now;
+      if (!oe_now[c] && oe[c]) begin
+        oe_fall[c] = now;
+        if (run_now) check_release(c, now);
+      end
       claim[c] = claim_now[c];
       oe[c] = oe_now[c];
       rx[c].set_receiver_owner(oe_now[c]);
@@ -221,6 +228,9 @@ class tk_xs_model;
       armed_claims[c]++;
       sb.check(released >= 20ns, $sformatf("armed_claim_ctrl%0d", c), $sformatf(
                "claimed with the line released for %.3f us", released / 1us));
+      sb.check(rx[c].last_offer != null && tx[c].last_accept != null &&
+               tx[c].last_accept.end_time > rx[c].last_offer.end_time, $sformatf("armed_claim_token_ctrl%0d", c),
+               "armed without an OFFER received and an ACCEPT sent after it");
       return;
     end
     unplanned_claims[c]++;
@@ -235,6 +245,29 @@ class tk_xs_model;
              $sformatf("claimed with the line released for %.3f us", released / 1us));
     $display("[%0t] MODEL ctrl%0d claims, listened %.3f us, no heartbeat for %.3f us, line released for %.3f us",
              now, c, listen / 1us, quiet / 1us, released / 1us);
+  endfunction
+
+  // A running owner gives up the drive only at the release instant of a handover the host asked for
+  function void check_release(int c, realtime now);
+    realtime offer_start;
+    realtime release_at;
+    tk_xs_frame offer;
+    offer = tx[c].last_offer;
+    if (offer == null) begin
+      sb.check(1'b0, $sformatf("release_ctrl%0d", c), "drive released without an OFFER");
+      return;
+    end
+    offer_start = offer.end_time - (5 + offer.len) * 80 * 12.5ns;
+    release_at = offer_start + XS_RELEASE_PERIODS * 192 * 12.5ns;
+    sb.check(handover_cmd[c] < offer_start, $sformatf("release_command_ctrl%0d", c),
+             "OFFER sent with no CMD.handover before it");
+    sb.check(now >= release_at - 1us, $sformatf("release_instant_ctrl%0d", c), $sformatf(
+             "drive released %.3f us before the release instant", (release_at - now) / 1us));
+    releases[c]++;
+  endfunction
+
+  function void host_handover(int c);
+    handover_cmd[c] = $realtime;
   endfunction
 
   // Roles XS_STATUS may show now, as a bit mask; zero when the specification does not decide it

@@ -115,7 +115,7 @@ class tk_xs_test_handover extends tk_xs_test;
 
     band_start(0.01);
     t_cmd = $realtime;
-    env.side[0].command(CMD_HANDOVER);
+    handover_command(0);
     wait_drive(1, 300.0, ok);
     sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
     takeover_at = $realtime;
@@ -360,7 +360,7 @@ class tk_xs_test_token extends tk_xs_test;
     endcase
     band_start(0.01);
     t_cmd = $realtime;
-    env.side[0].command(CMD_HANDOVER);
+    handover_command(0);
 
     if (kind == "death_armed") begin
       wait_armed(150.0, ok);
@@ -424,7 +424,7 @@ class tk_xs_test_review extends tk_xs_test;
     if (!$value$plusargs("review=%s", kind)) kind = "retire_before_release";
     standard_start(kind == "retire_before_release" ? 24.0 : 12.0);
     t_cmd = $realtime;
-    env.side[0].command(CMD_HANDOVER);
+    handover_command(0);
 
     if (kind == "armed_sync_upset") begin
       // One flop of one copy of the armed standby's drive-line synchronizer reads released
@@ -703,7 +703,7 @@ class tk_xs_test_refuse extends tk_xs_test;
     end
     band_start(0.01);
     t_cmd = $realtime;
-    env.side[0].command(CMD_HANDOVER);
+    handover_command(0);
     env.wait_us(200.0);
     band_check({"refused_", kind}, 0.01);
     sb.check(env.model.oe_fall[0] < t_cmd, "owner_kept_drive", "controller 0 released the drive");

@@ -194,6 +194,11 @@ class tk_xs_test;
     band_check(label, 0.01);
   endtask
 
+  task automatic handover_command(int c);
+    env.model.host_handover(c);
+    env.side[c].command(CMD_HANDOVER);
+  endtask
+
   // Raw cross-strap counters, which the register model does not know yet
   task automatic read_counters(int c, output logic [31:0] errors, output logic [31:0] counts);
     bit ok;
