@@ -343,9 +343,11 @@ resource in one cycle. Details are in the unit parts.
    * - Fault events from several units in one cycle
      - Each source has its own pending flag. Pending events are written one
        per cycle in fixed source order (protection's own detectors, balance
-       channels 0 upward, phase manager, configuration, fault log, scrub),
-       each stamped with the timestamp of the cycle in which it is written,
-       so none is lost.
+       channels 0 upward, phase manager, configuration, fault log, scrub,
+       cross-strap unit), each stamped with the timestamp of the cycle in
+       which it is written. A source that raises again while its event still
+       waits has the new event counted in its lost event count, which the
+       host reads, so no event is lost without a trace.
    * - Fault log write, host log read and log scrub on the log's one port
      - A log write goes first, a host read waits with ``pready`` low for a
        free cycle, and a scrub step takes a cycle that neither uses. A scrub

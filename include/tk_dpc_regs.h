@@ -33,6 +33,7 @@
 #define TK_ADDR_TELEM_BASE 0x300u
 #define TK_ADDR_LOG_BASE 0x400u
 #define TK_ADDR_LOG_STATUS 0x600u
+#define TK_ADDR_LOST_EVENTS 0x604u
 
 #define TK_CFG_REGS 25u
 #define TK_COEF_WORDS 8u
@@ -43,6 +44,7 @@
 #define TK_ADDR_COEF(b, w) (TK_ADDR_COEF_BASE + TK_ADDR_COEF_BANK_STRIDE * (b) + 4u * (w))
 #define TK_ADDR_TELEM(w) (TK_ADDR_TELEM_BASE + 4u * (w))
 #define TK_ADDR_LOG_SLOT(i) (TK_ADDR_LOG_BASE + 8u * (i))
+#define TK_ADDR_LOST(w) (TK_ADDR_LOST_EVENTS + 4u * (w))
 
 /* ID */
 #define TK_ID_LOG_DEPTH_SHIFT 0u
@@ -556,6 +558,14 @@
 #define TK_LOG_STATUS_COUNT_MASK 0x0000FF00u
 #define TK_LOG_STATUS_OVERFLOW_SHIFT 16u
 #define TK_LOG_STATUS_OVERFLOW_MASK 0xFFFF0000u
+
+/* LOST_EVENTS: source s in word s / 10, bits 3 (s % 10) up */
+#define TK_LOST_WORDS 3u
+#define TK_LOST_PER_WORD 10u
+#define TK_LOST_COUNT_BITS 3u
+#define TK_LOST_COUNT_MASK 0x7u
+#define TK_LOST_WORD(s) ((s) / TK_LOST_PER_WORD)
+#define TK_LOST_SHIFT(s) (TK_LOST_COUNT_BITS * ((s) % TK_LOST_PER_WORD))
 
 /* Store field of a FLT_STORE_DED value */
 #define TK_STORE_LOG 2u

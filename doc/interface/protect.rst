@@ -31,7 +31,7 @@ Ports
        ``retry_limit``, ``retry_clear_ms``, ``irq_mask``
    * - ``cfg_all_cmd``
      - in
-     - Uses ``clear_latch`` and ``fault_clear``
+     - Uses ``clear_latch``, ``clear_counters`` and ``fault_clear``
    * - ``tb_all_tick_us``, ``tb_all_timestamp``
      - in
      - Microsecond pulse and the 32-bit microsecond count
@@ -48,7 +48,7 @@ Ports
      - in
      - Total current (50 mA per LSB) and the latest temperature per stage
    * - ``bal_prot_event[N]``, ``pm_prot_event``, ``cfg_prot_event``,
-       ``scrub_prot_event``
+       ``scrub_prot_event``, ``xs_prot_event``
      - in
      - Fault events of the other units, one-cycle valid
    * - ``pm_prot_last_phase``, ``pm_all_role``
@@ -77,9 +77,9 @@ Ports
      - One-cycle pulse that retires a stage for overtemperature
    * - ``prot_cfg_status``
      - out
-     - ``log`` (write pointer, count, overflow count), ``retry_count``,
-       ``latched``, ``ov_hold``, ``fault_sticky``, ``fault_raw``,
-       ``timestamp``
+     - ``log`` (write pointer, count, overflow count), ``lost`` (lost
+       event count per source), ``retry_count``, ``latched``, ``ov_hold``,
+       ``fault_sticky``, ``fault_raw``, ``timestamp``
    * - ``irq``
      - out
      - Interrupt level
@@ -210,6 +210,9 @@ sources, in drain order, are these.
    * - 2N + 9
      - ``scrub_prot_event``
      - As raised
+   * - 2N + 10
+     - ``xs_prot_event``
+     - As raised (cross-strap unit)
 
 Own events carry channel 15 unless the table gives one. OV, UV and START_FAIL
 carry ``vout`` and OC_TOTAL carries ``itotal``, sign-extended to 16 bits.
@@ -217,13 +220,22 @@ carry ``vout`` and OC_TOTAL carries ``itotal``, sign-extended to 16 bits.
 In each cycle the lowest-numbered pending slot is drained. Its event is written
 to the log port in the next cycle, with ``tb_all_timestamp`` of the draining
 cycle, and sets bit ``code`` of the sticky status. An event raised in a cycle
-fills its slot if the slot is empty or is being drained in that cycle. If the
-slot still holds an event that is not drained in that cycle, the new event is
-dropped, the held one is kept and the LOG_OVERFLOW sticky bit is set. A burst
-with one event from every source (2N + 10 events) therefore drains in 2N + 10
+fills its slot if the slot is empty or is being drained in that cycle. A burst
+with one event from every source (2N + 11 events) therefore drains in 2N + 11
 consecutive cycles with nothing lost, and an event waits at most as many
 cycles as there are pending slots ahead of it when its source raises no
 second event meanwhile.
+
+If the slot still holds an event that is not drained in that cycle, the new
+event cannot be stored. The held one is kept and the lost count of that
+source rises by one. Every source has its own 3-bit lost count, which
+saturates at 7 and is cleared by ``CMD.clear_counters`` (a lost event in the
+cycle of the clear counts after the clear, so it reads 1). The host reads the
+counts at 0x604 to 0x60C (see `Fault log`_), so a count of 7 means seven or
+more lost events. A lost event does not set LOG_OVERFLOW, which means only
+that the log itself was full. For example, when balance channel 3 raises an
+event in each of three cycles while slots ahead of it are pending, the first
+is logged and the lost count of source N + 9 reads 2.
 
 The log write port is the registered group ``log_wr_valid_q`` and
 ``log_wr_entry_q`` (a ``log_entry_t``) inside the unit, which the testbench
@@ -282,9 +294,14 @@ The host reads the log through the configuration unit:
    * - 0x600
      - ``LOG_STATUS``
      - [7:0] ``wr_ptr``, [15:8] ``count``, [31:16] overflow count
+   * - 0x604 + 4 w
+     - ``LOST_EVENTS`` w
+     - Lost event counts of sources 10 w to 10 w + 9, w = 0 to 2. The
+       count of source 10 w + f is in bits [3 f + 2 : 3 f], and a source
+       that does not exist in the build reads 0.
 
 Slot i exists for i below ``LOG_DEPTH``. In the small build the slots from
-0x480 to 0x5FC answer PSLVERR, as do 0x604 to 0x6FC and every write to the
+0x480 to 0x5FC answer PSLVERR, as do 0x610 to 0x6FC and every write to the
 log window. A slot that holds no entry reads zero in both words. A single
 error is corrected on every read. ``LOG_STATUS`` is taken from
 ``prot_cfg_status.log``, which follows a write two cycles later.
@@ -373,8 +390,8 @@ hierarchy. The event burst is compared entry by entry with an event path
 model written from the rules above. A bound checker (``tk_protect_checker``)
 asserts in every test that ``shutdown`` is high whenever the sequencer is in
 HICCUP or LATCHED, that the grant goes to the lowest pending slot, that a
-pending slot clears only through its grant, that a dropped event sets
-LOG_OVERFLOW, and the interrupt rule.
+pending slot clears only through its grant, that an event that is not stored
+raises its source's lost count, and the interrupt rule.
 
 .. list-table::
    :header-rows: 1
@@ -407,7 +424,11 @@ LOG_OVERFLOW, and the interrupt rule.
        from configuration and from scrub a hiccup
    * - ``protect_events_all``
      - One event from every source in one cycle, drained in order one per
-       cycle, a raise in the draining cycle kept, an overrun flagged
+       cycle, a raise in the draining cycle kept, an overrun counted
+   * - ``protect_events_lost``, ``protect_small_events_lost``
+     - Repeated raises from balance, configuration and the cross-strap source
+       while their slots wait: counts per source, saturation at 7,
+       LOG_OVERFLOW low with the log not full, ``clear_counters``
    * - ``protect_sticky_irq``
      - Sticky set and clear, masked code, unmasking, set winning over clear
    * - ``protect_upset``
@@ -416,7 +437,7 @@ LOG_OVERFLOW, and the interrupt rule.
    * - ``protect_events_random_1``, ``_2``
      - 8,000 cycles of random events from every outside source at 4 % and
        60 % per source and cycle, compared entry by entry with the model,
-       and LOG_OVERFLOW set exactly when the model drops an event
+       and every lost count equal to the model's
    * - ``protect_small_*``
      - OT, event burst, upsets and random events in the small build
        (4 channels)
@@ -446,8 +467,9 @@ LOG_OVERFLOW, and the interrupt rule.
 Limitations
 ~~~~~~~~~~~
 
-An event is dropped, and LOG_OVERFLOW set, when its source raises a second
-event before the first has drained. This can happen when a source raises
-events in consecutive cycles while slots ahead of it are pending. The event
-slots and the sticky bits are not voted, so an upset there can lose or
+An event is not stored when its source raises a second event before the
+first has drained, which can happen when a source raises events in
+consecutive cycles while slots ahead of it are pending. Such an event is only
+counted, so its code, value and time are not kept. The event slots, the lost
+counts and the sticky bits are not voted, so an upset there can lose or
 invent one event.

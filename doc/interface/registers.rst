@@ -154,12 +154,12 @@ A transfer ends with ``pslverr`` high, and changes nothing, in these cases:
    * - Read or write of an unmapped address
      - 0x0A4 to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1A4 to
        0x1FF, 0x220 to 0x23F, 0x260 to 0x2FF, 0x380 to 0x3FF, fault log slots
-       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x604 to
+       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x610 to
        0xFFF
    * - Write to a read-only register
      - 0x000 to 0x03C except ``COMMIT``, ``CMD`` and ``FAULT_STATUS``,
        channel status, the active view 0x140 to 0x1A0, the telemetry window,
-       the fault log slots and ``LOG_STATUS``
+       the fault log slots, ``LOG_STATUS`` and ``LOST_EVENTS``
    * - Write to the active coefficient bank while the rail runs
      - Bank ``STATUS.active_bank`` while the sequencer is in PREBIAS, RAMP,
        REGULATE, STOP or HICCUP
@@ -215,6 +215,10 @@ Address map
    * - 0x600
      - ``LOG_STATUS``
      - Write pointer, count and overflow count of the fault log, read only
+   * - 0x604 + 4 w
+     - ``LOST_EVENTS``
+     - Lost fault event counts, w = 0 to 2, read only (see the event path in
+       the protection part)
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -417,7 +421,7 @@ access cycle of the transfer). Written zeros do nothing.
    * - ``CMD``
      - ``clear_counters``
      - [2]
-     - Clear the scrub and voted-register counts
+     - Clear the scrub and voted-register counts and the lost event counts
    * - ``CMD``
      - ``clear_telem``
      - [3]

@@ -79,7 +79,7 @@ class tk_reg_model;
     if (addr >= 12'h380 && addr <= 12'h3ff) return 1'b1;
     if (addr >= ADDR_LOG_BASE && addr < ADDR_LOG_STATUS)
       return (addr - ADDR_LOG_BASE) / 8 >= log_depth();
-    return addr > ADDR_LOG_STATUS;
+    return addr >= ADDR_LOST_EVENTS + apb_addr_t'(4 * LOST_WORDS);
   endfunction
 
   static function bit is_telemetry(apb_addr_t addr);
@@ -87,7 +87,7 @@ class tk_reg_model;
   endfunction
 
   static function bit is_log(apb_addr_t addr);
-    return addr >= ADDR_LOG_BASE && addr <= ADDR_LOG_STATUS;
+    return addr >= ADDR_LOG_BASE && addr < ADDR_LOST_EVENTS + apb_addr_t'(4 * LOST_WORDS);
   endfunction
 
   // Status registers, telemetry and the fault log, which only the host may read

@@ -641,7 +641,7 @@ class tk_test_random extends tk_test;
         '{12'h220, 12'h23f},
         '{12'h260, 12'h2ff},
         '{12'h380, 12'h3ff},
-        '{12'h604, 12'hffc}
+        '{12'h610, 12'hffc}
     };
     while (traffic_on) begin
       idx = $urandom_range(CFG_REGS - 1, 0);

@@ -53,8 +53,11 @@ module tk_protect_checker
   a_raise_queued :
   assert property (1'b1 |=> ((($past(raise) & ~$past(slot_full)) & ~pending_q) == '0));
 
-  a_overflow_flagged :
-  assert property (|(raise & slot_full) |=> prot_cfg_status.fault_sticky[FLT_LOG_OVERFLOW]);
+  // An event that finds its slot full is counted, and the status shows it a cycle later
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_lost
+    a_lost_counted :
+    assert property (raise[src] && slot_full[src] |-> ##2 prot_cfg_status.lost[src] != '0);
+  end
 
   a_grant_logged :
   assert property (|grant |=> log_wr_valid_q);

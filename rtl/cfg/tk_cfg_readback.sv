@@ -137,6 +137,18 @@ module tk_cfg_readback
     end
   end
 
+  // Lost event counts, ten to a word
+  reg_word_t lost_word;
+
+  always_comb begin
+    lost_word = '0;
+    for (int w = 0; w < LOST_WORDS; w++) begin
+      if (paddr[3:2] == 2'(w + 1)) begin
+        lost_word = REG_W'(prot_cfg_status.lost[LOST_PER_WORD*w+:LOST_PER_WORD]);
+      end
+    end
+  end
+
   // Window select
   always_comb begin
     read_data = '0;
@@ -154,10 +166,12 @@ module tk_cfg_readback
       read_data = telem_cfg_data;
     end else if (paddr < ADDR_LOG_STATUS) begin
       read_data = log_data;
-    end else begin
+    end else if (paddr < ADDR_LOST_EVENTS) begin
       read_data = {
         prot_cfg_status.log.overflow, prot_cfg_status.log.count, prot_cfg_status.log.wr_ptr
       };
+    end else begin
+      read_data = lost_word;
     end
   end
 

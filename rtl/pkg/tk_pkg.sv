@@ -210,6 +210,7 @@ package tk_pkg;
   localparam apb_addr_t ADDR_TELEM_BASE = 12'h300;
   localparam apb_addr_t ADDR_LOG_BASE = 12'h400;
   localparam apb_addr_t ADDR_LOG_STATUS = 12'h600;
+  localparam apb_addr_t ADDR_LOST_EVENTS = 12'h604;
 
   // Configuration registers, word index from ADDR_CFG_BASE
   localparam int unsigned CFG_REGS = 25;
@@ -670,8 +671,17 @@ package tk_pkg;
     logic [1:0] spares_left;
   } pm_status_t;
 
+  // Lost fault event counts, ten 3-bit counts per status word
+  localparam int unsigned LOST_COUNT_W = 3;
+  localparam int unsigned LOST_PER_WORD = 10;
+  localparam int unsigned LOST_WORDS = 3;
+  localparam int unsigned LOST_FIELDS = LOST_PER_WORD * LOST_WORDS;
+
+  typedef logic [LOST_COUNT_W-1:0] lost_count_t;
+
   typedef struct packed {
     log_status_t log;
+    lost_count_t [LOST_FIELDS-1:0] lost;
     logic [3:0] retry_count;
     logic latched;
     logic ov_hold;

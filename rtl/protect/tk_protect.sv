@@ -17,7 +17,7 @@ module tk_protect
     input logic rst_n,
 
     input cfg_protect_t cfg_prot_cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only clear_latch and fault_clear act here
+    /* verilator lint_off UNUSEDSIGNAL */  // only clear_latch, clear_counters and fault_clear act here
     input host_cmd_t cfg_all_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic tb_all_tick_us,
@@ -37,6 +37,7 @@ module tk_protect
     input role_e [NUM_CH-1:0] pm_all_role,
     input fault_event_t cfg_prot_event,
     input fault_event_t scrub_prot_event,
+    input fault_event_t xs_prot_event,
     input logic [NUM_CH-1:0] dpwm_all_switching,
 
     // Fault log host read and scrub ports
@@ -73,7 +74,12 @@ module tk_protect
   localparam int unsigned SRC_CFG = SRC_PM + 1;
   localparam int unsigned SRC_LOG = SRC_CFG + 1;
   localparam int unsigned SRC_SCRUB = SRC_LOG + 1;
-  localparam int unsigned NUM_SRC = SRC_SCRUB + 1;
+  localparam int unsigned SRC_XS = SRC_SCRUB + 1;
+  localparam int unsigned NUM_SRC = SRC_XS + 1;
+
+  if (NUM_SRC > LOST_FIELDS) begin : g_lost_check
+    $error("tk_protect: %0d event sources, status has %0d lost counts", NUM_SRC, LOST_FIELDS);
+  end
 
   typedef struct packed {
     logic shutdown;
@@ -423,6 +429,7 @@ module tk_protect
     raise_event[SRC_CFG] = cfg_prot_event;
     raise_event[SRC_SCRUB] = scrub_prot_event;
     raise_event[SRC_LOG] = log_event;
+    raise_event[SRC_XS] = xs_prot_event;
 
     for (int src = 0; src < NUM_SRC; src++) begin
       raise[src] = raise_event[src].valid;
@@ -434,7 +441,6 @@ module tk_protect
   fault_event_t [NUM_SRC-1:0] held_q;
   logic [NUM_SRC-1:0] grant;
   logic [NUM_SRC-1:0] slot_full;
-  logic lost;
   fault_event_t drain_event;
 
   always_comb begin
@@ -456,9 +462,27 @@ module tk_protect
     end
   end
 
-  // A source that raises again before its slot drains keeps the older event
+  // A source that raises again before its slot drains keeps the older event,
+  // and the newer one is counted as lost
+  logic [NUM_SRC-1:0] lost;
+  lost_count_t [NUM_SRC-1:0] lost_count_q;
+
   assign slot_full = pending_q & ~grant;
-  assign lost = |(raise & slot_full);
+  assign lost = raise & slot_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_count_q <= '0;
+    end else begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        if (cfg_all_cmd.clear_counters) begin
+          lost_count_q[src] <= lost_count_t'(lost[src]);
+        end else if (lost[src] && lost_count_q[src] != '1) begin
+          lost_count_q[src] <= lost_count_q[src] + lost_count_t'(1);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,7 +553,7 @@ module tk_protect
     if (drain_event.valid && int'(drain_event.code) < FAULT_CODES) begin
       sticky_set[drain_event.code] = 1'b1;
     end
-    if (lost || log_overflow) begin
+    if (log_overflow) begin
       sticky_set[FLT_LOG_OVERFLOW] = 1'b1;
     end
     sticky_set[FLT_NONE] = 1'b0;
@@ -543,6 +567,16 @@ module tk_protect
     end else begin
       sticky_q <= sticky_d;
       irq <= |(sticky_d & cfg_prot_cfg.irq_mask[FAULT_CODES-1:0]);
+    end
+  end
+
+  // Lost counts in the host's field order
+  lost_count_t [LOST_FIELDS-1:0] lost_fields;
+
+  always_comb begin
+    lost_fields = '0;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      lost_fields[src] = lost_count_q[src];
     end
   end
 
@@ -572,6 +606,7 @@ module tk_protect
       uv_raw_q <= raw_d[FLT_UV];
       prot_cfg_status <= '{
           log: log_status,
+          lost: lost_fields,
           retry_count: ctrl_d.retry_count,
           latched: ctrl_d.latched,
           ov_hold: ctrl_d.ov_hold,

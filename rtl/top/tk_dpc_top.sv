@@ -442,6 +442,8 @@ module tk_dpc_top
     .pm_all_role(pm_all_role),
     .cfg_prot_event(cfg_prot_event),
     .scrub_prot_event(scrub_prot_event),
+    // Cross-strap unit not built yet
+    .xs_prot_event('0),
     .dpwm_all_switching(dpwm_all_switching),
     .cfg_prot_log_rd(cfg_prot_log_rd),
     .prot_cfg_log_rsp(prot_cfg_log_rsp),

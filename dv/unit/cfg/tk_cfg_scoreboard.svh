@@ -412,7 +412,8 @@ class cfg_scoreboard;
       if (vif.pwrite) begin
         case (region)
           REGION_GLOBAL: err = !(idx == 2 || idx == 3 || idx == 4);
-          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS: err = 1;
+          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS, REGION_LOST:
+          err = 1;
           REGION_COEF: begin
             err = cfg_model::rail_running(s.seq.state) && (idx[3] == model.active_bank());
           end
@@ -434,6 +435,9 @@ class cfg_scoreboard;
             exp_rdata[7:0]   = s.prot.log.wr_ptr;
             exp_rdata[15:8]  = s.prot.log.count;
             exp_rdata[31:16] = s.prot.log.overflow;
+          end
+          REGION_LOST: begin
+            for (int f = 0; f < 10; f++) exp_rdata[3*f+:3] = s.prot.lost[10*idx+f];
           end
           REGION_CHAN: begin
             exp_rdata[9:0]   = s.iavg[idx];

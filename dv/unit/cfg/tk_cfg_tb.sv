@@ -285,7 +285,8 @@ module tk_cfg_tb
     bus.seq_all_status = seq_status_t'({$urandom, $urandom});
     if (keep_seq) bus.seq_all_status.state = state;
     bus.pm_cfg_status = pm_status_t'($urandom);
-    bus.prot_cfg_status = prot_status_t'({$urandom, $urandom, $urandom, $urandom});
+    bus.prot_cfg_status = prot_status_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                            $urandom});
     bus.scrub_cfg_status = scrub_status_t'({$urandom, $urandom, $urandom, $urandom});
     bus.bal_all_itotal = itot_t'($urandom);
     for (int k = 0; k < MAX_CH; k++) begin

@@ -12,6 +12,7 @@ package tk_cfg_tb_pkg;
     REGION_TELEM,
     REGION_LOG,
     REGION_LOG_STATUS,
+    REGION_LOST,
     REGION_NONE
   } region_e;
 
@@ -165,6 +166,10 @@ package tk_cfg_tb_pkg;
         return (idx < log_depth) ? REGION_LOG : REGION_NONE;
       end
       if (word == 384) return REGION_LOG_STATUS;
+      if (word >= 385 && word <= 387) begin
+        idx = word - 385;
+        return REGION_LOST;
+      end
       return REGION_NONE;
     endfunction
 

@@ -176,7 +176,9 @@ task automatic test_slverr();
   cases.push_back('{0, 12'h3fc});
   cases.push_back('{1, 12'h400});
   cases.push_back('{1, 12'h600});
-  cases.push_back('{0, 12'h604});
+  cases.push_back('{1, 12'h604});
+  cases.push_back('{1, 12'h60c});
+  cases.push_back('{0, 12'h610});
   if (LOG_DEPTH < 64) cases.push_back('{0, 12'h400 + 12'(8 * LOG_DEPTH)});
   cases.push_back('{1, 12'h6fc});
   cases.push_back('{0, 12'h6fc});
@@ -775,13 +777,18 @@ task automatic test_read_ports();
     xfer(0, 12'h600, 0, 4'h0, d, slverr, waits);
     check(!slverr && waits == 0 && d == {bus.prot_cfg_status.log.overflow,
           bus.prot_cfg_status.log.count, bus.prot_cfg_status.log.wr_ptr}, "LOG_STATUS");
+    for (int w = 0; w < 3; w++) begin
+      xfer(0, 12'h604 + 12'(4 * w), 0, 4'h0, d, slverr, waits);
+      check(!slverr && waits == 0 && d == {2'b00, bus.prot_cfg_status.lost[10*w+:10]},
+            $sformatf("LOST_EVENTS word %0d", w));
+    end
   end
 
   // Telemetry clear through CMD bit 3, checked as a pulse by the scoreboard
   wr(12'h00c, 32'h0000_0008);
   wr(12'h00c, 32'h0000_000c);
   wait_cycles(2);
-  check(scoreboard.transfers == reads + 32 + 2 * LOG_DEPTH + 6, "every transfer completed");
+  check(scoreboard.transfers == reads + 32 + 2 * LOG_DEPTH + 18, "every transfer completed");
 endtask
 
 task automatic test_tmr();

@@ -7,12 +7,24 @@ class tk_prot_event_model;
   bit pending[];
   tk_pkg::fault_event_t held[];
   int lost;
+  int lost_count[];
 
   function new(int unsigned sources);
     num_src = sources;
     pending = new[sources];
     held = new[sources];
+    lost_count = new[sources];
     lost = 0;
+  endfunction
+
+  // Host clear of the lost counts, before the cycle's raises
+  function void clear_lost();
+    foreach (lost_count[src]) lost_count[src] = 0;
+  endfunction
+
+  // The count the host reads, saturating at 7
+  function int lost_read(int src);
+    return (lost_count[src] > 7) ? 7 : lost_count[src];
   endfunction
 
   // One cycle: drain first, then take the raised events
@@ -32,6 +44,7 @@ class tk_prot_event_model;
       if (raised[src].valid) begin
         if (pending[src] && src != grant) begin
           lost++;
+          lost_count[src]++;
         end else begin
           if (src == grant) begin
             drained = 1'b1;
@@ -57,7 +70,7 @@ module tb_tk_protect;
   parameter int unsigned NUM_CH = LARGE_NUM_CH;
   parameter int unsigned LOG_DEPTH = (NUM_CH == SMALL_NUM_CH) ? SMALL_LOG_DEPTH : LARGE_LOG_DEPTH;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  localparam int unsigned NUM_SRC = 2 * NUM_CH + 9;
+  localparam int unsigned NUM_SRC = 2 * NUM_CH + 11;
   localparam int unsigned SPARES = (NUM_CH == LARGE_NUM_CH) ? 2 : 1;
 
   logic clk = 1'b0;
@@ -80,6 +93,7 @@ module tb_tk_protect;
   role_e [NUM_CH-1:0] role;
   fault_event_t cfg_event;
   fault_event_t scrub_event;
+  fault_event_t xs_event;
   logic [NUM_CH-1:0] switching;
   log_rd_req_t log_rd;
   log_rd_rsp_t log_rsp;
@@ -114,6 +128,7 @@ module tb_tk_protect;
       .pm_all_role(role),
       .cfg_prot_event(cfg_event),
       .scrub_prot_event(scrub_event),
+      .xs_prot_event(xs_event),
       .dpwm_all_switching(switching),
       .cfg_prot_log_rd(log_rd),
       .prot_cfg_log_rsp(log_rsp),
@@ -282,6 +297,7 @@ module tb_tk_protect;
     pm_event = '0;
     cfg_event = '0;
     scrub_event = '0;
+    xs_event = '0;
     log_rd = '0;
     log_scrub_req = 1'b0;
     log_scrub_addr = '0;
@@ -615,6 +631,7 @@ module tb_tk_protect;
     pm_event = own_event(FLT_READY, 5, 77);
     cfg_event = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b0, 13'h44});
     scrub_event = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'h05});
+    xs_event = own_event(FLT_XS_LINK, 15, 9);
     @(negedge clk);
     if (!tick) fail("burst missed the timebase tick");
     err_s2 = '0;
@@ -622,6 +639,7 @@ module tb_tk_protect;
     pm_event = '0;
     cfg_event = '0;
     scrub_event = '0;
+    xs_event = '0;
     for (int ch = 0; ch < NUM_CH; ch++) temp[ch] = 8'd60;
     wait_cycles(2 * NUM_SRC);
 
@@ -639,7 +657,8 @@ module tb_tk_protect;
     end
     raised[base+NUM_CH] = own_event(FLT_READY, 5, 77);
     raised[base+NUM_CH+1] = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b0, 13'h44});
-    raised[base+NUM_CH+2] = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'h05});
+    raised[base+NUM_CH+3] = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'h05});
+    raised[base+NUM_CH+4] = own_event(FLT_XS_LINK, 15, 9);
     raised_count = 0;
     for (int src = 0; src < NUM_SRC; src++) if (raised[src].valid) raised_count++;
     begin
@@ -702,8 +721,9 @@ module tb_tk_protect;
                      status.fault_sticky[FLT_LOG_OVERFLOW], log_writes_total));
     end
 
-    // A source raising again while its slot waits keeps the first event and flags the loss
+    // A source raising again while its slot waits keeps the first event and counts the loss
     log_seen.delete();
+    if (status.lost != '0) fail("lost count with nothing lost");
     for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = own_event(FLT_OC_PHASE, ch, 1);
     @(negedge clk);
     for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = '0;
@@ -714,7 +734,75 @@ module tb_tk_protect;
     if (log_seen.size() != NUM_CH)
       fail($sformatf("%0d entries after the overrun", log_seen.size()));
     else if (log_seen[NUM_CH-1].value != 16'd1) fail("overrun replaced the waiting event");
-    if (!status.fault_sticky[FLT_LOG_OVERFLOW]) fail("overrun not flagged");
+    for (int src = 0; src < LOST_FIELDS; src++) begin
+      if (int'(status.lost[src]) != ((src == base + NUM_CH - 1) ? 1 : 0)) begin
+        fail($sformatf("lost count of source %0d is %0d after the overrun", src, status.lost[src]));
+      end
+    end
+    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (log_writes_total > LOG_DEPTH))
+      fail("LOG_OVERFLOW for an overrun");
+  endtask
+
+  // Repeated raises while the slots wait, counted per source
+  task automatic test_events_lost();
+    int base;
+    int bal_src;
+    int cfg_src;
+    int xs_src;
+    base = 3 + NUM_CH + 3;
+    bal_src = base + NUM_CH - 1;
+    cfg_src = base + NUM_CH + 1;
+    xs_src = base + NUM_CH + 4;
+
+    // Every balance channel raises for four cycles in a row, and the last
+    // channel, configuration and the cross-strap source wait behind the others
+    for (int n = 0; n < 4; n++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = own_event(FLT_OC_PHASE, ch, 10 * n + ch);
+      cfg_event = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'(n)});
+      xs_event = own_event(FLT_XS_LINK, 15, n);
+      @(negedge clk);
+    end
+    bal_event = '0;
+    cfg_event = '0;
+    xs_event = '0;
+    wait_cycles(4 * NUM_SRC);
+    $display("lost counts: bal %0d cfg %0d xs %0d, %0d entries", status.lost[bal_src],
+             status.lost[cfg_src], status.lost[xs_src], log_seen.size());
+    if (status.lost[base] != 3'd0) fail("balance channel 0 lost an event at the head");
+    if (status.lost[bal_src] == 3'd0) fail("no lost count for the last balance channel");
+    if (int'(status.lost[cfg_src]) + int'(status.lost[xs_src]) < 4)
+      fail("configuration and cross-strap losses not counted");
+    if (status.fault_sticky[FLT_LOG_OVERFLOW]) fail("LOG_OVERFLOW set with the log not full");
+    if (log_seen.size() >= LOG_DEPTH) fail("log filled, test case too long");
+    begin
+      int expect_total;
+      int got_total;
+      expect_total = 4 * (NUM_CH + 2);
+      got_total = log_seen.size();
+      for (int src = 0; src < LOST_FIELDS; src++) got_total += int'(status.lost[src]);
+      if (got_total != expect_total)
+        fail($sformatf("%0d logged or counted, %0d raised", got_total, expect_total));
+    end
+
+    // Saturation at 7, then the clear
+    for (int n = 0; n < 12; n++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = own_event(FLT_OC_PHASE, ch, n);
+      xs_event = own_event(FLT_XS_LINK, 15, n);
+      @(negedge clk);
+    end
+    bal_event = '0;
+    xs_event = '0;
+    wait_cycles(4 * NUM_SRC);
+    if (status.lost[xs_src] != 3'd7) fail($sformatf("xs lost count %0d, expected 7", status.lost[xs_src]));
+    cmd.clear_counters = 1'b1;
+    xs_event = own_event(FLT_XS_LINK, 15, 1);
+    @(negedge clk);
+    cmd.clear_counters = 1'b0;
+    xs_event = '0;
+    wait_cycles(4);
+    if (status.lost != '0) fail("lost counts left after clear_counters");
+    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (log_writes_total > LOG_DEPTH))
+      fail("LOG_OVERFLOW does not follow the log fill");
   endtask
 
   // Random events from every outside source, compared with the event path model
@@ -740,6 +828,8 @@ module tb_tk_protect;
       repeat (200) begin
         for (int src = 0; src < NUM_SRC; src++) raised[src] = '0;
         for (int src = base; src < NUM_SRC; src++) begin
+          // The fault log's own source raises only on a double error
+          if (src == base + NUM_CH + 2) continue;
           if ($urandom_range(99) < percent) begin
             raised[src] = own_event(
                 fault_code_e'($urandom_range(
@@ -757,7 +847,8 @@ module tb_tk_protect;
         for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = raised[base+ch];
         pm_event = raised[base+NUM_CH];
         cfg_event = raised[base+NUM_CH+1];
-        scrub_event = raised[base+NUM_CH+2];
+        scrub_event = raised[base+NUM_CH+3];
+        xs_event = raised[base+NUM_CH+4];
         model.step(raised, drained, ev);
         if (drained) model_log.push_back(ev);
         @(negedge clk);
@@ -767,6 +858,7 @@ module tb_tk_protect;
     pm_event = '0;
     cfg_event = '0;
     scrub_event = '0;
+    xs_event = '0;
     for (int src = 0; src < NUM_SRC; src++) raised[src] = '0;
     repeat (2 * NUM_SRC) begin
       model.step(raised, drained, ev);
@@ -793,12 +885,15 @@ module tb_tk_protect;
         break;
       end
     end
-    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (model.lost > 0)) begin
-      fail($sformatf(
-           "LOG_OVERFLOW %0b with %0d lost in the model",
-           status.fault_sticky[FLT_LOG_OVERFLOW],
-           model.lost
-           ));
+    for (int src = 0; src < LOST_FIELDS; src++) begin
+      if (int'(status.lost[src]) != ((src < NUM_SRC) ? model.lost_read(src) : 0)) begin
+        fail($sformatf("lost count of source %0d is %0d, model %0d", src, status.lost[src],
+                       (src < NUM_SRC) ? model.lost_read(src) : 0));
+      end
+    end
+    if (status.fault_sticky[FLT_LOG_OVERFLOW] != (log_writes_total > LOG_DEPTH)) begin
+      fail($sformatf("LOG_OVERFLOW %0b after %0d log writes", status.fault_sticky[FLT_LOG_OVERFLOW],
+                     log_writes_total));
     end
     if (hiccup_count != 0 || latch_count != 0) fail("fault response with the rail off");
     $display("random events: %0d raised, %0d logged, %0d dropped by the model", raised_total,
@@ -997,6 +1092,7 @@ module tb_tk_protect;
       "retry_clear": test_retry_clear();
       "store_ded": test_store_ded();
       "events_all": test_events_all();
+      "events_lost": test_events_lost();
       "sticky_irq": test_sticky_irq();
       "events_random": test_events_random();
       "upset": test_upset();

@@ -156,8 +156,9 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The first CCM pulse after a pre-biased start is full width from zero
   inductor current, so a start above target first rises by about 6 mV.
 - Each fault-event source holds one pending event. A source that raises
-  again before its first event is written loses the new one and sets
-  LOG_OVERFLOW. The event slots and sticky bits are not voted.
+  again before its first event is written has the new one counted in its
+  3-bit lost count (saturating at 7), so its code, value and time are not
+  kept. The event slots, lost counts and sticky bits are not voted.
 - A continuous stream of log writes can hold off a host read of the log, and
   an upset in an empty log slot is never reported.
 - `dpwm_all_period_tick` and the DPWM on-time pipeline are not voted. An upset
