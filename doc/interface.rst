@@ -350,7 +350,9 @@ resource in one cycle. Details are in the unit parts.
        host reads, so no event is lost without a trace.
    * - Fault log write, host log read and log scrub on the log's one port
      - A log write goes first, a host read waits with ``pready`` low for a
-       free cycle, and a scrub step takes a cycle that neither uses. A scrub
+       free cycle, and a scrub step takes a cycle that neither uses. A host
+       read held off by a write holds the event drain back for one cycle, so
+       it waits at most one cycle however many events are pending. A scrub
        step needs two cycles (read, then write-back) and is dropped and
        retried when a write or a host read takes either of them.
    * - Telemetry read and a telemetry update

@@ -217,14 +217,15 @@ sources, in drain order, are these.
 Own events carry channel 15 unless the table gives one. OV, UV and START_FAIL
 carry ``vout`` and OC_TOTAL carries ``itotal``, sign-extended to 16 bits.
 
-In each cycle the lowest-numbered pending slot is drained. Its event is written
+In each cycle the lowest-numbered pending slot is drained, except in a cycle in
+which the fault log holds a host read back (see `Fault log`_). Its event is written
 to the log port in the next cycle, with ``tb_all_timestamp`` of the draining
 cycle, and sets bit ``code`` of the sticky status. An event raised in a cycle
 fills its slot if the slot is empty or is being drained in that cycle. A burst
 with one event from every source (2N + 11 events) therefore drains in 2N + 11
-consecutive cycles with nothing lost, and an event waits at most as many
-cycles as there are pending slots ahead of it when its source raises no
-second event meanwhile.
+consecutive cycles with nothing lost when no host read comes in between, and
+an event waits at most as many cycles as there are pending slots ahead of it
+and host reads held back, when its source raises no second event meanwhile.
 
 If the slot still holds an event that is not drained in that cycle, the new
 event cannot be stored. The held one is kept and the lost count of that
@@ -322,7 +323,9 @@ The RAM has one port, shared in this order in every cycle:
      - Host read
      - Issued in the first cycle of a pending request (``cfg_prot_log_rd``)
        without a log write. The answer (``ready`` high for one cycle with
-       ``data``) follows two cycles after the RAM read.
+       ``data``) follows two cycles after the RAM read. A request that
+       finds the port taken by a log write holds the drain back for that
+       cycle, so the next cycle is free for it.
    * - 3
      - Scrub step
      - Uses only cycles that neither a log write nor a host read takes
@@ -330,8 +333,10 @@ The RAM has one port, shared in this order in every cycle:
 
 A host read on a free port therefore completes with three wait states:
 decided in cycle S, requested in S + 1, read in S + 1, answered in S + 3 and
-``pready`` in S + 4. Each cycle of log writes in front of the RAM read adds
-one wait state, so a burst of k entries delays a read by at most k cycles.
+``pready`` in S + 4. A log write in S + 1 delays the RAM read to S + 2, and
+the drain is held back in S + 1 so that no write comes in S + 2. A host read
+of the log therefore has three or four wait states however many events are
+pending, and a stream of log writes loses one cycle to it.
 
 A scrub step names a slot with ``scrub_prot_req`` and ``scrub_prot_addr`` in
 cycle t and holds the port for t and t + 1:
@@ -451,6 +456,10 @@ raises its source's lost count, and the interrupt rule.
    * - ``protect_log_read_wait``, ``_small``
      - A read behind 12 back-to-back writes waits 13 cycles, a free port
        answers two cycles after the request, an empty slot reads zero
+   * - ``protect_log_read_stream``, ``protect_small_log_read_stream``
+     - Host reads during an event stream that writes the log in every cycle,
+       each answered at most three cycles after its request, with every
+       event of the stream logged in order
    * - ``protect_log_scrub_write``, ``_small``
      - A scrub step dropped by a write in each of its two cycles and by a
        host read in the second, retried on a free port, empty slots

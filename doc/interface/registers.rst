@@ -132,7 +132,8 @@ Four cases insert wait states, and no other transfer ever waits.
        S + 1, the word arrives in S + 2 and ``pready`` rises in S + 3.
    * - Read of a fault log slot
      - Decided again in every cycle until ``prot_cfg_log_rsp.ready`` is high,
-       which is at least three wait states (see the fault log in the
+       which is three wait states, or four when a fault log write takes the
+       log's port in the first cycle of the request (see the fault log in the
        protection part)
    * - Logic in reset
      - ``pready`` stays low and no transfer is decided (see `Configuration reset`_)

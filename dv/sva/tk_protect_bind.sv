@@ -13,5 +13,6 @@ bind tk_protect tk_protect_checker #(
     .pending_q(pending_q),
     .grant(grant),
     .slot_full(slot_full),
-    .log_wr_valid_q(log_wr_valid_q)
+    .log_wr_valid_q(log_wr_valid_q),
+    .log_drain_hold(log_drain_hold)
 );

@@ -15,7 +15,8 @@ module tk_protect_checker
     input logic [NUM_SRC-1:0] pending_q,
     input logic [NUM_SRC-1:0] grant,
     input logic [NUM_SRC-1:0] slot_full,
-    input logic log_wr_valid_q
+    input logic log_wr_valid_q,
+    input logic log_drain_hold
 );
 
   default clocking cb @(posedge clk);
@@ -44,7 +45,11 @@ module tk_protect_checker
 
   // Event path: one grant, to the lowest pending source
   a_grant_lowest :
-  assert property (grant == (pending_q & ~(pending_q - NUM_SRC'(1))));
+  assert property (grant == (log_drain_hold ? '0 : (pending_q & ~(pending_q - NUM_SRC'(1)))));
+
+  // A host read held off by a log write finds the next cycle free
+  a_read_hold :
+  assert property (log_drain_hold |=> !log_wr_valid_q);
 
   // No pending event lost: a slot clears only through its grant
   a_pending_kept :

@@ -443,10 +443,13 @@ module tk_protect
   logic [NUM_SRC-1:0] slot_full;
   fault_event_t drain_event;
 
+  // The drain holds for one cycle when the log needs its port for a host read
+  logic log_drain_hold;
+
   always_comb begin
     grant = '0;
     for (int src = NUM_SRC - 1; src >= 0; src--) begin
-      if (pending_q[src]) begin
+      if (pending_q[src] && !log_drain_hold) begin
         grant = '0;
         grant[src] = 1'b1;
       end
@@ -539,6 +542,7 @@ module tk_protect
       .prot_scrub_rsp(prot_scrub_rsp),
       .log_status(log_status),
       .log_overflow(log_overflow),
+      .log_drain_hold(log_drain_hold),
       .log_event(log_event),
       .log_tmr_err(tmr_err[3])
   );

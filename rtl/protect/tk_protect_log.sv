@@ -3,9 +3,10 @@
 // Entries are SECDED words in a one-port RAM used as a circular buffer, with
 // the write pointer, fill count and overflow count voted. Each cycle the port
 // goes to a log write first, then to a host read, and a scrub step only gets
-// a cycle that neither uses. A scrub step holds the port for two cycles (read,
-// then write back the corrected word), and it is dropped if a write or a host
-// read takes either of them.
+// a cycle that neither uses. A host read that loses its first cycle to a write
+// asks the event drain to hold for that cycle, so it waits at most one cycle.
+// A scrub step holds the port for two cycles (read, then write back the
+// corrected word), and it is dropped if a write or a host read takes either.
 module tk_protect_log
   import tk_pkg::*;
 #(
@@ -29,6 +30,7 @@ module tk_protect_log
 
     output log_status_t log_status,
     output logic log_overflow,
+    output logic log_drain_hold,
     output fault_event_t log_event,
     output logic log_tmr_err
 );
@@ -106,6 +108,10 @@ module tk_protect_log
       !log_wr_valid;
   assign host_empty = !occupied(cfg_prot_log_rd.slot, ptr_q.wr_ptr, ptr_q.count);
   assign port_taken = log_wr_valid || host_issue;
+
+  // A read held off by this cycle's write gets the next cycle
+  assign log_drain_hold = cfg_prot_log_rd.valid && !host_busy_q && !prot_cfg_log_rsp.ready &&
+      log_wr_valid;
 
   assign scrub_wants = scrub_prot_req && occupied(scrub_prot_addr, ptr_q.wr_ptr, ptr_q.count);
   assign scrub_issue = scrub_wants && !port_taken && !scrub_busy_q;

@@ -1056,6 +1056,60 @@ module tb_tk_protect;
     if (!log_scrub_rsp.done || log_scrub_rsp.corrected) fail("slot 5 not clean after the repair");
   endtask
 
+  // Host reads during an event stream that writes the log in every cycle
+  task automatic test_log_read_stream();
+    int pm_src;
+    int raised;
+    int reads_done;
+    int worst;
+    bit streaming;
+    pm_src = 3 + NUM_CH + 3 + NUM_CH;
+    raised = 0;
+    reads_done = 0;
+    worst = 0;
+    streaming = 1'b1;
+    fork
+      begin
+        for (int n = 0; n < 400; n++) begin
+          pm_event = own_event(FLT_READY, 1, n);
+          raised++;
+          @(negedge clk);
+        end
+        pm_event = '0;
+        streaming = 1'b0;
+      end
+      begin
+        wait_cycles(40);
+        for (int r = 0; r < 6; r++) begin
+          int waits;
+          log_rd = '{valid: 1'b1, slot: 6'(r), word: 1'b1};
+          waits = 0;
+          do begin
+            @(negedge clk);
+            waits++;
+          end while (!log_rsp.ready && waits < 100);
+          log_rd = '0;
+          if (!log_rsp.ready) fail($sformatf("read %0d not answered in 100 cycles", r));
+          else reads_done++;
+          if (waits > worst) worst = waits;
+          if (waits > 3) fail($sformatf("read %0d answered %0d cycles after its request", r, waits));
+          wait_cycles(30 + r);
+        end
+      end
+    join
+    wait_cycles(10);
+    $display("log reads in a stream: %0d answered, longest %0d cycles, %0d logged, %0d lost",
+             reads_done, worst, log_seen.size(), status.lost[pm_src]);
+    if (reads_done != 6) fail("not every read answered");
+    if (log_seen.size() + int'(status.lost[pm_src]) != raised) begin
+      fail($sformatf("%0d raised, %0d logged and %0d counted lost", raised, log_seen.size(),
+                     status.lost[pm_src]));
+    end
+    for (int i = 1; i < log_seen.size(); i++) begin
+      if (log_seen[i].value <= log_seen[i-1].value) fail("stream logged out of order");
+    end
+  endtask
+
   task automatic test_upset();
     int golden[$];
     upset_run(1'b0);
@@ -1097,6 +1151,7 @@ module tb_tk_protect;
       "events_random": test_events_random();
       "upset": test_upset();
       "log": test_log();
+      "log_read_stream": test_log_read_stream();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
