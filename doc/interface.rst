@@ -386,7 +386,7 @@ bits in one word must raise a STORE_DED event.
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
        ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``
      - Fault state and retry count, OV hold and retry-clear timers,
-       overtemperature counts, fault log pointers
+       overtemperature counts, fault log pointers and clearing walk
    * - Phase manager
      - ``u_phase_mgr.g_chan[k].u_role``, ``u_phase_mgr.g_chan[k].u_timer``,
        ``u_phase_mgr.u_mode``, ``u_phase_mgr.u_shed_dwell``,
@@ -453,8 +453,9 @@ The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every
 4,096 cycles, so an upset in it is repaired within that time.
 
-The fault log words of slots that hold no entry are not read or scrubbed, so
-an upset there is never reported.
+The fault log words of slots that hold no entry are scrubbed too. A single or
+double error there is repaired by the next scrub step of the slot, within one
+pass, and counted as corrected.
 
 Plant-side models
 -----------------

@@ -330,6 +330,10 @@ The RAM has one port, shared in this order in every cycle:
      - Scrub step
      - Uses only cycles that neither a log write nor a host read takes
        (below).
+   * - 4
+     - Clearing write
+     - After a reset only (below). Uses only cycles that no other access
+       takes, and no cycle in which a scrub step is in its second cycle.
 
 A host read on a free port therefore completes with three wait states:
 decided in cycle S, requested in S + 1, read in S + 1, answered in S + 3 and
@@ -347,29 +351,47 @@ cycle t and holds the port for t and t + 1:
 
    * - Case
      - Response in cycle t + 2
-   * - The slot holds no entry, or is at or above ``LOG_DEPTH``
+   * - The slot is at or above ``LOG_DEPTH``, or it holds no entry and the
+       clearing walk has not passed it
      - ``done``, no access
    * - A log write or a host read issues in t, or the previous step is in
        its second cycle
      - ``dropped``, no access
    * - The word is read in t, and a log write or a host read issues in t + 1
      - ``dropped``, nothing written back
-   * - The word is read in t and t + 1 is free
+   * - The slot holds an entry, the word is read in t and t + 1 is free
      - ``done``. The corrected word is written back re-encoded at the end of
        t + 1 unless it has a double error. ``corrected`` or
        ``uncorrectable`` tell what was found.
+   * - The slot holds no entry, the word is read in t and t + 1 is free
+     - ``done``. A word with a single error is written back corrected, and
+       a word with a double error is replaced by the empty word (the
+       all-zero entry, encoded). Either way ``corrected`` is high, and
+       ``uncorrectable`` is never set.
+
+Empty slots are scrubbed like the others once the clearing walk (below) has
+passed them, so an upset in one is repaired within one scrub pass and counted
+in the scrub engine's ``corrected`` count. An empty slot has no entry to lose,
+so a double error there is repaired by the empty word rather than reported
+as a fault.
 
 ``data`` is always zero in the log's response. A double error found by a host
-read or a scrub step raises ``FLT_STORE_DED`` from the log (source 2N + 8),
+read or by a scrub step of a slot that holds an entry raises
+``FLT_STORE_DED`` from the log (source 2N + 8),
 channel 15, value [15:14] ``STORE_LOG`` (2), [13:6] zero, [5:0] the slot. The
 event is raised in the cycle of the answer. The word keeps its double error
 until a new entry overwrites it, and the host sees it through word 1 bit 31.
 The scrub engine also raises its own event for a step that it finds
 uncorrectable (see the library part).
 
-A reset empties the log: pointer, count and overflow count return to zero,
-and the RAM keeps its contents, which read as empty slots. A host read or a
-scrub step in flight is lost with the reset.
+A reset empties the log: pointer, count and overflow count return to zero. A
+host read or a scrub step in flight is lost with the reset. The RAM has no
+reset, so after a reset the log walks over the slots from slot 0 upward and
+writes the empty word into each slot that holds no entry, one slot in each
+cycle that the port order leaves to it. A slot that already holds a new entry
+is passed over. The walk position and its done flag are voted with the
+pointers. With no other traffic the walk takes ``LOG_DEPTH`` cycles, and
+afterwards every word of the RAM is a valid code word.
 
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -463,6 +485,10 @@ raises its source's lost count, and the interrupt rule.
    * - ``protect_log_scrub_write``, ``_small``
      - A scrub step dropped by a write in each of its two cycles and by a
        host read in the second, retried on a free port, empty slots
+   * - ``protect_log_scrub_empty``, ``_small``
+     - The clearing walk after a reset, then single and double errors
+       struck in empty slots, each repaired by one scrub step and answered
+       ``corrected``, no event raised, and the slots then clean
    * - ``protect_log_ecc``, ``_small``
      - Single and double errors struck by force and release: corrected on
        read, repaired by scrub, flagged in word 1, raised, left as read, and

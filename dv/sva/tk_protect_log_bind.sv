@@ -14,6 +14,7 @@ bind tk_protect_log tk_protect_log_checker #(
     .host_busy_q(host_busy_q),
     .scrub_issue(scrub_issue),
     .scrub_write_back(scrub_write_back),
+    .clear_write(clear_write),
     .ram_en(ram_en),
     .ram_we(ram_we),
     .count(ptr_q.count),

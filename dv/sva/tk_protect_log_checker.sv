@@ -16,6 +16,7 @@ module tk_protect_log_checker
     input logic host_busy_q,
     input logic scrub_issue,
     input logic scrub_write_back,
+    input logic clear_write,
     input logic ram_en,
     input logic ram_we,
     input logic [COUNT_W-1:0] count,
@@ -29,13 +30,14 @@ module tk_protect_log_checker
 
   // One access per cycle, a log write first
   a_one_access :
-  assert property ($onehot0({log_wr_valid, host_issue, scrub_issue, scrub_write_back}));
+  assert property ($onehot0({log_wr_valid, host_issue, scrub_issue, scrub_write_back, clear_write}));
 
   a_write_uses_port :
   assert property (log_wr_valid |-> ram_en && ram_we);
 
   a_port_only_for_access :
-  assert property (ram_en |-> log_wr_valid || host_issue || scrub_issue || scrub_write_back);
+  assert property (ram_en |-> log_wr_valid || host_issue || scrub_issue || scrub_write_back ||
+                   clear_write);
 
   // A host read waits only for writes and its own answer
   a_host_read_progress :

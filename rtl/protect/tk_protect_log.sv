@@ -7,6 +7,9 @@
 // asks the event drain to hold for that cycle, so it waits at most one cycle.
 // A scrub step holds the port for two cycles (read, then write back the
 // corrected word), and it is dropped if a write or a host read takes either.
+// The RAM has no reset, so after a reset a walk writes the empty word into
+// every slot that holds no entry, in cycles nothing else wants, and only then
+// are the empty slots scrubbed.
 module tk_protect_log
   import tk_pkg::*;
 #(
@@ -48,6 +51,8 @@ module tk_protect_log
   end
 
   typedef struct packed {
+    logic clear_done;
+    slot_t clear_ptr;
     logic [15:0] overflow;
     logic [COUNT_W-1:0] count;
     slot_t wr_ptr;
@@ -60,8 +65,14 @@ module tk_protect_log
 
   assign full = ptr_q.count == COUNT_W'(LOG_DEPTH);
 
+  logic clear_write;
+
   always_comb begin
     ptr_d = ptr_q;
+    if (clear_write) begin
+      ptr_d.clear_ptr = ptr_q.clear_ptr + 1'b1;
+      ptr_d.clear_done = ptr_q.clear_ptr == slot_t'(LOG_DEPTH - 1);
+    end
     if (log_wr_valid) begin
       ptr_d.wr_ptr = ptr_q.wr_ptr + 1'b1;
       if (full) begin
@@ -113,8 +124,22 @@ module tk_protect_log
   assign log_drain_hold = cfg_prot_log_rd.valid && !host_busy_q && !prot_cfg_log_rsp.ready &&
       log_wr_valid;
 
-  assign scrub_wants = scrub_prot_req && occupied(scrub_prot_addr, ptr_q.wr_ptr, ptr_q.count);
+  // An empty slot is scrubbed once the clearing walk has passed it
+  logic scrub_in_range;
+  logic scrub_occupied;
+  logic scrub_cleared;
+
+  assign scrub_in_range = {1'b0, scrub_prot_addr} < (LOG_SLOT_W + 1)'(LOG_DEPTH);
+  assign scrub_occupied = occupied(scrub_prot_addr, ptr_q.wr_ptr, ptr_q.count);
+  assign scrub_cleared = ptr_q.clear_done || (slot_t'(scrub_prot_addr) < ptr_q.clear_ptr);
+  assign scrub_wants = scrub_prot_req && scrub_in_range && (scrub_occupied || scrub_cleared);
   assign scrub_issue = scrub_wants && !port_taken && !scrub_busy_q;
+
+  // Clearing walk, in cycles that no other access takes
+  logic clear_empty;
+
+  assign clear_write = !ptr_q.clear_done && !port_taken && !scrub_issue && !scrub_busy_q;
+  assign clear_empty = !occupied(LOG_SLOT_W'(ptr_q.clear_ptr), ptr_q.wr_ptr, ptr_q.count);
 
   // Decoded word of the read issued in the previous cycle
   log_code_t ram_rdata;
@@ -131,7 +156,10 @@ module tk_protect_log
       .uncorrectable(read_uncorrectable)
   );
 
-  assign scrub_write_back = scrub_busy_q && !port_taken && !read_uncorrectable;
+  // A double error is written back only in an empty slot, as the empty word
+  logic scrub_empty_q;
+
+  assign scrub_write_back = scrub_busy_q && !port_taken && (!read_uncorrectable || scrub_empty_q);
 
   // RAM port
   slot_t scrub_slot_q;
@@ -149,12 +177,23 @@ module tk_protect_log
       ram_addr = slot_t'(cfg_prot_log_rd.slot);
     end else if (scrub_issue) begin
       ram_addr = slot_t'(scrub_prot_addr);
+    end else if (clear_write) begin
+      ram_addr = ptr_q.clear_ptr;
     end
   end
 
-  assign ram_en = port_taken || scrub_issue || scrub_write_back;
-  assign ram_we = log_wr_valid || scrub_write_back;
-  assign ram_wentry = log_wr_valid ? log_wr_entry : read_entry;
+  always_comb begin
+    if (log_wr_valid) begin
+      ram_wentry = log_wr_entry;
+    end else if (scrub_write_back && !read_uncorrectable) begin
+      ram_wentry = read_entry;
+    end else begin
+      ram_wentry = '0;
+    end
+  end
+
+  assign ram_en = port_taken || scrub_issue || scrub_write_back || (clear_write && clear_empty);
+  assign ram_we = log_wr_valid || scrub_write_back || (clear_write && clear_empty);
 
   tk_secded_enc #(
       .DATA_W(LOG_ENTRY_W)
@@ -226,6 +265,7 @@ module tk_protect_log
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_busy_q <= 1'b0;
+      scrub_empty_q <= 1'b0;
       scrub_skip_q <= 1'b0;
       scrub_drop_q <= 1'b0;
       scrub_slot_q <= '0;
@@ -235,13 +275,14 @@ module tk_protect_log
       scrub_skip_q <= scrub_prot_req && !scrub_wants;
       scrub_drop_q <= scrub_wants && (port_taken || scrub_busy_q);
       if (scrub_issue) begin
-        scrub_slot_q <= slot_t'(scrub_prot_addr);
+        scrub_slot_q  <= slot_t'(scrub_prot_addr);
+        scrub_empty_q <= !scrub_occupied;
       end
       scrub_rsp_q <= '0;
       scrub_rsp_q.done <= scrub_skip_q || scrub_done;
       scrub_rsp_q.dropped <= scrub_drop_q || (scrub_busy_q && port_taken);
-      scrub_rsp_q.corrected <= scrub_done && read_corrected;
-      scrub_rsp_q.uncorrectable <= scrub_done && read_uncorrectable;
+      scrub_rsp_q.corrected <= scrub_done && (read_corrected || (scrub_empty_q && read_uncorrectable));
+      scrub_rsp_q.uncorrectable <= scrub_done && read_uncorrectable && !scrub_empty_q;
     end
   end
 
@@ -254,7 +295,7 @@ module tk_protect_log
   fault_event_t event_q;
 
   assign host_ded  = host_busy_q && !host_empty_q && read_uncorrectable;
-  assign scrub_ded = scrub_done && read_uncorrectable;
+  assign scrub_ded = scrub_done && read_uncorrectable && !scrub_empty_q;
   assign ded_slot  = host_busy_q ? host_slot_q : LOG_SLOT_W'(scrub_slot_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,7 @@ module tb_tk_protect_log;
   logic overflow;
   fault_event_t ded_event;
   logic tmr_err;
+  logic drain_hold;
 
   tk_protect_log #(
       .LOG_DEPTH(LOG_DEPTH)
@@ -38,6 +39,7 @@ module tb_tk_protect_log;
       .prot_scrub_rsp(scrub_rsp),
       .log_status(status),
       .log_overflow(overflow),
+      .log_drain_hold(drain_hold),
       .log_event(ded_event),
       .log_tmr_err(tmr_err)
   );
@@ -64,6 +66,9 @@ module tb_tk_protect_log;
   int m_host_slot;
   int m_host_flips;
   int m_scrub_flips;
+  bit m_scrub_empty;
+  bit m_clear_done;
+  int m_clear_ptr;
   bit m_rsp_ready;
   reg_word_t m_rsp_data;
   reg_word_t m_rsp_mask;
@@ -117,6 +122,9 @@ module tb_tk_protect_log;
     m_scrub_skip = 0;
     m_scrub_drop = 0;
     m_scrub_slot = 0;
+    m_scrub_empty = 0;
+    m_clear_done = 0;
+    m_clear_ptr = 0;
     m_scrub_rsp = '0;
     m_event = '0;
     for (int slot = 0; slot < LOG_DEPTH; slot++) flip_mask[slot] = '0;
@@ -132,15 +140,19 @@ module tb_tk_protect_log;
     bit scrub_done;
     bit host_ded;
     bit scrub_ded;
+    bit clear_write;
     int ded_slot;
 
     full = count == LOG_DEPTH;
     host_issue = rd_req.valid && !m_host_busy && !m_rsp_ready && !wr_valid;
     port_taken = wr_valid || host_issue;
-    scrub_wants = scrub_req && occupied(int'(scrub_addr));
+    // An empty slot is scrubbed once the clearing walk has passed it
+    scrub_wants = scrub_req && int'(scrub_addr) < LOG_DEPTH && (occupied(int'(scrub_addr)) ||
+        m_clear_done || int'(scrub_addr) < m_clear_ptr);
     // A step in its write-back cycle keeps the port from a new one
     scrub_issue = scrub_wants && !port_taken && !m_scrub_busy;
     scrub_done = m_scrub_busy && !port_taken;
+    clear_write = !m_clear_done && !port_taken && !scrub_issue && !m_scrub_busy;
 
     // Answers of the reads issued last cycle
     m_rsp_ready = m_host_busy;
@@ -156,15 +168,27 @@ module tb_tk_protect_log;
     if (m_host_busy) host_reads++;
 
     // A word struck after its read is overwritten by the write-back
-    scrub_ded = scrub_done && m_scrub_flips >= 2;
+    // An empty slot with a double error is replaced by the empty word
+    scrub_ded = scrub_done && !m_scrub_empty && m_scrub_flips >= 2;
     m_scrub_rsp = '0;
     m_scrub_rsp.done = m_scrub_skip || scrub_done;
     m_scrub_rsp.dropped = m_scrub_drop || (m_scrub_busy && port_taken);
-    m_scrub_rsp.corrected = scrub_done && m_scrub_flips == 1;
+    m_scrub_rsp.corrected = scrub_done && (m_scrub_empty ? m_scrub_flips >= 1 : m_scrub_flips == 1);
     m_scrub_rsp.uncorrectable = scrub_ded;
     if (m_scrub_rsp.done) scrub_done_count++;
     if (m_scrub_rsp.dropped) scrub_drop_count++;
     if (scrub_done && !scrub_ded) flip_mask[m_scrub_slot] = '0;
+    if (scrub_done && m_scrub_empty && m_scrub_flips >= 2) mem[m_scrub_slot] = '0;
+
+    // Clearing walk after reset
+    if (clear_write) begin
+      if (!occupied(m_clear_ptr)) begin
+        mem[m_clear_ptr] = '0;
+        flip_mask[m_clear_ptr] = '0;
+      end
+      if (m_clear_ptr == LOG_DEPTH - 1) m_clear_done = 1;
+      else m_clear_ptr++;
+    end
 
     m_event = '0;
     if (host_ded || scrub_ded) begin
@@ -186,6 +210,7 @@ module tb_tk_protect_log;
     if (scrub_issue) begin
       m_scrub_slot  = int'(scrub_addr);
       m_scrub_flips = flips(int'(scrub_addr));
+      m_scrub_empty = !occupied(int'(scrub_addr));
     end
     m_scrub_skip = scrub_req && !scrub_wants;
     m_scrub_drop = scrub_wants && (port_taken || m_scrub_busy);
@@ -523,6 +548,44 @@ module tb_tk_protect_log;
     if (scrub_drop_count < 100 || host_reads < 100 || injected < 10) fail("random traffic too thin");
   endtask
 
+  // Empty slots: cleared after reset, then upsets in them repaired by one scrub step
+  task automatic test_scrub_empty();
+    int slots[$];
+    // The walk clears every slot, and an empty slot is scrubbed clean
+    repeat (LOG_DEPTH + 2) @(negedge clk);
+    for (int slot = 0; slot < LOG_DEPTH; slot++) begin
+      scrub_step(slot);
+      @(negedge clk);
+      if (!scrub_rsp.done || scrub_rsp.corrected || scrub_rsp.uncorrectable) begin
+        fail($sformatf("empty slot %0d after the walk answers %p", slot, scrub_rsp));
+      end
+    end
+
+    // Upsets in slots past the fill level
+    for (int n = 0; n < 4; n++) write_entry();
+    slots = '{5, LOG_DEPTH - 2, LOG_DEPTH - 1};
+    foreach (slots[i]) begin
+      strike(slots[i], (i == 0) ? 1 : 2);
+      if (i == 2) strike(slots[i] - 8, 1);
+    end
+    slots.push_back(LOG_DEPTH - 9);
+    @(negedge clk);
+    foreach (slots[i]) begin
+      scrub_step(slots[i]);
+
+      @(negedge clk);
+      if (!scrub_rsp.done || !scrub_rsp.corrected || scrub_rsp.uncorrectable) begin
+        fail($sformatf("upset in empty slot %0d answered %p", slots[i], scrub_rsp));
+      end
+      @(negedge clk);
+      if (ded_event.valid) fail("event raised for an empty slot");
+      if (flips(slots[i]) != 0) fail($sformatf("empty slot %0d not repaired", slots[i]));
+      scrub_step(slots[i]);
+      @(negedge clk);
+      if (!scrub_rsp.done || scrub_rsp.corrected) fail($sformatf("slot %0d not clean after the step", slots[i]));
+    end
+  endtask
+
   // Reset in the middle of traffic empties the log, and a read right after answers zero
   task automatic test_reset();
     reg_word_t data;
@@ -563,6 +626,7 @@ module tb_tk_protect_log;
       "wrap": test_wrap();
       "read_wait": test_read_wait();
       "scrub_write": test_scrub_write();
+      "scrub_empty": test_scrub_empty();
       "ecc": test_ecc();
       "random": test_random();
       "reset": test_reset();

@@ -159,7 +159,6 @@ Weaknesses found by reasoning or probes, with no failing test:
   again before its first event is written has the new one counted in its
   3-bit lost count (saturating at 7), so its code, value and time are not
   kept. The event slots, lost counts and sticky bits are not voted.
-- An upset in an empty log slot is never reported.
 - `dpwm_all_period_tick` and the DPWM on-time pipeline are not voted. An upset
   there can give other units one extra tick or change one pulse's width
   within the guard's bounds.
