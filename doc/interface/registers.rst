@@ -644,7 +644,7 @@ specification defines how each field acts.
      - ``TRANS``
      - 0x060
      - 0x160
-     - 0x0000140C
+     - 0x000E140C
      - same
      - transient path
    * - 9
@@ -963,7 +963,7 @@ AVP load line.
 TRANS (shadow 0x060, active 0x160)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Transient detector thresholds.
+Transient detector thresholds and handback.
 
 .. list-table::
    :header-rows: 1
@@ -973,6 +973,11 @@ Transient detector thresholds.
      - Bits
      - Reset
      - Meaning
+   * - ``load_shift``
+     - [20:17]
+     - 7
+     - Right shift of the load change (50 mA per LSB) added to the handback
+       duty
    * - ``level_thr``
      - [16:8]
      - 20

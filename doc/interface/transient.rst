@@ -25,8 +25,8 @@ Ports
      - Meaning
    * - ``cfg_trans_cfg``
      - in
-     - ``enable``, ``level_thr``, ``slope_thr``, ``allon_max``,
-       ``blank_max``, ``rearm_samples``
+     - ``enable``, ``level_thr``, ``slope_thr``, ``load_shift``,
+       ``allon_max``, ``blank_max``, ``rearm_samples``
    * - ``vloop_all_err_s2``
      - in
      - Filtered sample ``{valid, seed, err}``, 2 mV per LSB
@@ -53,9 +53,6 @@ Ports
    * - ``trans_scrub_tmr_err``
      - out
      - A voted register saw a disagreement in the last cycle
-
-The module parameter ``LOAD_SHIFT`` (default 7) scales the load change in the
-handback, see below.
 
 Detection
 ~~~~~~~~~
@@ -101,12 +98,16 @@ was idle (``D0``), and takes ``bal_all_itotal`` in the cycle of the starting
 sample (``I0``). When an override ends normally, ``trans_vloop_preload``
 pulses in the cycle the override outputs drop, with the duty
 
-``clamp(D0 + floor((I1 - I0) / 2^LOAD_SHIFT), 0, 4095)``
+``clamp(D0 + floor((I1 - I0) / 2^load_shift), 0, 4095)``
 
-where ``I1`` is ``bal_all_itotal`` in the last cycle of the override. The
-default shift of 7 adds one duty LSB (1.6 mV of switch-node voltage at 5 V in)
-for every 6.4 A of load change, which is the resistive drop of about 1.5 mOhm
-per phase over six phases. A 24 A step therefore adds 3 duty LSBs.
+where ``I1`` is ``bal_all_itotal`` in the last cycle of the override and
+``load_shift`` (0 to 15) is the field of the ``TRANS`` register. The reset
+shift of 7 adds one duty LSB (1.6 mV of switch-node voltage at 5 V in) for
+every 6.4 A of load change, which is the resistive drop of about 1.5 mOhm per
+phase over six phases. A 24 A step therefore adds 3 duty LSBs. A rail with
+more resistance per phase, or fewer phases, takes a smaller shift. With a
+shift of 5 the same 24 A step adds 15 duty LSBs, and with a shift of 15 any
+load change below 1,638 A adds nothing.
 
 After a normal end the unit ignores steps for ``rearm_samples`` valid
 non-seed samples and then returns to IDLE, so the next sample after the

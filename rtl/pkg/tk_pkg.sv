@@ -299,7 +299,8 @@ package tk_pkg;
   } reg_avp_t;
 
   typedef struct packed {
-    logic [14:0] reserved;
+    logic [10:0] reserved;
+    logic [3:0] load_shift;
     logic [8:0] level_thr;
     logic [7:0] slope_thr;
   } reg_trans_t;
@@ -431,7 +432,7 @@ package tk_pkg;
       REG_LOOP: return 32'h000f_f1ff;
       REG_DUTY: return 32'h0fff_0fff;
       REG_AVP: return 32'h0003_ffff;
-      REG_TRANS: return 32'h0001_ffff;
+      REG_TRANS: return 32'h001f_ffff;
       REG_TRANS_TIME: return 32'h00ff_ffff;
       REG_DPWM: return 32'h3f3f_0fff;
       REG_PHASE: return 32'hffff_ff3f;
@@ -472,7 +473,7 @@ package tk_pkg;
       REG_LOOP: word = {12'd0, 4'd3, 4'd2, 3'd0, 9'd60};
       REG_DUTY: word = {4'd0, 12'd0, 4'd0, 12'd1536};
       REG_AVP: word = 32'd0;
-      REG_TRANS: word = {15'd0, 9'd20, 8'd12};
+      REG_TRANS: word = {11'd0, 4'd7, 9'd20, 8'd12};
       REG_TRANS_TIME: word = {8'd0, 8'd8, 8'd64, 8'd160};
       REG_DPWM: word = {2'd0, 6'd4, 2'd0, 6'd4, 4'd0, 4'd2, 8'd192};
       REG_PHASE: begin
@@ -516,6 +517,7 @@ package tk_pkg;
     logic enable;
     logic [8:0] level_thr;
     logic [7:0] slope_thr;
+    logic [3:0] load_shift;
     logic [7:0] allon_max;
     logic [7:0] blank_max;
     logic [7:0] rearm_samples;

@@ -7,9 +7,7 @@
 // and no new override can start until the rearm count of samples has passed.
 module tk_transient
   import tk_pkg::*;
-#(
-    parameter int unsigned LOAD_SHIFT = 7
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -239,7 +237,8 @@ module tk_transient
   preload_t handback_duty;
   duty_t handback_clamped;
 
-  assign load_step = (preload_t'(bal_all_itotal) - preload_t'(itotal_before_q)) >>> LOAD_SHIFT;
+  assign load_step = (preload_t'(bal_all_itotal) - preload_t'(itotal_before_q)) >>>
+      cfg_trans_cfg.load_shift;
   assign handback_duty = preload_t'({1'b0, duty_before_q}) + load_step;
 
   always_comb begin

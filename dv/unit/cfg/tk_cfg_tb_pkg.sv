@@ -65,7 +65,7 @@ package tk_cfg_tb_pkg;
         5: return 32'h0003_203c;
         6: return 32'h0000_0600;
         7: return 32'h0000_0000;
-        8: return 32'h0000_140c;
+        8: return 32'h000e_140c;
         9: return 32'h0008_40a0;
         10: return 32'h0404_02c0;
         11: return (num_ch == 4) ? 32'h0c81_0413 : 32'h0c81_0826;
@@ -96,7 +96,7 @@ package tk_cfg_tb_pkg;
           32'h000f_f1ff,
           32'h0fff_0fff,
           32'h0003_ffff,
-          32'h0001_ffff,
+          32'h001f_ffff,
           32'h00ff_ffff,
           32'h3f3f_0fff,
           32'hffff_ff3f,

@@ -4,7 +4,6 @@
 module tb_transient;
   import tk_pkg::*;
 
-  localparam int unsigned LOAD_SHIFT = 7;
   localparam int unsigned SAMPLE_GAP = 16;
   localparam int unsigned DUTY_DELAY = 4;
   localparam int unsigned WATCHDOG = 200000;
@@ -22,9 +21,7 @@ module tb_transient;
   trans_status_t status;
   logic tmr_err;
 
-  tk_transient #(
-      .LOAD_SHIFT(LOAD_SHIFT)
-  ) dut (
+  tk_transient dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_trans_cfg(cfg),
@@ -96,7 +93,7 @@ module tb_transient;
                                            input int load_end);
     int step_value;
     int value;
-    step_value = $floor(real'(load_end - load_start) / real'(1 << LOAD_SHIFT));
+    step_value = $floor(real'(load_end - load_start) / real'(1 << cfg.load_shift));
     value = duty + step_value;
     if (value < 0) value = 0;
     if (value > 4095) value = 4095;
@@ -108,6 +105,7 @@ module tb_transient;
     cfg.enable = 1'b1;
     cfg.level_thr = 9'd20;
     cfg.slope_thr = 8'd12;
+    cfg.load_shift = 4'd7;
     cfg.allon_max = 8'd160;
     cfg.blank_max = 8'd64;
     cfg.rearm_samples = 8'd8;
@@ -333,6 +331,31 @@ module tb_transient;
     if (last_preload !== 12'd0) fail($sformatf("handback %0d not clamped low", last_preload));
   endtask
 
+  // Handback with every load shift, rising and falling load
+  task automatic test_load_shift();
+    int load_end;
+    int expect_duty;
+    loop_duty = 1500;
+    settle();
+    for (int shift = 0; shift < 16; shift++) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        cfg.load_shift = 4'(shift);
+        load_end = (dir == 0) ? 600 + 37 * shift + 301 : 600 - 29 * shift - 257;
+        itotal = itot_t'(600);
+        repeat (cfg.rearm_samples + 2) send(0);
+        clear_counts();
+        send(dir == 0 ? 60 : -60);
+        itotal = itot_t'(load_end);
+        step((dir == 0 ? cfg.allon_max : cfg.blank_max) + 2);
+        expect_duty = expected_handback(1500, 600, load_end);
+        if (preloads != 1 || last_preload !== duty_t'(expect_duty)) begin
+          fail($sformatf("shift %0d load %0d: %0d preloads, duty %0d, expected %0d", shift,
+                         load_end - 600, preloads, last_preload, expect_duty));
+        end
+      end
+    end
+  endtask
+
   task automatic test_reset();
     settle();
     clear_counts();
@@ -374,6 +397,7 @@ module tb_transient;
 
     case (test_name)
       "drop": test_drop();
+      "load_shift": test_load_shift();
       "drop_zero_cross": test_drop_zero_cross();
       "rise": test_rise();
       "thresholds": test_thresholds();

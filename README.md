@@ -164,8 +164,7 @@ Weaknesses found by reasoning or probes, with no failing test:
   within the guard's bounds.
 - A falling step of `trk_code` moves the reference without a reseed, and
   PREBIAS has no time limit.
-- The transient handback scales the load change by a fixed shift rather than
-  a register field, and RETIRED roles are lost on a reset.
+- RETIRED roles are lost on a reset.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the compensator's 18x18 multiply is the worst path with
   +0.624 ns (`make synth`, `doc/synthesis.rst`).
