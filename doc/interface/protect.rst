@@ -40,7 +40,7 @@ Ports
      - Filtered sample ``{valid, seed, err}``
    * - ``seq_all_ctrl``
      - in
-     - Uses ``state`` and ``ramping``
+     - Uses ``state``, ``ramping`` and ``start_fail``
    * - ``seq_all_status``
      - in
      - Uses ``ref_mv`` and ``pgood``
@@ -125,6 +125,10 @@ fails. A count of 0 acts as 1.
        value[15:14] = STORE_COEF and value[13] = 1
      - Rail active
      - At once
+   * - Start time-out
+     - ``seq_all_ctrl.start_fail`` (PREBIAS took ``prebias_max_us``)
+     - Rail active
+     - At once
 
 Total current is checked at the sample rate. The temperature is checked once
 per microsecond, which is the rate of the stage temperature samples.
@@ -153,6 +157,9 @@ Fault response
        ``pm_prot_last_phase`` is high (then no phase fault)
    * - STORE_DED in the active bank
      - Hiccup requested. A double error anywhere else is only logged
+   * - Start time-out
+     - A hiccup is requested at once and a START_FAIL event is raised with
+       ``vout_sensed`` of the sequencer's status as its value
 
 A request is answered with a ``hiccup`` pulse while the retry count is below
 ``retry_limit``, and the count rises by one (saturating at 15). When the count
@@ -215,7 +222,8 @@ sources, in drain order, are these.
      - As raised (cross-strap unit)
 
 Own events carry channel 15 unless the table gives one. OV, UV and START_FAIL
-carry ``vout`` and OC_TOTAL carries ``itotal``, sign-extended to 16 bits.
+carry ``vout`` (for a start time-out ``vout_sensed``) and OC_TOTAL carries
+``itotal``, sign-extended to 16 bits.
 
 In each cycle the lowest-numbered pending slot is drained, except in a cycle in
 which the fault log holds a host read back (see `Fault log`_). Its event is written
@@ -432,6 +440,10 @@ raises its source's lost count, and the interrupt rule.
    * - ``protect_ov_start_fail``
      - OV in PREBIAS with nothing switching: no hold, hiccup counted,
        OV, HICCUP and START_FAIL logged in order
+   * - ``protect_start_timeout``
+     - Start time-outs counted as hiccups up to the retry limit, then a
+       latch, HICCUP and START_FAIL logged with the sensed output, and a
+       pulse during shutdown ignored
    * - ``protect_uv``
      - UV masked in RAMP and while ramping, count restarted by a good
        sample, detected on the 8th sample

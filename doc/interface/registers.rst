@@ -602,7 +602,7 @@ specification defines how each field acts.
      - ``RAMP``
      - 0x048
      - 0x148
-     - 0x00000064
+     - 0x01F40064
      - same
      - sequencer
    * - 3
@@ -839,7 +839,7 @@ Output target.
 RAMP (shadow 0x048, active 0x148)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Soft-start ramp.
+Soft-start ramp and pre-bias time limit.
 
 .. list-table::
    :header-rows: 1
@@ -849,6 +849,10 @@ Soft-start ramp.
      - Bits
      - Reset
      - Meaning
+   * - ``prebias_max_us``
+     - [31:16]
+     - 500
+     - Longest PREBIAS before the start counts as failed, us, 0 for no limit
    * - ``ramp_div``
      - [15:0]
      - 100

@@ -27,8 +27,8 @@ Ports
    * - ``cfg_seq_cfg``
      - in
      - ``sw_en``, ``en_pin_sel``, ``track_en``, ``margin``, ``target_mv``,
-       ``ramp_div``, ``pg_window_mv``, ``pg_delay_us``, ``vin_recip``,
-       ``hiccup_delay_us``
+       ``ramp_div``, ``prebias_max_us``, ``pg_window_mv``, ``pg_delay_us``,
+       ``vin_recip``, ``hiccup_delay_us``
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_latch``
@@ -59,7 +59,7 @@ Ports
    * - ``seq_all_ctrl``
      - out
      - ``ref_step``, ``hold``, ``run``, ``diode_emul``, ``ramping``,
-       ``state`` (see `Control outputs`_)
+       ``start_fail``, ``state`` (see `Control outputs`_)
    * - ``seq_vloop_preload``
      - out
      - Integrator preload, a one-cycle valid with the pre-bias duty
@@ -134,7 +134,19 @@ Otherwise the transitions are these.
 
 The hiccup delay counts the ``tb_all_tick_us`` pulses after HICCUP is
 entered, so HICCUP lasts between ``hiccup_delay_us`` and
-``hiccup_delay_us`` + 1 microseconds. STANDBY is where a controller that does
+``hiccup_delay_us`` + 1 microseconds.
+
+PREBIAS has a time limit. A timer counts the ``tb_all_tick_us`` pulses after
+PREBIAS is entered, and when the count reaches ``prebias_max_us`` the
+sequencer pulses ``start_fail`` for one cycle and stays in PREBIAS. Protection
+takes the pulse as a failed start and answers with a hiccup or a latch pulse
+by its retry rules, which ends PREBIAS. The pulse comes between
+``prebias_max_us`` - 1 and ``prebias_max_us`` microseconds after PREBIAS was
+entered, and leaving PREBIAS restarts the timer. A
+``prebias_max_us`` of 0 turns the limit off. With the reset value of 500 us a
+start waits for a stage that never raises ready only until the phase manager
+retires it (``ready_timeout_us``, 200 us at reset), so the limit acts only
+when the samples or the phase manager stall. STANDBY is where a controller that does
 not own the drive waits with its rail requested. Losing the drive while the
 rail runs is an enable going low, so the rail goes through STOP to OFF and
 then to STANDBY.
@@ -154,6 +166,17 @@ reference as the seed. The sequencer ignores the seed sample and adds up the
 in millivolts, clipped to [0, 1023], which is 512 minus twice the average
 rounded to the millivolt with halves rounded up. For example, a sum of 204
 (an average of 12.75 LSB) gives 486 mV and a sum of -204 gives 537 mV.
+
+The average is refreshed until the phases are ready, because a loaded output
+falls while the phases wake. When the 16th sample of an average arrives, the
+sequencer looks at ``pm_seq_phases_ready`` in the same cycle. If it is high,
+the average is done. If it is low, the sum is cleared and the next sample
+starts a new average of 16, and so on. An average that is done when
+``pm_seq_phases_ready`` has fallen again is dropped the same way. The ramp
+therefore starts from an average that ended in the cycle before RAMP, whose
+samples are at most 16 sample periods (3.2 us) old. For example, with 20 A
+on 3 mF the output falls by about 7 mV per microsecond while the stages
+wake, and the average lags the output by about half a window, 11 mV.
 
 Once the average is done and ``pm_seq_phases_ready`` is high, the sequencer
 enters RAMP. In that cycle ``adc_ref_code`` becomes the sensed output,
@@ -194,6 +217,15 @@ ends. A ``trk_code`` change reaches ``adc_ref_code`` two cycles later. While
 tracking holds the ramp value below the target, RAMP does not end and
 power-good stays low.
 
+A falling tracking input can move the reference by more than the 1 mV of a
+ramp step in one cycle. Every such step is treated like the step at the ramp
+start: ``ref_step`` pulses in the cycle in which ``adc_ref_code`` takes the
+new value, so the voltage loop discards its settling samples and flags the
+next one as the seed, which also restarts the transient detector's history.
+For example, ``trk_code`` falling from 800 to 700 mV in REGULATE gives one
+``ref_step``, and a fall of 1 mV gives none. The rule applies in RAMP,
+REGULATE and STOP, and a series of steps gives one pulse for each.
+
 Margining moves the target by exactly 5 % rounded to the millivolt with
 halves rounded up, m = floor((target + 10) / 20). The hardware computes it as
 floor((target + 10) * 1639 / 2^15), which is exact for every 10-bit target.
@@ -225,7 +257,9 @@ Control outputs
    * - Field
      - High when
    * - ``ref_step``
-     - One cycle, on entry to PREBIAS and on entry to RAMP from PREBIAS
+     - One cycle, on entry to PREBIAS, on entry to RAMP from PREBIAS, and
+       in RAMP, REGULATE and STOP when ``adc_ref_code`` changes by more than
+       1 mV from the previous cycle
    * - ``run``
      - State is RAMP, REGULATE or STOP
    * - ``hold``
@@ -235,6 +269,8 @@ Control outputs
    * - ``ramping``
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
+   * - ``start_fail``
+     - One cycle, when the PREBIAS timer reaches ``prebias_max_us``
    * - ``state``
      - The voted state
 
@@ -247,7 +283,8 @@ Voted state and reset
 
 The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer and the pre-bias sample counter are each held
-in a ``tk_tmr_reg`` that reloads every cycle, so an upset in one copy is
+in a ``tk_tmr_reg`` that reloads every cycle, as is the PREBIAS timer
+(``u_prebias_reg``), so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
 margined target and the output registers are plain registers that are
 recomputed or reloaded from voted values.
@@ -282,11 +319,20 @@ test.
      - Pre-biased start at 0.86 V, down-ramp in CCM with no diode emulation
    * - ``seq_prebias_round``
      - Averages on a rounding half, positive and negative
+   * - ``seq_prebias_refresh``
+     - An output falling by 8 mV per microsecond from 860 mV while the
+       phases wake for 40 us: the averages repeat until ready, and the ramp
+       starts within 25 mV of the output (a stale first average would be
+       about 300 mV off)
    * - ``seq_reseed``
      - Exactly two ``ref_step`` pulses per start, again after a hiccup
    * - ``seq_tracking``
      - Tracking input ignored when off, holding the ramp below target,
        released, and limiting in REGULATE
+   * - ``seq_tracking_step``
+     - Falling ``trk_code`` steps of 100, 2 and 1 mV in REGULATE, RAMP and
+       STOP: one ``ref_step`` in the cycle of each step above 1 mV and the
+       loop's next sample flagged as the seed
    * - ``seq_margin``
      - Margin slews at the ramp rate, then every 10-bit target with margin up
        and down against the exact rounding
@@ -297,6 +343,11 @@ test.
      - Soft stop to 0 mV and OFF
    * - ``seq_hiccup_latch``
      - Hiccup delay, latch-off, ``clear_latch``, enable pin and STANDBY
+   * - ``seq_prebias_timeout``
+     - Phases never ready: ``start_fail`` exactly at the limit, once, the
+       hiccup from protection's model, the timer restarted in the next
+       PREBIAS, a limit of 0 waiting without end, and a start that finishes
+       before the limit
    * - ``seq_upset``
      - One-copy upsets in every voted register, compared cycle by cycle
        with an undisturbed run
@@ -304,11 +355,3 @@ test.
      - 400 random actions on fixed seeds (enable, drive ownership, hiccup,
        latch and clear, margin, target, output steps) under the scoreboard
        and a model of the state table
-
-Limitations
-~~~~~~~~~~~
-
-A ``trk_code`` that falls in a step moves the reference by the same step
-without a ``ref_step``, so the loop sees it as a large error. PREBIAS has no
-time limit and waits for the seed sample and ``pm_seq_phases_ready`` for as
-long as they take.

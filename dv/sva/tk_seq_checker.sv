@@ -34,13 +34,37 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_all_ctrl.diode_emul |-> seq_all_ctrl.state == SEQ_RAMP);
 
-  // Reference steps
-  a_ref_step_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_all_ctrl.ref_step |=> !seq_all_ctrl.ref_step);
+  // Reference steps: PREBIAS entry, ramp start, and a jump of more than 1 mV while running
+  logic ref_jump;
+  logic prebias_entry;
+  logic ramp_start;
+  logic past_valid_q;
+  logic past_running_q;
+  ref_mv_t past_ref_q;
+  seq_state_e past_state_q;
 
-  a_ref_step_states :
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q <= 1'b0;
+      past_running_q <= 1'b0;
+      past_ref_q <= '0;
+      past_state_q <= SEQ_OFF;
+    end else begin
+      past_valid_q <= 1'b1;
+      past_running_q <= running;
+      past_ref_q <= adc_ref_code;
+      past_state_q <= seq_all_ctrl.state;
+    end
+  end
+
+  assign ref_jump = running && past_running_q && (({1'b0, adc_ref_code} > {1'b0, past_ref_q} +
+      (REF_W + 1)'(1)) || ({1'b0, past_ref_q} > {1'b0, adc_ref_code} + (REF_W + 1)'(1)));
+  assign prebias_entry = seq_all_ctrl.state == SEQ_PREBIAS && past_state_q != SEQ_PREBIAS;
+  assign ramp_start = seq_all_ctrl.state == SEQ_RAMP && past_state_q == SEQ_PREBIAS;
+
+  a_ref_step_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_all_ctrl.ref_step |-> seq_all_ctrl.state inside {SEQ_PREBIAS, SEQ_RAMP});
+    past_valid_q |-> seq_all_ctrl.ref_step == (prebias_entry || ramp_start || ref_jump));
 
   a_preload_with_step :
   assert property (@(posedge clk) disable iff (!rst_n)

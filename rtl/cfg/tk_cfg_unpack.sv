@@ -137,6 +137,7 @@ module tk_cfg_unpack
     unit.seq.margin = ctrl_reg.margin;
     unit.seq.target_mv = vout_reg.target_mv;
     unit.seq.ramp_div = ramp_reg.ramp_div;
+    unit.seq.prebias_max_us = ramp_reg.prebias_max_us;
     unit.seq.pg_window_mv = pgood_reg.pg_window_mv;
     unit.seq.pg_delay_us = pgood_reg.pg_delay_us;
     unit.seq.vin_recip = vin_reg.vin_recip;

@@ -263,7 +263,7 @@ package tk_pkg;
   } reg_vout_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [15:0] prebias_max_us;
     logic [15:0] ramp_div;
   } reg_ramp_t;
 
@@ -426,7 +426,7 @@ package tk_pkg;
     case (idx)
       REG_CTRL: return 32'h0000_0fff;
       REG_VOUT: return 32'h0000_03ff;
-      REG_RAMP: return 32'h0000_ffff;
+      REG_RAMP: return 32'hffff_ffff;
       REG_PGOOD: return 32'h00ff_ffff;
       REG_VIN: return 32'h0000_ffff;
       REG_LOOP: return 32'h000f_f1ff;
@@ -467,7 +467,7 @@ package tk_pkg;
         end
       end
       REG_VOUT: word = 32'd800;
-      REG_RAMP: word = 32'd100;
+      REG_RAMP: word = {16'd500, 16'd100};
       REG_PGOOD: word = {8'd0, 16'd100, 8'd24};
       REG_VIN: word = 32'd40265;
       REG_LOOP: word = {12'd0, 4'd3, 4'd2, 3'd0, 9'd60};
@@ -566,6 +566,7 @@ package tk_pkg;
     margin_e margin;
     ref_mv_t target_mv;
     logic [15:0] ramp_div;
+    logic [15:0] prebias_max_us;
     logic [7:0] pg_window_mv;
     logic [15:0] pg_delay_us;
     logic [15:0] vin_recip;
@@ -625,6 +626,7 @@ package tk_pkg;
     logic run;
     logic diode_emul;
     logic ramping;
+    logic start_fail;
     seq_state_e state;
   } seq_ctrl_t;
 

@@ -25,7 +25,7 @@ module tk_protect
     /* verilator lint_off UNUSEDSIGNAL */  // the seed flag does not matter to the limits
     input err_sample_t vloop_all_err_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // state and ramping are the fields protection needs
+    /* verilator lint_off UNUSEDSIGNAL */  // state, ramping and start_fail are the fields protection needs
     input seq_ctrl_t seq_all_ctrl,
     input seq_status_t seq_all_status,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -242,6 +242,11 @@ module tk_protect
       scrub_prot_event.valid, scrub_prot_event.code, scrub_prot_event.value[15:13]
   ));
 
+  // PREBIAS time limit reached in the sequencer
+  logic start_timeout;
+
+  assign start_timeout = seq_all_ctrl.start_fail && active && !ctrl_q.shutdown;
+
   // Hiccup or latch request
   logic request;
   logic [3:0] retry_base;
@@ -250,7 +255,7 @@ module tk_protect
   logic retry_clear;
 
   assign request = ov_hold_end || ov_start_fail || uv_detect || oc_detect || ot_hiccup ||
-      ded_hiccup;
+      ded_hiccup || start_timeout;
 
   // A clear_latch in the request cycle acts first, so the request opens a new series
   assign retry_base = cfg_all_cmd.clear_latch ? '0 : ctrl_q.retry_count;
@@ -420,10 +425,10 @@ module tk_protect
         value: 16'(retry_base)
     };
     raise_event[SRC_START_FAIL] = '{
-        valid: ov_start_fail,
+        valid: ov_start_fail || start_timeout,
         code: FLT_START_FAIL,
         channel: FAULT_CH_NONE,
-        value: vout_value
+        value: ov_start_fail ? vout_value : 16'(seq_all_status.vout_sensed)
     };
     raise_event[SRC_PM] = pm_prot_event;
     raise_event[SRC_CFG] = cfg_prot_event;

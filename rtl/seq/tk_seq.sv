@@ -41,7 +41,8 @@ module tk_seq
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned SUM_W = ADC_W + 4;
 
-  // Sample counter: 0 waits for the seed, 1..16 average, 17 holds the result
+  // Sample counter: 0 waits for the seed, 1..16 average, 17 holds the result.
+  // An average that ends without the phases ready starts again at 1.
   localparam logic [SAMPLE_CNT_W-1:0] CNT_SEED = SAMPLE_CNT_W'(0);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_LAST = SAMPLE_CNT_W'(AVG_SAMPLES);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_DONE = SAMPLE_CNT_W'(AVG_SAMPLES + 1);
@@ -70,8 +71,10 @@ module tk_seq
   logic [TIMER_W-1:0] hiccup_timer_d;
   logic [SAMPLE_CNT_W-1:0] sample_cnt_q;
   logic [SAMPLE_CNT_W-1:0] sample_cnt_d;
+  logic [TIMER_W-1:0] prebias_timer_q;
+  logic [TIMER_W-1:0] prebias_timer_d;
 
-  logic [5:0] tmr_err;
+  logic [6:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -145,6 +148,18 @@ module tk_seq
       .d(sample_cnt_d),
       .q(sample_cnt_q),
       .err(tmr_err[5])
+  );
+
+  tk_tmr_reg #(
+      .W(TIMER_W),
+      .RESET('0)
+  ) u_prebias_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(prebias_timer_d),
+      .q(prebias_timer_q),
+      .err(tmr_err[6])
   );
 
   // Enable
@@ -233,10 +248,12 @@ module tk_seq
     end
   end
 
+  logic average_restart;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_q <= '0;
-    end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED) begin
+    end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED || average_restart) begin
       sum_q <= '0;
     end else if (sample_valid && sample_cnt_q != CNT_DONE) begin
       sum_q <= sum_d;
@@ -325,11 +342,16 @@ module tk_seq
     end
   end
 
-  // Pre-bias sample counter
+  // Pre-bias sample counter, refreshed until the phases are ready
+  assign average_restart = !pm_seq_phases_ready && ((sample_valid && sample_cnt_q == CNT_LAST) ||
+      sample_cnt_q == CNT_DONE);
+
   always_comb begin
     sample_cnt_d = sample_cnt_q;
     if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
       sample_cnt_d = CNT_SEED;
+    end else if (average_restart) begin
+      sample_cnt_d = SAMPLE_CNT_W'(1);
     end else if (sample_valid) begin
       if (sample_cnt_q == CNT_SEED) begin
         if (vloop_all_err_s2.seed) begin
@@ -379,6 +401,21 @@ module tk_seq
     end
   end
 
+  // PREBIAS time limit, a limit of 0 never ends
+  logic prebias_timeout_d;
+
+  always_comb begin
+    prebias_timer_d = prebias_timer_q;
+    prebias_timeout_d = 1'b0;
+    if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
+      prebias_timer_d = '0;
+    end else if (tb_all_tick_us && cfg_seq_cfg.prebias_max_us != '0 &&
+                 prebias_timer_q < cfg_seq_cfg.prebias_max_us) begin
+      prebias_timer_d = prebias_timer_q + TIMER_W'(1);
+      prebias_timeout_d = prebias_timer_d == cfg_seq_cfg.prebias_max_us;
+    end
+  end
+
   // Power-good
   logic outside_sample;
   logic pg_good_d;
@@ -416,8 +453,15 @@ module tk_seq
   logic ref_step_d;
   logic preload_d;
 
+  // A reference step larger than one ramp step (a falling tracking input)
+  // reseeds the loop like the ramp start does
+  logic ref_jump_d;
+
+  assign ref_jump_d = running && running_d && ((REF_W + 1)'(ramp_ref_d) > (REF_W + 1)'(ramp_ref_q) +
+      (REF_W + 1)'(1) || (REF_W + 1)'(ramp_ref_q) > (REF_W + 1)'(ramp_ref_d) + (REF_W + 1)'(1));
+
   assign preload_d  = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
-  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS);
+  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS) || ref_jump_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,6 +472,7 @@ module tk_seq
           run: 1'b0,
           diode_emul: 1'b0,
           ramping: 1'b0,
+          start_fail: 1'b0,
           state: SEQ_OFF
       };
       seq_vloop_preload <= '0;
@@ -440,6 +485,7 @@ module tk_seq
       seq_all_ctrl.diode_emul <= state_d == SEQ_RAMP && ramp_ref_d < goal_q;
       seq_all_ctrl.ramping <= state_d inside {SEQ_RAMP, SEQ_STOP} ||
           (state_d == SEQ_REGULATE && ref_d != goal_q);
+      seq_all_ctrl.start_fail <= prebias_timeout_d;
       seq_all_ctrl.state <= state_d;
       seq_vloop_preload.valid <= preload_d;
       if (preload_d) begin

@@ -59,7 +59,7 @@ package tk_cfg_tb_pkg;
       case (idx)
         0: return (num_ch == 4) ? 32'h0000_0ca0 : 32'h0000_0c80;
         1: return 32'h0000_0320;
-        2: return 32'h0000_0064;
+        2: return 32'h01f4_0064;
         3: return 32'h0000_6418;
         4: return 32'h0000_9d49;
         5: return 32'h0003_203c;
@@ -90,7 +90,7 @@ package tk_cfg_tb_pkg;
       bit [31:0] masks[NUM_REGS] = '{
           32'h0000_0fff,
           32'h0000_03ff,
-          32'h0000_ffff,
+          32'hffff_ffff,
           32'h00ff_ffff,
           32'h0000_ffff,
           32'h000f_f1ff,

@@ -503,7 +503,7 @@ task automatic test_reset_mid();
   rd(shadow_addr(REG_RAMP), d);
   check(d == 321, "held write landed after reset");
   rd(active_addr(REG_RAMP), d);
-  check(d == 100, "reset dropped the pending commit");
+  check(d == 32'h01f4_0064, "reset dropped the pending commit");
   rd(12'h004, d);
   check(!d[0], "no commit pending after reset");
 

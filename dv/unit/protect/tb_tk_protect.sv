@@ -431,6 +431,51 @@ module tb_tk_protect;
     if (!status.fault_sticky[FLT_START_FAIL]) fail("START_FAIL sticky bit low");
   endtask
 
+  // Start time-outs from the sequencer follow the retry rules
+  task automatic pulse_start_fail();
+    seq_ctrl.start_fail = 1'b1;
+    @(negedge clk);
+    seq_ctrl.start_fail = 1'b0;
+  endtask
+
+  task automatic test_start_timeout();
+    int entry;
+    set_state(SEQ_PREBIAS);
+    seq_status.ref_mv = 10'd512;
+    seq_status.vout_sensed = 10'd431;
+    switching = '0;
+    wait_cycles(20);
+    for (int attempt = 1; attempt <= 4; attempt++) begin
+      entry = log_seen.size();
+      pulse_start_fail();
+      wait_cycles(5);
+      if (attempt <= 3) begin
+        if (hiccup_count != attempt || status.retry_count != 4'(attempt)) begin
+          fail($sformatf("time-out %0d: %0d hiccups, count %0d", attempt, hiccup_count,
+                         status.retry_count));
+        end
+        expect_log(FLT_HICCUP, 15, entry);
+        expect_log(FLT_START_FAIL, 15, entry + 1);
+        if (log_seen.size() > entry + 1 && log_seen[entry+1].value != 16'd431) begin
+          fail($sformatf("START_FAIL value %0d, expected 431", log_seen[entry+1].value));
+        end
+        // A second pulse during the shutdown makes no request
+        pulse_start_fail();
+        wait_cycles(3);
+        if (hiccup_count != attempt || latch_count != 0) fail("time-out during shutdown acted");
+        while (prot.shutdown || seq_ctrl.state != SEQ_PREBIAS) @(negedge clk);
+        wait_cycles(2);
+      end else begin
+        if (latch_count != 1 || hiccup_count != 3 || !status.latched) begin
+          fail("no latch on the fourth time-out");
+        end
+        expect_log(FLT_LATCHED, 15, entry);
+        expect_log(FLT_START_FAIL, 15, entry + 1);
+      end
+    end
+    if (!status.fault_sticky[FLT_START_FAIL]) fail("START_FAIL sticky bit low");
+  endtask
+
   // UV: only in regulation, not while ramping, after uv_count samples in a row
   task automatic test_uv();
     set_state(SEQ_RAMP);
@@ -1139,6 +1184,7 @@ module tb_tk_protect;
     case (test_name)
       "ov": test_ov();
       "ov_start_fail": test_ov_start_fail();
+      "start_timeout": test_start_timeout();
       "uv": test_uv();
       "oc_total": test_oc_total();
       "ot": test_ot();

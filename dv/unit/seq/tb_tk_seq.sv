@@ -222,6 +222,8 @@ module tb_tk_seq;
   int ref_steps;
   int prebias_entries;
   int ramp_entries;
+  int averages;
+  int jump_steps;
   bit expect_regulate;
   bit diode_seen;
   bit pg_in;
@@ -246,20 +248,30 @@ module tb_tk_seq;
                             });
       end
 
-      // Reference steps only at pre-bias entry and ramp start
-      if (ctrl.ref_step) begin
-        ref_steps++;
-        if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
-          prebias_entries++;
+      // Reference steps at pre-bias entry, ramp start and any larger step while running
+      begin
+        bit jump;
+        jump = is_running(ctrl.state) && is_running(prev_state) &&
+            (int'(adc_ref_code) > prev_ref + 1 || int'(adc_ref_code) < prev_ref - 1);
+        if (ctrl.ref_step) begin
+          ref_steps++;
+          if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
+            prebias_entries++;
+          end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
+            ramp_entries++;
+          end else if (jump) begin
+            jump_steps++;
+          end else begin
+            fail($sformatf("ref_step in state %s after %s", ctrl.state.name(), prev_state.name()));
+          end
+        end else if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
+          fail("PREBIAS entered without ref_step");
         end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
-          ramp_entries++;
-        end else begin
-          fail($sformatf("ref_step in state %s after %s", ctrl.state.name(), prev_state.name()));
+          fail("RAMP entered without ref_step");
+        end else if (jump) begin
+          fail($sformatf("reference stepped from %0d to %0d mV without ref_step", prev_ref,
+                         adc_ref_code));
         end
-      end else if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) begin
-        fail("PREBIAS entered without ref_step");
-      end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
-        fail("RAMP entered without ref_step");
       end
 
       // State transitions that the inputs decide
@@ -339,8 +351,16 @@ module tb_tk_seq;
             if (exp_vout < 0) exp_vout = 0;
             if (exp_vout > 1023) exp_vout = 1023;
             exp_vout_valid = 1'b1;
+            averages++;
           end
         end
+      end
+
+      // An average that ends without the phases ready starts the next one
+      if (avg_active && avg_count == 16 && ctrl.state == SEQ_PREBIAS && !s_phases_ready) begin
+        avg_count = 0;
+        avg_sum = 0;
+        exp_vout_valid = 1'b0;
       end
 
       // Ramp start
@@ -604,6 +624,8 @@ module tb_tk_seq;
 
   // Pre-bias average rounding, halves upward
   task automatic test_prebias_round();
+    // Phases ready at once, so the scripted first average is the one used
+    ready_delay_cycles = 0;
     for (int run = 0; run < 2; run++) begin
       int sign;
       int expected;
@@ -750,6 +772,155 @@ module tb_tk_seq;
     rail_en = 1'b0;
     wait_cycles(2);
     if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF");
+  endtask
+
+  int seeds_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && err_s2.valid && err_s2.seed) seeds_seen++;
+  end
+
+  // Falling tracking steps while running, each followed by a seeded sample
+  task automatic track_step(int to_mv, bit expect_step);
+    int steps_before;
+    int seeds_before;
+    steps_before = jump_steps;
+    seeds_before = seeds_seen;
+    trk_code = ref_mv_t'(to_mv);
+    wait_cycles(4);
+    if (expect_step && jump_steps != steps_before + 1) begin
+      fail($sformatf("%0d ref_step pulses for a step to %0d mV", jump_steps - steps_before, to_mv));
+    end
+    if (!expect_step && jump_steps != steps_before) fail($sformatf("ref_step for a step to %0d mV", to_mv));
+    if (int'(adc_ref_code) != to_mv) fail($sformatf("reference %0d, tracking %0d", adc_ref_code, to_mv));
+    wait_cycles(6 * ADC_SAMPLE_CYCLES);
+    if (expect_step && seeds_seen != seeds_before + 1) fail("no seed sample after the step");
+  endtask
+
+  task automatic test_tracking_step();
+    cfg.track_en = 1'b1;
+    trk_valid = 1'b1;
+    trk_code = 10'd1000;
+    start_rail(0.0);
+    wait_cycles(20 * CLK_PER_US);
+    track_step(700, 1'b1);
+    track_step(698, 1'b1);
+    track_step(697, 1'b0);
+    trk_code = 10'd1000;
+    wait_state(SEQ_REGULATE, 200_000);
+
+    // In RAMP after a hiccup, then in STOP
+    pulse_prot(1'b0);
+    plant.vout_mv = 300.0;
+    wait_state(SEQ_RAMP, 200_000);
+    wait_cycles(100 * int'(cfg.ramp_div));
+    if (ctrl.state != SEQ_RAMP) fail("ramp ended before the tracking step");
+    track_step(int'(adc_ref_code) - 100, 1'b1);
+    trk_code = 10'd1000;
+    wait_state(SEQ_REGULATE, 400_000);
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_STOP, 10);
+    wait_cycles(100 * int'(cfg.ramp_div));
+    track_step(int'(adc_ref_code) - 50, 1'b1);
+    wait_state(SEQ_OFF, 200_000);
+    $display("tracking steps: %0d ref_step pulses for steps", jump_steps);
+  endtask
+
+  // A loaded output keeps falling while the phases wake
+  task automatic test_prebias_refresh();
+    real vout_at_ramp;
+    plant.vout_mv = 860.0;
+    plant.leak_mv = 0.1;
+    ready_delay_cycles = 40 * CLK_PER_US;
+    averages = 0;
+    @(negedge clk);
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_state(SEQ_RAMP, 100 * CLK_PER_US);
+    vout_at_ramp = plant.vout_mv;
+    $display("ramp start at %0d mV, output %0.1f mV, %0d averages", adc_ref_code, vout_at_ramp,
+             averages);
+    if (averages < 2) fail("the average was not refreshed while the phases woke");
+    if (real'(adc_ref_code) > vout_at_ramp + 25.0 || real'(adc_ref_code) < vout_at_ramp - 25.0) begin
+      fail($sformatf("ramp started at %0d mV with the output at %0.1f mV", adc_ref_code,
+                     vout_at_ramp));
+    end
+  endtask
+
+  // PREBIAS time limit with phases that never become ready
+  int start_fails;
+  longint start_fail_cycle;
+  longint prebias_entry_cycle;
+  seq_state_e fail_watch_prev;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ctrl.state == SEQ_PREBIAS && fail_watch_prev != SEQ_PREBIAS) prebias_entry_cycle = cycle;
+      if (ctrl.start_fail) begin
+        start_fails++;
+        start_fail_cycle = cycle;
+        if (ctrl.state != SEQ_PREBIAS) fail($sformatf("start_fail in %s", ctrl.state.name()));
+      end
+      fail_watch_prev = ctrl.state;
+    end
+  end
+
+  task automatic expect_start_fail(int limit_us);
+    longint waited;
+    int fails_before;
+    fails_before = start_fails;
+    wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
+    waited = 0;
+    while (start_fails == fails_before && waited < (limit_us + 5) * CLK_PER_US) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (start_fails == fails_before) begin
+      fail($sformatf("no start_fail within %0d us of PREBIAS", limit_us + 5));
+      return;
+    end
+    waited = start_fail_cycle - prebias_entry_cycle;
+    $display("start_fail %0d cycles after PREBIAS entry, limit %0d us", waited, limit_us);
+    if (waited < (limit_us - 1) * CLK_PER_US || waited > limit_us * CLK_PER_US + 2) begin
+      fail($sformatf("start_fail %0d cycles after PREBIAS entry for %0d us", waited, limit_us));
+    end
+  endtask
+
+  task automatic test_prebias_timeout();
+    ready_delay_cycles = 1_000_000_000;
+    cfg.prebias_max_us = 16'd30;
+    @(negedge clk);
+    cfg.sw_en = 1'b1;
+    expect_start_fail(30);
+
+    // One pulse only, and PREBIAS is held until protection answers
+    wait_cycles(20 * CLK_PER_US);
+    if (start_fails != 1) fail($sformatf("%0d start_fail pulses, expected 1", start_fails));
+    if (ctrl.state != SEQ_PREBIAS) fail("PREBIAS left without a hiccup");
+
+    // The hiccup restarts the timer
+    pulse_prot(1'b0);
+    if (ctrl.state != SEQ_HICCUP) fail("hiccup pulse did not enter HICCUP");
+    expect_start_fail(30);
+    if (start_fails != 2) fail($sformatf("%0d start_fail pulses after the retry", start_fails));
+    pulse_prot(1'b1);
+    cmd.clear_latch = 1'b1;
+    @(negedge clk);
+    cmd.clear_latch = 1'b0;
+
+    // No limit at 0
+    cfg.prebias_max_us = 16'd0;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_cycles(200 * CLK_PER_US);
+    if (start_fails != 2 || ctrl.state != SEQ_PREBIAS) fail("start_fail with the limit off");
+
+    // A start that finishes inside the limit
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 10);
+    cfg.prebias_max_us = 16'd30;
+    ready_delay_cycles = 800;
+    start_rail(0.0);
+    if (start_fails != 2) fail("start_fail on a start inside the limit");
   endtask
 
   // Random enables, faults, margins, targets and output steps under the scoreboard
@@ -902,6 +1073,9 @@ module tb_tk_seq;
       "pgood": test_pgood();
       "soft_stop": test_soft_stop();
       "hiccup_latch": test_hiccup_latch();
+      "tracking_step": test_tracking_step();
+      "prebias_timeout": test_prebias_timeout();
+      "prebias_refresh": test_prebias_refresh();
       "upset": test_upset();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));

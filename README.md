@@ -149,10 +149,6 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- At a pre-biased start under heavy load the 16-sample average can finish
-  well before the phases are ready, so the ramp may start from a stale
-  voltage (a 20 A probe dipped to 747 mV). The average should be refreshed
-  until the phases are ready.
 - The first CCM pulse after a pre-biased start is full width from zero
   inductor current, so a start above target first rises by about 6 mV.
 - Each fault-event source holds one pending event. A source that raises
@@ -162,8 +158,6 @@ Weaknesses found by reasoning or probes, with no failing test:
 - `dpwm_all_period_tick` and the DPWM on-time pipeline are not voted. An upset
   there can give other units one extra tick or change one pulse's width
   within the guard's bounds.
-- A falling step of `trk_code` moves the reference without a reseed, and
-  PREBIAS has no time limit.
 - RETIRED roles are lost on a reset.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the compensator's 18x18 multiply is the worst path with
