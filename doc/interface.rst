@@ -380,9 +380,9 @@ bits in one word must raise a STORE_DED event.
    * - Sequencer
      - ``u_seq.u_state_reg``, ``u_seq.u_ramp_ref_reg``, ``u_seq.u_div_reg``,
        ``u_seq.u_pg_reg``, ``u_seq.u_hiccup_reg``, ``u_seq.u_sample_cnt_reg``,
-       ``u_seq.u_prebias_reg``
+       ``u_seq.u_prebias_reg``, ``u_seq.u_first_reg``
      - State, ramp reference, ramp divider, power-good timer, hiccup delay,
-       pre-bias sample count, pre-bias time limit
+       pre-bias sample count, pre-bias time limit, first-period count
    * - Protection
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
        ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``

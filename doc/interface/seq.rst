@@ -28,7 +28,8 @@ Ports
      - in
      - ``sw_en``, ``en_pin_sel``, ``track_en``, ``margin``, ``target_mv``,
        ``ramp_div``, ``prebias_max_us``, ``pg_window_mv``, ``pg_delay_us``,
-       ``vin_recip``, ``hiccup_delay_us``
+       ``vin_recip``, ``hiccup_delay_us``, and ``period`` of the DPWM
+       register
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_latch``
@@ -62,7 +63,8 @@ Ports
        ``start_fail``, ``state`` (see `Control outputs`_)
    * - ``seq_vloop_preload``
      - out
-     - Integrator preload, a one-cycle valid with the pre-bias duty
+     - Integrator preload, a one-cycle valid with the pre-bias duty (see
+       `Start above target`_)
    * - ``seq_all_status``
      - out
      - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
@@ -206,6 +208,39 @@ current limit in the balance and DPWM units stays active as a bound. At the
 soft-start rate the phases sink well inside it, because each phase takes its
 first pulse at its own interleave offset (see the DPWM part).
 
+Start above target
+~~~~~~~~~~~~~~~~~~
+
+A start above the target must never lift the output above its pre-biased
+voltage. It is measured on the plant's output from the enable until
+power-good, and the highest output may be at most 2 mV (one ADC step) above
+the output at the enable (top-level tests ``top_prebias_above``,
+``_heavy`` and ``_small``, 860 mV at 0.1 A and 20 A).
+
+The rise comes from the first pulses. In CCM every phase starts from zero
+inductor current, so a first pulse of the full pre-bias duty leaves the
+current above zero for the whole first period, and with six phases the
+output rises by about 10 mV before the loop pulls it back.
+
+We therefore give the first switching period half the duty. A start is in
+CCM when the sensed output is at or above the margined target, so
+``diode_emul`` is low from the first cycle of RAMP. Then the preload at the
+ramp start carries floor(duty / 2) instead of the pre-bias duty, and exactly
+``period`` cycles later a second preload carries the full pre-bias duty of
+the ramp start. Every phase takes its first pulse within one period of the
+ramp start (each at its own interleave offset, see the DPWM part), so each
+first pulse is a half one. It takes the current to half the ripple, the low
+side carries it to the valley, and from the second pulse on the phase runs
+around zero average current. The net charge of the first period is then
+about zero, slightly negative because the ideal first duty,
+1 - sqrt(1 - D), is a little above D / 2. The second preload is dropped if
+the rail leaves RAMP, REGULATE and STOP before it is due. A start below the
+target runs in diode emulation and keeps the single full preload, because
+its first pulses are meant to lift the output.
+
+For example, 860 mV at 5 V in gives a pre-bias duty word of 528 (33 counts
+of 192). The ramp starts with 264 and switches to 528 after 192 cycles.
+
 Tracking and margining
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -283,11 +318,13 @@ Voted state and reset
 
 The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer and the pre-bias sample counter are each held
-in a ``tk_tmr_reg`` that reloads every cycle, as is the PREBIAS timer
-(``u_prebias_reg``), so an upset in one copy is
+in a ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
+(``u_prebias_reg``) and the first-period count of a start in CCM
+(``u_first_reg``), so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
-margined target and the output registers are plain registers that are
-recomputed or reloaded from voted values.
+margined target, the full duty held for the second preload and the output
+registers are plain registers that are recomputed or reloaded from voted
+values.
 
 During reset the state is OFF, ``adc_ref_code`` is 0, ``hold`` is high and
 every other output is low. In the first cycle after reset the reference
@@ -316,7 +353,9 @@ test.
    * - ``seq_prebias_400``
      - Pre-biased start at 0.4 V
    * - ``seq_prebias_860``
-     - Pre-biased start at 0.86 V, down-ramp in CCM with no diode emulation
+     - Pre-biased start at 0.86 V, down-ramp in CCM with no diode
+       emulation, half preload at the ramp start and the full one a period
+       later
    * - ``seq_prebias_round``
      - Averages on a rounding half, positive and negative
    * - ``seq_prebias_refresh``

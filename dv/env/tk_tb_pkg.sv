@@ -13,5 +13,6 @@ package tk_tb_pkg;
   `include "tk_env.svh"
   `include "tk_tests.svh"
   `include "tk_tests_faults.svh"
+  `include "tk_tests_weak.svh"
   `include "tk_tests_log_telem.svh"
 endpackage

@@ -296,6 +296,11 @@ module tk_tb_top;
         t = new(env);
         test = t;
       end
+      "prebias_above": begin
+        tk_test_prebias_above t;
+        t = new(env);
+        test = t;
+      end
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

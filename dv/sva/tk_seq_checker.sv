@@ -66,9 +66,15 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     past_valid_q |-> seq_all_ctrl.ref_step == (prebias_entry || ramp_start || ref_jump));
 
+  // A preload comes with the ramp start, or one period later in a start in CCM
   a_preload_with_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_vloop_preload.valid |-> seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP);
+    seq_vloop_preload.valid |-> running && (seq_all_ctrl.ref_step || $past(running)));
+
+  a_ramp_start_preload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
+        seq_vloop_preload.valid);
 
   a_idle_reference :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -142,6 +142,7 @@ module tk_cfg_unpack
     unit.seq.pg_delay_us = pgood_reg.pg_delay_us;
     unit.seq.vin_recip = vin_reg.vin_recip;
     unit.seq.hiccup_delay_us = hiccup_reg.hiccup_delay_us;
+    unit.seq.period = dpwm_reg.period;
 
     // Protection
     unit.prot.ov_mv = ovuv_reg.ov_mv;

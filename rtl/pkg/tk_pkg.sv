@@ -571,6 +571,7 @@ package tk_pkg;
     logic [15:0] pg_delay_us;
     logic [15:0] vin_recip;
     logic [15:0] hiccup_delay_us;
+    count_t period;
   } cfg_seq_t;
 
   typedef struct packed {

@@ -57,6 +57,12 @@ module tk_seq
     logic [TIMER_W-1:0] timer;
   } pg_state_t;
 
+  // First switching period of a start in CCM, counted down to the full preload
+  typedef struct packed {
+    logic active;
+    count_t count;
+  } first_period_t;
+
   // Voted state
   seq_state_e state_q;
   seq_state_e state_d;
@@ -73,8 +79,10 @@ module tk_seq
   logic [SAMPLE_CNT_W-1:0] sample_cnt_d;
   logic [TIMER_W-1:0] prebias_timer_q;
   logic [TIMER_W-1:0] prebias_timer_d;
+  first_period_t first_q;
+  first_period_t first_d;
 
-  logic [6:0] tmr_err;
+  logic [7:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -160,6 +168,18 @@ module tk_seq
       .d(prebias_timer_d),
       .q(prebias_timer_q),
       .err(tmr_err[6])
+  );
+
+  tk_tmr_reg #(
+      .W($bits(first_period_t)),
+      .RESET('0)
+  ) u_first_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(first_d),
+      .q(first_q),
+      .err(tmr_err[7])
   );
 
   // Enable
@@ -449,6 +469,37 @@ module tk_seq
   assign prebias_duty_prod = ramp_ref_q * cfg_seq_cfg.vin_recip;
   assign prebias_duty = DUTY_W'(prebias_duty_prod >> 16);
 
+  // A start at or above the goal runs in CCM from its first pulse, and every
+  // phase starts from zero current. The first period gets half the duty, so
+  // each phase's first pulse takes its current to half the ripple and the low
+  // side carries it to the valley, then the full duty follows.
+  logic ccm_start_d;
+  logic first_end_d;
+  duty_t full_duty_q;
+
+  assign ccm_start_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP && ramp_ref_q >= goal_q;
+  assign first_end_d = first_q.active && first_q.count == '0 && running_d;
+
+  always_comb begin
+    first_d = first_q;
+    if (ccm_start_d) begin
+      first_d.active = 1'b1;
+      first_d.count = cfg_seq_cfg.period - count_t'(1);
+    end else if (!running_d || first_end_d) begin
+      first_d = '0;
+    end else if (first_q.active) begin
+      first_d.count = first_q.count - count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_duty_q <= '0;
+    end else if (ccm_start_d) begin
+      full_duty_q <= prebias_duty;
+    end
+  end
+
   // Outputs
   logic ref_step_d;
   logic preload_d;
@@ -487,9 +538,13 @@ module tk_seq
           (state_d == SEQ_REGULATE && ref_d != goal_q);
       seq_all_ctrl.start_fail <= prebias_timeout_d;
       seq_all_ctrl.state <= state_d;
-      seq_vloop_preload.valid <= preload_d;
-      if (preload_d) begin
+      seq_vloop_preload.valid <= preload_d || first_end_d;
+      if (ccm_start_d) begin
+        seq_vloop_preload.duty <= prebias_duty >> 1;
+      end else if (preload_d) begin
         seq_vloop_preload.duty <= prebias_duty;
+      end else if (first_end_d) begin
+        seq_vloop_preload.duty <= full_duty_q;
       end
       pgood <= pg_good_d;
     end

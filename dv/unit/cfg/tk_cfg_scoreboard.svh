@@ -216,6 +216,7 @@ class cfg_scoreboard;
     seq.target_mv = w[1][9:0];
     seq.ramp_div = w[2][15:0];
     seq.prebias_max_us = w[2][31:16];
+    seq.period = w[10][7:0];
     seq.pg_window_mv = w[3][7:0];
     seq.pg_delay_us = w[3][23:8];
     seq.vin_recip = w[4][15:0];

@@ -222,6 +222,10 @@ module tb_tk_seq;
   int ref_steps;
   int prebias_entries;
   int ramp_entries;
+  longint full_due;
+  int full_duty;
+  int ccm_starts;
+  int full_preloads;
   int averages;
   int jump_steps;
   bit expect_regulate;
@@ -363,11 +367,20 @@ module tb_tk_seq;
         exp_vout_valid = 1'b0;
       end
 
-      // Ramp start
+      // Ramp start, with half the duty for one period when it starts in CCM
+      if (full_due != 0 && !is_running(ctrl.state)) full_due = 0;
       if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
         longint duty;
+        bit ccm;
         if (!exp_vout_valid) fail("ramp started before 16 samples were averaged");
         duty = (longint'(exp_vout) * longint'(s_cfg.vin_recip)) >>> 16;
+        ccm = exp_vout >= goal_of(int'(s1_cfg.target_mv), s1_cfg.margin);
+        if (ccm) begin
+          full_duty = int'(duty);
+          full_due = cycle + longint'(s_cfg.period);
+          duty = duty / 2;
+          ccm_starts++;
+        end
         if (!preload.valid || preload.duty != duty_t'(duty)) begin
           fail($sformatf(
                "preload valid %0b duty %0d, expected %0d", preload.valid, preload.duty, duty));
@@ -379,6 +392,13 @@ module tb_tk_seq;
         model_div = 0;
         model_on = 1'b1;
         exp_vout_valid = 1'b0;
+      end else if (full_due != 0 && cycle == full_due) begin
+        if (!preload.valid || preload.duty != duty_t'(full_duty)) begin
+          fail($sformatf("full preload valid %0b duty %0d, expected %0d one period after the start",
+                         preload.valid, preload.duty, full_duty));
+        end
+        full_due = 0;
+        full_preloads++;
       end else if (preload.valid) begin
         fail("preload outside the ramp start");
       end
@@ -482,7 +502,9 @@ module tb_tk_seq;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
     cfg.hiccup_delay_us = 16'd50;
+    cfg.period = 8'd192;
     cfg.margin = MARGIN_NONE;
+    full_due = 0;
     cmd = '0;
     rail_en = 1'b0;
     trk_valid = 1'b0;
@@ -551,6 +573,10 @@ module tb_tk_seq;
   task automatic test_prebias_860();
     start_rail(860.0);
     if (diode_seen) fail("diode emulation on a down-ramp");
+    wait_cycles(200);
+    if (ccm_starts != 1 || full_preloads != 1) begin
+      fail($sformatf("%0d starts in CCM, %0d full preloads", ccm_starts, full_preloads));
+    end
     wait_cycles(40 * CLK_PER_US);
     if (!pgood) fail("pgood low in regulation");
   endtask

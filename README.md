@@ -149,8 +149,11 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- The first CCM pulse after a pre-biased start is full width from zero
-  inductor current, so a start above target first rises by about 6 mV.
+- A pre-biased start at 860 mV under a 20 A load still dips to about
+  749 mV (`top_prebias_high_heavy`, `top_prebias_above_heavy`). The average
+  is now refreshed until the phases are ready, so the dip does not come from
+  a stale average. The phases start from zero current with the no-load duty
+  while the load draws 20 A, and the loop takes the rest from the output.
 - Each fault-event source holds one pending event. A source that raises
   again before its first event is written has the new one counted in its
   3-bit lost count (saturating at 7), so its code, value and time are not
