@@ -249,6 +249,11 @@ overcurrent limit, as it should.
        current goes below the negative limit by more than one current-sample
        interval of low-side slew (0.73 A), since the limit acts on samples.
      - ``OCP.neg_limit``
+   * - ``top_prebias_above``, ``_heavy``, ``_small``
+     - Start into 0.86 V at 0.1 A or 20 A, large and small build. The output
+       never rises more than 2 mV above its pre-bias from the enable until
+       power-good (see the sequencer part, start above target).
+     - 2 mV
    * - ``top_load_step``
      - 12 A to 36 A in 1 us after regulation at 12 A, then back to 12 A
      - undershoot 35 mV, settling to ±1 % in 25 us
@@ -518,7 +523,8 @@ design review to the test that measures it.
      - ``top_phase_fault_*``
      - tested
    * - Pre-biased start above target
-     - ``top_prebias_high``, ``top_prebias_high_heavy``
+     - ``top_prebias_high``, ``top_prebias_high_heavy``, ``top_prebias_above``,
+       ``top_prebias_above_heavy``, ``top_prebias_above_small``
      - tested
    * - Upset in the phase manager during a spare swap
      - ``top_upset_voted_swap``, ``top_upset_voted_swap_lockstep``,

@@ -492,8 +492,8 @@ raises its source's lost count, and the interrupt rule.
        answers two cycles after the request, an empty slot reads zero
    * - ``protect_log_read_stream``, ``protect_small_log_read_stream``
      - Host reads during an event stream that writes the log in every cycle,
-       each answered at most three cycles after its request, with every
-       event of the stream logged in order
+       each answered at most three cycles after its request, and every
+       event of the stream either logged in order or counted as lost
    * - ``protect_log_scrub_write``, ``_small``
      - A scrub step dropped by a write in each of its two cycles and by a
        host read in the second, retried on a free port, empty slots

@@ -170,18 +170,18 @@ rounded to the millivolt with halves rounded up. For example, a sum of 204
 (an average of 12.75 LSB) gives 486 mV and a sum of -204 gives 537 mV.
 
 The average is refreshed until the phases are ready, because a loaded output
-falls while the phases wake. When the 16th sample of an average arrives, the
-sequencer looks at ``pm_seq_phases_ready`` in the same cycle. If it is high,
-the average is done. If it is low, the sum is cleared and the next sample
-starts a new average of 16, and so on. An average that is done when
-``pm_seq_phases_ready`` has fallen again is dropped the same way. The ramp
-therefore starts from an average that ended in the cycle before RAMP, whose
-samples are at most 16 sample periods (3.2 us) old. For example, with 20 A
-on 3 mF the output falls by about 7 mV per microsecond while the stages
-wake, and the average lags the output by about half a window, 11 mV.
+falls while the phases wake. Once 16 samples are in, every further sample
+replaces the oldest one, so the sum always holds the 16 latest samples and
+the sensed output is computed from it as above after every sample. The
+average is done once 16 samples are in, and from then on it lags the output
+by half a window (1.6 us) whenever the phases become ready. For example, with
+20 A on 3 mF the output falls by about 7 mV per microsecond while the stages
+wake, so a ramp that starts 50 us into PREBIAS starts about 11 mV above the
+output rather than 330 mV.
 
 Once the average is done and ``pm_seq_phases_ready`` is high, the sequencer
-enters RAMP. In that cycle ``adc_ref_code`` becomes the sensed output,
+enters RAMP, from the average of the 16 latest samples before that cycle (a
+sample in the cycle of the transition is not used). In that cycle ``adc_ref_code`` becomes the sensed output,
 ``ref_step`` pulses again and ``seq_vloop_preload`` carries
 
    duty = floor(vout * vin_recip / 2^16)
@@ -223,8 +223,9 @@ current above zero for the whole first period, and with six phases the
 output rises by about 10 mV before the loop pulls it back.
 
 We therefore give the first switching period half the duty. A start is in
-CCM when the sensed output is at or above the margined target, so
-``diode_emul`` is low from the first cycle of RAMP. Then the preload at the
+CCM when the sensed output is at or above the margined target, which is when
+``diode_emul`` is low from the first cycle of RAMP (unless tracking holds the
+ramp value lower). Then the preload at the
 ramp start carries floor(duty / 2) instead of the pre-bias duty, and exactly
 ``period`` cycles later a second preload carries the full pre-bias duty of
 the ramp start. Every phase takes its first pulse within one period of the
@@ -322,7 +323,8 @@ in a ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``) and the first-period count of a start in CCM
 (``u_first_reg``), so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
-margined target, the full duty held for the second preload and the output
+margined target, the window of the 16 latest pre-bias samples, the full duty
+held for the second preload and the output
 registers are plain registers that are recomputed or reloaded from voted
 values.
 
@@ -360,9 +362,9 @@ test.
      - Averages on a rounding half, positive and negative
    * - ``seq_prebias_refresh``
      - An output falling by 8 mV per microsecond from 860 mV while the
-       phases wake for 40 us: the averages repeat until ready, and the ramp
-       starts within 25 mV of the output (a stale first average would be
-       about 300 mV off)
+       phases wake for 40 us: the average follows the 16 latest samples, and
+       the ramp starts within 25 mV of the output (a stale first average
+       would be about 300 mV off)
    * - ``seq_reseed``
      - Exactly two ``ref_step`` pulses per start, again after a hiccup
    * - ``seq_tracking``

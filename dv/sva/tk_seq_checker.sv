@@ -69,7 +69,9 @@ module tk_seq_checker
   // A preload comes with the ramp start, or one period later in a start in CCM
   a_preload_with_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_vloop_preload.valid |-> running && (seq_all_ctrl.ref_step || $past(running)));
+    seq_vloop_preload.valid |-> running && (seq_all_ctrl.ref_step || $past(
+      running
+  )));
 
   a_ramp_start_preload :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,7 +17,7 @@ module tk_protect
     input logic rst_n,
 
     input cfg_protect_t cfg_prot_cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only clear_latch, clear_counters and fault_clear act here
+    /* verilator lint_off UNUSEDSIGNAL */  // clear_latch, clear_counters, fault_clear act
     input host_cmd_t cfg_all_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic tb_all_tick_us,
@@ -25,7 +25,7 @@ module tk_protect
     /* verilator lint_off UNUSEDSIGNAL */  // the seed flag does not matter to the limits
     input err_sample_t vloop_all_err_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // state, ramping and start_fail are the fields protection needs
+    /* verilator lint_off UNUSEDSIGNAL */  // protection needs state, ramping, start_fail
     input seq_ctrl_t seq_all_ctrl,
     input seq_status_t seq_all_status,
     /* verilator lint_on UNUSEDSIGNAL */

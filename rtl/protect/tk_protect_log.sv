@@ -70,7 +70,7 @@ module tk_protect_log
   always_comb begin
     ptr_d = ptr_q;
     if (clear_write) begin
-      ptr_d.clear_ptr = ptr_q.clear_ptr + 1'b1;
+      ptr_d.clear_ptr  = ptr_q.clear_ptr + 1'b1;
       ptr_d.clear_done = ptr_q.clear_ptr == slot_t'(LOG_DEPTH - 1);
     end
     if (log_wr_valid) begin
@@ -259,17 +259,19 @@ module tk_protect_log
   logic scrub_drop_q;
   scrub_rsp_t scrub_rsp_q;
   logic scrub_done;
+  logic scrub_repaired;
 
   assign scrub_done = scrub_busy_q && !port_taken;
+  assign scrub_repaired = read_corrected || (scrub_empty_q && read_uncorrectable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_busy_q <= 1'b0;
+      scrub_busy_q  <= 1'b0;
       scrub_empty_q <= 1'b0;
-      scrub_skip_q <= 1'b0;
-      scrub_drop_q <= 1'b0;
-      scrub_slot_q <= '0;
-      scrub_rsp_q  <= '0;
+      scrub_skip_q  <= 1'b0;
+      scrub_drop_q  <= 1'b0;
+      scrub_slot_q  <= '0;
+      scrub_rsp_q   <= '0;
     end else begin
       scrub_busy_q <= scrub_issue;
       scrub_skip_q <= scrub_prot_req && !scrub_wants;
@@ -281,7 +283,7 @@ module tk_protect_log
       scrub_rsp_q <= '0;
       scrub_rsp_q.done <= scrub_skip_q || scrub_done;
       scrub_rsp_q.dropped <= scrub_drop_q || (scrub_busy_q && port_taken);
-      scrub_rsp_q.corrected <= scrub_done && (read_corrected || (scrub_empty_q && read_uncorrectable));
+      scrub_rsp_q.corrected <= scrub_done && scrub_repaired;
       scrub_rsp_q.uncorrectable <= scrub_done && read_uncorrectable && !scrub_empty_q;
     end
   end

@@ -41,8 +41,8 @@ module tk_seq
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned SUM_W = ADC_W + 4;
 
-  // Sample counter: 0 waits for the seed, 1..16 average, 17 holds the result.
-  // An average that ends without the phases ready starts again at 1.
+  // Sample counter: 0 waits for the seed, 1..16 fill the window, 17 means the
+  // window is full and every further sample replaces the oldest one
   localparam logic [SAMPLE_CNT_W-1:0] CNT_SEED = SAMPLE_CNT_W'(0);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_LAST = SAMPLE_CNT_W'(AVG_SAMPLES);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_DONE = SAMPLE_CNT_W'(AVG_SAMPLES + 1);
@@ -59,7 +59,7 @@ module tk_seq
 
   // First switching period of a start in CCM, counted down to the full preload
   typedef struct packed {
-    logic active;
+    logic   active;
     count_t count;
   } first_period_t;
 
@@ -252,8 +252,26 @@ module tk_seq
       {2'b00, cfg_seq_cfg.pg_window_mv}
   ));
 
+  // Sliding window of the 16 latest samples, newest in entry 0
+  logic prebias_done;
+  adc_err_t [AVG_SAMPLES-1:0] window_q;
+  logic window_shift;
+  logic signed [SUM_W-1:0] sum_oldest;
+
+  assign window_shift = state_q == SEQ_PREBIAS && sample_valid && sample_cnt_q != CNT_SEED &&
+      !prebias_done;
+  assign sum_oldest = (sample_cnt_q == CNT_DONE) ? SUM_W'(window_q[AVG_SAMPLES-1]) : '0;
+  assign sum_d = sum_q + SUM_W'(vloop_all_err_s2.err) - sum_oldest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else if (window_shift) begin
+      window_q <= {window_q[AVG_SAMPLES-2:0], vloop_all_err_s2.err};
+    end
+  end
+
   // Vout = 512 - 2 * sum / 16, rounded half up on the millivolt
-  assign sum_d = sum_q + SUM_W'(vloop_all_err_s2.err);
   assign sum_biased = sum_d + SUM_W'(4);
   assign sum_round = sum_biased[SUM_W-1:3];
   assign prebias_vout = $signed((REF_W + 2)'(PREBIAS_REF_MV)) - (REF_W + 2)'(sum_round);
@@ -268,14 +286,12 @@ module tk_seq
     end
   end
 
-  logic average_restart;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_q <= '0;
-    end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED || average_restart) begin
+    end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED) begin
       sum_q <= '0;
-    end else if (sample_valid && sample_cnt_q != CNT_DONE) begin
+    end else if (window_shift) begin
       sum_q <= sum_d;
     end
   end
@@ -300,7 +316,6 @@ module tk_seq
   end
 
   // State transitions
-  logic prebias_done;
   logic hiccup_done;
 
   assign prebias_done = sample_cnt_q == CNT_DONE && pm_seq_phases_ready;
@@ -362,16 +377,11 @@ module tk_seq
     end
   end
 
-  // Pre-bias sample counter, refreshed until the phases are ready
-  assign average_restart = !pm_seq_phases_ready && ((sample_valid && sample_cnt_q == CNT_LAST) ||
-      sample_cnt_q == CNT_DONE);
-
+  // Pre-bias sample counter
   always_comb begin
     sample_cnt_d = sample_cnt_q;
     if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
       sample_cnt_d = CNT_SEED;
-    end else if (average_restart) begin
-      sample_cnt_d = SAMPLE_CNT_W'(1);
     end else if (sample_valid) begin
       if (sample_cnt_q == CNT_SEED) begin
         if (vloop_all_err_s2.seed) begin
@@ -394,7 +404,7 @@ module tk_seq
   always_comb begin
     ramp_next = ramp_ref_q;
     if (state_q == SEQ_PREBIAS) begin
-      if (sample_valid && sample_cnt_q == CNT_LAST) begin
+      if (window_shift && sample_cnt_q >= CNT_LAST) begin
         ramp_next = prebias_vout_mv;
       end
     end else if (running) begin
@@ -425,13 +435,13 @@ module tk_seq
   logic prebias_timeout_d;
 
   always_comb begin
-    prebias_timer_d = prebias_timer_q;
+    prebias_timer_d   = prebias_timer_q;
     prebias_timeout_d = 1'b0;
     if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
       prebias_timer_d = '0;
     end else if (tb_all_tick_us && cfg_seq_cfg.prebias_max_us != '0 &&
                  prebias_timer_q < cfg_seq_cfg.prebias_max_us) begin
-      prebias_timer_d = prebias_timer_q + TIMER_W'(1);
+      prebias_timer_d   = prebias_timer_q + TIMER_W'(1);
       prebias_timeout_d = prebias_timer_d == cfg_seq_cfg.prebias_max_us;
     end
   end
@@ -473,8 +483,8 @@ module tk_seq
   // phase starts from zero current. The first period gets half the duty, so
   // each phase's first pulse takes its current to half the ripple and the low
   // side carries it to the valley, then the full duty follows.
-  logic ccm_start_d;
-  logic first_end_d;
+  logic  ccm_start_d;
+  logic  first_end_d;
   duty_t full_duty_q;
 
   assign ccm_start_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP && ramp_ref_q >= goal_q;
@@ -484,7 +494,7 @@ module tk_seq
     first_d = first_q;
     if (ccm_start_d) begin
       first_d.active = 1'b1;
-      first_d.count = cfg_seq_cfg.period - count_t'(1);
+      first_d.count  = cfg_seq_cfg.period - count_t'(1);
     end else if (!running_d || first_end_d) begin
       first_d = '0;
     end else if (first_q.active) begin
@@ -511,7 +521,7 @@ module tk_seq
   assign ref_jump_d = running && running_d && ((REF_W + 1)'(ramp_ref_d) > (REF_W + 1)'(ramp_ref_q) +
       (REF_W + 1)'(1) || (REF_W + 1)'(ramp_ref_q) > (REF_W + 1)'(ramp_ref_d) + (REF_W + 1)'(1));
 
-  assign preload_d  = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
+  assign preload_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
   assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS) || ref_jump_d;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -211,8 +211,8 @@ module tb_tk_seq;
 
   // Scoreboard: pre-bias average, ramp model, power-good timing
   seq_state_e prev_state;
-  int avg_count;
   int avg_sum;
+  int avg_window[$];
   bit avg_active;
   int exp_vout;
   bit exp_vout_valid;
@@ -273,8 +273,8 @@ module tb_tk_seq;
         end else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
           fail("RAMP entered without ref_step");
         end else if (jump) begin
-          fail($sformatf("reference stepped from %0d to %0d mV without ref_step", prev_ref,
-                         adc_ref_code));
+          fail($sformatf(
+               "reference stepped from %0d to %0d mV without ref_step", prev_ref, adc_ref_code));
         end
       end
 
@@ -338,19 +338,20 @@ module tb_tk_seq;
       if (ctrl.hold == is_running(ctrl.state)) fail("hold does not follow the state");
       if (ctrl.diode_emul) diode_seen = 1'b1;
 
-      // Pre-bias average over the 16 samples after the seed
+      // Pre-bias average over the 16 latest samples after the seed
       if (prev_state != SEQ_PREBIAS || ctrl.state != SEQ_PREBIAS) begin
         avg_active = 1'b0;
       end else if (s_err.valid) begin
         if (s_err.seed && !avg_active) begin
           avg_active = 1'b1;
-          avg_count = 0;
-          avg_sum = 0;
+          avg_window.delete();
           exp_vout_valid = 1'b0;
-        end else if (avg_active && avg_count < 16) begin
-          avg_sum += int'(s_err.err);
-          avg_count++;
-          if (avg_count == 16) begin
+        end else if (avg_active) begin
+          avg_window.push_back(int'(s_err.err));
+          if (avg_window.size() > 16) void'(avg_window.pop_front());
+          if (avg_window.size() == 16) begin
+            avg_sum = 0;
+            foreach (avg_window[i]) avg_sum += avg_window[i];
             exp_vout = 512 - $rtoi($floor(real'(avg_sum) / 8.0 + 0.5));
             if (exp_vout < 0) exp_vout = 0;
             if (exp_vout > 1023) exp_vout = 1023;
@@ -360,13 +361,6 @@ module tb_tk_seq;
         end
       end
 
-      // An average that ends without the phases ready starts the next one
-      if (avg_active && avg_count == 16 && ctrl.state == SEQ_PREBIAS && !s_phases_ready) begin
-        avg_count = 0;
-        avg_sum = 0;
-        exp_vout_valid = 1'b0;
-      end
-
       // Ramp start, with half the duty for one period when it starts in CCM
       if (full_due != 0 && !is_running(ctrl.state)) full_due = 0;
       if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
@@ -374,7 +368,7 @@ module tb_tk_seq;
         bit ccm;
         if (!exp_vout_valid) fail("ramp started before 16 samples were averaged");
         duty = (longint'(exp_vout) * longint'(s_cfg.vin_recip)) >>> 16;
-        ccm = exp_vout >= goal_of(int'(s1_cfg.target_mv), s1_cfg.margin);
+        ccm  = exp_vout >= goal_of(int'(s1_cfg.target_mv), s1_cfg.margin);
         if (ccm) begin
           full_duty = int'(duty);
           full_due = cycle + longint'(s_cfg.period);
@@ -394,8 +388,12 @@ module tb_tk_seq;
         exp_vout_valid = 1'b0;
       end else if (full_due != 0 && cycle == full_due) begin
         if (!preload.valid || preload.duty != duty_t'(full_duty)) begin
-          fail($sformatf("full preload valid %0b duty %0d, expected %0d one period after the start",
-                         preload.valid, preload.duty, full_duty));
+          fail($sformatf(
+               "full preload valid %0b duty %0d, expected %0d one period after the start",
+               preload.valid,
+               preload.duty,
+               full_duty
+               ));
         end
         full_due = 0;
         full_preloads++;
@@ -817,8 +815,10 @@ module tb_tk_seq;
     if (expect_step && jump_steps != steps_before + 1) begin
       fail($sformatf("%0d ref_step pulses for a step to %0d mV", jump_steps - steps_before, to_mv));
     end
-    if (!expect_step && jump_steps != steps_before) fail($sformatf("ref_step for a step to %0d mV", to_mv));
-    if (int'(adc_ref_code) != to_mv) fail($sformatf("reference %0d, tracking %0d", adc_ref_code, to_mv));
+    if (!expect_step && jump_steps != steps_before)
+      fail($sformatf("ref_step for a step to %0d mV", to_mv));
+    if (int'(adc_ref_code) != to_mv)
+      fail($sformatf("reference %0d, tracking %0d", adc_ref_code, to_mv));
     wait_cycles(6 * ADC_SAMPLE_CYCLES);
     if (expect_step && seeds_seen != seeds_before + 1) fail("no seed sample after the step");
   endtask
@@ -866,10 +866,10 @@ module tb_tk_seq;
     vout_at_ramp = plant.vout_mv;
     $display("ramp start at %0d mV, output %0.1f mV, %0d averages", adc_ref_code, vout_at_ramp,
              averages);
-    if (averages < 2) fail("the average was not refreshed while the phases woke");
+    if (averages < 17) fail("the average was not refreshed while the phases woke");
     if (real'(adc_ref_code) > vout_at_ramp + 25.0 || real'(adc_ref_code) < vout_at_ramp - 25.0) begin
-      fail($sformatf("ramp started at %0d mV with the output at %0.1f mV", adc_ref_code,
-                     vout_at_ramp));
+      fail($sformatf(
+           "ramp started at %0d mV with the output at %0.1f mV", adc_ref_code, vout_at_ramp));
     end
   endtask
 

@@ -349,8 +349,14 @@ module tb_transient;
         step((dir == 0 ? cfg.allon_max : cfg.blank_max) + 2);
         expect_duty = expected_handback(1500, 600, load_end);
         if (preloads != 1 || last_preload !== duty_t'(expect_duty)) begin
-          fail($sformatf("shift %0d load %0d: %0d preloads, duty %0d, expected %0d", shift,
-                         load_end - 600, preloads, last_preload, expect_duty));
+          fail($sformatf(
+               "shift %0d load %0d: %0d preloads, duty %0d, expected %0d",
+               shift,
+               load_end - 600,
+               preloads,
+               last_preload,
+               expect_duty
+               ));
         end
       end
     end

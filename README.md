@@ -149,6 +149,13 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
+- The top-level tests write the whole `RAMP` register when they start the
+  rail, so `prebias_max_us` is 0 there and the PREBIAS time limit is tested
+  only in the sequencer and protection unit tests.
+- The half-duty first period of a start above target relies on every phase
+  taking its first pulse within one switching period of the ramp start, as
+  the DPWM part specifies. It is checked only through the output rise in
+  `top_prebias_above*`, not pulse by pulse.
 - A pre-biased start at 860 mV under a 20 A load still dips to about
   749 mV (`top_prebias_high_heavy`, `top_prebias_above_heavy`). The average
   is now refreshed until the phases are ready, so the dip does not come from
