@@ -156,15 +156,19 @@ Weaknesses found by reasoning or probes, with no failing test:
   taking its first pulse within one switching period of the ramp start, as
   the DPWM part specifies. It is checked only through the output rise in
   `top_prebias_above*`, not pulse by pulse.
-- A pre-biased start at 860 mV under a 20 A load still dips to about
-  749 mV (`top_prebias_high_heavy`, `top_prebias_above_heavy`). The average
-  is now refreshed until the phases are ready, so the dip does not come from
-  a stale average. The phases start from zero current with the no-load duty
-  while the load draws 20 A, and the loop takes the rest from the output.
+- A pre-biased start at 860 mV under a 20 A load still dips to 750 mV
+  (`top_prebias_high_heavy`, `top_prebias_above_heavy`), as it did before the
+  pre-bias average was made a sliding window, so in this case the dip does
+  not come from a stale average. We think it comes from the phases starting
+  from zero current with the no-load duty while the load draws 20 A, which
+  the loop then takes from the output. This has not been tested further.
 - Each fault-event source holds one pending event. A source that raises
   again before its first event is written has the new one counted in its
   3-bit lost count (saturating at 7), so its code, value and time are not
-  kept. The event slots, lost counts and sticky bits are not voted.
+  kept. The event slots, lost counts and sticky bits are not voted. A host
+  read of the log holds the event drain for one cycle when a write is in its
+  way, so a source that raises an event in every cycle then loses one
+  (`protect_log_read_stream`).
 - `dpwm_all_period_tick` and the DPWM on-time pipeline are not voted. An upset
   there can give other units one extra tick or change one pulse's width
   within the guard's bounds.
