@@ -346,12 +346,16 @@ resource in one cycle. Details are in the unit parts.
    * - Fault events from several units in one cycle
      - Each source has its own pending flag. Pending events are written one
        per cycle in fixed source order (protection's own detectors, balance
-       channels 0 upward, phase manager, configuration, fault log, scrub),
-       each stamped with the timestamp of the cycle in which it is written,
-       so none is lost.
+       channels 0 upward, phase manager, configuration, fault log, scrub,
+       cross-strap unit), each stamped with the timestamp of the cycle in
+       which it is written. A source that raises again while its event still
+       waits has the new event counted in its lost event count, which the
+       host reads, so no event is lost without a trace.
    * - Fault log write, host log read and log scrub on the log's one port
      - A log write goes first, a host read waits with ``pready`` low for a
-       free cycle, and a scrub step takes a cycle that neither uses. A scrub
+       free cycle, and a scrub step takes a cycle that neither uses. A host
+       read held off by a write holds the event drain back for one cycle, so
+       it waits at most one cycle however many events are pending. A scrub
        step needs two cycles (read, then write-back) and is dropped and
        retried when a write or a host read takes either of them.
    * - Telemetry read and a telemetry update
@@ -379,14 +383,15 @@ bits in one word must raise a STORE_DED event.
    * - Sequencer
      - ``u_seq.u_state_reg``, ``u_seq.u_ramp_ref_reg``, ``u_seq.u_div_reg``,
        ``u_seq.u_pg_reg``, ``u_seq.u_hiccup_reg``, ``u_seq.u_sample_cnt_reg``,
-       ``u_seq.u_xs_reg``
+       ``u_seq.u_xs_reg``, ``u_seq.u_prebias_reg``, ``u_seq.u_first_reg``
      - State, ramp reference, ramp divider, power-good timer, hiccup delay,
-       pre-bias sample count, takeover flags
+       pre-bias sample count, takeover flags, pre-bias time limit,
+       first-period count
    * - Protection
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
        ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``
      - Fault state and retry count, OV hold and retry-clear timers,
-       overtemperature counts, fault log pointers
+       overtemperature counts, fault log pointers and clearing walk
    * - Phase manager
      - ``u_phase_mgr.g_chan[k].u_role``, ``u_phase_mgr.g_chan[k].u_timer``,
        ``u_phase_mgr.u_mode``, ``u_phase_mgr.u_shed_dwell``,
@@ -470,8 +475,9 @@ The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every
 4,096 cycles, so an upset in it is repaired within that time.
 
-The fault log words of slots that hold no entry are not read or scrubbed, so
-an upset there is never reported.
+The fault log words of slots that hold no entry are scrubbed too. A single or
+double error there is repaired by the next scrub step of the slot, within one
+pass, and counted as corrected.
 
 Plant-side models
 -----------------

@@ -31,7 +31,7 @@ Ports
        ``retry_limit``, ``retry_clear_ms``, ``irq_mask``
    * - ``cfg_all_cmd``
      - in
-     - Uses ``clear_latch`` and ``fault_clear``
+     - Uses ``clear_latch``, ``clear_counters`` and ``fault_clear``
    * - ``tb_all_tick_us``, ``tb_all_timestamp``
      - in
      - Microsecond pulse and the 32-bit microsecond count
@@ -40,7 +40,7 @@ Ports
      - Filtered sample ``{valid, seed, err}``
    * - ``seq_all_ctrl``
      - in
-     - Uses ``state`` and ``ramping``
+     - Uses ``state``, ``ramping`` and ``start_fail``
    * - ``seq_all_status``
      - in
      - Uses ``ref_mv`` and ``pgood``
@@ -48,7 +48,7 @@ Ports
      - in
      - Total current (50 mA per LSB) and the latest temperature per stage
    * - ``bal_prot_event[N]``, ``pm_prot_event``, ``cfg_prot_event``,
-       ``scrub_prot_event``
+       ``scrub_prot_event``, ``xs_prot_event``
      - in
      - Fault events of the other units, one-cycle valid
    * - ``pm_prot_last_phase``, ``pm_all_role``
@@ -80,9 +80,9 @@ Ports
      - One-cycle pulse that retires a stage for overtemperature
    * - ``prot_cfg_status``
      - out
-     - ``log`` (write pointer, count, overflow count), ``retry_count``,
-       ``latched``, ``ov_hold``, ``fault_sticky``, ``fault_raw``,
-       ``timestamp``
+     - ``log`` (write pointer, count, overflow count), ``lost`` (lost
+       event count per source), ``retry_count``, ``latched``, ``ov_hold``,
+       ``fault_sticky``, ``fault_raw``, ``timestamp``
    * - ``prot_xs_retry``
      - out
      - The voted retry count, for the state mirror
@@ -131,6 +131,10 @@ fails. A count of 0 acts as 1.
        value[15:14] = STORE_COEF and value[13] = 1
      - Rail active
      - At once
+   * - Start time-out
+     - ``seq_all_ctrl.start_fail`` (PREBIAS took ``prebias_max_us``)
+     - Rail active
+     - At once
 
 Total current is checked at the sample rate. The temperature is checked once
 per microsecond, which is the rate of the stage temperature samples.
@@ -159,6 +163,9 @@ Fault response
        ``pm_prot_last_phase`` is high (then no phase fault)
    * - STORE_DED in the active bank
      - Hiccup requested. A double error anywhere else is only logged
+   * - Start time-out
+     - A hiccup is requested at once and a START_FAIL event is raised with
+       ``vout_sensed`` of the sequencer's status as its value
 
 A request is answered with a ``hiccup`` pulse while the retry count is below
 ``retry_limit``, and the count rises by one (saturating at 15). When the count
@@ -225,20 +232,34 @@ sources, in drain order, are these.
    * - 2N + 9
      - ``scrub_prot_event``
      - As raised
+   * - 2N + 10
+     - ``xs_prot_event``
+     - As raised (cross-strap unit)
 
 Own events carry channel 15 unless the table gives one. OV, UV and START_FAIL
-carry ``vout`` and OC_TOTAL carries ``itotal``, sign-extended to 16 bits.
+carry ``vout`` (for a start time-out ``vout_sensed``) and OC_TOTAL carries
+``itotal``, sign-extended to 16 bits.
 
-In each cycle the lowest-numbered pending slot is drained. Its event is written
+In each cycle the lowest-numbered pending slot is drained, except in a cycle in
+which the fault log holds a host read back (see `Fault log`_). Its event is written
 to the log port in the next cycle, with ``tb_all_timestamp`` of the draining
 cycle, and sets bit ``code`` of the sticky status. An event raised in a cycle
-fills its slot if the slot is empty or is being drained in that cycle. If the
-slot still holds an event that is not drained in that cycle, the new event is
-dropped, the held one is kept and the LOG_OVERFLOW sticky bit is set. A burst
-with one event from every source (2N + 10 events) therefore drains in 2N + 10
-consecutive cycles with nothing lost, and an event waits at most as many
-cycles as there are pending slots ahead of it when its source raises no
-second event meanwhile.
+fills its slot if the slot is empty or is being drained in that cycle. A burst
+with one event from every source (2N + 11 events) therefore drains in 2N + 11
+consecutive cycles with nothing lost when no host read comes in between, and
+an event waits at most as many cycles as there are pending slots ahead of it
+and host reads held back, when its source raises no second event meanwhile.
+
+If the slot still holds an event that is not drained in that cycle, the new
+event cannot be stored. The held one is kept and the lost count of that
+source rises by one. Every source has its own 3-bit lost count, which
+saturates at 7 and is cleared by ``CMD.clear_counters`` (a lost event in the
+cycle of the clear counts after the clear, so it reads 1). The host reads the
+counts at 0x604 to 0x60C (see `Fault log`_), so a count of 7 means seven or
+more lost events. A lost event does not set LOG_OVERFLOW, which means only
+that the log itself was full. For example, when balance channel 3 raises an
+event in each of three cycles while slots ahead of it are pending, the first
+is logged and the lost count of source N + 9 reads 2.
 
 The log write port is the registered group ``log_wr_valid_q`` and
 ``log_wr_entry_q`` (a ``log_entry_t``) inside the unit, which the testbench
@@ -297,9 +318,14 @@ The host reads the log through the configuration unit:
    * - 0x600
      - ``LOG_STATUS``
      - [7:0] ``wr_ptr``, [15:8] ``count``, [31:16] overflow count
+   * - 0x604 + 4 w
+     - ``LOST_EVENTS`` w
+     - Lost event counts of sources 10 w to 10 w + 9, w = 0 to 2. The
+       count of source 10 w + f is in bits [3 f + 2 : 3 f], and a source
+       that does not exist in the build reads 0.
 
 Slot i exists for i below ``LOG_DEPTH``. In the small build the slots from
-0x480 to 0x5FC answer PSLVERR, as do 0x604 to 0x6FC and every write to the
+0x480 to 0x5FC answer PSLVERR, as do 0x610 to 0x6FC and every write to the
 log window. A slot that holds no entry reads zero in both words. A single
 error is corrected on every read. ``LOG_STATUS`` is taken from
 ``prot_cfg_status.log``, which follows a write two cycles later.
@@ -320,16 +346,24 @@ The RAM has one port, shared in this order in every cycle:
      - Host read
      - Issued in the first cycle of a pending request (``cfg_prot_log_rd``)
        without a log write. The answer (``ready`` high for one cycle with
-       ``data``) follows two cycles after the RAM read.
+       ``data``) follows two cycles after the RAM read. A request that
+       finds the port taken by a log write holds the drain back for that
+       cycle, so the next cycle is free for it.
    * - 3
      - Scrub step
      - Uses only cycles that neither a log write nor a host read takes
        (below).
+   * - 4
+     - Clearing write
+     - After a reset only (below). Uses only cycles that no other access
+       takes, and no cycle in which a scrub step is in its second cycle.
 
 A host read on a free port therefore completes with three wait states:
 decided in cycle S, requested in S + 1, read in S + 1, answered in S + 3 and
-``pready`` in S + 4. Each cycle of log writes in front of the RAM read adds
-one wait state, so a burst of k entries delays a read by at most k cycles.
+``pready`` in S + 4. A log write in S + 1 delays the RAM read to S + 2, and
+the drain is held back in S + 1 so that no write comes in S + 2. A host read
+of the log therefore has three or four wait states however many events are
+pending, and a stream of log writes loses one cycle to it.
 
 A scrub step names a slot with ``scrub_prot_req`` and ``scrub_prot_addr`` in
 cycle t and holds the port for t and t + 1:
@@ -340,29 +374,47 @@ cycle t and holds the port for t and t + 1:
 
    * - Case
      - Response in cycle t + 2
-   * - The slot holds no entry, or is at or above ``LOG_DEPTH``
+   * - The slot is at or above ``LOG_DEPTH``, or it holds no entry and the
+       clearing walk has not passed it
      - ``done``, no access
    * - A log write or a host read issues in t, or the previous step is in
        its second cycle
      - ``dropped``, no access
    * - The word is read in t, and a log write or a host read issues in t + 1
      - ``dropped``, nothing written back
-   * - The word is read in t and t + 1 is free
+   * - The slot holds an entry, the word is read in t and t + 1 is free
      - ``done``. The corrected word is written back re-encoded at the end of
        t + 1 unless it has a double error. ``corrected`` or
        ``uncorrectable`` tell what was found.
+   * - The slot holds no entry, the word is read in t and t + 1 is free
+     - ``done``. A word with a single error is written back corrected, and
+       a word with a double error is replaced by the empty word (the
+       all-zero entry, encoded). Either way ``corrected`` is high, and
+       ``uncorrectable`` is never set.
+
+Empty slots are scrubbed like the others once the clearing walk (below) has
+passed them, so an upset in one is repaired within one scrub pass and counted
+in the scrub engine's ``corrected`` count. An empty slot has no entry to lose,
+so a double error there is repaired by the empty word rather than reported
+as a fault.
 
 ``data`` is always zero in the log's response. A double error found by a host
-read or a scrub step raises ``FLT_STORE_DED`` from the log (source 2N + 8),
+read or by a scrub step of a slot that holds an entry raises
+``FLT_STORE_DED`` from the log (source 2N + 8),
 channel 15, value [15:14] ``STORE_LOG`` (2), [13:6] zero, [5:0] the slot. The
 event is raised in the cycle of the answer. The word keeps its double error
 until a new entry overwrites it, and the host sees it through word 1 bit 31.
 The scrub engine also raises its own event for a step that it finds
 uncorrectable (see the library part).
 
-A reset empties the log: pointer, count and overflow count return to zero,
-and the RAM keeps its contents, which read as empty slots. A host read or a
-scrub step in flight is lost with the reset.
+A reset empties the log: pointer, count and overflow count return to zero. A
+host read or a scrub step in flight is lost with the reset. The RAM has no
+reset, so after a reset the log walks over the slots from slot 0 upward and
+writes the empty word into each slot that holds no entry, one slot in each
+cycle that the port order leaves to it. A slot that already holds a new entry
+is passed over. The walk position and its done flag are voted with the
+pointers. With no other traffic the walk takes ``LOG_DEPTH`` cycles, and
+afterwards every word of the RAM is a valid code word.
 
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -388,8 +440,8 @@ hierarchy. The event burst is compared entry by entry with an event path
 model written from the rules above. A bound checker (``tk_protect_checker``)
 asserts in every test that ``shutdown`` is high whenever the sequencer is in
 HICCUP or LATCHED, that the grant goes to the lowest pending slot, that a
-pending slot clears only through its grant, that a dropped event sets
-LOG_OVERFLOW, and the interrupt rule.
+pending slot clears only through its grant, that an event that is not stored
+raises its source's lost count, and the interrupt rule.
 
 .. list-table::
    :header-rows: 1
@@ -403,6 +455,10 @@ LOG_OVERFLOW, and the interrupt rule.
    * - ``protect_ov_start_fail``
      - OV in PREBIAS with nothing switching: no hold, hiccup counted,
        OV, HICCUP and START_FAIL logged in order
+   * - ``protect_start_timeout``
+     - Start time-outs counted as hiccups up to the retry limit, then a
+       latch, HICCUP and START_FAIL logged with the sensed output, and a
+       pulse during shutdown ignored
    * - ``protect_uv``
      - UV masked in RAMP and while ramping, count restarted by a good
        sample, detected on the 8th sample
@@ -426,7 +482,11 @@ LOG_OVERFLOW, and the interrupt rule.
        from configuration and from scrub a hiccup
    * - ``protect_events_all``
      - One event from every source in one cycle, drained in order one per
-       cycle, a raise in the draining cycle kept, an overrun flagged
+       cycle, a raise in the draining cycle kept, an overrun counted
+   * - ``protect_events_lost``, ``protect_small_events_lost``
+     - Repeated raises from balance, configuration and the cross-strap source
+       while their slots wait: counts per source, saturation at 7,
+       LOG_OVERFLOW low with the log not full, ``clear_counters``
    * - ``protect_sticky_irq``
      - Sticky set and clear, masked code, unmasking, set winning over clear
    * - ``protect_upset``
@@ -435,7 +495,7 @@ LOG_OVERFLOW, and the interrupt rule.
    * - ``protect_events_random_1``, ``_2``
      - 8,000 cycles of random events from every outside source at 4 % and
        60 % per source and cycle, compared entry by entry with the model,
-       and LOG_OVERFLOW set exactly when the model drops an event
+       and every lost count equal to the model's
    * - ``protect_small_*``
      - OT, event burst, upsets and random events in the small build
        (4 channels)
@@ -449,9 +509,17 @@ LOG_OVERFLOW, and the interrupt rule.
    * - ``protect_log_read_wait``, ``_small``
      - A read behind 12 back-to-back writes waits 13 cycles, a free port
        answers two cycles after the request, an empty slot reads zero
+   * - ``protect_log_read_stream``, ``protect_small_log_read_stream``
+     - Host reads during an event stream that writes the log in every cycle,
+       each answered at most three cycles after its request, and every
+       event of the stream either logged in order or counted as lost
    * - ``protect_log_scrub_write``, ``_small``
      - A scrub step dropped by a write in each of its two cycles and by a
        host read in the second, retried on a free port, empty slots
+   * - ``protect_log_scrub_empty``, ``_small``
+     - The clearing walk after a reset, then single and double errors
+       struck in empty slots, each repaired by one scrub step and answered
+       ``corrected``, no event raised, and the slots then clean
    * - ``protect_log_ecc``, ``_small``
      - Single and double errors struck by force and release: corrected on
        read, repaired by scrub, flagged in word 1, raised, left as read, and
@@ -465,8 +533,9 @@ LOG_OVERFLOW, and the interrupt rule.
 Limitations
 ~~~~~~~~~~~
 
-An event is dropped, and LOG_OVERFLOW set, when its source raises a second
-event before the first has drained. This can happen when a source raises
-events in consecutive cycles while slots ahead of it are pending. The event
-slots and the sticky bits are not voted, so an upset there can lose or
+An event is not stored when its source raises a second event before the
+first has drained, which can happen when a source raises events in
+consecutive cycles while slots ahead of it are pending. Such an event is only
+counted, so its code, value and time are not kept. The event slots, the lost
+counts and the sticky bits are not voted, so an upset there can lose or
 invent one event.

@@ -132,7 +132,8 @@ Four cases insert wait states, and no other transfer ever waits.
        S + 1, the word arrives in S + 2 and ``pready`` rises in S + 3.
    * - Read of a fault log slot
      - Decided again in every cycle until ``prot_cfg_log_rsp.ready`` is high,
-       which is at least three wait states (see the fault log in the
+       which is three wait states, or four when a fault log write takes the
+       log's port in the first cycle of the request (see the fault log in the
        protection part)
    * - Logic in reset
      - ``pready`` stays low and no transfer is decided (see `Configuration reset`_)
@@ -154,12 +155,12 @@ A transfer ends with ``pslverr`` high, and changes nothing, in these cases:
    * - Read or write of an unmapped address
      - 0x0AC to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1AC to
        0x1FF, 0x220 to 0x23F, 0x260 to 0x2FF, 0x380 to 0x3FF, fault log slots
-       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x604 to
+       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x610 to
        0xFFF
    * - Write to a read-only register
      - 0x000 to 0x03C except ``COMMIT``, ``CMD`` and ``FAULT_STATUS``,
        channel status, the active view 0x140 to 0x1A8, the telemetry window,
-       the fault log slots and ``LOG_STATUS``
+       the fault log slots, ``LOG_STATUS`` and ``LOST_EVENTS``
    * - Write to the active coefficient bank while the rail runs
      - Bank ``STATUS.active_bank`` while the sequencer is in PREBIAS, RAMP,
        REGULATE, STOP or HICCUP
@@ -215,6 +216,10 @@ Address map
    * - 0x600
      - ``LOG_STATUS``
      - Write pointer, count and overflow count of the fault log, read only
+   * - 0x604 + 4 w
+     - ``LOST_EVENTS``
+     - Lost fault event counts, w = 0 to 2, read only (see the event path in
+       the protection part)
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -417,7 +422,7 @@ access cycle of the transfer). Written zeros do nothing.
    * - ``CMD``
      - ``clear_counters``
      - [2]
-     - Clear the scrub and voted-register counts
+     - Clear the scrub and voted-register counts and the lost event counts
    * - ``CMD``
      - ``clear_telem``
      - [3]
@@ -597,7 +602,7 @@ specification defines how each field acts.
      - ``RAMP``
      - 0x048
      - 0x148
-     - 0x00000064
+     - 0x01F40064
      - same
      - sequencer
    * - 3
@@ -639,7 +644,7 @@ specification defines how each field acts.
      - ``TRANS``
      - 0x060
      - 0x160
-     - 0x0000140C
+     - 0x000E140C
      - same
      - transient path
    * - 9
@@ -848,7 +853,7 @@ Output target.
 RAMP (shadow 0x048, active 0x148)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Soft-start ramp.
+Soft-start ramp and pre-bias time limit.
 
 .. list-table::
    :header-rows: 1
@@ -858,6 +863,10 @@ Soft-start ramp.
      - Bits
      - Reset
      - Meaning
+   * - ``prebias_max_us``
+     - [31:16]
+     - 500
+     - Longest PREBIAS before the start counts as failed, us, 0 for no limit
    * - ``ramp_div``
      - [15:0]
      - 100
@@ -972,7 +981,7 @@ AVP load line.
 TRANS (shadow 0x060, active 0x160)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Transient detector thresholds.
+Transient detector thresholds and handback.
 
 .. list-table::
    :header-rows: 1
@@ -982,6 +991,11 @@ Transient detector thresholds.
      - Bits
      - Reset
      - Meaning
+   * - ``load_shift``
+     - [20:17]
+     - 7
+     - Right shift of the load change (50 mA per LSB) added to the handback
+       duty
    * - ``level_thr``
      - [16:8]
      - 20

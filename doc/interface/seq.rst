@@ -27,8 +27,9 @@ Ports
    * - ``cfg_seq_cfg``
      - in
      - ``sw_en``, ``en_pin_sel``, ``track_en``, ``margin``, ``target_mv``,
-       ``ramp_div``, ``pg_window_mv``, ``pg_delay_us``, ``vin_recip``,
-       ``hiccup_delay_us``
+       ``ramp_div``, ``prebias_max_us``, ``pg_window_mv``, ``pg_delay_us``,
+       ``vin_recip``, ``hiccup_delay_us``, and ``period`` of the DPWM
+       register
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_latch``
@@ -66,10 +67,11 @@ Ports
    * - ``seq_all_ctrl``
      - out
      - ``ref_step``, ``hold``, ``run``, ``diode_emul``, ``ramping``,
-       ``state`` (see `Control outputs`_)
+       ``start_fail``, ``state`` (see `Control outputs`_)
    * - ``seq_vloop_preload``
      - out
-     - Integrator preload, a one-cycle valid with the pre-bias duty
+     - Integrator preload, a one-cycle valid with the pre-bias duty (see
+       `Start above target`_)
    * - ``seq_all_status``
      - out
      - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
@@ -154,10 +156,24 @@ Otherwise the transitions are these.
 
 The hiccup delay counts the ``tb_all_tick_us`` pulses after HICCUP is
 entered, so HICCUP lasts between ``hiccup_delay_us`` and
-``hiccup_delay_us`` + 1 microseconds. STANDBY is where a controller that does
-not own the drive waits with its rail requested. A controller that loses the
-drive can no longer ramp the output down, so it goes straight to STANDBY (or
-OFF when the rail is not requested) from every running state. The OFF and
+``hiccup_delay_us`` + 1 microseconds.
+
+PREBIAS has a time limit. A timer counts the ``tb_all_tick_us`` pulses after
+PREBIAS is entered, and when the count reaches ``prebias_max_us`` the
+sequencer pulses ``start_fail`` for one cycle and stays in PREBIAS. Protection
+takes the pulse as a failed start and answers with a hiccup or a latch pulse
+by its retry rules, which ends PREBIAS. The pulse comes between
+``prebias_max_us`` - 1 and ``prebias_max_us`` microseconds after PREBIAS was
+entered, and leaving PREBIAS restarts the timer. A
+``prebias_max_us`` of 0 turns the limit off. With the reset value of 500 us a
+start waits for a stage that never raises ready only until the phase manager
+retires it (``ready_timeout_us``, 200 us at reset), so the limit acts only
+when the samples or the phase manager stall.
+
+STANDBY is where a controller that does not own the drive waits with its
+rail requested. A controller that loses the drive can no longer ramp the
+output down, so it goes straight to STANDBY (or OFF when the rail is not
+requested) from every running state. The OFF and
 STANDBY rows above apply unless a takeover decides otherwise (see `Standby
 and takeover`_).
 
@@ -179,8 +195,19 @@ in millivolts, clipped to [0, 1023], which is 512 minus twice the average
 rounded to the millivolt with halves rounded up. For example, a sum of 204
 (an average of 12.75 LSB) gives 486 mV and a sum of -204 gives 537 mV.
 
+The average is refreshed until the phases are ready, because a loaded output
+falls while the phases wake. Once 16 samples are in, every further sample
+replaces the oldest one, so the sum always holds the 16 latest samples and
+the sensed output is computed from it as above after every sample. The
+average is done once 16 samples are in, and from then on it lags the output
+by half a window (1.6 us) whenever the phases become ready. For example, with
+20 A on 3 mF the output falls by about 7 mV per microsecond while the stages
+wake, so a ramp that starts 50 us into PREBIAS starts about 11 mV above the
+output rather than 330 mV.
+
 Once the average is done and ``pm_seq_phases_ready`` is high, the sequencer
-enters RAMP. In that cycle ``adc_ref_code`` becomes the sensed output,
+enters RAMP, from the average of the 16 latest samples before that cycle (a
+sample in the cycle of the transition is not used). In that cycle ``adc_ref_code`` becomes the sensed output,
 ``ref_step`` pulses again and ``seq_vloop_preload`` carries
 
    duty = floor(vout * vin_recip / 2^16)
@@ -207,6 +234,40 @@ current limit in the balance and DPWM units stays active as a bound. At the
 soft-start rate the phases sink well inside it, because each phase takes its
 first pulse at its own interleave offset (see the DPWM part).
 
+Start above target
+~~~~~~~~~~~~~~~~~~
+
+A start above the target must never lift the output above its pre-biased
+voltage. It is measured on the plant's output from the enable until
+power-good, and the highest output may be at most 2 mV (one ADC step) above
+the output at the enable (top-level tests ``top_prebias_above``,
+``_heavy`` and ``_small``, 860 mV at 0.1 A and 20 A).
+
+The rise comes from the first pulses. In CCM every phase starts from zero
+inductor current, so a first pulse of the full pre-bias duty leaves the
+current above zero for the whole first period, and with six phases the
+output rises by about 10 mV before the loop pulls it back.
+
+We therefore give the first switching period half the duty. A start is in
+CCM when the sensed output is at or above the margined target, which is when
+``diode_emul`` is low from the first cycle of RAMP (unless tracking holds the
+ramp value lower). Then the preload at the
+ramp start carries floor(duty / 2) instead of the pre-bias duty, and exactly
+``period`` cycles later a second preload carries the full pre-bias duty of
+the ramp start. Every phase takes its first pulse within one period of the
+ramp start (each at its own interleave offset, see the DPWM part), so each
+first pulse is a half one. It takes the current to half the ripple, the low
+side carries it to the valley, and from the second pulse on the phase runs
+around zero average current. The net charge of the first period is then
+about zero, slightly negative because the ideal first duty,
+1 - sqrt(1 - D), is a little above D / 2. The second preload is dropped if
+the rail leaves RAMP, REGULATE and STOP before it is due. A start below the
+target runs in diode emulation and keeps the single full preload, because
+its first pulses are meant to lift the output.
+
+For example, 860 mV at 5 V in gives a pre-bias duty word of 528 (33 counts
+of 192). The ramp starts with 264 and switches to 528 after 192 cycles.
+
 Tracking and margining
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -217,6 +278,15 @@ once, rises with it at up to the ramp rate, and never steps up when tracking
 ends. A ``trk_code`` change reaches ``adc_ref_code`` two cycles later. While
 tracking holds the ramp value below the target, RAMP does not end and
 power-good stays low.
+
+A falling tracking input can move the reference by more than the 1 mV of a
+ramp step in one cycle. Every such step is treated like the step at the ramp
+start: ``ref_step`` pulses in the cycle in which ``adc_ref_code`` takes the
+new value, so the voltage loop discards its settling samples and flags the
+next one as the seed, which also restarts the transient detector's history.
+For example, ``trk_code`` falling from 800 to 700 mV in REGULATE gives one
+``ref_step``, and a fall of 1 mV gives none. The rule applies in RAMP,
+REGULATE and STOP, and a series of steps gives one pulse for each.
 
 Margining moves the target by exactly 5 % rounded to the millivolt with
 halves rounded up, m = floor((target + 10) / 20). The hardware computes it as
@@ -250,8 +320,9 @@ Control outputs
      - High when
    * - ``ref_step``
      - One cycle, on entry to PREBIAS, on entry to RAMP from PREBIAS, and
-       when a mirrored or held reference moves ``adc_ref_code`` by more
-       than 1 mV (see `Standby and takeover`_)
+       in RAMP, REGULATE and STOP when ``adc_ref_code`` changes by more than
+       1 mV from the previous cycle, and when a mirrored or held reference
+       moves ``adc_ref_code`` by more than 1 mV (see `Standby and takeover`_)
    * - ``run``
      - State is RAMP, REGULATE or STOP
    * - ``hold``
@@ -261,6 +332,8 @@ Control outputs
    * - ``ramping``
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
+   * - ``start_fail``
+     - One cycle, when the PREBIAS timer reaches ``prebias_max_us``
    * - ``state``
      - The voted state
 
@@ -338,10 +411,14 @@ Voted state and reset
 The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
 flags (waiting, mirrored REGULATE, last sample inside) are each held in a
-``tk_tmr_reg`` that reloads every cycle, so an upset in one copy is
+``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
+(``u_prebias_reg``) and the first-period count of a start in CCM
+(``u_first_reg``), so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
-margined target and the output registers are plain registers that are
-recomputed or reloaded from voted values.
+margined target, the window of the 16 latest pre-bias samples, the full duty
+held for the second preload and the output
+registers are plain registers that are recomputed or reloaded from voted
+values.
 
 During reset the state is OFF, ``adc_ref_code`` is 0, ``hold`` is high and
 every other output is low. In the first cycle after reset the reference
@@ -370,14 +447,25 @@ test.
    * - ``seq_prebias_400``
      - Pre-biased start at 0.4 V
    * - ``seq_prebias_860``
-     - Pre-biased start at 0.86 V, down-ramp in CCM with no diode emulation
+     - Pre-biased start at 0.86 V, down-ramp in CCM with no diode
+       emulation, half preload at the ramp start and the full one a period
+       later
    * - ``seq_prebias_round``
      - Averages on a rounding half, positive and negative
+   * - ``seq_prebias_refresh``
+     - An output falling by 8 mV per microsecond from 860 mV while the
+       phases wake for 40 us: the average follows the 16 latest samples, and
+       the ramp starts within 25 mV of the output (a stale first average
+       would be about 300 mV off)
    * - ``seq_reseed``
      - Exactly two ``ref_step`` pulses per start, again after a hiccup
    * - ``seq_tracking``
      - Tracking input ignored when off, holding the ramp below target,
        released, and limiting in REGULATE
+   * - ``seq_tracking_step``
+     - Falling ``trk_code`` steps of 100, 2 and 1 mV in REGULATE, RAMP and
+       STOP: one ``ref_step`` in the cycle of each step above 1 mV and the
+       loop's next sample flagged as the seed
    * - ``seq_margin``
      - Margin slews at the ramp rate, then every 10-bit target with margin up
        and down against the exact rounding
@@ -388,6 +476,11 @@ test.
      - Soft stop to 0 mV and OFF
    * - ``seq_hiccup_latch``
      - Hiccup delay, latch-off, ``clear_latch``, enable pin and STANDBY
+   * - ``seq_prebias_timeout``
+     - Phases never ready: ``start_fail`` exactly at the limit, once, the
+       hiccup from protection's model, the timer restarted in the next
+       PREBIAS, a limit of 0 waiting without end, and a start that finishes
+       before the limit
    * - ``seq_upset``
      - One-copy upsets in every voted register, compared cycle by cycle
        with an undisturbed run
@@ -409,11 +502,3 @@ test.
    * - ``seq_xs_random_1``, ``_2``
      - 150 random actions with takeovers of random kind after random
        adoptions, under the scoreboard
-
-Limitations
-~~~~~~~~~~~
-
-A ``trk_code`` that falls in a step moves the reference by the same step
-without a ``ref_step``, so the loop sees it as a large error. PREBIAS has no
-time limit and waits for the seed sample and ``pm_seq_phases_ready`` for as
-long as they take.

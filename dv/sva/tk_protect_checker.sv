@@ -15,7 +15,8 @@ module tk_protect_checker
     input logic [NUM_SRC-1:0] pending_q,
     input logic [NUM_SRC-1:0] grant,
     input logic [NUM_SRC-1:0] slot_full,
-    input logic log_wr_valid_q
+    input logic log_wr_valid_q,
+    input logic log_drain_hold
 );
 
   default clocking cb @(posedge clk);
@@ -44,7 +45,11 @@ module tk_protect_checker
 
   // Event path: one grant, to the lowest pending source
   a_grant_lowest :
-  assert property (grant == (pending_q & ~(pending_q - NUM_SRC'(1))));
+  assert property (grant == (log_drain_hold ? '0 : (pending_q & ~(pending_q - NUM_SRC'(1)))));
+
+  // A host read held off by a log write finds the next cycle free
+  a_read_hold :
+  assert property (log_drain_hold |=> !log_wr_valid_q);
 
   // No pending event lost: a slot clears only through its grant
   a_pending_kept :
@@ -53,8 +58,11 @@ module tk_protect_checker
   a_raise_queued :
   assert property (1'b1 |=> ((($past(raise) & ~$past(slot_full)) & ~pending_q) == '0));
 
-  a_overflow_flagged :
-  assert property (|(raise & slot_full) |=> prot_cfg_status.fault_sticky[FLT_LOG_OVERFLOW]);
+  // An event that finds its slot full is counted, and the status shows it a cycle later
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_lost
+    a_lost_counted :
+    assert property (raise[src] && slot_full[src] |-> ##2 prot_cfg_status.lost[src] != '0);
+  end
 
   a_grant_logged :
   assert property (|grant |=> log_wr_valid_q);

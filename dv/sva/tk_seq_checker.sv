@@ -38,20 +38,65 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_all_ctrl.diode_emul |-> seq_all_ctrl.state == SEQ_RAMP);
 
-  // Reference steps
-  a_ref_step_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_all_ctrl.ref_step |=>
-    !seq_all_ctrl.ref_step || (!running && (adc_ref_code != $past(adc_ref_code) ||
-                                            seq_all_ctrl.state == SEQ_PREBIAS)));
+  // Reference steps: PREBIAS entry, ramp start, and a jump of more than 1 mV while running
+  logic ref_jump;
+  logic prebias_entry;
+  logic ramp_start;
+  logic past_valid_q;
+  logic past_running_q;
+  ref_mv_t past_ref_q;
+  seq_state_e past_state_q;
+  logic xs_near;
+  logic [1:0] past_xs_q;
+  logic past2_pending_q;
 
-  a_ref_step_states :
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q <= 1'b0;
+      past_running_q <= 1'b0;
+      past_ref_q <= '0;
+      past_state_q <= SEQ_OFF;
+      past_xs_q <= 2'b00;
+      past2_pending_q <= 1'b0;
+    end else begin
+      past_xs_q <= {xs_follow, xs_pending};
+      past2_pending_q <= past_xs_q[0];
+      past_valid_q <= 1'b1;
+      past_running_q <= running;
+      past_ref_q <= adc_ref_code;
+      past_state_q <= seq_all_ctrl.state;
+    end
+  end
+
+  assign ref_jump = running && past_running_q && (({1'b0, adc_ref_code} > {1'b0, past_ref_q} +
+      (REF_W + 1)'(1)) || ({1'b0, past_ref_q} > {1'b0, adc_ref_code} + (REF_W + 1)'(1)));
+  assign prebias_entry = seq_all_ctrl.state == SEQ_PREBIAS && past_state_q != SEQ_PREBIAS;
+  assign ramp_start = seq_all_ctrl.state == SEQ_RAMP && past_state_q == SEQ_PREBIAS;
+  assign xs_near = xs_follow || xs_pending || past_xs_q != 2'b00 || past2_pending_q;
+
+  a_ref_step_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_all_ctrl.ref_step |-> seq_all_ctrl.state inside {SEQ_PREBIAS, SEQ_RAMP} ||
-    (!running && adc_ref_code != $past(adc_ref_code)));
+    past_valid_q && !xs_near |->
+        seq_all_ctrl.ref_step == (prebias_entry || ramp_start || ref_jump));
 
+  // Near a takeover or while a standby follows the mirror, a step may also
+  // come from a mirrored reference move
+  a_ref_step_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && xs_near && seq_all_ctrl.ref_step |->
+        prebias_entry || ramp_start || ref_jump || adc_ref_code != past_ref_q);
+
+  // A preload comes with the ramp start, or one period later in a start in CCM
   a_preload_with_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_vloop_preload.valid |-> seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP);
+    seq_vloop_preload.valid |-> running && (seq_all_ctrl.ref_step || $past(
+      running
+  )));
+
+  a_ramp_start_preload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
+        seq_vloop_preload.valid);
 
   a_idle_reference :
   assert property (@(posedge clk) disable iff (!rst_n)

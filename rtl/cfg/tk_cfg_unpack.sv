@@ -96,6 +96,7 @@ module tk_cfg_unpack
     unit.trans.enable = ctrl_reg.transient_en;
     unit.trans.level_thr = trans_reg.level_thr;
     unit.trans.slope_thr = trans_reg.slope_thr;
+    unit.trans.load_shift = trans_reg.load_shift;
     unit.trans.allon_max = trans_time_reg.allon_max;
     unit.trans.blank_max = trans_time_reg.blank_max;
     unit.trans.rearm_samples = trans_time_reg.rearm_samples;
@@ -151,10 +152,12 @@ module tk_cfg_unpack
     unit.seq.margin = ctrl_reg.margin;
     unit.seq.target_mv = vout_reg.target_mv;
     unit.seq.ramp_div = ramp_reg.ramp_div;
+    unit.seq.prebias_max_us = ramp_reg.prebias_max_us;
     unit.seq.pg_window_mv = pgood_reg.pg_window_mv;
     unit.seq.pg_delay_us = pgood_reg.pg_delay_us;
     unit.seq.vin_recip = vin_reg.vin_recip;
     unit.seq.hiccup_delay_us = hiccup_reg.hiccup_delay_us;
+    unit.seq.period = dpwm_reg.period;
 
     // Protection
     unit.prot.ov_mv = ovuv_reg.ov_mv;

@@ -210,6 +210,7 @@ package tk_pkg;
   localparam apb_addr_t ADDR_TELEM_BASE = 12'h300;
   localparam apb_addr_t ADDR_LOG_BASE = 12'h400;
   localparam apb_addr_t ADDR_LOG_STATUS = 12'h600;
+  localparam apb_addr_t ADDR_LOST_EVENTS = 12'h604;
 
   // Configuration registers, word index from ADDR_CFG_BASE
   localparam int unsigned CFG_REGS = 27;
@@ -264,7 +265,7 @@ package tk_pkg;
   } reg_vout_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [15:0] prebias_max_us;
     logic [15:0] ramp_div;
   } reg_ramp_t;
 
@@ -300,7 +301,8 @@ package tk_pkg;
   } reg_avp_t;
 
   typedef struct packed {
-    logic [14:0] reserved;
+    logic [10:0] reserved;
+    logic [3:0] load_shift;
     logic [8:0] level_thr;
     logic [7:0] slope_thr;
   } reg_trans_t;
@@ -444,13 +446,13 @@ package tk_pkg;
     case (idx)
       REG_CTRL: return 32'h0000_0fff;
       REG_VOUT: return 32'h0000_03ff;
-      REG_RAMP: return 32'h0000_ffff;
+      REG_RAMP: return 32'hffff_ffff;
       REG_PGOOD: return 32'h00ff_ffff;
       REG_VIN: return 32'h0000_ffff;
       REG_LOOP: return 32'h000f_f1ff;
       REG_DUTY: return 32'h0fff_0fff;
       REG_AVP: return 32'h0003_ffff;
-      REG_TRANS: return 32'h0001_ffff;
+      REG_TRANS: return 32'h001f_ffff;
       REG_TRANS_TIME: return 32'h00ff_ffff;
       REG_DPWM: return 32'h3f3f_0fff;
       REG_PHASE: return 32'hffff_ff3f;
@@ -487,13 +489,13 @@ package tk_pkg;
         end
       end
       REG_VOUT: word = 32'd800;
-      REG_RAMP: word = 32'd100;
+      REG_RAMP: word = {16'd500, 16'd100};
       REG_PGOOD: word = {8'd0, 16'd100, 8'd24};
       REG_VIN: word = 32'd40265;
       REG_LOOP: word = {12'd0, 4'd3, 4'd2, 3'd0, 9'd60};
       REG_DUTY: word = {4'd0, 12'd0, 4'd0, 12'd1536};
       REG_AVP: word = 32'd0;
-      REG_TRANS: word = {15'd0, 9'd20, 8'd12};
+      REG_TRANS: word = {11'd0, 4'd7, 9'd20, 8'd12};
       REG_TRANS_TIME: word = {8'd0, 8'd8, 8'd64, 8'd160};
       REG_DPWM: word = {2'd0, 6'd4, 2'd0, 6'd4, 4'd0, 4'd2, 8'd192};
       REG_PHASE: begin
@@ -539,6 +541,7 @@ package tk_pkg;
     logic enable;
     logic [8:0] level_thr;
     logic [7:0] slope_thr;
+    logic [3:0] load_shift;
     logic [7:0] allon_max;
     logic [7:0] blank_max;
     logic [7:0] rearm_samples;
@@ -598,10 +601,12 @@ package tk_pkg;
     margin_e margin;
     ref_mv_t target_mv;
     logic [15:0] ramp_div;
+    logic [15:0] prebias_max_us;
     logic [7:0] pg_window_mv;
     logic [15:0] pg_delay_us;
     logic [15:0] vin_recip;
     logic [15:0] hiccup_delay_us;
+    count_t period;
   } cfg_seq_t;
 
   typedef struct packed {
@@ -657,6 +662,7 @@ package tk_pkg;
     logic run;
     logic diode_emul;
     logic ramping;
+    logic start_fail;
     seq_state_e state;
   } seq_ctrl_t;
 
@@ -705,8 +711,17 @@ package tk_pkg;
     logic [1:0] spares_left;
   } pm_status_t;
 
+  // Lost fault event counts, ten 3-bit counts per status word
+  localparam int unsigned LOST_COUNT_W = 3;
+  localparam int unsigned LOST_PER_WORD = 10;
+  localparam int unsigned LOST_WORDS = 3;
+  localparam int unsigned LOST_FIELDS = LOST_PER_WORD * LOST_WORDS;
+
+  typedef logic [LOST_COUNT_W-1:0] lost_count_t;
+
   typedef struct packed {
     log_status_t log;
+    lost_count_t [LOST_FIELDS-1:0] lost;
     logic [3:0] retry_count;
     logic latched;
     logic ov_hold;

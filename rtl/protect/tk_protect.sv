@@ -17,7 +17,7 @@ module tk_protect
     input logic rst_n,
 
     input cfg_protect_t cfg_prot_cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only clear_latch and fault_clear act here
+    /* verilator lint_off UNUSEDSIGNAL */  // clear_latch, clear_counters, fault_clear act
     input host_cmd_t cfg_all_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic tb_all_tick_us,
@@ -25,7 +25,7 @@ module tk_protect
     /* verilator lint_off UNUSEDSIGNAL */  // the seed flag does not matter to the limits
     input err_sample_t vloop_all_err_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // state and ramping are the fields protection needs
+    /* verilator lint_off UNUSEDSIGNAL */  // protection needs state, ramping, start_fail
     input seq_ctrl_t seq_all_ctrl,
     input seq_status_t seq_all_status,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,6 +37,7 @@ module tk_protect
     input role_e [NUM_CH-1:0] pm_all_role,
     input fault_event_t cfg_prot_event,
     input fault_event_t scrub_prot_event,
+    input fault_event_t xs_prot_event,
     input logic [NUM_CH-1:0] dpwm_all_switching,
     /* verilator lint_off UNUSEDSIGNAL */  // protection loads only the retry count
     input xs_ctrl_t xs_all_ctrl,
@@ -78,7 +79,12 @@ module tk_protect
   localparam int unsigned SRC_CFG = SRC_PM + 1;
   localparam int unsigned SRC_LOG = SRC_CFG + 1;
   localparam int unsigned SRC_SCRUB = SRC_LOG + 1;
-  localparam int unsigned NUM_SRC = SRC_SCRUB + 1;
+  localparam int unsigned SRC_XS = SRC_SCRUB + 1;
+  localparam int unsigned NUM_SRC = SRC_XS + 1;
+
+  if (NUM_SRC > LOST_FIELDS) begin : g_lost_check
+    $error("tk_protect: %0d event sources, status has %0d lost counts", NUM_SRC, LOST_FIELDS);
+  end
 
   typedef struct packed {
     logic shutdown;
@@ -241,6 +247,11 @@ module tk_protect
       scrub_prot_event.valid, scrub_prot_event.code, scrub_prot_event.value[15:13]
   ));
 
+  // PREBIAS time limit reached in the sequencer
+  logic start_timeout;
+
+  assign start_timeout = seq_all_ctrl.start_fail && active && !ctrl_q.shutdown;
+
   // Hiccup or latch request
   logic request;
   logic [3:0] retry_base;
@@ -249,7 +260,7 @@ module tk_protect
   logic retry_clear;
 
   assign request = ov_hold_end || ov_start_fail || uv_detect || oc_detect || ot_hiccup ||
-      ded_hiccup;
+      ded_hiccup || start_timeout;
 
   // A clear_latch in the request cycle acts first, so the request opens a new
   // series. A takeover continues the owner's series.
@@ -440,15 +451,16 @@ module tk_protect
         value: 16'(retry_base)
     };
     raise_event[SRC_START_FAIL] = '{
-        valid: ov_start_fail,
+        valid: ov_start_fail || start_timeout,
         code: FLT_START_FAIL,
         channel: FAULT_CH_NONE,
-        value: vout_value
+        value: ov_start_fail ? vout_value : 16'(seq_all_status.vout_sensed)
     };
     raise_event[SRC_PM] = pm_prot_event;
     raise_event[SRC_CFG] = cfg_prot_event;
     raise_event[SRC_SCRUB] = scrub_prot_event;
     raise_event[SRC_LOG] = log_event;
+    raise_event[SRC_XS] = xs_prot_event;
 
     for (int src = 0; src < NUM_SRC; src++) begin
       raise[src] = raise_event[src].valid;
@@ -460,13 +472,15 @@ module tk_protect
   fault_event_t [NUM_SRC-1:0] held_q;
   logic [NUM_SRC-1:0] grant;
   logic [NUM_SRC-1:0] slot_full;
-  logic lost;
   fault_event_t drain_event;
+
+  // The drain holds for one cycle when the log needs its port for a host read
+  logic log_drain_hold;
 
   always_comb begin
     grant = '0;
     for (int src = NUM_SRC - 1; src >= 0; src--) begin
-      if (pending_q[src]) begin
+      if (pending_q[src] && !log_drain_hold) begin
         grant = '0;
         grant[src] = 1'b1;
       end
@@ -482,9 +496,27 @@ module tk_protect
     end
   end
 
-  // A source that raises again before its slot drains keeps the older event
+  // A source that raises again before its slot drains keeps the older event,
+  // and the newer one is counted as lost
+  logic [NUM_SRC-1:0] lost;
+  lost_count_t [NUM_SRC-1:0] lost_count_q;
+
   assign slot_full = pending_q & ~grant;
-  assign lost = |(raise & slot_full);
+  assign lost = raise & slot_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_count_q <= '0;
+    end else begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        if (cfg_all_cmd.clear_counters) begin
+          lost_count_q[src] <= lost_count_t'(lost[src]);
+        end else if (lost[src] && lost_count_q[src] != '1) begin
+          lost_count_q[src] <= lost_count_q[src] + lost_count_t'(1);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,6 +573,7 @@ module tk_protect
       .prot_scrub_rsp(prot_scrub_rsp),
       .log_status(log_status),
       .log_overflow(log_overflow),
+      .log_drain_hold(log_drain_hold),
       .log_event(log_event),
       .log_tmr_err(tmr_err[3])
   );
@@ -555,7 +588,7 @@ module tk_protect
     if (drain_event.valid && int'(drain_event.code) < FAULT_CODES) begin
       sticky_set[drain_event.code] = 1'b1;
     end
-    if (lost || log_overflow) begin
+    if (log_overflow) begin
       sticky_set[FLT_LOG_OVERFLOW] = 1'b1;
     end
     sticky_set[FLT_NONE] = 1'b0;
@@ -569,6 +602,16 @@ module tk_protect
     end else begin
       sticky_q <= sticky_d;
       irq <= |(sticky_d & cfg_prot_cfg.irq_mask[FAULT_CODES-1:0]);
+    end
+  end
+
+  // Lost counts in the host's field order
+  lost_count_t [LOST_FIELDS-1:0] lost_fields;
+
+  always_comb begin
+    lost_fields = '0;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      lost_fields[src] = lost_count_q[src];
     end
   end
 
@@ -598,6 +641,7 @@ module tk_protect
       uv_raw_q <= raw_d[FLT_UV];
       prot_cfg_status <= '{
           log: log_status,
+          lost: lost_fields,
           retry_count: ctrl_d.retry_count,
           latched: ctrl_d.latched,
           ov_hold: ctrl_d.ov_hold,

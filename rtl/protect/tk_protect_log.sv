@@ -3,9 +3,13 @@
 // Entries are SECDED words in a one-port RAM used as a circular buffer, with
 // the write pointer, fill count and overflow count voted. Each cycle the port
 // goes to a log write first, then to a host read, and a scrub step only gets
-// a cycle that neither uses. A scrub step holds the port for two cycles (read,
-// then write back the corrected word), and it is dropped if a write or a host
-// read takes either of them.
+// a cycle that neither uses. A host read that loses its first cycle to a write
+// asks the event drain to hold for that cycle, so it waits at most one cycle.
+// A scrub step holds the port for two cycles (read, then write back the
+// corrected word), and it is dropped if a write or a host read takes either.
+// The RAM has no reset, so after a reset a walk writes the empty word into
+// every slot that holds no entry, in cycles nothing else wants, and only then
+// are the empty slots scrubbed.
 module tk_protect_log
   import tk_pkg::*;
 #(
@@ -29,6 +33,7 @@ module tk_protect_log
 
     output log_status_t log_status,
     output logic log_overflow,
+    output logic log_drain_hold,
     output fault_event_t log_event,
     output logic log_tmr_err
 );
@@ -46,6 +51,8 @@ module tk_protect_log
   end
 
   typedef struct packed {
+    logic clear_done;
+    slot_t clear_ptr;
     logic [15:0] overflow;
     logic [COUNT_W-1:0] count;
     slot_t wr_ptr;
@@ -58,8 +65,14 @@ module tk_protect_log
 
   assign full = ptr_q.count == COUNT_W'(LOG_DEPTH);
 
+  logic clear_write;
+
   always_comb begin
     ptr_d = ptr_q;
+    if (clear_write) begin
+      ptr_d.clear_ptr  = ptr_q.clear_ptr + 1'b1;
+      ptr_d.clear_done = ptr_q.clear_ptr == slot_t'(LOG_DEPTH - 1);
+    end
     if (log_wr_valid) begin
       ptr_d.wr_ptr = ptr_q.wr_ptr + 1'b1;
       if (full) begin
@@ -107,8 +120,26 @@ module tk_protect_log
   assign host_empty = !occupied(cfg_prot_log_rd.slot, ptr_q.wr_ptr, ptr_q.count);
   assign port_taken = log_wr_valid || host_issue;
 
-  assign scrub_wants = scrub_prot_req && occupied(scrub_prot_addr, ptr_q.wr_ptr, ptr_q.count);
+  // A read held off by this cycle's write gets the next cycle
+  assign log_drain_hold = cfg_prot_log_rd.valid && !host_busy_q && !prot_cfg_log_rsp.ready &&
+      log_wr_valid;
+
+  // An empty slot is scrubbed once the clearing walk has passed it
+  logic scrub_in_range;
+  logic scrub_occupied;
+  logic scrub_cleared;
+
+  assign scrub_in_range = {1'b0, scrub_prot_addr} < (LOG_SLOT_W + 1)'(LOG_DEPTH);
+  assign scrub_occupied = occupied(scrub_prot_addr, ptr_q.wr_ptr, ptr_q.count);
+  assign scrub_cleared = ptr_q.clear_done || (slot_t'(scrub_prot_addr) < ptr_q.clear_ptr);
+  assign scrub_wants = scrub_prot_req && scrub_in_range && (scrub_occupied || scrub_cleared);
   assign scrub_issue = scrub_wants && !port_taken && !scrub_busy_q;
+
+  // Clearing walk, in cycles that no other access takes
+  logic clear_empty;
+
+  assign clear_write = !ptr_q.clear_done && !port_taken && !scrub_issue && !scrub_busy_q;
+  assign clear_empty = !occupied(LOG_SLOT_W'(ptr_q.clear_ptr), ptr_q.wr_ptr, ptr_q.count);
 
   // Decoded word of the read issued in the previous cycle
   log_code_t ram_rdata;
@@ -125,7 +156,10 @@ module tk_protect_log
       .uncorrectable(read_uncorrectable)
   );
 
-  assign scrub_write_back = scrub_busy_q && !port_taken && !read_uncorrectable;
+  // A double error is written back only in an empty slot, as the empty word
+  logic scrub_empty_q;
+
+  assign scrub_write_back = scrub_busy_q && !port_taken && (!read_uncorrectable || scrub_empty_q);
 
   // RAM port
   slot_t scrub_slot_q;
@@ -143,12 +177,23 @@ module tk_protect_log
       ram_addr = slot_t'(cfg_prot_log_rd.slot);
     end else if (scrub_issue) begin
       ram_addr = slot_t'(scrub_prot_addr);
+    end else if (clear_write) begin
+      ram_addr = ptr_q.clear_ptr;
     end
   end
 
-  assign ram_en = port_taken || scrub_issue || scrub_write_back;
-  assign ram_we = log_wr_valid || scrub_write_back;
-  assign ram_wentry = log_wr_valid ? log_wr_entry : read_entry;
+  always_comb begin
+    if (log_wr_valid) begin
+      ram_wentry = log_wr_entry;
+    end else if (scrub_write_back && !read_uncorrectable) begin
+      ram_wentry = read_entry;
+    end else begin
+      ram_wentry = '0;
+    end
+  end
+
+  assign ram_en = port_taken || scrub_issue || scrub_write_back || (clear_write && clear_empty);
+  assign ram_we = log_wr_valid || scrub_write_back || (clear_write && clear_empty);
 
   tk_secded_enc #(
       .DATA_W(LOG_ENTRY_W)
@@ -214,28 +259,32 @@ module tk_protect_log
   logic scrub_drop_q;
   scrub_rsp_t scrub_rsp_q;
   logic scrub_done;
+  logic scrub_repaired;
 
   assign scrub_done = scrub_busy_q && !port_taken;
+  assign scrub_repaired = read_corrected || (scrub_empty_q && read_uncorrectable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_busy_q <= 1'b0;
-      scrub_skip_q <= 1'b0;
-      scrub_drop_q <= 1'b0;
-      scrub_slot_q <= '0;
-      scrub_rsp_q  <= '0;
+      scrub_busy_q  <= 1'b0;
+      scrub_empty_q <= 1'b0;
+      scrub_skip_q  <= 1'b0;
+      scrub_drop_q  <= 1'b0;
+      scrub_slot_q  <= '0;
+      scrub_rsp_q   <= '0;
     end else begin
       scrub_busy_q <= scrub_issue;
       scrub_skip_q <= scrub_prot_req && !scrub_wants;
       scrub_drop_q <= scrub_wants && (port_taken || scrub_busy_q);
       if (scrub_issue) begin
-        scrub_slot_q <= slot_t'(scrub_prot_addr);
+        scrub_slot_q  <= slot_t'(scrub_prot_addr);
+        scrub_empty_q <= !scrub_occupied;
       end
       scrub_rsp_q <= '0;
       scrub_rsp_q.done <= scrub_skip_q || scrub_done;
       scrub_rsp_q.dropped <= scrub_drop_q || (scrub_busy_q && port_taken);
-      scrub_rsp_q.corrected <= scrub_done && read_corrected;
-      scrub_rsp_q.uncorrectable <= scrub_done && read_uncorrectable;
+      scrub_rsp_q.corrected <= scrub_done && scrub_repaired;
+      scrub_rsp_q.uncorrectable <= scrub_done && read_uncorrectable && !scrub_empty_q;
     end
   end
 
@@ -248,7 +297,7 @@ module tk_protect_log
   fault_event_t event_q;
 
   assign host_ded  = host_busy_q && !host_empty_q && read_uncorrectable;
-  assign scrub_ded = scrub_done && read_uncorrectable;
+  assign scrub_ded = scrub_done && read_uncorrectable && !scrub_empty_q;
   assign ded_slot  = host_busy_q ? host_slot_q : LOG_SLOT_W'(scrub_slot_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

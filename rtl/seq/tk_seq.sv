@@ -46,7 +46,8 @@ module tk_seq
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned SUM_W = ADC_W + 4;
 
-  // Sample counter: 0 waits for the seed, 1..16 average, 17 holds the result
+  // Sample counter: 0 waits for the seed, 1..16 fill the window, 17 means the
+  // window is full and every further sample replaces the oldest one
   localparam logic [SAMPLE_CNT_W-1:0] CNT_SEED = SAMPLE_CNT_W'(0);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_LAST = SAMPLE_CNT_W'(AVG_SAMPLES);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_DONE = SAMPLE_CNT_W'(AVG_SAMPLES + 1);
@@ -70,6 +71,12 @@ module tk_seq
     logic last_in;
   } xs_state_t;
 
+  // First switching period of a start in CCM, counted down to the full preload
+  typedef struct packed {
+    logic   active;
+    count_t count;
+  } first_period_t;
+
   // Voted state
   seq_state_e state_q;
   seq_state_e state_d;
@@ -87,7 +94,12 @@ module tk_seq
   xs_state_t xs_q;
   xs_state_t xs_d;
 
-  logic [6:0] tmr_err;
+  logic [TIMER_W-1:0] prebias_timer_q;
+  logic [TIMER_W-1:0] prebias_timer_d;
+  first_period_t first_q;
+  first_period_t first_d;
+
+  logic [8:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -173,6 +185,30 @@ module tk_seq
       .d(xs_d),
       .q(xs_q),
       .err(tmr_err[6])
+  );
+
+  tk_tmr_reg #(
+      .W(TIMER_W),
+      .RESET('0)
+  ) u_prebias_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(prebias_timer_d),
+      .q(prebias_timer_q),
+      .err(tmr_err[7])
+  );
+
+  tk_tmr_reg #(
+      .W($bits(first_period_t)),
+      .RESET('0)
+  ) u_first_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(first_d),
+      .q(first_q),
+      .err(tmr_err[8])
   );
 
   // Enable
@@ -269,8 +305,26 @@ module tk_seq
       {2'b00, cfg_seq_cfg.pg_window_mv}
   ));
 
+  // Sliding window of the 16 latest samples, newest in entry 0
+  logic prebias_done;
+  adc_err_t [AVG_SAMPLES-1:0] window_q;
+  logic window_shift;
+  logic signed [SUM_W-1:0] sum_oldest;
+
+  assign window_shift = state_q == SEQ_PREBIAS && sample_valid && sample_cnt_q != CNT_SEED &&
+      !prebias_done;
+  assign sum_oldest = (sample_cnt_q == CNT_DONE) ? SUM_W'(window_q[AVG_SAMPLES-1]) : '0;
+  assign sum_d = sum_q + SUM_W'(vloop_all_err_s2.err) - sum_oldest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else if (window_shift) begin
+      window_q <= {window_q[AVG_SAMPLES-2:0], vloop_all_err_s2.err};
+    end
+  end
+
   // Vout = 512 - 2 * sum / 16, rounded half up on the millivolt
-  assign sum_d = sum_q + SUM_W'(vloop_all_err_s2.err);
   assign sum_biased = sum_d + SUM_W'(4);
   assign sum_round = sum_biased[SUM_W-1:3];
   assign prebias_vout = $signed((REF_W + 2)'(PREBIAS_REF_MV)) - (REF_W + 2)'(sum_round);
@@ -290,7 +344,7 @@ module tk_seq
       sum_q <= '0;
     end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED) begin
       sum_q <= '0;
-    end else if (sample_valid && sample_cnt_q != CNT_DONE) begin
+    end else if (window_shift) begin
       sum_q <= sum_d;
     end
   end
@@ -315,7 +369,6 @@ module tk_seq
   end
 
   // State transitions
-  logic prebias_done;
   logic hiccup_done;
 
   assign prebias_done = sample_cnt_q == CNT_DONE && pm_seq_phases_ready;
@@ -420,7 +473,7 @@ module tk_seq
     if (xs_resume_now || xs_wait_now) begin
       ramp_next = xs_all_mirror.seq.ref_mv;
     end else if (state_q == SEQ_PREBIAS) begin
-      if (sample_valid && sample_cnt_q == CNT_LAST) begin
+      if (window_shift && sample_cnt_q >= CNT_LAST) begin
         ramp_next = prebias_vout_mv;
       end
     end else if (running) begin
@@ -444,6 +497,21 @@ module tk_seq
       hiccup_timer_d = hiccup_timer_q + TIMER_W'(1);
     end else begin
       hiccup_timer_d = hiccup_timer_q;
+    end
+  end
+
+  // PREBIAS time limit, a limit of 0 never ends
+  logic prebias_timeout_d;
+
+  always_comb begin
+    prebias_timer_d   = prebias_timer_q;
+    prebias_timeout_d = 1'b0;
+    if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
+      prebias_timer_d = '0;
+    end else if (tb_all_tick_us && cfg_seq_cfg.prebias_max_us != '0 &&
+                 prebias_timer_q < cfg_seq_cfg.prebias_max_us) begin
+      prebias_timer_d   = prebias_timer_q + TIMER_W'(1);
+      prebias_timeout_d = prebias_timer_d == cfg_seq_cfg.prebias_max_us;
     end
   end
 
@@ -515,12 +583,50 @@ module tk_seq
   assign prebias_duty_prod = ramp_ref_q * cfg_seq_cfg.vin_recip;
   assign prebias_duty = DUTY_W'(prebias_duty_prod >> 16);
 
+  // A start at or above the goal runs in CCM from its first pulse, and every
+  // phase starts from zero current. The first period gets half the duty, so
+  // each phase's first pulse takes its current to half the ripple and the low
+  // side carries it to the valley, then the full duty follows.
+  logic  ccm_start_d;
+  logic  first_end_d;
+  duty_t full_duty_q;
+
+  assign ccm_start_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP && ramp_ref_q >= goal_q;
+  assign first_end_d = first_q.active && first_q.count == '0 && running_d;
+
+  always_comb begin
+    first_d = first_q;
+    if (ccm_start_d) begin
+      first_d.active = 1'b1;
+      first_d.count  = cfg_seq_cfg.period - count_t'(1);
+    end else if (!running_d || first_end_d) begin
+      first_d = '0;
+    end else if (first_q.active) begin
+      first_d.count = first_q.count - count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_duty_q <= '0;
+    end else if (ccm_start_d) begin
+      full_duty_q <= prebias_duty;
+    end
+  end
+
   // Outputs
   logic ref_step_d;
   logic preload_d;
 
-  assign preload_d  = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
-  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS) ||
+  // A reference step larger than one ramp step (a falling tracking input)
+  // reseeds the loop like the ramp start does
+  logic ref_jump_d;
+
+  assign ref_jump_d = running && running_d && ((REF_W + 1)'(ramp_ref_d) > (REF_W + 1)'(ramp_ref_q) +
+      (REF_W + 1)'(1) || (REF_W + 1)'(ramp_ref_q) > (REF_W + 1)'(ramp_ref_d) + (REF_W + 1)'(1));
+
+  assign preload_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
+  assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS) || ref_jump_d ||
       ((xs_ref_d || xs_ref_q) && (ref_jump > (REF_W + 1)'(1)));
 
   // Resume flags. The last sample counts only when it was taken against the
@@ -552,6 +658,7 @@ module tk_seq
           run: 1'b0,
           diode_emul: 1'b0,
           ramping: 1'b0,
+          start_fail: 1'b0,
           state: SEQ_OFF
       };
       seq_vloop_preload <= '0;
@@ -564,10 +671,15 @@ module tk_seq
       seq_all_ctrl.diode_emul <= state_d == SEQ_RAMP && ramp_ref_d < goal_q;
       seq_all_ctrl.ramping <= state_d inside {SEQ_RAMP, SEQ_STOP} ||
           (state_d == SEQ_REGULATE && ref_d != goal_q);
+      seq_all_ctrl.start_fail <= prebias_timeout_d;
       seq_all_ctrl.state <= state_d;
-      seq_vloop_preload.valid <= preload_d;
-      if (preload_d) begin
+      seq_vloop_preload.valid <= preload_d || first_end_d;
+      if (ccm_start_d) begin
+        seq_vloop_preload.duty <= prebias_duty >> 1;
+      end else if (preload_d) begin
         seq_vloop_preload.duty <= prebias_duty;
+      end else if (first_end_d) begin
+        seq_vloop_preload.duty <= full_duty_q;
       end
       pgood <= pg_good_d;
     end

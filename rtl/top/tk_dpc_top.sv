@@ -485,6 +485,8 @@ module tk_dpc_top
     .pm_all_role(pm_all_role),
     .cfg_prot_event(cfg_prot_event),
     .scrub_prot_event(scrub_prot_event),
+    // Cross-strap unit not built yet
+    .xs_prot_event('0),
     .dpwm_all_switching(dpwm_all_switching),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),

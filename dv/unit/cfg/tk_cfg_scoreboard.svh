@@ -174,6 +174,7 @@ class cfg_scoreboard;
     trans.enable = w[0][11];
     trans.level_thr = w[8][16:8];
     trans.slope_thr = w[8][7:0];
+    trans.load_shift = w[8][20:17];
     trans.allon_max = w[9][7:0];
     trans.blank_max = w[9][15:8];
     trans.rearm_samples = w[9][23:16];
@@ -225,6 +226,8 @@ class cfg_scoreboard;
     seq.margin = margin_e'(w[0][4:3]);
     seq.target_mv = w[1][9:0];
     seq.ramp_div = w[2][15:0];
+    seq.prebias_max_us = w[2][31:16];
+    seq.period = w[10][7:0];
     seq.pg_window_mv = w[3][7:0];
     seq.pg_delay_us = w[3][23:8];
     seq.vin_recip = w[4][15:0];
@@ -423,7 +426,8 @@ class cfg_scoreboard;
       if (vif.pwrite) begin
         case (region)
           REGION_GLOBAL: err = !(idx == 2 || idx == 3 || idx == 4);
-          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS: err = 1;
+          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS, REGION_LOST:
+          err = 1;
           REGION_COEF: begin
             err = cfg_model::rail_running(s.seq.state) && (idx[3] == model.active_bank());
           end
@@ -445,6 +449,9 @@ class cfg_scoreboard;
             exp_rdata[7:0]   = s.prot.log.wr_ptr;
             exp_rdata[15:8]  = s.prot.log.count;
             exp_rdata[31:16] = s.prot.log.overflow;
+          end
+          REGION_LOST: begin
+            for (int f = 0; f < 10; f++) exp_rdata[3*f+:3] = s.prot.lost[10*idx+f];
           end
           REGION_CHAN: begin
             exp_rdata[9:0]   = s.iavg[idx];

@@ -12,6 +12,7 @@ package tk_cfg_tb_pkg;
     REGION_TELEM,
     REGION_LOG,
     REGION_LOG_STATUS,
+    REGION_LOST,
     REGION_NONE
   } region_e;
 
@@ -58,13 +59,13 @@ package tk_cfg_tb_pkg;
       case (idx)
         0: return (num_ch == 4) ? 32'h0000_0ca0 : 32'h0000_0c80;
         1: return 32'h0000_0320;
-        2: return 32'h0000_0064;
+        2: return 32'h01f4_0064;
         3: return 32'h0000_6418;
         4: return 32'h0000_9d49;
         5: return 32'h0003_203c;
         6: return 32'h0000_0600;
         7: return 32'h0000_0000;
-        8: return 32'h0000_140c;
+        8: return 32'h000e_140c;
         9: return 32'h0008_40a0;
         10: return 32'h0404_02c0;
         11: return (num_ch == 4) ? 32'h0c81_0413 : 32'h0c81_0826;
@@ -91,13 +92,13 @@ package tk_cfg_tb_pkg;
       bit [31:0] masks[NUM_REGS] = '{
           32'h0000_0fff,
           32'h0000_03ff,
-          32'h0000_ffff,
+          32'hffff_ffff,
           32'h00ff_ffff,
           32'h0000_ffff,
           32'h000f_f1ff,
           32'h0fff_0fff,
           32'h0003_ffff,
-          32'h0001_ffff,
+          32'h001f_ffff,
           32'h00ff_ffff,
           32'h3f3f_0fff,
           32'hffff_ff3f,
@@ -169,6 +170,10 @@ package tk_cfg_tb_pkg;
         return (idx < log_depth) ? REGION_LOG : REGION_NONE;
       end
       if (word == 384) return REGION_LOG_STATUS;
+      if (word >= 385 && word <= 387) begin
+        idx = word - 385;
+        return REGION_LOST;
+      end
       return REGION_NONE;
     endfunction
 

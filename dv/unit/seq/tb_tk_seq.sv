@@ -247,8 +247,8 @@ module tb_tk_seq;
 
   // Scoreboard: pre-bias average, ramp model, power-good timing
   seq_state_e prev_state;
-  int avg_count;
   int avg_sum;
+  int avg_window[$];
   bit avg_active;
   int exp_vout;
   bit exp_vout_valid;
@@ -258,6 +258,12 @@ module tb_tk_seq;
   int ref_steps;
   int prebias_entries;
   int ramp_entries;
+  longint full_due;
+  int full_duty;
+  int ccm_starts;
+  int full_preloads;
+  int averages;
+  int jump_steps;
   bit expect_regulate;
   bit diode_seen;
   bit pg_in;
@@ -413,16 +419,18 @@ module tb_tk_seq;
           fail("takeover wait outside STANDBY or without the hold");
         end
 
-        // Reference steps at pre-bias entry, ramp start and mirror jumps above 1 mV
+        // Reference steps at pre-bias entry, ramp start, running jumps and mirror jumps above 1 mV
         jump = int'(adc_ref_code) - prev_ref;
         if (jump < 0) jump = -jump;
         step_expected = (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) ||
             (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) ||
-            (cycle > 1 && (follow_now || follow_prev) && jump > 1);
+            (cycle > 1 && (follow_now || follow_prev) && jump > 1) ||
+            (is_running(ctrl.state) && is_running(prev_state) && jump > 1);
         if (ctrl.ref_step) begin
           ref_steps++;
           if (ctrl.state == SEQ_PREBIAS && prev_state != SEQ_PREBIAS) prebias_entries++;
           else if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) ramp_entries++;
+          else if (is_running(ctrl.state) && is_running(prev_state)) jump_steps++;
           else mirror_steps++;
         end
         if (ctrl.ref_step != step_expected) begin
@@ -445,33 +453,44 @@ module tb_tk_seq;
       if (ctrl.hold == is_running(ctrl.state)) fail("hold does not follow the state");
       if (ctrl.diode_emul) diode_seen = 1'b1;
 
-      // Pre-bias average over the 16 samples after the seed
+      // Pre-bias average over the 16 latest samples after the seed
       if (prev_state != SEQ_PREBIAS || ctrl.state != SEQ_PREBIAS) begin
         avg_active = 1'b0;
         if (ctrl.state != SEQ_RAMP || prev_state != SEQ_PREBIAS) exp_vout_valid = 1'b0;
       end else if (s_err.valid) begin
         if (s_err.seed && !avg_active) begin
           avg_active = 1'b1;
-          avg_count = 0;
-          avg_sum = 0;
+          avg_window.delete();
           exp_vout_valid = 1'b0;
-        end else if (avg_active && avg_count < 16) begin
-          avg_sum += int'(s_err.err);
-          avg_count++;
-          if (avg_count == 16) begin
+        end else if (avg_active) begin
+          avg_window.push_back(int'(s_err.err));
+          if (avg_window.size() > 16) void'(avg_window.pop_front());
+          if (avg_window.size() == 16) begin
+            avg_sum = 0;
+            foreach (avg_window[i]) avg_sum += avg_window[i];
             exp_vout = 512 - $rtoi($floor(real'(avg_sum) / 8.0 + 0.5));
             if (exp_vout < 0) exp_vout = 0;
             if (exp_vout > 1023) exp_vout = 1023;
             exp_vout_valid = 1'b1;
+            averages++;
           end
         end
       end
 
-      // Ramp start
+      // Ramp start, with half the duty for one period when it starts in CCM
+      if (full_due != 0 && !is_running(ctrl.state)) full_due = 0;
       if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
         longint duty;
+        bit ccm;
         if (!exp_vout_valid) fail("ramp started before 16 samples were averaged");
         duty = (longint'(exp_vout) * longint'(s_cfg.vin_recip)) >>> 16;
+        ccm  = exp_vout >= goal_of(int'(s1_cfg.target_mv), s1_cfg.margin);
+        if (ccm) begin
+          full_duty = int'(duty);
+          full_due = cycle + longint'(s_cfg.period);
+          duty = duty / 2;
+          ccm_starts++;
+        end
         if (!preload.valid || preload.duty != duty_t'(duty)) begin
           fail($sformatf(
                "preload valid %0b duty %0d, expected %0d", preload.valid, preload.duty, duty));
@@ -483,6 +502,17 @@ module tb_tk_seq;
         model_div = 0;
         model_on = 1'b1;
         exp_vout_valid = 1'b0;
+      end else if (full_due != 0 && cycle == full_due) begin
+        if (!preload.valid || preload.duty != duty_t'(full_duty)) begin
+          fail($sformatf(
+               "full preload valid %0b duty %0d, expected %0d one period after the start",
+               preload.valid,
+               preload.duty,
+               full_duty
+               ));
+        end
+        full_due = 0;
+        full_preloads++;
       end else if (preload.valid) begin
         fail("preload outside the ramp start");
       end else if (resumed) begin
@@ -597,7 +627,9 @@ module tb_tk_seq;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
     cfg.hiccup_delay_us = 16'd50;
+    cfg.period = 8'd192;
     cfg.margin = MARGIN_NONE;
+    full_due = 0;
     cmd = '0;
     rail_en = 1'b0;
     trk_valid = 1'b0;
@@ -682,6 +714,10 @@ module tb_tk_seq;
   task automatic test_prebias_860();
     start_rail(860.0);
     if (diode_seen) fail("diode emulation on a down-ramp");
+    wait_cycles(200);
+    if (ccm_starts != 1 || full_preloads != 1) begin
+      fail($sformatf("%0d starts in CCM, %0d full preloads", ccm_starts, full_preloads));
+    end
     wait_cycles(40 * CLK_PER_US);
     if (!pgood) fail("pgood low in regulation");
   endtask
@@ -755,6 +791,8 @@ module tb_tk_seq;
 
   // Pre-bias average rounding, halves upward
   task automatic test_prebias_round();
+    // Phases ready at once, so the scripted first average is the one used
+    ready_delay_cycles = 0;
     for (int run = 0; run < 2; run++) begin
       int sign;
       int expected;
@@ -898,6 +936,157 @@ module tb_tk_seq;
     rail_en = 1'b0;
     wait_cycles(2);
     if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF");
+  endtask
+
+  int seeds_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && err_s2.valid && err_s2.seed) seeds_seen++;
+  end
+
+  // Falling tracking steps while running, each followed by a seeded sample
+  task automatic track_step(int to_mv, bit expect_step);
+    int steps_before;
+    int seeds_before;
+    steps_before = jump_steps;
+    seeds_before = seeds_seen;
+    trk_code = ref_mv_t'(to_mv);
+    wait_cycles(4);
+    if (expect_step && jump_steps != steps_before + 1) begin
+      fail($sformatf("%0d ref_step pulses for a step to %0d mV", jump_steps - steps_before, to_mv));
+    end
+    if (!expect_step && jump_steps != steps_before)
+      fail($sformatf("ref_step for a step to %0d mV", to_mv));
+    if (int'(adc_ref_code) != to_mv)
+      fail($sformatf("reference %0d, tracking %0d", adc_ref_code, to_mv));
+    wait_cycles(6 * ADC_SAMPLE_CYCLES);
+    if (expect_step && seeds_seen != seeds_before + 1) fail("no seed sample after the step");
+  endtask
+
+  task automatic test_tracking_step();
+    cfg.track_en = 1'b1;
+    trk_valid = 1'b1;
+    trk_code = 10'd1000;
+    start_rail(0.0);
+    wait_cycles(20 * CLK_PER_US);
+    track_step(700, 1'b1);
+    track_step(698, 1'b1);
+    track_step(697, 1'b0);
+    trk_code = 10'd1000;
+    wait_state(SEQ_REGULATE, 200_000);
+
+    // In RAMP after a hiccup, then in STOP
+    pulse_prot(1'b0);
+    plant.vout_mv = 300.0;
+    wait_state(SEQ_RAMP, 200_000);
+    wait_cycles(100 * int'(cfg.ramp_div));
+    if (ctrl.state != SEQ_RAMP) fail("ramp ended before the tracking step");
+    track_step(int'(adc_ref_code) - 100, 1'b1);
+    trk_code = 10'd1000;
+    wait_state(SEQ_REGULATE, 400_000);
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_STOP, 10);
+    wait_cycles(100 * int'(cfg.ramp_div));
+    track_step(int'(adc_ref_code) - 50, 1'b1);
+    wait_state(SEQ_OFF, 200_000);
+    $display("tracking steps: %0d ref_step pulses for steps", jump_steps);
+  endtask
+
+  // A loaded output keeps falling while the phases wake
+  task automatic test_prebias_refresh();
+    real vout_at_ramp;
+    plant.vout_mv = 860.0;
+    plant.leak_mv = 0.1;
+    ready_delay_cycles = 40 * CLK_PER_US;
+    averages = 0;
+    @(negedge clk);
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_state(SEQ_RAMP, 100 * CLK_PER_US);
+    vout_at_ramp = plant.vout_mv;
+    $display("ramp start at %0d mV, output %0.1f mV, %0d averages", adc_ref_code, vout_at_ramp,
+             averages);
+    if (averages < 17) fail("the average was not refreshed while the phases woke");
+    if (real'(adc_ref_code) > vout_at_ramp + 25.0 || real'(adc_ref_code) < vout_at_ramp - 25.0) begin
+      fail($sformatf(
+           "ramp started at %0d mV with the output at %0.1f mV", adc_ref_code, vout_at_ramp));
+    end
+  endtask
+
+  // PREBIAS time limit with phases that never become ready
+  int start_fails;
+  longint start_fail_cycle;
+  longint prebias_entry_cycle;
+  seq_state_e fail_watch_prev;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ctrl.state == SEQ_PREBIAS && fail_watch_prev != SEQ_PREBIAS) prebias_entry_cycle = cycle;
+      if (ctrl.start_fail) begin
+        start_fails++;
+        start_fail_cycle = cycle;
+        if (ctrl.state != SEQ_PREBIAS) fail($sformatf("start_fail in %s", ctrl.state.name()));
+      end
+      fail_watch_prev = ctrl.state;
+    end
+  end
+
+  task automatic expect_start_fail(int limit_us);
+    longint waited;
+    int fails_before;
+    fails_before = start_fails;
+    wait_state(SEQ_PREBIAS, 60 * CLK_PER_US);
+    waited = 0;
+    while (start_fails == fails_before && waited < (limit_us + 5) * CLK_PER_US) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (start_fails == fails_before) begin
+      fail($sformatf("no start_fail within %0d us of PREBIAS", limit_us + 5));
+      return;
+    end
+    waited = start_fail_cycle - prebias_entry_cycle;
+    $display("start_fail %0d cycles after PREBIAS entry, limit %0d us", waited, limit_us);
+    if (waited < (limit_us - 1) * CLK_PER_US || waited > limit_us * CLK_PER_US + 2) begin
+      fail($sformatf("start_fail %0d cycles after PREBIAS entry for %0d us", waited, limit_us));
+    end
+  endtask
+
+  task automatic test_prebias_timeout();
+    ready_delay_cycles = 1_000_000_000;
+    cfg.prebias_max_us = 16'd30;
+    @(negedge clk);
+    cfg.sw_en = 1'b1;
+    expect_start_fail(30);
+
+    // One pulse only, and PREBIAS is held until protection answers
+    wait_cycles(20 * CLK_PER_US);
+    if (start_fails != 1) fail($sformatf("%0d start_fail pulses, expected 1", start_fails));
+    if (ctrl.state != SEQ_PREBIAS) fail("PREBIAS left without a hiccup");
+
+    // The hiccup restarts the timer
+    pulse_prot(1'b0);
+    if (ctrl.state != SEQ_HICCUP) fail("hiccup pulse did not enter HICCUP");
+    expect_start_fail(30);
+    if (start_fails != 2) fail($sformatf("%0d start_fail pulses after the retry", start_fails));
+    pulse_prot(1'b1);
+    cmd.clear_latch = 1'b1;
+    @(negedge clk);
+    cmd.clear_latch = 1'b0;
+
+    // No limit at 0
+    cfg.prebias_max_us = 16'd0;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_cycles(200 * CLK_PER_US);
+    if (start_fails != 2 || ctrl.state != SEQ_PREBIAS) fail("start_fail with the limit off");
+
+    // A start that finishes inside the limit
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 10);
+    cfg.prebias_max_us = 16'd30;
+    ready_delay_cycles = 800;
+    start_rail(0.0);
+    if (start_fails != 2) fail("start_fail on a start inside the limit");
   endtask
 
   // Random enables, faults, margins, targets and output steps under the scoreboard
@@ -1368,6 +1557,9 @@ module tb_tk_seq;
       "pgood": test_pgood();
       "soft_stop": test_soft_stop();
       "hiccup_latch": test_hiccup_latch();
+      "tracking_step": test_tracking_step();
+      "prebias_timeout": test_prebias_timeout();
+      "prebias_refresh": test_prebias_refresh();
       "upset": test_upset();
       "random": test_random();
       "xs_standby_ref": test_xs_standby_ref();

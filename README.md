@@ -148,17 +148,26 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- At a pre-biased start under heavy load the 16-sample average can finish
-  well before the phases are ready, so the ramp may start from a stale
-  voltage (a 20 A probe dipped to 747 mV). The average should be refreshed
-  until the phases are ready.
-- The first CCM pulse after a pre-biased start is full width from zero
-  inductor current, so a start above target first rises by about 6 mV.
+- The top-level tests write the whole `RAMP` register when they start the
+  rail, so `prebias_max_us` is 0 there and the PREBIAS time limit is tested
+  only in the sequencer and protection unit tests.
+- The half-duty first period of a start above target relies on every phase
+  taking its first pulse within one switching period of the ramp start, as
+  the DPWM part specifies. It is checked only through the output rise in
+  `top_prebias_above*`, not pulse by pulse.
+- A pre-biased start at 860 mV under a 20 A load still dips to 750 mV
+  (`top_prebias_high_heavy`, `top_prebias_above_heavy`), as it did before the
+  pre-bias average was made a sliding window, so in this case the dip does
+  not come from a stale average. We think it comes from the phases starting
+  from zero current with the no-load duty while the load draws 20 A, which
+  the loop then takes from the output. This has not been tested further.
 - Each fault-event source holds one pending event. A source that raises
-  again before its first event is written loses the new one and sets
-  LOG_OVERFLOW. The event slots and sticky bits are not voted.
-- A continuous stream of log writes can hold off a host read of the log, and
-  an upset in an empty log slot is never reported.
+  again before its first event is written has the new one counted in its
+  3-bit lost count (saturating at 7), so its code, value and time are not
+  kept. The event slots, lost counts and sticky bits are not voted. A host
+  read of the log holds the event drain for one cycle when a write is in its
+  way, so a source that raises an event in every cycle then loses one
+  (`protect_log_read_stream`).
 - The DPWM's duty registers and sample corrections are not voted. An upset
   there changes the width of a few pulses within the guard's bounds until
   the next update or the next periods correct it.
@@ -170,10 +179,7 @@ Weaknesses found by reasoning or probes, with no failing test:
   the 2 mV ADC keeps the loop in a small limit cycle.
 - Mutant row M018 left the table, because its line went when the DPWM
   on-time pipeline moved into a voted register.
-- A falling step of `trk_code` moves the reference without a reseed, and
-  PREBIAS has no time limit.
-- The transient handback scales the load change by a fixed shift rather than
-  a register field, and RETIRED roles are lost on a reset.
+- RETIRED roles are lost on a reset.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the compensator's 18x18 multiply is the worst path with
   +0.624 ns (`make synth`, `doc/synthesis.rst`).
