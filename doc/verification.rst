@@ -623,8 +623,10 @@ overcurrent limit, as it should.
        of 1 committed in regulation to bound the charge that the short dumps
        into the output. The fast limit cannot hold a shorted FET, so the
        channel's bias must drop within two periods plus 20 cycles of the last
-       cycle with its current at or below ``oc_phase_limit``, OC_PHASE must
-       be logged and the channel must never be biased again. The rail must
+       cycle with its current at or below ``oc_phase_limit``, SHORT must
+       be logged (the short detector of current balance decides before the
+       overcurrent persistence count, and a retired phase raises one event)
+       and the channel must never be biased again. The rail must
        then reach power-good within 3 ms with the first spare biased and
        switching, and Vout is taken over 50 us 100 us later. The peak phase
        current and Vout are printed.

@@ -465,7 +465,9 @@ class tk_test_protect extends tk_test_feature;
     sb.check(env.rif.pad_bias_en[channel] !== 1'b1, "short_retired", "channel still biased after 100 us");
     sb.measure_max("short_bias_off_cycles", real'(dropped - below), 2.0 * real'(dpwm.period) + 20.0, "cycles");
     read_faults(faults);
-    sb.check(faults[FLT_OC_PHASE], "oc_phase_logged", $sformatf("FAULT_STATUS 0x%08h", faults));
+    // The short detector decides a shorted high side before the persistence
+    // count does, and the phase is retired once, under SHORT
+    sb.check(faults[FLT_SHORT], "short_logged", $sformatf("FAULT_STATUS 0x%08h", faults));
 
     // The output that the short charged up must come back with the spare switching
     wait_pgood(3000.0, took_us);
