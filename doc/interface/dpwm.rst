@@ -161,7 +161,12 @@ channels, in 1/256 duty LSB, then becomes
 
 four cycles after the tick, limited to -16255 to +16255. The correction,
 c_k = floor((C_k + 128) / 256), is loaded one cycle later, five cycles after
-the tick, like the balance trim. An ACTIVE channel that latched no word
+the tick, like the balance trim. A period counts only when the sequencer
+regulated in every cycle of it (``seq_all_ctrl.run`` high, ``ramping`` and
+``hold`` low), because during a ramp or around a preload the word moves on
+purpose and the channels' different latch points would turn that movement
+into corrections. In a period that does not count, no channel has a word, so
+every C_k is kept. An ACTIVE channel that latched no word
 keeps C_k. For a channel that is not ACTIVE, C_k is cleared and c_k is 0 from the
 next cycle, so a channel that comes back starts from zero.
 

@@ -48,7 +48,8 @@ module tk_seq_checker
   seq_state_e past_state_q;
   logic xs_near;
   logic [1:0] past_xs_q;
-  logic past2_pending_q;
+  logic [1:0] past2_xs_q;
+  logic [1:0] past3_xs_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,10 +58,12 @@ module tk_seq_checker
       past_ref_q <= '0;
       past_state_q <= SEQ_OFF;
       past_xs_q <= 2'b00;
-      past2_pending_q <= 1'b0;
+      past2_xs_q <= 2'b00;
+      past3_xs_q <= 2'b00;
     end else begin
       past_xs_q <= {xs_follow, xs_pending};
-      past2_pending_q <= past_xs_q[0];
+      past2_xs_q <= past_xs_q;
+      past3_xs_q <= past2_xs_q;
       past_valid_q <= 1'b1;
       past_running_q <= running;
       past_ref_q <= adc_ref_code;
@@ -72,7 +75,8 @@ module tk_seq_checker
       (REF_W + 1)'(1)) || ({1'b0, past_ref_q} > {1'b0, adc_ref_code} + (REF_W + 1)'(1)));
   assign prebias_entry = seq_all_ctrl.state == SEQ_PREBIAS && past_state_q != SEQ_PREBIAS;
   assign ramp_start = seq_all_ctrl.state == SEQ_RAMP && past_state_q == SEQ_PREBIAS;
-  assign xs_near = xs_follow || xs_pending || past_xs_q != 2'b00 || past2_pending_q;
+  assign xs_near = xs_follow || xs_pending || past_xs_q != 2'b00 || past2_xs_q != 2'b00 ||
+      past3_xs_q != 2'b00;
 
   a_ref_step_cause :
   assert property (@(posedge clk) disable iff (!rst_n)

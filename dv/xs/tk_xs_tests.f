@@ -1,9 +1,11 @@
 -F ../../rtl/tk_dpc.f
 +incdir+../env
++incdir+../env/ref
 +incdir+.
 +incdir+../tests
 ../env/tk_apb_if.sv
 ../env/tk_rail_if.sv
+../env/tk_obs_if.sv
 ../env/tk_tb_pkg.sv
 ../env/tk_upset.sv
 ../sva/tk_top_checker.sv

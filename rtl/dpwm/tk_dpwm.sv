@@ -104,6 +104,7 @@ module tk_dpwm
       .pm_all_role(pm_all_role),
       .pm_dpwm_ctrl(pm_dpwm_ctrl),
       .bal_dpwm_trim(bal_dpwm_trim),
+      .seq_all_ctrl(seq_all_ctrl),
       .master_mixer_tick(dpwm_all_period_tick),
       .chan_mixer_latched(chan_latched),
       .dpwm_all_chan_duty(dpwm_all_chan_duty)

@@ -20,6 +20,9 @@ module tk_dpwm_mixer
     input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input trim_t [NUM_CH-1:0] bal_dpwm_trim,
+    /* verilator lint_off UNUSEDSIGNAL */  // the correction reads only run, ramping and hold
+    input seq_ctrl_t seq_all_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic master_mixer_tick,
     input logic [NUM_CH-1:0] chan_mixer_latched,
     output duty_t [NUM_CH-1:0] dpwm_all_chan_duty
@@ -77,6 +80,24 @@ module tk_dpwm_mixer
     assign active[ch] = pm_all_role[ch] == ROLE_ACTIVE;
   end
 
+  // A period counts only when the sequencer regulated in every cycle of it.
+  // During a ramp or a preload the word moves on purpose, and the channels'
+  // different latch points would turn that into corrections.
+  logic settled;
+  logic disturbed_q;
+
+  assign settled = seq_all_ctrl.run && !seq_all_ctrl.ramping && !seq_all_ctrl.hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disturbed_q <= 1'b1;
+    end else if (master_mixer_tick) begin
+      disturbed_q <= !settled;
+    end else if (!settled) begin
+      disturbed_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_q <= '0;
@@ -98,7 +119,7 @@ module tk_dpwm_mixer
         end
         if (master_mixer_tick) begin
           snap_q[ch] <= sample_q[ch];
-          snap_used_q[ch] <= sample_seen_q[ch] && active[ch];
+          snap_used_q[ch] <= sample_seen_q[ch] && active[ch] && !disturbed_q;
           sample_seen_q[ch] <= chan_mixer_latched[ch] && active[ch];
         end else begin
           sample_seen_q[ch] <= (sample_seen_q[ch] || chan_mixer_latched[ch]) && active[ch];

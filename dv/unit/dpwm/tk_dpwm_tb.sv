@@ -133,6 +133,7 @@ module tk_dpwm_tb;
   longint eq_integ[NUM_CH];
   int eq_corr[NUM_CH];
   int eq_corr_max;
+  bit eq_disturbed;
 
   function automatic void fail(string what);
     failures++;
@@ -171,10 +172,12 @@ module tk_dpwm_tb;
     foreach (eq_tick[i]) eq_tick[i] = 0;
     eq_sum = 0;
     eq_count = 0;
+    eq_disturbed = 1'b1;
   endfunction
 
   // One clock edge, from the values of the cycle before it
-  function automatic void equalize_clock(bit valid, int word, bit tick, logic [NUM_CH-1:0] latched);
+  function automatic void equalize_clock(bit valid, int word, bit tick, logic [NUM_CH-1:0] latched,
+                                         bit settled);
     int sum;
     int count;
     bit active[NUM_CH];
@@ -219,16 +222,19 @@ module tk_dpwm_tb;
     eq_tick[1] = tick;
 
     // Latched words, the word two cycles behind its register
+    // A period counts only when the sequencer regulated in every cycle of it
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (tick) begin
         eq_snap[ch] = eq_sample[ch];
-        eq_used[ch] = eq_seen[ch] && active[ch];
+        eq_used[ch] = eq_seen[ch] && active[ch] && !eq_disturbed;
         eq_seen[ch] = latched[ch] && active[ch];
       end else begin
         eq_seen[ch] = (eq_seen[ch] || latched[ch]) && active[ch];
       end
       if (latched[ch]) eq_sample[ch] = eq_word[2];
     end
+    if (tick) eq_disturbed = !settled;
+    else if (!settled) eq_disturbed = 1'b1;
     eq_word[2] = eq_word[1];
     eq_word[1] = eq_word[0];
     if (valid) eq_word[0] = word;
@@ -348,7 +354,8 @@ module tk_dpwm_tb;
         tick_fire.push_back(pm_ctrl.skip_fire);
       end
       word_hist[idx] = eq_word[0];
-      equalize_clock(duty_s6.valid, int'(duty_s6.duty), period_tick, u_dut.chan_latched);
+      equalize_clock(duty_s6.valid, int'(duty_s6.duty), period_tick, u_dut.chan_latched,
+                     seq.run && !seq.ramping && !seq.hold);
       if (tmr_err) tmr_err_seen++;
 
       // Pins
