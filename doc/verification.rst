@@ -695,6 +695,139 @@ overcurrent limit, as it should.
        power-good window and ``pgood`` high throughout.
      - 2 A, 1 A to 5 A, ±24 mV
 
+Phase fault detector tests
+--------------------------
+
+The ``top_detect_*`` tests make a phase fail in the power train or its
+current sensor and check the whole chain at the ports: the detector must
+decide, the phase must be retired and stay dark, the spare must cover it,
+and the fault log must name the right code and channel. A second group runs
+healthy rails through the modes of the detector table and requires that no
+detector fires. Expected codes, values and times come from the current
+balance part (Phase fault detectors) and the phase manager part (Phase
+roles, Fault events).
+
+The faults are made by the plant and the stage model. An open phase carries
+no current. A shorted high side holds the switch node at the input while
+the stage is biased, and a shorted low side holds it at ground while biased,
+whatever the pins say. A stuck sensor repeats one value from the fault on.
+Each form has the code and the condition bits (value [13:12]) that the
+specification gives for it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - Form
+     - Fault
+     - Code, condition
+     - Retired by
+   * - ``stuck``
+     - Sensor stuck at the phase's mean share (2 A or 8 A)
+     - STUCK, 0
+     - f + 6 P + W + 3
+   * - ``pinned``
+     - Sensor stuck at full scale (511)
+     - STUCK, 1
+     - f + 6 P + W + 3
+   * - ``stuck_zero``
+     - Sensor stuck at 0
+     - OPEN, 0
+     - f + 10 P + W + 3
+   * - ``stuck_high``
+     - Sensor stuck at 400 (20 A), above ``oc_phase_limit``
+     - SHORT, 2
+     - f + 2 P + W + 3
+   * - ``open``
+     - Open phase
+     - OPEN, 0
+     - f + 10 P + W + 3
+   * - ``short``
+     - Shorted high side
+     - SHORT, 0
+     - f + W + 75
+   * - ``short_low``
+     - Shorted low side
+     - SHORT, 1
+     - c + 51
+
+Here f is the cycle of the fault, P the period (192), and W the longest
+high run of the faulted channel from the last regulation window to its
+retirement. The stuck and open bounds are the partial period of the fault,
+``stuck_periods`` (4) or ``open_periods`` (8) whole periods, and one more
+period and pulse for the release, plus the pulse, the retirement and the
+tri-state. The short bound is the specification's figure for a shorted high
+side (the running pulse plus 74 cycles, 110 cycles for a 36-count pulse)
+plus the tri-state cycle. For a shorted low side c is the first cycle with
+the phase current below ``-(neg_limit + 0.5)`` LSB, and three samples
+(``short_count`` of 2 counting samples after the first one below the
+limit), the pulse and the tri-state follow within 51 cycles.
+
+Every fault test regulates for 170 us at its load and checks Vout within
+±1 % over the last 20 us. Then the fault is made at 12 A, at full load
+(48 A, 24 A in the small build) or 0.5 us into a step from 12 A to 36 A in
+1 us (6 A to 18 A). From the fault on, the test checks in every cycle:
+
+* the faulted channel's bias and drive must both be low at the pads by the
+  bound above, and neither may rise again until the test ends,
+* Vout must stay within ±3 % of the target from the fault to 500 us after
+  it,
+* the first spare must switch within 500 us and read ACTIVE in ``ROLES`` at
+  500 us, when the faulted channel must read RETIRED,
+* the shares of the switching phases, each the mean of its current over the
+  20 whole periods (3,840 cycles) that end 500 us after the fault, must be
+  within 10 % of their mean, as the balance part defines them (Phase
+  shares).
+
+The fault log is then read over APB from the oldest entry. It must hold
+exactly one detector entry (STUCK, OPEN or SHORT), with the expected code
+and channel, value bits [15:14] at 0 and the expected condition in bits
+[13:12]. For a stuck sensor bits [11:0] must be the stuck value, for an
+open phase 0, for a shorted high side at least ``short_rise`` and for a
+shorted low side below ``-neg_limit``. Its ``FAULT_STATUS`` bit must be set
+and the other two detector bits clear. SPARE_EXHAUSTED must not be logged.
+
+``top_detect_exhaust`` (``top_detect_exhaust_small``) fails primaries one
+after the other with the spares used up: an open phase on channel 1, a
+shorted high side on channel 3 and a stuck sensor on channel 4 (an open
+phase on channel 0, then a stuck sensor on channel 1 in the small build),
+each once the previous spare is ACTIVE. The load is 8 A per remaining
+phase, 40 A (16 A). Each fault must be retired within its bound and logged
+with its code and channel. SPARE_EXHAUSTED (channel 15, value 0) must be
+logged after the last fault and not before. 200 us after it, Vout must be
+within ±1 % over 50 us, with one phase fewer than the active count
+switching and ``STATUS.n_active`` equal to it.
+
+The quiet tests add one check to the end of an existing test, whose own
+checks are kept: ``FAULT_STATUS`` must have STUCK, OPEN and SHORT clear, no
+log entry may carry one of them, and no channel may read RETIRED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Stimulus
+   * - ``top_detect_quiet_load_step``, ``top_detect_quiet_load_step_small``
+     - ``top_load_step``: 12 A to 36 A in 1 us and back (6 A to 18 A)
+   * - ``top_detect_quiet_prebias_high``, ``top_detect_quiet_prebias_low``
+     - ``top_prebias_high``, ``top_prebias_low``: starts into 0.86 V and 0.4 V
+   * - ``top_detect_quiet_light_load``
+     - ``top_light_load``: pulse skipping on one phase at 1 A
+   * - ``top_detect_quiet_soft_stop``, ``top_detect_quiet_soft_stop_small``
+     - ``top_soft_stop``: soft stop from regulation at 0.5 A
+   * - ``top_detect_quiet_shed``, ``top_detect_quiet_shed_small``
+     - Shedding on, pulse skipping off. 100 us at 2 A, then up to 8 A per
+       active phase at 0.2 A/us, 100 us there and back down at the same
+       rate. ``STATUS.n_active`` is read every 2 us and must reach the
+       active count and fall below it again, so that both shedding and
+       adding happen.
+   * - ``top_detect_quiet_release``, ``top_detect_quiet_release_small``
+     - Regulation at 36 A (18 A), then ``TRANS.level_thr`` 10 and
+       ``slope_thr`` 1 committed, 50 us later the load falls to 12 A (6 A)
+       in 1 us and the test runs 200 us more. The transient events are
+       printed.
+
 Test plan
 ---------
 
