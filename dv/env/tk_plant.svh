@@ -23,6 +23,7 @@ class tk_plant;
   // Power-train faults
   bit open_phase[MAX_CH];
   bit shorted_high_side[MAX_CH];
+  bit shorted_low_side[MAX_CH];
 
   // Extremes of the phase currents, for the stage rating and the negative limit
   real peak_phase_a;
@@ -86,6 +87,8 @@ class tk_plant;
       end
       if (shorted_high_side[k] && bias[k]) begin
         switch_v = vin_v;
+      end else if (shorted_low_side[k] && bias[k]) begin
+        switch_v = 0.0;
       end else if (drive[k] == 2) begin
         switch_v = vin_v;
       end else if (drive[k] == 1) begin
@@ -100,7 +103,7 @@ class tk_plant;
       next_a = phase_a[k] + (switch_v - vout_v - phase_a[k] * phase_ohm[k]) * step_s / inductance_h;
 
       // Body diodes stop the freewheeling current at zero
-      if (drive[k] == 0 && !(shorted_high_side[k] && bias[k]) && (next_a * phase_a[k] < 0.0 || phase_a[k] == 0.0)) begin
+      if (drive[k] == 0 && !((shorted_high_side[k] || shorted_low_side[k]) && bias[k]) && (next_a * phase_a[k] < 0.0 || phase_a[k] == 0.0)) begin
         next_a = 0.0;
       end
       phase_a[k] = next_a;
