@@ -18,4 +18,5 @@ package tk_tb_pkg;
   `include "tk_tests_faults.svh"
   `include "tk_tests_features.svh"
   `include "tk_tests_log_telem.svh"
+  `include "tk_tests_detect.svh"
 endpackage

@@ -378,6 +378,7 @@ module tk_tb_top;
         t = new(env);
         test = t;
       end
+      "detect": test = tk_detect_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
