@@ -705,7 +705,7 @@ and the fault log must name the right code and channel. A second group runs
 healthy rails through the modes of the detector table and requires that no
 detector fires. Expected codes, values and times come from the current
 balance part (Phase fault detectors) and the phase manager part (Phase
-roles, Fault events).
+faults, Fault events).
 
 The faults are made by the plant and the stage model. An open phase carries
 no current. A shorted high side holds the switch node at the input while
