@@ -828,6 +828,62 @@ log entry may carry one of them, and no channel may read RETIRED.
        in 1 us and the test runs 200 us more. The transient events are
        printed.
 
+The results below were measured by ``make test`` (the ``top_detect_*``
+tests, in the simulator). Every one of these tests also fails the model
+checker's duty-word comparison, as every top-level test does since the
+sample correction was merged, and is listed as a known issue for that or for
+the cause given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Tests
+     - Retired after (cycles)
+     - Outcome
+   * - ``stuck`` at 12 A, 48 A and 6 A, 24 A (small)
+     - 850 to 949 (bound 1185 to 1189)
+     - Spare switching after 62 to 64 us, Vout 791.4 to 807.7 mV, spread
+       1.0 % to 4.5 %, STUCK logged with the stuck value
+   * - ``stuck_zero``, ``stuck_high`` at full load
+     - 1685, 1845 (1957) and 210, 338 (420)
+     - OPEN and SHORT (condition 2) logged as specified, all figures met
+   * - ``open`` at 48 A, 24 A (small)
+     - 1653, 1786 (1960)
+     - All figures met
+   * - ``open`` at 12 A
+     - never
+     - The other phases' averages at the tick stay partly below
+       ``open_current``, so no open period is counted
+   * - ``open`` at 6 A (small)
+     - 2546 (1954)
+     - Late for the same reason in the first five periods, spread 11.8 %
+   * - ``short`` at every load
+     - 27 to 39 (105 to 108)
+     - All figures met except Vout in the steps
+   * - ``short_low`` at every load
+     - 36 to 50 after the limit crossing (51)
+     - Vout 774.8 mV at 24 A (small) and below 776 mV in the steps
+   * - ``pinned`` at 48 A, in the steps, at 6 A and 24 A (small)
+     - 977 to 1129 (1185 to 1189)
+     - OC_TOTAL and a hiccup 6 us before the retirement, the rail drops
+   * - ``pinned`` at 12 A
+     - 977 (1185)
+     - Vout 761.6 to 825.3 mV
+   * - ``*_step``
+     - within bounds
+     - Vout 762.8 to 774.2 mV, where the step alone reaches 774.2 mV
+       (778.1 mV in the small build)
+   * - ``top_detect_exhaust``, ``top_detect_exhaust_small``
+     - within bounds
+     - SPARE_EXHAUSTED logged after the last fault, five (two) phases
+       switching, Vout within ±1 %
+   * - ``top_detect_quiet_*``
+     -
+     - No detector status bit, entry or retirement. The log overflows in
+       the soft stops and the large release, where the status bits and the
+       roles still hold the result.
+
 Test plan
 ---------
 
