@@ -872,8 +872,9 @@ the cause given here.
      - Vout 761.6 to 825.3 mV
    * - ``*_step``
      - within bounds
-     - Vout 762.8 to 774.2 mV, where the step alone reaches 774.2 mV
-       (778.1 mV in the small build)
+     - Vout falls to 762.8 to 774.2 mV (776.5 mV for the small build's
+       stuck sensor), where the step alone reaches 774.2 mV (778.1 mV in
+       the small build)
    * - ``top_detect_exhaust``, ``top_detect_exhaust_small``
      - within bounds
      - SPARE_EXHAUSTED logged after the last fault, five (two) phases
