@@ -160,8 +160,8 @@ class tk_test_detect extends tk_test_rail;
   fault_code_e expect_code;
   int unsigned expect_condition;
   int expect_value;
-  real retire_cycles;
-  real retire_bound;
+  logic [31:0] fault_us;
+  logic [31:0] retired_us;
 
   function new(tk_env env);
     super.new(env, "detect");
@@ -254,6 +254,7 @@ class tk_test_detect extends tk_test_rail;
     end
     off_cycle = env.cycle;
     env.retired[channel] = 1'b1;
+    env.apb.read(ADDR_TIMESTAMP, retired_us, 0);
     sb.check(env.rif.pad_bias_en[channel] !== 1'b1 && env.rif.pad_pwm_en[channel] !== 1'b1,
              {label, "_retired"}, $sformatf("channel %0d still biased or driven 300 us after the fault",
              channel));
@@ -286,6 +287,8 @@ class tk_test_detect extends tk_test_rail;
              expect_code.name(), channel));
     if (index < 0) return;
     value = probe.entry_word[index][15:0];
+    sb.measure_band({label, "_time_us"}, real'(probe.entry_time[index]), real'(fault_us),
+                    real'(retired_us), "us");
     sample = int'($signed(value[11:0]));
     sb.measure_band({label, "_value_top_bits"}, real'(value[15:14]), 0.0, 0.0, "");
     sb.measure_band({label, "_condition"}, real'(value[13:12]), real'(expect_condition),
@@ -339,8 +342,11 @@ class tk_test_detect extends tk_test_rail;
     env.vmon.start(env.cycle, target_v - band_v(0.03), target_v + band_v(0.03), env.plant.vout_v);
     if (load == "step") begin
       env.plant.set_load(6.0 * active_count, 4.0 * active_count);
+      env.apb.read(ADDR_TIMESTAMP, fault_us, 0);
       env.wait_us(0.5);
       share_a = 4.0;
+    end else begin
+      env.apb.read(ADDR_TIMESTAMP, fault_us, 0);
     end
     make_fault(channel, form, share_a);
     fault_cycle = env.cycle;
@@ -404,6 +410,8 @@ class tk_test_detect extends tk_test_rail;
     role_e role;
     int index;
     int last_fault_index;
+    logic [31:0] fault_times[$];
+    logic [31:0] retired_times[$];
     if (env.num_ch == SMALL_NUM_CH) begin
       channels = '{0, 1};
       forms = '{"open", "stuck"};
@@ -417,9 +425,12 @@ class tk_test_detect extends tk_test_rail;
     foreach (channels[i]) begin
       string label;
       label = $sformatf("fault%0d", i);
+      env.apb.read(ADDR_TIMESTAMP, fault_us, 0);
       make_fault(channels[i], forms[i], load_a / real'(active_count));
       fault_cycle = env.cycle;
       watch_retire(channels[i], forms[i], fault_cycle, label);
+      fault_times.push_back(fault_us);
+      retired_times.push_back(retired_us);
       if (i + 1 < channels.size()) begin
         // The next spare must be ACTIVE before the next fault
         start = env.cycle;
@@ -474,6 +485,8 @@ class tk_test_detect extends tk_test_rail;
           expect_value = int'(tk_stage_model::current_code(load_a / real'(active_count)));
         end
       endcase
+      fault_us = fault_times[i];
+      retired_us = retired_times[i];
       check_entry(channels[i], $sformatf("fault%0d_entry", i));
       index = probe.find(expect_code, channels[i]);
       if (index > last_fault_index) last_fault_index = index;
