@@ -784,7 +784,9 @@ exactly one detector entry (STUCK, OPEN or SHORT), with the expected code
 and channel, value bits [15:14] at 0 and the expected condition in bits
 [13:12]. For a stuck sensor bits [11:0] must be the stuck value, for an
 open phase 0, for a shorted high side at least ``short_rise`` and for a
-shorted low side below ``-neg_limit``. Its ``FAULT_STATUS`` bit must be set
+shorted low side below ``-neg_limit``. Its timestamp must lie between the
+``TIMESTAMP`` values read just before the fault and just after the
+retirement. Its ``FAULT_STATUS`` bit must be set
 and the other two detector bits clear. SPARE_EXHAUSTED must not be logged.
 
 ``top_detect_exhaust`` (``top_detect_exhaust_small``) fails primaries one
