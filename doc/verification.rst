@@ -887,6 +887,13 @@ the cause given here.
        the soft stops and the large release, where the status bits and the
        roles still hold the result.
 
+Under Verilator (``scripts/sim_verilator``) we ran ``top_detect_short_48a``
+and ``top_detect_stuck_6a_small``. Both build and give the same outcome as
+in the simulator (retired after 28 and 943 cycles, spread 2.3 % and 4.3 %),
+the small differences coming from the APB driver's random gaps, and both
+fail only the model checker's comparison. The other detector tests were not
+run in Verilator.
+
 Test plan
 ---------
 
