@@ -871,7 +871,10 @@ the cause given here.
      - OC_TOTAL and a hiccup 6 us before the retirement, the rail drops
    * - ``pinned`` at 12 A
      - 977 (1185)
-     - Vout 761.6 to 825.3 mV
+     - Vout 761.6 to 825.3 mV. The pinned sample blocks the channel's
+       pulses but not its low side, and hides its negative current from the
+       negative limit, so the phase sinks down to about -40 A before it is
+       retired.
    * - ``*_step``
      - within bounds
      - Vout falls to 762.8 to 774.2 mV (776.5 mV for the small build's
