@@ -414,8 +414,9 @@ Pre-bias duty
 ~~~~~~~~~~~~~
 
 The pre-bias duty is the duty that an ideal buck needs to hold the sensed
-output voltage, taken from the latest filtered sample. In every cycle with
-``vloop_all_err_s2.valid`` the unit takes
+output voltage, taken from the latest filtered sample. A join ramp starts
+from it, and the loop is preloaded with it when pulse skipping ends. In
+every cycle with ``vloop_all_err_s2.valid`` the unit takes
 
 ``V = seq_all_status.ref_mv - 2 * vloop_all_err_s2.err``
 
@@ -455,13 +456,20 @@ consecutive fired periods (0 counts as 1), or at once on a transient event,
 any retirement, the sequencer leaving REGULATE or starting to ramp, or
 ``skip_en`` going low. ``skip_mode`` drops with the mode, and one cycle later
 ``pm_vloop_preload`` pulses and ``pm_vloop_hold`` drops together, so the loop
-restarts from the preload. The preload carries the duty word
-``skip_on * F``, where ``F`` is the number of fired periods among the last
-16 decisions in SKIP, including the exit decision when it ends at one. That
-is the average on-time ``skip_on * F / 16`` counts over the window. The fired
-history is cleared on entry, so in the first 16 periods the missing
-decisions count as not fired. The mode status reads OVERRIDE while the
-transient path holds the loop.
+restarts from the preload. The preload carries the pre-bias duty (see
+Pre-bias duty) as it stands in the cycle after the exit, which is the value
+that a decision in that cycle would use. The mode status reads OVERRIDE
+while the transient path holds the loop.
+
+The DPWM ends diode emulation with ``skip_mode``, so the phase runs in
+continuous conduction from its next pulse and needs about the ideal buck
+duty for the present output. That is the pre-bias duty. The average on-time
+of the skip pulses is no guide to it, because the pulses run in
+discontinuous conduction and need far less. For example, at about 2 A with
+the reset configuration, ten fired periods in 16 average 15 counts of
+on-time, while 800 mV needs 30.7 counts. A preload of 15 counts in
+continuous conduction drives the phase current negative and pulls the
+output down until the integrator has caught up.
 
 Voted state
 ~~~~~~~~~~~
