@@ -56,7 +56,6 @@ module tk_phase_mgr
   localparam int unsigned TIMER_W = 12;
   localparam int unsigned DWELL_W = 8;
   localparam int unsigned NUM_W = 4;
-  localparam int unsigned HIST_W = 16;
   localparam int unsigned LOAD_W = ITOT_W + 2;
 
   // Event value fields
@@ -710,27 +709,6 @@ module tk_phase_mgr
     end
   end
 
-  // Skip pulse history for the handback duty, cleared on entry
-  logic [HIST_W-1:0] skip_hist_q;
-  logic [4:0] skip_hist_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_hist_q <= '0;
-    end else if ((mode_q != LOOP_SKIP) && (mode_next == LOOP_SKIP)) begin
-      skip_hist_q <= '0;
-    end else if ((mode_q == LOOP_SKIP) && decide_q) begin
-      skip_hist_q <= {skip_hist_q[HIST_W-2:0], skip_fire_q};
-    end
-  end
-
-  always_comb begin
-    skip_hist_count = '0;
-    for (int i = 0; i < HIST_W; i++) begin
-      skip_hist_count = skip_hist_count + 5'(skip_hist_q[i]);
-    end
-  end
-
   // Fault events, one per cycle, channels first
   logic [NUM_CH-1:0] ready_pend_q;
   logic [NUM_CH-1:0] ready_cause_q;
@@ -842,12 +820,12 @@ module tk_phase_mgr
       pm_dpwm_ctrl.skip_on <= cfg_pm_cfg.skip_on;
       pm_dpwm_ctrl.join_valid <= any_joining_next;
       pm_dpwm_ctrl.join_duty <= join_duty_next;
-      // The handback duty is counted from the registered history a cycle after
-      // the exit, and the loop hold is stretched by that cycle to meet it.
+      // The loop leaves skip in continuous conduction, so it restarts from the
+      // pre-bias duty a cycle after the exit, with the hold stretched to meet it.
       pm_vloop_hold <= (mode_next == LOOP_SKIP) || skip_preload;
       skip_preload_q <= skip_preload;
       pm_vloop_preload.valid <= skip_preload_q;
-      pm_vloop_preload.duty <= duty_t'(cfg_pm_cfg.skip_on) * duty_t'(skip_hist_count);
+      pm_vloop_preload.duty <= prebias_duty_q;
       pm_prot_event <= event_next;
       pm_scrub_tmr_err <= (|role_err) || (|timer_err) || mode_err || shed_dwell_err ||
           skip_dwell_err || skip_run_err || demand_err || join_err || count_err || flags_err;
