@@ -153,11 +153,9 @@ because a difference there would say nothing about the design.
    * - Skip entry and an immediate exit in one cycle
      - An immediate exit needs the mode to be SKIP at the start of the cycle,
        so it does not cancel an entry made in that cycle
-   * - ``skip_on`` in SKIP and in the exit preload
+   * - ``skip_on`` in SKIP
      - The configured value of the cycle before the output, like every other
-       registered output. The fired count of the preload is fixed at the
-       exit, but a commit in the cycle after the exit changes its
-       ``skip_on``.
+       registered output
    * - Ready lost or timeout together with a phase fault on one channel
      - Not driven
    * - A phase fault on a SPARE channel while the demand is not zero

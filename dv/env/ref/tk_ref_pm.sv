@@ -8,7 +8,6 @@ class tk_ref_pm #(
   localparam int unsigned RUN_MAX = 15;
   localparam int unsigned DUTY_MAX = 4095;
   localparam int unsigned PRODUCT_CYCLES = 11;
-  localparam int unsigned HISTORY = 16;
 
   // Inputs of one cycle
   typedef struct {
@@ -59,7 +58,6 @@ class tk_ref_pm #(
   int unsigned n_max_local;
   int unsigned timeout_local;
   logic fire_compare;
-  logic fired_history[$];
   int unsigned common_duty;
   int unsigned prebias;
   logic product_busy;
@@ -70,7 +68,6 @@ class tk_ref_pm #(
   logic exhausted_pending;
   tk_pkg::fault_event_t event_taken;
   logic preload_armed;
-  int unsigned preload_fired;
 
   outputs_t out;
 
@@ -106,7 +103,6 @@ class tk_ref_pm #(
     exhausted_pending = 1'b0;
     event_taken = '0;
     preload_armed = 1'b0;
-    preload_fired = 0;
     out = reset_outputs();
   endfunction
 
@@ -117,7 +113,6 @@ class tk_ref_pm #(
     skip_run = 0;
     demand = 0;
     join_duty = 0;
-    fired_history.delete();
   endfunction
 
   function outputs_t reset_outputs();
@@ -293,18 +288,11 @@ class tk_ref_pm #(
     end
   endfunction
 
-  function int unsigned fired_count();
-    int unsigned total = 0;
-    foreach (fired_history[k]) if (fired_history[k]) total++;
-    return total;
-  endfunction
-
   function void leave_skip(string why);
     preload_armed = 1'b1;
-    preload_fired = fired_count();
     mode = tk_pkg::LOOP_LINEAR;
     skip_run = 0;
-    note($sformatf("skip exit (%s), %0d fired", why, preload_fired));
+    note($sformatf("skip exit (%s)", why));
     count_stat({"skip_exit_", why});
   endfunction
 
@@ -331,8 +319,6 @@ class tk_ref_pm #(
 
     // Fired periods in SKIP
     if (mode == tk_pkg::LOOP_SKIP) begin
-      fired_history.push_back(fire_compare);
-      if (fired_history.size() > HISTORY) void'(fired_history.pop_front());
       skip_run = fire_compare ? ((skip_run < RUN_MAX) ? skip_run + 1 : RUN_MAX) : 0;
       if (skip_run >= run_limit) leave_skip("count");
     end
@@ -406,7 +392,6 @@ class tk_ref_pm #(
         && skip_dwell >= in.cfg.dwell_periods) begin
       mode = tk_pkg::LOOP_SKIP;
       skip_run = 0;
-      fired_history.delete();
       skip_step = 1'b1;
       note("skip entry");
       count_stat("skip_entry");
@@ -475,7 +460,7 @@ class tk_ref_pm #(
     logic served = 1'b0;
     logic fire_shown = fire_compare;
     logic armed = preload_armed;
-    int unsigned armed_fired = preload_fired;
+    int unsigned armed_duty = prebias;
     outputs_t next;
 
     notes.delete();
@@ -535,7 +520,7 @@ class tk_ref_pm #(
     next.ctrl.join_duty = tk_pkg::duty_t'(join_duty);
     next.hold = mode == tk_pkg::LOOP_SKIP || start_mode == tk_pkg::LOOP_SKIP;
     next.preload.valid = armed;
-    next.preload.duty = armed ? tk_pkg::duty_t'(in.cfg.skip_on * armed_fired) : '0;
+    next.preload.duty = armed ? tk_pkg::duty_t'(armed_duty) : '0;
 
     // Events, one register behind the roles
     next.event_out = event_taken;

@@ -800,6 +800,7 @@ module tb_phase_mgr;
 
   task automatic test_skip();
     int unsigned fires;
+    int unsigned expected;
     start_rail();
     run_rail();
     cfg.n_max   = 4'd1;
@@ -817,36 +818,51 @@ module tb_phase_mgr;
     // skip_fire follows the error band
     send_sample(cfg.skip_band, 300);
     if (dpwm_ctrl.skip_fire) fail("skip_fire at the band");
+    cfg.vin_recip = 16'd45000;
+    seq_status.ref_mv = 10'd760;
     send_sample(cfg.skip_band + 1, 300);
+    expected = prebias_duty(760, int'(cfg.skip_band) + 1, 45000);
+    cfg.vin_recip = 16'd40265;
+    seq_status.ref_mv = 10'd800;
     step();
     if (!dpwm_ctrl.skip_fire) fail("skip_fire low above the band");
 
-    // Consecutive fires leave skip with the averaged duty
+    // Consecutive fires leave skip, and the loop restarts from the pre-bias duty
     fires = 0;
     while (dpwm_ctrl.skip_mode && fires < 20) begin
       wait_tick();
       fires++;
     end
     if (fires != cfg.skip_exit) fail($sformatf("skip left after %0d fires", fires));
-    if (!preload.valid) begin
-      @(posedge clk);
-      #1;
-    end
-    if (!preload.valid || preload.duty !== duty_t'(cfg.skip_exit * cfg.skip_on)) begin
-      fail($sformatf("skip exit preload %b %0d", preload.valid, preload.duty));
+    if (preload.valid || !vloop_hold) fail("preload or hold drop with skip_mode");
+    step();
+    if (!preload.valid || preload.duty !== duty_t'(expected)) begin
+      fail($sformatf("skip exit preload %b %0d, expected the pre-bias duty %0d", preload.valid,
+                     preload.duty, expected));
     end
     if (vloop_hold) fail("hold after skip exit");
 
-    // A transient event also leaves skip
+    // A transient event also leaves skip. A sample too late for its product
+    // to finish does not reach the preload.
     send_sample(0, 300);
     repeat (cfg.dwell_periods + 2) wait_tick();
     if (!dpwm_ctrl.skip_mode) fail("skip not re-entered");
+    seq_status.ref_mv = 10'd820;
+    send_sample(-3, 300);
+    expected = prebias_duty(820, -3, 40265);
+    seq_status.ref_mv = 10'd800;
+    step(12);
+    send_sample(2, 300);
+    step(9);
     trans.event_pulse = 1'b1;
     step();
     trans.event_pulse = 1'b0;
     if (dpwm_ctrl.skip_mode) fail("transient did not end skip");
     step();
     if (vloop_hold || !preload.valid) fail("no handback after the transient");
+    if (preload.duty !== duty_t'(expected)) begin
+      fail($sformatf("transient exit preload %0d, expected %0d", preload.duty, expected));
+    end
   endtask
 
   // The skip comparison is strict, so a total at skip_thr is not light
