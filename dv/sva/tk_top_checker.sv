@@ -26,7 +26,11 @@ module tk_top_checker
     input logic drive_claim,
     input logic xs_tx,
     input logic pgood,
-    input logic irq
+    input logic irq,
+
+    // Cut causes of the DPWM that are not seen at the ports
+    input logic [NUM_CH-1:0] bal_dpwm_neg_limit,
+    input logic prot_all_shutdown
 );
 
   localparam reg_dpwm_t DPWM_RESET = cfg_reset_value(REG_DPWM, NUM_CH);
@@ -161,6 +165,7 @@ module tk_top_checker
     logic tri_q;
     logic high_ends;
     logic high_starts;
+    logic cut_q;
 
     assign high = drive_oe && stage_pwm_en[ch] && stage_pwm[ch];
     assign low = drive_oe && stage_pwm_en[ch] && !stage_pwm[ch];
@@ -180,9 +185,11 @@ module tk_top_checker
         last_driven_valid <= 1'b0;
         high_q <= 1'b0;
         tri_q <= 1'b1;
+        cut_q <= 1'b0;
       end else begin
         high_q <= high;
         tri_q <= tri_state;
+        cut_q <= bal_dpwm_neg_limit[ch] || prot_all_shutdown;
         ready_low_run <= stage_ready[ch] ? '0 : (&ready_low_run ? ready_low_run : ready_low_run + 1'b1);
         high_run <= high ? high_run + 1'b1 : '0;
         gap_run <= high ? '0 : (&gap_run ? gap_run : gap_run + 1'b1);
@@ -214,7 +221,8 @@ module tk_top_checker
         assert (!(stage_pwm_en[ch] && ready_low_run >= READY_LATENCY))
         else $error("channel %0d enabled %0d cycles after ready fell", ch, ready_low_run);
 
-        // A high pulse may be cut short only by losing bias or drive within two cycles of its end
+        // A high pulse may be cut short only by losing bias or drive within two cycles of its
+        // end, or by a negative limit or shutdown seen in the cycle before its end
         a_min_on :
         assert (!(short_left == 2'd1 && !released))
         else $error("channel %0d high pulse shorter than %0d counts", ch, MIN_ON);
@@ -222,7 +230,7 @@ module tk_top_checker
         if (short_left != 2'd0) begin
           short_left <= released ? 2'd0 : short_left - 2'd1;
         end
-        if (high_ends && !released && high_run < RUN_W'(MIN_ON)) begin
+        if (high_ends && !released && !cut_q && high_run < RUN_W'(MIN_ON)) begin
           short_left <= 2'd2;
         end
 

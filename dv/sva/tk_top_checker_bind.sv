@@ -22,5 +22,7 @@ bind tk_dpc_top tk_top_checker #(
     .drive_claim(drive_claim),
     .xs_tx(xs_tx),
     .pgood(pgood),
-    .irq(irq)
+    .irq(irq),
+    .bal_dpwm_neg_limit(bal_dpwm_neg_limit),
+    .prot_all_shutdown(prot_all_ctrl.shutdown)
 );
