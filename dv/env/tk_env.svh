@@ -32,6 +32,7 @@ class tk_env;
 
   bit prev_bias[MAX_CH];
   bit prev_drive_oe;
+  bit prev_cut[MAX_CH];
   bit prev_rst_n;
 
   function new(virtual tk_rail_if rif, virtual tk_apb_if aif, int unsigned num_ch);
@@ -112,6 +113,7 @@ class tk_env;
     bit valid;
     adc_err_t code;
     bit released;
+    bit cut;
     pin_state_e pin;
 
     // Stage inputs behind the pads
@@ -139,9 +141,10 @@ class tk_env;
     // Pins as the stages see them
     for (int k = 0; k < num_ch; k++) begin
       released = rif.rst_n !== 1'b1 || (prev_bias[k] && !bias[k]) || (prev_drive_oe && rif.drive_oe !== 1'b1);
+      cut = prev_cut[k];
       if (rif.pad_pwm_en[k] !== 1'b1) pin = PIN_TRI;
       else pin = rif.pad_pwm[k] === 1'b1 ? PIN_HIGH : PIN_LOW;
-      pulses.sample(cycle, k, pin, released);
+      pulses.sample(cycle, k, pin, released, cut);
       if (retired[k] && (bias[k] || rif.pad_pwm_en[k] === 1'b1)) begin
         retired_violations++;
         if (retired_violations <= 4) begin
@@ -151,6 +154,9 @@ class tk_env;
       end
     end
     for (int k = 0; k < MAX_CH; k++) prev_bias[k] = bias[k];
+    // A cut cause takes the pins to tri-state in the next cycle
+    for (int k = 0; k < MAX_CH; k++)
+    prev_cut[k] = oif != null && (oif.neg_limit[k] === 1'b1 || oif.shutdown === 1'b1);
     prev_drive_oe = rif.drive_oe === 1'b1;
     prev_rst_n = rif.rst_n === 1'b1;
 

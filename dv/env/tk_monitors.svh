@@ -77,8 +77,10 @@ class tk_pulse_monitor;
     $display("[%0t] PULSE %s", $time, what);
   endfunction
 
-  // released is high when the pads were released or a channel lost bias this cycle
-  function void sample (longint unsigned cycle, int unsigned ch, pin_state_e now, bit released);
+  // released is high when the pads were released or a channel lost bias this cycle, and cut
+  // when the DPWM saw its negative limit or a shutdown in the cycle before
+  function void sample (longint unsigned cycle, int unsigned ch, pin_state_e now, bit released,
+                        bit cut);
     pin_state_e last;
     last = state[ch];
 
@@ -111,7 +113,7 @@ class tk_pulse_monitor;
       had_pulse[ch] = 1'b1;
       if (min_high[ch] == 0 || run_length[ch] < min_high[ch]) min_high[ch] = run_length[ch];
       if (run_length[ch] > max_high[ch]) max_high[ch] = run_length[ch];
-      if (run_length[ch] < min_on && !released) begin
+      if (run_length[ch] < min_on && !released && !cut) begin
         short_high_pending[ch] = 1'b1;
         short_high_cycle[ch]   = cycle;
       end else if (run_length[ch] < min_on) begin

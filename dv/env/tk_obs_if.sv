@@ -34,4 +34,8 @@ interface tk_obs_if (
   logic [MAX_CH-1:0] prot_fault;
   logic [MAX_CH-1:0] bias;
   logic [3:0] n_active;
+
+  // DPWM cut causes other than a closed drive gate
+  logic [MAX_CH-1:0] neg_limit;
+  logic shutdown;
 endinterface

@@ -87,6 +87,7 @@ module tk_tb_top;
       assign obs_if.bal_fault[ch] = dut.bal_pm_phase_fault[ch];
       assign obs_if.prot_fault[ch] = dut.prot_pm_phase_fault[ch];
       assign obs_if.bias[ch] = dut.pm_all_bias_en[ch];
+      assign obs_if.neg_limit[ch] = dut.bal_dpwm_neg_limit[ch];
     end else begin : g_unused
       assign rail_if.stage_pwm[ch] = 1'b0;
       assign rail_if.stage_pwm_en[ch] = 1'b0;
@@ -102,6 +103,7 @@ module tk_tb_top;
       assign obs_if.bal_fault[ch] = 1'b0;
       assign obs_if.prot_fault[ch] = 1'b0;
       assign obs_if.bias[ch] = 1'b0;
+      assign obs_if.neg_limit[ch] = 1'b0;
     end
   end
 
@@ -123,6 +125,7 @@ module tk_tb_top;
   assign obs_if.cmd = dut.cfg_all_cmd;
   assign obs_if.tick_us = dut.tb_all_tick_us;
   assign obs_if.n_active = dut.pm_dpwm_n_active;
+  assign obs_if.shutdown = dut.prot_all_ctrl.shutdown;
 
   // Shared drive-enable line with no twin on it
   assign rail_if.drive_line = rail_if.drive_claim;
