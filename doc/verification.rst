@@ -51,7 +51,9 @@ outputs are stable at the next rising edge.
      - Averaged per-phase buck, integrated at the 12.5 ns clock step
    * - ``tk_pulse_monitor``
      - Pulse widths, off-times, dead time and turn-on instants at every
-       stage input, as the stage sees it behind its pad
+       stage input, as the stage sees it behind its pad. A short pulse is a
+       runt unless the pad was released or the DPWM saw a negative-limit or
+       shutdown cut in its last cycle
    * - ``tk_vout_monitor``
      - Minimum, maximum, mean and settling time of the output in a window
    * - ``tk_share_monitor``
@@ -120,9 +122,11 @@ Port checker
 ~~~~~~~~~~~~
 
 ``dv/sva/tk_top_checker.sv`` is bound to every instance of ``tk_dpc_top`` and
-reads its ports only. The pulse bounds are the reset values of ``DPWM``
-(minimum on-time 4, minimum off-time 4 and dead time 2 counts), taken from
-``tk_pkg``, so random configurations never set tighter bounds than these.
+reads its ports, and in addition the two cut causes of the DPWM part that no
+port shows (``bal_dpwm_neg_limit`` and ``prot_all_ctrl.shutdown``). The
+pulse bounds are the reset values of ``DPWM`` (minimum on-time 4, minimum
+off-time 4 and dead time 2 counts), taken from ``tk_pkg``, so random
+configurations never set tighter bounds than these.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +149,9 @@ reads its ports only. The pulse bounds are the reset values of ``DPWM``
        when it rises
    * - ``a_min_on``
      - A high-side pulse lasts at least the minimum on-time, unless the
-       channel loses bias or drive within two cycles of its end
+       channel loses bias or drive within two cycles of its end, or its
+       ``bal_dpwm_neg_limit`` or ``prot_all_ctrl.shutdown`` is high in the
+       last cycle of the pulse
    * - ``a_min_off``
      - The gap between two high-side pulses lasts at least the minimum
        off-time
@@ -157,12 +163,15 @@ reads its ports only. The pulse bounds are the reset values of ``DPWM``
        wait states, ``penable`` dropped after completion, no read strobes,
        known response, ``pslverr`` only with ``pready``
 
-Note that the checker cannot tell a protection shutdown or the negative
-current limit from a runt, because neither is visible at the ports. The
-overvoltage, restart, latch-off and hiccup upset tests raise both on purpose.
-On their fixed seeds no high-side pulse is cut (the OV hold keeps the phases
-low before the hiccup), but another seed may show a shutdown cut as a runt,
-which must then be looked at before it is taken for a fault.
+The DPWM tri-states the pins in the cycle after it sees a cut cause, so a
+negative-limit or shutdown cut ends a pulse exactly one cycle after the cause
+was high. The checker and ``tk_pulse_monitor`` excuse a short pulse only in
+that case, and the monitor takes the same two nets through ``tk_obs_if``. A
+pulse cut in any other way is still a runt. To see that the check still
+fails, the channel's cut was forced high for one cycle in a local run of
+``top_neg_limit``, two cycles into a pulse. Both ``a_min_on`` and the
+monitor flagged the pulse, while the negative-limit cuts of the same run
+passed.
 
 Reference-model checker
 ~~~~~~~~~~~~~~~~~~~~~~~
