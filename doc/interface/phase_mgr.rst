@@ -513,5 +513,7 @@ An upset in one copy of any of these is outvoted in the same cycle and
 repaired at the next edge, and ``pm_scrub_tmr_err`` reports it one cycle
 later. The registers of the pre-bias product are not voted. They hold a
 datapath value that is recomputed from every sample, so an upset there can
-change the start of at most one join ramp, and only if the join starts
-before the next sample's product is done. The ramp itself is voted.
+change at most the start of one join ramp or one skip exit preload, and only
+if the join or the exit comes before the next sample's product is done. The
+ramp itself is voted, and the loop corrects a wrong preload from the next
+sample on.
