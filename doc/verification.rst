@@ -775,7 +775,8 @@ design review to the test that measures it.
        retries and latch-off, overtemperature
      - ``top_oc_total*``, ``top_oc_phase``, ``top_oc_fast``,
        ``top_neg_limit``, ``top_uv_short*``, ``top_ot_last_phase*``
-     - tested; ``top_neg_limit`` fails as a known issue of the port checker
+     - tested; ``top_neg_limit`` fails on the duty words alone, known issue
+       (the model checker's mixer has no sample correction)
    * - Transient all-on and blank with a bumpless handback
      - ``top_transient``, ``top_transient_small``
      - small build tested; the large build fails, known issue (overrides
@@ -786,7 +787,8 @@ design review to the test that measures it.
        figure for the bump
    * - Shedding and adding with hysteresis, pulse skipping entry and exit
      - ``top_load_sweep``, ``top_load_sweep_small``
-     - fail, known issues (output sag after the skip exit)
+     - every sweep figure met; both fail on the duty words alone, known
+       issues (the model checker's mixer has no sample correction)
    * - Bit-exact duty words and phase-manager decisions at the top level
      - model checker in every top-level test
      - tested
