@@ -514,6 +514,10 @@ the full 11-bit difference before the clamp, and the step is never stored.
 The RTL therefore forms the exact 11-bit step and the exact 11-bit magnitude,
 and stores only ``x'`` and ``x`` at 10 bits each.
 
+The rail overcurrent check adds no arithmetic. It compares each 10-bit sample
+with the full-scale codes and the two limits, as the pinned and overcurrent
+conditions already do, and keeps two one-bit flags per channel and period.
+
 .. list-table::
    :header-rows: 1
 

@@ -334,6 +334,11 @@ The following terms are used for channel k.
 * The channel *moves* in a period when at least one of its samples in the
   period differs from the sample before it by more than ``stuck_band``
   (``|x - x'| > stuck_band``).
+* A sample is *extreme* when it is full scale, below ``-neg_limit`` or above
+  ``oc_phase_limit``.
+* A period is a *rail overcurrent* when at least one channel was ACTIVE in
+  every cycle of the period, and every such channel had at least one sample
+  in the period and all of its samples in the period were extreme.
 
 Shorted phase
 ^^^^^^^^^^^^^
@@ -375,8 +380,8 @@ end of the pulse that was running when the short started, so with a pulse of
 36 counts (12 A per phase at 0.8 V) the pulse on ``bal_pm_phase_fault``
 follows the start by at most about 110 cycles (1.4 us).
 
-A period also counts as a short (*overcurrent at minimum duty*) when the
-channel was powered in every cycle of the period, had at least one sample in
+A period also counts as a short (*overcurrent at minimum duty*) when it is
+not a rail overcurrent, the channel was powered in every cycle of the period, had at least one sample in
 it, every sample in it was above ``oc_phase_limit`` and below 511, and the
 channel was never high in the period. The DPWM starts no pulse while
 ``bal_dpwm_oc_fast`` is high, so such a channel runs at no duty at all, and
@@ -398,13 +403,14 @@ A period counts as stuck for the channel when either of these holds:
   at least one cycle of the period, it does not move in the period, at least
   one of its samples in the period has ``|x| > open_band``, and at least one
   other channel, for which the period is also regular, moves in it.
-* *Pinned*: the channel was powered in every cycle of the period, had at
-  least one sample in it, and every sample in it was full scale or below
-  ``-neg_limit``.
+* *Pinned*: the period is not a rail overcurrent, the channel was powered in
+  every cycle of the period, had at least one sample in it, and every sample
+  in it was full scale or below ``-neg_limit``.
 
 A frozen period needs another phase that moves, which is how we tell a stuck
-sensor from a rail whose current really does not change, and which means
-that with a single ACTIVE phase only the pinned condition acts. A sample
+sensor from a rail whose current really does not change. The pinned
+condition likewise leaves out a rail overcurrent (see Rail faults), so with
+a single ACTIVE phase neither condition retires it. A sample
 near zero is left to the open detector, because an open phase and a sensor
 stuck at zero look the same, so a sensor stuck within ``open_band`` of zero
 is reported as OPEN. A sensor stuck above ``oc_phase_limit`` but below full
@@ -443,6 +449,51 @@ period and clears at every other tick. At the tick that brings it to
 
 The detector fields, ``oc_phase_limit`` and ``neg_limit`` are copied into
 local registers of the detectors, so a commit reaches them one cycle later.
+
+Rail faults
+^^^^^^^^^^^
+
+A short of the output, or a load that the phases together cannot carry,
+drives every phase into the same overcurrent. Each phase then samples at full
+scale, or sits above ``oc_phase_limit`` with its pulses blocked by
+``bal_dpwm_oc_fast``, and its own samples cannot tell this from a pinned
+sensor or a shorted phase. It is a rail fault. Protection answers it with
+undervoltage or total overcurrent and a hiccup, while a phase retired for it
+would only be replaced by a spare that sees the same current, and the spares
+would all be spent on one fault of the rail. The pinned condition and the
+overcurrent at minimum duty therefore never count a rail overcurrent period,
+for any channel, and their counts clear at its tick. A sensor pinned on one
+phase is still found, because the other ACTIVE phases carry their normal
+share. We use the same idea as for the frozen condition and compare a phase
+with the others.
+
+Only channels that are ACTIVE for the whole period are compared. A JOINING
+channel runs the join ramp, which holds its current near zero at first, so
+into a short it can take several periods to reach the limit, and a WAKING or
+SHED channel does not switch. A period with no channel ACTIVE throughout, for
+example the one in which the last ACTIVE phase is replaced, is not a rail
+overcurrent. Such a single period adds one to a count, and the next rail
+overcurrent period clears it again.
+
+The other conditions stay quiet in a rail fault without an exception. With
+the output at ground the switch node of a phase that is not high sits at
+ground or a diode drop below it, so its current can only fall and no sample
+rises while off. A sinking phase is cut by the negative limit, also while
+protection holds the low sides on for an overvoltage, so its samples return
+toward zero and there is no negative runaway. The open condition needs
+samples near zero while the other phases are loaded, and the frozen condition
+needs another phase that moves.
+
+With a single ACTIVE phase every period in which all its samples are extreme
+is a rail overcurrent, so that phase is watched only by the two sample
+conditions and by protection. A short of the output then runs as with more
+phases, through undervoltage, hiccup, the bounded retries and latch-off, and
+no phase is retired. Note that a sensor pinned on the last phase is not
+retired either. Pinned at full scale with ``oc_phase_limit`` below 511 it
+blocks every pulse, and pinned below ``-neg_limit`` it cuts every pulse, so
+the output falls and protection sees the undervoltage. With
+``oc_phase_limit`` at 511 a sensor pinned at 511 blocks nothing, the rail
+goes on regulating, and only the current readings are wrong.
 
 Release
 ^^^^^^^
@@ -507,10 +558,13 @@ can add or drop one counting sample or change one event value, so a short
 needs ``short_count`` of 2 or more to be safe from a single upset.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
-``bal_detect_pinned`` and ``bal_detect_upset`` (both builds) run a buck
+``bal_detect_pinned``, ``bal_detect_rail`` and ``bal_detect_upset`` (both
+builds) run a buck
 plant per channel and compare every cycle of ``bal_pm_phase_fault`` and the
 detector events with a model of this section. The first runs healthy phases
-through every mode of the table below and requires no detector event, the
+through every mode of the table below and requires no detector event, and
+so does ``bal_detect_rail``, which shorts the output of the plant with all
+phases and with one phase ACTIVE and pins every ACTIVE sensor at once. The
 others inject each fault and require its code within the times given
 here.
 
@@ -596,6 +650,12 @@ means the two sample conditions and the period condition together.
      - yes
      - The period in which a channel changes between ACTIVE and SHED is not
        regular for it, so its counts clear. The other channels go on
+   * - Output short or overload (rail overcurrent)
+     - samples
+     - frozen
+     - yes
+     - Every ACTIVE phase is at full scale or above ``oc_phase_limit``, which
+       is left to protection (see Rail faults)
    * - HICCUP, LATCHED, STANDBY, protection shutdown
      - yes
      - pinned
@@ -618,8 +678,9 @@ leaves no ACTIVE or JOINING channel, the phase manager makes a ready SHED
 channel ACTIVE, and with none left the rail stops switching and protection
 sees the undervoltage. The host can lower ``oc_total_limit`` to match the
 remaining phases. The open and frozen conditions need another ACTIVE phase,
-so the last remaining phase is only watched by the short and pinned
-conditions.
+and with a single ACTIVE phase every pinned period is a rail overcurrent, so
+the last remaining phase is only watched by the two sample conditions of the
+short (see Rail faults).
 
 Gate activity
 ~~~~~~~~~~~~~
