@@ -516,7 +516,8 @@ and stores only ``x'`` and ``x`` at 10 bits each.
 
 The rail overcurrent check adds no arithmetic. It compares each 10-bit sample
 with the full-scale codes and the two limits, as the pinned and overcurrent
-conditions already do, and keeps two one-bit flags per channel and period.
+conditions already do, and keeps three one-bit flags per channel and period
+and one bit of the period before.
 
 .. list-table::
    :header-rows: 1

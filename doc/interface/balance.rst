@@ -337,8 +337,11 @@ The following terms are used for channel k.
 * A sample is *extreme* when it is full scale, below ``-neg_limit`` or above
   ``oc_phase_limit``.
 * A period is a *rail overcurrent* when at least one channel was ACTIVE in
-  every cycle of the period, and every such channel had at least one sample
-  in the period and all of its samples in the period were extreme.
+  every cycle of the period, and every such channel had at least one extreme
+  sample in the period or in the period before it.
+* A period is *left to protection* when ``seq_all_ctrl.run`` was low or
+  ``seq_all_ctrl.diode_emul`` high in at least one cycle of it, or when it is
+  a rail overcurrent.
 
 Shorted phase
 ^^^^^^^^^^^^^
@@ -381,9 +384,10 @@ end of the pulse that was running when the short started, so with a pulse of
 follows the start by at most about 110 cycles (1.4 us).
 
 A period also counts as a short (*overcurrent at minimum duty*) when it is
-not a rail overcurrent, the channel was powered in every cycle of the period, had at least one sample in
-it, every sample in it was above ``oc_phase_limit`` and below 511, and the
-channel was never high in the period. The DPWM starts no pulse while
+not left to protection, the channel was powered in every cycle of the period,
+had at least one sample in it, every sample in it was above
+``oc_phase_limit`` and below 511, and the channel was never high in the
+period. The DPWM starts no pulse while
 ``bal_dpwm_oc_fast`` is high, so such a channel runs at no duty at all, and
 a healthy one would lose several amperes in the period. The phase fault then
 pulses two cycles after the tick cycle (tick in ``t``, pulse in
@@ -403,25 +407,25 @@ A period counts as stuck for the channel when either of these holds:
   at least one cycle of the period, it does not move in the period, at least
   one of its samples in the period has ``|x| > open_band``, and at least one
   other channel, for which the period is also regular, moves in it.
-* *Pinned*: the period is not a rail overcurrent, the channel was powered in
+* *Pinned*: the period is not left to protection, the channel was powered in
   every cycle of the period, had at least one sample in it, and every sample
   in it was full scale or below ``-neg_limit``.
 
 A frozen period needs another phase that moves, which is how we tell a stuck
-sensor from a rail whose current really does not change. The pinned
-condition likewise leaves out a rail overcurrent (see Rail faults), so with
-a single ACTIVE phase neither condition retires it. A sample
-near zero is left to the open detector, because an open phase and a sensor
-stuck at zero look the same, so a sensor stuck within ``open_band`` of zero
-is reported as OPEN. A sensor stuck above ``oc_phase_limit`` but below full
-scale blocks every pulse through ``bal_dpwm_oc_fast``, which the samples
-cannot tell from a short, so it is reported as SHORT (overcurrent at minimum
-duty) after one whole period. A healthy phase that is high in a
-regular period has at least a pulse of ``min_on`` counts and the low side on
-for the rest of the period, so the sample interval that holds the pulse
-steps by more than 10 LSB even at a low output voltage. We require the pulse
-because a phase without one, for example at zero duty near the end of a soft
-stop, can decay by less than ``stuck_band`` per sample.
+sensor from a rail whose current really does not change. The pinned condition
+likewise leaves out a rail overcurrent (see Rail faults), so with a single
+ACTIVE phase neither condition retires it. A sample near zero is left to the
+open detector, because an open phase and a sensor stuck at zero look the same,
+so a sensor stuck within ``open_band`` of zero is reported as OPEN. A sensor
+stuck above ``oc_phase_limit`` but below full scale blocks every pulse through
+``bal_dpwm_oc_fast``, which the samples cannot tell from a short, so it is
+reported as SHORT (overcurrent at minimum duty) after one whole period. A
+healthy phase that is high in a regular period has at least a pulse of
+``min_on`` counts and the low side on for the rest of the period, so the
+sample interval that holds the pulse steps by more than 10 LSB even at a low
+output voltage. We require the pulse because a phase without one, for example
+at zero duty near the end of a soft stop, can decay by less than
+``stuck_band`` per sample.
 
 The stuck count rises at every tick that ends a stuck period and clears at
 every other tick. At the tick that brings it to ``stuck_periods`` (0 counts
@@ -461,11 +465,45 @@ sensor or a shorted phase. It is a rail fault. Protection answers it with
 undervoltage or total overcurrent and a hiccup, while a phase retired for it
 would only be replaced by a spare that sees the same current, and the spares
 would all be spent on one fault of the rail. The pinned condition and the
-overcurrent at minimum duty therefore never count a rail overcurrent period,
-for any channel, and their counts clear at its tick. A sensor pinned on one
+overcurrent at minimum duty therefore never count a period left to
+protection, for any channel, and the stuck count clears at its tick. A sensor pinned on one
 phase is still found, because the other ACTIVE phases carry their normal
 share. We use the same idea as for the frozen condition and compare a phase
 with the others.
+
+One extreme sample per phase in two periods is enough, because in a short
+the pulse-by-pulse limit keeps each phase close to ``oc_phase_limit``. A
+phase is blocked while it is over the limit and decays slowly with the output
+at ground. Once it is below the limit it waits for its own next period start,
+up to a whole period, and its next pulse takes it over the limit again,
+because with the output at ground one pulse adds more than the phase loses
+in a period. So a phase can spend a whole master period just under the limit
+while a neighbour spends the same period above it without a pulse, but no
+phase goes two periods without an extreme sample. The phases reach the limit
+at different times and do not stay in step. A healthy phase at its share of
+the rated load stays below the reset limit (8 A and half of a 7 A ripple are
+230 LSB against 280), so a single faulty phase does not make a rail
+overcurrent. When every phase reaches the limit in every period, for example
+a load far above the rating or a limit set below the load, a pinned sensor
+or a shorted phase is left to protection as well. An all-on of the transient path that takes every phase to the limit
+makes its period and the next a rail overcurrent, which delays a pinned
+detection by at most ``stuck_periods`` + 1 periods.
+
+While ``run`` is low (PREBIAS, HICCUP, LATCHED, OFF) no phase switches, and
+each current decays from wherever the rail left it. After a short with
+``oc_phase_limit`` at 511 the phase currents can be several times full scale
+and unequal, so a healthy phase can read full scale for several periods after
+its neighbours have fallen, while tri-stated. Such a period is left to
+protection as a whole, and a pinned sensor is found after the restart.
+
+The up-ramp of a start (``diode_emul`` high) is left to protection for a
+similar reason. Undervoltage is masked in RAMP, so a start into a short of the
+output shows only in the phase currents. With no phase limit the phases
+reach full scale at times set by their first pulses, and a phase whose first
+pulse after a hiccup is long can be pinned for several periods before the
+others get there, which the comparison of the phases cannot absorb. The
+phases are compared again once the ramp has ended, so a pinned sensor at
+start is found then.
 
 Only channels that are ACTIVE for the whole period are compared. A JOINING
 channel runs the join ramp, which holds its current near zero at first, so
@@ -484,8 +522,8 @@ toward zero and there is no negative runaway. The open condition needs
 samples near zero while the other phases are loaded, and the frozen condition
 needs another phase that moves.
 
-With a single ACTIVE phase every period in which all its samples are extreme
-is a rail overcurrent, so that phase is watched only by the two sample
+With a single ACTIVE phase every period in which it has an extreme sample is
+a rail overcurrent, so that phase is watched only by the two sample
 conditions and by protection. A short of the output then runs as with more
 phases, through undervoltage, hiccup, the bounded retries and latch-off, and
 no phase is retired. Note that a sensor pinned on the last phase is not
@@ -545,28 +583,28 @@ SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent, because
 the phase is retired anyway. With the reset fields the pinned stuck
 condition (4 periods) comes before the overcurrent persistence (8 periods).
 
-The short, stuck and open counts and the pending fault of a channel are
-cleared in every cycle that follows a cycle in which the channel is not
-powered, and the counts of a detector whose enable (``stuck_en``,
-``open_en``, ``short_en``) is low stay at zero, so it never fires. A
-retired, OFF or SPARE channel therefore never faults, and a channel that
-comes back from SPARE starts from zero. The counts, the period flags, the
-pending state and the count of cycles since the channel was last high are
-voted together (``u_balance.u_detect.g_chan[k].u_count``). The latest and
-previous samples and the stored event value are not voted. An upset there
-can add or drop one counting sample or change one event value, so a short
-needs ``short_count`` of 2 or more to be safe from a single upset.
+The short, stuck and open counts, the pending fault and the record of an
+extreme sample in the period before are cleared in every cycle that follows a
+cycle in which the channel is not powered, and the counts of a detector whose
+enable (``stuck_en``, ``open_en``, ``short_en``) is low stay at zero, so it
+never fires. A retired, OFF or SPARE channel therefore never faults, and a
+channel that comes back from SPARE starts from zero. The counts, the period
+flags, the pending state, the record of an extreme sample and the count of
+cycles since the channel was last high are voted together
+(``u_balance.u_detect.g_chan[k].u_count``). The latest and previous samples
+and the stored event value are not voted. An upset there can add or drop one
+counting sample or change one event value, so a short needs ``short_count`` of
+2 or more to be safe from a single upset.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
 ``bal_detect_pinned``, ``bal_detect_rail`` and ``bal_detect_upset`` (both
-builds) run a buck
-plant per channel and compare every cycle of ``bal_pm_phase_fault`` and the
-detector events with a model of this section. The first runs healthy phases
-through every mode of the table below and requires no detector event, and
-so does ``bal_detect_rail``, which shorts the output of the plant with all
-phases and with one phase ACTIVE and pins every ACTIVE sensor at once. The
-others inject each fault and require its code within the times given
-here.
+builds) run a buck plant per channel and compare every cycle of
+``bal_pm_phase_fault`` and the detector events with a model of this section.
+The first runs healthy phases through every mode of the table below and
+requires no detector event, and so does ``bal_detect_rail``, which shorts the
+output of the plant with all phases and with one phase ACTIVE and pins every
+ACTIVE sensor at once. The others inject each fault and require its code
+within the times given here.
 
 Modes
 ^^^^^
@@ -618,10 +656,12 @@ means the two sample conditions and the period condition together.
      - Diode emulation with pulses in some periods only, so a healthy phase
        sits at zero in periods without a pulse
    * - Diode emulation of an up-ramp (``diode_emul``)
-     - yes
-     - pinned
+     - samples
      - no
-     - As for pulse skipping. A pre-biased start below the target runs here
+     - no
+     - As for pulse skipping. A pre-biased start below the target runs here.
+       The period conditions of the short and the pinned condition wait for
+       the end of the ramp (see Rail faults)
    * - Pre-biased start above the target
      - yes
      - yes
@@ -654,14 +694,14 @@ means the two sample conditions and the period condition together.
      - samples
      - frozen
      - yes
-     - Every ACTIVE phase is at full scale or above ``oc_phase_limit``, which
-       is left to protection (see Rail faults)
+     - Every ACTIVE phase reaches full scale or ``oc_phase_limit`` in every
+       period, which is left to protection (see Rail faults)
    * - HICCUP, LATCHED, STANDBY, protection shutdown
-     - yes
-     - pinned
+     - samples
+     - no
      - no
      - ``run`` is low, or the pins are tri-stated and the currents decay to
-       zero
+       zero from wherever the rail left them (see Rail faults)
 
 Fault after the last spare
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
