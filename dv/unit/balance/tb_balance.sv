@@ -889,6 +889,7 @@ module tb_balance;
       "detect_modes": test_detect_modes();
       "detect_faults": test_detect_faults();
       "detect_pinned": test_detect_pinned();
+      "detect_rail": test_detect_rail();
       "detect_upset": test_detect_upset();
       "xs_trim": test_xs_trim();
       default: fail("unknown test");

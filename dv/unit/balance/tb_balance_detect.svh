@@ -179,6 +179,9 @@
     bit regular;
     bit powered;
     bit duty_ok;
+    bit active_all;
+    bit extreme_seen;
+    bit steady_all;
   } model_flags_t;
 
   model_flags_t model_flags[NUM_CH];
@@ -193,6 +196,7 @@
   bit model_pending_open[NUM_CH];
   bit model_pending_pinned[NUM_CH];
   bit model_since[NUM_CH];
+  bit model_extreme_before[NUM_CH];
   int model_pending_value[NUM_CH];
 
   // Inputs of the previous cycle
@@ -203,6 +207,7 @@
   bit prev_duty_ok[NUM_CH];
   bit prev_loaded[NUM_CH];
   bit prev_mode_ok;
+  bit prev_steady;
   bit prev_tick;
   isense_t iavg_now[NUM_CH];
 
@@ -226,6 +231,8 @@
     flags.regular = 1'b1;
     flags.powered = 1'b1;
     flags.duty_ok = 1'b1;
+    flags.active_all = 1'b1;
+    flags.steady_all = 1'b1;
     return flags;
   endfunction
 
@@ -251,6 +258,7 @@
       model_pending_open[ch] = 1'b0;
       model_pending_pinned[ch] = 1'b0;
       model_since[ch] = 1'b0;
+      model_extreme_before[ch] = 1'b0;
       model_pending_value[ch] = 0;
       prev_sample[ch] = 1'b0;
       prev_high[ch] = 1'b0;
@@ -261,6 +269,7 @@
       expect_fire[ch] = 1'b0;
     end
     prev_mode_ok = 1'b0;
+    prev_steady = 1'b0;
     prev_tick = 1'b0;
   endtask
 
@@ -274,6 +283,9 @@
     end else begin
       model_flags_t next_flags[NUM_CH];
       bit others_moved[NUM_CH];
+      bit rail_any;
+      bit rail_all;
+      bit rail;
       int neg_threshold;
       int oc_limit;
       bit high[NUM_CH];
@@ -316,11 +328,14 @@
           next_flags[ch].all_near &= near;
           next_flags[ch].all_pinned &= pinned;
           next_flags[ch].all_over &= over;
+          if (pinned || x > oc_limit) next_flags[ch].extreme_seen = 1'b1;
         end
         next_flags[ch].high_seen |= prev_high[ch];
         next_flags[ch].regular &= prev_active[ch] && prev_mode_ok;
         next_flags[ch].powered &= prev_powered[ch];
         next_flags[ch].duty_ok &= prev_duty_ok[ch];
+        next_flags[ch].active_all &= prev_active[ch];
+        next_flags[ch].steady_all &= prev_steady;
 
         short_fire[ch] = 1'b0;
         short_cause[ch] = rise ? 0 : 1;
@@ -345,6 +360,18 @@
         end
       end
 
+      // Rail overcurrent: every channel ACTIVE all period had an extreme
+      // sample in it or in the period before
+      rail_any = 1'b0;
+      rail_all = 1'b1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (next_flags[ch].active_all) begin
+          rail_any = 1'b1;
+          if (!next_flags[ch].extreme_seen && !model_extreme_before[ch]) rail_all = 1'b0;
+        end
+      end
+      rail = rail_any && rail_all;
+
       // Period verdicts, releases and the expected pulses
       for (int ch = 0; ch < NUM_CH; ch++) begin
         bit frozen;
@@ -355,6 +382,7 @@
         bit open_now;
         bit release_now;
         bit powered;
+        bit protection;
 
         powered = powered_role(role[ch]);
         stuck_now = 1'b0;
@@ -369,11 +397,12 @@
           flags = next_flags[ch];
           frozen = flags.regular && flags.high_seen && flags.seen && !flags.moved &&
               flags.away && others_moved[ch];
-          pinned = flags.powered && flags.seen && flags.all_pinned;
+          protection = rail || !flags.steady_all;
+          pinned = flags.powered && flags.seen && flags.all_pinned && !protection;
           open = flags.regular && flags.high_seen && flags.duty_ok && flags.seen &&
               flags.all_near && prev_loaded[ch];
           min_duty = flags.powered && flags.seen && flags.all_over && !flags.high_seen;
-          duty_fire[ch] = cfg.short_en && min_duty;
+          duty_fire[ch] = cfg.short_en && min_duty && !protection;
           if (model_pending[ch] || !cfg.stuck_en || !(frozen || pinned)) begin
             model_stuck[ch] = 0;
           end else if (int'(model_stuck[ch]) >= last_of(cfg.stuck_periods)) begin
@@ -391,6 +420,7 @@
             model_open[ch]++;
           end
           model_flags[ch] = flags_start();
+          model_extreme_before[ch] = flags.extreme_seen;
         end else begin
           model_flags[ch] = next_flags[ch];
         end
@@ -428,6 +458,7 @@
           model_stuck[ch] = 0;
           model_open[ch] = 0;
           model_pending[ch] = 1'b0;
+          model_extreme_before[ch] = 1'b0;
         end
       end
 
@@ -458,6 +489,7 @@
         end
         prev_loaded[ch] = all_loaded && any_active;
       end
+      prev_steady = seq_ctrl.run && !seq_ctrl.diode_emul;
       prev_mode_ok = seq_ctrl.run && !seq_ctrl.diode_emul && !pm_ctrl.skip_mode &&
           !trans_ctrl.allon && !trans_ctrl.blank;
       prev_tick = period_tick;
@@ -907,4 +939,118 @@
     end
     wait_tick(20);
     expect_quiet("detector upset");
+  endtask
+
+  // Output shorts that drive every ACTIVE phase into the limit together. This
+  // is a rail fault for protection, so no phase may be retired.
+  task automatic rail_short(input string name, input logic [9:0] limit);
+    int peak[NUM_CH];
+    det_oc_cycles = 0;
+    cfg.oc_phase_limit = limit;
+    det_vout = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) peak[ch] = -512;
+    for (int n = 0; n < 8 * int'(SPEC_STUCK_PERIODS) * PERIOD; n++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (isense_valid[ch] && $signed(isense[ch]) > peak[ch]) peak[ch] = $signed(isense[ch]);
+      end
+      step();
+    end
+    expect_quiet(name);
+    if (limit < 10'd511 && det_oc_cycles == 0) fail({name, ": the limit never acted"});
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (role[ch] == ROLE_ACTIVE && peak[ch] <= int'(limit) && peak[ch] != 511) begin
+        fail($sformatf("%s: channel %0d peaked at %0d, under the limit", name, ch, peak[ch]));
+      end
+    end
+
+    // Back to regulation
+    det_vout = 0.8;
+    cfg.oc_phase_limit = 10'd280;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (role[ch] == ROLE_ACTIVE) det_amps[ch] = 4.0;
+    end
+    wait_tick(20);
+    expect_quiet({"after ", name});
+  endtask
+
+  task automatic test_detect_rail();
+    int values[2] = '{511, -512};
+    det_setup();
+    wait_tick(20);
+
+    // Every ACTIVE sensor pinned in the same sample
+    foreach (values[i]) begin
+      wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+      for (int ch = 0; ch < active_channels(); ch++) begin
+        force_sample[ch] = values[i];
+        force_en[ch] = 1'b1;
+      end
+      wait_tick(4 * int'(SPEC_STUCK_PERIODS));
+      expect_quiet($sformatf("all sensors at %0d", values[i]));
+      force_en = '0;
+      wait_tick(20);
+    end
+
+    // Output shorted with the reset limit and with no phase limit
+    rail_short("output short", 10'd280);
+    rail_short("output short, no phase limit", 10'd511);
+
+    // A hiccup after a short leaves the phases at unequal currents far above
+    // full scale, which decay at the same rate with every phase tri-stated
+    cfg.oc_phase_limit = 10'd511;
+    det_vout = 0.0;
+    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = (ch == 0) ? 160.0 : 30.0;
+    wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+    seq_ctrl.run = 1'b0;
+    wait_tick(int'(SPEC_STUCK_PERIODS) + 2);
+    if (det_amps[0] < 26.0) fail($sformatf("channel 0 left full scale too soon, %0.1f A", det_amps[0]));
+    wait_tick(8);
+    expect_quiet("hiccup after a short");
+    seq_ctrl.run = 1'b1;
+    det_vout = 0.8;
+    cfg.oc_phase_limit = 10'd280;
+    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = 4.0;
+    wait_tick(20);
+    expect_quiet("after the hiccup");
+
+    // A start into a short, where one phase reached full scale on its first
+    // pulse and the others still rise
+    cfg.oc_phase_limit = 10'd511;
+    seq_ctrl.diode_emul = 1'b1;
+    det_vout = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) det_on[ch] = 4.0;
+    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = (ch == 0) ? 80.0 : 0.0;
+    wait_tick(int'(SPEC_STUCK_PERIODS) + 2);
+    if (det_amps[0] < 26.0) fail($sformatf("channel 0 left full scale too soon, %0.1f A", det_amps[0]));
+    wait_tick(4);
+    expect_quiet("start into a short");
+    seq_ctrl.diode_emul = 1'b0;
+    det_vout = 0.8;
+    cfg.oc_phase_limit = 10'd280;
+    set_load(4.0);
+    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = 4.0;
+    wait_tick(20);
+    expect_quiet("after the start into a short");
+
+    // One ACTIVE phase, the others SHED
+    for (int ch = 1; ch < active_channels(); ch++) role[ch] = ROLE_SHED;
+    wait_tick(10);
+    rail_short("output short, one phase", 10'd280);
+    rail_short("output short, one phase, no phase limit", 10'd511);
+    for (int ch = 1; ch < active_channels(); ch++) role[ch] = ROLE_ACTIVE;
+    wait_tick(20);
+
+    // A single pinned sensor is still a phase fault
+    det_fires.delete();
+    force_sample[1] = 511;
+    force_en[1] = 1'b1;
+    wait_tick(int'(SPEC_STUCK_PERIODS) + 2);
+    if (role[1] != ROLE_RETIRED || det_last_code[1] != FLT_STUCK) begin
+      fail($sformatf("one sensor pinned beside the rail faults: role %s code %s",
+                     role[1].name(), det_last_code[1].name()));
+    end
+    step(4);
+    clear_faults();
+    wait_tick(12);
+    expect_quiet("after the rail faults");
   endtask
