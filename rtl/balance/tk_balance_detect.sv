@@ -5,7 +5,10 @@
 // rises while the channel is off or keeps falling below the negative limit,
 // and fires at once. Stuck and open phases are judged per period from flags
 // collected over it, and a decided fault waits for the end of the running
-// pulse before it fires, so a healthy pulse is never cut short.
+// pulse before it fires, so a healthy pulse is never cut short. A period in
+// which every ACTIVE phase reaches full scale or its limit, or in which the
+// rail is stopped or ramping up, is left to protection, and the pinned and
+// minimum-duty verdicts skip it.
 module tk_balance_detect
   import tk_pkg::*;
 #(
@@ -67,6 +70,9 @@ module tk_balance_detect
     logic regular;
     logic powered;
     logic duty_ok;
+    logic active_all;
+    logic extreme_seen;
+    logic steady_all;
   } period_flags_t;
 
   localparam period_flags_t FLAGS_START = '{
@@ -79,7 +85,10 @@ module tk_balance_detect
       high_seen: 1'b0,
       regular: 1'b1,
       powered: 1'b1,
-      duty_ok: 1'b1
+      duty_ok: 1'b1,
+      active_all: 1'b1,
+      extreme_seen: 1'b0,
+      steady_all: 1'b1
   };
 
   // Voted state of one channel
@@ -93,6 +102,7 @@ module tk_balance_detect
     logic pending_open;
     logic pending_pinned;
     logic high_since_pending;
+    logic extreme_before;
     period_flags_t flags;
   } chan_state_t;
 
@@ -106,6 +116,7 @@ module tk_balance_detect
       pending_open: 1'b0,
       pending_pinned: 1'b0,
       high_since_pending: 1'b0,
+      extreme_before: 1'b0,
       flags: FLAGS_START
   };
 
@@ -170,6 +181,7 @@ module tk_balance_detect
 
   // Rail mode and per-channel inputs, registered with the samples
   logic tick_q;
+  logic steady_q;
   logic mode_ok_q;
   logic [NUM_CH-1:0] sample_q;
   isense_t [NUM_CH-1:0] sample_value_q;
@@ -195,6 +207,7 @@ module tk_balance_detect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_q <= 1'b0;
+      steady_q <= 1'b0;
       mode_ok_q <= 1'b0;
       sample_q <= '0;
       sample_value_q <= '0;
@@ -205,6 +218,7 @@ module tk_balance_detect
       duty_ok_q <= '0;
     end else begin
       tick_q <= dpwm_all_period_tick;
+      steady_q <= seq_all_ctrl.run && !seq_all_ctrl.diode_emul;
       mode_ok_q <= seq_all_ctrl.run && !seq_all_ctrl.diode_emul && !pm_dpwm_ctrl.skip_mode &&
           !trans_all_ctrl.allon && !trans_all_ctrl.blank;
       sample_q <= stage_isense_valid;
@@ -252,6 +266,7 @@ module tk_balance_detect
       logic near;
       logic pinned;
       logic over;
+      logic extreme;
       period_flags_t flags;
 
       value = sample_value_q[ch];
@@ -268,6 +283,7 @@ module tk_balance_detect
       pinned = (value == FULL_SCALE_HIGH) || (value == FULL_SCALE_LOW) ||
           (value < neg_threshold_q);
       over = (value > oc_limit_q) && (value != FULL_SCALE_HIGH);
+      extreme = pinned || (value > oc_limit_q);
 
       // The flags of cycle c are added in cycle c + 1, so the flags of the
       // tick cycle are still added when the verdict is taken.
@@ -279,11 +295,14 @@ module tk_balance_detect
         flags.all_near = flags.all_near && near;
         flags.all_pinned = flags.all_pinned && pinned;
         flags.all_over = flags.all_over && over;
+        flags.extreme_seen = flags.extreme_seen || extreme;
       end
       flags.high_seen = flags.high_seen || high_q[ch];
       flags.regular = flags.regular && active_q[ch] && mode_ok_q;
       flags.powered = flags.powered && powered_q[ch];
       flags.duty_ok = flags.duty_ok && duty_ok_q[ch];
+      flags.active_all = flags.active_all && active_q[ch];
+      flags.steady_all = flags.steady_all && steady_q;
       flags_next[ch] = flags;
     end
   end
@@ -294,6 +313,10 @@ module tk_balance_detect
   logic [NUM_CH-1:0] pinned_period;
   logic [NUM_CH-1:0] open_period;
   logic [NUM_CH-1:0] min_duty_period;
+  logic [NUM_CH-1:0] rail_member;
+  logic [NUM_CH-1:0] rail_calm;
+  logic [NUM_CH-1:0] unsteady_period;
+  logic rail_period;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -312,8 +335,15 @@ module tk_balance_detect
       open_period[ch] = flags.regular && flags.high_seen && flags.duty_ok && flags.seen &&
           flags.all_near && others_loaded_q[ch];
       min_duty_period[ch] = flags.powered && flags.seen && flags.all_over && !flags.high_seen;
+      rail_member[ch] = flags.active_all;
+      rail_calm[ch] = flags.active_all && !flags.extreme_seen && !state_q[ch].extreme_before;
+      unsteady_period[ch] = !flags.steady_all;
     end
   end
+
+  // Rail overcurrent. A phase just under the limit can wait a whole period
+  // for its next pulse, so an extreme sample in the period before counts too.
+  assign rail_period = (rail_member != '0) && (rail_calm == '0);
 
   // Counts, pending faults and the fire of each channel
   logic [NUM_CH-1:0] chan_err;
@@ -328,6 +358,7 @@ module tk_balance_detect
 
     always_comb begin
       logic powered;
+      logic protection_period;
       logic stuck_now;
       logic open_now;
       logic release_now;
@@ -365,17 +396,19 @@ module tk_balance_detect
       end
 
       // Period verdicts
+      protection_period = rail_period || unsteady_period[ch];
       stuck_now = 1'b0;
       open_now  = 1'b0;
       if (tick_q) begin
         next.flags = FLAGS_START;
-        if (!fire && short_en_q && min_duty_period[ch]) begin
+        next.extreme_before = flags_next[ch].extreme_seen;
+        if (!fire && short_en_q && min_duty_period[ch] && !protection_period) begin
           fire  = 1'b1;
           code  = FLT_SHORT;
           value = event_value(CAUSE_MIN_DUTY, sample_value_q[ch]);
         end
         if (state_q[ch].pending || !stuck_en_q ||
-            !(frozen_period[ch] || pinned_period[ch])) begin
+            !(frozen_period[ch] || (pinned_period[ch] && !protection_period))) begin
           next.stuck_count = '0;
         end else if (state_q[ch].stuck_count >= stuck_last_q) begin
           next.stuck_count = '0;
@@ -425,6 +458,7 @@ module tk_balance_detect
         next.stuck_count = '0;
         next.open_count = '0;
         next.pending = 1'b0;
+        next.extreme_before = 1'b0;
       end
       if (!powered) begin
         fire = 1'b0;
