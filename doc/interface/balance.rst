@@ -334,6 +334,14 @@ The following terms are used for channel k.
 * The channel *moves* in a period when at least one of its samples in the
   period differs from the sample before it by more than ``stuck_band``
   (``|x - x'| > stuck_band``).
+* A sample is *extreme* when it is full scale, below ``-neg_limit`` or above
+  ``oc_phase_limit``.
+* A period is a *rail overcurrent* when at least one channel was ACTIVE in
+  every cycle of the period, and every such channel had at least one extreme
+  sample in the period or in the period before it.
+* A period is *left to protection* when ``seq_all_ctrl.run`` was low or
+  ``seq_all_ctrl.diode_emul`` high in at least one cycle of it, or when it is
+  a rail overcurrent.
 
 Shorted phase
 ^^^^^^^^^^^^^
@@ -375,10 +383,11 @@ end of the pulse that was running when the short started, so with a pulse of
 36 counts (12 A per phase at 0.8 V) the pulse on ``bal_pm_phase_fault``
 follows the start by at most about 110 cycles (1.4 us).
 
-A period also counts as a short (*overcurrent at minimum duty*) when the
-channel was powered in every cycle of the period, had at least one sample in
-it, every sample in it was above ``oc_phase_limit`` and below 511, and the
-channel was never high in the period. The DPWM starts no pulse while
+A period also counts as a short (*overcurrent at minimum duty*) when it is
+not left to protection, the channel was powered in every cycle of the period,
+had at least one sample in it, every sample in it was above
+``oc_phase_limit`` and below 511, and the channel was never high in the
+period. The DPWM starts no pulse while
 ``bal_dpwm_oc_fast`` is high, so such a channel runs at no duty at all, and
 a healthy one would lose several amperes in the period. The phase fault then
 pulses two cycles after the tick cycle (tick in ``t``, pulse in
@@ -398,24 +407,25 @@ A period counts as stuck for the channel when either of these holds:
   at least one cycle of the period, it does not move in the period, at least
   one of its samples in the period has ``|x| > open_band``, and at least one
   other channel, for which the period is also regular, moves in it.
-* *Pinned*: the channel was powered in every cycle of the period, had at
-  least one sample in it, and every sample in it was full scale or below
-  ``-neg_limit``.
+* *Pinned*: the period is not left to protection, the channel was powered in
+  every cycle of the period, had at least one sample in it, and every sample
+  in it was full scale or below ``-neg_limit``.
 
 A frozen period needs another phase that moves, which is how we tell a stuck
-sensor from a rail whose current really does not change, and which means
-that with a single ACTIVE phase only the pinned condition acts. A sample
-near zero is left to the open detector, because an open phase and a sensor
-stuck at zero look the same, so a sensor stuck within ``open_band`` of zero
-is reported as OPEN. A sensor stuck above ``oc_phase_limit`` but below full
-scale blocks every pulse through ``bal_dpwm_oc_fast``, which the samples
-cannot tell from a short, so it is reported as SHORT (overcurrent at minimum
-duty) after one whole period. A healthy phase that is high in a
-regular period has at least a pulse of ``min_on`` counts and the low side on
-for the rest of the period, so the sample interval that holds the pulse
-steps by more than 10 LSB even at a low output voltage. We require the pulse
-because a phase without one, for example at zero duty near the end of a soft
-stop, can decay by less than ``stuck_band`` per sample.
+sensor from a rail whose current really does not change. The pinned condition
+likewise leaves out a rail overcurrent (see Rail faults), so with a single
+ACTIVE phase neither condition retires it. A sample near zero is left to the
+open detector, because an open phase and a sensor stuck at zero look the same,
+so a sensor stuck within ``open_band`` of zero is reported as OPEN. A sensor
+stuck above ``oc_phase_limit`` but below full scale blocks every pulse through
+``bal_dpwm_oc_fast``, which the samples cannot tell from a short, so it is
+reported as SHORT (overcurrent at minimum duty) after one whole period. A
+healthy phase that is high in a regular period has at least a pulse of
+``min_on`` counts and the low side on for the rest of the period, so the
+sample interval that holds the pulse steps by more than 10 LSB even at a low
+output voltage. We require the pulse because a phase without one, for example
+at zero duty near the end of a soft stop, can decay by less than
+``stuck_band`` per sample.
 
 The stuck count rises at every tick that ends a stuck period and clears at
 every other tick. At the tick that brings it to ``stuck_periods`` (0 counts
@@ -443,6 +453,85 @@ period and clears at every other tick. At the tick that brings it to
 
 The detector fields, ``oc_phase_limit`` and ``neg_limit`` are copied into
 local registers of the detectors, so a commit reaches them one cycle later.
+
+Rail faults
+^^^^^^^^^^^
+
+A short of the output, or a load that the phases together cannot carry,
+drives every phase into the same overcurrent. Each phase then samples at full
+scale, or sits above ``oc_phase_limit`` with its pulses blocked by
+``bal_dpwm_oc_fast``, and its own samples cannot tell this from a pinned
+sensor or a shorted phase. It is a rail fault. Protection answers it with
+undervoltage or total overcurrent and a hiccup, while a phase retired for it
+would only be replaced by a spare that sees the same current, and the spares
+would all be spent on one fault of the rail. The pinned condition and the
+overcurrent at minimum duty therefore never count a period left to
+protection, for any channel, and the stuck count clears at its tick. A sensor pinned on one
+phase is still found, because the other ACTIVE phases carry their normal
+share. We use the same idea as for the frozen condition and compare a phase
+with the others.
+
+One extreme sample per phase in two periods is enough, because in a short
+the pulse-by-pulse limit keeps each phase close to ``oc_phase_limit``. A
+phase is blocked while it is over the limit and decays slowly with the output
+at ground. Once it is below the limit it waits for its own next period start,
+up to a whole period, and its next pulse takes it over the limit again,
+because with the output at ground one pulse adds more than the phase loses
+in a period. So a phase can spend a whole master period just under the limit
+while a neighbour spends the same period above it without a pulse, but no
+phase goes two periods without an extreme sample. The phases reach the limit
+at different times and do not stay in step. A healthy phase at its share of
+the rated load stays below the reset limit (8 A and half of a 7 A ripple are
+230 LSB against 280), so a single faulty phase does not make a rail
+overcurrent. When every phase reaches the limit in every period, for example
+a load far above the rating or a limit set below the load, a pinned sensor
+or a shorted phase is left to protection as well. An all-on of the transient path that takes every phase to the limit
+makes its period and the next a rail overcurrent, which delays a pinned
+detection by at most ``stuck_periods`` + 1 periods.
+
+While ``run`` is low (PREBIAS, HICCUP, LATCHED, OFF) no phase switches, and
+each current decays from wherever the rail left it. After a short with
+``oc_phase_limit`` at 511 the phase currents can be several times full scale
+and unequal, so a healthy phase can read full scale for several periods after
+its neighbours have fallen, while tri-stated. Such a period is left to
+protection as a whole, and a pinned sensor is found after the restart.
+
+The up-ramp of a start (``diode_emul`` high) is left to protection for a
+similar reason. Undervoltage is masked in RAMP, so a start into a short of the
+output shows only in the phase currents. With no phase limit the phases
+reach full scale at times set by their first pulses, and a phase whose first
+pulse after a hiccup is long can be pinned for several periods before the
+others get there, which the comparison of the phases cannot absorb. The
+phases are compared again once the ramp has ended, so a pinned sensor at
+start is found then.
+
+Only channels that are ACTIVE for the whole period are compared. A JOINING
+channel runs the join ramp, which holds its current near zero at first, so
+into a short it can take several periods to reach the limit, and a WAKING or
+SHED channel does not switch. A period with no channel ACTIVE throughout, for
+example the one in which the last ACTIVE phase is replaced, is not a rail
+overcurrent. Such a single period adds one to a count, and the next rail
+overcurrent period clears it again.
+
+The other conditions stay quiet in a rail fault without an exception. With
+the output at ground the switch node of a phase that is not high sits at
+ground or a diode drop below it, so its current can only fall and no sample
+rises while off. A sinking phase is cut by the negative limit, also while
+protection holds the low sides on for an overvoltage, so its samples return
+toward zero and there is no negative runaway. The open condition needs
+samples near zero while the other phases are loaded, and the frozen condition
+needs another phase that moves.
+
+With a single ACTIVE phase every period in which it has an extreme sample is
+a rail overcurrent, so that phase is watched only by the two sample
+conditions and by protection. A short of the output then runs as with more
+phases, through undervoltage, hiccup, the bounded retries and latch-off, and
+no phase is retired. Note that a sensor pinned on the last phase is not
+retired either. Pinned at full scale with ``oc_phase_limit`` below 511 it
+blocks every pulse, and pinned below ``-neg_limit`` it cuts every pulse, so
+the output falls and protection sees the undervoltage. With
+``oc_phase_limit`` at 511 a sensor pinned at 511 blocks nothing, the rail
+goes on regulating, and only the current readings are wrong.
 
 Release
 ^^^^^^^
@@ -494,25 +583,30 @@ SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent, because
 the phase is retired anyway. With the reset fields the pinned stuck
 condition (4 periods) comes before the overcurrent persistence (8 periods).
 
-The short, stuck and open counts and the pending fault of a channel are
-cleared in every cycle that follows a cycle in which the channel is not
-powered, and the counts of a detector whose enable (``stuck_en``,
-``open_en``, ``short_en``) is low stay at zero, so it never fires. A
-retired, OFF or SPARE channel therefore never faults, and a channel that
-comes back from SPARE starts from zero. The counts, the period flags, the
-pending state and the count of cycles since the channel was last high are
-voted together (``u_balance.u_detect.g_chan[k].u_count``). The latest and
-previous samples and the stored event value are not voted. An upset there
-can add or drop one counting sample or change one event value, so a short
-needs ``short_count`` of 2 or more to be safe from a single upset.
+The short, stuck and open counts, the pending fault and the record of an
+extreme sample in the period before are cleared in every cycle that follows a
+cycle in which the channel is not powered, and the counts of a detector whose
+enable (``stuck_en``, ``open_en``, ``short_en``) is low stay at zero, so it
+never fires. A retired, OFF or SPARE channel therefore never faults, and a
+channel that comes back from SPARE starts from zero. The counts, the period
+flags, the pending state, the record of an extreme sample and the count of
+cycles since the channel was last high are voted together
+(``u_balance.u_detect.g_chan[k].u_count``). The latest and previous samples
+and the stored event value are not voted. An upset there can add or drop one
+counting sample or change one event value, so a short needs ``short_count`` of
+2 or more to be safe from a single upset.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
-``bal_detect_pinned`` and ``bal_detect_upset`` (both builds) run a buck
-plant per channel and compare every cycle of ``bal_pm_phase_fault`` and the
-detector events with a model of this section. The first runs healthy phases
-through every mode of the table below and requires no detector event, the
-others inject each fault and require its code within the times given
-here.
+``bal_detect_pinned``, ``bal_detect_rail`` and ``bal_detect_upset`` (both
+builds) run a buck plant per channel and compare every cycle of
+``bal_pm_phase_fault`` and the detector events with a model of this section.
+The first runs healthy phases through every mode of the table below and
+requires no detector event, and so does ``bal_detect_rail``. It pins every
+ACTIVE sensor at once, shorts the output of the plant with all phases and
+with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
+runs a hiccup and an up-ramp into the short with one phase far above full
+scale. It then requires a single pinned sensor to be retired as before. The
+others inject each fault and require its code within the times given here.
 
 Modes
 ^^^^^
@@ -564,10 +658,12 @@ means the two sample conditions and the period condition together.
      - Diode emulation with pulses in some periods only, so a healthy phase
        sits at zero in periods without a pulse
    * - Diode emulation of an up-ramp (``diode_emul``)
-     - yes
-     - pinned
+     - samples
      - no
-     - As for pulse skipping. A pre-biased start below the target runs here
+     - no
+     - As for pulse skipping. A pre-biased start below the target runs here.
+       The period conditions of the short and the pinned condition wait for
+       the end of the ramp (see Rail faults)
    * - Pre-biased start above the target
      - yes
      - yes
@@ -596,12 +692,18 @@ means the two sample conditions and the period condition together.
      - yes
      - The period in which a channel changes between ACTIVE and SHED is not
        regular for it, so its counts clear. The other channels go on
-   * - HICCUP, LATCHED, STANDBY, protection shutdown
+   * - Output short or overload (rail overcurrent)
+     - samples
+     - frozen
      - yes
-     - pinned
+     - Every ACTIVE phase reaches full scale or ``oc_phase_limit`` in every
+       period, which is left to protection (see Rail faults)
+   * - HICCUP, LATCHED, STANDBY, protection shutdown
+     - samples
+     - no
      - no
      - ``run`` is low, or the pins are tri-stated and the currents decay to
-       zero
+       zero from wherever the rail left them (see Rail faults)
 
 Fault after the last spare
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -618,8 +720,9 @@ leaves no ACTIVE or JOINING channel, the phase manager makes a ready SHED
 channel ACTIVE, and with none left the rail stops switching and protection
 sees the undervoltage. The host can lower ``oc_total_limit`` to match the
 remaining phases. The open and frozen conditions need another ACTIVE phase,
-so the last remaining phase is only watched by the short and pinned
-conditions.
+and with a single ACTIVE phase every pinned period is a rail overcurrent, so
+the last remaining phase is only watched by the two sample conditions of the
+short (see Rail faults).
 
 Gate activity
 ~~~~~~~~~~~~~
