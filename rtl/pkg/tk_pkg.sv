@@ -210,6 +210,8 @@ package tk_pkg;
   localparam apb_addr_t ADDR_TELEM_BASE = 12'h300;
   localparam apb_addr_t ADDR_LOG_BASE = 12'h400;
   localparam apb_addr_t ADDR_LOG_STATUS = 12'h600;
+  localparam apb_addr_t ADDR_XS_ERRORS = 12'h610;
+  localparam apb_addr_t ADDR_XS_COUNTS = 12'h614;
 
   // Configuration registers, word index from ADDR_CFG_BASE
   localparam int unsigned CFG_REGS = 25;
@@ -402,7 +404,8 @@ package tk_pkg;
   typedef struct packed {
     logic [7:0] holdoff_us;
     logic [7:0] hb_timeout_us;
-    logic [15:0] reserved;
+    logic [7:0] offer_timeout_us;
+    logic [7:0] release_periods;
   } reg_xs_t;
 
   typedef struct packed {
@@ -445,7 +448,7 @@ package tk_pkg;
       REG_OT: return 32'h0000_ffff;
       REG_HICCUP: return 32'hffff_ffff;
       REG_IRQ_MASK: return 32'h001f_fffe;
-      REG_XS: return 32'hffff_0000;
+      REG_XS: return 32'hffff_ffff;
       REG_TELEM: return 32'h0000_001f;
       default: return '0;
     endcase
@@ -492,7 +495,7 @@ package tk_pkg;
       REG_OT: word = {16'd0, 8'd8, 8'd125};
       REG_HICCUP: word = {12'd2, 4'd3, 16'd1000};
       REG_IRQ_MASK: word = 32'h0000_7e7e;
-      REG_XS: word = {8'd10, 8'd30, 16'd0};
+      REG_XS: word = {8'd10, 8'd15, 8'd20, 8'd32};
       REG_TELEM: word = {27'd0, 1'b1, 4'd4};
       default: word = '0;
     endcase
@@ -584,9 +587,43 @@ package tk_pkg;
   } cfg_protect_t;
 
   typedef struct packed {
-    logic [7:0] hb_timeout_us;
     logic [7:0] holdoff_us;
+    logic [7:0] hb_timeout_us;
+    logic [7:0] offer_timeout_us;
+    logic [7:0] release_periods;
   } cfg_redund_t;
+
+  // Cross-strap status, the fields of XS_STATUS, XS_ERRORS and XS_COUNTS
+  typedef struct packed {
+    logic [3:0] tmr_count;
+    logic ctrl_id;
+    logic [2:0] handover_result;
+    logic cfg_mismatch;
+    logic set_valid;
+    logic [2:0] peer_role;
+    logic peer_alive;
+    logic [2:0] role;
+    logic owner;
+  } xs_state_status_t;
+
+  typedef struct packed {
+    logic [7:0] stray;
+    logic [7:0] length_type;
+    logic [7:0] framing;
+    logic [7:0] crc;
+  } xs_errors_t;
+
+  typedef struct packed {
+    logic [7:0] takeovers;
+    logic [7:0] sets;
+    logic [15:0] frames;
+  } xs_totals_t;
+
+  typedef struct packed {
+    xs_state_status_t state;
+    xs_errors_t errors;
+    xs_totals_t totals;
+  } xs_status_t;
 
   typedef struct packed {
     logic enable;
