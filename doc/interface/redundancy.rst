@@ -37,7 +37,13 @@ it may claim, and becomes standby at the first heartbeat.
 so one upset in their flops never reaches the pads. The owner drops
 ``drive_oe`` only when it drops its own claim, or when its synchronized line
 reads released in two consecutive samples, so one upset in the line's sample
-register cuts no pulse.
+register cuts no pulse. In the second case the pad has failed, and the owner
+drops its claim too and becomes STANDBY with its holdoff restarted.
+
+A controller leaves LISTEN for a claim when it has listened for
+``hb_timeout_us`` + ``holdoff_us`` ticks and both the heartbeat timer and the
+holdoff timer have run out. The unit takes the line through the voted
+synchronizer at the top (``sync_all_drive_line``), two cycles behind the pad.
 
 A claim is an arbitration on the line. The claimer asserts the line for a
 pulse whose length depends on ``ctrl_id``, releases it, lets its synchronizer
@@ -63,7 +69,7 @@ for ID 0 and 4 for ID 1.
      - Line
    * - Pulse
      - 9 (ID 0), 4 (ID 1)
-     - ``drive_claim`` high
+     - ``drive_claim`` high for exactly these cycles
    * - Drain
      - 3
      - ``drive_claim`` low, samples ignored
@@ -272,9 +278,10 @@ adopted image replaces the previous one in one cycle, and ``set_valid`` is
 then high. The snapshot and the staging and adopted images carry one parity
 bit per byte. A parity error in the owner's snapshot skips that set, and one
 in the standby's adopted image clears ``set_valid`` until the next set is
-adopted. The standby acknowledges the set in every STATUS frame. The owner takes an
-acknowledgement only from a STATUS frame with ``set_valid`` high that it
-received at least 8 us after it finished sending the set, so the frame was
+adopted. The standby acknowledges the set in every STATUS frame. The owner
+takes an acknowledgement only from a STATUS frame with ``set_valid`` high
+whose receive strobe came at least 656 cycles (8.2 us) after the last stop bit
+of the set's part 4. A STATUS frame takes 640 cycles, so that frame was
 started after the adoption.
 
 While it is not owner, a controller uses the adopted image as follows.
@@ -302,7 +309,10 @@ received a STATUS frame from a STANDBY peer within the heartbeat timeout,
 the peer's configuration CRC equals its own, and ``release_periods`` times
 the period is at least (``hb_timeout_us`` + ``offer_timeout_us`` + 9) * 80
 cycles (an 8 by 8 bit product against a count, no divide). Otherwise the
-request is refused and ``XS_STATUS.handover_result`` shows it.
+request is refused and ``XS_STATUS.handover_result`` shows it. A request that
+reaches a controller in any other role, or an owner already in a handover, is
+refused as well and leaves a running handover alone. The peer's CRC is the
+one in its last STATUS frame or adopted image.
 
 1. The owner takes a fresh snapshot at the next set boundary and sends that
    set.
@@ -318,7 +328,7 @@ request is refused and ``XS_STATUS.handover_result`` shows it.
    ARMED. Its STATUS frames then carry the role ARMED. It aligns its DPWM master counter to the
    owner's, to within 2 cycles, from the OFFER's arrival (the OFFER started
    at the owner's count 0 and its length and the receive latency are fixed),
-   and finds the release instant in its own count.
+   and finds the release instant in its own count (see the alignment below).
 4. After the OFFER the owner is HANDING_OVER, so its frames stop being
    heartbeats, but it keeps regulating and sending sets. Each of its frames
    then starts at one of its period starts, and the armed standby aligns its
@@ -333,13 +343,17 @@ request is refused and ``XS_STATUS.handover_result`` shows it.
    channel roles, sequencer state, phase faults, spare wake-ups and loop
    mode with the acknowledged set. Any failed condition or difference
    cancels the handover: it clears ``xs_dpwm_ctrl.stop`` if set and returns
-   to OWNER, and each channel starts again at its next period start.
-   Otherwise it stops starting pulses (``xs_dpwm_ctrl.stop``) at the release
-   instant, and in the first cycle in which no channel is in its high-side
-   interval it drops ``drive_claim`` and ``drive_oe`` together and becomes
-   STANDBY. When the line does not read asserted within 128 cycles after the
-   drop, it claims again at once by the normal arbitration, without the
-   heartbeat timeout or the holdoff.
+   to OWNER, and each channel starts again at its next period start. A
+   change of its period or configuration CRC after the OFFER cancels at
+   once. Otherwise it stops starting pulses (``xs_dpwm_ctrl.stop`` rises in
+   the cycle after the period start of the release instant), and in the
+   first cycle in which no channel is in its high-side interval (no
+   ``stage_pwm`` bit high with its ``stage_pwm_en``) it drops
+   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When the
+   line does not read asserted within 128 cycles after the drop, it claims
+   again at once by the normal arbitration, without the heartbeat timeout or
+   the holdoff. The first three of those cycles are not read, because the
+   synchronizer still shows its own claim.
 6. Once armed, and until 64 cycles after the release instant, the standby
    claims as soon as the line reads released in two consecutive
    synchronized samples, normally right after the release instant and
@@ -373,6 +387,36 @@ on-time plus those cycles. With six phases at the reset period (32 counts
 between period starts) and an on-time below 24 counts that is one channel,
 and with eight phases or longer on-times it can be two. The handover tests
 measure and report it.
+
+Alignment of the standby
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The owner hands an OFFER, and every frame while it is HANDING_OVER, to its
+transmitter two cycles before its master count wraps, so the frame's start
+bit leaves in the cycle in which the owner's count is 0. The receiver's
+strobe for a good frame of n bytes comes 80 n + 1 cycles after that cycle:
+two cycles of synchronizer, the stop-bit decision at sample 5 of bit 9 of the
+last byte, and one register. The standby requests the alignment one cycle
+later and starts with the remainder 80 n + 3, the owner's count in that
+cycle before it is reduced to one period. It subtracts the period once per
+cycle while the remainder also runs on by one, which takes at most 11
+cycles at the shortest period, and then raises ``xs_dpwm_ctrl.align`` with
+the owner's count of the next cycle, which the master counter holds in that
+cycle. For example, an OFFER (9 bytes) at the reset period of 192 counts
+starts at 723 and is done after three subtractions, in the cycle where the
+owner's count is 150, so ``count`` is 151. The sampling of the twin's line
+leaves the standby up to one cycle behind, and the clock difference adds at
+most one cycle between two frames.
+
+The number of subtractions at the OFFER's alignment is the number of the
+owner's period starts since the OFFER started (plus one when the loaded
+count is 0), so the standby knows how many period starts remain to the
+release instant. It counts them on its own master count. A re-alignment
+moves the count by a cycle or two, so only a jump of more than half a period
+across the end of the period counts as a period start, forward or back. The
+release instant is the standby's period start at which none remain, and it
+disarms 64 cycles after it. ``dpwm_xs_count`` is the master count of the
+same cycle.
 
 ``xs_dpwm_ctrl.stop`` acts like a role that does not switch: it only keeps a
 channel from starting a high-side interval, never cuts one, and retirement,
@@ -515,6 +559,9 @@ Events
      - ``cfg_mismatch`` rises
      - The peer's CRC
 
+Events raised in the same cycle are held and reported one per cycle, OWNER
+first, then XS_LINK, then CFG_MISMATCH, so none is lost.
+
 Interfaces between the unit and the others
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -552,6 +599,20 @@ Interfaces between the unit and the others
    * - ``xs_cfg_status``
      - out
      - The ``XS_STATUS``, ``XS_ERRORS`` and ``XS_COUNTS`` fields
+   * - ``sync_all_drive_line``
+     - in
+     - The drive line through the top's voted synchronizer
+   * - ``stage_xs_high``
+     - in
+     - Per channel, ``stage_pwm`` and ``stage_pwm_en`` both high (the
+       high-side interval)
+   * - ``dpwm_all_period_tick``
+     - in
+     - The owner's period start, high while the master count is 0
+   * - ``cfg_xs_cfg``, ``cfg_xs_period``
+     - in
+     - The ``XS`` fields and the DPWM period (96 when set lower, as in the
+       DPWM)
 
 Reset
 ~~~~~

@@ -128,6 +128,8 @@ module tk_redund
   end
 
   // Ownership
+  xs_dpwm_ctrl_t align_dpwm_ctrl;
+  logic [3:0] align_own_periods;
   logic [3:0] own_role;
   logic own_mirror_send;
   logic own_mirror_keep;
@@ -173,6 +175,7 @@ module tk_redund
       .seq_own_regulate(seq_all_status.state == SEQ_REGULATE),
       .own_period(period),
       .dpwm_own_tick(dpwm_all_period_tick),
+      .dpwm_own_count(dpwm_xs_count),
       .scrub_own_crc(scrub_xs_crc),
       .own_cfg_mismatch(cfg_mismatch_q),
       .stage_own_high(stage_high),
@@ -181,6 +184,9 @@ module tk_redund
       .rx_own_role(rx_frame.header.role),
       .rx_own_len(rx_frame.header.len),
       .rx_own_payload(rx_frame.payload[2:0]),
+      .align_own_pulse(align_dpwm_ctrl.align),
+      .align_own_periods(align_own_periods),
+      .align_own_count(align_dpwm_ctrl.count),
       .mirror_own_set_valid(xs_all_mirror.set_valid),
       .mirror_own_set_id(mirror_own_set_id),
       .mirror_own_set_done(mirror_own_set_done),
@@ -287,7 +293,6 @@ module tk_redund
   );
 
   // Standby alignment, never applied while we drive
-  xs_dpwm_ctrl_t align_dpwm_ctrl;
   logic align_tmr_err;
 
   tk_redund_align u_align (
@@ -297,6 +302,7 @@ module tk_redund
       .own_align_bytes(own_align_bytes),
       .own_period(period),
       .align_dpwm_ctrl(align_dpwm_ctrl),
+      .align_own_periods(align_own_periods),
       .align_tmr_err(align_tmr_err)
   );
 

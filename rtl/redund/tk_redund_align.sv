@@ -4,7 +4,9 @@
 // 0, so at its arrival the owner has counted 80 cycles per byte plus the
 // receive latency. We load that cycle count and take the period off it once per
 // cycle while it runs on with the clock, which takes at most 11 cycles, and
-// then load the master counter with the owner's count of the next cycle.
+// then load the master counter with the owner's count of the next cycle. The
+// number of periods taken off is the number of owner period starts since the
+// frame began.
 module tk_redund_align
   import tk_pkg::*;
 (
@@ -14,6 +16,7 @@ module tk_redund_align
     input logic [3:0] own_align_bytes,
     input count_t own_period,
     output xs_dpwm_ctrl_t align_dpwm_ctrl,
+    output logic [3:0] align_own_periods,
     output logic align_tmr_err
 );
 
@@ -25,6 +28,7 @@ module tk_redund_align
   typedef struct packed {
     logic busy;
     logic [10:0] rest;
+    logic [3:0] periods;
   } align_ctrl_t;
 
   align_ctrl_t ctrl_q;
@@ -57,10 +61,12 @@ module tk_redund_align
     if (own_align_req) begin
       ctrl_d.busy = 1'b1;
       ctrl_d.rest = frame_cycles;
+      ctrl_d.periods = '0;
     end else if (done) begin
       ctrl_d.busy = 1'b0;
     end else if (ctrl_q.busy) begin
       ctrl_d.rest = ctrl_q.rest - period + 11'd1;
+      ctrl_d.periods = ctrl_q.periods + 1'b1;
     end
   end
 
@@ -69,5 +75,9 @@ module tk_redund_align
     align_dpwm_ctrl.align = done && !own_align_req;
     align_dpwm_ctrl.count = (next_count == period) ? '0 : next_count[CNT_W-1:0];
   end
+
+  // A remainder of P - 1 puts the next cycle on a period start, which the
+  // release count sees as a wrap of the master counter
+  assign align_own_periods = ctrl_q.periods;
 
 endmodule

@@ -19,6 +19,7 @@ module tk_redund_own
     input logic seq_own_regulate,
     input count_t own_period,
     input logic dpwm_own_tick,
+    input count_t dpwm_own_count,
     input logic [15:0] scrub_own_crc,
     input logic own_cfg_mismatch,
     input logic [MAX_CH-1:0] stage_own_high,
@@ -31,6 +32,9 @@ module tk_redund_own
     input logic [2:0][7:0] rx_own_payload,
 
     // Mirror and schedule
+    input logic align_own_pulse,
+    input logic [3:0] align_own_periods,
+    input count_t align_own_count,
     input logic mirror_own_set_valid,
     input logic [3:0] mirror_own_set_id,
     input logic mirror_own_set_done,
@@ -88,10 +92,7 @@ module tk_redund_own
   localparam logic [9:0] ACK_AGE_MIN = 10'd656;
   localparam logic [9:0] ARMED_AGE_MAX = 10'd800;
 
-  // The OFFER is nine bytes, and its strobe comes one cycle after the last
-  // stop-bit decision; the disarm lies 64 cycles past the release instant.
-  localparam logic [16:0] OFFER_CYCLES = 17'd722;
-  localparam logic [16:0] DISARM_CYCLES = 17'd64;
+  localparam logic [7:0] DISARM_CYCLES = 8'd64;
   localparam logic [3:0] OFFER_BYTES = 4'd9;
   localparam logic [3:0] FRAME_OVERHEAD = 4'd5;
 
@@ -138,7 +139,11 @@ module tk_redund_own
     logic [7:0] wait_us;
     logic [9:0] ack_age;
     logic [9:0] armed_age;
-    logic [16:0] release_count;
+    logic [7:0] periods_left;
+    logic [7:0] offer_periods;
+    count_t count_prev;
+    logic aligned;
+    logic passed;
     logic [3:0] offer_set;
     logic fresh;
     logic set_sent;
@@ -175,7 +180,6 @@ module tk_redund_own
   // Rule products, registered ahead of the decisions that read them
   logic [15:0] rule_product_q;
   logic [15:0] rule_limit_q;
-  logic [15:0] rx_product_q;
   logic [9:0] rule_us;
 
   assign rule_us = 10'(cfg_xs_cfg.hb_timeout_us) + 10'(cfg_xs_cfg.offer_timeout_us) + 10'd9;
@@ -184,11 +188,9 @@ module tk_redund_own
     if (!rst_n) begin
       rule_product_q <= '0;
       rule_limit_q <= '0;
-      rx_product_q <= '0;
     end else begin
       rule_product_q <= 16'(cfg_xs_cfg.release_periods) * 16'(own_period);
       rule_limit_q <= {rule_us, 6'd0} + {2'd0, rule_us, 4'd0};
-      rx_product_q <= 16'(rx_own_payload[2]) * 16'(own_period);
     end
   end
 
@@ -222,7 +224,9 @@ module tk_redund_own
   logic release_ok;
   logic same_config;
   logic [7:0] pulse_cycles;
-  logic [16:0] disarm_cycles;
+  logic wrap_forward;
+  logic wrap_backward;
+  logic [7:0] first_periods;
 
   assign heartbeat_out = (ctrl_q.heartbeat >= cfg_xs_cfg.hb_timeout_us);
   assign holdoff_out = (ctrl_q.holdoff >= cfg_xs_cfg.holdoff_us);
@@ -242,8 +246,16 @@ module tk_redund_own
   assign same_config = (own_period == ctrl_q.offer_period) && (scrub_own_crc == ctrl_q.offer_crc);
   assign release_ok = ctrl_q.accepted && (ctrl_q.armed_age < ARMED_AGE_MAX) && same_config &&
       mirror_own_same;
-  assign disarm_cycles = (17'(rx_product_q) + DISARM_CYCLES > OFFER_CYCLES) ?
-      17'(rx_product_q) + DISARM_CYCLES - OFFER_CYCLES : '0;
+
+  // Period starts of the armed standby, counted on its master counter. A
+  // re-alignment moves the count by a cycle or two, so only a jump of more
+  // than half a period across the end is a period start, forward or undone.
+  assign wrap_forward = (dpwm_own_count < ctrl_q.count_prev) &&
+      (ctrl_q.count_prev - dpwm_own_count > (own_period >> 1));
+  assign wrap_backward = (dpwm_own_count > ctrl_q.count_prev) &&
+      (dpwm_own_count - ctrl_q.count_prev > (own_period >> 1));
+  assign first_periods = ctrl_q.offer_periods - 8'(align_own_periods) -
+      8'(align_own_count == '0);
 
   // Owner event, one per transition
   logic event_owner;
@@ -327,14 +339,17 @@ module tk_redund_own
 
       OWN_STANDBY: begin
         ctrl_d.step = ctrl_q.step + 1'b1;
-        if (sync_own_line) begin
+        // Right after our own drop the synchronizer still shows our claim
+        if (sync_own_line && ctrl_q.step >= DRAIN_CYCLES) begin
           ctrl_d.reclaim = 1'b0;
         end
         if (offer_ok) begin
           ctrl_d.state = OWN_ARMED;
           ctrl_d.offer_set = rx_own_payload[0][3:0];
           ctrl_d.offer_period = own_period;
-          ctrl_d.release_count = disarm_cycles;
+          ctrl_d.offer_periods = rx_own_payload[2];
+          ctrl_d.aligned = 1'b0;
+          ctrl_d.passed = 1'b0;
           ctrl_d.reclaim = 1'b0;
           accept = 1'b1;
         end else if (ctrl_q.reclaim && !sync_own_line && ctrl_q.step == RECLAIM_CYCLES - 1'b1) begin
@@ -348,16 +363,34 @@ module tk_redund_own
         end
       end
 
+      // The release instant is the period start at which periods_left reaches
+      // zero, and we disarm 64 cycles after it
       OWN_ARMED: begin
-        if (ctrl_q.release_count != '0) begin
-          ctrl_d.release_count = ctrl_q.release_count - 1'b1;
+        ctrl_d.count_prev = dpwm_own_count;
+        if (align_own_pulse && !ctrl_q.aligned) begin
+          ctrl_d.aligned = 1'b1;
+          ctrl_d.periods_left = first_periods;
+          ctrl_d.count_prev = align_own_count;
+        end else if (ctrl_q.aligned && !ctrl_q.passed) begin
+          if (wrap_forward) begin
+            ctrl_d.periods_left = ctrl_q.periods_left - 1'b1;
+          end else if (wrap_backward) begin
+            ctrl_d.periods_left = ctrl_q.periods_left + 1'b1;
+          end
         end
+        if (ctrl_q.aligned && !ctrl_q.passed && ctrl_q.periods_left == '0) begin
+          ctrl_d.passed = 1'b1;
+          ctrl_d.step = '0;
+        end else if (ctrl_q.passed) begin
+          ctrl_d.step = ctrl_q.step + 1'b1;
+        end
+
         if (line_released_twice) begin
           ctrl_d.state = OWN_CONFIRM;
           ctrl_d.step = '0;
           ctrl_d.planned = 1'b1;
-        end else if (rx_heartbeat || ctrl_q.release_count == '0 || own_period != ctrl_q.offer_period ||
-                     !mirror_own_set_valid) begin
+        end else if (rx_heartbeat || (ctrl_q.passed && ctrl_q.step == DISARM_CYCLES - 1'b1) ||
+                     own_period != ctrl_q.offer_period || !mirror_own_set_valid) begin
           ctrl_d.state = OWN_STANDBY;
           ctrl_d.step  = '0;
         end
@@ -456,7 +489,7 @@ module tk_redund_own
       OWN_OFFER: begin
         if (sched_own_offer_start) begin
           ctrl_d.state = OWN_HANDING;
-          ctrl_d.release_count = 17'(cfg_xs_cfg.release_periods);
+          ctrl_d.periods_left = cfg_xs_cfg.release_periods;
           ctrl_d.offer_period = own_period;
           ctrl_d.offer_crc = scrub_own_crc;
           ctrl_d.accepted = 1'b0;
@@ -473,7 +506,7 @@ module tk_redund_own
           ctrl_d.accepted = 1'b1;
         end
         if (dpwm_own_tick) begin
-          ctrl_d.release_count = ctrl_q.release_count - 1'b1;
+          ctrl_d.periods_left = ctrl_q.periods_left - 1'b1;
         end
 
         if (!same_config) begin
@@ -487,7 +520,7 @@ module tk_redund_own
           ctrl_d.result = RESULT_NO_ACCEPT;
           event_owner = 1'b1;
           event_value = EVENT_CANCELLED;
-        end else if (dpwm_own_tick && ctrl_q.release_count <= 17'd1) begin
+        end else if (dpwm_own_tick && ctrl_q.periods_left <= 8'd1) begin
           if (release_ok) begin
             ctrl_d.state = OWN_STOP;
           end else begin

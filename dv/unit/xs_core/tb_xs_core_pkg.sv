@@ -1,0 +1,827 @@
+// Tests of the two-controller cross-strap testbench
+package tb_xs_core_pkg;
+  import tk_pkg::*;
+
+  // Numbers of the redundancy part of the specification
+  localparam int unsigned CYCLES_US = 80;
+  localparam int unsigned PULSE_ID0 = 9;
+  localparam int unsigned PULSE_ID1 = 4;
+  localparam int unsigned DRAIN = 3;
+  localparam int unsigned WINDOW = 2;
+  localparam int unsigned CONFIRM_MAX = 8;
+  localparam int unsigned SYNC_DEPTH = 2;
+  localparam int unsigned HB_TIMEOUT_US = 15;
+  localparam int unsigned HOLDOFF_US = 10;
+  localparam int unsigned OFFER_TIMEOUT_US = 20;
+  localparam int unsigned RELEASE_PERIODS = 32;
+  localparam int unsigned PERIOD = 192;
+  localparam int unsigned RECLAIM_CYCLES = 128;
+  localparam int unsigned ACK_AGE_MIN = 656;
+  localparam int unsigned ALIGN_TOLERANCE = 2;
+  localparam int unsigned FRAME_MAX_CYCLES = 13 * 80 + 16;
+  localparam logic [15:0] CRC_DEFAULT = 16'h5a3c;
+
+  // Link roles and frame types
+  localparam logic [3:0] ROLE_LISTEN = 4'd0;
+  localparam logic [3:0] ROLE_STANDBY = 4'd1;
+  localparam logic [3:0] ROLE_ARMED = 4'd2;
+  localparam logic [3:0] ROLE_OWNER = 4'd4;
+  localparam logic [3:0] ROLE_HANDING = 4'd5;
+  localparam logic [3:0] TYPE_STATUS = 4'd1;
+  localparam logic [3:0] TYPE_MIRROR = 4'd2;
+  localparam logic [3:0] TYPE_OFFER = 4'd3;
+  localparam logic [3:0] TYPE_ACCEPT = 4'd4;
+
+  // Handover results and OWNER event values
+  localparam logic [2:0] RESULT_RELEASED = 3'd1;
+  localparam logic [2:0] RESULT_ARMED_CLAIM = 3'd2;
+  localparam logic [2:0] RESULT_REFUSED = 3'd3;
+  localparam logic [2:0] RESULT_NO_ACCEPT = 3'd4;
+  localparam logic [2:0] RESULT_CANCELLED = 3'd5;
+  localparam logic [2:0] RESULT_UNPLANNED = 3'd6;
+  localparam int unsigned EVENT_CLAIMED = 1;
+  localparam int unsigned EVENT_ARMED_CLAIM = 2;
+  localparam int unsigned EVENT_RELEASED = 3;
+  localparam int unsigned EVENT_CANCELLED = 4;
+  localparam int unsigned EVENT_REFUSED = 5;
+
+  class xs_core_test;
+    virtual tb_xs_core_if vif;
+    string name;
+    int unsigned errors;
+    int unsigned checks;
+    bit tmr_watch;
+    bit pulse_watch;
+    bit confirm_may_fail;
+
+    // Upsets and forced images, served by the testbench module
+    event request;
+    event request_done;
+    string request_kind;
+    int upset_who;
+    string upset_path;
+    int unsigned upset_bit;
+
+    // Event log of each controller
+    fault_event_t events[2][$];
+
+    // Owner frame log for the schedule checks
+    logic [3:0] sent_type[$];
+    logic [7:0] sent_byte0[$];
+    realtime set_end_time;
+    realtime offer_start_time;
+
+    function new(virtual tb_xs_core_if vif, string name);
+      this.vif = vif;
+      this.name = name;
+      tmr_watch = 1'b1;
+      pulse_watch = 1'b1;
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      $display("ERROR %0t: %s", $realtime, what);
+    endfunction
+
+    function void check(bit ok, string what);
+      checks++;
+      if (!ok) fail(what);
+    endfunction
+
+    function real cycles_since(realtime t);
+      return ($realtime - t) / 12.5;
+    endfunction
+
+    // Both end on a falling edge, so that a control written next never races
+    // the rising edge that samples it
+    task automatic cycles(int who, int unsigned n);
+      repeat (n) @(posedge vif.clk[who]);
+      @(negedge vif.clk[who]);
+    endtask
+
+    task automatic us(int unsigned n);
+      repeat (n * CYCLES_US) @(posedge vif.clk[0]);
+      @(negedge vif.clk[0]);
+    endtask
+
+    // Waits for a level on a controller, false on time-out
+    task automatic wait_oe(int who, logic level, int unsigned limit_cycles, output bit seen);
+      seen = 1'b0;
+      for (int unsigned c = 0; c < limit_cycles; c++) begin
+        if (vif.drive_oe[who] === level) begin
+          seen = 1'b1;
+          return;
+        end
+        @(posedge vif.clk[who]);
+      end
+    endtask
+
+    task automatic wait_state(int who, logic [3:0] state, int unsigned limit_cycles,
+                              output bit seen);
+      seen = 1'b0;
+      for (int unsigned c = 0; c < limit_cycles; c++) begin
+        if (vif.own_state[who] == state) begin
+          seen = 1'b1;
+          return;
+        end
+        @(posedge vif.clk[who]);
+      end
+    endtask
+
+    task automatic wait_role(int who, logic [2:0] role, int unsigned limit_cycles,
+                             output bit seen);
+      seen = 1'b0;
+      for (int unsigned c = 0; c < limit_cycles; c++) begin
+        if (vif.status[who].state.role == role) begin
+          seen = 1'b1;
+          return;
+        end
+        @(posedge vif.clk[who]);
+      end
+    endtask
+
+    function bit has_event(int who, fault_code_e code, int value);
+      for (int k = 0; k < events[who].size(); k++) begin
+        if (events[who][k].code == code && (value < 0 || events[who][k].value == 16'(value))) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Reset values of the controls
+    task automatic init();
+      for (int i = 0; i < 2; i++) begin
+        vif.rst_n[i] = 1'b0;
+        vif.dead[i] = 1'b0;
+        vif.handover[i] = 1'b0;
+        vif.clear_counters[i] = 1'b0;
+        vif.period[i] = 8'(PERIOD);
+        vif.crc[i] = CRC_DEFAULT;
+        vif.seq_state[i] = SEQ_REGULATE;
+        vif.phase_fault[i] = '0;
+        vif.on_time[i] = 8'd40;
+        vif.cfg[i] = '{
+            holdoff_us: 8'(HOLDOFF_US),
+            hb_timeout_us: 8'(HB_TIMEOUT_US),
+            offer_timeout_us: 8'(OFFER_TIMEOUT_US),
+            release_periods: 8'(RELEASE_PERIODS)
+        };
+        vif.drop_type[i] = '0;
+        vif.drop_count[i] = 0;
+        vif.cut[i] = 1'b0;
+        vif.stuck_low[i] = 1'b0;
+        vif.flip[i] = 1'b0;
+        events[i].delete();
+      end
+      vif.line_stuck_low = 1'b0;
+    endtask
+
+    task automatic serve(string kind);
+      request_kind = kind;
+      ->request;
+      @(request_done);
+    endtask
+
+    task automatic release_reset(int who);
+      @(negedge vif.clk[who]);
+      vif.rst_n[who] = 1'b1;
+    endtask
+
+    task automatic reset_pulse(int who);
+      @(negedge vif.clk[who]);
+      vif.rst_n[who] = 1'b0;
+      repeat (4) @(negedge vif.clk[who]);
+      vif.rst_n[who] = 1'b1;
+    endtask
+
+    task automatic command(int who, string what);
+      @(negedge vif.clk[who]);
+      if (what == "handover") vif.handover[who] = 1'b1;
+      else vif.clear_counters[who] = 1'b1;
+      @(negedge vif.clk[who]);
+      vif.handover[who] = 1'b0;
+      vif.clear_counters[who] = 1'b0;
+    endtask
+
+    // Power-up of both, controller 0 first; it becomes owner after its listen
+    // time, controller 1 standby with an adopted image
+    task automatic start_pair();
+      bit seen;
+      init();
+      #100ns;
+      release_reset(0);
+      release_reset(1);
+      wait_oe(0, 1'b1, 40 * CYCLES_US, seen);
+      check(seen, "controller 0 never became owner");
+      wait_role(1, 3'(ROLE_STANDBY), 20 * CYCLES_US, seen);
+      check(seen, "controller 1 never became standby");
+      for (int c = 0; c < 200 * CYCLES_US && !vif.mirror_valid[1]; c++) @(posedge vif.clk[1]);
+      check(vif.mirror_valid[1], "standby adopted no image");
+      us(20);
+    endtask
+
+    // Monitors
+    task automatic watch();
+      fork
+        forever begin
+          @(posedge vif.clk[0]);
+          if (vif.drive_oe[0] === 1'b1 && vif.drive_oe[1] === 1'b1) fail("two owners");
+        end
+        watch_one(0);
+        watch_one(1);
+        watch_owner_frames();
+      join
+    endtask
+
+    task automatic watch_one(int who);
+      int unsigned high_cycles;
+      bit was_high;
+      forever begin
+        @(posedge vif.clk[who]);
+        if (vif.rst_n[who] !== 1'b1) begin
+          was_high = 1'b0;
+          continue;
+        end
+        if (vif.drive_oe[who] && !vif.drive_claim[who]) fail($sformatf("%0d drive_oe without drive_claim", who));
+        if (vif.event_out[who].valid) events[who].push_back(vif.event_out[who]);
+        if (tmr_watch && vif.tmr_err[who]) fail($sformatf("%0d voted disagreement without upset", who));
+
+        // A claim that ends without drive_oe was an arbitration pulse
+        if (vif.drive_claim[who] && !vif.drive_oe[who]) begin
+          high_cycles++;
+          was_high = 1'b1;
+        end else begin
+          if (was_high && !vif.drive_claim[who] && pulse_watch) begin
+            check(high_cycles == (who == 0 ? PULSE_ID0 : PULSE_ID1) ||
+                  (confirm_may_fail && high_cycles == CONFIRM_MAX),
+                  $sformatf("%0d claim pulse of %0d cycles", who, high_cycles));
+          end
+          high_cycles = 0;
+          was_high = 1'b0;
+        end
+      end
+    endtask
+
+    task automatic watch_owner_frames();
+      bit last_part4[2];
+      forever begin
+        @(posedge vif.clk[0]);
+        if (vif.tx_take[0]) begin
+          sent_type.push_back(vif.tx_type[0]);
+          sent_byte0.push_back(vif.tx_byte0[0]);
+          last_part4[0] = (vif.tx_type[0] == TYPE_MIRROR && vif.tx_byte0[0][3:0] == 4'd4);
+        end
+        if (vif.tx_sent[0] && last_part4[0]) begin
+          set_end_time = $realtime - 12.5;
+          last_part4[0] = 1'b0;
+        end
+        if (vif.tx_start[0] && sent_type.size() > 0 && sent_type[$] == TYPE_OFFER) begin
+          offer_start_time = $realtime - 12.5;
+        end
+      end
+    endtask
+
+    // Claim timing of power-up: the listen time is the heartbeat timeout plus
+    // the holdoff, counted in microsecond ticks, and drive_oe follows after the
+    // pulse, drain, window and the synchronizer
+    task automatic test_powerup(int unsigned late_cycles, int late_who);
+      bit seen;
+      realtime t0;
+      real took;
+      int unsigned lo;
+      int unsigned hi;
+      int winner;
+      init();
+      #100ns;
+      fork
+        begin
+          if (late_who == 0) cycles(1, late_cycles);
+          release_reset(0);
+        end
+        begin
+          if (late_who == 1) cycles(0, late_cycles);
+          release_reset(1);
+        end
+      join
+      t0 = $realtime;
+      for (int c = 0; c < 40 * CYCLES_US; c++) begin
+        @(posedge vif.clk[0]);
+        if (vif.drive_oe[0] || vif.drive_oe[1]) break;
+      end
+      winner = vif.drive_oe[0] ? 0 : vif.drive_oe[1] ? 1 : -1;
+      check(winner >= 0, "nobody became owner");
+      took = cycles_since(t0);
+      lo = (HB_TIMEOUT_US + HOLDOFF_US - 1) * CYCLES_US;
+      hi = (HB_TIMEOUT_US + HOLDOFF_US) * CYCLES_US + late_cycles + PULSE_ID0 + DRAIN + WINDOW +
+          CONFIRM_MAX + 4;
+      $display("power-up: owner %0d after %0.1f cycles (window %0d to %0d)", winner, took, lo, hi);
+      check(took >= lo && took <= hi, $sformatf("owner after %0.1f cycles", took));
+      us(100);
+      check(vif.drive_oe[winner] && !vif.drive_oe[1-winner], "ownership changed after the race");
+      check(vif.status[winner].state.role == 3'(ROLE_OWNER), "winner role not OWNER");
+      check(vif.status[1-winner].state.role == 3'(ROLE_STANDBY), "loser role not STANDBY");
+      check(vif.status[1-winner].state.peer_alive && vif.status[winner].state.peer_alive,
+            "peer not alive");
+      check(has_event(winner, FLT_OWNER, EVENT_CLAIMED), "no OWNER event for the claim");
+      check(vif.status[winner].state.handover_result == RESULT_UNPLANNED, "result not unplanned");
+    endtask
+
+    // Claim race at every offset of the two resets
+    task automatic test_race_sweep();
+      for (int offset = -16; offset <= 16; offset++) begin
+        bit seen;
+        init();
+        #100ns;
+        fork
+          begin
+            if (offset < 0) cycles(1, -offset);
+            release_reset(0);
+          end
+          begin
+            if (offset > 0) cycles(0, offset);
+            release_reset(1);
+          end
+        join
+        us(HB_TIMEOUT_US + HOLDOFF_US + 5);
+        check(vif.drive_oe[0] ^ vif.drive_oe[1],
+              $sformatf("offset %0d: owners %0d %0d", offset, vif.drive_oe[0], vif.drive_oe[1]));
+        us(10);
+        check(vif.drive_oe[0] ^ vif.drive_oe[1], $sformatf("offset %0d: owner lost", offset));
+      end
+    endtask
+
+    // Death of the owner: its pins float and its frames stop
+    task automatic test_owner_death(bit holdoff_last);
+      bit seen;
+      realtime t_hb;
+      realtime t_dead;
+      real took;
+      real claim_lo;
+      real claim_hi;
+      start_pair();
+      // Right after a heartbeat arrived at the standby
+      @(posedge vif.clk[1] iff (vif.rx_valid[1] && vif.rx_role[1] == ROLE_OWNER));
+      t_hb = $realtime;
+      if (holdoff_last) begin
+        // Link cut first, pins released 8 us later, so the holdoff decides
+        vif.cut[0] = 1'b1;
+        us(8);
+      end
+      vif.dead[0] = 1'b1;
+      t_dead = $realtime;
+      wait_oe(1, 1'b1, 40 * CYCLES_US, seen);
+      check(seen, "standby never took over");
+      took = cycles_since(t_dead);
+      // Claim start from the later of the two timers, each up to one tick
+      // short because the first tick comes within a microsecond
+      claim_lo = (t_hb - t_dead) / 12.5 + (HB_TIMEOUT_US - 1) * CYCLES_US;
+      if (claim_lo < (HOLDOFF_US - 1) * CYCLES_US) claim_lo = (HOLDOFF_US - 1) * CYCLES_US;
+      claim_hi = (t_hb - t_dead) / 12.5 + HB_TIMEOUT_US * CYCLES_US;
+      if (claim_hi < HOLDOFF_US * CYCLES_US + SYNC_DEPTH + 1) begin
+        claim_hi = HOLDOFF_US * CYCLES_US + SYNC_DEPTH + 1;
+      end
+      claim_lo += PULSE_ID1 + DRAIN + WINDOW + SYNC_DEPTH;
+      claim_hi += PULSE_ID1 + DRAIN + WINDOW + SYNC_DEPTH + 4;
+      $display("takeover: drive_oe %0.1f cycles (%0.2f us) after the death, expected %0.1f to %0.1f",
+               took, took / 80.0, claim_lo, claim_hi);
+      check(took >= claim_lo && took <= claim_hi, "takeover time outside the timeout rules");
+      check(vif.status[1].state.handover_result == RESULT_UNPLANNED, "result not unplanned");
+      us(1);
+      check(has_event(1, FLT_XS_LINK, ROLE_OWNER), "no XS_LINK event with the owner role");
+      check(has_event(1, FLT_OWNER, EVENT_CLAIMED), "no OWNER event for the takeover");
+      check(vif.ctrl[1].standby == 1'b0, "new owner still standby");
+    endtask
+
+    // Link cut with the owner alive on the line: nobody claims
+    task automatic test_link_cut();
+      start_pair();
+      vif.cut[0] = 1'b1;
+      us(100);
+      check(!vif.drive_oe[1] && vif.drive_oe[0], "standby claimed against a live owner");
+      check(!vif.status[1].state.peer_alive, "peer still alive after the cut");
+      check(has_event(1, FLT_XS_LINK, ROLE_OWNER), "no XS_LINK event");
+      // The first whole frame after the repair ends within two frame times
+      vif.cut[0] = 1'b0;
+      cycles(1, 2 * FRAME_MAX_CYCLES + 2);
+      check(vif.status[1].state.peer_alive, "peer not alive after the repair");
+      check(vif.status[1].state.role == 3'(ROLE_STANDBY), "standby left STANDBY");
+    endtask
+
+    // A planned handover from controller 0 to controller 1
+    task automatic handover(output realtime t_drop, output realtime t_new);
+      bit seen;
+      command(0, "handover");
+      wait_state(0, 4'd12, 200 * CYCLES_US, seen);
+      check(seen, "owner never started handing over");
+      wait_oe(0, 1'b0, (RELEASE_PERIODS + 4) * PERIOD, seen);
+      check(seen, "owner never dropped");
+      t_drop = $realtime;
+      wait_oe(1, 1'b1, 200, seen);
+      check(seen, "armed standby never took the drive");
+      t_new = $realtime;
+    endtask
+
+    task automatic test_handover();
+      realtime t_drop;
+      realtime t_new;
+      realtime t_stop;
+      realtime t_armed_release;
+      bit armed_release_seen;
+      bit seen;
+      int unsigned align_checks;
+      int unsigned worst;
+      start_pair();
+      fork
+        handover(t_drop, t_new);
+        begin
+          // Alignment of the armed standby to the owner's count
+          wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+          repeat (20) @(posedge vif.clk[1]);
+          while (vif.own_state[1] == 4'd2) begin
+            int d;
+            @(posedge vif.clk[0]);
+            #1ps;
+            d = int'(vif.count[0]) - int'(vif.count[1]);
+            if (d < 0) d += PERIOD;
+            if (d > PERIOD / 2) d = PERIOD - d;
+            if (d > worst) worst = d;
+            align_checks++;
+            if (vif.own_aligned[1] && vif.own_release[1] == '0 && !armed_release_seen) begin
+              armed_release_seen = 1'b1;
+              t_armed_release = $realtime;
+            end
+          end
+        end
+        begin
+          @(posedge vif.stop[0]);
+          t_stop = $realtime;
+        end
+      join
+      $display("handover: alignment worst %0d cycles over %0d samples", worst, align_checks);
+      check(align_checks > 1000, "alignment checked too briefly");
+      check(worst <= ALIGN_TOLERANCE, $sformatf("alignment off by %0d cycles", worst));
+      // Release instant of the owner: stop in the cycle after the period start
+      // that ends release_periods periods from the OFFER's start
+      $display("handover: stop %0.1f cycles after the OFFER started (expected %0d)",
+               (t_stop - offer_start_time) / 12.5, RELEASE_PERIODS * PERIOD + 1);
+      check((t_stop - offer_start_time) / 12.5 == RELEASE_PERIODS * PERIOD + 1,
+            "release instant not release_periods periods after the OFFER");
+      // The owner's release instant is the period start one cycle before its
+      // stop; the standby's is sampled up to one cycle late on the owner's clock
+      check(armed_release_seen, "standby never reached its release instant");
+      if (armed_release_seen) begin
+        real diff;
+        diff = (t_armed_release - (t_stop - 12.5)) / 12.5;
+        $display("handover: standby's release instant %0.1f cycles from the owner's", diff);
+        check(diff <= ALIGN_TOLERANCE + 1 && diff >= -real'(ALIGN_TOLERANCE),
+              "release instants differ");
+      end
+      $display("handover: drive off for %0.1f cycles", (t_new - t_drop) / 12.5);
+      check((t_new - t_drop) / 12.5 <= 12.0, "drive off too long");
+      us(30);
+      check(vif.drive_oe[1] && !vif.drive_oe[0], "ownership not with controller 1");
+      check(vif.status[0].state.handover_result == RESULT_RELEASED, "old owner result");
+      check(vif.status[1].state.handover_result == RESULT_ARMED_CLAIM, "new owner result");
+      check(has_event(0, FLT_OWNER, EVENT_RELEASED), "no release event");
+      check(has_event(1, FLT_OWNER, EVENT_ARMED_CLAIM), "no armed claim event");
+      check(vif.status[0].state.role == 3'(ROLE_STANDBY), "old owner not standby");
+      check_offer_mid_set();
+      check(vif.status[1].totals.takeovers == 8'd1, "takeover count");
+    endtask
+
+    // The OFFER sits between two parts and the set goes on after it
+    function void check_offer_mid_set();
+      int at = -1;
+      int prior = -1;
+      int later = -1;
+      foreach (sent_type[k]) if (sent_type[k] == TYPE_OFFER) at = k;
+      check(at > 0, "no OFFER sent");
+      if (at <= 0) return;
+      for (int k = at - 1; k >= 0 && prior < 0; k--) if (sent_type[k] == TYPE_MIRROR) prior = k;
+      for (int k = at + 1; k < sent_type.size() && later < 0; k++) if (sent_type[k] == TYPE_MIRROR) later = k;
+      check(prior >= 0 && later >= 0, "no MIRROR frames around the OFFER");
+      if (prior < 0 || later < 0) return;
+      $display("offer: sent behind part %0d of set %0d, followed by part %0d of set %0d",
+               sent_byte0[prior][3:0], sent_byte0[prior][7:4], sent_byte0[later][3:0],
+               sent_byte0[later][7:4]);
+      check(sent_byte0[prior][3:0] != 4'd4, "OFFER waited for a set boundary");
+      check(sent_byte0[later][3:0] == sent_byte0[prior][3:0] + 4'd1 &&
+            sent_byte0[later][7:4] == sent_byte0[prior][7:4], "set did not continue later the OFFER");
+    endfunction
+
+    // A handover that must fall back; the owner keeps the drive throughout
+    task automatic expect_fallback(logic [2:0] result, int unsigned limit_us);
+      bit seen;
+      for (int c = 0; c < limit_us * CYCLES_US; c++) begin
+        @(posedge vif.clk[0]);
+        check(vif.drive_oe[0] === 1'b1, "owner lost the drive in a failed handover");
+        if (vif.own_state[0] == 4'd7 && vif.status[0].state.handover_result == result) break;
+      end
+      check(vif.status[0].state.handover_result == result,
+            $sformatf("result %0d, expected %0d", vif.status[0].state.handover_result, result));
+      check(!vif.stop[0], "stop left set");
+      cycles(0, 4);
+      check(has_event(0, FLT_OWNER, EVENT_CANCELLED), "no cancel event");
+      us(40);
+      check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
+      check(vif.status[1].state.role == 3'(ROLE_STANDBY) ||
+            vif.status[1].state.role == 3'(ROLE_LISTEN), "standby still armed");
+    endtask
+
+    task automatic test_offer_lost();
+      start_pair();
+      vif.drop_type[0] = TYPE_OFFER;
+      vif.drop_count[0] = 1;
+      command(0, "handover");
+      expect_fallback(RESULT_NO_ACCEPT, 300);
+      check(vif.drop_count[0] == 0, "no OFFER was dropped");
+    endtask
+
+    task automatic test_accept_lost();
+      bit seen;
+      realtime t;
+      start_pair();
+      vif.drop_type[1] = TYPE_ACCEPT;
+      vif.drop_count[1] = 1;
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      // The owner's first OWNER frame after its fall-back disarms the standby
+      wait_state(0, 4'd7, 60 * CYCLES_US, seen);
+      check(seen, "owner never returned to OWNER");
+      t = $realtime;
+      wait_state(1, 4'd1, 3 * FRAME_MAX_CYCLES, seen);
+      check(seen, "an OWNER frame did not disarm the armed standby");
+      expect_fallback(RESULT_NO_ACCEPT, 10);
+    endtask
+
+    task automatic test_accept_late();
+      bit seen;
+      start_pair();
+      command(0, "handover");
+      wait_state(0, 4'd12, 200 * CYCLES_US, seen);
+      check(seen, "no OFFER");
+      // Shortened after the rule check, so the ACCEPT comes after the timeout
+      @(negedge vif.clk[0]);
+      vif.cfg[0].offer_timeout_us = 8'd1;
+      expect_fallback(RESULT_NO_ACCEPT, 60);
+    endtask
+
+    // X2: the armed standby is reset after its ACCEPT
+    task automatic test_release_needs_armed_status();
+      bit seen;
+      start_pair();
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      us(20);
+      reset_pulse(1);
+      expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
+    endtask
+
+    task automatic test_armed_image_invalid();
+      bit seen;
+      start_pair();
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      us(5);
+      serve("invalid");
+      cycles(1, 4);
+      check(vif.own_state[1] == 4'd1, "armed standby kept its arm without an image");
+      expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
+      serve("release");
+    endtask
+
+    // X3: a period change between the OFFER and the release
+    task automatic test_period_change(int who);
+      bit seen;
+      start_pair();
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      us(5);
+      vif.period[who] = 8'd200;
+      if (who == 1) begin
+        cycles(1, 4);
+        check(vif.own_state[1] == 4'd1, "standby stayed armed after its period changed");
+      end
+      expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
+    endtask
+
+    // X7: a state change at the release instant or after it, before the drop
+    task automatic test_cancel_state_change(bit after_release);
+      bit seen;
+      start_pair();
+      if (after_release) vif.on_time[0] = 8'd150;
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      if (after_release) begin
+        @(posedge vif.stop[0]);
+        cycles(0, 5);
+        check(vif.drive_oe[0], "owner dropped before the test could change its state");
+        vif.phase_fault[0] = 8'h04;
+      end else begin
+        us(5);
+        vif.phase_fault[0] = 8'h04;
+      end
+      expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
+    endtask
+
+    // X8: handover requests that must be refused
+    task automatic test_refused();
+      start_pair();
+      vif.period[0] = 8'd96;
+      vif.period[1] = 8'd96;
+      vif.cfg[0].release_periods = 8'd36;
+      vif.cfg[1].release_periods = 8'd37;
+      us(5);
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.status[0].state.handover_result == RESULT_REFUSED, "36 periods of 96 taken");
+      check(vif.own_state[0] == 4'd7, "owner left OWNER on a refused request");
+      vif.cfg[0].release_periods = 8'd37;
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.own_state[0] != 4'd7, "37 periods of 96 refused");
+      expect_fallback_quiet();
+      vif.seq_state[0] = SEQ_RAMP;
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.status[0].state.handover_result == RESULT_REFUSED, "request outside REGULATE taken");
+      vif.seq_state[0] = SEQ_REGULATE;
+      vif.crc[1] = 16'h1111;
+      us(20);
+      check(vif.status[1].state.cfg_mismatch && vif.status[0].state.cfg_mismatch, "no mismatch");
+      check(has_event(0, FLT_CFG_MISMATCH, 16'h1111), "no CFG_MISMATCH event");
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.status[0].state.handover_result == RESULT_REFUSED, "request with a CRC mismatch taken");
+      vif.crc[1] = CRC_DEFAULT;
+      command(1, "handover");
+      cycles(1, 4);
+      check(vif.status[1].state.handover_result == RESULT_REFUSED, "standby took a request");
+      check(has_event(0, FLT_OWNER, EVENT_REFUSED) && has_event(1, FLT_OWNER, EVENT_REFUSED),
+            "no refusal events");
+      check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
+    endtask
+
+    // Lets a handover started by the refusal test run out before going on
+    task automatic expect_fallback_quiet();
+      bit seen;
+      wait_oe(1, 1'b1, 400 * CYCLES_US, seen);
+      check(seen, "handover at the shortest allowed period did not complete");
+      // Hand back, so controller 0 is owner again
+      us(30);
+      command(1, "handover");
+      wait_oe(0, 1'b1, 400 * CYCLES_US, seen);
+      check(seen, "handover back did not complete");
+      us(30);
+    endtask
+
+    // X11: the standby names the fresh set before it has ended
+    task automatic test_stale_ack();
+      bit seen;
+      start_pair();
+      // From the request on, every STATUS frame of the standby names the set
+      // that the owner will offer, valid, also before that set has ended
+      serve("stale");
+      command(0, "handover");
+      wait_state(0, 4'd11, 200 * CYCLES_US, seen);
+      check(seen, "no acknowledgement taken");
+      $display("stale ack: acknowledgement taken %0.1f cycles after the set ended",
+               cycles_since(set_end_time));
+      check(cycles_since(set_end_time) >= ACK_AGE_MIN, "acknowledgement taken too early");
+      serve("release");
+    endtask
+
+    // Resets of either side
+    task automatic test_reset(int who);
+      bit seen;
+      start_pair();
+      reset_pulse(who);
+      if (who == 0) begin
+        check(!vif.drive_oe[0], "reset owner still drives");
+        wait_oe(1, 1'b1, 20 * CYCLES_US, seen);
+        check(seen, "standby did not take over after the owner's reset");
+        check(vif.status[1].state.handover_result == RESULT_UNPLANNED, "result not unplanned");
+        wait_role(0, 3'(ROLE_STANDBY), 30 * CYCLES_US, seen);
+        check(seen, "reset controller did not become standby");
+      end else begin
+        wait_role(1, 3'(ROLE_STANDBY), 2 * FRAME_MAX_CYCLES, seen);
+        check(seen, "reset standby did not become standby at the first heartbeat");
+        check(vif.drive_oe[0], "owner lost the drive on the standby's reset");
+      end
+      us(50);
+      check(vif.drive_oe[0] ^ vif.drive_oe[1], "not exactly one owner after the reset");
+    endtask
+
+    // The armed standby dies just before the release, so the old owner
+    // reclaims 128 cycles after its drop
+    task automatic test_reclaim();
+      bit seen;
+      realtime t_drop;
+      real took;
+      start_pair();
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      @(posedge vif.stop[0]);
+      @(negedge vif.clk[1]);
+      // Its claim never shows on the line, so its confirm step runs out
+      confirm_may_fail = 1'b1;
+      vif.dead[1] = 1'b1;
+      wait_oe(0, 1'b0, 400, seen);
+      check(seen, "owner did not drop");
+      t_drop = $realtime;
+      wait_oe(0, 1'b1, 400, seen);
+      check(seen, "old owner did not reclaim");
+      took = cycles_since(t_drop);
+      $display("reclaim: drive_oe back %0.1f cycles after the drop", took);
+      check(took >= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + SYNC_DEPTH &&
+            took <= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + CONFIRM_MAX + 4,
+            "reclaim time");
+    endtask
+
+    // Upsets in one copy of each voted register change nothing
+    task automatic test_upsets();
+      string paths[5] = '{"own", "claim", "oe", "sched", "align"};
+      int unsigned widths[5] = '{150, 1, 1, 20, 12};
+      start_pair();
+      tmr_watch = 1'b0;
+      fork
+        forever begin
+          @(posedge vif.clk[0]);
+          if (vif.drive_oe[0] !== 1'b1 || vif.drive_claim[0] !== 1'b1) fail("owner pads moved");
+        end
+        forever begin
+          @(posedge vif.clk[1]);
+          if (vif.drive_oe[1] !== 1'b0 || vif.drive_claim[1] !== 1'b0) fail("standby pads moved");
+        end
+        begin
+          for (int round = 0; round < 8; round++) begin
+            for (int p = 0; p < 5; p++) begin
+              for (int who = 0; who < 2; who++) begin
+                upset_who = who;
+                upset_path = paths[p];
+                upset_bit = $urandom_range(0, widths[p] - 1);
+                serve("upset");
+                cycles(who, 3);
+                check(!vif.tmr_err[who], $sformatf("%0d %s not repaired", who, paths[p]));
+                us(3);
+              end
+            end
+          end
+        end
+      join_any
+      disable fork;
+      us(50);
+      check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed by an upset");
+      check(vif.status[0].state.tmr_count != 0, "upsets not counted");
+      tmr_watch = 1'b1;
+    endtask
+
+    task automatic run();
+      case (name)
+        "powerup_same_edge": test_powerup(0, 1);
+        "powerup_id1_late": test_powerup(3, 1);
+        "powerup_id0_late": test_powerup(3, 0);
+        "race_sweep": test_race_sweep();
+        "owner_death": test_owner_death(1'b0);
+        "holdoff": test_owner_death(1'b1);
+        "link_cut": test_link_cut();
+        "handover": test_handover();
+        "offer_lost": test_offer_lost();
+        "accept_lost": test_accept_lost();
+        "accept_late": test_accept_late();
+        "release_needs_armed_status": test_release_needs_armed_status();
+        "armed_image_invalid": test_armed_image_invalid();
+        "period_change_owner": test_period_change(0);
+        "period_change_standby": test_period_change(1);
+        "cancel_at_release": test_cancel_state_change(1'b0);
+        "cancel_after_release": test_cancel_state_change(1'b1);
+        "refused": test_refused();
+        "stale_ack": test_stale_ack();
+        "reset_owner": test_reset(0);
+        "reset_standby": test_reset(1);
+        "reclaim": test_reclaim();
+        "upsets": test_upsets();
+        default: fail($sformatf("unknown test %s", name));
+      endcase
+    endtask
+
+    function void finish();
+      if (checks == 0) fail("no check ran");
+      if (errors == 0) begin
+        $display("TEST PASSED: %s, %0d checks", name, checks);
+      end else begin
+        $display("TEST FAILED: %s, %0d errors in %0d checks", name, errors, checks);
+      end
+      $finish;
+    endfunction
+
+  endclass
+
+endpackage
