@@ -215,6 +215,29 @@ module tk_dpc_top
 
   logic [TMR_UNITS-1:0] all_scrub_tmr_err;
 
+  // Cross-strap mirror sources and controls
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
+  vloop_xs_state_t vloop_xs_state;
+  seq_xs_state_t seq_xs_state;
+  pm_xs_state_t pm_xs_state;
+  trim_t [MAX_CH-1:0] bal_xs_trim;
+  logic [3:0] prot_xs_retry;
+  logic [CNT_W-1:0] dpwm_xs_count;
+  logic [15:0] scrub_xs_crc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  xs_ctrl_t xs_all_ctrl;
+  xs_mirror_t xs_all_mirror;
+  xs_dpwm_ctrl_t xs_dpwm_ctrl;
+
+  // Tie-off until the cross-strap unit is connected
+  always_comb begin
+    xs_all_ctrl = '0;
+    xs_all_ctrl.standby = !own_all_drive;
+  end
+
+  assign xs_all_mirror = '0;
+  assign xs_dpwm_ctrl = '0;
+
   // Configuration and host interface
   tk_cfg #(
     .NUM_CH(NUM_CH),
@@ -287,6 +310,9 @@ module tk_dpc_top
     .pm_vloop_preload(pm_vloop_preload),
     .bal_all_itotal(bal_all_itotal),
     .dpwm_all_period_tick(dpwm_all_period_tick),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
+    .vloop_xs_state(vloop_xs_state),
     .vloop_all_err_s2(vloop_all_err_s2),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .vloop_cfg_status(vloop_cfg_status),
@@ -322,10 +348,13 @@ module tk_dpc_top
     .stage_temp(stage_temp),
     .pm_all_role(pm_all_role),
     .dpwm_all_period_tick(dpwm_all_period_tick),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .bal_all_iavg(bal_all_iavg),
     .bal_all_itotal(bal_all_itotal),
     .bal_all_temp(bal_all_temp),
     .bal_dpwm_trim(bal_dpwm_trim),
+    .bal_xs_trim(bal_xs_trim),
     .bal_dpwm_oc_fast(bal_dpwm_oc_fast),
     .bal_dpwm_neg_limit(bal_dpwm_neg_limit),
     .bal_dpwm_izero(bal_dpwm_izero),
@@ -356,11 +385,13 @@ module tk_dpc_top
     .seq_all_ctrl(seq_all_ctrl),
     .sync_all_ready(sync_all_ready),
     .own_all_drive(own_all_drive),
+    .xs_dpwm_ctrl(xs_dpwm_ctrl),
     .stage_pwm(stage_pwm),
     .stage_pwm_en(stage_pwm_en),
     .dpwm_all_period_tick(dpwm_all_period_tick),
     .dpwm_all_chan_duty(dpwm_all_chan_duty),
     .dpwm_all_switching(dpwm_all_switching),
+    .dpwm_xs_count(dpwm_xs_count),
     .dpwm_scrub_tmr_err(all_scrub_tmr_err[TMR_DPWM])
   );
 
@@ -383,6 +414,8 @@ module tk_dpc_top
     .vloop_all_err_s2(vloop_all_err_s2),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .trans_all_ctrl(trans_all_ctrl),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .pm_all_role(pm_all_role),
     .pm_all_bias_en(pm_all_bias_en),
     .pm_dpwm_n_active(pm_dpwm_n_active),
@@ -393,6 +426,7 @@ module tk_dpc_top
     .pm_prot_last_phase(pm_prot_last_phase),
     .pm_seq_phases_ready(pm_seq_phases_ready),
     .pm_cfg_status(pm_cfg_status),
+    .pm_xs_state(pm_xs_state),
     .pm_scrub_tmr_err(all_scrub_tmr_err[TMR_PM])
   );
 
@@ -412,10 +446,13 @@ module tk_dpc_top
     .prot_all_ctrl(prot_all_ctrl),
     .pm_seq_phases_ready(pm_seq_phases_ready),
     .own_all_drive(own_all_drive),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .adc_ref_code(adc_ref_code),
     .seq_all_ctrl(seq_all_ctrl),
     .seq_vloop_preload(seq_vloop_preload),
     .seq_all_status(seq_all_status),
+    .seq_xs_state(seq_xs_state),
     .pgood(pgood),
     .seq_scrub_tmr_err(all_scrub_tmr_err[TMR_SEQ])
   );
@@ -443,6 +480,8 @@ module tk_dpc_top
     .cfg_prot_event(cfg_prot_event),
     .scrub_prot_event(scrub_prot_event),
     .dpwm_all_switching(dpwm_all_switching),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
     .cfg_prot_log_rd(cfg_prot_log_rd),
     .prot_cfg_log_rsp(prot_cfg_log_rsp),
     .scrub_prot_req(scrub_prot_req),
@@ -451,6 +490,7 @@ module tk_dpc_top
     .prot_all_ctrl(prot_all_ctrl),
     .prot_pm_phase_fault(prot_pm_phase_fault),
     .prot_cfg_status(prot_cfg_status),
+    .prot_xs_retry(prot_xs_retry),
     .irq(irq),
     .prot_scrub_tmr_err(all_scrub_tmr_err[TMR_PROT])
   );
@@ -470,6 +510,7 @@ module tk_dpc_top
     .scrub_prot_addr(scrub_prot_addr),
     .prot_scrub_rsp(prot_scrub_rsp),
     .scrub_cfg_status(scrub_cfg_status),
+    .scrub_xs_crc(scrub_xs_crc),
     .scrub_prot_event(scrub_prot_event),
     .scrub_gate_en(scrub_gate_en)
   );
