@@ -154,12 +154,12 @@ A transfer ends with ``pslverr`` high, and changes nothing, in these cases:
    * - Read or write of an unmapped address
      - 0x0A4 to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1A4 to
        0x1FF, 0x220 to 0x23F, 0x260 to 0x2FF, 0x380 to 0x3FF, fault log slots
-       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x604 to
-       0xFFF
+       i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), 0x604 to
+       0x60F, and 0x618 to 0xFFF
    * - Write to a read-only register
      - 0x000 to 0x03C except ``COMMIT``, ``CMD`` and ``FAULT_STATUS``,
        channel status, the active view 0x140 to 0x1A0, the telemetry window,
-       the fault log slots and ``LOG_STATUS``
+       the fault log slots, ``LOG_STATUS``, ``XS_ERRORS`` and ``XS_COUNTS``
    * - Write to the active coefficient bank while the rail runs
      - Bank ``STATUS.active_bank`` while the sequencer is in PREBIAS, RAMP,
        REGULATE, STOP or HICCUP
@@ -215,6 +215,13 @@ Address map
    * - 0x600
      - ``LOG_STATUS``
      - Write pointer, count and overflow count of the fault log, read only
+   * - 0x610
+     - ``XS_ERRORS``
+     - Frames dropped by the cross-strap receiver, read only
+   * - 0x614
+     - ``XS_COUNTS``
+     - Good frames, adopted sets and takeovers of the cross-strap unit, read
+       only
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -290,7 +297,7 @@ not list reads zero.
    * - 0x038
      - ``XS_STATUS``
      - RO
-     - Drive ownership
+     - Drive ownership, roles and handover result
    * - 0x03C
      - ``CFG_CRC``
      - RO
@@ -525,8 +532,40 @@ Status registers
    * - ``XS_STATUS``
      - ``owner``
      - [0]
-     - This controller owns the phase drive. The other cross-strap fields
-       come with the redundancy unit.
+     - This controller owns the phase drive (``drive_oe``)
+   * - ``XS_STATUS``
+     - ``role``
+     - [3:1]
+     - This controller's role, coded as on the cross-strap link
+   * - ``XS_STATUS``
+     - ``peer_alive``
+     - [4]
+     - A valid frame arrived within the heartbeat timeout
+   * - ``XS_STATUS``
+     - ``peer_role``
+     - [7:5]
+     - Role in the peer's last valid frame
+   * - ``XS_STATUS``
+     - ``set_valid``
+     - [8]
+     - An adopted mirror image is valid
+   * - ``XS_STATUS``
+     - ``cfg_mismatch``
+     - [9]
+     - The peer's configuration CRC differs from this controller's
+   * - ``XS_STATUS``
+     - ``handover_result``
+     - [12:10]
+     - Outcome of the last handover, coded as in the redundancy part
+   * - ``XS_STATUS``
+     - ``ctrl_id``
+     - [13]
+     - The ``ctrl_id`` strap
+   * - ``XS_STATUS``
+     - ``tmr_count``
+     - [19:16]
+     - Disagreements of the unit's voted registers, saturating, cleared by
+       ``CMD.clear_counters``
    * - ``CFG_CRC``
      - ``crc``
      - [15:0]
@@ -535,6 +574,50 @@ Status registers
      - ``passes``
      - [31:16]
      - Completed scrub passes
+
+Cross-strap counters
+~~~~~~~~~~~~~~~~~~~~
+
+``XS_ERRORS`` and ``XS_COUNTS`` count what the cross-strap unit received and
+did. Every field saturates at its top value and is cleared by
+``CMD.clear_counters``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 10 56
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``XS_ERRORS``
+     - ``crc``
+     - [7:0]
+     - Frames dropped for a CRC error
+   * - ``XS_ERRORS``
+     - ``framing``
+     - [15:8]
+     - Frames dropped for a framing error or cut
+   * - ``XS_ERRORS``
+     - ``length_type``
+     - [23:16]
+     - Frames dropped for a bad length, type or role
+   * - ``XS_ERRORS``
+     - ``stray``
+     - [31:24]
+     - Bytes received outside a frame
+   * - ``XS_COUNTS``
+     - ``frames``
+     - [15:0]
+     - Good frames received
+   * - ``XS_COUNTS``
+     - ``sets``
+     - [23:16]
+     - Mirror sets adopted
+   * - ``XS_COUNTS``
+     - ``takeovers``
+     - [31:24]
+     - Times this controller became owner
 
 Channel status
 ~~~~~~~~~~~~~~
@@ -744,9 +827,9 @@ specification defines how each field acts.
      - ``XS``
      - 0x09C
      - 0x19C
-     - 0x0A1E0000
+     - 0x0A0F1420
      - same
-     - redundancy (not built yet)
+     - redundancy
    * - 24
      - ``TELEM``
      - 0x0A0
@@ -1340,8 +1423,16 @@ Cross-strap timing.
      - Line released time before a claim, us
    * - ``hb_timeout_us``
      - [23:16]
-     - 30
+     - 15
      - Heartbeat timeout, us
+   * - ``offer_timeout_us``
+     - [15:8]
+     - 20
+     - Time the owner waits for an acknowledgement or an ACCEPT, us
+   * - ``release_periods``
+     - [7:0]
+     - 32
+     - DPWM periods from the start of the OFFER to the release instant
 
 TELEM (shadow 0x0A0, active 0x1A0)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

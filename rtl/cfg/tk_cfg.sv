@@ -36,6 +36,7 @@ module tk_cfg
     output cfg_seq_t cfg_seq_cfg,
     output cfg_protect_t cfg_prot_cfg,
     output cfg_telem_t cfg_telem_cfg,
+    output cfg_redund_t cfg_xs_cfg,
     output host_cmd_t cfg_all_cmd,
 
     // Coefficient read port
@@ -69,6 +70,7 @@ module tk_cfg
     input temp_t [NUM_CH-1:0] bal_all_temp,
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic own_all_drive,
+    input xs_status_t xs_cfg_status,
 
     output logic cfg_scrub_tmr_err
 );
@@ -183,6 +185,7 @@ module tk_cfg
       .bal_all_temp(bal_all_temp),
       .pm_all_role(pm_all_role),
       .own_all_drive(own_all_drive),
+      .xs_cfg_status(xs_cfg_status),
       .telem_cfg_data(telem_cfg_data),
       .log_data(prot_cfg_log_rsp.data),
       .read_data(read_data)
@@ -297,7 +300,8 @@ module tk_cfg
       .cfg_pm_cfg(cfg_pm_cfg),
       .cfg_seq_cfg(cfg_seq_cfg),
       .cfg_prot_cfg(cfg_prot_cfg),
-      .cfg_telem_cfg(cfg_telem_cfg)
+      .cfg_telem_cfg(cfg_telem_cfg),
+      .cfg_xs_cfg(cfg_xs_cfg)
   );
 
   // Host command pulses

@@ -85,6 +85,7 @@ module tk_cfg_apb
   logic in_telem;
   logic in_log_slot;
   logic in_log_status;
+  logic in_xs_counts;
   logic mapped;
   logic writable;
   logic hold_write;
@@ -105,9 +106,11 @@ module tk_cfg_apb
   assign in_log_slot = (paddr[APB_ADDR_W-1:9] == ADDR_LOG_BASE[APB_ADDR_W-1:9])
       && ({1'b0, paddr[8:3]} < (LOG_SLOT_W + 1)'(LOG_DEPTH));
   assign in_log_status = paddr[APB_ADDR_W-1:2] == ADDR_LOG_STATUS[APB_ADDR_W-1:2];
+  assign in_xs_counts = (paddr[APB_ADDR_W-1:2] == ADDR_XS_ERRORS[APB_ADDR_W-1:2])
+      || (paddr[APB_ADDR_W-1:2] == ADDR_XS_COUNTS[APB_ADDR_W-1:2]);
 
   assign mapped = in_global || in_shadow || in_chan || in_active || in_coef || in_telem
-      || in_log_slot || in_log_status;
+      || in_log_slot || in_log_status || in_xs_counts;
 
   always_comb begin
     writable = 1'b0;

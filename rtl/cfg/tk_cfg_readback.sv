@@ -30,6 +30,7 @@ module tk_cfg_readback
     input temp_t [NUM_CH-1:0] bal_all_temp,
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic own_all_drive,
+    input xs_status_t xs_cfg_status,
 
     // Telemetry and fault log answers
     input reg_word_t telem_cfg_data,
@@ -83,6 +84,21 @@ module tk_cfg_readback
     end
   end
 
+  reg_word_t xs_word;
+
+  always_comb begin
+    xs_word = '0;
+    xs_word[0] = xs_cfg_status.state.owner;
+    xs_word[3:1] = xs_cfg_status.state.role;
+    xs_word[4] = xs_cfg_status.state.peer_alive;
+    xs_word[7:5] = xs_cfg_status.state.peer_role;
+    xs_word[8] = xs_cfg_status.state.set_valid;
+    xs_word[9] = xs_cfg_status.state.cfg_mismatch;
+    xs_word[12:10] = xs_cfg_status.state.handover_result;
+    xs_word[13] = xs_cfg_status.state.ctrl_id;
+    xs_word[19:16] = xs_cfg_status.state.tmr_count;
+  end
+
   reg_word_t global_word;
 
   always_comb begin
@@ -119,7 +135,7 @@ module tk_cfg_readback
         };
       end
       ADDR_TIMESTAMP[5:2]: global_word = prot_cfg_status.timestamp;
-      ADDR_XS_STATUS[5:2]: global_word = {31'd0, own_all_drive};
+      ADDR_XS_STATUS[5:2]: global_word = xs_word;
       ADDR_CFG_CRC[5:2]: global_word = {scrub_cfg_status.pass_count, scrub_cfg_status.cfg_crc};
       default: global_word = '0;
     endcase
@@ -154,6 +170,10 @@ module tk_cfg_readback
       read_data = telem_cfg_data;
     end else if (paddr < ADDR_LOG_STATUS) begin
       read_data = log_data;
+    end else if (paddr[APB_ADDR_W-1:2] == ADDR_XS_ERRORS[APB_ADDR_W-1:2]) begin
+      read_data = xs_cfg_status.errors;
+    end else if (paddr[APB_ADDR_W-1:2] == ADDR_XS_COUNTS[APB_ADDR_W-1:2]) begin
+      read_data = xs_cfg_status.totals;
     end else begin
       read_data = {
         prot_cfg_status.log.overflow, prot_cfg_status.log.count, prot_cfg_status.log.wr_ptr

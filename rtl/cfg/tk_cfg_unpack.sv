@@ -14,7 +14,8 @@ module tk_cfg_unpack
     output cfg_phase_t cfg_pm_cfg,
     output cfg_seq_t cfg_seq_cfg,
     output cfg_protect_t cfg_prot_cfg,
-    output cfg_telem_t cfg_telem_cfg
+    output cfg_telem_t cfg_telem_cfg,
+    output cfg_redund_t cfg_xs_cfg
 );
 
   typedef struct packed {
@@ -26,6 +27,7 @@ module tk_cfg_unpack
     cfg_seq_t seq;
     cfg_protect_t prot;
     cfg_telem_t telem;
+    cfg_redund_t xs;
   } unit_cfg_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the reserved fields of every register
@@ -53,6 +55,7 @@ module tk_cfg_unpack
     reg_ot_t ot_reg;
     reg_hiccup_t hiccup_reg;
     reg_telem_t telem_reg;
+    reg_xs_t xs_reg;
     unit_cfg_t unit;
 
     ctrl_reg = reg_ctrl_t'(words[REG_CTRL]);
@@ -158,6 +161,13 @@ module tk_cfg_unpack
     unit.telem.enable = telem_reg.enable;
     unit.telem.avg_shift = telem_reg.avg_shift;
 
+    // Cross-strap
+    xs_reg = reg_xs_t'(words[REG_XS]);
+    unit.xs.holdoff_us = xs_reg.holdoff_us;
+    unit.xs.hb_timeout_us = xs_reg.hb_timeout_us;
+    unit.xs.offer_timeout_us = xs_reg.offer_timeout_us;
+    unit.xs.release_periods = xs_reg.release_periods;
+
     return unit;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -187,5 +197,6 @@ module tk_cfg_unpack
   assign cfg_seq_cfg = unit_cfg_q.seq;
   assign cfg_prot_cfg = unit_cfg_q.prot;
   assign cfg_telem_cfg = unit_cfg_q.telem;
+  assign cfg_xs_cfg = unit_cfg_q.xs;
 
 endmodule

@@ -47,6 +47,7 @@ interface tk_cfg_if (
   cfg_seq_t cfg_seq_cfg;
   cfg_protect_t cfg_prot_cfg;
   cfg_telem_t cfg_telem_cfg;
+  cfg_redund_t cfg_xs_cfg;
   host_cmd_t cfg_all_cmd;
 
   // Status inputs, all channels wide
@@ -61,4 +62,5 @@ interface tk_cfg_if (
   temp_t [MAX_CH-1:0] bal_all_temp;
   role_e [MAX_CH-1:0] pm_all_role;
   logic own_all_drive;
+  xs_status_t xs_cfg_status;
 endinterface

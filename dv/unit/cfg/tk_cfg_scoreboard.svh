@@ -87,6 +87,7 @@ class cfg_scoreboard;
       s.role[k] = vif.pm_all_role[k];
     end
     s.own = vif.own_all_drive;
+    s.xs = vif.xs_cfg_status;
     return s;
   endfunction
 
@@ -145,7 +146,17 @@ class cfg_scoreboard;
         v[5]   = s.prot.ov_hold;
       end
       13: v = s.prot.timestamp;
-      14: v[0] = s.own;
+      14: begin
+        v[0] = s.xs.state.owner;
+        v[3:1] = s.xs.state.role;
+        v[4] = s.xs.state.peer_alive;
+        v[7:5] = s.xs.state.peer_role;
+        v[8] = s.xs.state.set_valid;
+        v[9] = s.xs.state.cfg_mismatch;
+        v[12:10] = s.xs.state.handover_result;
+        v[13] = s.xs.state.ctrl_id;
+        v[19:16] = s.xs.state.tmr_count;
+      end
       15: v = {s.scrub.pass_count, s.scrub.cfg_crc};
       default: v = 0;
     endcase
@@ -238,6 +249,11 @@ class cfg_scoreboard;
     if (vif.cfg_pm_cfg !== pm) fail("cfg_pm_cfg");
     if (vif.cfg_seq_cfg !== seq) fail("cfg_seq_cfg");
     if (vif.cfg_prot_cfg !== prot) fail("cfg_prot_cfg");
+    if (vif.cfg_xs_cfg.holdoff_us !== w[23][31:24] || vif.cfg_xs_cfg.hb_timeout_us !== w[23][23:16] ||
+        vif.cfg_xs_cfg.offer_timeout_us !== w[23][15:8] ||
+        vif.cfg_xs_cfg.release_periods !== w[23][7:0]) begin
+      fail("cfg_xs_cfg");
+    end
     if (vif.cfg_telem_cfg.enable !== w[24][4] || vif.cfg_telem_cfg.avg_shift !== w[24][3:0]) begin
       fail("cfg_telem_cfg");
     end
@@ -412,7 +428,9 @@ class cfg_scoreboard;
       if (vif.pwrite) begin
         case (region)
           REGION_GLOBAL: err = !(idx == 2 || idx == 3 || idx == 4);
-          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS: err = 1;
+          REGION_CHAN, REGION_ACTIVE, REGION_TELEM, REGION_LOG, REGION_LOG_STATUS,
+              REGION_XS_ERRORS, REGION_XS_COUNTS:
+          err = 1;
           REGION_COEF: begin
             err = cfg_model::rail_running(s.seq.state) && (idx[3] == model.active_bank());
           end
@@ -430,6 +448,17 @@ class cfg_scoreboard;
           REGION_COEF: exp_rdata = 32'(model.coef[idx]);
           REGION_TELEM: exp_rdata = telem_answer(5'(idx));
           REGION_LOG: exp_rdata = log_answer(6'(idx), vif.paddr[2]);
+          REGION_XS_ERRORS: begin
+            exp_rdata[7:0]   = s.xs.errors.crc;
+            exp_rdata[15:8]  = s.xs.errors.framing;
+            exp_rdata[23:16] = s.xs.errors.length_type;
+            exp_rdata[31:24] = s.xs.errors.stray;
+          end
+          REGION_XS_COUNTS: begin
+            exp_rdata[15:0]  = s.xs.totals.frames;
+            exp_rdata[23:16] = s.xs.totals.sets;
+            exp_rdata[31:24] = s.xs.totals.takeovers;
+          end
           REGION_LOG_STATUS: begin
             exp_rdata[7:0]   = s.prot.log.wr_ptr;
             exp_rdata[15:8]  = s.prot.log.count;

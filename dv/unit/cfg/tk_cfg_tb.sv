@@ -40,6 +40,7 @@ module tk_cfg_tb
       .cfg_seq_cfg(bus.cfg_seq_cfg),
       .cfg_prot_cfg(bus.cfg_prot_cfg),
       .cfg_telem_cfg(bus.cfg_telem_cfg),
+      .cfg_xs_cfg(bus.cfg_xs_cfg),
       .cfg_all_cmd(bus.cfg_all_cmd),
       .vloop_cfg_coef_rd(bus.vloop_cfg_coef_rd),
       .vloop_cfg_coef_addr(bus.vloop_cfg_coef_addr),
@@ -65,6 +66,7 @@ module tk_cfg_tb
       .bal_all_temp(bus.bal_all_temp[NUM_CH-1:0]),
       .pm_all_role(bus.pm_all_role[NUM_CH-1:0]),
       .own_all_drive(bus.own_all_drive),
+      .xs_cfg_status(bus.xs_cfg_status),
       .cfg_scrub_tmr_err(bus.cfg_scrub_tmr_err)
   );
 
@@ -294,6 +296,7 @@ module tk_cfg_tb
       bus.pm_all_role[k]  = role_e'($urandom_range(6));
     end
     bus.own_all_drive = 1'($urandom);
+    bus.xs_cfg_status = xs_status_t'({$urandom, $urandom, $urandom});
   endtask
 
   task automatic set_seq_state(seq_state_e state);

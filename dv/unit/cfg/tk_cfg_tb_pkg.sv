@@ -12,6 +12,8 @@ package tk_cfg_tb_pkg;
     REGION_TELEM,
     REGION_LOG,
     REGION_LOG_STATUS,
+    REGION_XS_ERRORS,
+    REGION_XS_COUNTS,
     REGION_NONE
   } region_e;
 
@@ -79,7 +81,7 @@ package tk_cfg_tb_pkg;
         20: return 32'h0000_087d;
         21: return 32'h0023_03e8;
         22: return 32'h0000_7e7e;
-        23: return 32'h0a1e_0000;
+        23: return 32'h0a0f_1420;
         24: return 32'h0000_0014;
         default: return 32'h0;
       endcase
@@ -110,7 +112,7 @@ package tk_cfg_tb_pkg;
           32'h0000_ffff,
           32'hffff_ffff,
           32'h001f_fffe,
-          32'hffff_0000,
+          32'hffff_ffff,
           32'h0000_001f
       };
       return masks[idx];
@@ -165,6 +167,8 @@ package tk_cfg_tb_pkg;
         return (idx < log_depth) ? REGION_LOG : REGION_NONE;
       end
       if (word == 384) return REGION_LOG_STATUS;
+      if (word == 388) return REGION_XS_ERRORS;
+      if (word == 389) return REGION_XS_COUNTS;
       return REGION_NONE;
     endfunction
 
@@ -201,6 +205,7 @@ package tk_cfg_tb_pkg;
     temp_t temp[MAX_CH];
     role_e role[MAX_CH];
     bit own;
+    xs_status_t xs;
   } status_snap_t;
 
   typedef struct {
