@@ -12,4 +12,9 @@ pkg/tk_coef_pkg.sv
 -F scrub/scrub.f
 -F telemetry/telemetry.f
 -F redund/redund.f
+redund/tk_redund_mirror.sv
+redund/tk_redund_own.sv
+redund/tk_redund_sched.sv
+redund/tk_redund_align.sv
+redund/tk_redund.sv
 top/tk_dpc_top.sv
