@@ -166,8 +166,19 @@ Redundancy
 Two controllers share the stages. Only the owner drives, and ownership is
 decided on the shared drive-enable line itself, so a lost or corrupted frame
 on the cross-strap can delay a takeover but never gives two owners. The
-protocol is specified in the interface document, and its RTL is the next unit
-to be built.
+protocol is specified in the redundancy part of the interface document.
+
+The unit ``tk_redund`` wraps the link layer, the ownership state machine
+(``tk_redund_own``), the transmit scheduler (``tk_redund_sched``), the state
+mirror (``tk_redund_mirror``) and the alignment of a standby's master counter
+(``tk_redund_align``). The state machine keeps its state and every timer in one
+voted register, and ``drive_claim`` and ``drive_oe`` come straight from voted
+registers of their own, so a single upset never reaches a pad. The scheduler
+hands the owner's OFFER and every frame of a handing-over owner to the
+transmitter two cycles before the master count wraps, so the frame leaves at
+count 0 and the standby can place its own count from the frame's arrival
+alone. The unit testbench (``dv/unit/xs_core``) runs two units on clocks a few
+hundred ppm apart through a channel that drops, cuts and flips frames.
 
 We model-checked the protocol before writing any of its RTL, with two small
 Murphi models that ``make model`` runs. The message-level model has two

@@ -1,6 +1,5 @@
 Tikopia-DPC interface specification
-===================================
-
+============================
 Tikopia-DPC regulates one 0.8 V rail from up to eight smart power stages. A
 window ADC reports the output error every 200 ns, the voltage loop turns it
 into a common duty word, and the DPWM spreads that duty over the switching
@@ -268,10 +267,13 @@ Drive ownership
 
 A controller drives its stage pins only while it owns the drive: it holds
 ``drive_claim`` and reads ``drive_line`` asserted, and then ``drive_oe`` is
-high. In this release the cross-strap unit is not built yet. The controller
-claims the line one cycle after the internal reset is released and acts as the
-sole owner, and ``xs_tx`` stays idle high. This is listed as a known issue in
-the README.
+high. The cross-strap unit (``u_redund``) decides ownership with the twin over
+the shared line and the cross-strap link, as the redundancy part describes.
+After reset a controller listens for ``hb_timeout_us`` + ``holdoff_us`` (25 us
+with the reset configuration) before it may claim. A controller with no twin
+therefore becomes owner about 25 us after the reset is released, once its
+arbitration pulse and confirm step are done, and it then sends heartbeats on
+``xs_tx`` that nobody answers.
 
 Main path
 ---------
@@ -361,7 +363,8 @@ Tests inject single upsets with force and release on the signals below, named
 from ``tk_dpc_top``. Every voted register is an instance of ``tk_tmr_reg``
 whose three copies are ``copy0_q``, ``copy1_q`` and ``copy2_q``. A single bit
 flipped in one copy for one cycle must change no output and must raise the
-unit's nibble of ``TMR_STATUS``. A SECDED word is ``{check, data}`` with the
+unit's nibble of ``TMR_STATUS`` (the redundancy unit counts in
+``XS_STATUS.tmr_count`` instead). A SECDED word is ``{check, data}`` with the
 data in the low bits. One flipped bit must be corrected on every read and
 repaired by the scrub engine within one pass (4,096 cycles), and two flipped
 bits in one word must raise a STORE_DED event.
@@ -425,6 +428,15 @@ bits in one word must raise a STORE_DED event.
        ``u_redund.u_mirror.u_age_reg``
      - Send position and set number, last sent set and its compared fields,
        staging position, ``set_valid`` and adopted set number, image age
+   * - Redundancy
+     - ``u_redund.u_own.u_ctrl``, ``u_redund.u_own.u_claim``,
+       ``u_redund.u_own.u_oe``, ``u_redund.u_sched.u_ctrl``,
+       ``u_redund.u_align.u_ctrl``, ``u_redund.u_frame_tx.u_ctrl``,
+       ``u_redund.u_frame_tx.u_phy.u_ctrl``, ``u_redund.u_frame_rx.u_ctrl``,
+       ``u_redund.u_frame_rx.u_phy.u_ctrl``
+     - Ownership state and its timers, ``drive_claim`` and ``drive_oe`` pad
+       registers, transmit schedule, master count alignment, link framing
+       and byte timing
 
 .. list-table::
    :header-rows: 1

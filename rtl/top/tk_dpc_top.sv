@@ -2,9 +2,8 @@
 //
 // One clock, one reset domain. The voltage loop feeds the DPWM duty mixer on
 // the 8-cycle main path; balance, phase manager, sequencer and protection sit
-// beside it and act on the DPWM through override and role inputs. Until the
-// cross-strap unit is built the controller claims the drive line as the sole
-// owner right after reset.
+// beside it and act on the DPWM through override and role inputs. The
+// cross-strap unit decides with the twin which controller drives the stages.
 module tk_dpc_top
   import tk_pkg::*;
 #(
@@ -45,15 +44,11 @@ module tk_dpc_top
   output logic drive_oe,
   output logic drive_claim,
   input  logic drive_line,
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
   input  logic ctrl_id,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cross-strap
   output logic xs_tx,
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
   input  logic xs_rx,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rail
   input  logic rail_en,
@@ -110,22 +105,7 @@ module tk_dpc_top
     .tb_all_timestamp(tb_all_timestamp)
   );
 
-  // Sole-owner drive claim, replaced by the cross-strap unit
-  logic own_claim_q;
   logic own_all_drive;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      own_claim_q <= 1'b0;
-    end else begin
-      own_claim_q <= 1'b1;
-    end
-  end
-
-  assign own_all_drive = own_claim_q & sync_all_drive_line;
-  assign drive_claim = own_claim_q;
-  assign drive_oe = own_all_drive;
-  assign xs_tx = 1'b1;
 
   // Inter-unit signals
   cfg_vloop_t cfg_vloop_cfg;
@@ -215,8 +195,7 @@ module tk_dpc_top
 
   logic [TMR_UNITS-1:0] all_scrub_tmr_err;
 
-  // Cross-strap mirror sources and controls
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross-strap unit, not built yet
+  // Cross-strap
   vloop_xs_state_t vloop_xs_state;
   seq_xs_state_t seq_xs_state;
   pm_xs_state_t pm_xs_state;
@@ -224,19 +203,14 @@ module tk_dpc_top
   logic [3:0] prot_xs_retry;
   logic [CNT_W-1:0] dpwm_xs_count;
   logic [15:0] scrub_xs_crc;
-  /* verilator lint_on UNUSEDSIGNAL */
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
   xs_dpwm_ctrl_t xs_dpwm_ctrl;
-
-  // Tie-off until the cross-strap unit is connected
-  always_comb begin
-    xs_all_ctrl = '0;
-    xs_all_ctrl.standby = !own_all_drive;
-  end
-
-  assign xs_all_mirror = '0;
-  assign xs_dpwm_ctrl = '0;
+  cfg_redund_t cfg_xs_cfg;
+  xs_status_t xs_cfg_status;
+  /* verilator lint_off UNUSEDSIGNAL */  // the protection unit's input, connected at integration
+  fault_event_t xs_prot_event;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Configuration and host interface
   tk_cfg #(
@@ -263,6 +237,7 @@ module tk_dpc_top
     .cfg_seq_cfg(cfg_seq_cfg),
     .cfg_prot_cfg(cfg_prot_cfg),
     .cfg_telem_cfg(cfg_telem_cfg),
+    .cfg_xs_cfg(cfg_xs_cfg),
     .cfg_all_cmd(cfg_all_cmd),
     .vloop_cfg_coef_rd(vloop_cfg_coef_rd),
     .vloop_cfg_coef_addr(vloop_cfg_coef_addr),
@@ -288,6 +263,7 @@ module tk_dpc_top
     .bal_all_temp(bal_all_temp),
     .pm_all_role(pm_all_role),
     .own_all_drive(own_all_drive),
+    .xs_cfg_status(xs_cfg_status),
     .cfg_scrub_tmr_err(all_scrub_tmr_err[TMR_CFG])
   );
 
@@ -513,6 +489,42 @@ module tk_dpc_top
     .scrub_xs_crc(scrub_xs_crc),
     .scrub_prot_event(scrub_prot_event),
     .scrub_gate_en(scrub_gate_en)
+  );
+
+  // Cross-strap redundancy; the high side of a channel is on while its PWM
+  // level and its drive enable are both high
+  tk_redund #(
+    .NUM_CH(NUM_CH)
+  ) u_redund (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .ctrl_id(ctrl_id),
+    .xs_rx(xs_rx),
+    .xs_tx(xs_tx),
+    .drive_claim(drive_claim),
+    .drive_oe(drive_oe),
+    .sync_all_drive_line(sync_all_drive_line),
+    .cfg_xs_cfg(cfg_xs_cfg),
+    .cfg_xs_period(cfg_dpwm_cfg.period),
+    .cfg_all_cmd(cfg_all_cmd),
+    .tb_all_tick_us(tb_all_tick_us),
+    .seq_all_status(seq_all_status),
+    .dpwm_all_period_tick(dpwm_all_period_tick),
+    .stage_xs_high(stage_pwm & stage_pwm_en),
+    .vloop_cfg_idle(vloop_cfg_idle),
+    .vloop_xs_state(vloop_xs_state),
+    .seq_xs_state(seq_xs_state),
+    .pm_xs_state(pm_xs_state),
+    .bal_xs_trim(bal_xs_trim),
+    .prot_xs_retry(prot_xs_retry),
+    .dpwm_xs_count(dpwm_xs_count),
+    .scrub_xs_crc(scrub_xs_crc),
+    .own_all_drive(own_all_drive),
+    .xs_all_ctrl(xs_all_ctrl),
+    .xs_all_mirror(xs_all_mirror),
+    .xs_dpwm_ctrl(xs_dpwm_ctrl),
+    .xs_prot_event(xs_prot_event),
+    .xs_cfg_status(xs_cfg_status)
   );
 
   // Telemetry

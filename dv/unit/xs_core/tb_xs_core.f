@@ -7,7 +7,7 @@
 ../../../rtl/redund/tk_redund_own.sv
 ../../../rtl/redund/tk_redund_sched.sv
 ../../../rtl/redund/tk_redund_align.sv
-tb_xs_mirror_model.sv
+../../../rtl/redund/tk_redund_mirror.sv
 ../../../rtl/redund/tk_redund.sv
 tb_xs_core_if.sv
 tb_xs_core_pkg.sv

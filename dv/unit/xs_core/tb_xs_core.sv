@@ -241,6 +241,13 @@ module tb_xs_core;
         "oe": `TB_XS_UPSET(g_ctrl[0].u_redund.u_own.u_oe.copy2_q)
         "sched": `TB_XS_UPSET(g_ctrl[0].u_redund.u_sched.u_ctrl.copy0_q)
         "align": `TB_XS_UPSET(g_ctrl[0].u_redund.u_align.u_ctrl.copy2_q)
+        "line": begin
+          // One released sample after the voter, for one whole cycle
+          @(negedge tif.clk[0]);
+          force g_ctrl[0].sync_line = 1'b0;
+          @(negedge tif.clk[0]);
+          release g_ctrl[0].sync_line;
+        end
         default: $fatal(1, "unknown upset path %s", path);
       endcase
     end else begin
@@ -250,19 +257,28 @@ module tb_xs_core;
         "oe": `TB_XS_UPSET(g_ctrl[1].u_redund.u_own.u_oe.copy2_q)
         "sched": `TB_XS_UPSET(g_ctrl[1].u_redund.u_sched.u_ctrl.copy0_q)
         "align": `TB_XS_UPSET(g_ctrl[1].u_redund.u_align.u_ctrl.copy2_q)
+        "line": begin
+          @(negedge tif.clk[1]);
+          force g_ctrl[1].sync_line = 1'b1;
+          @(negedge tif.clk[1]);
+          release g_ctrl[1].sync_line;
+        end
         default: $fatal(1, "unknown upset path %s", path);
       endcase
     end
   endtask
 
-  // Images with one field forced, for the tests of the acknowledgement rules
+  // Images of the standby with one field forced, for the tests of the
+  // acknowledgement rules. They are built from a copy taken before the force,
+  // never from the forced image itself.
+  xs_mirror_t image_hold;
   xs_mirror_t invalid_mirror;
   xs_mirror_t stale_mirror;
 
   always_comb begin
-    invalid_mirror = g_ctrl[1].u_redund.u_mirror.xs_all_mirror;
+    invalid_mirror = image_hold;
     invalid_mirror.set_valid = 1'b0;
-    stale_mirror = g_ctrl[1].u_redund.u_mirror.xs_all_mirror;
+    stale_mirror = image_hold;
     stale_mirror.set_valid = 1'b1;
     stale_mirror.set_id = g_ctrl[0].u_redund.u_own.ctrl_q.offer_set;
   end
@@ -270,9 +286,21 @@ module tb_xs_core;
   task automatic serve(input string kind);
     case (kind)
       "upset": upset(test.upset_who, test.upset_path, test.upset_bit);
-      "invalid": force g_ctrl[1].u_redund.xs_all_mirror = invalid_mirror;
-      "stale": force g_ctrl[1].u_redund.xs_all_mirror = stale_mirror;
+      "invalid": begin
+        image_hold = g_ctrl[1].u_redund.xs_all_mirror;
+        force g_ctrl[1].u_redund.xs_all_mirror = invalid_mirror;
+      end
+      "stale": begin
+        image_hold = g_ctrl[1].u_redund.xs_all_mirror;
+        force g_ctrl[1].u_redund.xs_all_mirror = stale_mirror;
+      end
       "release": release g_ctrl[1].u_redund.xs_all_mirror;
+      "armed_glitch": begin
+        @(negedge tif.clk[1]);
+        force g_ctrl[1].sync_line = 1'b0;
+        @(negedge tif.clk[1]);
+        release g_ctrl[1].sync_line;
+      end
       default: $fatal(1, "unknown request %s", kind);
     endcase
   endtask

@@ -697,6 +697,28 @@ package tb_xs_core_pkg;
       serve("release");
     endtask
 
+    // One released sample at the armed standby starts no claim
+    task automatic test_armed_glitch();
+      realtime t_drop;
+      realtime t_new;
+      bit seen;
+      start_pair();
+      fork
+        handover(t_drop, t_new);
+        begin
+          wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+          check(seen, "standby never armed");
+          us(10);
+          serve("armed_glitch");
+          cycles(1, 8);
+          check(vif.own_state[1] == 4'd2 && !vif.drive_claim[1],
+                "armed standby claimed on one released sample");
+        end
+      join
+      us(20);
+      check(vif.drive_oe[1] && !vif.drive_oe[0], "handover did not complete after the glitch");
+    endtask
+
     // Resets of either side
     task automatic test_reset(int who);
       bit seen;
@@ -747,8 +769,8 @@ package tb_xs_core_pkg;
 
     // Upsets in one copy of each voted register change nothing
     task automatic test_upsets();
-      string paths[5] = '{"own", "claim", "oe", "sched", "align"};
-      int unsigned widths[5] = '{150, 1, 1, 20, 12};
+      string paths[6] = '{"own", "claim", "oe", "sched", "align", "line"};
+      int unsigned widths[6] = '{150, 1, 1, 20, 12, 1};
       start_pair();
       tmr_watch = 1'b0;
       fork
@@ -762,7 +784,7 @@ package tb_xs_core_pkg;
         end
         begin
           for (int round = 0; round < 8; round++) begin
-            for (int p = 0; p < 5; p++) begin
+            for (int p = 0; p < 6; p++) begin
               for (int who = 0; who < 2; who++) begin
                 upset_who = who;
                 upset_path = paths[p];
@@ -808,6 +830,7 @@ package tb_xs_core_pkg;
         "reset_standby": test_reset(1);
         "reclaim": test_reclaim();
         "upsets": test_upsets();
+        "armed_glitch": test_armed_glitch();
         default: fail($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -19,7 +19,7 @@ log) and a small build (four channels, 16-entry log) from one top,
   stage_isense ->| tk_balance  averages, trims, phase OC ------------->|                 |
   stage_temp --->|   +--> tk_phase_mgr  roles, retire, swap, shed, skip --> stage_bias_en[N]
   stage_ready -->| voted synchronizers                                                   |
-  drive_line --->| drive ownership (sole owner until the cross-strap unit)               |--> drive_oe, drive_claim
+  drive_line --->| tk_redund  cross-strap link, drive ownership, state mirror           |--> drive_oe, drive_claim
                  | tk_scrub  walks every SECDED word, CRC, TMR counts                    |
                  | tk_telemetry  averages, min/max, energy and charge, gated per sample  |
                  +-----------------------------------------------------------------------+
@@ -62,7 +62,8 @@ log) and a small build (four channels, 16-entry log) from one top,
   extremes since the last clear, and energy and charge sums. Its clock gate
   is open in 6.25 % of cycles (`top_light_load`, `make test`).
 - The drive-ownership protocol of the cross-strap is specified and
-  model-checked (`make model`). Its RTL is not built yet.
+  model-checked (`make model`), and its unit is tested with two controllers
+  on clocks a few hundred ppm apart (`dv/unit/xs_core`).
 
 ## Layout
 
@@ -122,13 +123,11 @@ fail only in Verilator are in `dv/known_issues_verilator.txt`.
 
 Features not built yet:
 
-- The cross-strap redundancy unit (PHY, framing and CRC, heartbeat, state
-  mirror, token and drive ownership). Until it is built the controller claims
-  the drive line as the sole owner right after reset, `xs_tx` stays idle high
-  and `xs_rx` and `ctrl_id` are unused. The design-review cases of the
-  planned handover and the unplanned takeover (R1, R2, S3, S4, and the
-  armed-standby half of S2) are therefore specified and model-checked but not
-  tested in RTL.
+- The two-controller tests at the top level. The cross-strap unit is tested
+  on its own with two instances, but the design-review cases of the planned
+  handover and the unplanned takeover (R1, R2, S3, S4, and the armed-standby
+  half of S2) have no top-level test yet, and the unit's fault events are not
+  yet connected to protection.
 - Stuck-sensor, open-phase and shorted-phase detection in current balance.
   Persistent per-phase overcurrent, overtemperature and ready loss already
   retire a phase.
