@@ -189,8 +189,9 @@ Cases of the cross-strap review
 -------------------------------
 
 The detailed design of the cross-strap unit was worked through with the
-stated numbers before its RTL was written. No fix is in the design yet, and
-each row names the test that will cover it. ``make model`` passes on the
+stated numbers before its RTL was written. The fixes are in the
+specification, and each row names the tests that cover it, the top-level
+ones still to be written. ``make model`` passes on the
 unchanged models, which already count the heartbeat timeout and the holdoff
 at the same time (3,725 states for the ownership model, 1,162 for the claim
 model). The ownership model only checks that some controller drives
@@ -229,8 +230,9 @@ eventually, so it cannot show X2.
        invalid image disarms and reports it. A controller that has just
        released claims again with a short holdoff, and the ownership model gets
        this rule
-     - ``top_xs_handover_standby_reset``, ``top_xs_handover_image_upset``,
-       ``xs_release_needs_armed_status`` (to be written)
+     - ``xs_core_release_needs_armed_status``, ``xs_core_armed_image_invalid``,
+       ``xs_core_reclaim``; ``top_xs_handover_standby_reset`` and
+       ``top_xs_handover_image_upset`` (to be written)
    * - X3
      - A period change committed between the OFFER and the release. With P
        raised from 192 to 255 one period after the OFFER, the owner releases at
@@ -240,7 +242,8 @@ eventually, so it cannot show X2.
      - The owner cancels when its period or configuration CRC changes before
        the release, the standby disarms on a change of its own period, and the
        release check compares both
-     - ``top_xs_handover_period_change`` (to be written)
+     - ``xs_core_period_change_owner``, ``xs_core_period_change_standby``;
+       ``top_xs_handover_period_change`` (to be written)
    * - X4
      - At eight phases two pulses are lost. The 2-cycle alignment plus 5.4
        cycles of drift over 32 periods at 1,000 ppm put the standby 7 cycles
@@ -252,8 +255,9 @@ eventually, so it cannot show X2.
        period start, let the first-period decision use the pending planned
        claim, let the armed standby's offset table follow the mirrored roles,
        and state the bound for eight phases
-     - ``top_xs_handover_n8_drift``, ``top_xs_handover_after_swap`` (to be
-       written)
+     - The re-alignment in ``xs_core_handover_m500`` and
+       ``xs_core_handover_p1000``; ``top_xs_handover_n8_drift`` and
+       ``top_xs_handover_after_swap`` (to be written)
    * - X5
      - One upset in the owner's drive_claim or drive_oe output flop. The owner
        reads its own line released for a cycle, or its pads float for a cycle,
@@ -262,7 +266,8 @@ eventually, so it cannot show X2.
      - Drive both pins from voted registers with the voter on the pad, drop
        own_all_drive only after two consecutive released samples, and list both
        as upset injection points
-     - ``top_xs_upset_drive_outputs`` (to be written)
+     - ``xs_core_upsets``, ``xs_core_armed_line_glitch``;
+       ``top_xs_upset_drive_outputs`` (to be written)
    * - X6
      - The image has no spare demand, join ramp or loop mode. A takeover during
        a swap with a second fault pending leaves a healthy spare unused and the
@@ -283,7 +288,8 @@ eventually, so it cannot show X2.
      - medium
      - Repeat the check in every cycle up to the drop and on a difference keep
        the line and return to OWNER
-     - ``top_xs_handover_fault_at_release`` (to be written)
+     - ``xs_core_cancel_at_release``, ``xs_core_cancel_after_release``;
+       ``top_xs_handover_fault_at_release`` (to be written)
    * - X8
      - The register part gives XS a reset of 0x0A1E0000, so hb_timeout_us is 30
        and release_periods and offer_timeout_us are 0. Nothing enforces the
@@ -293,8 +299,8 @@ eventually, so it cannot show X2.
      - One XS table with all four fields and reset 0x0A0F1420, a handover
        refused when the rule fails (a product and a compare), and a release
        only after an ACCEPT
-     - ``xs_reg_reset``, ``xs_handover_rule_refused``,
-       ``xs_release_without_accept`` (to be written)
+     - ``cfg_reset_values``, ``xs_core_handover_rule_refused``,
+       ``xs_core_release_without_accept``
    * - X9
      - The OFFER goes as the next frame in step 2 but between two sets in the
        transmit schedule. Between sets the standby has already adopted the next
@@ -304,7 +310,7 @@ eventually, so it cannot show X2.
      - Send the OFFER as the next frame, between parts if need be, let a
        partial set continue across it, and let the standby accept the set it
        last acknowledged
-     - ``xs_offer_mid_set`` (to be written)
+     - ``xs_core_handover`` (the frames around the OFFER)
    * - X10
      - pgood drops for at least pg_delay_us (100 us) at every planned handover
        and at a resuming takeover, because the old owner leaves REGULATE and
@@ -322,7 +328,7 @@ eventually, so it cannot show X2.
      - low
      - The standby clears set_valid after two set times without an adoption,
        and the owner takes only an acknowledgement sent after the set ended
-     - ``xs_stale_ack_wrap`` (to be written)
+     - ``xs_core_stale_ack_wrap`` (the owner's rule), ``xs_mirror_age``
    * - X12
      - One lost MIRROR frame ages the image to 198 us, and an OFFER adds up to
        12 us, so the stated 132 us bound does not hold for the resume decision
