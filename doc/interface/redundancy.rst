@@ -404,7 +404,9 @@ refused as well and leaves a running handover alone. The peer's CRC is the
 one in its last STATUS frame or adopted image.
 
 1. The owner takes a fresh snapshot at the next set boundary and sends that
-   set.
+   set. When that set has not been sent 255 us after the request (no
+   loop-idle cycle for the snapshot, for example), the handover is given up
+   with result 4.
 2. When a STATUS frame acknowledges the set, the owner sends an OFFER as its
    next frame, starting at one of its own DPWM period starts. The release
    instant is the owner's period start ``release_periods`` periods after the

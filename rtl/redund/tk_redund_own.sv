@@ -451,6 +451,7 @@ module tk_redund_own
           ctrl_d.state = OWN_SEND_SET;
           ctrl_d.fresh = 1'b0;
           ctrl_d.set_sent = 1'b0;
+          ctrl_d.wait_us = '0;
         end else begin
           ctrl_d.state = OWN_OWNER;
           ctrl_d.result = RESULT_REFUSED;
@@ -469,9 +470,15 @@ module tk_redund_own
           ctrl_d.set_sent  = 1'b1;
           ctrl_d.offer_set = mirror_own_set_id;
         end
+        // A mirror that sends no whole set would hold the request forever
         if (sched_own_set_end && ctrl_q.set_sent) begin
           ctrl_d.state   = OWN_WAIT_ACK;
           ctrl_d.wait_us = '0;
+        end else if (ctrl_q.wait_us == '1) begin
+          ctrl_d.state = OWN_OWNER;
+          ctrl_d.result = RESULT_NO_ACCEPT;
+          event_owner = 1'b1;
+          event_value = EVENT_CANCELLED;
         end
       end
 

@@ -174,7 +174,7 @@ module tb_xs_core;
         .seq_all_status(seq_status),
         .dpwm_all_period_tick(count == '0),
         .stage_xs_high(high),
-        .vloop_cfg_idle(idle_div == '0),
+        .vloop_cfg_idle(idle_div == '0 && !tif.idle_off[i]),
         .vloop_xs_state(vloop_state),
         .seq_xs_state(seq_state),
         .pm_xs_state(pm_state),

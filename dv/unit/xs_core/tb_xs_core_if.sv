@@ -21,6 +21,7 @@ interface tb_xs_core_if;
   logic stuck_low[2];
   logic flip[2];
   logic line_stuck_low;
+  logic idle_off[2];
 
   // Observations
   logic drive_oe[2];

@@ -172,6 +172,7 @@ package tb_xs_core_pkg;
         vif.cut[i] = 1'b0;
         vif.stuck_low[i] = 1'b0;
         vif.flip[i] = 1'b0;
+        vif.idle_off[i] = 1'b0;
         events[i].delete();
       end
       vif.line_stuck_low = 1'b0;
@@ -697,6 +698,20 @@ package tb_xs_core_pkg;
       serve("release");
     endtask
 
+    // With no loop-idle cycle the owner takes no fresh snapshot, so no set
+    // follows the request and the owner gives up after 255 us
+    task automatic test_no_set();
+      bit seen;
+      start_pair();
+      vif.idle_off[0] = 1'b1;
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.own_state[0] == 4'd9, "request not taken");
+      us(250);
+      check(vif.own_state[0] == 4'd9, "gave up before 255 us");
+      expect_fallback(RESULT_NO_ACCEPT, 100);
+    endtask
+
     // One released sample at the armed standby starts no claim
     task automatic test_armed_glitch();
       realtime t_drop;
@@ -831,6 +846,7 @@ package tb_xs_core_pkg;
         "reclaim": test_reclaim();
         "upsets": test_upsets();
         "armed_glitch": test_armed_glitch();
+        "no_set": test_no_set();
         default: fail($sformatf("unknown test %s", name));
       endcase
     endtask
