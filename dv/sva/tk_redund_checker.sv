@@ -22,22 +22,22 @@ module tk_redund_checker (
   assert property (!rst_n |-> !drive_claim && !drive_oe)
   else $error("tk_redund_own: pads driven in reset");
 
-  default disable iff (!rst_n);
-
-  a_oe_needs_claim :
+  default disable iff (!rst_n); a_oe_needs_claim :
   assert property (drive_oe |-> drive_claim)
   else $error("tk_redund_own: drive_oe without drive_claim");
 
   // The arbitration pulse has the length of this controller's ID and is
   // followed by a released line
   a_pulse_id0 :
-  assert property ($rose(drive_claim) && state == OWN_PULSE && !ctrl_id |->
-                   drive_claim [* PULSE_ID0] ##1 !drive_claim)
+  assert property ($rose(
+      drive_claim
+  ) && state == OWN_PULSE && !ctrl_id |-> drive_claim [* PULSE_ID0] ##1 !drive_claim)
   else $error("tk_redund_own: claim pulse of ID 0 not %0d cycles", PULSE_ID0);
 
   a_pulse_id1 :
-  assert property ($rose(drive_claim) && state == OWN_PULSE && ctrl_id |->
-                   drive_claim [* PULSE_ID1] ##1 !drive_claim)
+  assert property ($rose(
+      drive_claim
+  ) && state == OWN_PULSE && ctrl_id |-> drive_claim [* PULSE_ID1] ##1 !drive_claim)
   else $error("tk_redund_own: claim pulse of ID 1 not %0d cycles", PULSE_ID1);
 
   // The confirm step ends within its limit, with drive_oe or released

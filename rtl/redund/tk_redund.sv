@@ -15,11 +15,11 @@ module tk_redund
     input logic ctrl_id,
 
     // Pads
-    input logic xs_rx,
+    input  logic xs_rx,
     output logic xs_tx,
     output logic drive_claim,
     output logic drive_oe,
-    input logic sync_all_drive_line,
+    input  logic sync_all_drive_line,
 
     // Configuration and host
     input cfg_redund_t cfg_xs_cfg,

@@ -180,17 +180,17 @@ module tk_redund_own
   // Rule products, registered ahead of the decisions that read them
   logic [15:0] rule_product_q;
   logic [15:0] rule_limit_q;
-  logic [9:0] rule_us;
+  logic [ 9:0] rule_us;
 
   assign rule_us = 10'(cfg_xs_cfg.hb_timeout_us) + 10'(cfg_xs_cfg.offer_timeout_us) + 10'd9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rule_product_q <= '0;
-      rule_limit_q <= '0;
+      rule_limit_q   <= '0;
     end else begin
       rule_product_q <= 16'(cfg_xs_cfg.release_periods) * 16'(own_period);
-      rule_limit_q <= {rule_us, 6'd0} + {2'd0, rule_us, 4'd0};
+      rule_limit_q   <= {rule_us, 6'd0} + {2'd0, rule_us, 4'd0};
     end
   end
 
@@ -230,12 +230,12 @@ module tk_redund_own
 
   assign heartbeat_out = (ctrl_q.heartbeat >= cfg_xs_cfg.hb_timeout_us);
   assign holdoff_out = (ctrl_q.holdoff >= cfg_xs_cfg.holdoff_us);
-  assign listen_out = (ctrl_q.listen >= 9'(cfg_xs_cfg.hb_timeout_us) +
-      9'(cfg_xs_cfg.holdoff_us));
+  assign listen_out = (ctrl_q.listen >= 9'(cfg_xs_cfg.hb_timeout_us) + 9'(cfg_xs_cfg.holdoff_us));
   assign peer_lost = ctrl_q.peer_alive && (ctrl_q.peer >= cfg_xs_cfg.hb_timeout_us);
   assign line_released_twice = !sync_own_line && !ctrl_q.line_prev;
   assign pulse_cycles = ctrl_id ? PULSE_ID1 : PULSE_ID0;
 
+  // Handover conditions
   assign offer_ok = rx_offer && (rx_own_payload[0][3:0] == sched_own_status_set) &&
       sched_own_status_valid && mirror_own_set_valid && (rx_own_payload[1] == own_period) &&
       !own_cfg_mismatch;
@@ -254,8 +254,7 @@ module tk_redund_own
       (ctrl_q.count_prev - dpwm_own_count > (own_period >> 1));
   assign wrap_backward = (dpwm_own_count > ctrl_q.count_prev) &&
       (dpwm_own_count - ctrl_q.count_prev > (own_period >> 1));
-  assign first_periods = ctrl_q.offer_periods - 8'(align_own_periods) -
-      8'(align_own_count == '0);
+  assign first_periods = ctrl_q.offer_periods - 8'(align_own_periods) - 8'(align_own_count == '0);
 
   // Owner event, one per transition
   logic event_owner;
@@ -319,8 +318,8 @@ module tk_redund_own
     // A request that finds no owner in OWNER is refused
     if (cfg_xs_handover && ctrl_q.state != OWN_OWNER) begin
       ctrl_d.result = RESULT_REFUSED;
-      event_owner = 1'b1;
-      event_value = EVENT_REFUSED;
+      event_owner   = 1'b1;
+      event_value   = EVENT_REFUSED;
     end
 
     case (ctrl_q.state)
@@ -329,7 +328,7 @@ module tk_redund_own
           ctrl_d.listen = ctrl_q.listen + 1'b1;
         end
         if (rx_heartbeat) begin
-          ctrl_d.state = OWN_STANDBY;
+          ctrl_d.state   = OWN_STANDBY;
           ctrl_d.reclaim = 1'b0;
         end else if (listen_out && heartbeat_out && holdoff_out) begin
           ctrl_d.state = OWN_PULSE;
@@ -380,7 +379,7 @@ module tk_redund_own
         end
         if (ctrl_q.aligned && !ctrl_q.passed && ctrl_q.periods_left == '0) begin
           ctrl_d.passed = 1'b1;
-          ctrl_d.step = '0;
+          ctrl_d.step   = '0;
         end else if (ctrl_q.passed) begin
           ctrl_d.step = ctrl_q.step + 1'b1;
         end
@@ -453,10 +452,10 @@ module tk_redund_own
           ctrl_d.set_sent = 1'b0;
           ctrl_d.wait_us = '0;
         end else begin
-          ctrl_d.state = OWN_OWNER;
+          ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_REFUSED;
-          event_owner = 1'b1;
-          event_value = EVENT_REFUSED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_REFUSED;
         end
       end
 
@@ -475,10 +474,10 @@ module tk_redund_own
           ctrl_d.state   = OWN_WAIT_ACK;
           ctrl_d.wait_us = '0;
         end else if (ctrl_q.wait_us == '1) begin
-          ctrl_d.state = OWN_OWNER;
+          ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_NO_ACCEPT;
-          event_owner = 1'b1;
-          event_value = EVENT_CANCELLED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_CANCELLED;
         end
       end
 
@@ -486,10 +485,10 @@ module tk_redund_own
         if (ack_ok) begin
           ctrl_d.state = OWN_OFFER;
         end else if (ctrl_q.wait_us >= cfg_xs_cfg.offer_timeout_us) begin
-          ctrl_d.state = OWN_OWNER;
+          ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_NO_ACCEPT;
-          event_owner = 1'b1;
-          event_value = EVENT_CANCELLED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_CANCELLED;
         end
       end
 
@@ -517,34 +516,34 @@ module tk_redund_own
         end
 
         if (!same_config) begin
-          ctrl_d.state = OWN_OWNER;
+          ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_CANCELLED;
-          event_owner = 1'b1;
-          event_value = EVENT_CANCELLED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_CANCELLED;
         end else if (!ctrl_q.accepted && ctrl_q.offer_ended &&
                      ctrl_q.wait_us >= cfg_xs_cfg.offer_timeout_us) begin
-          ctrl_d.state = OWN_OWNER;
+          ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_NO_ACCEPT;
-          event_owner = 1'b1;
-          event_value = EVENT_CANCELLED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_CANCELLED;
         end else if (dpwm_own_tick && ctrl_q.periods_left <= 8'd1) begin
           if (release_ok) begin
             ctrl_d.state = OWN_STOP;
           end else begin
-            ctrl_d.state = OWN_OWNER;
+            ctrl_d.state  = OWN_OWNER;
             ctrl_d.result = ctrl_q.accepted ? RESULT_CANCELLED : RESULT_NO_ACCEPT;
-            event_owner = 1'b1;
-            event_value = EVENT_CANCELLED;
+            event_owner   = 1'b1;
+            event_value   = EVENT_CANCELLED;
           end
         end
       end
 
       OWN_STOP: begin
         if (!mirror_own_same || !same_config) begin
-          ctrl_d.state = OWN_OWNER;
+          ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_CANCELLED;
-          event_owner = 1'b1;
-          event_value = EVENT_CANCELLED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_CANCELLED;
         end else if (stage_own_high == '0) begin
           ctrl_d.state = OWN_STANDBY;
           ctrl_d.step = '0;

@@ -91,7 +91,7 @@ module tb_xs_core;
     logic drive_claim;
     logic drive_oe;
 
-    assign clk = tif.clk[i];
+    assign clk   = tif.clk[i];
     assign rst_n = tif.rst_n[i];
 
     tk_sync_voted u_drive_line_sync (
@@ -285,7 +285,7 @@ module tb_xs_core;
 
   task automatic serve(input string kind);
     case (kind)
-      "upset": upset(test.upset_who, test.upset_path, test.upset_bit);
+      "upset":   upset(test.upset_who, test.upset_path, test.upset_bit);
       "invalid": begin
         image_hold = g_ctrl[1].u_redund.xs_all_mirror;
         force g_ctrl[1].u_redund.xs_all_mirror = invalid_mirror;
@@ -301,7 +301,7 @@ module tb_xs_core;
         @(negedge tif.clk[1]);
         release g_ctrl[1].sync_line;
       end
-      default: $fatal(1, "unknown request %s", kind);
+      default:   $fatal(1, "unknown request %s", kind);
     endcase
   endtask
 

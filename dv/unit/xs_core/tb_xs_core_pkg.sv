@@ -128,8 +128,7 @@ package tb_xs_core_pkg;
       end
     endtask
 
-    task automatic wait_role(int who, logic [2:0] role, int unsigned limit_cycles,
-                             output bit seen);
+    task automatic wait_role(int who, logic [2:0] role, int unsigned limit_cycles, output bit seen);
       seen = 1'b0;
       for (int unsigned c = 0; c < limit_cycles; c++) begin
         if (vif.status[who].state.role == role) begin
@@ -244,9 +243,11 @@ package tb_xs_core_pkg;
           was_high = 1'b0;
           continue;
         end
-        if (vif.drive_oe[who] && !vif.drive_claim[who]) fail($sformatf("%0d drive_oe without drive_claim", who));
+        if (vif.drive_oe[who] && !vif.drive_claim[who])
+          fail($sformatf("%0d drive_oe without drive_claim", who));
         if (vif.event_out[who].valid) events[who].push_back(vif.event_out[who]);
-        if (tmr_watch && vif.tmr_err[who]) fail($sformatf("%0d voted disagreement without upset", who));
+        if (tmr_watch && vif.tmr_err[who])
+          fail($sformatf("%0d voted disagreement without upset", who));
 
         // A claim that ends without drive_oe was an arbitration pulse
         if (vif.drive_claim[who] && !vif.drive_oe[who]) begin
@@ -254,9 +255,10 @@ package tb_xs_core_pkg;
           was_high = 1'b1;
         end else begin
           if (was_high && !vif.drive_claim[who] && pulse_watch) begin
-            check(high_cycles == (who == 0 ? PULSE_ID0 : PULSE_ID1) ||
+            check(
+                high_cycles == (who == 0 ? PULSE_ID0 : PULSE_ID1) ||
                   (confirm_may_fail && high_cycles == CONFIRM_MAX),
-                  $sformatf("%0d claim pulse of %0d cycles", who, high_cycles));
+                $sformatf("%0d claim pulse of %0d cycles", who, high_cycles));
           end
           high_cycles = 0;
           was_high = 1'b0;
@@ -274,7 +276,7 @@ package tb_xs_core_pkg;
           last_part4[0] = (vif.tx_type[0] == TYPE_MIRROR && vif.tx_byte0[0][3:0] == 4'd4);
         end
         if (vif.tx_sent[0] && last_part4[0]) begin
-          set_end_time = $realtime - 12.5;
+          set_end_time  = $realtime - 12.5;
           last_part4[0] = 1'b0;
         end
         if (vif.tx_start[0] && sent_type.size() > 0 && sent_type[$] == TYPE_OFFER) begin
@@ -345,8 +347,8 @@ package tb_xs_core_pkg;
           end
         join
         us(HB_TIMEOUT_US + HOLDOFF_US + 5);
-        check(vif.drive_oe[0] ^ vif.drive_oe[1],
-              $sformatf("offset %0d: owners %0d %0d", offset, vif.drive_oe[0], vif.drive_oe[1]));
+        check(vif.drive_oe[0] ^ vif.drive_oe[1], $sformatf(
+              "offset %0d: owners %0d %0d", offset, vif.drive_oe[0], vif.drive_oe[1]));
         us(10);
         check(vif.drive_oe[0] ^ vif.drive_oe[1], $sformatf("offset %0d: owner lost", offset));
       end
@@ -384,8 +386,9 @@ package tb_xs_core_pkg;
       end
       claim_lo += PULSE_ID1 + DRAIN + WINDOW + SYNC_DEPTH;
       claim_hi += PULSE_ID1 + DRAIN + WINDOW + SYNC_DEPTH + 4;
-      $display("takeover: drive_oe %0.1f cycles (%0.2f us) after the death, expected %0.1f to %0.1f",
-               took, took / 80.0, claim_lo, claim_hi);
+      $display(
+          "takeover: drive_oe %0.1f cycles (%0.2f us) after the death, expected %0.1f to %0.1f",
+          took, took / 80.0, claim_lo, claim_hi);
       check(took >= claim_lo && took <= claim_hi, "takeover time outside the timeout rules");
       check(vif.status[1].state.handover_result == RESULT_UNPLANNED, "result not unplanned");
       us(1);
@@ -500,15 +503,18 @@ package tb_xs_core_pkg;
       check(at > 0, "no OFFER sent");
       if (at <= 0) return;
       for (int k = at - 1; k >= 0 && prior < 0; k--) if (sent_type[k] == TYPE_MIRROR) prior = k;
-      for (int k = at + 1; k < sent_type.size() && later < 0; k++) if (sent_type[k] == TYPE_MIRROR) later = k;
+      for (int k = at + 1; k < sent_type.size() && later < 0; k++)
+      if (sent_type[k] == TYPE_MIRROR) later = k;
       check(prior >= 0 && later >= 0, "no MIRROR frames around the OFFER");
       if (prior < 0 || later < 0) return;
       $display("offer: sent behind part %0d of set %0d, followed by part %0d of set %0d",
                sent_byte0[prior][3:0], sent_byte0[prior][7:4], sent_byte0[later][3:0],
                sent_byte0[later][7:4]);
       check(sent_byte0[prior][3:0] != 4'd4, "OFFER waited for a set boundary");
-      check(sent_byte0[later][3:0] == sent_byte0[prior][3:0] + 4'd1 &&
-            sent_byte0[later][7:4] == sent_byte0[prior][7:4], "set did not continue later the OFFER");
+      check(
+          sent_byte0[later][3:0] == sent_byte0[prior][3:0] + 4'd1 &&
+            sent_byte0[later][7:4] == sent_byte0[prior][7:4],
+          "set did not continue later the OFFER");
     endfunction
 
     // A handover that must fall back; the owner keeps the drive throughout
@@ -519,20 +525,22 @@ package tb_xs_core_pkg;
         check(vif.drive_oe[0] === 1'b1, "owner lost the drive in a failed handover");
         if (vif.own_state[0] == 4'd7 && vif.status[0].state.handover_result == result) break;
       end
-      check(vif.status[0].state.handover_result == result,
-            $sformatf("result %0d, expected %0d", vif.status[0].state.handover_result, result));
+      check(vif.status[0].state.handover_result == result, $sformatf(
+            "result %0d, expected %0d", vif.status[0].state.handover_result, result));
       check(!vif.stop[0], "stop left set");
       cycles(0, 4);
       check(has_event(0, FLT_OWNER, EVENT_CANCELLED), "no cancel event");
       us(40);
       check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
-      check(vif.status[1].state.role == 3'(ROLE_STANDBY) ||
-            vif.status[1].state.role == 3'(ROLE_LISTEN), "standby still armed");
+      check(
+          vif.status[1].state.role == 3'(ROLE_STANDBY) ||
+            vif.status[1].state.role == 3'(ROLE_LISTEN),
+          "standby still armed");
     endtask
 
     task automatic test_offer_lost();
       start_pair();
-      vif.drop_type[0] = TYPE_OFFER;
+      vif.drop_type[0]  = TYPE_OFFER;
       vif.drop_count[0] = 1;
       command(0, "handover");
       expect_fallback(RESULT_NO_ACCEPT, 300);
@@ -543,7 +551,7 @@ package tb_xs_core_pkg;
       bit seen;
       realtime t;
       start_pair();
-      vif.drop_type[1] = TYPE_ACCEPT;
+      vif.drop_type[1]  = TYPE_ACCEPT;
       vif.drop_count[1] = 1;
       command(0, "handover");
       wait_state(1, 4'd2, 300 * CYCLES_US, seen);
@@ -651,7 +659,8 @@ package tb_xs_core_pkg;
       vif.seq_state[0] = SEQ_RAMP;
       command(0, "handover");
       cycles(0, 4);
-      check(vif.status[0].state.handover_result == RESULT_REFUSED, "request outside REGULATE taken");
+      check(vif.status[0].state.handover_result == RESULT_REFUSED,
+            "request outside REGULATE taken");
       vif.seq_state[0] = SEQ_REGULATE;
       vif.crc[1] = 16'h1111;
       us(20);
@@ -659,7 +668,8 @@ package tb_xs_core_pkg;
       check(has_event(0, FLT_CFG_MISMATCH, 16'h1111), "no CFG_MISMATCH event");
       command(0, "handover");
       cycles(0, 4);
-      check(vif.status[0].state.handover_result == RESULT_REFUSED, "request with a CRC mismatch taken");
+      check(vif.status[0].state.handover_result == RESULT_REFUSED,
+            "request with a CRC mismatch taken");
       vif.crc[1] = CRC_DEFAULT;
       command(1, "handover");
       cycles(1, 4);
@@ -692,8 +702,8 @@ package tb_xs_core_pkg;
       command(0, "handover");
       wait_state(0, 4'd11, 200 * CYCLES_US, seen);
       check(seen, "no acknowledgement taken");
-      $display("stale ack: acknowledgement taken %0.1f cycles after the set ended",
-               cycles_since(set_end_time));
+      $display("stale ack: acknowledgement taken %0.1f cycles after the set ended", cycles_since(
+               set_end_time));
       check(cycles_since(set_end_time) >= ACK_AGE_MIN, "acknowledgement taken too early");
       serve("release");
     endtask
@@ -777,9 +787,10 @@ package tb_xs_core_pkg;
       check(seen, "old owner did not reclaim");
       took = cycles_since(t_drop);
       $display("reclaim: drive_oe back %0.1f cycles after the drop", took);
-      check(took >= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + SYNC_DEPTH &&
+      check(
+          took >= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + SYNC_DEPTH &&
             took <= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + CONFIRM_MAX + 4,
-            "reclaim time");
+          "reclaim time");
     endtask
 
     // Upsets in one copy of each voted register change nothing
@@ -801,9 +812,9 @@ package tb_xs_core_pkg;
           for (int round = 0; round < 8; round++) begin
             for (int p = 0; p < 6; p++) begin
               for (int who = 0; who < 2; who++) begin
-                upset_who = who;
+                upset_who  = who;
                 upset_path = paths[p];
-                upset_bit = $urandom_range(0, widths[p] - 1);
+                upset_bit  = $urandom_range(0, widths[p] - 1);
                 serve("upset");
                 cycles(who, 3);
                 check(!vif.tmr_err[who], $sformatf("%0d %s not repaired", who, paths[p]));
