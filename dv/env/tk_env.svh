@@ -161,6 +161,18 @@ class tk_env;
     rif.rst_n = 1'b1;
   endtask
 
+  // With no twin the controller owns the drive once its listen time (heartbeat
+  // timeout plus holdoff, 25 us at reset) and its claim are over
+  task wait_owner(real timeout_us = 40.0);
+    longint unsigned start;
+    start = cycle;
+    while (rif.drive_oe !== 1'b1 && cycle - start < longint'(timeout_us * CLK_PER_US)) begin
+      @(negedge rif.clk);
+    end
+    sb.check(rif.drive_oe === 1'b1, "owner_after_listen",
+             $sformatf("no drive ownership within %.1f us of reset", timeout_us));
+  endtask
+
   task wait_cycles(longint unsigned n);
     repeat (n) @(negedge rif.clk);
   endtask

@@ -79,11 +79,17 @@ class tk_reg_model;
     if (addr >= 12'h380 && addr <= 12'h3ff) return 1'b1;
     if (addr >= ADDR_LOG_BASE && addr < ADDR_LOG_STATUS)
       return (addr - ADDR_LOG_BASE) / 8 >= log_depth();
+    if (is_xs_counter(addr)) return 1'b0;
     return addr > ADDR_LOG_STATUS;
   endfunction
 
   static function bit is_telemetry(apb_addr_t addr);
     return addr >= ADDR_TELEM_BASE && addr <= 12'h37c;
+  endfunction
+
+  // XS_ERRORS and XS_COUNTS, decoded by word
+  static function bit is_xs_counter(apb_addr_t addr);
+    return addr[11:2] == ADDR_XS_ERRORS[11:2] || addr[11:2] == ADDR_XS_COUNTS[11:2];
   endfunction
 
   static function bit is_log(apb_addr_t addr);
@@ -94,7 +100,7 @@ class tk_reg_model;
   function bit is_read_only(apb_addr_t addr);
     if (addr <= 12'h03c)
       return addr != ADDR_COMMIT && addr != ADDR_CMD && addr != ADDR_FAULT_STATUS;
-    if (is_telemetry(addr) || is_log(addr)) return 1'b1;
+    if (is_telemetry(addr) || is_log(addr) || is_xs_counter(addr)) return 1'b1;
     return addr >= ADDR_CHAN_BASE && addr < ADDR_ACTIVE_BASE;
   endfunction
 

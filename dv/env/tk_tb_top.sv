@@ -305,6 +305,7 @@ module tk_tb_top;
     env.start();
     repeat (10) @(negedge clk);
     rail_if.rst_n = 1'b1;
+    env.wait_owner();
     $display("TEST %s on %0d channels", test_name, NUM_CH);
     test.run();
     env.sb.final_report(test_name);
