@@ -152,8 +152,8 @@ Cases of the second reading
        armed standby needs several consecutive released samples before it
        claims
      - ``lib_sync``, ``top_upset_sync``, ``top_upset_sync_swap``. The
-       armed-standby rule is in ``model/ownership.m``, and its RTL test waits
-       for the cross-strap unit
+       armed-standby rule is in ``model/ownership.m`` and is tested in RTL by
+       ``xs_core_armed_line_glitch``
    * - S3
      - After the owner dies the stages lose bias, the standby retires every
        mirrored phase on ready loss and loses the rail
@@ -168,8 +168,9 @@ Cases of the second reading
      - The owner cancels the handover when roles, sequencer state or faults
        differ from what the standby last acknowledged, and an OWNER frame
        disarms the standby
-     - Rule in the specification and in ``model/ownership.m``. Not built yet
-       (cross-strap unit)
+     - Rule in the specification and in ``model/ownership.m``, tested in RTL by
+       ``xs_core_cancel_at_release``, ``xs_core_cancel_after_release`` and
+       ``xs_core_release_without_accept``
    * - S5
      - Losing the only active phase at light load leaves N at 0 while healthy
        phases are shed, and no phase is ever added back
