@@ -400,7 +400,8 @@ the period is at least (``hb_timeout_us`` + ``offer_timeout_us`` + 9) * 80
 cycles (an 8 by 8 bit product against a count, no divide). Otherwise the
 request is refused and ``XS_STATUS.handover_result`` shows it. A request that
 reaches a controller in any other role, or an owner already in a handover, is
-refused as well and leaves a running handover alone. The peer's CRC is the
+refused as well (OWNER event 5) and leaves a running handover and its result
+alone. The peer's CRC is the
 one in its last STATUS frame or adopted image.
 
 1. The owner takes a fresh snapshot at the next set boundary and sends that

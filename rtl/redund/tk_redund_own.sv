@@ -315,11 +315,14 @@ module tk_redund_own
       ctrl_d.wait_us = ctrl_q.wait_us + 1'b1;
     end
 
-    // A request that finds no owner in OWNER is refused
+    // A request that finds no owner in OWNER is refused, and one during a
+    // handover leaves its result to the handover
     if (cfg_xs_handover && ctrl_q.state != OWN_OWNER) begin
-      ctrl_d.result = RESULT_REFUSED;
-      event_owner   = 1'b1;
-      event_value   = EVENT_REFUSED;
+      if (ctrl_q.state < OWN_OWNER) begin
+        ctrl_d.result = RESULT_REFUSED;
+      end
+      event_owner = 1'b1;
+      event_value = EVENT_REFUSED;
     end
 
     case (ctrl_q.state)

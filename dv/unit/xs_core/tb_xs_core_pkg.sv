@@ -418,6 +418,11 @@ package tb_xs_core_pkg;
       command(0, "handover");
       wait_state(0, 4'd12, 200 * CYCLES_US, seen);
       check(seen, "owner never started handing over");
+      // A second request is refused and leaves the running handover alone
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.own_state[0] == 4'd12, "second request disturbed the handover");
+      check(has_event(0, FLT_OWNER, EVENT_REFUSED), "second request not refused");
       wait_oe(0, 1'b0, (RELEASE_PERIODS + 4) * PERIOD, seen);
       check(seen, "owner never dropped");
       t_drop = $realtime;
