@@ -154,10 +154,11 @@ module tk_tb_top;
       .irq(ref_irq)
   );
 
-  // Read data of the status registers that count upsets (FAULT_STATUS, FAULT_RAW, STORE_STATUS and
-  // TMR_STATUS) is allowed to differ. Every other output must match in every cycle.
+  // Read data of the status registers that count upsets (FAULT_STATUS, FAULT_RAW, STORE_STATUS,
+  // TMR_STATUS and XS_STATUS) is allowed to differ. Every other output must match in every cycle.
   function automatic bit counts_upsets(logic [11:0] addr);
-    return addr[11:2] >= 10'(ADDR_FAULT_STATUS >> 2) && addr[11:2] <= 10'(ADDR_TMR_STATUS >> 2);
+    return (addr[11:2] >= 10'(ADDR_FAULT_STATUS >> 2) && addr[11:2] <= 10'(ADDR_TMR_STATUS >> 2)) ||
+        addr[11:2] == 10'(ADDR_XS_STATUS >> 2);
   endfunction
 
   initial begin
