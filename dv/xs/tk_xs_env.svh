@@ -180,7 +180,7 @@ class tk_xs_model;
         claim_fall[c] = now;
         if (pulse_open[c]) begin
           pulse_open[c] = 1'b0;
-          first_pulse_cycles[c] = int'((now - claim_rise[c]) / 12.5ns + 0.5);
+          first_pulse_cycles[c] = $rtoi((now - claim_rise[c]) / 12.5ns + 0.5);
           sb.measure_band($sformatf("claim_pulse_ctrl%0d_cycles", c), real'(first_pulse_cycles[c]),
                           c == 0 ? 9.0 : 4.0, c == 0 ? 9.0 : 4.0, "cycles");
         end
@@ -222,8 +222,10 @@ class tk_xs_model;
     realtime released;
     if (now - claim_fall[c] < 0.5us && claim_fall[c] > claim_rise[c] - 1us) return;
     claims[c]++;
+    // A claimer sees the line through a two-flop synchronizer, so a claim may
+    // start up to three of its cycles after the twin asserted the line
     released = now - line_fall;
-    if (line && line_change < now) released = 0;
+    if (line && line_change < now) released = (now - line_change <= 40ns) ? line_change - line_fall : 0;
     if (tx[c].last_role == XS_ARMED) begin
       armed_claims[c]++;
       sb.check(released >= 20ns, $sformatf("armed_claim_ctrl%0d", c), $sformatf(

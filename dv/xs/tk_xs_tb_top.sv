@@ -4,7 +4,7 @@
 module tk_xs_tb_top;
   import tk_pkg::*;
   import tk_tb_pkg::*;
-  import tk_xs_pkg::*;
+  import tk_xs_tb_pkg::*;
 
   parameter int unsigned NUM_CH = LARGE_NUM_CH;
   parameter int unsigned LOG_DEPTH = LARGE_LOG_DEPTH;

@@ -13,5 +13,5 @@
 ../sva/tk_xs_checker.sv
 tk_xs_if.sv
 tk_xs_link.sv
-tk_xs_pkg.sv
+tk_xs_tb_pkg.sv
 tk_xs_tb_top.sv

@@ -42,7 +42,7 @@ class tk_xs_test_handover extends tk_xs_test;
         total += 100;
         continue;
       end
-      gap = int'((first_new - last_old) / XS_PERIOD + 0.5) - 1;
+      gap = $rtoi((first_new - last_old) / XS_PERIOD + 0.5) - 1;
       if (gap > 0) begin
         total += gap;
         channels++;

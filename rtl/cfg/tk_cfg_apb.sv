@@ -86,6 +86,7 @@ module tk_cfg_apb
   logic in_log_slot;
   logic in_log_status;
   logic in_lost;
+  logic in_xs_counts;
   logic mapped;
   logic writable;
   logic hold_write;
@@ -108,9 +109,11 @@ module tk_cfg_apb
   assign in_log_status = paddr[APB_ADDR_W-1:2] == ADDR_LOG_STATUS[APB_ADDR_W-1:2];
   assign in_lost = (paddr[APB_ADDR_W-1:2] >= ADDR_LOST_EVENTS[APB_ADDR_W-1:2])
       && (paddr[APB_ADDR_W-1:2] < ADDR_LOST_EVENTS[APB_ADDR_W-1:2] + (APB_ADDR_W - 2)'(LOST_WORDS));
+  assign in_xs_counts = (paddr[APB_ADDR_W-1:2] == ADDR_XS_ERRORS[APB_ADDR_W-1:2])
+      || (paddr[APB_ADDR_W-1:2] == ADDR_XS_COUNTS[APB_ADDR_W-1:2]);
 
   assign mapped = in_global || in_shadow || in_chan || in_active || in_coef || in_telem
-      || in_log_slot || in_log_status || in_lost;
+      || in_log_slot || in_log_status || in_lost || in_xs_counts;
 
   always_comb begin
     writable = 1'b0;

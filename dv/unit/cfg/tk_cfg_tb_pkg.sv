@@ -13,6 +13,8 @@ package tk_cfg_tb_pkg;
     REGION_LOG,
     REGION_LOG_STATUS,
     REGION_LOST,
+    REGION_XS_ERRORS,
+    REGION_XS_COUNTS,
     REGION_NONE
   } region_e;
 
@@ -80,7 +82,7 @@ package tk_cfg_tb_pkg;
         20: return 32'h0000_087d;
         21: return 32'h0023_03e8;
         22: return 32'h0000_7e7e;
-        23: return 32'h0a1e_0000;
+        23: return 32'h0a0f_1420;
         24: return 32'h0000_0014;
         25: return 32'h280a_2210;
         26: return 32'h7100_0804;
@@ -113,7 +115,7 @@ package tk_cfg_tb_pkg;
           32'h0000_ffff,
           32'hffff_ffff,
           32'h001f_fffe,
-          32'hffff_0000,
+          32'hffff_ffff,
           32'h0000_001f,
           32'hffff_ffff,
           32'h7fff_ffff
@@ -174,6 +176,8 @@ package tk_cfg_tb_pkg;
         idx = word - 385;
         return REGION_LOST;
       end
+      if (word == 388) return REGION_XS_ERRORS;
+      if (word == 389) return REGION_XS_COUNTS;
       return REGION_NONE;
     endfunction
 
@@ -210,6 +214,7 @@ package tk_cfg_tb_pkg;
     temp_t temp[MAX_CH];
     role_e role[MAX_CH];
     bit own;
+    xs_status_t xs;
   } status_snap_t;
 
   typedef struct {

@@ -1,6 +1,6 @@
 // Two-controller testbench classes
 `timescale 1ns / 1ps
-package tk_xs_pkg;
+package tk_xs_tb_pkg;
   import tk_pkg::*;
   import tk_tb_pkg::*;
 
