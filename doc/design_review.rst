@@ -28,8 +28,11 @@ Findings of the first review
      - The token offer carries the owner's counter phase and release instant,
        the owner releases after its running pulses and the armed standby
        resumes on the owner's schedule
-     - ``model/ownership.m`` checks the protocol. No test yet, because the
-       cross-strap unit is not built (known issue)
+     - ``model/ownership.m`` checks the protocol, ``xs_core_handover`` and
+       ``xs_core_handover_m500`` the release instants of both controllers.
+       ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a`` and ``_small``
+       fail (known issue): two to four channels lose a pulse and the new
+       owner's first duty is 74 to 200 duty LSB off
    * - R2
      - Heartbeats 26 us apart force a timeout longer than the 3 mF output can
        hold 48 A, and resuming a collapsed rail from the mirror saturates the
@@ -38,8 +41,10 @@ Findings of the first review
      - Any valid OWNER frame is a heartbeat, mirror frames carry at most eight
        payload bytes, and the standby resumes from the mirror only inside the
        power-good window
-     - ``model/ownership.m``. No test yet, because the cross-strap unit is not
-       built (known issue)
+     - ``model/ownership.m``, ``xs_core_owner_death``, ``top_xs_death_1a``,
+       ``top_xs_death_12a``, ``top_xs_death_small``. ``top_xs_death_48a``
+       fails (known issue): the rail collapses before the claim and the
+       restart into 48 A reaches no power-good
    * - R3
      - At a cold start the step from the 512 mV pre-bias reference to 2 mV
        passes the spike filter as a 510 mV error, and every restart trips
@@ -153,14 +158,15 @@ Cases of the second reading
        claims
      - ``lib_sync``, ``top_upset_sync``, ``top_upset_sync_swap``. The
        armed-standby rule is in ``model/ownership.m`` and is tested in RTL by
-       ``xs_core_armed_line_glitch``
+       ``xs_core_armed_line_glitch`` and ``top_xs_armed_sync_upset``
    * - S3
      - After the owner dies the stages lose bias, the standby retires every
        mirrored phase on ready loss and loses the rail
      - high
      - Ready faults are ignored while not owner, and after an unplanned claim
        every mirrored switching channel passes through WAKING
-     - Rule in the specification. Not built yet (cross-strap unit)
+     - ``top_xs_death_bias_lost``, ``seq_xs_unplanned``, ``pm_xs_takeover_large``
+       and the other ``pm_xs_*`` unit tests
    * - S4
      - A phase retired just before a planned handover is driven again by the
        new owner from a stale mirror
@@ -169,8 +175,8 @@ Cases of the second reading
        differ from what the standby last acknowledged, and an OWNER frame
        disarms the standby
      - Rule in the specification and in ``model/ownership.m``, tested in RTL by
-       ``xs_core_cancel_at_release``, ``xs_core_cancel_after_release`` and
-       ``xs_core_release_without_accept``
+       ``xs_core_cancel_at_release``, ``xs_core_cancel_after_release``,
+       ``xs_core_release_without_accept`` and ``top_xs_retire_before_release``
    * - S5
      - Losing the only active phase at light load leaves N at 0 while healthy
        phases are shed, and no phase is ever added back
