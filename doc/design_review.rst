@@ -98,7 +98,8 @@ Findings of the first review
      - Role changes that start or stop switching take effect at the channel's
        period start, ahead of the guard
      - ``dpwm_roles``, ``dpwm_cuts``, ``dpwm_n_change``, ``top_n_change``,
-       ``top_spare_swap``. The handover part waits for the cross-strap unit
+       ``top_spare_swap``. The handover part is checked by the pulse-width
+       checker of every ``top_xs_*`` test
    * - R10
      - A second phase fault during a swap waits behind it while the shorted
        phase keeps switching
@@ -126,8 +127,8 @@ Findings of the first review
      - ``pm_upset_large``, ``seq_upset``, ``protect_upset``,
        ``dpwm_upset_counter``, ``trans_upset``, ``cfg_tmr``,
        ``top_upset_voted``, ``top_upset_voted_swap_small`` (the failing case
-       itself), ``top_upset_voted_hiccup``. The heartbeat and holdoff timers
-       wait for the cross-strap unit
+       itself), ``top_upset_voted_hiccup``. The heartbeat and holdoff timers are
+       upset in ``xs_core_upsets``
 
 Cases of the second reading
 ---------------------------
