@@ -987,8 +987,8 @@ design review to the test that measures it.
        retries and latch-off, overtemperature
      - ``top_oc_total*``, ``top_oc_phase``, ``top_oc_fast``,
        ``top_neg_limit``, ``top_uv_short*``, ``top_ot_last_phase*``
-     - tested; ``top_neg_limit`` fails on the duty words alone, known issue
-       (the model checker's mixer has no sample correction)
+     - tested; the port checker excuses only the cuts of the negative
+       limit and of a protection shutdown
    * - Transient all-on and blank with a bumpless handback
      - ``top_transient``, ``top_transient_small``
      - small build tested; the large build fails, known issue (overrides
@@ -999,20 +999,21 @@ design review to the test that measures it.
        figure for the bump
    * - Shedding and adding with hysteresis, pulse skipping entry and exit
      - ``top_load_sweep``, ``top_load_sweep_small``
-     - every sweep figure met; both fail on the duty words alone, known
-       issues (the model checker's mixer has no sample correction)
+     - every sweep figure met, and the duty words match the model checker
    * - Bit-exact duty words and phase-manager decisions at the top level
      - model checker in every top-level test
      - tested
    * - Cold twin powering up while the owner is in hiccup
-     - none
-     - not yet tested, needs the second controller
+     - ``top_xs_cold_twin_hiccup``
+     - tested: the twin stays standby and the owner completes its retry
    * - R1 planned handover gap
-     - none
-     - not yet tested, needs the second controller
+     - ``top_xs_handover_*``
+     - tested with two controllers; fails (known issue), two to four
+       channels lose a pulse and the new owner's first duty is off
    * - R2 unplanned takeover and hold-up
-     - none
-     - not yet tested, needs the second controller
+     - ``top_xs_death_*``
+     - claim 9.3 to 9.5 us after the death at 1 and 12 A, dip and recovery
+       reported; at 48 A the restart fails (known issue)
    * - R3 reference step through the spike filter
      - ``top_startup_*``, ``top_prebias_*``, ``top_reset_*``,
        ``top_restart_zero``, ``top_restart_prebias``
@@ -1038,7 +1039,8 @@ design review to the test that measures it.
      - static error checked at three loads only
    * - R9 pulses cut behind the guard
      - port checker in every test, ``top_spare_swap``, ``top_light_load``
-     - spare join and shedding covered; planned handover not yet tested
+     - spare join and shedding covered; the planned handover's pulses are
+       checked in every ``top_xs_*`` test
    * - R10 second fault during a swap
      - ``top_spare_swap_second_fault``, ``top_spare_swap_joining_fault``
      - tested at 24 A. A waking spare whose ready never rises is retired
@@ -1054,7 +1056,7 @@ design review to the test that measures it.
      - every listed voted counter in regulation, the spare's ready timer in
        both builds during a swap, and the hiccup timer, retry count and
        protection timers during a hiccup; the heartbeat and holdoff
-       counters wait for the cross-strap unit
+       counters in ``xs_core_upsets``
 
 Results
 -------
