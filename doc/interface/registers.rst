@@ -651,7 +651,7 @@ specification defines how each field acts.
      - ``TRANS_TIME``
      - 0x064
      - 0x164
-     - 0x000840A0
+     - 0x004040A0
      - same
      - transient path
    * - 10
@@ -1020,8 +1020,9 @@ Transient override times.
      - Meaning
    * - ``rearm_samples``
      - [23:16]
-     - 8
-     - Samples after an override before the next may start
+     - 64
+     - Samples in a row inside the level band after an override before the
+       next may start
    * - ``blank_max``
      - [15:8]
      - 64

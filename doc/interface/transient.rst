@@ -73,16 +73,27 @@ other valid sample ``e[n]`` is tested in IDLE, with slope
      - End condition
    * - All-on
      - ``slope >= slope_thr`` and ``e[n] >= level_thr``
-     - ``allon_max`` cycles, or a valid sample below 0
+     - ``allon_max`` cycles, or a valid sample with ``slope <= 0`` or
+       ``e[n] < 0``
    * - Blank
      - ``slope <= -slope_thr`` and ``e[n] <= -level_thr``
-     - ``blank_max`` cycles, or a valid sample above 0
+     - ``blank_max`` cycles, or a valid sample with ``slope >= 0`` or
+       ``e[n] > 0``
 
 A positive error means the output is below the reference, so a drop of the
 output raises the error and starts all-on. With the reset values
 (``slope_thr`` 12, ``level_thr`` 20) a jump of the error from 2 to 24 LSB
 (4 mV to 48 mV) starts all-on, and a jump from 2 to 20 (slope 18, level
 exactly 20) also does.
+
+An all-on ends at the first sample in which the error no longer rises,
+because the phase current has then caught up with the load and every further
+sample of all-on only adds current that the linear loop must take out again.
+At 5 V in and 220 nH each phase rises by about 19 A/us with its switch on, so
+six phases add about 23 A in one 200 ns sample, which is already the whole
+24 A of a 12 A to 36 A step. A blank ends in the same way when the error no
+longer falls. For example, with an all-on started by a sample of 24 LSB, a
+next sample of 26 keeps it on and a sample of 26 after that ends it.
 
 An override lasts at most its limit in cycles (a limit of 0 counts as 1).
 When a sample ends it, the override outputs drop in the cycle after that
@@ -109,10 +120,41 @@ more resistance per phase, or fewer phases, takes a smaller shift. With a
 shift of 5 the same 24 A step adds 15 duty LSBs, and with a shift of 15 any
 load change below 1,638 A adds nothing.
 
-After a normal end the unit ignores steps for ``rearm_samples`` valid
-non-seed samples and then returns to IDLE, so the next sample after the
-rearm window can start a new override. With ``rearm_samples`` of 0 it is
+After a normal end the unit waits in REARM and ignores steps until
+``rearm_samples`` valid non-seed samples in a row have had an error inside the
+band ``-level_thr < e[n] < level_thr``. A sample outside the band restarts the
+count. The unit returns to IDLE in the cycle after the last of these samples,
+so the next sample can start a new override. With ``rearm_samples`` of 0 it is
 idle at once.
+
+The window keeps the loop's own recovery from an override from starting the
+opposite one. When the loop takes over after an all-on, the error swings
+through zero and, about 6 us later, past ``-level_thr`` with a falling slope.
+A blank started there is followed by another all-on, and the overrides then
+run in a limit cycle. The reset value of 64 samples (12.8 us) covers that
+swing on the reference rail.
+
+Settings for the reference rail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the reference rail (six phases, 5 V in, 220 nH per phase, 3 mF) a load
+step of 24 A in 1 us moves the error by at most about 1 LSB per sample, and
+the error peaks at about 13 LSB under the linear loop alone. The reset
+thresholds therefore never start an override on this rail. To act on the
+12 A to 36 A step in 1 us, ``TRANS`` is written with ``slope_thr`` 1 and
+``level_thr`` 4, which is 8 mV, the edge of the plus or minus 1 % band at
+800 mV. ``TRANS_TIME`` keeps its reset value. With these settings the step
+starts one all-on and its release one blank, a load step at the end of the
+soft start may start one override, and steady regulation at a constant load
+starts none.
+
+A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
+only near the bottom of the dip, when the duty held before the event already
+contains the compensator's proportional response to the step. The handback loads that duty into the
+integrator and clears the other two branches, so the rail overshoots after
+the all-on. With ``level_thr`` 10 the step starts one all-on, but the output
+then overshoots by about 40 mV and does not settle within plus or minus 1 %
+in 25 us.
 
 Voted state
 ~~~~~~~~~~~
@@ -132,7 +174,7 @@ Voted state
      - Cycles spent in the override
    * - ``u_rearm``
      - 8
-     - Samples counted in REARM
+     - Samples in the band counted in REARM
    * - ``u_history``
      - 10
      - History valid flag and ``e[n-1]``

@@ -724,7 +724,7 @@ class tk_test_transient extends tk_test_feature;
     int unsigned slope;
     logic [31:0] faults;
     trans = env.regs.get(REG_TRANS);
-    if (!$value$plusargs("trans_level=%d", level)) level = 10;
+    if (!$value$plusargs("trans_level=%d", level)) level = 4;
     if (!$value$plusargs("trans_slope=%d", slope)) slope = 1;
     trans.level_thr = 9'(level);
     trans.slope_thr = 8'(slope);
