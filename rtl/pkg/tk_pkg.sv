@@ -496,7 +496,7 @@ package tk_pkg;
       REG_DUTY: word = {4'd0, 12'd0, 4'd0, 12'd1536};
       REG_AVP: word = 32'd0;
       REG_TRANS: word = {11'd0, 4'd7, 9'd20, 8'd12};
-      REG_TRANS_TIME: word = {8'd0, 8'd8, 8'd64, 8'd160};
+      REG_TRANS_TIME: word = {8'd0, 8'd64, 8'd64, 8'd160};
       REG_DPWM: word = {2'd0, 6'd4, 2'd0, 6'd4, 4'd0, 4'd2, 8'd192};
       REG_PHASE: begin
         if (num_ch == SMALL_NUM_CH) begin

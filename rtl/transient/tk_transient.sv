@@ -3,8 +3,10 @@
 // The detector compares each filtered error sample with the one before it. A
 // fast drop of the output turns every allowed channel on, a fast rise blanks
 // them, and the compensator holds for the override. On the way out the loop is
-// preloaded with the duty held before the event plus the measured load change,
-// and no new override can start until the rearm count of samples has passed.
+// preloaded with the duty held before the event plus the measured load change.
+// An override ends as soon as the error stops moving its way, and no new one
+// can start until the error has stayed inside the level band for the rearm
+// count of samples.
 module tk_transient
   import tk_pkg::*;
 (
@@ -117,6 +119,7 @@ module tk_transient
   slope_t err_wide;
   logic fast_drop;
   logic fast_rise;
+  logic in_band;
   logic [TIMER_W-1:0] override_max;
   logic override_end;
 
@@ -128,6 +131,7 @@ module tk_transient
   assign level_thr = slope_t'({1'b0, cfg_trans_cfg.level_thr});
   assign fast_drop = sample && hist_q && (slope >= slope_thr) && (err_wide >= level_thr);
   assign fast_rise = sample && hist_q && (slope <= -slope_thr) && (err_wide <= -level_thr);
+  assign in_band = (err_wide < level_thr) && (err_wide > -level_thr);
 
   always_comb begin
     override_max = (state_q == TR_BLANK) ? cfg_trans_cfg.blank_max : cfg_trans_cfg.allon_max;
@@ -140,10 +144,10 @@ module tk_transient
     override_end = 1'b0;
     if ((state_q == TR_ALLON) || (state_q == TR_BLANK)) begin
       override_end = (32'(timer_q) + 1 >= 32'(override_max));
-      if (sample && (state_q == TR_ALLON) && (err_wide < 0)) begin
+      if (sample && (state_q == TR_ALLON) && ((slope <= 0) || (err_wide < 0))) begin
         override_end = 1'b1;
       end
-      if (sample && (state_q == TR_BLANK) && (err_wide > 0)) begin
+      if (sample && (state_q == TR_BLANK) && ((slope >= 0) || (err_wide > 0))) begin
         override_end = 1'b1;
       end
     end
@@ -196,6 +200,8 @@ module tk_transient
       TR_REARM: begin
         if (!active) begin
           state_next = TR_IDLE;
+        end else if (sample && !in_band) begin
+          rearm_next = '0;
         end else if (sample) begin
           if (32'(rearm_q) + 1 >= 32'(cfg_trans_cfg.rearm_samples)) begin
             state_next = TR_IDLE;
