@@ -191,9 +191,9 @@ module tb_transient;
     clear_counts();
     send(-40);
     if (blank_cycles == 0 || allon_cycles != 0) fail("blank not started");
-    send(-30);
-    send(-20);
-    send(-10);
+    send(-44);
+    send(-48);
+    send(-52);
     step(cfg.blank_max);
     if (blank_cycles != cfg.blank_max) begin
       fail($sformatf("blank for %0d cycles, expected %0d", blank_cycles, cfg.blank_max));
@@ -206,6 +206,14 @@ module tb_transient;
     send(-40);
     send(2);
     if (blank_cycles != SAMPLE_GAP) fail($sformatf("blank for %0d cycles", blank_cycles));
+
+    // So does a sample that stops falling while still below zero
+    repeat (cfg.rearm_samples + 1) send(0);
+    clear_counts();
+    send(-40);
+    send(-40);
+    if (blank_cycles != SAMPLE_GAP) fail($sformatf("blank for %0d cycles", blank_cycles));
+    if (preloads != 1) fail("no handback after the slope end");
   endtask
 
   task automatic test_thresholds();
@@ -250,11 +258,54 @@ module tb_transient;
       send((i % 2 == 0) ? 60 : -60);
     end
     if (event_pulses != 1) fail($sformatf("%0d events inside the rearm window", event_pulses));
-    send(0);
 
-    // The next one counts again
-    send(40);
+    // The window needs the full count of samples inside the band
+    for (int i = 0; i < cfg.rearm_samples - 1; i++) begin
+      send((i % 2 == 0) ? cfg.level_thr - 1 : -cfg.level_thr + 1);
+    end
+    send(-cfg.level_thr + 1 - cfg.slope_thr);
+    send(cfg.level_thr + cfg.slope_thr);
+    if (event_pulses != 1) fail("event before the window had its samples in the band");
+
+    // A sample at the level restarts the count
+    for (int i = 0; i < cfg.rearm_samples - 1; i++) send(0);
+    send(cfg.level_thr);
+    send(0);
+    send(cfg.level_thr + cfg.slope_thr);
+    if (event_pulses != 1) fail("event after a sample at the level restarted the count");
+    for (int i = 0; i < cfg.rearm_samples - 1; i++) send(0);
+    send(cfg.level_thr + cfg.slope_thr);
+    if (event_pulses != 1) fail("window ended a sample early");
+    for (int i = 0; i < cfg.rearm_samples; i++) send(0);
+    send(cfg.level_thr + cfg.slope_thr);
     if (event_pulses != 2) fail("no event after the rearm window");
+  endtask
+
+  // All-on ends at the first sample that no longer rises, even above the level
+  task automatic test_slope_end();
+    settle();
+    clear_counts();
+    send(40);
+    itotal = itot_t'(600 + 300);
+    send(41);
+    if (!ctrl.allon || preloads != 0) fail("all-on ended while the error still rose");
+    send(41);
+    if (ctrl.allon || ctrl.hold) fail("all-on kept after a flat sample");
+    if (allon_cycles != 2 * SAMPLE_GAP) begin
+      fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, 2 * SAMPLE_GAP));
+    end
+    if (preloads != 1 || last_preload !== duty_t'(expected_handback(600, 600, 900))) begin
+      fail($sformatf("handback duty %0d, expected %0d", last_preload,
+                     expected_handback(600, 600, 900)));
+    end
+
+    // A falling sample ends it too
+    itotal = itot_t'(600);
+    repeat (cfg.rearm_samples) send(0);
+    clear_counts();
+    send(40);
+    send(30);
+    if (allon_cycles != SAMPLE_GAP || preloads != 1) fail("all-on kept after a falling sample");
   endtask
 
   task automatic test_seed();
@@ -408,6 +459,7 @@ module tb_transient;
       "rise": test_rise();
       "thresholds": test_thresholds();
       "rearm": test_rearm();
+      "slope_end": test_slope_end();
       "seed": test_seed();
       "inactive": test_inactive();
       "upset": test_upset();
