@@ -678,10 +678,10 @@ overcurrent limit, as it should.
        the rail must restart and regulate.
      - (count + 1) us + 84 cycles, ±1 %
    * - ``top_transient``, ``top_transient_small``
-     - ``TRANS.level_thr`` 10 and ``slope_thr`` 1, because with a 3 mF output
-       and the reset thresholds (40 mV and 24 mV per sample) a 24 A step
-       never starts an override. The first choice of 5 made the overrides
-       start each other in both builds. The load steps from 12 A to 36 A in 1 us
+     - ``TRANS.level_thr`` 4 and ``slope_thr`` 1, the settings that the
+       transient part gives for the reference rail, because with a 3 mF
+       output and the reset thresholds (40 mV and 24 mV per sample) a 24 A
+       step never starts an override. The load steps from 12 A to 36 A in 1 us
        (6 A to 18 A in the small build) and back. The step must start an
        all-on and the release a blank (each seen on ``trans_all_ctrl`` and
        counted in ``IOUT_STATUS``). At each handback the preload duty must
@@ -991,8 +991,7 @@ design review to the test that measures it.
        (the model checker's mixer has no sample correction)
    * - Transient all-on and blank with a bumpless handback
      - ``top_transient``, ``top_transient_small``
-     - small build tested; the large build fails, known issue (overrides
-       in a limit cycle)
+     - tested
    * - Coefficient bank switch under load
      - ``top_bank_switch``, ``top_bank_switch_small``
      - tested against the regulation band, since the specification gives no
@@ -1102,13 +1101,16 @@ The tests below were added with the model checker. Their figures from
    * - ``top_ot_last_phase``, ``top_ot_last_phase_small``
      - Shutdown 641 cycles after the overheating (bound 804), channel kept,
        restart and regulation
+   * - ``top_transient``
+     - One all-on and one blank, both handback duties equal to the formula,
+       undershoot 11.0 mV and settling 17.4 us for the 12 A to 36 A step
    * - ``top_transient_small``
      - One all-on and one blank, both handback duties equal to the formula,
-       undershoot 19.2 mV and settling 27.4 us for the 6 A to 18 A step
+       undershoot 12.7 mV and settling 44.8 us for the 6 A to 18 A step
    * - ``top_bank_switch``, ``top_bank_switch_small``
      - Vout within ±1 % and ``pgood`` high through both switches
    * - ``top_tracking``, ``top_tracking_small``, ``top_neg_limit``,
-       ``top_transient``, ``top_load_sweep``, ``top_load_sweep_small``
+       ``top_load_sweep``, ``top_load_sweep_small``
      - Fail, listed as known issues with their causes
 
 Every top-level test now also prints its model-checker counts. On the whole
@@ -1149,7 +1151,11 @@ widens a bound on a figure.
    * - ``top_uv_short``
      - Every stage overheated into the short and retired first
    * - ``top_transient``
-     - ``level_thr`` 5 made the overrides start each other
+     - ``level_thr`` 5 and then 10 made the overrides start each other. Once
+       the transient part ended the overrides on a flat slope and rearmed only
+       after samples inside the level band, 10 started one all-on, but so late
+       in the dip that the handback overshoot kept the rail outside ±1 % for
+       50 us. The test now writes the 4 that the transient part gives.
    * - ``top_ot_last_phase``, ``top_oc_total``
      - The shutdown was taken at the first cycle with no stage enabled, which
        the dead time of a single phase gives at once, so it read 19 cycles;
