@@ -1221,7 +1221,9 @@ Under Verilator (``scripts/sim_verilator``) we ran ``top_load_step``,
 within a few hold cycles (23,688 duty words in ``top_load_step``), since the
 random gaps of the APB driver differ between the two. The last three fail
 there for the causes listed as known issues, and ``top_neg_limit`` passes,
-because on Verilator's random stream no pulse was cut in a valley. A first
+because on Verilator's random stream no pulse was cut in a valley.
+``top_transient`` was run again under Verilator after the override fix and
+passes with the simulator's figures. A first
 build of ``top_margin`` crashed at run time on an unpacked array of strings
 set from an assignment pattern, so the test no longer uses one. The other new
 tests were not run in Verilator.
