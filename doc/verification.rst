@@ -212,8 +212,9 @@ preloads of cycles 1 to 10, preload source by priority, and the AVP product
 slot. For an update in cycle t the mixer's words are formed from the trims,
 roles and join fields of cycle t, clamp(u + trim_k, 0, 4095) and then at most
 ``join_duty`` for a JOINING channel while ``join_valid`` is high, and every
-channel's register must hold them in cycle t + 1. In every other cycle the
-registers must hold their value. The phase-manager model is stepped once a
+channel's register must hold them in cycle t + 1 when ``seq_all_ctrl.run`` is
+high in cycle t. After a cycle with ``run`` low every register must hold 0,
+and in every other cycle the registers must hold their value. The phase-manager model is stepped once a
 cycle, and its roles, bias, ``N``, ``skip_mode``, ``join_valid``,
 ``join_duty`` (while valid), ``pm_vloop_hold`` and ``pm_vloop_preload`` are
 compared. The first difference there ends the phase-manager comparison for

@@ -126,6 +126,22 @@ correction described below. For a JOINING channel, while
 registers hold their value in every other cycle. Balance sends a zero trim
 for channels that are not ACTIVE.
 
+While ``seq_all_ctrl.run`` is low the registers are cleared instead. In the
+cycle after any cycle with ``run`` low every duty register holds 0, and a
+duty update in such a cycle is not written. The sequencer raises ``run`` in
+the same cycle as its start preload, and the preload reaches the registers
+three cycles later (two cycles through the loop and one through the mixer),
+while a channel decides its period two cycles after the word it uses is
+read. Without the clear, a channel whose period starts in the first five
+cycles after ``run`` rises would take the word the registers held before the
+start, which after a hiccup is the full-load duty, and fire it into a
+shorted or low output. With the clear that channel takes an on-time of 0,
+so it gives no pulse in that period and its first pulse comes one period
+later from the preload. For example, with ``run`` rising in cycle t the
+preload is in the registers from cycle t + 3, a channel with its period
+start in t + 1 to t + 5 reads 0, and one that starts in t + 6 or later
+reads the preload.
+
 The trim and the correction are whole numbers of duty LSBs, and one LSB is
 1/16 count, so they go through the same sigma-delta dither as the fraction
 of u. Apart from dropping to zero, a trim or a correction changes at most
@@ -340,7 +356,8 @@ period start and never cut or start a pulse in the middle of a period.
    * - SPARE or WAKING to JOINING, SHED to ACTIVE
      - First pulse at the channel's next period start, full width
    * - ACTIVE to SHED, ``run`` low
-     - The running period completes, tri-stated from the next period start
+     - The running period completes, tri-stated from the next period start.
+       With ``run`` low the duty registers are cleared (see `Duty mixer`_)
    * - ready or bias high again
      - Switching resumes at the next period start
    * - RETIRED (or any role but ACTIVE, JOINING and SHED), ready low, bias
@@ -556,7 +573,8 @@ computes the expected values from the rules above. Its tests run in the
 
 The bound checker ``tk_dpwm_checker`` is bound to every instance and asserts
 the drive gate, ``min_on``, ``min_off``, the dead time on both sides of every
-high interval and the duty register writes.
+high interval, the duty register writes and their clearing while ``run`` is
+low.
 
 Known limitations
 ~~~~~~~~~~~~~~~~~

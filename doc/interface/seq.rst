@@ -215,6 +215,14 @@ sample in the cycle of the transition is not used). In that cycle ``adc_ref_code
 With the reset ``vin_recip`` of 40265 (5 V in, a period of 192 counts) an
 output of 400 mV gives a duty word of 245, which is 15.3 counts.
 
+``run`` rises together with this preload, and the first pulses of a start
+come only from it. The DPWM keeps its duty registers at 0 while ``run`` is
+low, so a channel that decides its first period before the preload has
+reached its register gives no pulse in that period rather than one from the
+word before a hiccup (see the DPWM part). Such a channel has its first pulse
+one period later. This holds for every start, from reset, after a hiccup and
+after a latch is cleared.
+
 Ramp
 ~~~~
 
@@ -254,9 +262,10 @@ CCM when the sensed output is at or above the margined target, which is when
 ramp value lower). Then the preload at the
 ramp start carries floor(duty / 2) instead of the pre-bias duty, and exactly
 ``period`` cycles later a second preload carries the full pre-bias duty of
-the ramp start. Every phase takes its first pulse within one period of the
-ramp start (each at its own interleave offset, see the DPWM part), so each
-first pulse is a half one. It takes the current to half the ripple, the low
+the ramp start. Every phase takes its first pulse within one period and five cycles of
+the ramp start (each at its own interleave offset, see the DPWM part), and
+the second preload reaches the DPWM only after that, so each first pulse is
+a half one. It takes the current to half the ripple, the low
 side carries it to the valley, and from the second pulse on the phase runs
 around zero average current. The net charge of the first period is then
 about zero, slightly negative because the ideal first duty,

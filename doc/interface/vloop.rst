@@ -418,6 +418,11 @@ flags follow it. A preload is applied whatever the hold inputs are, and it
 drops any sample in flight as described above. Requests in two consecutive
 cycles are both applied in turn, so the later one stands.
 
+The sequencer's start preload arrives in the cycle in which ``run`` rises, so
+its duty update in t + 2 is the first word of the start. The DPWM writes it
+into its duty registers in t + 3, and it clears them while ``run`` is low,
+so no word from before the start is left there.
+
 Standby and takeover
 ~~~~~~~~~~~~~~~~~~~~
 

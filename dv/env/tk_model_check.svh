@@ -77,6 +77,7 @@ class tk_model_check #(
     role_e role[NUM_CH];
     duty_t chan_duty[NUM_CH];
     logic skipping;
+    logic run;
   } obs_t;
 
   typedef struct {
@@ -211,6 +212,7 @@ class tk_model_check #(
       o.chan_duty[k] = oif.chan_duty[k];
     end
     o.skipping = skip_reason != "";
+    o.run = oif.seq_ctrl.run;
     return o;
   endfunction
 
@@ -353,13 +355,31 @@ class tk_model_check #(
     return duty_t'(value);
   endfunction
 
-  // Channel duty registers in cycle g, written from an update in cycle g - 1 or held
+  // Channel duty registers in cycle g: cleared after a cycle with run low,
+  // otherwise written from an update in cycle g - 1 or held
   function void compare_registers(longint g);
     longint h = g - 1;
     obs_t now;
     if (!history.exists(g) || !history.exists(h)) return;
     now = history[g];
-    if (model_emit.exists(h)) begin
+    if (history[h].run !== 1'b1) begin
+      if (model_emit.exists(h) && history[h].duty_s6.valid !== 1'b1 && !now.skipping) begin
+        fail($sformatf("cycle %0d: no duty update, expected %0d (%s at %0d)", h,
+                       model_emit[h].duty, model_emit[h].from_sample ? "sample" : "preload",
+                       model_emit[h].start));
+      end
+      if (!model_emit.exists(h) && history[h].duty_s6.valid === 1'b1 && !now.skipping)
+        fail($sformatf("cycle %0d: duty update %0d, none expected", h, history[h].duty_s6.duty));
+      if (!now.skipping) begin
+        hold_checks++;
+        for (int k = 0; k < NUM_CH; k++) begin
+          if (now.chan_duty[k] !== '0) begin
+            fail($sformatf("cycle %0d: channel %0d duty %0d with run low, expected 0", g, k,
+                           now.chan_duty[k]));
+          end
+        end
+      end
+    end else if (model_emit.exists(h)) begin
       emission_t e = model_emit[h];
       if (history[h].duty_s6.valid !== 1'b1) begin
         if (!now.skipping) begin
