@@ -20,7 +20,7 @@ module tk_dpwm_mixer
     input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input trim_t [NUM_CH-1:0] bal_dpwm_trim,
-    /* verilator lint_off UNUSEDSIGNAL */  // the correction reads only run, ramping and hold
+    /* verilator lint_off UNUSEDSIGNAL */  // the mixer reads only run, ramping and hold
     input seq_ctrl_t seq_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic master_mixer_tick,
@@ -262,8 +262,13 @@ module tk_dpwm_mixer
     end
   end
 
+  // Cleared while run is low. The start preload comes with run but reaches
+  // these registers three cycles later, and a channel that starts its period
+  // in between must not take the word from before a hiccup.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      duty_q <= '0;
+    end else if (!seq_all_ctrl.run) begin
       duty_q <= '0;
     end else if (vloop_dpwm_duty_s6.valid) begin
       duty_q <= mix_duty;
