@@ -6,6 +6,7 @@ bind tk_dpwm tk_dpwm_checker #(
     .rst_n(rst_n),
     .cfg_dpwm_cfg(cfg_dpwm_cfg),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
+    .seq_dpwm_run(seq_all_ctrl.run),
     .pm_all_role(pm_all_role),
     .pm_all_bias_en(pm_all_bias_en),
     .pm_dpwm_ctrl(pm_dpwm_ctrl),

@@ -8,6 +8,7 @@ module tk_dpwm_checker
     input logic rst_n,
     input cfg_dpwm_t cfg_dpwm_cfg,
     input duty_preload_t vloop_dpwm_duty_s6,
+    input logic seq_dpwm_run,
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic [NUM_CH-1:0] pm_all_bias_en,
     input pm_dpwm_t pm_dpwm_ctrl,
@@ -26,6 +27,7 @@ module tk_dpwm_checker
   duty_t [NUM_CH-1:0] duty_expect;
   duty_t [NUM_CH-1:0] duty_expect_q;
   logic duty_written_q;
+  logic duty_cleared_q;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -49,9 +51,11 @@ module tk_dpwm_checker
     if (!rst_n) begin
       duty_expect_q  <= '0;
       duty_written_q <= 1'b0;
+      duty_cleared_q <= 1'b0;
     end else begin
       duty_expect_q  <= duty_expect;
-      duty_written_q <= vloop_dpwm_duty_s6.valid;
+      duty_written_q <= vloop_dpwm_duty_s6.valid && seq_dpwm_run;
+      duty_cleared_q <= !seq_dpwm_run;
     end
   end
 
@@ -59,10 +63,13 @@ module tk_dpwm_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     duty_written_q |-> dpwm_all_chan_duty == duty_expect_q);
 
+  a_duty_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    duty_cleared_q |-> dpwm_all_chan_duty == '0);
+
   a_duty_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !vloop_dpwm_duty_s6.valid |=> $stable(
-      dpwm_all_chan_duty
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_dpwm_run && !vloop_dpwm_duty_s6.valid |=> $stable(dpwm_all_chan_duty));
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
     logic allowed;
