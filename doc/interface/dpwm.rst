@@ -537,6 +537,14 @@ computes the expected values from the rules above. Its tests run in the
      - Every channel turned from WAKING to ACTIVE in the cycle after a
        tick, ``run`` raised three cycles later
      - Each first pulse at tick + k * P / N + D + 2, none shared
+   * - ``dpwm_restart``, ``dpwm_restart_small``
+     - A wide word in the registers when ``run`` falls, no update while it
+       is low, then ``run`` raised at every phase within one channel
+       spacing with a preload of 4 two cycles later, as at a hiccup
+       restart. Every pulse in the two periods after each restart
+     - 24 restarts (48 in the small build), 94 (73) pulses checked, none
+       above 4 counts. Before the clear, 96-count pulses came 4 to 8
+       cycles after ``run``
    * - ``dpwm_reset``
      - Four resets asserted between clock edges in mid-traffic, a duty
        update in the first cycle after each, every later width exact

@@ -114,6 +114,7 @@ module tk_dpwm_tb;
   int model_duty[NUM_CH];
   int model_next[NUM_CH];
   bit model_write;
+  bit model_clear;
   logic [NUM_CH-1:0] bias_prev;
   logic [NUM_CH-1:0] cut_prev;
   int tmr_err_seen;
@@ -317,6 +318,7 @@ module tk_dpwm_tb;
       end
       equalize_clear();
       model_write = 0;
+      model_clear = 0;
       bias_prev = '0;
       cut_prev = '1;
     end else begin
@@ -327,7 +329,10 @@ module tk_dpwm_tb;
       min_on_hist[idx] = spec_min_on;
 
       // Duty registers
-      if (model_write) begin
+      // Cleared while run is low, written from an update otherwise
+      if (model_clear) begin
+        for (int ch = 0; ch < NUM_CH; ch++) model_duty[ch] = 0;
+      end else if (model_write) begin
         for (int ch = 0; ch < NUM_CH; ch++) model_duty[ch] = model_next[ch];
       end
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -338,6 +343,7 @@ module tk_dpwm_tb;
         end
       end
       model_write = duty_s6.valid;
+      model_clear = !seq.run;
       if (duty_s6.valid) begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
           model_next[ch] = mix(
@@ -580,6 +586,7 @@ module tk_dpwm_tb;
       "example": test_example();
       "first_start": test_first_start();
       "reset": test_reset();
+      "restart": test_restart();
       "skip": begin
         diode_watch = 1;
         test_skip();

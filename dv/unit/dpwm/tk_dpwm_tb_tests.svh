@@ -1232,6 +1232,77 @@
     $display("%0d resets in mid-traffic, every pulse after them checked", resets);
   endtask
 
+  // Restart after a hiccup, as the top level runs it: the registers hold a
+  // wide word when run falls, the loop sends nothing while run is low, and
+  // the preload of the start comes two cycles after run rises. We raise run
+  // at every phase within one channel spacing, so in some restarts a channel
+  // decides its first period before the preload is in. No first pulse may be
+  // wider than the preload word allows.
+  task automatic test_restart();
+    localparam int WIDE = 1537;
+    localparam int PRELOAD = 4;
+    int bound;
+    int checked;
+    int restarts;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    run_with('1);
+    set_checks(CHECK_RANGE);
+    loop_duty = WIDE;
+    loop_auto = 1;
+    wait_cycles(6 * 192);
+    bound = spec_limit((PRELOAD >> 4) + 1);
+    checked = 0;
+    restarts = 0;
+    for (int phase = 0; phase < spec_period / NUM_CH; phase++) begin
+      longint run_cycle;
+
+      // Hiccup
+      wait_cycles(rng.range(1, 191));
+      loop_auto = 0;
+      seq.run = 1'b0;
+      @(negedge clk);
+      duty_s6.valid = 1'b0;
+      wait_cycles(3 * 192);
+
+      // Restart with the preload two cycles behind run
+      wait_tick();
+      wait_cycles(phase);
+      seq.run = 1'b1;
+      run_cycle = cycle;
+      wait_cycles(2);
+      duty_s6.valid = 1'b1;
+      duty_s6.duty = duty_t'(PRELOAD);
+      @(negedge clk);
+      duty_s6.valid = 1'b0;
+      loop_duty = PRELOAD;
+      loop_phase = 0;
+      loop_auto = 1;
+      wait_cycles(2 * 192);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        foreach (monitor[ch].pulses[i]) begin
+          if (monitor[ch].pulses[i].rise > run_cycle) begin
+            checked++;
+            if (monitor[ch].pulses[i].width > bound) begin
+              fail($sformatf(
+                   "restart at tick + %0d: ch%0d pulse %0d cycles after run is %0d counts, preload allows %0d",
+                   phase, ch, monitor[ch].pulses[i].rise - run_cycle,
+                   monitor[ch].pulses[i].width, bound));
+            end
+          end
+        end
+      end
+
+      // Back to the wide word
+      loop_duty = WIDE;
+      wait_cycles(4 * 192);
+      restarts++;
+    end
+    $display("%0d restarts, %0d pulses after them against the preload bound of %0d counts",
+             restarts, checked, bound);
+    if (checked == 0) fail("no pulse after any restart");
+  endtask
+
   // Cross-strap: exported count, stop for a handover and alignment to the twin
   function automatic int rises_after(int ch, longint from_cycle);
     int count;
