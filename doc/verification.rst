@@ -667,6 +667,21 @@ overcurrent limit, as it should.
        for 400 us. With the short removed, the host clears the latch and the
        rail must regulate again.
      - retries 1, 2, 3, latch on the 4th, ±1 %
+   * - ``top_first_pulse_short``, ``top_first_pulse_short_small``,
+       ``top_first_pulse_restart_zero``, ``top_first_pulse_restart_prebias``
+     - ``top_uv_short`` (first start from reset, three hiccup restarts into
+       the short and the restart after the latch is cleared) and
+       ``top_restart_zero`` and ``top_restart_prebias``, each with a watch
+       on the stage pads. From every rise of ``seq_all_ctrl.run``, the first
+       high interval of every channel may be no wider than the DPWM's
+       on-time rule gives for the largest word that the channel's duty
+       register held from the first duty update of that start up to the
+       channel's period start (rise minus D minus 1). A word left from
+       before the start counts as 0, which allows no pulse. A pulse with an
+       all-on in the window is excused and counted. The test fails unless
+       it saw five starts (two for the restart cases) and checked at least
+       one pulse.
+     - no excess
    * - ``top_ot_last_phase``, ``top_ot_last_phase_small``
      - One active phase and no spare at 4 A, and the stage overheats
        (160 degC). Since it is the last phase, protection must answer with a
@@ -1100,6 +1115,15 @@ The tests below were added with the model checker. Their figures from
    * - ``top_uv_short``, ``top_uv_short_small``
      - Retries 1, 2 and 3, each hiccup 200.84 to 201.01 us, latched on the
        fourth request, no drive for 400 us, regulation after the clear
+   * - ``top_first_pulse_short``, ``top_first_pulse_short_small``
+     - Five starts, 30 (15) first pulses checked, none excused, none wider
+       than its bound. Before the duty registers were cleared with ``run``
+       low, channel 1 took 95 counts at 851 us and channel 4 took 96
+       counts at 1,157 us after restarts (bound 0 and 4 counts)
+   * - ``top_first_pulse_restart_zero``, ``top_first_pulse_restart_prebias``
+     - Two starts, 12 first pulses checked, none wider than its bound. The
+       restart phase of these two tests does not expose a stale word, so
+       they passed at the pins before the fix as well
    * - ``top_ot_last_phase``, ``top_ot_last_phase_small``
      - Shutdown 641 cycles after the overheating (bound 804), channel kept,
        restart and regulation

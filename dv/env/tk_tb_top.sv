@@ -389,6 +389,7 @@ module tk_tb_top;
         test = t;
       end
       "detect": test = tk_detect_make(env);
+      "first_pulse": test = tk_first_pulse_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
