@@ -88,7 +88,7 @@ Ports
      - Latest sample above ``oc_phase_limit``
    * - ``bal_dpwm_neg_limit[k]``
      - out
-     - Latest sample below ``-neg_limit``
+     - Latest sample below ``-neg_limit`` or at full scale
    * - ``bal_dpwm_izero[k]``
      - out
      - Latest sample at or below 0
@@ -119,6 +119,21 @@ more never trips and a ``neg_limit`` of 0 trips on any negative sample. The
 flags do not depend on the role. ``bal_all_temp[k]`` is loaded from
 ``stage_temp[k]`` in the cycle after ``stage_temp_valid[k]``.
 
+A sample of 511 or -512 is at *full scale*. It also sets
+``bal_dpwm_neg_limit[k]``, whatever the limits, so the DPWM tri-states the
+channel until its next period start, as for a negative current. Such a
+sample means either a current far beyond the stage rating or a sensor that no
+longer follows the current, and in neither case may the low side stay on. A
+sensor pinned at 511 would otherwise hold ``bal_dpwm_oc_fast`` high and keep
+the low side on with no pulse, while its reading of +511 keeps the negative
+limit from ever cutting it, so the phase would sink current without bound.
+Tri-stated, the phase freewheels through the body diodes and its current
+decays toward zero from either direction. A healthy phase at its rating
+stays far below full scale (see Rail faults), and a phase that does reach it
+is cut for the rest of its period only. The NEG_CURRENT event
+keeps its own comparison (see Negative current events), so a sample of 511
+raises none.
+
 Averages and total
 ~~~~~~~~~~~~~~~~~~
 
@@ -132,7 +147,8 @@ where the division is an arithmetic right shift with rounding half up, so
 the time constant is ``2^avg_shift`` samples. The difference is taken in the
 cycle of the valid and the shift and add one cycle later, so samples of one
 channel must be at least three cycles apart (the stages deliver one every 16
-cycles). Only ACTIVE and JOINING channels are averaged. The average of any
+cycles). A full-scale sample leaves ``A`` unchanged. Only ACTIVE and JOINING
+channels are averaged. The average of any
 other channel is cleared to zero within five cycles, because a channel that
 stops switching carries no current a few microseconds later, and averaging
 biased SHED phases would keep the gate open at light load.
@@ -145,6 +161,17 @@ at 511) and follows ``A`` by one cycle. ``bal_all_itotal`` is the sum of
 Since WAKING and SHED averages are zero, this is the current of the
 switching channels. During a transient all-on, SHED channels carry current
 that is not counted.
+
+Because a full-scale sample does not move the average, a channel whose
+sensor is pinned enters the total with the average it had before, which is
+its share of the load. One bad sensor therefore cannot take the total past
+``oc_total_limit`` and start a hiccup before the stuck detector retires the
+phase. At 48 A the five other phases and the held share add up to about
+48 A, well below the reset limit. A real rail overcurrent still reaches the total,
+because the current of a phase passes through the samples below full scale
+on its way up, and in a short every phase is cut at full scale and decays
+through them again every period. The total then follows the phases at the
+average's time constant, as it does for any overcurrent below full scale.
 
 Trims
 ~~~~~
@@ -321,7 +348,7 @@ The following terms are used for channel k.
   up to and including the cycle of ``x``. That is one sample interval of 16
   cycles and 8 more, so the current sense may lag the pins by up to 8 cycles
   (100 ns).
-* *Full scale* is a sample of 511 or -512.
+* *Full scale* is as under Level flags and temperature.
 * A *period* is the same as for the period sums: from the cycle after one
   period tick up to and including the next tick cycle. A sample in the tick
   cycle belongs to the period that ends there.
@@ -459,8 +486,8 @@ Rail faults
 
 A short of the output, or a load that the phases together cannot carry,
 drives every phase into the same overcurrent. Each phase then samples at full
-scale, or sits above ``oc_phase_limit`` with its pulses blocked by
-``bal_dpwm_oc_fast``, and its own samples cannot tell this from a pinned
+scale, where it is tri-stated, or sits above ``oc_phase_limit`` with its
+pulses blocked by ``bal_dpwm_oc_fast``, and its own samples cannot tell this from a pinned
 sensor or a shorted phase. It is a rail fault. Protection answers it with
 undervoltage or total overcurrent and a hiccup, while a phase retired for it
 would only be replaced by a spare that sees the same current, and the spares
@@ -527,11 +554,8 @@ a rail overcurrent, so that phase is watched only by the two sample
 conditions and by protection. A short of the output then runs as with more
 phases, through undervoltage, hiccup, the bounded retries and latch-off, and
 no phase is retired. Note that a sensor pinned on the last phase is not
-retired either. Pinned at full scale with ``oc_phase_limit`` below 511 it
-blocks every pulse, and pinned below ``-neg_limit`` it cuts every pulse, so
-the output falls and protection sees the undervoltage. With
-``oc_phase_limit`` at 511 a sensor pinned at 511 blocks nothing, the rail
-goes on regulating, and only the current readings are wrong.
+retired either. Pinned at full scale or below ``-neg_limit`` it cuts every
+pulse, so the output falls and protection sees the undervoltage.
 
 Release
 ^^^^^^^

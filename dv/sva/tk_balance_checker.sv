@@ -52,14 +52,19 @@ module tk_balance_checker
         {1'b0, $past(cfg_bal_cfg.oc_phase_limit)}
     ))));
 
+    // A full-scale sample cuts the channel too
     a_neg_limit :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         stage_isense_valid[ch]
-    ) |-> (bal_dpwm_neg_limit[ch] == ($signed(
+    ) |-> (bal_dpwm_neg_limit[ch] == (($signed(
         $past(stage_isense[ch])
     ) < -$signed(
         {1'b0, $past(cfg_bal_cfg.neg_limit)}
-    ))));
+    )) || ($signed(
+        $past(stage_isense[ch])
+    ) == 511) || ($signed(
+        $past(stage_isense[ch])
+    ) == -512))));
 
     a_izero :
     assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -117,6 +117,24 @@ module tk_balance
   logic signed [ISENSE_W:0] neg_threshold;
   assign neg_threshold = -$signed({1'b0, cfg_bal_cfg.neg_limit});
 
+  // Full-scale samples
+  //
+  // A sample at full scale no longer tells the current, so it cuts the
+  // channel like the negative limit and leaves the average where it was. A
+  // pinned sensor then neither sinks current through the low side nor drags
+  // the total over its limit.
+  localparam isense_t FULL_SCALE_HIGH = isense_t'(2 ** (ISENSE_W - 1) - 1);
+  localparam isense_t FULL_SCALE_LOW = isense_t'(-(2 ** (ISENSE_W - 1)));
+
+  logic [NUM_CH-1:0] full_scale;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      full_scale[ch] = (stage_isense[ch] == FULL_SCALE_HIGH) ||
+          (stage_isense[ch] == FULL_SCALE_LOW);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diff_q <= '0;
@@ -127,7 +145,8 @@ module tk_balance
       bal_dpwm_izero <= '0;
       bal_all_temp <= '0;
     end else begin
-      sample_pend_q <= (stage_isense_valid & switching) | (sample_pend_q & {NUM_CH{tick_d1_q}});
+      sample_pend_q <= (stage_isense_valid & switching & ~full_scale) |
+          (sample_pend_q & {NUM_CH{tick_d1_q}});
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (dpwm_all_period_tick) begin
           active_mask_q[ch] <= pm_all_role[ch] == ROLE_ACTIVE;
@@ -139,7 +158,8 @@ module tk_balance
           )) > $signed(
               {1'b0, cfg_bal_cfg.oc_phase_limit}
           );
-          bal_dpwm_neg_limit[ch] <= 11'($signed(stage_isense[ch])) < neg_threshold;
+          bal_dpwm_neg_limit[ch] <= (11'($signed(stage_isense[ch])) < neg_threshold) ||
+              full_scale[ch];
           bal_dpwm_izero[ch] <= $signed(stage_isense[ch]) <= 0;
         end
         if (stage_temp_valid[ch]) begin

@@ -181,7 +181,9 @@ module tb_balance;
       end
       if (isense_valid != '0) begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          if (role[ch] inside {ROLE_JOINING, ROLE_ACTIVE}) begin
+          // A full-scale sample leaves the average alone
+          if (role[ch] inside {ROLE_JOINING, ROLE_ACTIVE} && isense_valid[ch] &&
+              !($signed(isense[ch]) inside {511, -512})) begin
             model_avg[ch] += (real'($signed(isense[ch])) - model_avg[ch]) /
                 real'(2 ** cfg.avg_shift);
           end
@@ -614,6 +616,98 @@ module tb_balance;
     if (neg_limit[2]) fail("negative limit at exactly the limit");
   endtask
 
+  // A full-scale sample cuts the channel through the negative limit flag,
+  // whatever the limits, and never raises a negative current event by itself
+  task automatic test_full_scale_cut();
+    noise_lsb = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 100.0;
+    step(64);
+    neg_check = 1'b1;
+
+    // Pinned high with the phase limit off, so only the cut can act
+    cfg.oc_phase_limit = 10'd511;
+    force_sample[0] = 511;
+    force_en[0] = 1'b1;
+    @(posedge clk iff isense_valid[0]);
+    step();
+    if (!neg_limit[0] || oc_fast[0] || izero[0]) fail("sample of 511 without the cut");
+    if (neg_limit[1]) fail("cut on a healthy channel");
+
+    // With the phase limit on, the cut comes with oc_fast
+    cfg.oc_phase_limit = 10'd280;
+    @(posedge clk iff isense_valid[0]);
+    step();
+    if (!neg_limit[0] || !oc_fast[0]) fail("sample of 511 without the cut and oc_fast");
+
+    // Pinned low, with -512 above -neg_limit
+    cfg.neg_limit = 10'd600;
+    force_sample[0] = -512;
+    @(posedge clk iff isense_valid[0]);
+    step();
+    if (!neg_limit[0] || !izero[0]) fail("sample of -512 without the cut");
+
+    // Just inside full scale there is no cut
+    force_sample[0] = 510;
+    @(posedge clk iff isense_valid[0]);
+    step();
+    if (neg_limit[0]) fail("cut on a sample of 510");
+    force_sample[0] = -511;
+    @(posedge clk iff isense_valid[0]);
+    step();
+    if (neg_limit[0]) fail("cut on a sample of -511 with neg_limit 600");
+    force_en[0] = 1'b0;
+    @(posedge clk iff isense_valid[0]);
+    step();
+    if (neg_limit[0]) fail("cut after the sensor recovered");
+  endtask
+
+  // A full-scale sample leaves the average and the total where they were,
+  // and the samples below full scale still move them
+  task automatic test_full_scale_total();
+    isense_t held;
+    itot_t total_before;
+    noise_lsb = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 160.0;
+    step(64 * SAMPLE_CYCLES);
+    compare_averages("settled", 1.0);
+    held = iavg[0];
+    total_before = itotal;
+
+    // Pinned sensor
+    force_sample[0] = 511;
+    force_en[0] = 1'b1;
+    repeat (40) begin
+      @(posedge clk iff isense_valid[0]);
+      step(3);
+      compare_averages("pinned at 511", 1.0);
+      if (iavg[0] !== held || itotal !== total_before) begin
+        fail($sformatf("pinned at 511: average %0d and total %0d, expected %0d and %0d",
+                       $signed(iavg[0]), $signed(itotal), $signed(held), $signed(total_before)));
+      end
+    end
+    force_sample[0] = -512;
+    repeat (40) begin
+      @(posedge clk iff isense_valid[0]);
+      step(3);
+      if (iavg[0] !== held) fail($sformatf("pinned at -512: average %0d", $signed(iavg[0])));
+    end
+    force_en[0] = 1'b0;
+
+    // Every phase ramping into full scale, cut there and held just below it,
+    // as in a short of the output
+    for (int n = 0; n < 40; n++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        current[ch] = (n < 6) ? 160.0 + 90.0 * real'(n + 1) : 480.0 - real'(n % 3) * 20.0;
+      end
+      @(posedge clk iff isense_valid[0]);
+      step(3);
+      compare_averages($sformatf("rail sample %0d", n), 1.0);
+    end
+    if ($signed(itotal) < 400 * NUM_CH) begin
+      fail($sformatf("total %0d after the rail held below full scale", $signed(itotal)));
+    end
+  endtask
+
   task automatic test_upset();
     // An upset count copy is masked and the fault time is unchanged
     noise_lsb = 0.0;
@@ -886,6 +980,8 @@ module tb_balance;
       "reset": test_reset();
       "gate_shed": test_gate_shed();
       "neg_current": test_neg_current();
+      "full_scale_cut": test_full_scale_cut();
+      "full_scale_total": test_full_scale_total();
       "detect_modes": test_detect_modes();
       "detect_faults": test_detect_faults();
       "detect_pinned": test_detect_pinned();

@@ -1014,12 +1014,14 @@
     expect_quiet("after the hiccup");
 
     // A start into a short, where one phase reached full scale on its first
-    // pulse and the others still rise
+    // pulse and the others still rise. The full-scale cut makes that phase
+    // decay through its body diode, so it starts at 130 A to stay at full
+    // scale for the whole wait.
     cfg.oc_phase_limit = 10'd511;
     seq_ctrl.diode_emul = 1'b1;
     det_vout = 0.0;
     for (int ch = 0; ch < NUM_CH; ch++) det_on[ch] = 4.0;
-    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = (ch == 0) ? 80.0 : 0.0;
+    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = (ch == 0) ? 130.0 : 0.0;
     wait_tick(int'(SPEC_STUCK_PERIODS) + 2);
     if (det_amps[0] < 26.0) fail($sformatf("channel 0 left full scale too soon, %0.1f A", det_amps[0]));
     wait_tick(4);
