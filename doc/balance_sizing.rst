@@ -163,9 +163,19 @@ Chosen formats
    * - Trim integrator ``T``
      - signed, 8 integer and 8 fractional bits plus sign (17 bits)
      - increment rounds half up, output rounds half up
+   * - Open margin of the detectors
+     - signed, 16 bits, no fraction
+     - exact
 
 In the RTL the rounding adds the last bit shifted out after the shift, which
 gives exactly the same result as adding half before the shift.
+
+The open margin is the period sum of ``x - open_current``, and like the period
+sums it needs no sweep. A step lies between -767 (a sample of -512 against an
+``open_current`` of 255) and 511, so it takes 11 bits, and 16 bits hold 32
+such steps, twice the 16 samples of the longest period. The sum of the
+margins over the channels takes three more bits in the large build (19 bits)
+and two in the small one.
 
 Share loop after a spare swap
 -----------------------------

@@ -469,12 +469,41 @@ A period counts as open for the channel when all of these hold:
   period,
 * the channel had at least one sample in the period, and every sample in
   it had ``|x| <= open_band``,
-* in the tick cycle at least one other channel is ACTIVE, and every other
-  ACTIVE channel j has ``bal_all_iavg[j] >= open_current``.
+* the other phases are *loaded* (see below).
 
 With the reset ``open_duty`` of 256 (16 counts) a healthy phase has a ripple
 of about 3.8 A peak to peak, so one of its twelve samples is always well
-outside ``open_band``. The open count rises at every tick that ends an open
+outside ``open_band``.
+
+Each channel keeps an *open margin*, the sum of ``x - open_current`` over its
+samples of the period, so a margin of 0 or more means that the samples
+average at least ``open_current``. The other phases of channel k are loaded
+when, in the tick cycle, at least one other channel is ACTIVE and has a
+sample in the period, and the margins of all other ACTIVE channels add up to
+0 or more. The margins are taken as they stand in the tick cycle, so a sample
+in the tick cycle or in the cycle before it is left out of this sum (it
+still counts for the channel's own conditions). With samples every 16 cycles
+that removes at most one sample per channel.
+
+We judge the other phases together and over the period. The exponential
+average read at the tick keeps about a quarter of the ripple's fundamental,
+up to about 0.75 A at 0.8 V out, and which phase reads low depends on where
+its pulse sits against the tick. After a phase opens, the remaining phases
+also share unequally until the trims catch up, so one of them can carry well
+under the mean for tens of periods. A test on every phase alone missed open
+phases at 12 A for both reasons. The sum over the phases and over the period
+has neither problem and still answers the question whether the rail carries
+current.
+
+The open detector is specified down to 12 A on the rail in the large build
+and 6 A in the small build. At those loads every phase carries 2 A before the
+fault, and the remaining phases carry 2.4 A (large) or 3 A (small) once the
+voltage loop has answered. The reset ``open_current`` of 1.5 A lies below
+both, so the count starts with the first open period and does not wait for
+the loop. Because the margins are summed over the others, the 0.5 A left
+before the fault also covers an open phase that carried more than its share,
+up to 1 A more in the small build and 2.5 A more in the large one. Below ``open_current`` per remaining phase an open phase is not
+found, and such a light load needs none of its current anyway. The open count rises at every tick that ends an open
 period and clears at every other tick. At the tick that brings it to
 ``open_periods`` (0 counts as 1) it clears and the fault becomes pending.
 
@@ -621,8 +650,8 @@ counting sample or change one event value, so a short needs ``short_count`` of
 2 or more to be safe from a single upset.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
-``bal_detect_pinned``, ``bal_detect_rail`` and ``bal_detect_upset`` (both
-builds) run a buck plant per channel and compare every cycle of
+``bal_detect_open_light``, ``bal_detect_pinned``, ``bal_detect_rail`` and
+``bal_detect_upset`` (both builds) run a buck plant per channel and compare every cycle of
 ``bal_pm_phase_fault`` and the detector events with a model of this section.
 The first runs healthy phases through every mode of the table below and
 requires no detector event, and so does ``bal_detect_rail``. It pins every
@@ -631,6 +660,8 @@ with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
 runs a hiccup and an up-ramp into the short with one phase far above full
 scale. It then requires a single pinned sensor to be retired as before. The
 others inject each fault and require its code within the times given here.
+``bal_detect_open_light`` opens each phase in turn with the others loaded at
+1.2 times ``open_current``, closer to the threshold than the 12 A point.
 
 Modes
 ^^^^^

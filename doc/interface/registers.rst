@@ -763,7 +763,7 @@ specification defines how each field acts.
      - ``DETECT``
      - 0x0A4
      - 0x1A4
-     - 0x280A2210
+     - 0x1E0A2210
      - same
      - balance
    * - 26
@@ -1409,9 +1409,9 @@ which they act.
      - Meaning
    * - ``open_current``
      - [31:24]
-     - 40
-     - Average current every other ACTIVE phase must carry for an open
-       period, 50 mA
+     - 30
+     - Mean current the other ACTIVE phases must carry together, per phase,
+       for an open period, 50 mA
    * - ``open_band``
      - [23:16]
      - 10

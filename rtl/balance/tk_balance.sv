@@ -548,7 +548,6 @@ module tk_balance
       .seq_all_ctrl(seq_all_ctrl),
       .pm_dpwm_ctrl(pm_dpwm_ctrl),
       .trans_all_ctrl(trans_all_ctrl),
-      .bal_all_iavg(bal_all_iavg),
       .detect_fire(detect_fire),
       .detect_code(detect_code),
       .detect_value(detect_value),

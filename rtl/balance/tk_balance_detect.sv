@@ -32,7 +32,6 @@ module tk_balance_detect
     input pm_dpwm_t pm_dpwm_ctrl,
     input trans_ctrl_t trans_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input isense_t [NUM_CH-1:0] bal_all_iavg,
 
     output logic [NUM_CH-1:0] detect_fire,
     output fault_code_e [NUM_CH-1:0] detect_code,
@@ -46,6 +45,11 @@ module tk_balance_detect
   localparam int unsigned PERIOD_COUNT_W = 8;
   localparam int unsigned QUIET_W = 5;
   localparam int unsigned OFF_WINDOW = 24;
+  // Open margin, 32 samples of -512 less an open_current of 255, and the
+  // sum of every channel's margin
+  localparam int unsigned MARGIN_STEP_W = ISENSE_W + 1;
+  localparam int unsigned MARGIN_W = MARGIN_STEP_W + 5;
+  localparam int unsigned TOTAL_MARGIN_W = MARGIN_W + $clog2(NUM_CH);
 
   localparam logic [1:0] CAUSE_RISE = 2'd0;
   localparam logic [1:0] CAUSE_NEGATIVE = 2'd1;
@@ -57,6 +61,9 @@ module tk_balance_detect
   localparam isense_t FULL_SCALE_LOW = isense_t'(-(2 ** (ISENSE_W - 1)));
 
   typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [MARGIN_STEP_W-1:0] margin_step_t;
+  typedef logic signed [MARGIN_W-1:0] margin_t;
+  typedef logic signed [TOTAL_MARGIN_W-1:0] total_margin_t;
 
   // Flags collected over one period
   typedef struct packed {
@@ -73,6 +80,7 @@ module tk_balance_detect
     logic active_all;
     logic extreme_seen;
     logic steady_all;
+    margin_t margin;
   } period_flags_t;
 
   localparam period_flags_t FLAGS_START = '{
@@ -88,7 +96,8 @@ module tk_balance_detect
       duty_ok: 1'b1,
       active_all: 1'b1,
       extreme_seen: 1'b0,
-      steady_all: 1'b1
+      steady_all: 1'b1,
+      margin: '0
   };
 
   // Voted state of one channel
@@ -190,17 +199,16 @@ module tk_balance_detect
   logic [NUM_CH-1:0] active_q;
   logic [NUM_CH-1:0] powered_q;
   logic [NUM_CH-1:0] duty_ok_q;
+  margin_step_t [NUM_CH-1:0] margin_step_q;
   logic [NUM_CH-1:0] high;
 
   assign high = stage_pwm & stage_pwm_en;
 
-  logic [NUM_CH-1:0] loaded;
   logic [NUM_CH-1:0] active;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       active[ch] = pm_all_role[ch] == ROLE_ACTIVE;
-      loaded[ch] = !active[ch] || ($signed(bal_all_iavg[ch]) >= $signed(open_current_q));
     end
   end
 
@@ -216,6 +224,7 @@ module tk_balance_detect
       active_q <= '0;
       powered_q <= '0;
       duty_ok_q <= '0;
+      margin_step_q <= '0;
     end else begin
       tick_q <= dpwm_all_period_tick;
       steady_q <= seq_all_ctrl.run && !seq_all_ctrl.diode_emul;
@@ -227,6 +236,7 @@ module tk_balance_detect
         if (stage_isense_valid[ch]) begin
           sample_value_q[ch]   <= stage_isense[ch];
           previous_value_q[ch] <= sample_value_q[ch];
+          margin_step_q[ch] <= margin_step_t'(stage_isense[ch]) - margin_step_t'(open_current_q);
         end
         active_q[ch] <= active[ch];
         powered_q[ch] <= is_powered(pm_all_role[ch]);
@@ -235,8 +245,27 @@ module tk_balance_detect
     end
   end
 
-  // Other channels loaded, taken from the tick cycle
+  // Voted state, read ahead of the per-sample conditions
+  chan_state_t [NUM_CH-1:0] state_q;
+
+  // Other channels loaded, from the margins held in the tick cycle. The sum
+  // over the period has no ripple in it, unlike an average read at the tick,
+  // and the sum over the phases does not care how they share. The margins
+  // are taken from the register so the adder tree starts at a flop, which
+  // leaves out the samples of the last two cycles.
+  total_margin_t [NUM_CH-1:0] counted_margin;
+  total_margin_t margin_total;
+  logic [NUM_CH-1:0] counted_seen;
   logic [NUM_CH-1:0] others_loaded_q;
+
+  always_comb begin
+    margin_total = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      counted_margin[ch] = active[ch] ? total_margin_t'(state_q[ch].flags.margin) : '0;
+      counted_seen[ch] = active[ch] && state_q[ch].flags.seen;
+      margin_total = margin_total + counted_margin[ch];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,13 +274,13 @@ module tk_balance_detect
       for (int ch = 0; ch < NUM_CH; ch++) begin
         logic [NUM_CH-1:0] others;
         others = ~(NUM_CH'(1) << ch);
-        others_loaded_q[ch] <= ((loaded | ~others) == '1) && ((active & others) != '0);
+        others_loaded_q[ch] <= (margin_total - counted_margin[ch] >= 0) &&
+            ((counted_seen & others) != '0);
       end
     end
   end
 
   // Per-sample conditions, one cycle after the sample
-  chan_state_t [NUM_CH-1:0] state_q;
   chan_state_t [NUM_CH-1:0] state_next;
   period_flags_t [NUM_CH-1:0] flags_next;
   logic [NUM_CH-1:0] short_sample;
@@ -296,6 +325,7 @@ module tk_balance_detect
         flags.all_pinned = flags.all_pinned && pinned;
         flags.all_over = flags.all_over && over;
         flags.extreme_seen = flags.extreme_seen || extreme;
+        flags.margin = flags.margin + margin_t'(margin_step_q[ch]);
       end
       flags.high_seen = flags.high_seen || high_q[ch];
       flags.regular = flags.regular && active_q[ch] && mode_ok_q;
@@ -320,7 +350,9 @@ module tk_balance_detect
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // the margin is read by the loaded flags
       period_flags_t flags;
+      /* verilator lint_on UNUSEDSIGNAL */
       others_moved[ch] = 1'b0;
       for (int other = 0; other < NUM_CH; other++) begin
         if (other != ch) begin

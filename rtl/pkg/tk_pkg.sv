@@ -518,7 +518,7 @@ package tk_pkg;
       REG_IRQ_MASK: word = 32'h0000_7e7e;
       REG_XS: word = {8'd10, 8'd30, 16'd0};
       REG_TELEM: word = {27'd0, 1'b1, 4'd4};
-      REG_DETECT: word = {8'd40, 8'd10, 4'd2, 4'd2, 8'd16};
+      REG_DETECT: word = {8'd30, 8'd10, 4'd2, 4'd2, 8'd16};
       REG_DETECT_TIME: word = {1'b0, 1'b1, 1'b1, 1'b1, 12'd256, 8'd8, 8'd4};
       default: word = '0;
     endcase

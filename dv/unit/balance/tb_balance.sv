@@ -984,6 +984,7 @@ module tb_balance;
       "full_scale_total": test_full_scale_total();
       "detect_modes": test_detect_modes();
       "detect_faults": test_detect_faults();
+      "detect_open_light": test_detect_open_light();
       "detect_pinned": test_detect_pinned();
       "detect_rail": test_detect_rail();
       "detect_upset": test_detect_upset();

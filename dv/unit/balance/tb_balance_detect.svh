@@ -13,7 +13,7 @@
   localparam logic [3:0] SPEC_SHORT_COUNT = 4'd2;
   localparam logic [3:0] SPEC_STUCK_BAND = 4'd2;
   localparam logic [7:0] SPEC_OPEN_BAND = 8'd10;
-  localparam logic [7:0] SPEC_OPEN_CURRENT = 8'd40;
+  localparam logic [7:0] SPEC_OPEN_CURRENT = 8'd30;
   localparam logic [7:0] SPEC_STUCK_PERIODS = 8'd4;
   localparam logic [7:0] SPEC_OPEN_PERIODS = 8'd8;
   localparam duty_t SPEC_OPEN_DUTY = 12'd256;
@@ -182,6 +182,7 @@
     bit active_all;
     bit extreme_seen;
     bit steady_all;
+    int margin;
   } model_flags_t;
 
   model_flags_t model_flags[NUM_CH];
@@ -209,7 +210,6 @@
   bit prev_mode_ok;
   bit prev_steady;
   bit prev_tick;
-  isense_t iavg_now[NUM_CH];
 
   // Expected outputs of the next cycle
   bit expect_fire[NUM_CH];
@@ -224,7 +224,7 @@
 
   function automatic model_flags_t flags_start();
     model_flags_t flags;
-    flags = '{default: 1'b0};
+    flags = '{default: 0};
     flags.all_near = 1'b1;
     flags.all_pinned = 1'b1;
     flags.all_over = 1'b1;
@@ -273,16 +273,13 @@
     prev_tick = 1'b0;
   endtask
 
-  always @(negedge clk) begin
-    for (int ch = 0; ch < NUM_CH; ch++) iavg_now[ch] = iavg[ch];
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
     end else begin
       model_flags_t next_flags[NUM_CH];
       bit others_moved[NUM_CH];
+      bit loaded_now[NUM_CH];
       bit rail_any;
       bit rail_all;
       bit rail;
@@ -295,6 +292,23 @@
 
       neg_threshold = -int'(cfg.neg_limit);
       oc_limit = int'(cfg.oc_phase_limit);
+
+      // Other phases loaded: the margins, held at this edge, of the other
+      // channels ACTIVE in this cycle add up to 0 or more, and one of them
+      // has a sample
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        int sum;
+        bit any_seen;
+        sum = 0;
+        any_seen = 1'b0;
+        for (int other = 0; other < NUM_CH; other++) begin
+          if (other != ch && role[other] == ROLE_ACTIVE) begin
+            sum += model_flags[other].margin;
+            if (model_flags[other].seen) any_seen = 1'b1;
+          end
+        end
+        loaded_now[ch] = (sum >= 0) && any_seen;
+      end
       for (int ch = 0; ch < NUM_CH; ch++) high[ch] = pwm[ch] && pwm_en[ch];
 
       // Flags and short counts from the previous cycle's inputs
@@ -329,6 +343,7 @@
           next_flags[ch].all_pinned &= pinned;
           next_flags[ch].all_over &= over;
           if (pinned || x > oc_limit) next_flags[ch].extreme_seen = 1'b1;
+          next_flags[ch].margin += x - int'(cfg.open_current);
         end
         next_flags[ch].high_seen |= prev_high[ch];
         next_flags[ch].regular &= prev_active[ch] && prev_mode_ok;
@@ -476,23 +491,11 @@
         prev_powered[ch] = powered_role(role[ch]);
         prev_duty_ok[ch] = chan_duty[ch] >= cfg.open_duty;
       end
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        bit all_loaded;
-        bit any_active;
-        all_loaded = 1'b1;
-        any_active = 1'b0;
-        for (int other = 0; other < NUM_CH; other++) begin
-          if (other != ch && role[other] == ROLE_ACTIVE) begin
-            any_active = 1'b1;
-            if ($signed(iavg_now[other]) < int'(cfg.open_current)) all_loaded = 1'b0;
-          end
-        end
-        prev_loaded[ch] = all_loaded && any_active;
-      end
       prev_steady = seq_ctrl.run && !seq_ctrl.diode_emul;
       prev_mode_ok = seq_ctrl.run && !seq_ctrl.diode_emul && !pm_ctrl.skip_mode &&
           !trans_ctrl.allon && !trans_ctrl.blank;
       prev_tick = period_tick;
+      for (int ch = 0; ch < NUM_CH; ch++) prev_loaded[ch] = loaded_now[ch];
     end
   end
 
@@ -570,6 +573,25 @@
     det_check = 1'b1;
     det_retire = 1'b1;
     noise_lsb = 1.0;
+  endtask
+
+  // Mean phase current of the ACTIVE channels over one period, taken every
+  // cycle
+  task automatic det_mean_current(output real mean);
+    real sum;
+    int unsigned count;
+    sum = 0.0;
+    count = 0;
+    repeat (PERIOD) begin
+      step();
+      for (int k = 0; k < NUM_CH; k++) begin
+        if (role[k] == ROLE_ACTIVE) begin
+          sum += det_amps[k];
+          count++;
+        end
+      end
+    end
+    mean = sum / real'(count);
   endtask
 
   task automatic set_load(input real amps_per_phase);
@@ -865,6 +887,30 @@
     expect_quiet("detectors disabled");
     det_open[1] = 1'b0;
     force_en[0] = 1'b0;
+  endtask
+
+  // An open phase at the lightest specified load, 12 A in the large build,
+  // where the five phases left carry 1.2 times the reset open_current. The
+  // plant's phases cannot run that low in CCM, because the leading dead time
+  // with a negative valley pushes the current back up, so we keep the ratio
+  // and raise open_current instead. At that margin the others' average at the
+  // tick dips below open_current with the ripple, their mean over a period
+  // does not.
+  task automatic test_detect_open_light();
+    int unsigned open_bound;
+    real mean;
+    det_setup();
+    set_load(2.4);
+    for (int k = 0; k < NUM_CH; k++) if (role[k] == ROLE_ACTIVE) det_amps[k] = 2.4;
+    wait_tick(60);
+    det_mean_current(mean);
+    cfg.open_current = 8'(int'($floor(mean / 0.05 / 1.2)));
+    $display("open at light load: %0.3f A per phase, open_current %0d", mean, cfg.open_current);
+    wait_tick(2);
+    open_bound = (int'(SPEC_OPEN_PERIODS) + 2) * PERIOD + 4;
+    for (int ch = 0; ch < active_channels(); ch++) begin
+      expect_detection(ch, "open", FLT_OPEN, open_bound);
+    end
   endtask
 
   // Sensors pinned at full scale and below the negative limit, and the

@@ -82,7 +82,7 @@ package tk_cfg_tb_pkg;
         22: return 32'h0000_7e7e;
         23: return 32'h0a1e_0000;
         24: return 32'h0000_0014;
-        25: return 32'h280a_2210;
+        25: return 32'h1e0a_2210;
         26: return 32'h7100_0804;
         default: return 32'h0;
       endcase
