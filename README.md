@@ -188,7 +188,14 @@ Weaknesses found by reasoning or probes, with no failing test:
   OPEN, one stuck above the per-phase limit as SHORT. Frozen-sensor and
   open-phase detection need another ACTIVE phase, so the last phase is only
   watched for shorts and pinned sensors, and an open phase is not seen while
-  the other phases carry less than `open_current` (2 A each at reset).
+  the other phases together carry less than `open_current` per phase (1.5 A
+  at reset).
+- A phase whose current sample sits at full scale is tri-stated for the rest
+  of its period, so a sensor pinned on the last phase stops the rail through
+  undervoltage. When one phase is lost at full load in the small build, the
+  two left pass `oc_phase_limit` with their ripple peaks, every period then
+  counts as a rail overcurrent, and a pinned sensor is retired by the
+  overcurrent persistence (OC_PHASE) instead of as STUCK.
 - A shorted high side is missed by the rise condition if the sample clips at
   full scale for two samples before the second consecutive off sample, which
   the reset plant does not reach below about 12 A per phase. It then retires
