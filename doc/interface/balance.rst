@@ -88,7 +88,7 @@ Ports
      - Latest sample above ``oc_phase_limit``
    * - ``bal_dpwm_neg_limit[k]``
      - out
-     - Latest sample below ``-neg_limit``
+     - Latest sample below ``-neg_limit`` or at full scale
    * - ``bal_dpwm_izero[k]``
      - out
      - Latest sample at or below 0
@@ -119,6 +119,21 @@ more never trips and a ``neg_limit`` of 0 trips on any negative sample. The
 flags do not depend on the role. ``bal_all_temp[k]`` is loaded from
 ``stage_temp[k]`` in the cycle after ``stage_temp_valid[k]``.
 
+A sample of 511 or -512 is at *full scale*. It also sets
+``bal_dpwm_neg_limit[k]``, whatever the limits, so the DPWM tri-states the
+channel until its next period start, as for a negative current. Such a
+sample means either a current far beyond the stage rating or a sensor that no
+longer follows the current, and in neither case may the low side stay on. A
+sensor pinned at 511 would otherwise hold ``bal_dpwm_oc_fast`` high and keep
+the low side on with no pulse, while its reading of +511 keeps the negative
+limit from ever cutting it, so the phase would sink current without bound.
+Tri-stated, the phase freewheels through the body diodes and its current
+decays toward zero from either direction. A healthy phase at its rating
+stays far below full scale (see Rail faults), and a phase that does reach it
+is cut for the rest of its period only. The NEG_CURRENT event
+keeps its own comparison (see Negative current events), so a sample of 511
+raises none.
+
 Averages and total
 ~~~~~~~~~~~~~~~~~~
 
@@ -132,7 +147,8 @@ where the division is an arithmetic right shift with rounding half up, so
 the time constant is ``2^avg_shift`` samples. The difference is taken in the
 cycle of the valid and the shift and add one cycle later, so samples of one
 channel must be at least three cycles apart (the stages deliver one every 16
-cycles). Only ACTIVE and JOINING channels are averaged. The average of any
+cycles). A full-scale sample leaves ``A`` unchanged. Only ACTIVE and JOINING
+channels are averaged. The average of any
 other channel is cleared to zero within five cycles, because a channel that
 stops switching carries no current a few microseconds later, and averaging
 biased SHED phases would keep the gate open at light load.
@@ -145,6 +161,17 @@ at 511) and follows ``A`` by one cycle. ``bal_all_itotal`` is the sum of
 Since WAKING and SHED averages are zero, this is the current of the
 switching channels. During a transient all-on, SHED channels carry current
 that is not counted.
+
+Because a full-scale sample does not move the average, a channel whose
+sensor is pinned enters the total with the average it had before, which is
+its share of the load. One bad sensor therefore cannot take the total past
+``oc_total_limit`` and start a hiccup before the stuck detector retires the
+phase. At 48 A the five other phases and the held share add up to about
+48 A, well below the reset limit. A real rail overcurrent still reaches the total,
+because the current of a phase passes through the samples below full scale
+on its way up, and in a short every phase is cut at full scale and decays
+through them again every period. The total then follows the phases at the
+average's time constant, as it does for any overcurrent below full scale.
 
 Trims
 ~~~~~
@@ -321,7 +348,7 @@ The following terms are used for channel k.
   up to and including the cycle of ``x``. That is one sample interval of 16
   cycles and 8 more, so the current sense may lag the pins by up to 8 cycles
   (100 ns).
-* *Full scale* is a sample of 511 or -512.
+* *Full scale* is as under Level flags and temperature.
 * A *period* is the same as for the period sums: from the cycle after one
   period tick up to and including the next tick cycle. A sample in the tick
   cycle belongs to the period that ends there.
@@ -442,12 +469,41 @@ A period counts as open for the channel when all of these hold:
   period,
 * the channel had at least one sample in the period, and every sample in
   it had ``|x| <= open_band``,
-* in the tick cycle at least one other channel is ACTIVE, and every other
-  ACTIVE channel j has ``bal_all_iavg[j] >= open_current``.
+* the other phases are *loaded* (see below).
 
 With the reset ``open_duty`` of 256 (16 counts) a healthy phase has a ripple
 of about 3.8 A peak to peak, so one of its twelve samples is always well
-outside ``open_band``. The open count rises at every tick that ends an open
+outside ``open_band``.
+
+Each channel keeps an *open margin*, the sum of ``x - open_current`` over its
+samples of the period, so a margin of 0 or more means that the samples
+average at least ``open_current``. The other phases of channel k are loaded
+when, in the tick cycle, at least one other channel is ACTIVE and has a
+sample in the period, and the margins of all other ACTIVE channels add up to
+0 or more. The margins are taken as they stand in the tick cycle, so a sample
+in the tick cycle or in the cycle before it is left out of this sum (it
+still counts for the channel's own conditions). With samples every 16 cycles
+that removes at most one sample per channel.
+
+We judge the other phases together and over the period. The exponential
+average read at the tick keeps about a quarter of the ripple's fundamental,
+up to about 0.75 A at 0.8 V out, and which phase reads low depends on where
+its pulse sits against the tick. After a phase opens, the remaining phases
+also share unequally until the trims catch up, so one of them can carry well
+under the mean for tens of periods. A test on every phase alone missed open
+phases at 12 A for both reasons. The sum over the phases and over the period
+has neither problem and still answers the question whether the rail carries
+current.
+
+The open detector is specified down to 12 A on the rail in the large build
+and 6 A in the small build. At those loads every phase carries 2 A before the
+fault, and the remaining phases carry 2.4 A (large) or 3 A (small) once the
+voltage loop has answered. The reset ``open_current`` of 1.5 A lies below
+both, so the count starts with the first open period and does not wait for
+the loop. Because the margins are summed over the others, the 0.5 A left
+before the fault also covers an open phase that carried more than its share,
+up to 1 A more in the small build and 2.5 A more in the large one. Below ``open_current`` per remaining phase an open phase is not
+found, and such a light load needs none of its current anyway. The open count rises at every tick that ends an open
 period and clears at every other tick. At the tick that brings it to
 ``open_periods`` (0 counts as 1) it clears and the fault becomes pending.
 
@@ -459,8 +515,8 @@ Rail faults
 
 A short of the output, or a load that the phases together cannot carry,
 drives every phase into the same overcurrent. Each phase then samples at full
-scale, or sits above ``oc_phase_limit`` with its pulses blocked by
-``bal_dpwm_oc_fast``, and its own samples cannot tell this from a pinned
+scale, where it is tri-stated, or sits above ``oc_phase_limit`` with its
+pulses blocked by ``bal_dpwm_oc_fast``, and its own samples cannot tell this from a pinned
 sensor or a shorted phase. It is a rail fault. Protection answers it with
 undervoltage or total overcurrent and a hiccup, while a phase retired for it
 would only be replaced by a spare that sees the same current, and the spares
@@ -527,11 +583,8 @@ a rail overcurrent, so that phase is watched only by the two sample
 conditions and by protection. A short of the output then runs as with more
 phases, through undervoltage, hiccup, the bounded retries and latch-off, and
 no phase is retired. Note that a sensor pinned on the last phase is not
-retired either. Pinned at full scale with ``oc_phase_limit`` below 511 it
-blocks every pulse, and pinned below ``-neg_limit`` it cuts every pulse, so
-the output falls and protection sees the undervoltage. With
-``oc_phase_limit`` at 511 a sensor pinned at 511 blocks nothing, the rail
-goes on regulating, and only the current readings are wrong.
+retired either. Pinned at full scale or below ``-neg_limit`` it cuts every
+pulse, so the output falls and protection sees the undervoltage.
 
 Release
 ^^^^^^^
@@ -597,8 +650,8 @@ counting sample or change one event value, so a short needs ``short_count`` of
 2 or more to be safe from a single upset.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
-``bal_detect_pinned``, ``bal_detect_rail`` and ``bal_detect_upset`` (both
-builds) run a buck plant per channel and compare every cycle of
+``bal_detect_open_light``, ``bal_detect_pinned``, ``bal_detect_rail`` and
+``bal_detect_upset`` (both builds) run a buck plant per channel and compare every cycle of
 ``bal_pm_phase_fault`` and the detector events with a model of this section.
 The first runs healthy phases through every mode of the table below and
 requires no detector event, and so does ``bal_detect_rail``. It pins every
@@ -607,6 +660,8 @@ with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
 runs a hiccup and an up-ramp into the short with one phase far above full
 scale. It then requires a single pinned sensor to be retired as before. The
 others inject each fault and require its code within the times given here.
+``bal_detect_open_light`` opens each phase in turn with the others loaded at
+1.2 times ``open_current``, closer to the threshold than the 12 A point.
 
 Modes
 ^^^^^
