@@ -59,10 +59,13 @@ Findings of the first review
      - A pre-bias above target decays only through the load in diode
        emulation, and the late switch to CCM sinks hard
      - medium
-     - Up-ramps stay in diode emulation, down-ramps run in CCM from the start
-       with the negative current limit on every phase
-     - ``seq_prebias_400``, ``seq_prebias_860``, ``top_prebias_low``,
-       ``top_prebias_high``, ``top_prebias_high_heavy``
+     - Up-ramps start in diode emulation and change to CCM once the
+       reference is above the pre-bias (see the sequencer part, ramp), and
+       down-ramps run in CCM from the start with the negative current limit
+       on every phase
+     - ``seq_prebias_400``, ``seq_prebias_860``, ``seq_tracking_sink``,
+       ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
+       ``top_tracking``
    * - R5
      - A 4-bit reciprocal of N puts six phases at 36-count steps, and rounded
        offsets leave five and seven phases up to 0.43 count off

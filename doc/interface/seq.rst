@@ -227,12 +227,32 @@ steps or the ramp value reaches the goal, so the first step comes
 a start from 0 V to 800 mV takes 80,000 cycles (1 ms). RAMP ends in the
 cycle after the ramp value equals the goal.
 
-``diode_emul`` is high in RAMP while the ramp value is below the goal. An
-up-ramp therefore runs in diode emulation until it ends, and a pre-bias above
-the target is brought down in CCM from the first cycle of RAMP. The negative
-current limit in the balance and DPWM units stays active as a bound. At the
-soft-start rate the phases sink well inside it, because each phase takes its
-first pulse at its own interleave offset (see the DPWM part).
+``diode_emul`` is high in RAMP while the ramp value is below the goal, until
+the ramp value first reaches the ramp start value plus 20 mV (the ramp start
+value is the sensed output the ramp was loaded with). From then on it stays
+low for the rest of RAMP. An up-ramp therefore starts in diode emulation and
+changes to CCM once the reference has risen 20 mV above the pre-bias, and a
+pre-bias above the target is brought down in CCM from the first cycle of
+RAMP. The negative current limit in the balance and DPWM units
+stays active as a bound. At the soft-start rate the phases sink well inside
+it, because each phase takes its first pulse at its own interleave offset (see
+the DPWM part).
+
+Diode emulation is there so that a pre-biased output below the target is
+never pulled down at the start, while the reference sits at a sensed value
+that can be a few millivolts below the real output. Once the reference is
+20 mV above the pre-bias, the loop regulates the output to a level above its
+pre-bias, so sinking current in CCM can only remove an overshoot of the
+reference and never takes the output below where it started. The converter
+must be able to sink by then, because the reference can stop below the target
+for a long time while tracking holds it. In diode emulation the loop's
+overshoot at such a stop would decay only through the load. For example, a
+start from 0 V leaves diode emulation at 20 mV, and a start into 400 mV at
+420 mV. A start whose tracking input is below the pre-bias keeps diode
+emulation until the tracking input has risen 20 mV above the pre-bias, so the
+output is not pulled down to the tracking input either. Diode emulation does
+not come back when a falling tracking input later takes the reference below
+that level, because the output then has to follow the tracking input down.
 
 Start above target
 ~~~~~~~~~~~~~~~~~~
@@ -278,6 +298,14 @@ once, rises with it at up to the ramp rate, and never steps up when tracking
 ends. A ``trk_code`` change reaches ``adc_ref_code`` two cycles later. While
 tracking holds the ramp value below the target, RAMP does not end and
 power-good stays low.
+
+The output follows the tracking input as it follows any reference, because
+the phases regulate in CCM once the up-ramp has left diode emulation. From
+20 us after ``trk_code`` has stopped moving, Vout stays within ±1 % of the
+tracking input, taken as the mean, minimum and maximum over a 50 us window
+(top-level tests ``top_tracking`` and ``top_tracking_small``, at 1 A per
+active phase, with ``trk_code`` held at 400 mV and after a rise to 700 mV at
+half the ramp rate).
 
 A falling tracking input can move the reference by more than the 1 mV of a
 ramp step in one cycle. Every such step is treated like the step at the ramp
@@ -328,7 +356,9 @@ Control outputs
    * - ``hold``
      - ``run`` is low
    * - ``diode_emul``
-     - State is RAMP and the ramp value is below the margined target
+     - State is RAMP, the ramp value is below the margined target, and the
+       ramp value has not reached the ramp start value plus 20 mV since the
+       ramp start
    * - ``ramping``
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
@@ -412,8 +442,9 @@ The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
 flags (waiting, mirrored REGULATE, last sample inside) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
-(``u_prebias_reg``) and the first-period count of a start in CCM
-(``u_first_reg``), so an upset in one copy is
+(``u_prebias_reg``), the first-period count of a start in CCM
+(``u_first_reg``) and the ramp start value with the end of diode emulation
+(``u_diode_reg``), so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
 margined target, the window of the 16 latest pre-bias samples, the full duty
 held for the second preload and the output
@@ -462,6 +493,13 @@ test.
    * - ``seq_tracking``
      - Tracking input ignored when off, holding the ramp below target,
        released, and limiting in REGULATE
+   * - ``seq_tracking_sink``
+     - Tracking holding the ramp at 400 mV after a start from 0 V, with the
+       output lifted 20 mV above the reference: diode emulation ends 20 mV
+       above the start and the output is pulled back. A start into 400 mV
+       with the tracking input at 300 mV keeps diode emulation and the
+       output until the reference reaches 420 mV, and a later fall of the
+       tracking input to 405 mV stays in CCM
    * - ``seq_tracking_step``
      - Falling ``trk_code`` steps of 100, 2 and 1 mV in REGULATE, RAMP and
        STOP: one ``ref_step`` in the cycle of each step above 1 mV and the
