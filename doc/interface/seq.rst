@@ -247,8 +247,8 @@ reference and never takes the output below where it started. The converter
 must be able to sink by then, because the reference can stop below the target
 for a long time while tracking holds it. In diode emulation the loop's
 overshoot at such a stop would decay only through the load. For example, a
-start from 0 V leaves diode emulation at 20 mV, and a start into 400 mV at
-420 mV. A start whose tracking input is below the pre-bias keeps diode
+start sensed at 0 mV leaves diode emulation at 20 mV, and a start sensed at
+400 mV leaves it at 420 mV. A start whose tracking input is below the pre-bias keeps diode
 emulation until the tracking input has risen 20 mV above the pre-bias, so the
 output is not pulled down to the tracking input either. Diode emulation does
 not come back when a falling tracking input later takes the reference below
