@@ -49,6 +49,7 @@ module tb_tk_seq;
 
   localparam int unsigned SETTLE_SAMPLES = 3;
   localparam int unsigned WATCHDOG_CYCLES = 8_000_000;
+  localparam int DIODE_END_MV = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -255,6 +256,8 @@ module tb_tk_seq;
   int model_ref;
   int model_div;
   bit model_on;
+  int model_start;
+  bit model_diode_done;
   int ref_steps;
   int prebias_entries;
   int ramp_entries;
@@ -496,6 +499,8 @@ module tb_tk_seq;
                "preload valid %0b duty %0d, expected %0d", preload.valid, preload.duty, duty));
         end
         model_ref = exp_vout;
+        model_start = exp_vout;
+        model_diode_done = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
         end
@@ -542,9 +547,13 @@ module tb_tk_seq;
                ));
           model_ref = int'(adc_ref_code);
         end
+        // Diode emulation ends for good 20 mV above the ramp start
         if (ctrl.state == SEQ_RAMP) begin
-          if (ctrl.diode_emul != (model_ref < goal_of(int'(s1_cfg.target_mv), s1_cfg.margin))) begin
-            fail($sformatf("diode_emul %0b with ramp %0d", ctrl.diode_emul, model_ref));
+          if (model_ref >= model_start + DIODE_END_MV) model_diode_done = 1'b1;
+          if (ctrl.diode_emul != (model_ref < goal_of(int'(s1_cfg.target_mv), s1_cfg.margin) &&
+                                  !model_diode_done)) begin
+            fail($sformatf(
+                 "diode_emul %0b with ramp %0d from %0d", ctrl.diode_emul, model_ref, model_start));
           end
         end
         if (ctrl.state == SEQ_REGULATE) begin
@@ -641,6 +650,8 @@ module tb_tk_seq;
     check_ramp_model = 1'b1;
     expect_regulate = 1'b0;
     model_on = 1'b0;
+    model_start = 0;
+    model_diode_done = 1'b0;
     prev_state = SEQ_OFF;
     prev_ref = 0;
     xs_adopt = 1'b0;
@@ -694,6 +705,15 @@ module tb_tk_seq;
     if (ref_steps - before_steps != 2) begin
       fail($sformatf("%0d ref_step pulses in one start, expected 2", ref_steps - before_steps));
     end
+  endtask
+
+  // Start the rail from an output of v0 mV and return in the first cycle of RAMP
+  task automatic start_rail_held(real v0);
+    plant.vout_mv = v0;
+    @(negedge clk);
+    cfg.sw_en = 1'b1;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_state(SEQ_RAMP, 5000);
   endtask
 
   // Scenarios
@@ -764,8 +784,8 @@ module tb_tk_seq;
     if (adc_ref_code != trk_code) begin
       fail($sformatf("reference %0d not held at the tracking input %0d", adc_ref_code, trk_code));
     end
-    if (!ctrl.ramping || !ctrl.diode_emul)
-      fail("ramping or diode_emul low while held below target");
+    if (!ctrl.ramping || ctrl.diode_emul)
+      fail("ramping low or diode_emul high while held below target");
 
     // Tracking ends: the ramp goes on from the held value at the ramp rate
     trk_valid = 1'b0;
@@ -787,6 +807,66 @@ module tb_tk_seq;
     end
     wait_cycles(160 * 100);
     if (adc_ref_code != 10'd800 || ctrl.ramping) fail("reference did not return to target");
+  endtask
+
+  // Tracking holds the ramp below target, and the phases must sink an overshoot
+  task automatic test_tracking_sink();
+    real vout_min;
+
+    // From 0 V, held at 400 mV with the output lifted above the reference
+    cfg.track_en = 1'b1;
+    trk_valid = 1'b1;
+    trk_code = 10'd400;
+    start_rail_held(0.0);
+    if (!ctrl.diode_emul) fail("no diode emulation at the start from 0 V");
+    wait_cycles((DIODE_END_MV + 1) * int'(cfg.ramp_div));
+    if (ctrl.diode_emul) fail($sformatf("diode emulation at %0d mV", adc_ref_code));
+    wait_cycles(400 * int'(cfg.ramp_div));
+    if (ctrl.state != SEQ_RAMP || adc_ref_code != 10'd400) begin
+      fail($sformatf("%s at %0d mV, expected RAMP held at 400 mV", ctrl.state.name(),
+                     adc_ref_code));
+    end
+    plant.vout_mv = 420.0;
+    wait_cycles(2000);
+    if (plant.vout_mv > 402.0) begin
+      fail($sformatf("output %0.1f mV 2000 cycles after an overshoot of 20 mV", plant.vout_mv));
+    end
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 100_000);
+
+    // Into 400 mV with the tracking input below: the pre-bias is kept
+    trk_code = 10'd300;
+    start_rail_held(400.0);
+    if (adc_ref_code != 10'd300 || !ctrl.diode_emul) begin
+      fail($sformatf("reference %0d diode_emul %0b at the start into 400 mV", adc_ref_code,
+                     ctrl.diode_emul));
+    end
+    vout_min = plant.vout_mv;
+    trk_code = 10'd419;
+    while (adc_ref_code < 10'd419) begin
+      wait_cycles(1);
+      if (plant.vout_mv < vout_min) vout_min = plant.vout_mv;
+      if (ctrl.state != SEQ_RAMP) break;
+    end
+    wait_cycles(4 * int'(cfg.ramp_div));
+    if (!ctrl.diode_emul) fail($sformatf("diode emulation ended at %0d mV", adc_ref_code));
+    if (vout_min < 390.0) fail($sformatf("pre-bias of 400 mV pulled down to %0.1f mV", vout_min));
+    trk_code = 10'd430;
+    wait_cycles(3 + 2 * int'(cfg.ramp_div));
+    if (ctrl.diode_emul) fail($sformatf("diode emulation at %0d mV", adc_ref_code));
+
+    // A later fall below the start plus 20 mV stays in CCM
+    wait_cycles(20 * int'(cfg.ramp_div));
+    trk_code = 10'd405;
+    wait_cycles(3);
+    if (adc_ref_code != 10'd405 || ctrl.diode_emul || ctrl.state != SEQ_RAMP) begin
+      fail($sformatf("%s at %0d mV with diode_emul %0b after the fall to 405 mV",
+                     ctrl.state.name(), adc_ref_code, ctrl.diode_emul));
+    end
+    wait_cycles(3000);
+    if (plant.vout_mv > 407.0) fail($sformatf("output %0.1f mV after the fall to 405 mV", plant.vout_mv));
+    trk_code = 10'd1023;
+    wait_state(SEQ_REGULATE, 200_000);
   endtask
 
   // Pre-bias average rounding, halves upward
@@ -1558,6 +1638,7 @@ module tb_tk_seq;
       "soft_stop": test_soft_stop();
       "hiccup_latch": test_hiccup_latch();
       "tracking_step": test_tracking_step();
+      "tracking_sink": test_tracking_sink();
       "prebias_timeout": test_prebias_timeout();
       "prebias_refresh": test_prebias_refresh();
       "upset": test_upset();
