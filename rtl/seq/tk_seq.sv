@@ -57,6 +57,9 @@ module tk_seq
   localparam int unsigned MARGIN_SHIFT = 15;
   localparam int unsigned MARGIN_PROD_W = 22;
 
+  // Up-ramp rise above the sensed pre-bias that ends diode emulation
+  localparam int unsigned DIODE_END_MV = 20;
+
   typedef struct packed {
     logic in_window;
     logic [TIMER_W-1:0] timer;
@@ -76,6 +79,12 @@ module tk_seq
     logic   active;
     count_t count;
   } first_period_t;
+
+  // Ramp start value, and diode emulation over for the rest of RAMP
+  typedef struct packed {
+    logic    done;
+    ref_mv_t start_mv;
+  } diode_state_t;
 
   // Voted state
   seq_state_e state_q;
@@ -98,8 +107,10 @@ module tk_seq
   logic [TIMER_W-1:0] prebias_timer_d;
   first_period_t first_q;
   first_period_t first_d;
+  diode_state_t diode_q;
+  diode_state_t diode_d;
 
-  logic [8:0] tmr_err;
+  logic [9:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -209,6 +220,18 @@ module tk_seq
       .d(first_d),
       .q(first_q),
       .err(tmr_err[8])
+  );
+
+  tk_tmr_reg #(
+      .W($bits(diode_state_t)),
+      .RESET('0)
+  ) u_diode_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(diode_d),
+      .q(diode_q),
+      .err(tmr_err[9])
   );
 
   // Enable
@@ -614,6 +637,25 @@ module tk_seq
     end
   end
 
+  // Diode emulation on an up-ramp. It ends for the rest of RAMP once the ramp
+  // value reaches the start value plus DIODE_END_MV, so that tracking can hold
+  // the reference below the target with the phases able to sink.
+  logic diode_emul_d;
+
+  always_comb begin
+    diode_d = diode_q;
+    if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
+      diode_d.done = 1'b0;
+      diode_d.start_mv = ramp_ref_q;
+    end
+    if (state_d == SEQ_RAMP &&
+        (REF_W + 1)'(ramp_ref_d) >= (REF_W + 1)'(diode_d.start_mv) + (REF_W + 1)'(DIODE_END_MV)) begin
+      diode_d.done = 1'b1;
+    end
+  end
+
+  assign diode_emul_d = state_d == SEQ_RAMP && ramp_ref_d < goal_q && !diode_d.done;
+
   // Outputs
   logic ref_step_d;
   logic preload_d;
@@ -668,7 +710,7 @@ module tk_seq
       seq_all_ctrl.ref_step <= ref_step_d;
       seq_all_ctrl.hold <= !running_d;
       seq_all_ctrl.run <= running_d;
-      seq_all_ctrl.diode_emul <= state_d == SEQ_RAMP && ramp_ref_d < goal_q;
+      seq_all_ctrl.diode_emul <= diode_emul_d;
       seq_all_ctrl.ramping <= state_d inside {SEQ_RAMP, SEQ_STOP} ||
           (state_d == SEQ_REGULATE && ref_d != goal_q);
       seq_all_ctrl.start_fail <= prebias_timeout_d;
