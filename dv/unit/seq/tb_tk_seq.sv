@@ -1252,6 +1252,11 @@ module tb_tk_seq;
     #1;
     if (inject) release dut.u_state_reg.copy2_q;
     @(negedge clk);
+    if (inject) force dut.u_diode_reg.copy0_q = '1;
+    #1;
+    if (inject) release dut.u_diode_reg.copy0_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the diode emulation state");
 
     // Power-good timer
     wait_state(SEQ_REGULATE, 200_000);
