@@ -59,10 +59,10 @@ Findings of the first review
      - A pre-bias above target decays only through the load in diode
        emulation, and the late switch to CCM sinks hard
      - medium
-     - Up-ramps start in diode emulation and change to CCM once the
-       reference is above the pre-bias (see the sequencer part, ramp), and
-       down-ramps run in CCM from the start with the negative current limit
-       on every phase
+     - Up-ramps stay in diode emulation until they end or until tracking
+       holds the reference at or above the pre-bias (see the sequencer part,
+       ramp), and down-ramps run in CCM from the start with the negative
+       current limit on every phase
      - ``seq_prebias_400``, ``seq_prebias_860``, ``seq_tracking_sink``,
        ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
        ``top_tracking``

@@ -228,31 +228,35 @@ a start from 0 V to 800 mV takes 80,000 cycles (1 ms). RAMP ends in the
 cycle after the ramp value equals the goal.
 
 ``diode_emul`` is high in RAMP while the ramp value is below the goal, until
-the ramp value first reaches the ramp start value plus 20 mV (the ramp start
-value is the sensed output the ramp was loaded with). From then on it stays
-low for the rest of RAMP. An up-ramp therefore starts in diode emulation and
-changes to CCM once the reference has risen 20 mV above the pre-bias, and a
-pre-bias above the target is brought down in CCM from the first cycle of
-RAMP. The negative current limit in the balance and DPWM units
-stays active as a bound. At the soft-start rate the phases sink well inside
-it, because each phase takes its first pulse at its own interleave offset (see
-the DPWM part).
+tracking first limits a ramp value that has reached the ramp start value (the
+sensed output the ramp was loaded with). Tracking limits the ramp value in a
+cycle of RAMP after the ramp start in which the tracking input is below the
+value the ramp would take otherwise (see `Tracking and margining`_), and the
+condition is on the ramp value before that cycle. From then on ``diode_emul``
+stays low for the rest of RAMP. An up-ramp that tracking does not limit
+therefore runs in diode emulation until it ends, and a pre-bias above the
+target is brought down in CCM from the first cycle of RAMP. The negative
+current limit in the balance and DPWM units stays active as a bound. At the
+soft-start rate the phases sink well inside it, because each phase takes its
+first pulse at its own interleave offset (see the DPWM part).
 
 Diode emulation is there so that a pre-biased output below the target is
-never pulled down at the start, while the reference sits at a sensed value
-that can be a few millivolts below the real output. Once the reference is
-20 mV above the pre-bias, the loop regulates the output to a level above its
-pre-bias, so sinking current in CCM can only remove an overshoot of the
-reference and never takes the output below where it started. The converter
-must be able to sink by then, because the reference can stop below the target
-for a long time while tracking holds it. In diode emulation the loop's
-overshoot at such a stop would decay only through the load. For example, a
-start sensed at 0 mV leaves diode emulation at 20 mV, and a start sensed at
-400 mV leaves it at 420 mV. A start whose tracking input is below the pre-bias keeps diode
-emulation until the tracking input has risen 20 mV above the pre-bias, so the
-output is not pulled down to the tracking input either. Diode emulation does
-not come back when a falling tracking input later takes the reference below
-that level, because the output then has to follow the tracking input down.
+never pulled down at the start. Tracking ends it only once the ramp value has
+risen to the sensed pre-bias, so the reference the phases then regulate to is
+never below the output the start found, and sinking current only removes an
+overshoot of that reference. A tracking input below the pre-bias holds the
+reference below the output, and the start stays in diode emulation for as
+long as it does. Once tracking holds the ramp, the reference can stay below
+the target for as long as the tracking input does, so the converter must be
+able to sink. In diode emulation the loop's overshoot at the end of a tracked
+rise would decay only through the load. A tracking input that falls later in
+RAMP is followed down in CCM.
+
+For example, with ``trk_code`` at 400 mV a start from 0 V runs in diode
+emulation up to 400 mV and in CCM from the first ramp step that tracking holds
+back. A start into 500 mV with the same tracking input stays in diode
+emulation while the reference is held at 400 mV, and with ``trk_code`` above
+the target a start runs as if tracking were off.
 
 Start above target
 ~~~~~~~~~~~~~~~~~~
@@ -300,7 +304,7 @@ tracking holds the ramp value below the target, RAMP does not end and
 power-good stays low.
 
 The output follows the tracking input as it follows any reference, because
-the phases regulate in CCM once the up-ramp has left diode emulation. From
+the phases run in CCM once tracking has limited the ramp. From
 20 us after ``trk_code`` has stopped moving, Vout stays within ±1 % of the
 tracking input, taken as the mean, minimum and maximum over a 50 us window
 (top-level tests ``top_tracking`` and ``top_tracking_small``, at 1 A per
@@ -356,9 +360,9 @@ Control outputs
    * - ``hold``
      - ``run`` is low
    * - ``diode_emul``
-     - State is RAMP, the ramp value is below the margined target, and the
-       ramp value has not reached the ramp start value plus 20 mV since the
-       ramp start
+     - State is RAMP, the ramp value is below the margined target, and
+       tracking has not limited a ramp value at or above the ramp start
+       value since the ramp start (see `Ramp`_)
    * - ``ramping``
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
@@ -495,11 +499,12 @@ test.
        released, and limiting in REGULATE
    * - ``seq_tracking_sink``
      - Tracking holding the ramp at 400 mV after a start from 0 V, with the
-       output lifted 20 mV above the reference: diode emulation ends 20 mV
-       above the start and the output is pulled back. A start into 400 mV
-       with the tracking input at 300 mV keeps diode emulation and the
-       output until the reference reaches 420 mV, and a later fall of the
-       tracking input to 405 mV stays in CCM
+       output lifted 20 mV above the reference: diode emulation ends at the
+       first limit and the output is pulled back. A start into 400 mV with
+       the tracking input at 300 mV and then 399 mV keeps diode emulation
+       and the output, a rise to 430 mV ends it, a fall to 350 mV is followed
+       down in CCM, and a start with the tracking input above the target
+       stays in diode emulation to the end of the up-ramp
    * - ``seq_tracking_step``
      - Falling ``trk_code`` steps of 100, 2 and 1 mV in REGULATE, RAMP and
        STOP: one ``ref_step`` in the cycle of each step above 1 mV and the
