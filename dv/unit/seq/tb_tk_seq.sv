@@ -49,7 +49,6 @@ module tb_tk_seq;
 
   localparam int unsigned SETTLE_SAMPLES = 3;
   localparam int unsigned WATCHDOG_CYCLES = 8_000_000;
-  localparam int DIODE_END_MV = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -258,6 +257,7 @@ module tb_tk_seq;
   bit model_on;
   int model_start;
   bit model_diode_done;
+  bit model_limit_next;
   int ref_steps;
   int prebias_entries;
   int ramp_entries;
@@ -501,6 +501,7 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
+        model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
         end
@@ -547,9 +548,9 @@ module tb_tk_seq;
                ));
           model_ref = int'(adc_ref_code);
         end
-        // Diode emulation ends for good 20 mV above the ramp start
+        // Diode emulation ends for good when tracking holds the ramp at or above its start
         if (ctrl.state == SEQ_RAMP) begin
-          if (model_ref >= model_start + DIODE_END_MV) model_diode_done = 1'b1;
+          if (model_limit_next) model_diode_done = 1'b1;
           if (ctrl.diode_emul != (model_ref < goal_of(int'(s1_cfg.target_mv), s1_cfg.margin) &&
                                   !model_diode_done)) begin
             fail($sformatf(
@@ -575,7 +576,9 @@ module tb_tk_seq;
         end else begin
           model_div = 0;
         end
+        model_limit_next = 1'b0;
         if (cfg.track_en && s_trk_valid && int'(s_trk_code) < model_ref) begin
+          model_limit_next = ctrl.state == SEQ_RAMP && expected >= model_start;
           model_ref = int'(s_trk_code);
         end
       end
@@ -652,6 +655,7 @@ module tb_tk_seq;
     model_on = 1'b0;
     model_start = 0;
     model_diode_done = 1'b0;
+    model_limit_next = 1'b0;
     prev_state = SEQ_OFF;
     prev_ref = 0;
     xs_adopt = 1'b0;
@@ -818,13 +822,12 @@ module tb_tk_seq;
     trk_valid = 1'b1;
     trk_code = 10'd400;
     start_rail_held(0.0);
-    if (!ctrl.diode_emul) fail("no diode emulation at the start from 0 V");
-    wait_cycles((DIODE_END_MV + 1) * int'(cfg.ramp_div));
-    if (ctrl.diode_emul) fail($sformatf("diode emulation at %0d mV", adc_ref_code));
-    wait_cycles(400 * int'(cfg.ramp_div));
-    if (ctrl.state != SEQ_RAMP || adc_ref_code != 10'd400) begin
-      fail($sformatf("%s at %0d mV, expected RAMP held at 400 mV", ctrl.state.name(),
-                     adc_ref_code));
+    wait_cycles(100 * int'(cfg.ramp_div));
+    if (!ctrl.diode_emul) fail($sformatf("no diode emulation at %0d mV", adc_ref_code));
+    wait_cycles(310 * int'(cfg.ramp_div));
+    if (ctrl.state != SEQ_RAMP || adc_ref_code != 10'd400 || ctrl.diode_emul) begin
+      fail($sformatf("%s at %0d mV with diode_emul %0b, expected RAMP held at 400 mV in CCM",
+                     ctrl.state.name(), adc_ref_code, ctrl.diode_emul));
     end
     plant.vout_mv = 420.0;
     wait_cycles(2000);
@@ -842,30 +845,48 @@ module tb_tk_seq;
                      ctrl.diode_emul));
     end
     vout_min = plant.vout_mv;
-    trk_code = 10'd419;
-    while (adc_ref_code < 10'd419) begin
+    repeat (5000) begin
       wait_cycles(1);
       if (plant.vout_mv < vout_min) vout_min = plant.vout_mv;
-      if (ctrl.state != SEQ_RAMP) break;
     end
-    wait_cycles(4 * int'(cfg.ramp_div));
-    if (!ctrl.diode_emul) fail($sformatf("diode emulation ended at %0d mV", adc_ref_code));
+    trk_code = 10'd399;
+    repeat (120 * int'(cfg.ramp_div)) begin
+      wait_cycles(1);
+      if (plant.vout_mv < vout_min) vout_min = plant.vout_mv;
+    end
+    if (adc_ref_code != 10'd399 || !ctrl.diode_emul) begin
+      fail($sformatf("reference %0d diode_emul %0b held below the pre-bias", adc_ref_code,
+                     ctrl.diode_emul));
+    end
     if (vout_min < 390.0) fail($sformatf("pre-bias of 400 mV pulled down to %0.1f mV", vout_min));
     trk_code = 10'd430;
-    wait_cycles(3 + 2 * int'(cfg.ramp_div));
-    if (ctrl.diode_emul) fail($sformatf("diode emulation at %0d mV", adc_ref_code));
+    wait_cycles(3 + 33 * int'(cfg.ramp_div));
+    if (adc_ref_code != 10'd430 || ctrl.diode_emul) begin
+      fail($sformatf("reference %0d diode_emul %0b held at 430 mV", adc_ref_code,
+                     ctrl.diode_emul));
+    end
 
-    // A later fall below the start plus 20 mV stays in CCM
-    wait_cycles(20 * int'(cfg.ramp_div));
-    trk_code = 10'd405;
+    // A later fall below the start is followed down in CCM
+    trk_code = 10'd350;
     wait_cycles(3);
-    if (adc_ref_code != 10'd405 || ctrl.diode_emul || ctrl.state != SEQ_RAMP) begin
-      fail($sformatf("%s at %0d mV with diode_emul %0b after the fall to 405 mV",
+    if (adc_ref_code != 10'd350 || ctrl.diode_emul || ctrl.state != SEQ_RAMP) begin
+      fail($sformatf("%s at %0d mV with diode_emul %0b after the fall to 350 mV",
                      ctrl.state.name(), adc_ref_code, ctrl.diode_emul));
     end
     wait_cycles(3000);
-    if (plant.vout_mv > 407.0) fail($sformatf("output %0.1f mV after the fall to 405 mV", plant.vout_mv));
+    if (plant.vout_mv > 352.0) fail($sformatf("output %0.1f mV after the fall to 350 mV", plant.vout_mv));
     trk_code = 10'd1023;
+    wait_state(SEQ_REGULATE, 200_000);
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 200_000);
+
+    // A tracking input above the target leaves the up-ramp in diode emulation
+    start_rail_held(400.0);
+    wait_cycles(300 * int'(cfg.ramp_div));
+    if (ctrl.state != SEQ_RAMP || !ctrl.diode_emul) begin
+      fail($sformatf("%s at %0d mV with diode_emul %0b, tracking above the target",
+                     ctrl.state.name(), adc_ref_code, ctrl.diode_emul));
+    end
     wait_state(SEQ_REGULATE, 200_000);
   endtask
 
