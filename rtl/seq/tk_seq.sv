@@ -57,9 +57,6 @@ module tk_seq
   localparam int unsigned MARGIN_SHIFT = 15;
   localparam int unsigned MARGIN_PROD_W = 22;
 
-  // Up-ramp rise above the sensed pre-bias that ends diode emulation
-  localparam int unsigned DIODE_END_MV = 20;
-
   typedef struct packed {
     logic in_window;
     logic [TIMER_W-1:0] timer;
@@ -486,6 +483,7 @@ module tk_seq
   // Ramp value, loaded with the sensed output at the end of the average
   logic running_d;
   logic tracking;
+  logic track_limit;
   ref_mv_t ramp_next;
 
   assign running_d = state_d inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
@@ -510,7 +508,8 @@ module tk_seq
 
   // The tracking input clamps the ramp value itself, so the reference never
   // jumps up when tracking ends and rises from there at the ramp rate.
-  assign ramp_ref_d = (running_d && tracking && trk_code_q < ramp_next) ? trk_code_q : ramp_next;
+  assign track_limit = running_d && tracking && trk_code_q < ramp_next;
+  assign ramp_ref_d  = track_limit ? trk_code_q : ramp_next;
 
   // Hiccup delay
   always_comb begin
@@ -637,9 +636,10 @@ module tk_seq
     end
   end
 
-  // Diode emulation on an up-ramp. It ends for the rest of RAMP once the ramp
-  // value reaches the start value plus DIODE_END_MV, so that tracking can hold
-  // the reference below the target with the phases able to sink.
+  // Diode emulation on an up-ramp ends for the rest of RAMP when tracking
+  // limits a ramp value at or above the ramp start value. From then on the
+  // phases must sink, or the loop's overshoot at the end of a tracked rise
+  // could decay only through the load.
   logic diode_emul_d;
 
   always_comb begin
@@ -648,8 +648,7 @@ module tk_seq
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
     end
-    if (state_d == SEQ_RAMP &&
-        (REF_W + 1)'(ramp_ref_d) >= (REF_W + 1)'(diode_d.start_mv) + (REF_W + 1)'(DIODE_END_MV)) begin
+    if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;
     end
   end
