@@ -978,8 +978,9 @@ design review to the test that measures it.
      - tested
    * - Tracking up and down, falling ``trk_code`` step
      - ``top_tracking``, ``top_tracking_small``
-     - fail, known issues (no reseed on a falling step, output above the
-       tracking input after a rise)
+     - ``top_tracking_small`` tested. ``top_tracking`` fails, known issue
+       (output below the tracking input at the start of the window after a
+       rise)
    * - Soft stop with the negative current limit and power-good
      - ``top_soft_stop``, ``top_soft_stop_small``
      - tested
