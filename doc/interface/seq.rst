@@ -235,12 +235,36 @@ steps or the ramp value reaches the goal, so the first step comes
 a start from 0 V to 800 mV takes 80,000 cycles (1 ms). RAMP ends in the
 cycle after the ramp value equals the goal.
 
-``diode_emul`` is high in RAMP while the ramp value is below the goal. An
-up-ramp therefore runs in diode emulation until it ends, and a pre-bias above
-the target is brought down in CCM from the first cycle of RAMP. The negative
+``diode_emul`` is high in RAMP while the ramp value is below the goal, until
+tracking first limits a ramp value that has reached the ramp start value (the
+sensed output the ramp was loaded with). Tracking limits the ramp value in a
+cycle of RAMP after the ramp start in which the tracking input is below the
+value the ramp would take otherwise (see `Tracking and margining`_), and the
+condition is on the ramp value before that cycle. From then on ``diode_emul``
+stays low for the rest of RAMP. An up-ramp that tracking does not limit
+therefore runs in diode emulation until it ends, and a pre-bias above the
+target is brought down in CCM from the first cycle of RAMP. The negative
 current limit in the balance and DPWM units stays active as a bound. At the
 soft-start rate the phases sink well inside it, because each phase takes its
 first pulse at its own interleave offset (see the DPWM part).
+
+Diode emulation is there so that a pre-biased output below the target is
+never pulled down at the start. Tracking ends it only once the ramp value has
+risen to the sensed pre-bias, so the reference the phases then regulate to is
+never below the output the start found, and sinking current only removes an
+overshoot of that reference. A tracking input below the pre-bias holds the
+reference below the output, and the start stays in diode emulation for as
+long as it does. Once tracking holds the ramp, the reference can stay below
+the target for as long as the tracking input does, so the converter must be
+able to sink. In diode emulation the loop's overshoot at the end of a tracked
+rise would decay only through the load. A tracking input that falls later in
+RAMP is followed down in CCM.
+
+For example, with ``trk_code`` at 400 mV a start from 0 V runs in diode
+emulation up to 400 mV and in CCM from the first ramp step that tracking holds
+back. A start into 500 mV with the same tracking input stays in diode
+emulation while the reference is held at 400 mV, and with ``trk_code`` above
+the target a start runs as if tracking were off.
 
 Start above target
 ~~~~~~~~~~~~~~~~~~
@@ -287,6 +311,14 @@ once, rises with it at up to the ramp rate, and never steps up when tracking
 ends. A ``trk_code`` change reaches ``adc_ref_code`` two cycles later. While
 tracking holds the ramp value below the target, RAMP does not end and
 power-good stays low.
+
+The output follows the tracking input as it follows any reference, because
+the phases run in CCM once tracking has limited the ramp. From
+20 us after ``trk_code`` has stopped moving, Vout stays within ±1 % of the
+tracking input, taken as the mean, minimum and maximum over a 50 us window
+(top-level tests ``top_tracking`` and ``top_tracking_small``, at 1 A per
+active phase, with ``trk_code`` held at 400 mV and after a rise to 700 mV at
+half the ramp rate).
 
 A falling tracking input can move the reference by more than the 1 mV of a
 ramp step in one cycle. Every such step is treated like the step at the ramp
@@ -337,7 +369,9 @@ Control outputs
    * - ``hold``
      - ``run`` is low
    * - ``diode_emul``
-     - State is RAMP and the ramp value is below the margined target
+     - State is RAMP, the ramp value is below the margined target, and
+       tracking has not limited a ramp value at or above the ramp start
+       value since the ramp start (see `Ramp`_)
    * - ``ramping``
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
@@ -421,8 +455,9 @@ The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
 flags (waiting, mirrored REGULATE, last sample inside) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
-(``u_prebias_reg``) and the first-period count of a start in CCM
-(``u_first_reg``), so an upset in one copy is
+(``u_prebias_reg``), the first-period count of a start in CCM
+(``u_first_reg``) and the ramp start value with the end of diode emulation
+(``u_diode_reg``), so an upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
 margined target, the window of the 16 latest pre-bias samples, the full duty
 held for the second preload and the output
@@ -471,6 +506,14 @@ test.
    * - ``seq_tracking``
      - Tracking input ignored when off, holding the ramp below target,
        released, and limiting in REGULATE
+   * - ``seq_tracking_sink``
+     - Tracking holding the ramp at 400 mV after a start from 0 V, with the
+       output lifted 20 mV above the reference: diode emulation ends at the
+       first limit and the output is pulled back. A start into 400 mV with
+       the tracking input at 300 mV and then 399 mV keeps diode emulation
+       and the output, a rise to 430 mV ends it, a fall to 350 mV is followed
+       down in CCM, and a start with the tracking input above the target
+       stays in diode emulation to the end of the up-ramp
    * - ``seq_tracking_step``
      - Falling ``trk_code`` steps of 100, 2 and 1 mV in REGULATE, RAMP and
        STOP: one ``ref_step`` in the cycle of each step above 1 mV and the

@@ -77,6 +77,12 @@ module tk_seq
     count_t count;
   } first_period_t;
 
+  // Ramp start value, and diode emulation over for the rest of RAMP
+  typedef struct packed {
+    logic    done;
+    ref_mv_t start_mv;
+  } diode_state_t;
+
   // Voted state
   seq_state_e state_q;
   seq_state_e state_d;
@@ -98,8 +104,10 @@ module tk_seq
   logic [TIMER_W-1:0] prebias_timer_d;
   first_period_t first_q;
   first_period_t first_d;
+  diode_state_t diode_q;
+  diode_state_t diode_d;
 
-  logic [8:0] tmr_err;
+  logic [9:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -209,6 +217,18 @@ module tk_seq
       .d(first_d),
       .q(first_q),
       .err(tmr_err[8])
+  );
+
+  tk_tmr_reg #(
+      .W($bits(diode_state_t)),
+      .RESET('0)
+  ) u_diode_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(diode_d),
+      .q(diode_q),
+      .err(tmr_err[9])
   );
 
   // Enable
@@ -463,6 +483,7 @@ module tk_seq
   // Ramp value, loaded with the sensed output at the end of the average
   logic running_d;
   logic tracking;
+  logic track_limit;
   ref_mv_t ramp_next;
 
   assign running_d = state_d inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
@@ -487,7 +508,8 @@ module tk_seq
 
   // The tracking input clamps the ramp value itself, so the reference never
   // jumps up when tracking ends and rises from there at the ramp rate.
-  assign ramp_ref_d = (running_d && tracking && trk_code_q < ramp_next) ? trk_code_q : ramp_next;
+  assign track_limit = running_d && tracking && trk_code_q < ramp_next;
+  assign ramp_ref_d  = track_limit ? trk_code_q : ramp_next;
 
   // Hiccup delay
   always_comb begin
@@ -614,6 +636,25 @@ module tk_seq
     end
   end
 
+  // Diode emulation on an up-ramp ends for the rest of RAMP when tracking
+  // limits a ramp value at or above the ramp start value. From then on the
+  // phases must sink, or the loop's overshoot at the end of a tracked rise
+  // could decay only through the load.
+  logic diode_emul_d;
+
+  always_comb begin
+    diode_d = diode_q;
+    if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
+      diode_d.done = 1'b0;
+      diode_d.start_mv = ramp_ref_q;
+    end
+    if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
+      diode_d.done = 1'b1;
+    end
+  end
+
+  assign diode_emul_d = state_d == SEQ_RAMP && ramp_ref_d < goal_q && !diode_d.done;
+
   // Outputs
   logic ref_step_d;
   logic preload_d;
@@ -668,7 +709,7 @@ module tk_seq
       seq_all_ctrl.ref_step <= ref_step_d;
       seq_all_ctrl.hold <= !running_d;
       seq_all_ctrl.run <= running_d;
-      seq_all_ctrl.diode_emul <= state_d == SEQ_RAMP && ramp_ref_d < goal_q;
+      seq_all_ctrl.diode_emul <= diode_emul_d;
       seq_all_ctrl.ramping <= state_d inside {SEQ_RAMP, SEQ_STOP} ||
           (state_d == SEQ_REGULATE && ref_d != goal_q);
       seq_all_ctrl.start_fail <= prebias_timeout_d;
