@@ -865,10 +865,14 @@ log entry may carry one of them, and no channel may read RETIRED.
        printed.
 
 The results below were measured by ``make test`` (the ``top_detect_*``
-tests, in the simulator). Every one of these tests also fails the model
-checker's duty-word comparison, as every top-level test does since the
-sample correction was merged, and is listed as a known issue for that or for
-the cause given here.
+tests, in the simulator) when the tests were written. At that time the
+model checker's mixer had no sample correction, so every one of these tests
+also failed the duty-word comparison. With the correction added to the
+checker, and after the full-scale cut, the held average of a pinned sensor
+and the ripple-free open test in current balance, the open phase at 12 A is
+retired after 1,646 cycles and the pinned sensor at 12 A, 48 A and 6 A no
+longer sinks current or trips the total overcurrent. The tests that still
+fail are listed with their cause in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -928,7 +932,7 @@ Under Verilator (``scripts/sim_verilator``) we ran ``top_detect_short_48a``
 and ``top_detect_stuck_6a_small``. Both build and give the same outcome as
 in the simulator (retired after 28 and 943 cycles, spread 2.3 % and 4.3 %),
 the small differences coming from the APB driver's random gaps, and both
-fail only the model checker's comparison. The other detector tests were not
+then failed only the model checker's comparison. The other detector tests were not
 run in Verilator.
 
 Test plan
