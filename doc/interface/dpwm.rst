@@ -73,8 +73,8 @@ Ports
      - High while this controller owns the drive
    * - ``xs_dpwm_ctrl``
      - in
-     - ``stop`` level, ``align`` pulse with ``count`` (see `Handover
-       controls`_)
+     - ``stop`` and ``pending`` levels, ``align`` pulse with ``count``,
+       ``layout`` with ``role`` and ``n_active`` (see `Handover controls`_)
    * - ``stage_pwm``, ``stage_pwm_en``
      - out
      - Channel pins, the guard's registered level gated by the drive gate
@@ -355,7 +355,7 @@ period start and never cut or start a pulse in the middle of a period.
 Handover controls
 ~~~~~~~~~~~~~~~~~
 
-The redundancy unit uses two controls when the drive passes to the twin.
+The redundancy unit uses four controls when the drive passes to the twin.
 While ``xs_dpwm_ctrl.stop`` is high, no channel starts a new high-side
 pulse. A channel whose period starts while ``stop`` is high takes the
 period without a pulse (as a period of zero on-time, so the low side stays
@@ -373,6 +373,20 @@ are not restarted. Each one meets its start value s at the new count and
 takes its next period start from there as for any offset change, so a period
 can be stretched or shortened once, and the off-time rule of `Channel
 period`_ still holds. ``dpwm_all_period_tick`` follows the new count.
+
+While ``xs_dpwm_ctrl.layout`` was high in the previous cycle, the offset
+table counts the channels whose ``xs_dpwm_ctrl.role`` is ACTIVE or JOINING
+and uses ``xs_dpwm_ctrl.n_active``, in place of the phase manager's roles
+and count. A standby therefore places every channel's period start where
+the owner has it. The select is registered so that it covers the cycle
+between ``own_all_drive`` rising and the phase manager's role load.
+
+While ``xs_dpwm_ctrl.pending`` is high, a channel whose period start comes
+while its gate is closed, its role does not switch or ``seq_all_ctrl.run``
+is low keeps the start due and takes it in the first cycle in which all
+three allow it, with ``min_off`` as always. A channel whose gate opens and
+whose role switches while ``pending`` is high starts switching in that
+cycle with its low side on, up to its first pulse.
 
 Overrides
 ~~~~~~~~~

@@ -303,6 +303,9 @@ While it is not owner, a controller uses the adopted image as follows.
   high, and 512 mV otherwise.
 * The phase manager ignores ready faults and keeps its roles. It takes the
   mirrored roles, spare demand and join ramp only at a takeover.
+* The DPWM's offset table is laid out from the mirrored roles and
+  ``n_active``, so that every channel's period start is the owner's when the
+  drive changes hands.
 
 At the takeover the balance unit loads the trims and protection the retry
 count. A new owner whose image shows LATCHED enters LATCHED and stays there
@@ -441,7 +444,9 @@ one in its last STATUS frame or adopted image.
    interval it drops ``drive_claim`` and ``drive_oe`` together and becomes
    STANDBY. When the line does not read asserted within 128 cycles after the
    drop, it claims again at once by the normal arbitration, without the
-   heartbeat timeout or the holdoff.
+   heartbeat timeout or the holdoff. The stop already holds in the cycle of
+   the release instant, in which the channel at offset 0 would otherwise
+   start.
 6. Once armed, and until 64 cycles after the release instant, the standby
    claims as soon as the line reads released in two consecutive
    synchronized samples, normally right after the release instant and
@@ -450,7 +455,8 @@ one in its last STATUS frame or adopted image.
    with no arbitration pulse, enables ``drive_oe`` once it reads the line
    asserted, and becomes OWNER. Its roles, trims, retry
    count, compensator and reference come from the adopted image, and each
-   channel resumes on the owner's schedule at its own next period start.
+   channel resumes on the owner's schedule at its own next period start, or
+   late within the gap when the claim was pending at it (see below).
 
 An OWNER frame disarms an armed standby. So when the offer or the accept is
 lost, or the owner cancels, the owner's next frame disarms the standby and
@@ -468,13 +474,25 @@ before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
 9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
 
 The drive is off from the owner's drop until the new owner's ``drive_oe``,
-about 8 cycles, and no pulse starts from the release instant until then. A
-channel loses one pulse when its period start falls between the release
-instant and the new owner's ``drive_oe``, which spans the longest running
-on-time plus those cycles. With six phases at the reset period (32 counts
-between period starts) and an on-time below 24 counts that is one channel,
-and with eight phases or longer on-times it can be two. The handover tests
-measure and report it.
+about 8 cycles, and no pulse starts from the release instant until then.
+The gap spans the longest running on-time plus those cycles, so at full load
+one or two channels have their period start inside it. To lose no pulse, the
+armed standby treats the claim as pending from its release instant
+(``xs_dpwm_ctrl.pending``) until three cycles after the takeover, by when the
+phase manager has loaded the roles and the gates have opened. While the
+claim is pending, a channel whose period starts keeps the start due and
+takes it in the first cycle in which its gate is open, its role switches and
+the sequencer runs. Its first pulse then comes late by the rest of the gap,
+with its full on-time, and its next period start is its own again. In the
+same cycle every switching channel of the new owner turns its low side on,
+so no inductor current runs through the body diodes until the channel's
+first pulse. A phase left tri-stated for up to a period would lose most of
+its current through the diode.
+
+The new owner's first duty word of a channel still differs from the old
+owner's last one by the old owner's mixer correction for that channel,
+because the image carries no corrections and the standby's mixer does not
+learn them.
 
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -509,6 +527,10 @@ same cycle.
 ``xs_dpwm_ctrl.stop`` acts like a role that does not switch: it only keeps a
 channel from starting a high-side interval, never cuts one, and retirement,
 protection and the negative current limit keep their priority over it.
+``xs_dpwm_ctrl.pending`` only delays a period start and never starts a pulse
+at a closed gate. When the claim fails, the pending claim ends 64 cycles
+after the release instant at the latest, and the delayed starts are taken
+without a pulse.
 ``xs_dpwm_ctrl.align`` loads the master counter, and the channels follow it at
 their next period starts as for an offset change. It comes only while the
 controller is not owner.
@@ -676,8 +698,11 @@ Interfaces between the unit and the others
        ``resume_ok`` (with ``takeover``, a valid image is in use)
    * - ``xs_dpwm_ctrl``
      - out
-     - ``stop`` (start no new pulse), ``align`` (one cycle) with ``count``
-       (the master count to load)
+     - ``stop`` (start no new pulse), ``pending`` (a planned claim is
+       pending, delay period starts until the gate opens), ``align`` (one
+       cycle) with ``count`` (the master count to load), ``layout`` (not
+       owner with a valid image) with the mirrored ``role`` and ``n_active``
+       for the offset table
    * - ``own_all_drive``
      - out
      - Owner, claiming and line read asserted, which is ``drive_oe``

@@ -72,12 +72,31 @@ module tk_dpwm
   );
 
   // Offset table
+  //
+  // A standby with an adopted image lays its channels out by the owner's
+  // roles, so that after a takeover each channel's first period start is the
+  // owner's. The select is one cycle late to cover the cycle between drive_oe
+  // and the phase manager's role load.
+  logic layout_mirror_q;
+  role_e [NUM_CH-1:0] layout_role;
+  logic [3:0] layout_n_active;
   logic [NUM_CH-1:0] counted;
   logic [NUM_CH-1:0][OFFSET_W-1:0] offset_q4;
   logic offset_err;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layout_mirror_q <= 1'b0;
+    end else begin
+      layout_mirror_q <= xs_dpwm_ctrl.layout;
+    end
+  end
+
+  assign layout_role = layout_mirror_q ? xs_dpwm_ctrl.role[NUM_CH-1:0] : pm_all_role;
+  assign layout_n_active = layout_mirror_q ? xs_dpwm_ctrl.n_active : pm_dpwm_n_active;
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_counted
-    assign counted[ch] = (pm_all_role[ch] == ROLE_ACTIVE) || (pm_all_role[ch] == ROLE_JOINING);
+    assign counted[ch] = (layout_role[ch] == ROLE_ACTIVE) || (layout_role[ch] == ROLE_JOINING);
   end
 
   tk_dpwm_offset #(
@@ -86,7 +105,7 @@ module tk_dpwm
       .clk(clk),
       .rst_n(rst_n),
       .master_offset_period(master_period),
-      .pm_dpwm_n_active(pm_dpwm_n_active),
+      .pm_dpwm_n_active(layout_n_active),
       .dpwm_offset_counted(counted),
       .offset_chan_q4(offset_q4),
       .offset_tmr_err(offset_err)
@@ -131,6 +150,7 @@ module tk_dpwm
         .sync_dpwm_ready(sync_all_ready[ch]),
         .own_dpwm_drive(own_all_drive),
         .xs_dpwm_stop(xs_dpwm_ctrl.stop),
+        .xs_dpwm_pending(xs_dpwm_ctrl.pending),
         .seq_dpwm_run(seq_all_ctrl.run),
         .seq_dpwm_diode_emul(seq_all_ctrl.diode_emul),
         .pm_dpwm_skip_mode(pm_dpwm_ctrl.skip_mode),

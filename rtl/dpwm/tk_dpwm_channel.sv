@@ -30,6 +30,7 @@ module tk_dpwm_channel
     input logic  sync_dpwm_ready,
     input logic  own_dpwm_drive,
     input logic  xs_dpwm_stop,
+    input logic  xs_dpwm_pending,
     input logic  seq_dpwm_run,
     input logic  seq_dpwm_diode_emul,
 
@@ -102,15 +103,24 @@ module tk_dpwm_channel
   end
 
   // Period start
+  //
+  // While a planned claim is pending, a channel whose period starts before
+  // its gate has opened keeps the start due and takes it in the cycle the
+  // gate opens, so the new owner's first pulse comes late instead of a
+  // period late.
   logic armed;
   logic match;
   logic gap_ready;
+  logic gate_open;
+  logic role_runs;
+  logic first_hold;
   logic start;
 
   assign armed = (state_q.count >= COUNT_W'(master_all_half));
   assign match = armed && (master_all_count == state_q.start_at);
   assign gap_ready = (state_q.count >= state_q.earliest);
-  assign start = ((match || state_q.due) && gap_ready) || (&state_q.count);
+  assign first_hold = xs_dpwm_pending && !(gate_open && seq_dpwm_run && role_runs);
+  assign start = ((match || state_q.due) && gap_ready && !first_hold) || (&state_q.count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,8 +131,6 @@ module tk_dpwm_channel
   end
 
   // Switching permission
-  logic gate_open;
-  logic role_runs;
   logic role_allows;
   logic cut;
   logic enable_next;
@@ -177,7 +185,10 @@ module tk_dpwm_channel
       end
       state_d.count = state_q.count + 1'b1;
       state_d.due = state_q.due || match;
-      state_d.switching = state_q.switching && gate_open && !prot_dpwm_shutdown;
+      // A channel of the new owner switches from the cycle its gate opens,
+      // so its low side carries the inductor current up to its first pulse.
+      state_d.switching = (state_q.switching || (xs_dpwm_pending && enable_next)) && gate_open &&
+          !prot_dpwm_shutdown;
       state_d.neg_cut = state_q.neg_cut || bal_dpwm_neg_limit;
       state_d.oc_cut = state_q.oc_cut || bal_dpwm_oc_fast;
       state_d.diode_tri = state_q.diode_tri ||

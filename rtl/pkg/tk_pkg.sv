@@ -872,8 +872,12 @@ package tk_pkg;
 
   typedef struct packed {
     logic stop;
+    logic pending;
     logic align;
     logic [CNT_W-1:0] count;
+    logic layout;
+    role_e [MAX_CH-1:0] role;
+    logic [3:0] n_active;
   } xs_dpwm_ctrl_t;
 
   typedef struct packed {

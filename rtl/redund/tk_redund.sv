@@ -140,6 +140,7 @@ module tk_redund
   logic own_align_req;
   logic [3:0] own_align_bytes;
   logic own_dpwm_stop;
+  logic own_dpwm_pending;
   logic own_takeover;
   logic own_planned;
   logic [2:0] own_result;
@@ -209,6 +210,7 @@ module tk_redund
       .own_align_req(own_align_req),
       .own_align_bytes(own_align_bytes),
       .own_dpwm_stop(own_dpwm_stop),
+      .own_dpwm_pending(own_dpwm_pending),
       .own_redund_takeover(own_takeover),
       .own_redund_planned(own_planned),
       .own_redund_result(own_result),
@@ -306,10 +308,37 @@ module tk_redund
       .align_tmr_err(align_tmr_err)
   );
 
+  // The pending claim is held for three cycles after the takeover, until the
+  // phase manager has loaded the roles and the channel gates have opened.
+  localparam logic [1:0] FIRST_HOLD_CYCLES = 2'd3;
+
+  logic [1:0] first_hold_q;
+  logic [1:0] first_hold_d;
+  logic first_hold_tmr_err;
+
+  assign first_hold_d = (own_takeover && own_planned) ? FIRST_HOLD_CYCLES :
+      (first_hold_q != '0) ? first_hold_q - 1'b1 : '0;
+
+  tk_tmr_reg #(
+      .W(2),
+      .RESET('0)
+  ) u_first_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(first_hold_d),
+      .q(first_hold_q),
+      .err(first_hold_tmr_err)
+  );
+
   always_comb begin
     xs_dpwm_ctrl = align_dpwm_ctrl;
     xs_dpwm_ctrl.align = align_dpwm_ctrl.align && !drive_oe;
     xs_dpwm_ctrl.stop = own_dpwm_stop;
+    xs_dpwm_ctrl.pending = own_dpwm_pending || (first_hold_q != '0);
+    xs_dpwm_ctrl.layout = xs_all_mirror.set_valid && !drive_oe;
+    xs_dpwm_ctrl.role = xs_all_mirror.pm.role;
+    xs_dpwm_ctrl.n_active = xs_all_mirror.pm.n_active;
   end
 
   assign xs_all_ctrl = '{
@@ -398,8 +427,8 @@ module tk_redund
   logic [3:0] tmr_count_q;
 
   assign length_type_sum = 9'(rx_counts.length_err) + 9'(rx_counts.type_err);
-  assign tmr_err = own_tmr_err | sched_tmr_err | align_tmr_err | mirror_tmr_err | tx_tmr_err |
-      rx_tmr_err;
+  assign tmr_err = own_tmr_err | sched_tmr_err | align_tmr_err | first_hold_tmr_err |
+      mirror_tmr_err | tx_tmr_err | rx_tmr_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,6 +58,7 @@ module tk_redund_own
     output logic own_align_req,
     output logic [3:0] own_align_bytes,
     output logic own_dpwm_stop,
+    output logic own_dpwm_pending,
     output logic own_redund_takeover,
     output logic own_redund_planned,
     output logic [2:0] own_redund_result,
@@ -658,7 +659,17 @@ module tk_redund_own
   assign own_sched_accept_set = ctrl_q.offer_set;
   assign own_align_req = align_q;
   assign own_align_bytes = align_bytes_q;
-  assign own_dpwm_stop = (ctrl_q.state == OWN_STOP);
+  // The stop covers the release instant's own cycle, in which the channel at
+  // offset 0 would otherwise start, a cycle before the state reaches STOP
+  assign own_dpwm_stop = (ctrl_q.state == OWN_STOP) || ((ctrl_q.state == OWN_HANDING) &&
+      dpwm_own_tick && (ctrl_q.periods_left <= 8'd1) && same_config && release_ok);
+
+  // Planned claim pending, from the armed standby's release instant until the
+  // cycle in which takeover_q reports the claim
+  assign own_dpwm_pending = ((ctrl_q.state == OWN_ARMED) && ctrl_q.aligned &&
+      (ctrl_q.passed || (ctrl_q.periods_left == '0) ||
+       ((ctrl_q.periods_left == 8'd1) && wrap_forward))) ||
+      ((ctrl_q.state == OWN_CONFIRM) && ctrl_q.planned) || (takeover_q && ctrl_q.planned);
   assign own_redund_takeover = takeover_q;
   assign own_redund_planned = ctrl_q.planned;
   assign own_redund_result = ctrl_q.result;
