@@ -296,8 +296,12 @@ so that frame was started after the adoption.
 
 While it is not owner, a controller uses the adopted image as follows.
 
-* The compensator is held, and its three states are loaded from every
-  adopted image.
+* The compensator's three states are loaded from every adopted image. While
+  the image shows REGULATE and not SKIP, the compensator then runs on the
+  controller's own ADC samples from the loaded states, in step with the
+  owner's, so that its fast branches ``x1`` and ``x2`` are current at a
+  takeover and not as old as the image. The sample in flight at a load is
+  dropped. Otherwise the compensator is held.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.

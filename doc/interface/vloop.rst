@@ -385,9 +385,11 @@ between samples every sample starts the schedule.
 Hold
 ~~~~
 
-The hold condition is ``seq_all_ctrl.hold | trans_all_ctrl.hold |
-pm_vloop_hold | xs_all_ctrl.standby``. A hold or any preload request in one
-of cycles 1 to 10 of a sample drops that sample at the end of that cycle:
+The hold condition is ``((seq_all_ctrl.hold | xs_all_ctrl.standby) &
+!track) | trans_all_ctrl.hold | pm_vloop_hold``, where ``track`` is the
+standby tracking of `Standby and takeover`_. A hold, a mirror load or any
+preload request in one of cycles 1 to 10 of a sample drops that sample at
+the end of that cycle:
 
 * The sample is admitted in cycle 2 only if its ``vloop_all_err_s2.valid``
   is 1 and no hold or preload was high in cycles 1 and 2.
@@ -422,16 +424,24 @@ Standby and takeover
 ~~~~~~~~~~~~~~~~~~~~
 
 A controller that does not own the drive keeps its compensator ready for a
-takeover. ``xs_all_ctrl.standby`` is one of the hold sources, so the states
-never move from a sample while it is high, although the filtered samples
-still reach the other units.
+takeover. It tracks the owner (``track`` high) while ``standby`` is high,
+``xs_all_mirror.set_valid`` is high, the mirrored sequencer state is
+REGULATE and the mirrored loop mode is not SKIP. Then neither ``standby``
+nor the sequencer's hold holds the loop, and the states move from the
+controller's own samples against the adopted reference, in step with the
+owner's. The fast branches x1 and x2 settle within microseconds, so a
+snapshot of them up to 132 us old would be wrong at a takeover, while the
+tracked ones are current. Without ``track``, ``xs_all_ctrl.standby`` is one
+of the hold sources, so the states never move from a sample, although the
+filtered samples still reach the other units.
 
 An ``xs_all_ctrl.adopt`` pulse in cycle t while ``standby`` is high loads
 the states at the end of cycle t + 1:
 
 * x0, x1 and x2 take the values of ``xs_all_mirror.vloop``.
 
-The standby hold has dropped every sample by then, so a load never meets a
+The adoption drops the sample in flight in cycle t, and a sample that
+starts in cycle t + 1 reads the loaded states, so a load never meets a
 commit. A load has priority over a commit and a preload request in cycle t
 takes priority over the load. An adoption while ``standby`` is low loads
 nothing. The mirrored bank is not loaded, because the bank is part of the

@@ -70,6 +70,12 @@ module tk_vloop
   logic sched_idle_q;
   logic sched_tmr_err;
 
+  // Standby tracking of an owner in linear regulation
+  logic xs_track;
+
+  assign xs_track = xs_all_ctrl.standby && xs_all_mirror.set_valid &&
+      (xs_all_mirror.seq.state == SEQ_REGULATE) && !xs_all_mirror.pm.skip;
+
   tk_vloop_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
@@ -79,6 +85,7 @@ module tk_vloop
       .trans_hold(trans_all_ctrl.hold),
       .pm_vloop_hold(pm_vloop_hold),
       .xs_standby(xs_all_ctrl.standby),
+      .xs_track(xs_track),
       .xs_adopt(xs_all_ctrl.adopt),
       .seq_vloop_preload(seq_vloop_preload),
       .trans_vloop_preload(trans_vloop_preload),

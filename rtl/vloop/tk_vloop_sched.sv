@@ -18,6 +18,7 @@ module tk_vloop_sched
     input logic trans_hold,
     input logic pm_vloop_hold,
     input logic xs_standby,
+    input logic xs_track,
     input logic xs_adopt,
     input duty_preload_t seq_vloop_preload,
     input duty_preload_t trans_vloop_preload,
@@ -63,9 +64,14 @@ module tk_vloop_sched
   logic preload_any;
   logic drop;
 
-  assign hold_any = seq_hold | trans_hold | pm_vloop_hold | xs_standby;
+  // A standby that tracks the owner runs its samples from the loaded states
+  // while its sequencer waits in STANDBY, and a mirror load drops the sample
+  // in flight so that no commit of older states follows the load.
+  logic xs_load;
+
+  assign hold_any = ((seq_hold | xs_standby) & ~xs_track) | trans_hold | pm_vloop_hold;
   assign preload_any = seq_vloop_preload.valid | trans_vloop_preload.valid | pm_vloop_preload.valid;
-  assign drop = hold_any | preload_any;
+  assign drop = hold_any | preload_any | xs_load;
 
   // Sample step
   logic [STEP_W-1:0] step;
@@ -181,10 +187,7 @@ module tk_vloop_sched
     end
   end
 
-  // Mirror load a cycle after the adoption. The standby hold has dropped
-  // every sample by then, so no commit can meet the load.
-  logic xs_load;
-
+  // Mirror load a cycle after the adoption
   assign xs_load = xs_adopt & xs_standby;
 
   always_ff @(posedge clk or negedge rst_n) begin
