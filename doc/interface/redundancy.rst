@@ -443,14 +443,15 @@ one in its last STATUS frame or adopted image.
    mode with the acknowledged set. Any failed condition or difference
    cancels the handover: it clears ``xs_dpwm_ctrl.stop`` if set and returns
    to OWNER, and each channel starts again at its next period start.
-   Otherwise it stops starting pulses (``xs_dpwm_ctrl.stop``) at the release
-   instant, and in the first cycle in which no channel is in its high-side
-   interval it drops ``drive_claim`` and ``drive_oe`` together and becomes
-   STANDBY. When the line does not read asserted within 128 cycles after the
+   Otherwise it stops starting pulses (``xs_dpwm_ctrl.stop``) from the cycle
+   after the release instant. The channel whose period starts in the release
+   instant itself (offset 0) still takes its pulse from the owner. That pulse
+   reaches the pins up to the dead time plus 2 cycles later, so the owner
+   waits 18 cycles in STOP (the longest dead time of 15 plus 3) and then, in
+   the first cycle in which no channel is in its high-side interval, drops
+   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When the line does not read asserted within 128 cycles after the
    drop, it claims again at once by the normal arbitration, without the
-   heartbeat timeout or the holdoff. The stop already holds in the cycle of
-   the release instant, in which the channel at offset 0 would otherwise
-   start.
+   heartbeat timeout or the holdoff.
 6. Once armed, and until 64 cycles after the release instant, the standby
    claims as soon as the line reads released in two consecutive
    synchronized samples, normally right after the release instant and
@@ -481,8 +482,9 @@ The drive is off from the owner's drop until the new owner's ``drive_oe``,
 about 8 cycles, and no pulse starts from the release instant until then.
 The gap spans the longest running on-time plus those cycles, so at full load
 one or two channels have their period start inside it. To lose no pulse, the
-armed standby treats the claim as pending from its release instant
-(``xs_dpwm_ctrl.pending``) until three cycles after the takeover, by when the
+armed standby treats the claim as pending (``xs_dpwm_ctrl.pending``) from
+the cycle after its release instant, as the owner's stop, until three cycles
+after the takeover, by when the
 phase manager has loaded the roles and the gates have opened. While the
 claim is pending, a channel whose period starts keeps the start due and
 takes it in the first cycle in which its gate is open, its role switches and

@@ -94,6 +94,10 @@ module tk_redund_own
   localparam logic [9:0] ARMED_AGE_MAX = 10'd800;
 
   localparam logic [7:0] DISARM_CYCLES = 8'd64;
+  // A pulse that started in the release instant reaches the pins up to the
+  // longest dead time (15) plus 2 cycles later, so STOP waits that long
+  // before it trusts an all-low stage_own_high.
+  localparam logic [7:0] STOP_SETTLE_CYCLES = 8'd18;
   localparam logic [3:0] OFFER_BYTES = 4'd9;
   localparam logic [3:0] FRAME_OVERHEAD = 4'd5;
 
@@ -533,6 +537,7 @@ module tk_redund_own
         end else if (dpwm_own_tick && ctrl_q.periods_left <= 8'd1) begin
           if (release_ok) begin
             ctrl_d.state = OWN_STOP;
+            ctrl_d.step  = '0;
           end else begin
             ctrl_d.state  = OWN_OWNER;
             ctrl_d.result = ctrl_q.accepted ? RESULT_CANCELLED : RESULT_NO_ACCEPT;
@@ -543,12 +548,15 @@ module tk_redund_own
       end
 
       OWN_STOP: begin
+        if (ctrl_q.step != STOP_SETTLE_CYCLES) begin
+          ctrl_d.step = ctrl_q.step + 1'b1;
+        end
         if (!mirror_own_same || !same_config) begin
           ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_CANCELLED;
           event_owner   = 1'b1;
           event_value   = EVENT_CANCELLED;
-        end else if (stage_own_high == '0) begin
+        end else if ((ctrl_q.step == STOP_SETTLE_CYCLES) && (stage_own_high == '0)) begin
           ctrl_d.state = OWN_STANDBY;
           ctrl_d.step = '0;
           ctrl_d.reclaim = 1'b1;
@@ -659,16 +667,14 @@ module tk_redund_own
   assign own_sched_accept_set = ctrl_q.offer_set;
   assign own_align_req = align_q;
   assign own_align_bytes = align_bytes_q;
-  // The stop covers the release instant's own cycle, in which the channel at
-  // offset 0 would otherwise start, a cycle before the state reaches STOP
-  assign own_dpwm_stop = (ctrl_q.state == OWN_STOP) || ((ctrl_q.state == OWN_HANDING) &&
-      dpwm_own_tick && (ctrl_q.periods_left <= 8'd1) && same_config && release_ok);
+  assign own_dpwm_stop = (ctrl_q.state == OWN_STOP);
 
-  // Planned claim pending, from the armed standby's release instant until the
-  // cycle in which takeover_q reports the claim
+  // Planned claim pending, from the cycle after the armed standby's release
+  // instant, as the owner's stop, until the cycle in which takeover_q reports
+  // the claim. The channel at offset 0 starts in the release instant itself
+  // on both controllers and is left to the owner.
   assign own_dpwm_pending = ((ctrl_q.state == OWN_ARMED) && ctrl_q.aligned &&
-      (ctrl_q.passed || (ctrl_q.periods_left == '0) ||
-       ((ctrl_q.periods_left == 8'd1) && wrap_forward))) ||
+      (ctrl_q.passed || (ctrl_q.periods_left == '0))) ||
       ((ctrl_q.state == OWN_CONFIRM) && ctrl_q.planned) || (takeover_q && ctrl_q.planned);
   assign own_redund_takeover = takeover_q;
   assign own_redund_planned = ctrl_q.planned;
