@@ -201,6 +201,15 @@ trim in cycle t + 3. The normal rules then go on, so the trim of a channel
 that is not ACTIVE after the takeover is cleared again, which is the case
 for every powered phase after an unplanned takeover.
 
+A controller that does not own the drive sees the currents of stages that
+its twin drives, so its detectors would find a short or a stuck sensor on
+every phase. While ``xs_all_ctrl.standby`` is high, in the cycle of
+``xs_all_ctrl.takeover`` and up to the second ``dpwm_all_period_tick`` after
+it, the unit therefore raises no ``bal_pm_phase_fault`` and no event from
+the detectors, the overcurrent or the negative limit. The window after the
+takeover covers the verdicts on periods that the controller did not drive.
+The fast overcurrent and negative-limit outputs to the DPWM are not gated.
+
 Phase shares
 ~~~~~~~~~~~~
 

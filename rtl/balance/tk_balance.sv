@@ -535,6 +535,47 @@ module tk_balance
       .detect_tmr_err(detect_tmr_err)
   );
 
+  // Verdicts of a controller that does not drive
+  //
+  // A standby's detectors see the currents of stages that its twin drives,
+  // and their first verdicts after a takeover still cover periods that we did
+  // not drive. We raise no fault or event while standby and up to the second
+  // period start after the takeover.
+  logic [1:0] settle_ticks_q;
+  logic [1:0] settle_ticks_d;
+  logic settle_err;
+  logic judge;
+  logic [NUM_CH-1:0] oc_judged;
+  logic [NUM_CH-1:0] detect_judged;
+  logic [NUM_CH-1:0] neg_judged;
+
+  always_comb begin
+    if (xs_all_ctrl.takeover) begin
+      settle_ticks_d = 2'd2;
+    end else if (dpwm_all_period_tick && (settle_ticks_q != '0)) begin
+      settle_ticks_d = settle_ticks_q - 1'b1;
+    end else begin
+      settle_ticks_d = settle_ticks_q;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(2),
+      .RESET('0)
+  ) u_settle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(settle_ticks_d),
+      .q(settle_ticks_q),
+      .err(settle_err)
+  );
+
+  assign judge = !xs_all_ctrl.standby && !xs_all_ctrl.takeover && (settle_ticks_q == '0);
+  assign oc_judged = oc_fire & {NUM_CH{judge}};
+  assign detect_judged = detect_fire & {NUM_CH{judge}};
+  assign neg_judged = neg_fire & {NUM_CH{judge}};
+
   // Events. A sample is either over the overcurrent limit or under the
   // negative one, so those two never meet in a cycle, and a detector fault
   // takes the port before either.
@@ -544,9 +585,9 @@ module tk_balance
       bal_prot_event <= '0;
       bal_scrub_tmr_err <= 1'b0;
     end else begin
-      bal_pm_phase_fault <= oc_fire | detect_fire;
+      bal_pm_phase_fault <= oc_judged | detect_judged;
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        bal_prot_event[ch].valid   <= detect_fire[ch] || oc_fire[ch] || neg_fire[ch];
+        bal_prot_event[ch].valid   <= detect_judged[ch] || oc_judged[ch] || neg_judged[ch];
         bal_prot_event[ch].channel <= 4'(ch);
         if (detect_fire[ch]) begin
           bal_prot_event[ch].code  <= detect_code[ch];
@@ -562,7 +603,7 @@ module tk_balance
           bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
         end
       end
-      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err;
+      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err;
     end
   end
 
