@@ -131,6 +131,14 @@ error, ``len`` is above 8, the type or role is unknown, or the CRC does not
 match. Only a complete frame with a good CRC is delivered, so nothing acts on
 part of a frame.
 
+After a dropped frame the receiver does not hunt at once. It discards the
+bytes that follow, without counting them, until no start edge has come for
+more than 12 cycles after the last stop-bit decision, as for a cut frame, and
+then hunts again. The rest of a dropped frame is therefore never taken for a
+new frame, even where a payload byte equals the SOF, and the 16-cycle gap
+between frames ends the discard before the next SOF. Only bytes other than
+the SOF that arrive while the receiver hunts are counted as stray bytes.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 18 12 60
