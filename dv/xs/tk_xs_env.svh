@@ -454,7 +454,7 @@ class tk_xs_env;
     realtime now;
     now = $realtime;
     if (f.frame_type != XS_STATUS_FRAME || !rx[c].set_valid_known || now - rx[c].last_adopt_time < 10us ||
-        now - model.oe_fall[c] < 100us)
+        rx[c].ages_between(now - 10us, now + 1us) || now - model.oe_fall[c] < 100us)
       return;
     status_frames_checked[c]++;
     if (f.payload[0][4] != rx[c].set_valid || (rx[c].set_valid && f.payload[0][3:0] != rx[c].adopted_set)) begin
@@ -529,7 +529,7 @@ class tk_xs_env;
       // A standby drives adc_ref_code from the adopted reference while set_valid, else 512 mV
       if (ref_checking && power_now[c] && rst_now[c] && !oe_now[c] && !claim_now[c] &&
           rx[c].set_valid_known && now - rx[c].last_adopt_time > 2us && now - model.oe_fall[c] > 100us &&
-          rx[c].heard_owner) begin
+          !rx[c].ages_between(now - 2us, now + 2us) && rx[c].heard_owner) begin
         int unsigned expected;
         expected = rx[c].set_valid ? rx[c].image_ref_mv() : 512;
         ref_checked_cycles[c]++;

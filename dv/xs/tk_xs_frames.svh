@@ -19,6 +19,7 @@ typedef enum int {
 localparam int unsigned XS_SOF = 8'h7e;
 localparam int unsigned XS_IMAGE_BYTES = 35;
 localparam int unsigned XS_PARTS = 5;
+localparam realtime XS_IMAGE_AGE = 250us;
 
 // CRC-16-CCITT, polynomial 0x1021, initial 0xFFFF, no reflection and no final XOR
 function automatic logic [15:0] tk_xs_crc(logic [7:0] bytes[$]);
@@ -60,6 +61,7 @@ class tk_xs_decoder;
   bit in_frame;
   logic [7:0] bytes[$];
   bit waiting_start;
+  bit discarding;
   int unsigned since_stop;
 
   // Counts of frames and errors
@@ -107,6 +109,7 @@ class tk_xs_decoder;
     in_byte = 1'b0;
     in_frame = 1'b0;
     waiting_start = 1'b0;
+    discarding = 1'b0;
     bytes.delete();
     last_frame_time = -1.0e12;
     last_heartbeat = -1.0e12;
@@ -133,6 +136,14 @@ class tk_xs_decoder;
   endfunction
 
   function void step(bit level, realtime now);
+    if (set_valid && now - last_adopt_time >= XS_IMAGE_AGE) set_valid = 1'b0;
+
+    // The rest of a dropped frame is discarded until the line has been quiet for 12 cycles
+    if (discarding) begin
+      since_stop++;
+      if (!in_byte && !(prev_level && !level) && since_stop > 12) discarding = 1'b0;
+    end
+
     if (in_frame && waiting_start) begin
       since_stop++;
       if (!in_byte && prev_level && !level) waiting_start = 1'b0;
@@ -178,6 +189,10 @@ class tk_xs_decoder;
   endfunction
 
   function void byte_done(bit stop_ok, realtime now);
+    if (discarding) begin
+      since_stop = 0;
+      return;
+    end
     if (!in_frame) begin
       if (!stop_ok) framing_outside++;
       else if (data == XS_SOF) begin
@@ -190,22 +205,19 @@ class tk_xs_decoder;
     end
     if (!stop_ok) begin
       framing_errors++;
-      in_frame = 1'b0;
-      waiting_start = 1'b0;
+      drop();
       return;
     end
     bytes.push_back(data);
     if (bytes.size() == 2) begin
       if (bytes[1][7:4] > 8 || bytes[0][7:4] < 1 || bytes[0][7:4] > 4) begin
         header_errors++;
-        in_frame = 1'b0;
-        waiting_start = 1'b0;
+        drop();
         return;
       end
       if (bytes[1][3:0] > 5) begin
         role_errors++;
-        in_frame = 1'b0;
-        waiting_start = 1'b0;
+        drop();
         return;
       end
     end
@@ -219,6 +231,13 @@ class tk_xs_decoder;
     since_stop = 0;
   endfunction
 
+  function void drop();
+    in_frame = 1'b0;
+    waiting_start = 1'b0;
+    discarding = 1'b1;
+    since_stop = 0;
+  endfunction
+
   function void frame_done(realtime now);
     logic [7:0] covered[$];
     logic [15:0] crc;
@@ -229,6 +248,7 @@ class tk_xs_decoder;
     crc = tk_xs_crc(covered);
     if (crc != {bytes[2+len], bytes[3+len]}) begin
       crc_errors++;
+      drop();
       return;
     end
     good++;
@@ -297,6 +317,13 @@ class tk_xs_decoder;
   function void set_receiver_owner(bit owner);
     if (owner && !receiver_owner) set_valid_known = 1'b0;
     receiver_owner = owner;
+  endfunction
+
+  // The adopted image ages out somewhere in this interval
+  function bit ages_between(realtime from, realtime to);
+    realtime at;
+    at = last_adopt_time + XS_IMAGE_AGE;
+    return at >= from && at <= to;
   endfunction
 
   function int unsigned image_ref_mv();

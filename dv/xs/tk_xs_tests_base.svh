@@ -146,7 +146,7 @@ class tk_xs_test;
     if (allowed != 0)
       sb.check(allowed[s.role], {label, "_role"}, $sformatf("role %0d, allowed mask 0x%02h", s.role, allowed));
     if (!oe_before && rx.set_valid_known && rx.heard_owner && t - rx.last_adopt_time > 2us &&
-        $realtime - rx.last_adopt_time > 2us)
+        $realtime - rx.last_adopt_time > 2us && !rx.ages_between(t - 2us, $realtime + 2us))
       sb.check(s.set_valid == rx.set_valid, {label, "_set_valid"}, $sformatf(
                "set_valid %0d, the frames received give %0d", s.set_valid, rx.set_valid));
     if (t - rx.last_frame_time < (XS_HB_TIMEOUT_US - 2) * 1us)
