@@ -57,14 +57,36 @@ class tk_xs_test;
   endtask
 
   // ROLES of every running controller, for the checker's retired rule
+  int unsigned takeovers_seen[2];
+
   task automatic role_poller(int c);
     logic [31:0] roles;
+    int unsigned takeovers;
     forever begin
       env.wait_us(5.0);
       if (!polling || !env.side[c].powered || env.rif[c].rst_n !== 1'b1) continue;
+      takeovers = takeovers_seen[c];
       env.side[c].apb.read(ADDR_ROLES, roles);
-      if (!env.side[c].powered || env.rif[c].rst_n !== 1'b1) continue;
+      if (!env.side[c].powered || env.rif[c].rst_n !== 1'b1 || takeovers_seen[c] != takeovers) continue;
       for (int k = 0; k < env.num_ch; k++) env.bif.retired_read[c][k] = roles[4*k+:3] == 3'd6;
+    end
+  endtask
+
+  // A new owner takes its roles from the adopted image, so a ROLES value read before drive_oe rose
+  // is stale. Until the next poll after the takeover the checker uses the image's RETIRED channels,
+  // and no retired channel at all when there was no valid image.
+  task automatic takeover_watch(int c);
+    bit oe_before;
+    bit image_before;
+    forever begin
+      env.wait_cycles(1);
+      if (env.bif.pad_oe[c] === 1'b1 && !oe_before) begin
+        takeovers_seen[c]++;
+        for (int k = 0; k < env.num_ch; k++)
+          env.bif.retired_read[c][k] = image_before && env.rx[c].image_role(k) == 3'd6;
+      end
+      oe_before = env.bif.pad_oe[c] === 1'b1;
+      if (!oe_before) image_before = env.rx[c].set_valid_known && env.rx[c].set_valid;
     end
   endtask
 
@@ -72,6 +94,8 @@ class tk_xs_test;
     fork
       role_poller(0);
       role_poller(1);
+      takeover_watch(0);
+      takeover_watch(1);
     join_none
   endtask
 
