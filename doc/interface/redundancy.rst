@@ -135,9 +135,15 @@ After a dropped frame the receiver does not hunt at once. It discards the
 bytes that follow, without counting them, until no start edge has come for
 more than 12 cycles after the last stop-bit decision, as for a cut frame, and
 then hunts again. The rest of a dropped frame is therefore never taken for a
-new frame, even where a payload byte equals the SOF, and the 16-cycle gap
-between frames ends the discard before the next SOF. Only bytes other than
-the SOF that arrive while the receiver hunts are counted as stray bytes.
+new frame, even where a payload byte equals the SOF. While the receiver keeps
+the sender's byte timing, the 16-cycle gap between frames ends the discard
+before the next SOF. A framing error can leave it sampling from an edge inside
+a byte, and its last byte of the frame then ends late in the gap, so the next
+frame is discarded as well and one bit error costs two frames. Two lost
+frames discard at most two sets, which spaces two adoptions by three set times
+(198 us, 211 us with an OFFER), still inside the 250 us image age. Only bytes
+other than the SOF that arrive while the receiver hunts are counted as stray
+bytes.
 
 .. list-table::
    :header-rows: 1
