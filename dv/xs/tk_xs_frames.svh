@@ -138,7 +138,7 @@ class tk_xs_decoder;
   function void step(bit level, realtime now);
     if (set_valid && now - last_adopt_time >= XS_IMAGE_AGE) set_valid = 1'b0;
 
-    // The rest of a dropped frame is discarded until the line has been quiet for 12 cycles
+    // The rest of a dropped frame is discarded until no start edge has come for more than 12 cycles
     if (discarding) begin
       since_stop++;
       if (!in_byte && !(prev_level && !level) && since_stop > 12) discarding = 1'b0;
