@@ -241,8 +241,9 @@ at the start of a ramp, for example) never share a first pulse.
 
 The next period start is the cycle after the first cycle in which both hold:
 
-- the master count equals s and the channel's counter is at least P / 2
-  (rounded down), or such a match has already happened in this period
+- the master count equals s and either the channel's counter is at least
+  P / 2 (rounded down) or the channel does not switch and has no pulse
+  latched, or such a match has already happened in this period
 - the channel's counter has reached its earliest restart value, which is the
   latched on-time plus ``min_off_eff`` (``min_off_eff`` alone in a period
   without a pulse).
@@ -255,6 +256,18 @@ period's off-time by up to P / 2. The on-time is never cut, and the earliest res
 to the next pulse at or above ``min_off_eff``. In steady state the channel
 therefore starts its period in the cycle after the master count equals s, and
 a channel at offset 0 starts in the cycle after ``dpwm_all_period_tick``.
+
+An idle channel is exempt from the P / 2 rule because it has no pulse whose
+gap the rule could shorten. This matters at the start of a ramp. While the
+phases wake, their table entries are all 0, so every idle channel restarts
+at the tick just before the phase manager makes them ACTIVE. The table then
+places them at their offsets, and with the P / 2 rule a channel with an
+offset below P / 2 would wait a whole period for its first pulse. For
+example, with six phases at P = 192 and ``run`` rising 4 cycles after that
+tick, the channel at offset 32 first turns on about 36 cycles after the tick
+rather than 228. Every phase then switches within the first period of the
+ramp, as the half-duty first period of a start above the target expects
+(see the sequencer part).
 
 On-time and dither
 ~~~~~~~~~~~~~~~~~~
@@ -536,7 +549,9 @@ computes the expected values from the rules above. Its tests run in the
    * - ``dpwm_first_start``, ``dpwm_first_start_small``
      - Every channel turned from WAKING to ACTIVE in the cycle after a
        tick, ``run`` raised three cycles later
-     - Each first pulse at tick + k * P / N + D + 2, none shared
+     - Each first pulse at tick + k * P / N + D + 2, none shared, and
+       every one within the bound that the sequencer part gives for the
+       first pulses of a ramp
    * - ``dpwm_restart``, ``dpwm_restart_small``
      - A wide word in the registers when ``run`` falls, no update while it
        is low, then ``run`` raised at every phase within one channel
