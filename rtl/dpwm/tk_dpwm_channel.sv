@@ -107,7 +107,11 @@ module tk_dpwm_channel
   logic gap_ready;
   logic start;
 
-  assign armed = (state_q.count >= COUNT_W'(master_all_half));
+  // An idle channel takes its offset match at once. All waking channels
+  // restart together on the empty table, and waiting out P / 2 after that
+  // would cost the low offsets the first period of a ramp.
+  assign armed = (state_q.count >= COUNT_W'(master_all_half)) ||
+      (!state_q.switching && !state_q.fire);
   assign match = armed && (master_all_count == state_q.start_at);
   assign gap_ready = (state_q.count >= state_q.earliest);
   assign start = ((match || state_q.due) && gap_ready) || (&state_q.count);
