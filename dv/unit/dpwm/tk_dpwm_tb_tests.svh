@@ -870,7 +870,9 @@
   // Channels that start switching together, as at a pre-biased start, where
   // the phase manager turns them ACTIVE in the cycle after a tick and the
   // sequencer raises run a few cycles later. Each first pulse must sit at the
-  // channel's own offset, never on the start value of the empty table.
+  // channel's own offset, never on the start value of the empty table, and
+  // come within one period and five cycles of run, so a channel whose offset
+  // lies in the first half period does not lose its first period.
   task automatic test_first_start();
     longint run_cycle;
     longint first_rise[NUM_CH];
@@ -916,7 +918,7 @@
         fail($sformatf("first start: ch%0d turned on at tick + %0d, expected tick + %0d", ch,
                        rise - tick, expected));
       end
-      if (rise - run_cycle > 2 * spec_period) begin
+      if (rise - run_cycle > spec_period + 5) begin
         fail($sformatf("first start: ch%0d waited %0d cycles", ch, rise - run_cycle));
       end
     end
