@@ -244,9 +244,15 @@ condition is on the ramp value before that cycle. From then on ``diode_emul``
 stays low for the rest of RAMP. An up-ramp that tracking does not limit
 therefore runs in diode emulation until it ends, and a pre-bias above the
 target is brought down in CCM from the first cycle of RAMP. The negative
-current limit in the balance and DPWM units stays active as a bound. At the
-soft-start rate the phases sink well inside it, because each phase takes its
-first pulse at its own interleave offset (see the DPWM part).
+current limit in the balance and DPWM units stays active as a bound, and a
+start must not reach it. The phases share the sinking from the first period
+because each phase takes its first pulse at its own interleave offset
+within that period (see the DPWM part). A phase that missed it would start a
+period late while the reference is already falling, and the phase that
+started first would carry the difference. The margin is small at the
+testbench's soft-start rate. The start from 860 mV at 0.1 A (top-level test
+``top_prebias_high``) sinks down to about -9.5 A per phase, close to the
+reset ``neg_limit``.
 
 Diode emulation is there so that a pre-biased output below the target is
 never pulled down at the start. Tracking ends it only once the ramp value has
