@@ -65,7 +65,7 @@ Findings of the first review
        current limit on every phase
      - ``seq_prebias_400``, ``seq_prebias_860``, ``seq_tracking_sink``,
        ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
-       ``top_tracking``
+       ``top_tracking``, ``dpwm_first_start``
    * - R5
      - A 4-bit reciprocal of N puts six phases at 36-count steps, and rounded
        offsets leave five and seven phases up to 0.43 count off
