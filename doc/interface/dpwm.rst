@@ -242,8 +242,8 @@ at the start of a ramp, for example) never share a first pulse.
 The next period start is the cycle after the first cycle in which both hold:
 
 - the master count equals s and either the channel's counter is at least
-  P / 2 (rounded down) or the channel does not switch and has no pulse
-  latched, or such a match has already happened in this period
+  P / 2 (rounded down) or the channel is in its first period of a start
+  (see below), or such a match has already happened in this period
 - the channel's counter has reached its earliest restart value, which is the
   latched on-time plus ``min_off_eff`` (``min_off_eff`` alone in a period
   without a pulse).
@@ -257,8 +257,14 @@ to the next pulse at or above ``min_off_eff``. In steady state the channel
 therefore starts its period in the cycle after the master count equals s, and
 a channel at offset 0 starts in the cycle after ``dpwm_all_period_tick``.
 
-An idle channel is exempt from the P / 2 rule because it has no pulse whose
-gap the rule could shorten. This matters at the start of a ramp. While the
+A channel in its first period of a start is exempt from the P / 2 rule.
+The channel is in that period when ``seq_all_ctrl.run`` is high, it does not
+switch and has no pulse latched, ``xs_dpwm_ctrl.pending`` is low, and it has
+had no period start with ``run`` high since ``run`` was last low. The flag
+behind the last condition is set in every cycle in which ``run`` is low,
+cleared at the first period start with ``run`` high, and voted with the
+channel state. Such a channel has no pulse whose gap the rule could shorten,
+and this matters at the start of a ramp. While the
 phases wake, their table entries are all 0, so every idle channel restarts
 at the tick just before the phase manager makes them ACTIVE. The table then
 places them at their offsets, and with the P / 2 rule a channel with an
@@ -268,6 +274,11 @@ tick, the channel at offset 32 first turns on about 36 cycles after the tick
 rather than 228. Every phase then switches within the first period of the
 ramp, as the half-duty first period of a start above the target expects
 (see the sequencer part).
+
+A channel that stops switching while ``run`` stays high (a blank or all-on
+override, a shed and later add, a retired neighbour) keeps the P / 2 rule,
+and so do the channels of a standby and of a new owner while its claim is
+pending.
 
 On-time and dither
 ~~~~~~~~~~~~~~~~~~
