@@ -70,6 +70,7 @@ module tk_dpwm_channel
     logic override_seen;
     logic pulse_now;
     logic pulse_last;
+    logic ramp_first;
   } chan_state_t;
 
   localparam int unsigned STATE_W = $bits(chan_state_t);
@@ -116,11 +117,16 @@ module tk_dpwm_channel
   logic first_hold;
   logic start;
 
-  // An idle channel takes its offset match at once. All waking channels
-  // restart together on the empty table, and waiting out P / 2 after that
-  // would cost the low offsets the first period of a ramp.
-  assign armed = (state_q.count >= COUNT_W'(master_all_half)) ||
-      (!state_q.switching && !state_q.fire);
+  // At a start an idle channel takes its offset match at once. All waking
+  // channels restart together on the empty table, and waiting out P / 2 after
+  // that would cost the low offsets the first period of the ramp. ramp_first
+  // is set while run is low and cleared at the first period start with run
+  // high, so a channel that stops in regulation keeps the P / 2 rule.
+  logic ramp_exempt;
+
+  assign ramp_exempt = state_q.ramp_first && seq_dpwm_run && !state_q.switching &&
+      !state_q.fire && !xs_dpwm_pending;
+  assign armed = (state_q.count >= COUNT_W'(master_all_half)) || ramp_exempt;
   assign match = armed && (master_all_count == state_q.start_at);
   assign gap_ready = (state_q.count >= state_q.earliest);
   assign first_hold = xs_dpwm_pending && !(gate_open && seq_dpwm_run && role_runs);
@@ -180,6 +186,7 @@ module tk_dpwm_channel
       state_d.override_seen = trans_dpwm_allon || trans_dpwm_blank;
       state_d.pulse_now = stage_pwm;
       state_d.pulse_last = state_q.pulse_now;
+      state_d.ramp_first = !seq_dpwm_run;
     end else begin
       // An idle channel takes a new start value at once. Waiting for its next
       // period start would leave every channel that begins switching together
@@ -199,6 +206,7 @@ module tk_dpwm_channel
           (diode_mode && bal_dpwm_izero && guard_level == LEVEL_LOW);
       state_d.override_seen = state_q.override_seen || trans_dpwm_allon || trans_dpwm_blank;
       state_d.pulse_now = state_q.pulse_now || stage_pwm;
+      state_d.ramp_first = state_q.ramp_first || !seq_dpwm_run;
     end
   end
 
