@@ -31,8 +31,9 @@ Findings of the first review
      - ``model/ownership.m`` checks the protocol, ``xs_core_handover`` and
        ``xs_core_handover_m500`` the release instants of both controllers.
        ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a`` and ``_small``
-       fail (known issue): two to four channels lose a pulse and the new
-       owner's first duty is 74 to 200 duty LSB off
+       lose at most one pulse of one channel but fail (known issue): the new
+       owner's first duty is 35 to 92 duty LSB off, and at 36 A and 48 A the
+       rail dips to 788.6 mV
    * - R2
      - Heartbeats 26 us apart force a timeout longer than the 3 mF output can
        hold 48 A, and resuming a collapsed rail from the mirror saturates the

@@ -142,15 +142,14 @@ fail only in Verilator are in `dv/known_issues_verilator.txt`.
 
 Features not finished:
 
-- The planned handover is not bumpless yet. Two to four channels lose a pulse
-  and the new owner's first duty differs from the old owner's last by 74 to
-  200 duty LSB, so the rail leaves +-1 % (`top_xs_handover_*`).
+- The planned handover loses at most one pulse of one channel and keeps
+  the rail inside +-1 % at 1 A and 12 A, but the new owner's first duty
+  differs from the old owner's last by 35 to 92 duty LSB against 24, and at
+  36 A and 48 A the rail dips to 788.6 mV (`top_xs_handover_*`). The owner's
+  per-channel sample corrections are not mirrored.
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
-  (`top_xs_death_48a`). At a link bit-error rate and with cut mirror frames,
-  the standby's adopted set and reference differ from the testbench's model
-  (`top_xs_link_ber*`, `top_xs_link_cut`), and one armed takeover reads a
-  driven channel as RETIRED in the polled ROLES (`top_xs_death_armed`).
+  (`top_xs_death_48a`).
 - Place and route has not been run and has no make target yet. Hold timing,
   the fast corner and equivalence checks of netlists have not been run either.
   `make coverage` and `make model` run outside CI, and no formal proofs exist
@@ -164,13 +163,17 @@ Failing tests and missed targets:
   +-3 %, and no band for both at once.
 - `top_tracking` misses its +-1 % band by 0.2 mV 20 us after the tracking
   input stops rising.
-- Since the cross-strap unit was connected, a start from 860 mV at 0.1 A
-  raises a NEG_CURRENT event (`top_prebias_high`, `top_prebias_above`,
-  `top_detect_quiet_prebias_high`).
+- Three tests that passed earlier in this revision's work fail since every
+  channel may start at its offset in the first period after a start, which
+  the pre-biased start above target needs to stay inside the negative
+  current limit: `top_transient` settles in 27.95 us against 25 us,
+  `top_xs_handover_small` has a 52 duty LSB step, and
+  `top_detect_short_low_6a_small` a 13.4 % share spread. The exemption acts
+  only at the ramp start in these runs, and what differs later is the loop
+  state that start leaves behind, which has not been traced.
 - In the small build a pinned sensor at full load is retired by the
-  overcurrent persistence rather than as STUCK, late, and an open phase at
-  6 A leaves an 11.1 % share spread (`top_detect_pinned_24a_small`,
-  `top_detect_open_6a_small`).
+  overcurrent persistence rather than as STUCK, and late
+  (`top_detect_pinned_24a_small`).
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
 
@@ -184,8 +187,8 @@ Weaknesses found by reasoning or probes, with no failing test:
   channel that is not ACTIVE. An unplanned takeover whose image has no
   powered phase waits for phases-ready with no time limit. CFG_MISMATCH can
   fire at power-up before the scrub engine has a CRC.
-- `top_transient` passes with `TRANS.level_thr` 4, the value the
-  specification gives for the reference rail. At 5 and 10 the step settles
+- The transient test runs with `TRANS.level_thr` 4, the value the
+  specification gives for the reference rail. At 5 and 10 the step settled
   in 26.6 and 50.2 us, because the handback preload still takes the last
   idle duty, which holds part of the loop's answer to the step.
 - `top_ov_skip` passes only while the output, with no load after the OV
