@@ -1028,8 +1028,9 @@ design review to the test that measures it.
      - tested: the twin stays standby and the owner completes its retry
    * - R1 planned handover gap
      - ``top_xs_handover_*``
-     - tested with two controllers; fails (known issue), two to four
-       channels lose a pulse and the new owner's first duty is off
+     - tested with two controllers; at most one pulse of one channel is
+       lost, but the new owner's first duty is off by more than 24 duty LSB
+       and the rail dips below 792 mV at 36 A and 48 A (known issue)
    * - R2 unplanned takeover and hold-up
      - ``top_xs_death_*``
      - claim 9.3 to 9.5 us after the death at 1 and 12 A, dip and recovery
