@@ -55,25 +55,23 @@ Results
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              110,745           75,435
-Flip-flops                         15,244            9,486
-Worst setup slack                  +0.624 ns         +1.165 ns
-Least slack of the layout estimate +0.372 ns         +0.493 ns
-Failing endpoints                  0 of 26,321       0 of 17,895
-Voted registers                    83                59
-Flip-flops in their copies         3,276             2,169
+Cells                              152,964           103,746
+Flip-flops                         21,864            14,236
+Worst setup slack                  +0.383 ns         +0.641 ns
+Least slack of the layout estimate +0.169 ns         +0.376 ns
+Failing endpoints                  0 of 39,559       0 of 27,393
+Voted registers                    120               88
+Flip-flops in their copies         6,849             4,500
 ================================== ================= =================
 
 The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
 bits, at the limit below which the RAM wrapper keeps flops), which is most of
 the difference in flip-flops between the builds.
 
-The worst path of the large build runs from the coefficient register
-``u_vloop.u_comp.coef_a_q`` through the 18x18 multiply to
-``u_vloop.u_comp.product_a_q``. The operand selects of the multipliers are
-registered one step ahead in the schedule, so the voted step counter no
-longer sits in front of the multiply. The worst path of the small build runs
-from the step counter to multiplier B's product register.
+The worst path of both builds now runs in the sequencer, from the voted
+pre-bias sample counter ``u_seq.u_sample_cnt_reg`` through the takeover
+decision to the voted takeover flags ``u_seq.u_xs_reg``. The compensator's
+multiply, the worst path of the previous revision, keeps +0.559 ns.
 
 The worst slack under each instance of the top is given below. The rows in
 brackets hold the endpoints that lie in no unit: output ports, and the top's
@@ -82,19 +80,20 @@ own synchronizers, whose reset pins are timed from the reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_vloop``         +0.624 ns   +1.165 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
-``u_telemetry``     +0.999 ns   +1.602 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``phase_iavg_q``
-``u_seq``           +1.283 ns   +1.478 ns   ``u_vloop.u_capture.capture_err_s2`` to ``seq_all_ctrl``
-``u_balance``       +1.339 ns   +2.176 ns   ``trim_round_q`` to ``trim_acc_q``
-``u_timebase``      +1.375 ns   +1.459 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_phase_mgr``     +1.407 ns   +3.307 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_dpwm``          +1.560 ns   +2.490 ns   ``u_offset.period_q`` to ``u_offset.step_q``
-``u_cfg``           +1.758 ns   +1.818 ns   ``paddr`` to a shadow codeword, the host write
-``u_protect``       +2.490 ns   +2.626 ns   ``pending_q`` to ``log_wr_entry_q``
-``u_scrub``         +3.829 ns   +3.284 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-``u_transient``     +4.161 ns   +4.420 ns   ``u_vloop.u_capture.capture_err_s2`` to ``u_rearm``
-(outputs)           +5.923 ns   +5.604 ns   ``u_phase_mgr.pm_all_role`` to ``stage_pwm_en``
-(synchronizers)     +9.072 ns   +9.470 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
+``u_seq``           +0.383 ns   +0.641 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_vloop``         +0.559 ns   +1.144 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_b_q``
+``u_balance``       +0.832 ns   +1.622 ns   ``share_q`` to ``active_sum_q``
+``u_telemetry``     +0.992 ns   +1.193 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
+``u_timebase``      +1.031 ns   +1.317 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_dpwm``          +1.213 ns   +1.975 ns   ``u_offset.period_q`` to ``u_offset.step_q``
+``u_phase_mgr``     +1.255 ns   +2.284 ns   ``g_chan[0].u_role`` (voted) to ``pm_all_role``
+``u_transient``     +1.343 ns   +1.880 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_cfg``           +1.700 ns   +1.090 ns   ``paddr`` to a shadow codeword, the host write
+``u_protect``       +2.017 ns   +2.418 ns   the log RAM model's read data to a log word
+``u_redund``        +2.919 ns   +3.379 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +4.309 ns   +4.385 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +5.446 ns   +5.178 ns   ``u_phase_mgr.pm_all_role`` to ``stage_pwm``
+(synchronizers)     +9.033 ns   +9.072 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
 
 Without the margin
