@@ -157,8 +157,10 @@ Failing tests and missed targets:
   band of the swap figures, because the step alone already reaches 774 mV
   (`top_detect_*_step*`). The requirements give the step 35 mV and the swap
   +-3 %, and no band for both at once.
-- `top_tracking` misses its +-1 % band by 0.2 mV 20 us after the tracking
-  input stops rising.
+- `top_tracking` misses its +-1 % band by 0.5 mV 20 us after the tracking
+  input stops rising. The loop's integrator lags a 4 mV/us reference by
+  about 20 mV and catches up at its own rate; a fix needs the voltage loop
+  (for example a feed-forward of the reference slope), not the sequencer.
 - Three tests that passed earlier in this revision's work fail since every
   channel may start at its offset in the first period after a start, which
   the pre-biased start above target needs to stay inside the negative
