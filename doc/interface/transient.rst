@@ -5,7 +5,7 @@ The transient path (``tk_transient``) watches the filtered error stream for a
 load step. When the output drops fast it turns every channel that may switch
 on at once (all-on), and when it rises fast it blanks them. The compensator
 holds its states during the override, and on the way out the integrator is
-preloaded so the first linear duty is the duty held before the event plus the
+preloaded so the first linear duty is the mean duty before the event plus the
 change in total current. The state, the override timer, the rearm count and
 the sample history are voted. The unit is never clock gated.
 
@@ -32,7 +32,7 @@ Ports
      - Filtered sample ``{valid, seed, err}``, 2 mV per LSB
    * - ``vloop_dpwm_duty_s6``
      - in
-     - Common duty, captured as the duty before an event
+     - Common duty, averaged into the duty before an event
    * - ``seq_all_ctrl``
      - in
      - Uses ``state``
@@ -104,8 +104,10 @@ handback.
 Handback and rearm
 ~~~~~~~~~~~~~~~~~~
 
-The unit keeps the latest ``vloop_dpwm_duty_s6`` duty that arrived while it
-was idle (``D0``), and takes ``bal_all_itotal`` in the cycle of the starting
+The unit keeps the last eight ``vloop_dpwm_duty_s6`` duties that arrived
+outside an override (in IDLE or REARM, but not in the cycle of the starting
+sample), and ``D0`` is their mean, ``floor(sum / 8)``. After reset the eight
+entries are zero. It also takes ``bal_all_itotal`` in the cycle of the starting
 sample (``I0``). When an override ends normally, ``trans_vloop_preload``
 pulses in the cycle the override outputs drop, with the duty
 
@@ -119,6 +121,18 @@ phase over six phases. A 24 A step therefore adds 3 duty LSBs. A rail with
 more resistance per phase, or fewer phases, takes a smaller shift. With a
 shift of 5 the same 24 A step adds 15 duty LSBs, and with a shift of 15 any
 load change below 1,638 A adds nothing.
+
+We take the mean rather than the last duty because the loop has already
+started to answer the step by the time the detector fires. The proportional
+and derivative branches push the duty up in the samples before the starting
+one, and the preload clears those branches. A preload from the last duty
+therefore keeps their answer in the integrator and the rail overshoots after
+the all-on. The mean over eight samples (1.6 us) is weighted towards the duty
+before the step and also smooths the duty ripple of light load. As an example,
+in ``top_transient`` (``level_thr`` 4) with the last duty as ``D0``, the
+12 A to 36 A step in 1 us moved the duty from about 464 to 552 before the
+all-on, the duty settled near 510 at 36 A, and the handback loaded 552. With
+the mean the handback loads 502.
 
 After a normal end the unit waits in REARM and ignores steps until
 ``rearm_samples`` valid non-seed samples in a row have had an error inside the
@@ -149,12 +163,33 @@ soft start may start one override, and steady regulation at a constant load
 starts none.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
-only near the bottom of the dip, when the duty held before the event already
-contains the compensator's proportional response to the step. The handback loads that duty into the
-integrator and clears the other two branches, so the rail overshoots after
-the all-on. With ``level_thr`` 10 the step starts one all-on, but the output
-then overshoots by about 40 mV and does not settle within plus or minus 1 %
-in 25 us.
+only near the bottom of the dip, when even the mean duty before the event
+contains much of the compensator's proportional response to the step, so the
+rail overshoots after the all-on. The settling of the step depends strongly on
+the loop state at the event, and a lower threshold is not better either. The
+table gives the settling time of the step to within plus or minus 1 % from
+one run of ``top_transient`` for each ``level_thr`` (``+trans_level``), with
+``D0`` taken as the last duty and as the mean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``level_thr``
+     - Last duty (us)
+     - Mean of eight (us)
+   * - 3
+     - 13.4
+     - 32.9
+   * - 4
+     - 28.0
+     - 12.2
+   * - 5
+     - 26.2
+     - 14.5
+   * - 10
+     - 49.8
+     - 48.8
 
 Voted state
 ~~~~~~~~~~~
@@ -178,3 +213,6 @@ Voted state
    * - ``u_history``
      - 10
      - History valid flag and ``e[n-1]``
+
+The eight duties, their mean, the latched ``I0`` and the output registers are
+not voted.

@@ -662,10 +662,11 @@ class tk_test_transient extends tk_test_feature;
     super.new(env, "transient");
   endfunction
 
-  // D0 is the latest duty update while idle, I0 the total current in the cycle of the sample that
-  // starts the override, I1 the total current in the last cycle of the override
+  // D0 is the mean of the last eight duty updates outside an override, I0 the total current in the
+  // cycle of the sample that starts the override, I1 the total current in the last cycle of it
   task watch_handback();
     int unsigned d0;
+    int unsigned duties[$];
     int i0;
     int i1;
     int last_itotal;
@@ -690,6 +691,9 @@ class tk_test_transient extends tk_test_feature;
         end else if (in_override && !hold_now) begin
           int expected;
           in_override = 1'b0;
+          d0 = 0;
+          foreach (duties[k]) d0 += duties[k];
+          d0 = d0 >> 3;
           expected = int'(d0) + ((i1 - i0) >>> 7);
           if (expected < 0) expected = 0;
           if (expected > 4095) expected = 4095;
@@ -702,8 +706,9 @@ class tk_test_transient extends tk_test_feature;
         end
         if (in_override) i1 = int'(env.oif.itotal);
         if (!in_override && env.oif.duty_s6.valid === 1'b1) begin
-          d0 = env.oif.duty_s6.duty;
-          d0_known = 1'b1;
+          duties.push_back(env.oif.duty_s6.duty);
+          if (duties.size() > 8) void'(duties.pop_front());
+          d0_known = duties.size() == 8;
         end
         sample_last = env.oif.err_s2.valid === 1'b1;
         last_itotal = int'(env.oif.itotal);
