@@ -3,7 +3,7 @@
 // The detector compares each filtered error sample with the one before it. A
 // fast drop of the output turns every allowed channel on, a fast rise blanks
 // them, and the compensator holds for the override. On the way out the loop is
-// preloaded with the duty held before the event plus the measured load change.
+// preloaded with the mean duty before the event plus the measured load change.
 // An override ends as soon as the error stops moving its way, and no new one
 // can start until the error has stayed inside the level band for the rearm
 // count of samples.
@@ -221,16 +221,45 @@ module tk_transient
   end
 
   // Operating point before the event
+  localparam int unsigned MEAN_N = 8;
+  localparam int unsigned MEAN_SHIFT = $clog2(MEAN_N);
+  localparam int unsigned SUM_W = DUTY_W + MEAN_SHIFT;
+
+  duty_t duty_history_q[MEAN_N];
+  logic [SUM_W-1:0] duty_sum;
+  logic history_load;
+  logic mean_load_q;
   duty_t duty_before_q;
   itot_t itotal_before_q;
 
+  assign history_load = vloop_dpwm_duty_s6.valid &&
+      ((state_q == TR_IDLE) || (state_q == TR_REARM)) && !start;
+
+  always_comb begin
+    duty_sum = '0;
+    for (int i = 0; i < MEAN_N; i++) begin
+      duty_sum = duty_sum + SUM_W'(duty_history_q[i]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      duty_before_q   <= '0;
+      for (int i = 0; i < MEAN_N; i++) begin
+        duty_history_q[i] <= '0;
+      end
+      mean_load_q <= 1'b0;
+      duty_before_q <= '0;
       itotal_before_q <= '0;
     end else begin
-      if (vloop_dpwm_duty_s6.valid && (state_q == TR_IDLE) && !start) begin
-        duty_before_q <= vloop_dpwm_duty_s6.duty;
+      if (history_load) begin
+        duty_history_q[0] <= vloop_dpwm_duty_s6.duty;
+        for (int i = 1; i < MEAN_N; i++) begin
+          duty_history_q[i] <= duty_history_q[i-1];
+        end
+      end
+      mean_load_q <= history_load;
+      if (mean_load_q) begin
+        duty_before_q <= duty_t'(duty_sum >> MEAN_SHIFT);
       end
       if (start) begin
         itotal_before_q <= bal_all_itotal;

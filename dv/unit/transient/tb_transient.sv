@@ -41,6 +41,15 @@ module tb_transient;
   string test_name;
   int unsigned loop_duty = 600;
 
+  // Duties sent outside an override, for the pre-event mean
+  int duty_log[$] = '{0, 0, 0, 0, 0, 0, 0, 0};
+
+  function automatic int mean_duty();
+    int sum = 0;
+    for (int i = duty_log.size() - 8; i < duty_log.size(); i++) sum += duty_log[i];
+    return sum >>> 3;
+  endfunction
+
   task automatic fail(input string msg);
     errors++;
     $error("%0t %s: %s", $time, test_name, msg);
@@ -83,18 +92,19 @@ module tb_transient;
     if (!ctrl.hold) begin
       duty_s6.valid = 1'b1;
       duty_s6.duty  = duty_t'(loop_duty);
+      duty_log.push_back(int'(loop_duty));
     end
     step();
     duty_s6 = '0;
     step(SAMPLE_GAP - DUTY_DELAY - 1);
   endtask
 
-  function automatic int expected_handback(input int duty, input int load_start,
+  function automatic int expected_handback(input int mean, input int load_start,
                                            input int load_end);
     int step_value;
     int value;
     step_value = $floor(real'(load_end - load_start) / real'(1 << cfg.load_shift));
-    value = duty + step_value;
+    value = mean + step_value;
     if (value < 0) value = 0;
     if (value > 4095) value = 4095;
     return value;
@@ -119,7 +129,7 @@ module tb_transient;
 
   task automatic settle();
     send(0, 1'b1);
-    repeat (3) send(1);
+    repeat (7) send(1);
   endtask
 
   task automatic clear_counts();
@@ -133,7 +143,7 @@ module tb_transient;
   task automatic test_drop();
     int duty_held;
     settle();
-    duty_held = loop_duty;
+    duty_held = mean_duty();
     clear_counts();
 
     // Step down of the output: slope and level above the thresholds
@@ -180,9 +190,10 @@ module tb_transient;
     if (allon_cycles != SAMPLE_GAP) begin
       fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, SAMPLE_GAP));
     end
-    if (preloads != 1 || last_preload !== duty_t'(expected_handback(600, 600, 300))) begin
+    if (preloads != 1 || last_preload !== duty_t'(expected_handback(mean_duty(), 600, 300))) begin
       fail($sformatf(
-           "handback duty %0d, expected %0d", last_preload, expected_handback(600, 600, 300)));
+           "handback duty %0d, expected %0d", last_preload, expected_handback(mean_duty(), 600, 300)
+           ));
     end
   endtask
 
@@ -294,9 +305,10 @@ module tb_transient;
     if (allon_cycles != 2 * SAMPLE_GAP) begin
       fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, 2 * SAMPLE_GAP));
     end
-    if (preloads != 1 || last_preload !== duty_t'(expected_handback(600, 600, 900))) begin
-      fail($sformatf("handback duty %0d, expected %0d", last_preload,
-                     expected_handback(600, 600, 900)));
+    if (preloads != 1 || last_preload !== duty_t'(expected_handback(mean_duty(), 600, 900))) begin
+      fail($sformatf(
+           "handback duty %0d, expected %0d", last_preload, expected_handback(mean_duty(), 600, 900)
+           ));
     end
 
     // A falling sample ends it too
@@ -374,12 +386,35 @@ module tb_transient;
     if (last_preload !== 12'd4095) fail($sformatf("handback %0d not clamped high", last_preload));
     repeat (cfg.rearm_samples + 1) send(0);
     loop_duty = 10;
-    repeat (2) send(0);
+    repeat (8) send(0);
     clear_counts();
     send(60);
     itotal = itot_t'(-3000);
     step(cfg.allon_max + 2);
     if (last_preload !== 12'd0) fail($sformatf("handback %0d not clamped low", last_preload));
+  endtask
+
+  // Handback from the mean of the last eight duties, not the last one
+  task automatic test_mean();
+    int mean;
+    loop_duty = 400;
+    settle();
+    for (int i = 0; i < 8; i++) begin
+      loop_duty = 400 + 37 * i * i;
+      send(1);
+    end
+    mean = 0;
+    for (int i = 0; i < 8; i++) mean += 400 + 37 * i * i;
+    mean = mean >>> 3;
+    if (mean != mean_duty()) fail("duty log out of step with the sends");
+    clear_counts();
+    send(60);
+    itotal = itot_t'(600 + 512);
+    step(cfg.allon_max + 2);
+    if (preloads != 1 || last_preload !== duty_t'(mean + 4)) begin
+      fail($sformatf(
+           "handback %0d preloads, duty %0d, expected %0d", preloads, last_preload, mean + 4));
+    end
   endtask
 
   // Handback with every load shift, rising and falling load
@@ -398,7 +433,7 @@ module tb_transient;
         send(dir == 0 ? 60 : -60);
         itotal = itot_t'(load_end);
         step((dir == 0 ? cfg.allon_max : cfg.blank_max) + 2);
-        expect_duty = expected_handback(1500, 600, load_end);
+        expect_duty = expected_handback(mean_duty(), 600, load_end);
         if (preloads != 1 || last_preload !== duty_t'(expect_duty)) begin
           fail($sformatf(
                "shift %0d load %0d: %0d preloads, duty %0d, expected %0d",
@@ -464,6 +499,7 @@ module tb_transient;
       "inactive": test_inactive();
       "upset": test_upset();
       "clamp": test_clamp();
+      "mean": test_mean();
       "reset": test_reset();
       default: fail("unknown test");
     endcase
