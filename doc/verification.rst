@@ -1136,10 +1136,13 @@ The tests below were added with the model checker. Their figures from
        restart and regulation
    * - ``top_transient``
      - One all-on and one blank, both handback duties equal to the formula,
-       undershoot 11.0 mV and settling 17.4 us for the 12 A to 36 A step
+       undershoot 11.6 mV and settling 12.2 us for the 12 A to 36 A step
+       (17.4 us with the earlier handback from the last idle duty, 27.95 us
+       after the start rule changed)
    * - ``top_transient_small``
      - One all-on and one blank, both handback duties equal to the formula,
-       undershoot 12.7 mV and settling 44.8 us for the 6 A to 18 A step
+       settling 35.8 us for the 6 A to 18 A step (no limit is set for the
+       small build)
    * - ``top_bank_switch``, ``top_bank_switch_small``
      - Vout within ±1 % and ``pgood`` high through both switches
    * - ``top_tracking``, ``top_tracking_small``, ``top_neg_limit``,
@@ -1286,8 +1289,8 @@ the test class, and the others set its options:
      - ``oc_total``, ``oc_phase``, ``oc_fast``, ``neg_limit``, ``uv_short``
        or ``ot_last_phase`` of ``protect``
    * - ``+trans_level=N``, ``+trans_slope=N``
-     - ``TRANS.level_thr`` and ``slope_thr`` of ``transient``, 10 and 1 by
-       default
+     - ``TRANS.level_thr`` and ``slope_thr`` of ``transient``, 4 and 1 by
+       default, the values the transient part gives for the reference rail
    * - ``+trace_us=X``
      - Print the reference, Vout, load, channel 0's duty word, bias, enables
        and current every X microseconds
