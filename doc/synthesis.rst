@@ -55,11 +55,11 @@ Results
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              152,964           103,746
-Flip-flops                         21,864            14,236
-Worst setup slack                  +0.383 ns         +0.641 ns
-Least slack of the layout estimate +0.169 ns         +0.376 ns
-Failing endpoints                  0 of 39,559       0 of 27,393
+Cells                              153,683           104,420
+Flip-flops                         21,956            14,351
+Worst setup slack                  +0.583 ns         +0.472 ns
+Least slack of the layout estimate +0.078 ns         +0.181 ns
+Failing endpoints                  0 of 39,743       0 of 27,623
 Voted registers                    120               88
 Flip-flops in their copies         6,849             4,500
 ================================== ================= =================
@@ -68,10 +68,12 @@ The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
 bits, at the limit below which the RAM wrapper keeps flops), which is most of
 the difference in flip-flops between the builds.
 
-The worst path of both builds now runs in the sequencer, from the voted
+The worst path of both builds runs in the sequencer, from the voted
 pre-bias sample counter ``u_seq.u_sample_cnt_reg`` through the takeover
 decision to the voted takeover flags ``u_seq.u_xs_reg``. The compensator's
-multiply, the worst path of the previous revision, keeps +0.559 ns.
+multiply, the worst path of the previous revision, follows closely. The
+figures of a run move by a few tenths of a nanosecond with small changes of
+the RTL (a run one change earlier gave +0.383 ns and +0.641 ns).
 
 The worst slack under each instance of the top is given below. The rows in
 brackets hold the endpoints that lie in no unit: output ports, and the top's
@@ -80,19 +82,19 @@ own synchronizers, whose reset pins are timed from the reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_seq``           +0.383 ns   +0.641 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_vloop``         +0.559 ns   +1.144 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_b_q``
-``u_balance``       +0.832 ns   +1.622 ns   ``share_q`` to ``active_sum_q``
-``u_telemetry``     +0.992 ns   +1.193 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
-``u_timebase``      +1.031 ns   +1.317 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_dpwm``          +1.213 ns   +1.975 ns   ``u_offset.period_q`` to ``u_offset.step_q``
-``u_phase_mgr``     +1.255 ns   +2.284 ns   ``g_chan[0].u_role`` (voted) to ``pm_all_role``
-``u_transient``     +1.343 ns   +1.880 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_cfg``           +1.700 ns   +1.090 ns   ``paddr`` to a shadow codeword, the host write
-``u_protect``       +2.017 ns   +2.418 ns   the log RAM model's read data to a log word
-``u_redund``        +2.919 ns   +3.379 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +4.309 ns   +4.385 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +5.446 ns   +5.178 ns   ``u_phase_mgr.pm_all_role`` to ``stage_pwm``
+``u_seq``           +0.583 ns   +0.472 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_vloop``         +0.590 ns   +0.579 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
+``u_balance``       +0.623 ns   +1.445 ns   ``share_q`` to ``active_sum_q``
+``u_dpwm``          +0.800 ns   +1.813 ns   ``u_mixer.corr_q``, the sample correction's integrator
+``u_transient``     +0.891 ns   +1.572 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_telemetry``     +1.044 ns   +0.962 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``phase_iavg_q``
+``u_timebase``      +1.412 ns   +1.525 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_cfg``           +1.615 ns   +1.397 ns   ``paddr`` to a shadow codeword, the host write
+``u_phase_mgr``     +2.170 ns   +2.777 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_protect``       +2.635 ns   +2.204 ns   the log RAM model's read data to a log word
+``u_redund``        +2.809 ns   +3.327 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +3.851 ns   +4.111 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +5.373 ns   +5.218 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
 (synchronizers)     +9.033 ns   +9.072 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
 

@@ -127,8 +127,8 @@ this revision. The targets are the customer's figures.
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 22 to 26 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 105.0 mV and 44 us at 12 A | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
-| Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.383 ns, 152,964 cells, 21,864 flip-flops | `make synth` |
-| Same, small build | no negative slack | +0.641 ns, 103,746 cells, 14,236 flip-flops | `make synth` |
+| Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.583 ns, 153,683 cells, 21,956 flip-flops | `make synth` |
+| Same, small build | no negative slack | +0.472 ns, 104,420 cells, 14,351 flip-flops | `make synth` |
 
 ## Known issues
 
@@ -217,9 +217,9 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A pre-biased start at 860 mV under a 20 A load dips to about 750 mV.
 - RETIRED roles are lost on a reset.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
-  built, and the worst path of the large build (+0.383 ns) runs from the
-  sequencer's pre-bias sample counter to its takeover flags (`make synth`,
-  `doc/synthesis.rst`).
+  built, and the worst path of both builds (+0.583 ns large, +0.472 ns
+  small) runs from the sequencer's pre-bias sample counter to its takeover
+  flags (`make synth`, `doc/synthesis.rst`).
 - Mutant M039 (link receiver) survives and is waived as equivalent by
   reasoning, not by a proof. Rows M001 to M007 were drawn with a biased
   random source and kept by the table's rule.
