@@ -778,6 +778,17 @@ module tb_xs_mirror;
     if (!mirror.set_valid) fail("no adoption after the pause");
   endtask
 
+  // Flip one random bit of one copy for a single time step
+`define XS_MIRROR_FLIP(COPY) \
+  begin \
+    logic [$bits(COPY)-1:0] value; \
+    value = COPY; \
+    value[$urandom_range($bits(COPY)-1, 0)] ^= 1'b1; \
+    force COPY = value; \
+    #1; \
+    release COPY; \
+  end
+
   // One-copy upsets in the voted registers of both instances
   task automatic test_upset();
     int flagged;
@@ -786,46 +797,11 @@ module tb_xs_mirror;
     for (int k = 0; k < 40; k++) begin
       wait_cycles($urandom_range(300, 20));
       case (k % 5)
-        0: begin
-          logic [$bits(u_owner.u_send_reg.copy1_q)-1:0] value;
-          value = u_owner.u_send_reg.copy1_q;
-          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
-          force u_owner.u_send_reg.copy1_q = value;
-          #1;
-          release u_owner.u_send_reg.copy1_q;
-        end
-        1: begin
-          logic [$bits(u_owner.u_sent_reg.copy0_q)-1:0] value;
-          value = u_owner.u_sent_reg.copy0_q;
-          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
-          force u_owner.u_sent_reg.copy0_q = value;
-          #1;
-          release u_owner.u_sent_reg.copy0_q;
-        end
-        2: begin
-          logic [$bits(u_standby.u_rx_reg.copy2_q)-1:0] value;
-          value = u_standby.u_rx_reg.copy2_q;
-          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
-          force u_standby.u_rx_reg.copy2_q = value;
-          #1;
-          release u_standby.u_rx_reg.copy2_q;
-        end
-        3: begin
-          logic [$bits(u_standby.u_adopted_reg.copy1_q)-1:0] value;
-          value = u_standby.u_adopted_reg.copy1_q;
-          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
-          force u_standby.u_adopted_reg.copy1_q = value;
-          #1;
-          release u_standby.u_adopted_reg.copy1_q;
-        end
-        default: begin
-          logic [$bits(u_standby.u_age_reg.copy0_q)-1:0] value;
-          value = u_standby.u_age_reg.copy0_q;
-          value[$urandom_range($bits(value)-1, 0)] ^= 1'b1;
-          force u_standby.u_age_reg.copy0_q = value;
-          #1;
-          release u_standby.u_age_reg.copy0_q;
-        end
+        0: `XS_MIRROR_FLIP(u_owner.u_send_reg.copy1_q)
+        1: `XS_MIRROR_FLIP(u_owner.u_sent_reg.copy0_q)
+        2: `XS_MIRROR_FLIP(u_standby.u_rx_reg.copy2_q)
+        3: `XS_MIRROR_FLIP(u_standby.u_adopted_reg.copy1_q)
+        default: `XS_MIRROR_FLIP(u_standby.u_age_reg.copy0_q)
       endcase
       @(negedge clk);
       if (owner_tmr_err || tmr_err) flagged++;
@@ -835,6 +811,8 @@ module tb_xs_mirror;
     if (owner_skips != 0 || standby_parity != 0)
       fail("an upset in a voted copy changed the mirror");
   endtask
+
+`undef XS_MIRROR_FLIP
 
   task automatic test_random();
     link.drop_pct = $urandom_range(20, 0);
