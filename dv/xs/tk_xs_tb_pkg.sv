@@ -9,4 +9,5 @@ package tk_xs_tb_pkg;
   `include "tk_xs_tests_base.svh"
   `include "tk_xs_loopback.svh"
   `include "tk_xs_tests.svh"
+  `include "tk_xs_tests_upset.svh"
 endpackage

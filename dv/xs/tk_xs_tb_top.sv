@@ -289,6 +289,7 @@ module tk_xs_tb_top;
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "handover";
     test = tk_xs_make_test(test_name, env);
+    if (test == null) test = tk_xs_make_upset_test(test_name, env);
     if (test == null) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test %s", test_name);

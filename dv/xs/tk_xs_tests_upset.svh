@@ -1,0 +1,304 @@
+// Two-controller tests: upsets in the cross-strap unit and resets during a claim
+
+// Upsets of the paths TK_UPSET_PATH<n> at one moment of the ownership protocol:
+// +moment=steady, mirror, armed, handover or claim
+class tk_xs_test_upset_moment extends tk_xs_test;
+
+  int unsigned paths;
+  int unsigned upsets_of[2];
+  int unsigned claims_beside_owner;
+  bit watching;
+
+  function new(tk_xs_env env);
+    super.new(env, "upset_moment");
+  endfunction
+
+  // A claim may never rise while the twin drives
+  task automatic watch_claims();
+    bit claim_before[2];
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        env.wait_cycles(1);
+        for (int c = 0; c < 2; c++) begin
+          if (env.bif.pad_claim[c] === 1'b1 && !claim_before[c] && env.bif.pad_oe[1-c] === 1'b1) begin
+            claims_beside_owner++;
+            $display("[%0t] ctrl%0d claimed while ctrl%0d drives", $realtime, c, 1 - c);
+          end
+          claim_before[c] = env.bif.pad_claim[c] === 1'b1;
+        end
+      end
+    join_none
+  endtask
+
+  function int unsigned path_ctrl(int i);
+    int unsigned ctrl;
+    if (!$value$plusargs($sformatf("upset_ctrl%0d=%%d", i), ctrl)) ctrl = 0;
+    return ctrl;
+  endfunction
+
+  task automatic inject(int i);
+    int unsigned bit_index;
+    int unsigned repair_max;
+    int unsigned ctrl;
+    ctrl = path_ctrl(i);
+    if (!$value$plusargs($sformatf("upset_bit%0d=%%d", i), bit_index)) bit_index = 0;
+    if (!$value$plusargs($sformatf("upset_repair_max%0d=%%d", i), repair_max)) repair_max = ctrl == 0 ? 1 : 2;
+    $display("[%0t] upset %0d in ctrl%0d, bit %0d", $realtime, i, ctrl, bit_index);
+
+    // The helper takes a request only once it has cleared the previous done
+    wait (env.rif[0].upset_done === 1'b0);
+    #1ns;
+    env.rif[0].upset_index = i;
+    env.rif[0].upset_bit = bit_index;
+    env.rif[0].upset_req = 1'b1;
+    @(posedge env.rif[0].upset_done);
+    env.rif[0].upset_req = 1'b0;
+    sb.check(env.rif[0].upset_ok, $sformatf("upset_%0d_repaired", i), "path not repaired");
+    sb.measure_max($sformatf("upset_%0d_bit%0d_repair_cycles", i, env.rif[0].upset_bit_used),
+                   env.rif[0].upset_ok ? real'(env.rif[0].upset_repair_cycles) : 1.0e9, real'(repair_max),
+                   "cycles");
+    upsets_of[ctrl]++;
+  endtask
+
+  task automatic read_tmr(int c, output int unsigned count);
+    xs_status_t s;
+    logic [31:0] word;
+    env.side[c].read_xs(s, word);
+    count = s.tmr_count;
+  endtask
+
+  // Each controller's tmr_count must have risen by one per upset of its own
+  task automatic check_tmr(int unsigned tmr_start[2], bit alive[2]);
+    int unsigned after;
+    for (int c = 0; c < 2; c++) begin
+      if (!alive[c]) continue;
+      read_tmr(c, after);
+      sb.measure_band($sformatf("tmr_count_ctrl%0d", c), real'(after), real'(tmr_start[c] + upsets_of[c]),
+                      real'(tmr_start[c] + upsets_of[c]), "count");
+    end
+  endtask
+
+  // Part 2 of a set has just been sent, so the set is half-way through
+  task automatic wait_mid_set();
+    realtime start;
+    start = $realtime;
+    forever begin
+      tk_xs_frame f;
+      int unsigned n;
+      n = env.tx[0].frames.size();
+      env.wait_cycles(1);
+      if (env.tx[0].frames.size() != n) begin
+        f = env.tx[0].frames[$];
+        if (f.frame_type == XS_MIRROR_FRAME && f.payload[0][3:0] == 2) return;
+      end
+      if ($realtime - start > 200us) begin
+        sb.check(1'b0, "mid_set_seen", "no MIRROR part 2 within 200 us");
+        return;
+      end
+    end
+  endtask
+
+  virtual task run();
+    string moment;
+    bit ok;
+    bit alive[2];
+    int unsigned tmr_before[2];
+    realtime t_cmd;
+    realtime offer_start;
+    realtime release_at;
+    realtime t_death;
+    if (!$value$plusargs("moment=%s", moment)) moment = "steady";
+    if (!$value$plusargs("upset_paths=%d", paths)) paths = 1;
+    $display("UPSET moment %s, %0d paths", moment, paths);
+    standard_start(12.0);
+    watch_claims();
+    alive = '{1'b1, 1'b1};
+    if (moment == "steady" || moment == "mirror") clear_counters();
+    for (int c = 0; c < 2; c++) read_tmr(c, tmr_before[c]);
+    band_start(0.01);
+    t_cmd = $realtime;
+
+    case (moment)
+      "steady", "mirror": begin
+        for (int i = 0; i < paths; i++) begin
+          if (moment == "mirror") wait_mid_set();
+          else env.wait_us(5.0);
+          inject(i);
+        end
+        env.wait_us(150.0);
+        band_check(moment, 0.01);
+        sb.check(env.model.oe_fall[0] < t_cmd, "owner_kept_drive", "controller 0 lost the drive");
+        sb.measure_max("standby_claims", real'(env.model.claims[1]), 0.0, "count");
+        check_counters(0, moment);
+        check_counters(1, moment);
+        check_owner(0, "after");
+        check_xs(0, "after_ctrl0", -1, 1 << XS_OWNER);
+        check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
+      end
+
+      "armed", "handover": begin
+        handover_command(0);
+        if (moment == "armed") begin
+          while (env.tx[1].role_time[XS_ARMED] < t_cmd && $realtime - t_cmd < 300us) env.wait_cycles(4);
+          sb.check(env.tx[1].role_time[XS_ARMED] >= t_cmd, "standby_armed", "controller 1 never sent ARMED");
+          for (int i = 0; i < paths; i++) begin
+            env.wait_us(2.0);
+            inject(i);
+          end
+        end else begin
+          // The last upset falls into the owner's wait in STOP after the release instant
+          while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 300us) env.wait_cycles(1);
+          offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
+          sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 300 us");
+          if (offer_start < t_cmd) check_xs(0, "no_offer_ctrl0");
+          release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
+          for (int i = 0; i < paths; i++) begin
+            realtime at;
+            at = release_at + 100ns - real'(paths - 1 - i) * 2us;
+            while ($realtime < at) env.wait_cycles(1);
+            inject(i);
+          end
+        end
+        wait_drive(1, 300.0, ok);
+        sb.check(ok, "handover_done", "controller 1 did not take the drive after the upsets");
+        sb.check(env.model.claim_rise[1] >= env.model.oe_fall[0], "claim_after_release",
+                 "controller 1 claimed before controller 0 released");
+        env.wait_us(200.0);
+        band_check(moment, 0.01);
+        sb.measure_max("unplanned_claims", real'(env.model.unplanned_claims[1]), 0.0, "count");
+        check_owner(1, "after");
+        check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
+        check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+      end
+
+      default: begin
+        // The standby's arbitration after the owner died
+        env.power_off(0);
+        alive[0] = 1'b0;
+        t_death = $realtime;
+        while (env.bif.pad_claim[1] !== 1'b1 && $realtime - t_death < 40us) env.wait_cycles(1);
+        sb.check(env.bif.pad_claim[1] === 1'b1, "claim_seen", "controller 1 did not claim within 40 us");
+        for (int i = 0; i < paths; i++) inject(i);
+        wait_drive(1, 50.0, ok);
+        sb.check(ok, "takeover", "controller 1 did not take the drive after the upsets");
+        if (ok) sb.measure_band("death_to_claim_us", (env.model.claim_rise[1] - t_death) / 1us, 9.0, 16.2, "us");
+        sb.measure_band("claims_ctrl1", real'(env.model.claims[1]), 1.0, 1.0, "count");
+        env.wait_us(1200.0);
+        measure_regulation("after_takeover", 50.0);
+        check_owner(1, "after");
+        check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+      end
+    endcase
+
+    check_tmr(tmr_before, alive);
+    watching = 1'b0;
+    sb.measure_max("claims_beside_owner", real'(claims_beside_owner), 0.0, "count");
+  endtask
+
+endclass
+
+// Reset of a claiming controller, with an APB read set up in the cycle in which rst_n rises:
+// +claim=death (the standby's arbitration after the owner died) or planned (the armed standby's claim)
+class tk_xs_test_reset_claim extends tk_xs_test;
+
+  function new(tk_xs_env env);
+    super.new(env, "reset_claim");
+  endfunction
+
+  // The read's setup phase is driven at the falling edge at which rst_n rises
+  task automatic reset_with_read(int c, int unsigned cycles);
+    tk_apb_transfer tr;
+    int unsigned completed;
+    tr = new();
+    tr.write = 1'b0;
+    tr.addr = ADDR_CFG_BASE + apb_addr_t'(4 * REG_VOUT);
+    tr.strb = 4'h0;
+    completed = env.side[c].apb.driver.completed_count;
+    fork
+      env.reset(c, cycles);
+      begin
+        repeat (cycles) @(negedge env.rif[c].clk);
+        env.side[c].apb.driver.run(tr, 0);
+      end
+    join
+    sb.check(tr.completed, "first_access", "the read in the first cycle after reset did not complete");
+    sb.measure_band("first_access_vout", real'(tr.rdata), real'(env.side[c].regs.shadow[REG_VOUT]),
+                    real'(env.side[c].regs.shadow[REG_VOUT]), "");
+    sb.info("first_access_wait_states", real'(tr.wait_states), "cycles");
+  endtask
+
+  virtual task run();
+    string kind;
+    bit ok;
+    realtime t_cmd;
+    realtime t_reset;
+    if (!$value$plusargs("claim=%s", kind)) kind = "death";
+    standard_start(12.0);
+    polling = 1'b0;
+
+    if (kind == "death") begin
+      env.power_off(0);
+      t_reset = $realtime;
+      while (env.bif.pad_claim[1] !== 1'b1 && $realtime - t_reset < 40us) env.wait_cycles(1);
+      sb.check(env.bif.pad_claim[1] === 1'b1, "claim_seen", "controller 1 is not claiming");
+
+      // Reset in the drain after the arbitration pulse, so the pulse itself is whole
+      while (env.bif.pad_claim[1] === 1'b1 && $realtime - t_reset < 40us) env.wait_cycles(1);
+      t_reset = $realtime;
+      reset_with_read(1, 6);
+      polling = 1'b1;
+
+      // The reset cleared the configuration, so the host starts the rail again
+      configure(1);
+      sb.check(env.bif.pad_oe[1] !== 1'b1, "no_drive_after_reset", "drive_oe high right after the reset");
+      env.wait_us(3.0);
+      check_xs(1, "listening", -1, 1 << XS_LISTEN);
+
+      // Nobody drives, so the controller claims again once it has listened
+      wait_drive(1, 60.0, ok);
+      sb.check(ok, "claim_after_reset", "controller 1 did not take the drive after its reset");
+      if (ok) sb.measure_band("reset_to_claim_us", (env.model.claim_rise[1] - t_reset) / 1us,
+                              real'(XS_HB_TIMEOUT_US + XS_HOLDOFF_US - 1), real'(XS_HB_TIMEOUT_US + XS_HOLDOFF_US + 2),
+                              "us");
+      env.wait_us(1200.0);
+      measure_regulation("after_takeover", 50.0);
+      check_owner(1, "after");
+      check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+      return;
+    end
+
+    // The armed standby is reset as it claims, so the old owner must claim again
+    band_start(0.03);
+    t_cmd = $realtime;
+    handover_command(0);
+    while (env.model.claim_rise[1] < t_cmd && $realtime - t_cmd < 300us) env.wait_cycles(1);
+    sb.check(env.model.claim_rise[1] >= t_cmd, "armed_claim_seen", "controller 1 did not claim");
+    reset_with_read(1, 6);
+    polling = 1'b1;
+    wait_drive(0, real'(XS_HB_TIMEOUT_US + XS_HOLDOFF_US + 2), ok);
+    sb.check(ok, "old_owner_reclaims", "controller 0 did not claim again after the drop");
+    if (ok) sb.info("drop_to_reclaim_us", (env.model.oe_rise[0] - env.model.oe_fall[0]) / 1us, "us");
+    env.wait_us(200.0);
+    band_check("reclaim", 0.03, 1'b0);
+    measure_regulation("after_reclaim", 50.0);
+    check_owner(0, "after");
+    check_xs(0, "after_ctrl0", -1, 1 << XS_OWNER);
+    check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
+  endtask
+
+endclass
+
+function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
+  case (name)
+    "upset_moment": begin
+      tk_xs_test_upset_moment t = new(env);
+      return t;
+    end
+    "reset_claim": begin
+      tk_xs_test_reset_claim t = new(env);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
