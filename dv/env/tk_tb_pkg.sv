@@ -21,4 +21,5 @@ package tk_tb_pkg;
   `include "tk_tests_log_telem.svh"
   `include "tk_tests_detect.svh"
   `include "tk_tests_restart.svh"
+  `include "tk_tests_extra.svh"
 endpackage

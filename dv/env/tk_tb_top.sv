@@ -391,6 +391,7 @@ module tk_tb_top;
       end
       "detect": test = tk_detect_make(env);
       "first_pulse": test = tk_first_pulse_make(env);
+      "extra": test = tk_extra_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
