@@ -935,6 +935,123 @@ the small differences coming from the APB driver's random gaps, and both
 then failed only the model checker's comparison. The other detector tests were not
 run in Verilator.
 
+Transient cases, overcurrent persistence and resets
+---------------------------------------------------
+
+These tests run through ``+test=extra`` and are listed at the end of
+``dv/tests/tests.txt``.
+
+The ``top_transient_*`` cases check the transient path at load steps and
+releases other than the 12 A to 36 A step in 1 us of ``top_transient``. They
+were written from the transient part alone and were not given to the
+transient path's designer, and the transient part records its settings as
+chosen on the 12 A to 36 A step in 1 us only. Each test writes ``TRANS`` with
+the settings that the transient part gives for the reference rail
+(``level_thr`` 4, ``slope_thr`` 1, ``load_shift`` 7) and leaves
+``TRANS_TIME`` at its reset value. Note that the requirement states the
+35 mV and 25 us figures for the 12 A to 36 A step in 1 us only. The tests hold
+every other step and release to the same figures, and a release's overshoot
+to the step's undershoot limit, which the specification does not state.
+
+Each case regulates at the first load for 150 us, takes the mean Vout over
+20 us, and then keeps the load constant for 100 us. The load then moves to
+the second level at the listed rate, and a window of 100 us starts with the
+move:
+
+* the undershoot of a step is the larger of the mean before and the target,
+  less the lowest Vout in the window, and the overshoot of a release is the
+  highest Vout less the smaller of the mean before and the target, each at
+  most 35 mV,
+* the settling time is the time from the start of the move to the end of the
+  last cycle with Vout outside ±1 % of the target, at most 25 us,
+* a step must start at least one all-on and a release at least one blank, as
+  the transient part gives for the reference rail,
+* at every handback the preload duty must equal
+  clamp(D0 + floor((I1 - I0) / 2^7), 0, 4095), with D0, I0 and I1 taken from
+  the transient path's inputs as in ``top_transient``, and at least one
+  handback must be checked.
+
+After the window the load stays constant for 100 us more. In both constant
+windows no override may start (``trans_all_ctrl``) and
+``IOUT_STATUS.transient_events`` may not move. Vout must then be within
+±1 % over 50 us, and no fault status bit other than NEG_CURRENT may be set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Load change
+   * - ``top_transient_6_to_30``
+     - 6 A to 30 A in 1 us
+   * - ``top_transient_24_to_48``
+     - 24 A to 48 A in 1 us
+   * - ``top_transient_12_to_36_2us``
+     - 12 A to 36 A in 2 us
+   * - ``top_transient_release_48_to_24``
+     - 48 A to 24 A in 1 us
+   * - ``top_transient_release_30_to_6``
+     - 30 A to 6 A in 1 us
+   * - ``top_transient_small_6_to_18``, ``top_transient_small_release_18_to_6``
+     - 6 A to 18 A in 1 us and back, small build. This is the stimulus of
+       ``top_transient_small``, so these two are not held out.
+
+In ``top_oc_persist_pinned`` a phase is retired by the overcurrent
+persistence count and by nothing else. The current balance part lets only the
+persistence catch a phase whose samples all lie above ``oc_phase_limit``
+while the detector that would otherwise decide is off: a sensor pinned at
+full scale (511) is a pinned STUCK condition, and it is never a SHORT
+(overcurrent at minimum duty), which needs samples below 511. The test
+clears ``DETECT_TIME.stuck_en`` before the start, regulates at 2 A per phase
+(``top_oc_persist_pinned``, ``_small``) or full load (``_48a``,
+``_24a_small``), and pins the sensor of one active channel at 511. The
+channel's bias and drive must both be low at the pads within
+(``oc_persist`` + 1) periods plus 3 cycles of the fault (the partial period
+of the fault, ``oc_persist`` whole periods, then the pulse, the retirement
+and the tri-state, 1,731 cycles with the reset fields). The fault log must
+hold OC_PHASE for the channel with the value 0x01FF (the latest sample,
+sign-extended) and a timestamp between those read before the fault and after
+the retirement, no STUCK, OPEN or SHORT entry and no detector status bit. The
+spare swap is then checked as in the detector tests: the first spare
+switching within 500 us and ACTIVE, the channel RETIRED, Vout within ±3 %
+from the fault to 500 us after it, and the shares over the 20 periods that
+end 500 us after the fault within 10 % of their mean.
+
+A phase that merely carries more than its share (a lower resistance, a
+smaller inductance) is not such a case. The DPWM starts no pulse while the
+latest sample is above ``oc_phase_limit``, so its current falls below the
+limit in every period and the persistence count clears, and a phase whose
+pulses the limit blocks for a whole period is a SHORT (overcurrent at minimum
+duty). ``top_oc_fast`` covers the first.
+
+The ``top_reset_*`` tests below add to ``top_reset_ramp``,
+``top_reset_regulate`` and ``top_reset_apb``. The rail regulates at 4 A per
+active phase, and ``rst_n`` falls 3 ns after a falling edge and stays low for
+8 cycles. No cycle in reset may have ``pready`` high. The host read of the
+shadow ``VOUT`` that follows is either set up in the cycle in which ``rst_n``
+rises (``+reset_access=first``) or presented in reset, setup and access
+phase, and held across the release (``held``). It must complete and return
+the reset value. ``LOG_STATUS`` must then read 0 (the log is emptied), the
+rail must stay off for 50 us, every configuration register must read its
+reset value, and a restart must regulate within ±1 %.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Reset during
+   * - ``top_reset_apb_burst``, ``top_reset_apb_burst_held``
+     - Back-to-back shadow writes with random strobes and reads of
+       ``IRQ_MASK``, after the ninth transfer
+   * - ``top_reset_log_read``
+     - Back-to-back reads of the fault log's words, after the fifth, with
+       at least two entries in the log (a stage that lost ready and another
+       that overheated)
+   * - ``top_reset_swap``, ``top_reset_swap_small`` (held read)
+     - A spare swap, 2 us after the first spare was biased for a stage that
+       lost ready. The stage stays faulty through the restart.
+
 Test plan
 ---------
 
@@ -1023,6 +1140,27 @@ design review to the test that measures it.
    * - Bit-exact duty words and phase-manager decisions at the top level
      - model checker in every top-level test
      - tested
+   * - Load steps and releases other than the 12 A to 36 A step, held to
+       35 mV and ±1 % in 25 us, with the handback duty and no override at
+       constant load
+     - ``top_transient_6_to_30``, ``top_transient_24_to_48``,
+       ``top_transient_12_to_36_2us``, ``top_transient_release_*``,
+       ``top_transient_small_*``
+     - tested, see Results
+   * - Phase retired by the per-phase overcurrent persistence (OC_PHASE)
+     - ``top_oc_persist_pinned``, ``_small``, ``_48a``, ``_24a_small``
+     - tested with the stuck detector off, see Results
+   * - Reset alone, in mid-traffic and with an access in the first cycle
+       after it
+     - ``top_reset_*``, ``top_xs_reset_*``
+     - ramp, regulation, a shadow write, an APB burst, a fault log read, a
+       spare swap, the owner, the standby and a claiming controller; a read
+       set up in the first cycle after the release or held across it
+   * - Single upsets of the cross-strap unit's voted registers at the top
+       level
+     - ``top_xs_upset_steady``, ``_mirror_set``, ``_armed``,
+       ``_handover``, ``_claim`` and the small build's handover and claim
+     - see Results
    * - Cold twin powering up while the owner is in hiccup
      - ``top_xs_cold_twin_hiccup``
      - tested: the twin stays standby and the owner completes its retry
@@ -1197,6 +1335,72 @@ widens a bound on a figure.
        the dead time of a single phase gives at once, so it read 19 cycles;
        a whole released period is now required
 
+The tests added for the transient cases, the overcurrent persistence, the
+resets in mid-operation and the cross-strap upsets gave these figures in the
+simulator (``scripts/run_tests.py --only`` with the test names). Their
+windows and limits were written down from the specification, and none was
+changed after a run. Three test-bench waits were changed after the first
+runs: the OFFER is awaited for 300 us instead of 150 us, since the
+redundancy part allows 255 us for the set before it and 20 us for the
+acknowledgement; the reset of the claiming controller was moved from its
+arbitration pulse into the drain, because a pulse cut by reset fails the
+ownership model's pulse-length check; and the host configures a controller
+again after its reset, which cleared ``CTRL.sw_en``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Result
+   * - ``top_transient_6_to_30``, ``_24_to_48``, ``_12_to_36_2us``
+     - One all-on each, handback duty equal to the formula, undershoot
+       10.96, 11.26 and 10.99 mV, settling 12.50, 15.49 and 13.29 us. After
+       the all-on Vout rises to 814.4, 822.6 and 819.0 mV, which no limit
+       covers. No override at constant load.
+   * - ``top_transient_release_48_to_24``, ``_release_30_to_6``
+     - One blank each, handback duty equal to the formula, overshoot 17.00
+       and 15.45 mV, settling 7.98 and 6.45 us
+   * - ``top_transient_small_6_to_18``, ``_small_release_18_to_6``
+     - Undershoot 14.67 mV and settling 10.84 us, overshoot 14.64 mV and
+       settling 10.99 us, handback duties equal to the formula
+   * - ``top_oc_persist_pinned``, ``_48a``, ``_24a_small``
+     - Retired after 1,550, 1,550 and 1,678 cycles (bound 1,731), OC_PHASE
+       with 0x01FF logged, no detector entry, spare switching after 72 and
+       73 us, Vout 779.8 mV lowest, spread 7.0, 1.3 and 7.0 %
+   * - ``top_oc_persist_pinned_small``
+     - Retired after 1,678 cycles with OC_PHASE, but the spread after the
+       swap at 2 A per phase is 10.8 % (known issue)
+   * - ``top_reset_apb_burst``, ``_burst_held``, ``top_reset_log_read``,
+       ``top_reset_swap``, ``_swap_small``
+     - One transfer abandoned by the reset in each traffic case, no
+       ``pready`` in reset, the read after the release answered 800 with 2
+       wait states (3 when held across the release), log empty, rail off,
+       reset values, and a restart to within ±1 % (1.23 ms to power-good
+       after the log read case, whose two stages stay faulty)
+   * - ``top_xs_upset_steady``, ``_mirror_set``, ``_armed``, ``_handover``,
+       ``_claim`` and the small build's handover and claim
+     - Every upset repaired at the next edge, ``tmr_count`` one higher per
+       upset, no claim beside an owner, no wrong set acknowledged and no
+       reference mismatch. The handovers completed (results 1 and 2) with
+       Vout from 792.5 to 802.5 mV, and the claims came 9.49 and 9.52 us
+       after the death.
+   * - ``top_xs_reset_claim_death``
+     - Read answered 800 after the reset, LISTEN, claim again 25.25 us
+       after the reset, regulation
+   * - ``top_xs_reset_claim_planned``
+     - The armed standby claimed 37.5 ns after the owner's drop and was reset
+       12.5 ns later. The old owner claimed again 1,775 ns after its drop,
+       Vout stayed between 776.4 and 814.5 mV and regulated afterwards.
+       The ownership model fails the claim as one without holdoff (known
+       issue)
+
+Under Verilator (``scripts/sim_verilator``) ``top_oc_persist_pinned`` and
+``top_xs_upset_steady`` build, and then stop at 6 ns on
+``a_reset_outputs`` of the port checker. ``top_transient`` stops the same
+way, also when built from the revision before these tests, so the new tests
+have not run to completion in Verilator.
+
 Closed-loop prediction
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1343,6 +1547,14 @@ the test class, and the others set its options:
      - ``zero`` or ``prebias``
    * - ``+hiccup_delay_us=N``
      - Hiccup delay of ``latch``, 200 us by default
+   * - ``+test=extra``, ``+extra=CASE``
+     - ``transient_case``, ``oc_persist`` or ``reset_mid``
+   * - ``+trans_from_a=X``, ``+trans_to_a=X``, ``+trans_edge_us=X``
+     - Load before and after the change of ``transient_case``, and the time
+       of the change
+   * - ``+reset_case=WHERE``, ``+reset_access=HOW``
+     - ``burst``, ``log_read`` or ``swap``, and ``first`` or ``held`` of
+       ``reset_mid``
 
 The testbench also builds under Verilator 5 with ``--timing``, which is how
 line and branch coverage are measured.
@@ -1610,6 +1822,73 @@ turn-on, less one.
        within two cycles and nothing changes owner.
      - ±1 %
 
+The tests below inject single upsets into the cross-strap unit at the top
+level, at the injection points that the specification lists for the state
+mirror and the redundancy unit (``u_redund.u_own.u_ctrl``, ``u_claim``,
+``u_oe``, ``u_sched.u_ctrl``, ``u_align.u_ctrl``, the framing and byte
+timing registers and the mirror's five voted registers). One copy of a
+register is flipped, with another copy as the reference, by the helper of
+the upset test. The load is 12 A. Every upset must be repaired by the next
+edge of its own controller's clock. The helper counts cycles of controller
+0, so a path of controller 1 may take two. ``XS_STATUS.tmr_count`` of each
+live controller must have risen by exactly its number of upsets, no
+controller may raise its claim while the other one's ``drive_oe`` is high,
+and the shared-pin checker, the ownership model and the per-cycle rules
+(standby reference and acknowledged sets) run as in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Moment and checks
+     - Window and limits
+   * - ``top_xs_upset_steady``
+     - Steady regulation, six registers of the owner and two of the
+       standby, 5 us apart. The owner keeps the drive, the standby never
+       claims, and the good frames and adopted sets in ``XS_COUNTS`` must
+       equal the receiver model's.
+     - 150 us after the last upset, ±1 %
+   * - ``top_xs_upset_mirror_set``
+     - Each upset right after part 2 of a set was sent: the owner's send
+       and sent registers and framing, the standby's staging, adopted and
+       age registers and receiver framing. Checked as above.
+     - as above
+   * - ``top_xs_upset_armed``
+     - While the standby is ARMED, 2 us apart: its ownership state (low
+       and top bit), claim, ``drive_oe``, alignment and adopted registers,
+       and the handing-over owner's state and schedule. The handover must
+       complete with ``handover_result`` 1 and 2 and no arbitration pulse.
+     - 200 us after the takeover, ±1 %
+   * - ``top_xs_upset_handover``, ``_small``
+     - Eight upsets 2 us apart, the last one 100 ns after the release
+       instant (in the owner's wait in STOP): both controllers' ownership
+       state, claim and ``drive_oe`` registers, the owner's schedule and
+       the standby's alignment. Checked as above.
+     - as above
+   * - ``top_xs_upset_claim``, ``_small``
+     - The owner loses power and the standby's first upset lands in its
+       arbitration pulse, the others in the drain, window and confirm. The
+       standby must claim once, 9 to 16.2 us after the death, and read
+       ``handover_result`` 6, and the rail must regulate within ±1 % over
+       50 us 1.2 ms later.
+     - ±1 %
+   * - ``top_xs_reset_claim_death``
+     - The owner loses power, and the standby's ``rst_n`` falls right after
+       its arbitration pulse (in the drain) for six cycles. A read of
+       ``VOUT`` set up in the cycle in which ``rst_n`` rises must complete
+       with the reset value, and the controller reads LISTEN 3 us later. The
+       host configures it again, since the reset cleared its configuration.
+       It must claim between the heartbeat timeout plus the holdoff less
+       1 us and the same plus 2 us after the reset, and regulate.
+     - ±1 % over 50 us 1.2 ms later
+   * - ``top_xs_reset_claim_planned``
+     - The armed standby is reset as it claims after the release instant,
+       with the same read. The old owner must take the drive again within
+       the heartbeat timeout plus the holdoff plus 2 us and regulate. The
+       drop-to-claim times and the rail during the gap are reported.
+     - ±1 % over 50 us after 200 us
+
 The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
 ``+max_cycles``:
 
@@ -1621,7 +1900,11 @@ The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
      - Meaning
    * - ``+test=NAME``
      - ``handover``, ``death``, ``cold_twin``, ``race``, ``token``,
-       ``review``, ``link``, ``reset``, ``refuse``, ``upset`` or ``loopback``
+       ``review``, ``link``, ``reset``, ``refuse``, ``upset``,
+       ``upset_moment``, ``reset_claim`` or ``loopback``
+   * - ``+moment=WHEN``, ``+claim=KIND``
+     - ``steady``, ``mirror``, ``armed``, ``handover`` or ``claim`` of
+       ``upset_moment``, and ``death`` or ``planned`` of ``reset_claim``
    * - ``+ppm=N``, ``+phase_ps=N``
      - Clock of controller 1 against controller 0, and its start phase
    * - ``+load_a=X``
@@ -1644,8 +1927,7 @@ The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
 The upset test takes its paths as ``TK_UPSET_PATH<n>`` defines, from
 ``tk_xs_tb_top`` (``dut0`` or ``dut1``), with ``+upset_ctrl<n>`` naming the
 controller and ``+upset_tmr<n>`` asking for ``XS_STATUS.tmr_count`` to rise by
-one. The voted registers of the redundancy unit get their lines once their
-instance names exist.
+one. The ``upset_moment`` test uses the same paths and arguments.
 
 Until the redundancy unit is merged these tests fail, because today's top
 claims the drive right after reset in both controllers. The first failure

@@ -275,10 +275,15 @@ class tk_xs_test_reset_claim extends tk_xs_test;
     while (env.model.claim_rise[1] < t_cmd && $realtime - t_cmd < 300us) env.wait_cycles(1);
     sb.check(env.model.claim_rise[1] >= t_cmd, "armed_claim_seen", "controller 1 did not claim");
     reset_with_read(1, 6);
+    sb.info("drop_to_armed_claim_ns", (env.model.claim_rise[1] - env.model.oe_fall[0]) / 1ns, "ns");
+    sb.info("armed_claim_held_ns", (env.model.claim_fall[1] - env.model.claim_rise[1]) / 1ns, "ns");
     polling = 1'b1;
     wait_drive(0, real'(XS_HB_TIMEOUT_US + XS_HOLDOFF_US + 2), ok);
     sb.check(ok, "old_owner_reclaims", "controller 0 did not claim again after the drop");
-    if (ok) sb.info("drop_to_reclaim_us", (env.model.oe_rise[0] - env.model.oe_fall[0]) / 1us, "us");
+    if (ok) begin
+      sb.info("drop_to_reclaim_claim_ns", (env.model.claim_rise[0] - env.model.oe_fall[0]) / 1ns, "ns");
+      sb.info("drop_to_reclaim_oe_us", (env.model.oe_rise[0] - env.model.oe_fall[0]) / 1us, "us");
+    end
     env.wait_us(200.0);
     band_check("reclaim", 0.03, 1'b0);
     measure_regulation("after_reclaim", 50.0);

@@ -171,6 +171,18 @@ Failing tests and missed targets:
 - In the small build a pinned sensor at full load is retired by the
   overcurrent persistence rather than as STUCK, and late
   (`top_detect_pinned_24a_small`).
+- After a spare swap at 2 A per phase in the small build the shares spread
+  by 10.8 % against 10 % (`top_oc_persist_pinned_small`), as in
+  `top_detect_short_low_6a_small`.
+- When the armed standby is reset right after it claimed, the old owner
+  claims again about 1.8 us after its drop and the rail stays inside +-3 %,
+  but the specification does not say whether a one-cycle claim inside the
+  owner's 128-cycle reclaim wait counts, and the two-controller testbench's
+  ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
+- In Verilator, `top_transient`, `top_oc_persist_pinned` and
+  `top_xs_upset_steady` build and then fail at 6 ns on `a_reset_outputs`;
+  `top_transient` fails the same way on the revision before the two new
+  test files, so the cause is not in them. Other tests were not tried.
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
 
@@ -193,10 +205,12 @@ Weaknesses found by reasoning or probes, with no failing test:
 - `top_ov_skip` passes only while the output, with no load after the OV
   pulse, parks below the 880 mV OV threshold. An output parked above it at
   zero load can never restart and latches off after the retries.
-- No top-level test retires a phase by the per-phase overcurrent
-  persistence: a shorted high side is now retired by the short detector
-  first (`top_oc_phase` expects SHORT). The persistence path is tested in
-  the balance unit.
+- The per-phase overcurrent persistence retires a phase at the top level
+  only in `top_oc_persist_pinned*`, where the stuck detector is switched off
+  and a sensor is pinned at full scale. With the detectors on, a shorted
+  high side is retired by the short detector first (`top_oc_phase` expects
+  SHORT), and a phase that only carries more than its share is held below
+  the limit by the fast limit (`top_oc_fast`).
 - The phase fault detectors judge a sensor from its own samples, so a
   sensor stuck near zero reports OPEN and one stuck above the per-phase
   limit reports SHORT. Frozen-sensor and open-phase detection need another
