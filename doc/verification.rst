@@ -1159,7 +1159,8 @@ design review to the test that measures it.
    * - Single upsets of the cross-strap unit's voted registers at the top
        level
      - ``top_xs_upset_steady``, ``_mirror_set``, ``_armed``,
-       ``_handover``, ``_claim`` and the small build's handover and claim
+       ``_handover``, ``_claim``, ``_claim_race`` and the small build's
+       handover, claim and race
      - see Results
    * - Cold twin powering up while the owner is in hiccup
      - ``top_xs_cold_twin_hiccup``
@@ -1380,11 +1381,15 @@ again after its reset, which cleared ``CTRL.sw_en``.
        after the log read case, whose two stages stay faulty)
    * - ``top_xs_upset_steady``, ``_mirror_set``, ``_armed``, ``_handover``,
        ``_claim`` and the small build's handover and claim
-     - Every upset repaired at the next edge, ``tmr_count`` one higher per
-       upset, no claim beside an owner, no wrong set acknowledged and no
-       reference mismatch. The handovers completed (results 1 and 2) with
-       Vout from 792.5 to 802.5 mV, and the claims came 9.49 and 9.52 us
-       after the death.
+     - Every upset of controller 0 repaired within one of its cycles and
+       every upset of controller 1 within two cycles of controller 0,
+       ``tmr_count`` one higher per upset, no claim beside an owner, no
+       wrong set acknowledged and no reference mismatch. The handovers
+       completed (results 1 and 2) with Vout from 792.5 to 802.5 mV, and the
+       claims came 9.49 and 9.52 us after the death.
+   * - ``top_xs_upset_claim_race``, ``_small``
+     - Four upsets in each claimer during the arbitration, one winner
+       (controller 0 in both), ``tmr_count`` 4 on each, regulation
    * - ``top_xs_reset_claim_death``
      - Read answered 800 after the reset, LISTEN, claim again 25.25 us
        after the reset, regulation
@@ -1873,6 +1878,14 @@ and the shared-pin checker, the ownership model and the per-cycle rules
        ``handover_result`` 6, and the rail must regulate within ±1 % over
        50 us 1.2 ms later.
      - ±1 %
+   * - ``top_xs_upset_claim_race``, ``_small``
+     - Both controllers power up together (on the same edge, or 300 ppm
+       apart in the small build) and claim at once. Upsets alternate between
+       the two claimers' ownership state, claim and ``drive_oe`` registers
+       from the first claim on, so they fall into both arbitrations. Exactly
+       one controller may win, the winner reads OWNER and the loser
+       STANDBY, and the rail must reach power-good and regulate.
+     - ±1 % over 50 us, 150 us after power-good
    * - ``top_xs_reset_claim_death``
      - The owner loses power, and the standby's ``rst_n`` falls right after
        its arbitration pulse (in the drain) for six cycles. A read of
@@ -1903,8 +1916,8 @@ The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
        ``review``, ``link``, ``reset``, ``refuse``, ``upset``,
        ``upset_moment``, ``reset_claim`` or ``loopback``
    * - ``+moment=WHEN``, ``+claim=KIND``
-     - ``steady``, ``mirror``, ``armed``, ``handover`` or ``claim`` of
-       ``upset_moment``, and ``death`` or ``planned`` of ``reset_claim``
+     - ``steady``, ``mirror``, ``armed``, ``handover``, ``claim`` or
+       ``race`` of ``upset_moment``, and ``death`` or ``planned`` of ``reset_claim``
    * - ``+ppm=N``, ``+phase_ps=N``
      - Clock of controller 1 against controller 0, and its start phase
    * - ``+load_a=X``

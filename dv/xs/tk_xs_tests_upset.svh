@@ -1,7 +1,7 @@
 // Two-controller tests: upsets in the cross-strap unit and resets during a claim
 
 // Upsets of the paths TK_UPSET_PATH<n> at one moment of the ownership protocol:
-// +moment=steady, mirror, armed, handover or claim
+// +moment=steady, mirror, armed, handover, claim or race
 class tk_xs_test_upset_moment extends tk_xs_test;
 
   int unsigned paths;
@@ -99,6 +99,47 @@ class tk_xs_test_upset_moment extends tk_xs_test;
     end
   endtask
 
+  // Both controllers power up at once, and the upsets fall into their claims
+  task automatic race_run();
+    bit alive[2];
+    int unsigned tmr_before[2];
+    int unsigned winners;
+    int winner;
+    realtime start;
+    real took_us;
+    start_pollers();
+    watch_claims();
+    fork
+      env.power_on(0);
+      env.power_on(1);
+    join
+    start = $realtime;
+    for (int c = 0; c < 2; c++) read_tmr(c, tmr_before[c]);
+    fork
+      configure(0);
+      configure(1);
+    join
+    while (env.bif.pad_claim[0] !== 1'b1 && env.bif.pad_claim[1] !== 1'b1 && $realtime - start < 40us)
+      env.wait_cycles(1);
+    sb.check(env.bif.pad_claim != 2'b00, "claim_seen", "no claim within 40 us of the power-up");
+    for (int i = 0; i < paths; i++) inject(i);
+    env.wait_us(100.0);
+    for (int c = 0; c < 2; c++) winners += env.model.oe_rise[c] > 0 ? 1 : 0;
+    sb.measure_band("race_winners", real'(winners), 1.0, 1.0, "controllers");
+    winner = env.bif.pad_oe[0] === 1'b1 ? 0 : 1;
+    sb.info("race_winner", real'(winner), "id");
+    check_owner(winner, "race");
+    wait_pgood(winner, 1500.0, took_us);
+    env.wait_us(150.0);
+    check_xs(winner, "winner", -1, 1 << XS_OWNER);
+    check_xs(1 - winner, "loser", -1, 1 << XS_STANDBY);
+    measure_regulation("after_race", 50.0);
+    alive = '{1'b1, 1'b1};
+    check_tmr(tmr_before, alive);
+    watching = 1'b0;
+    sb.measure_max("claims_beside_owner", real'(claims_beside_owner), 0.0, "count");
+  endtask
+
   virtual task run();
     string moment;
     bit ok;
@@ -111,6 +152,10 @@ class tk_xs_test_upset_moment extends tk_xs_test;
     if (!$value$plusargs("moment=%s", moment)) moment = "steady";
     if (!$value$plusargs("upset_paths=%d", paths)) paths = 1;
     $display("UPSET moment %s, %0d paths", moment, paths);
+    if (moment == "race") begin
+      race_run();
+      return;
+    end
     standard_start(12.0);
     watch_claims();
     alive = '{1'b1, 1'b1};
