@@ -1339,14 +1339,18 @@ widens a bound on a figure.
 The tests added for the transient cases, the overcurrent persistence, the
 resets in mid-operation and the cross-strap upsets gave these figures in the
 simulator (``scripts/run_tests.py --only`` with the test names). Their
-windows and limits were written down from the specification, and none was
-changed after a run. Three test-bench waits were changed after the first
-runs: the OFFER is awaited for 300 us instead of 150 us, since the
-redundancy part allows 255 us for the set before it and 20 us for the
-acknowledgement; the reset of the claiming controller was moved from its
-arbitration pulse into the drain, because a pulse cut by reset fails the
-ownership model's pulse-length check; and the host configures a controller
-again after its reset, which cleared ``CTRL.sw_en``.
+windows and limits were set in the tests before the first run and none was
+changed after it. Three waits of the testbench were changed after the first
+runs:
+
+* the OFFER is awaited for 300 us instead of 150 us, since the redundancy
+  part allows 255 us for the set before it and 20 us for the
+  acknowledgement,
+* the reset of the claiming controller was moved from its arbitration pulse
+  into the drain, because a pulse cut by the reset fails the ownership
+  model's pulse-length check,
+* the host configures a controller again after its reset, which cleared
+  ``CTRL.sw_en``.
 
 .. list-table::
    :header-rows: 1
