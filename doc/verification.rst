@@ -1408,7 +1408,8 @@ Under Verilator (``scripts/sim_verilator``) ``top_oc_persist_pinned`` and
 ``top_xs_upset_steady`` build, and then stop at 6 ns on
 ``a_reset_outputs`` of the port checker. ``top_transient`` stops the same
 way, also when built from the revision before these tests, so the new tests
-have not run to completion in Verilator.
+have not run to completion in Verilator. In that run the only output away
+from its reset value was ``xs_tx``, low at the first clock edge.
 
 Closed-loop prediction
 ~~~~~~~~~~~~~~~~~~~~~~

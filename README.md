@@ -182,7 +182,11 @@ Failing tests and missed targets:
 - In Verilator, `top_transient`, `top_oc_persist_pinned` and
   `top_xs_upset_steady` build and then fail at 6 ns on `a_reset_outputs`;
   `top_transient` fails the same way on the revision before the two new
-  test files, so the cause is not in them. Other tests were not tried.
+  test files, so the cause is not in them. The output at fault is `xs_tx`,
+  which reads 0 at the first clock edge with every other output at its reset
+  value. It probably comes from a flop reset through the reset synchronizer,
+  whose output starts at 0 in Verilator and so never falls before that edge
+  (as for `top_startup_random_init`). Other tests were not tried.
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
 
