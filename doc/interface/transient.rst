@@ -36,6 +36,9 @@ Ports
    * - ``seq_all_ctrl``
      - in
      - Uses ``state``
+   * - ``pm_dpwm_ctrl``
+     - in
+     - Uses ``skip_mode``
    * - ``bal_all_itotal``
      - in
      - Total current, 50 mA per LSB
@@ -57,9 +60,10 @@ Ports
 Detection
 ~~~~~~~~~
 
-The detector is armed when ``enable`` is set and the sequencer is in
-REGULATE. Every valid sample replaces the history ``e[n-1]``, in every state
-and whether armed or not. A sample flagged ``seed`` restarts the history and
+The detector is armed when ``enable`` is set, the sequencer is in REGULATE
+and the phase manager is not pulse skipping (``skip_mode`` low). Every valid
+sample replaces the history ``e[n-1]``, in every state and whether armed or
+not. A sample flagged ``seed`` restarts the history and
 is never tested, and after reset the first sample is not tested either. Any
 other valid sample ``e[n]`` is tested in IDLE, with slope
 ``e[n] - e[n-1]``:
@@ -97,9 +101,9 @@ next sample of 26 keeps it on and a sample of 26 after that ends it.
 
 An override lasts at most its limit in cycles (a limit of 0 counts as 1).
 When a sample ends it, the override outputs drop in the cycle after that
-sample. If the detector is disarmed during an override (``enable`` low or the
-sequencer leaves REGULATE), the override ends in the next cycle without a
-handback.
+sample. If the detector is disarmed during an override (``enable`` low, the
+sequencer leaves REGULATE or pulse skipping starts), the override ends in the
+next cycle without a handback.
 
 Handback and rearm
 ~~~~~~~~~~~~~~~~~~
@@ -148,6 +152,26 @@ A blank started there is followed by another all-on, and the overrides then
 run in a limit cycle. The reset value of 64 samples (12.8 us) covers that
 swing on the reference rail.
 
+A disarmed detector also waits in REARM, with the count held at 0, and
+reset puts the unit in REARM too. So once the detector arms, the first
+override can start only after ``rearm_samples`` samples in the band, just as
+after an override. With ``rearm_samples`` of 0 the unit goes to IDLE in the
+first cycle in which the detector is armed.
+
+We arm through the window because the detector judges a step against a
+settled operating point, and the output is not settled when the detector
+arms. At the end of a soft start it still trails the reference by the ramp
+lag (about 20 mV at zero load), and in pulse skipping it is held near
+``skip_band`` below the reference (791.1 mV in ``top_light_load_aligned``),
+right at the level of the reference settings below. We measured the
+detector without this rule, on a copy of the design whose ``TRANS`` reset
+word held the reference settings. The end of the soft start then started an
+all-on at zero load in every run we traced, a start into a pre-bias of
+860 mV at 20 A started one that drove the output to 886 mV and on into
+overvoltage and a hiccup (``top_prebias_high_heavy``), and the skip ripple
+started an all-on every few microseconds, so six phases switched at 1 A
+(``top_light_load_aligned``). With the rule none of these happen.
+
 Settings for the reference rail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -158,9 +182,8 @@ thresholds therefore never start an override on this rail. To act on the
 12 A to 36 A step in 1 us, ``TRANS`` is written with ``slope_thr`` 1 and
 ``level_thr`` 4, which is 8 mV, the edge of the plus or minus 1 % band at
 800 mV. ``TRANS_TIME`` keeps its reset value. With these settings the step
-starts one all-on and its release one blank, a load step at the end of the
-soft start may start one override, and steady regulation at a constant load
-starts none.
+starts one all-on and its release one blank, and neither the end of the soft
+start nor steady regulation at a constant load starts one.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
 only near the bottom of the dip, when even the mean duty before the event

@@ -6,6 +6,7 @@ module tk_transient_checker
     input logic rst_n,
     input cfg_transient_t cfg_trans_cfg,
     input seq_ctrl_t seq_all_ctrl,
+    input pm_dpwm_t pm_dpwm_ctrl,
     input trans_ctrl_t trans_all_ctrl,
     input duty_preload_t trans_vloop_preload
 );
@@ -57,6 +58,11 @@ module tk_transient_checker
       seq_all_ctrl.state
   ) == SEQ_REGULATE) && $past(
       cfg_trans_cfg.enable
+  ));
+
+  a_not_while_skipping :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_all_ctrl.hold |-> !$past(
+      pm_dpwm_ctrl.skip_mode
   ));
 
   a_handback_at_exit :

@@ -302,6 +302,7 @@ module tk_dpc_top
     .vloop_all_err_s2(vloop_all_err_s2),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .seq_all_ctrl(seq_all_ctrl),
+    .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .bal_all_itotal(bal_all_itotal),
     .trans_all_ctrl(trans_all_ctrl),
     .trans_vloop_preload(trans_vloop_preload),

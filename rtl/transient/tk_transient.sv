@@ -4,9 +4,10 @@
 // fast drop of the output turns every allowed channel on, a fast rise blanks
 // them, and the compensator holds for the override. On the way out the loop is
 // preloaded with the mean duty before the event plus the measured load change.
-// An override ends as soon as the error stops moving its way, and no new one
-// can start until the error has stayed inside the level band for the rearm
-// count of samples.
+// An override ends as soon as the error stops moving its way. After an
+// override, and whenever the detector arms (regulation reached, enable set or
+// pulse skipping ended), no override can start until the error has stayed
+// inside the level band for the rearm count of samples.
 module tk_transient
   import tk_pkg::*;
 (
@@ -18,6 +19,9 @@ module tk_transient
     input duty_preload_t vloop_dpwm_duty_s6,
     /* verilator lint_off UNUSEDSIGNAL */  // only the sequencer state arms the detector
     input seq_ctrl_t seq_all_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only skip_mode disarms the detector
+    input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input itot_t bal_all_itotal,
 
@@ -62,7 +66,7 @@ module tk_transient
 
   tk_tmr_reg #(
       .W(2),
-      .RESET(TR_IDLE)
+      .RESET(TR_REARM)
   ) u_state (
       .clk(clk),
       .rst_n(rst_n),
@@ -123,7 +127,8 @@ module tk_transient
   logic [TIMER_W-1:0] override_max;
   logic override_end;
 
-  assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE);
+  assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE) &&
+      !pm_dpwm_ctrl.skip_mode;
   assign sample = vloop_all_err_s2.valid && !vloop_all_err_s2.seed;
   assign err_wide = slope_t'(vloop_all_err_s2.err);
   assign slope = err_wide - slope_t'(prev_q);
@@ -172,19 +177,24 @@ module tk_transient
       hist_next = 1'b1;
     end
 
+    // A disarmed detector waits in REARM, so it arms only once the error has settled in the band
     case (state_q)
       TR_IDLE: begin
-        if (active && fast_drop) begin
+        if (!active) begin
+          state_next = TR_REARM;
+          rearm_next = '0;
+        end else if (fast_drop) begin
           state_next = TR_ALLON;
           start = 1'b1;
-        end else if (active && fast_rise) begin
+        end else if (fast_rise) begin
           state_next = TR_BLANK;
           start = 1'b1;
         end
       end
       TR_ALLON, TR_BLANK: begin
         if (!active) begin
-          state_next = TR_IDLE;
+          state_next = TR_REARM;
+          rearm_next = '0;
         end else if (override_end) begin
           handback = 1'b1;
           if (cfg_trans_cfg.rearm_samples == '0) begin
@@ -199,6 +209,8 @@ module tk_transient
       end
       TR_REARM: begin
         if (!active) begin
+          rearm_next = '0;
+        end else if (cfg_trans_cfg.rearm_samples == '0) begin
           state_next = TR_IDLE;
         end else if (sample && !in_band) begin
           rearm_next = '0;

@@ -15,6 +15,7 @@ module tb_transient;
   err_sample_t err_s2;
   duty_preload_t duty_s6;
   seq_ctrl_t seq;
+  pm_dpwm_t pm_ctrl;
   itot_t itotal;
   trans_ctrl_t ctrl;
   duty_preload_t preload;
@@ -28,6 +29,7 @@ module tb_transient;
       .vloop_all_err_s2(err_s2),
       .vloop_dpwm_duty_s6(duty_s6),
       .seq_all_ctrl(seq),
+      .pm_dpwm_ctrl(pm_ctrl),
       .bal_all_itotal(itotal),
       .trans_all_ctrl(ctrl),
       .trans_vloop_preload(preload),
@@ -124,12 +126,14 @@ module tb_transient;
     seq = '0;
     seq.state = SEQ_REGULATE;
     seq.run = 1'b1;
+    pm_ctrl = '0;
     itotal = itot_t'(600);
   endtask
 
+  // Seed, then the samples in the band that arm the detector
   task automatic settle();
     send(0, 1'b1);
-    repeat (7) send(1);
+    repeat (cfg.rearm_samples) send(1);
   endtask
 
   task automatic clear_counts();
@@ -345,16 +349,52 @@ module tb_transient;
     send(1);
     if (event_pulses != 0) fail("event while inactive");
 
-    // Leaving REGULATE ends an override without a handback
+    // Back in REGULATE the detector arms only after the rearm window
     seq.state = SEQ_REGULATE;
     send(1);
     send(60);
-    if (!ctrl.allon) fail("all-on not started");
+    if (event_pulses != 0) fail("event before the window after arming");
+    repeat (cfg.rearm_samples - 1) send(1);
+    send(60);
+    if (event_pulses != 0) fail("event a sample before the window ended");
+    repeat (cfg.rearm_samples) send(1);
+    send(60);
+    if (!ctrl.allon) fail("all-on not started after the window");
+
+    // Leaving REGULATE ends an override without a handback
     seq.state = SEQ_HICCUP;
     step();
     step();
     if (ctrl.allon || ctrl.hold) fail("override kept outside REGULATE");
     if (preloads != 0) fail("handback outside REGULATE");
+  endtask
+
+  // Pulse skipping disarms the detector like leaving REGULATE
+  task automatic test_skip();
+    settle();
+    clear_counts();
+    pm_ctrl.skip_mode = 1'b1;
+    send(1);
+    send(60);
+    send(1);
+    send(-60);
+    if (event_pulses != 0) fail("event while pulse skipping");
+
+    // Skip ends: the rearm window comes first
+    pm_ctrl.skip_mode = 1'b0;
+    send(1);
+    send(60);
+    if (event_pulses != 0) fail("event right after pulse skipping");
+    repeat (cfg.rearm_samples) send(1);
+    send(60);
+    if (!ctrl.allon) fail("all-on not started after the window");
+
+    // Skip starting during an override ends it without a handback
+    pm_ctrl.skip_mode = 1'b1;
+    step();
+    step();
+    if (ctrl.allon || ctrl.hold) fail("override kept while pulse skipping");
+    if (preloads != 0) fail("handback when pulse skipping started");
   endtask
 
   task automatic test_upset();
@@ -465,8 +505,18 @@ module tb_transient;
     step(4);
     if (ctrl.hold || preloads != 0) fail("override or handback after reset");
 
-    // The first sample after reset only loads the history
+    // After reset the detector waits out the rearm window, and with a window of
+    // zero the first sample still only loads the history
     clear_counts();
+    send(0);
+    send(60);
+    if (event_pulses != 0) fail("event inside the window after reset");
+    cfg.rearm_samples = 8'd0;
+    #2;
+    rst_n = 1'b0;
+    step(4);
+    rst_n = 1'b1;
+    step(4);
     send(100);
     if (event_pulses != 0) fail("first sample after reset tested");
     send(100 + cfg.slope_thr);
@@ -497,6 +547,7 @@ module tb_transient;
       "slope_end": test_slope_end();
       "seed": test_seed();
       "inactive": test_inactive();
+      "skip": test_skip();
       "upset": test_upset();
       "clamp": test_clamp();
       "mean": test_mean();
