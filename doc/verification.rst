@@ -915,9 +915,15 @@ fail are listed with their cause in ``dv/known_issues.txt``.
        retired.
    * - ``*_step``
      - within bounds
-     - Vout falls to 762.8 to 774.2 mV (776.5 mV for the small build's
-       stuck sensor), where the step alone reaches 774.2 mV (778.1 mV in
+     - Vout falls to 763.4 to 774.8 mV (777.5 mV for the small build's
+       stuck sensor), where the step alone reaches 774.8 mV (778.6 mV in
        the small build)
+   * - ``top_step_*``: the ``*_step`` cases with ``TRANS.level_thr`` 4 and
+       ``slope_thr`` 1 written before the start
+     - within bounds
+     - Vout stays at 781.2 mV or above in the large build. The small build
+       passes with the stuck and pinned sensors and the open phase (776.3 mV)
+       and falls to 774.0 mV and 768.4 mV with the shorted high and low sides
    * - ``top_detect_exhaust``, ``top_detect_exhaust_small``
      - within bounds
      - SPARE_EXHAUSTED logged after the last fault, five (two) phases
@@ -1290,7 +1296,9 @@ the test class, and the others set its options:
        or ``ot_last_phase`` of ``protect``
    * - ``+trans_level=N``, ``+trans_slope=N``
      - ``TRANS.level_thr`` and ``slope_thr`` of ``transient``, 4 and 1 by
-       default, the values the transient part gives for the reference rail
+       default, the values the transient part gives for the reference rail.
+       The fault runs of ``detect`` write them before the start only when
+       both are given
    * - ``+trace_us=X``
      - Print the reference, Vout, load, channel 0's duty word, bias, enables
        and current every X microseconds

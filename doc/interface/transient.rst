@@ -185,6 +185,86 @@ thresholds therefore never start an override on this rail. To act on the
 starts one all-on and its release one blank, and neither the end of the soft
 start nor steady regulation at a constant load starts one.
 
+The phases fall behind a fast step by a charge that only the capacitor can
+supply, because the plant has no ESR and the linear loop raises the phase
+current by only a few amperes in the first 2 us after the step. Under the
+linear loop alone the 12 A to 36 A step takes the output to 774.8 mV, which
+meets the 35 mV step figure but is already outside the plus or minus 3 %
+band (776 mV) that the spare-swap figure uses, before any phase fails. An
+all-on in the dip closes the gap within a sample. The step alone undershoots
+by 25.2 mV with the reset thresholds (``top_load_step``) and by 15.5 mV with
+the reference settings (``top_transient``), and in the small build, which
+steps from 6 A to 18 A on three phases, by 21.4 mV and 13.5 mV. The table
+gives the lowest output for a phase fault half-way through the step, from
+the start of the step to 500 us after the fault, from one run each of
+``top_detect_*_step`` (reset thresholds) and ``top_step_*`` (reference
+settings written before the start), both run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Case
+     - Large, reset (mV)
+     - Large, reference (mV)
+     - Small, reset (mV)
+     - Small, reference (mV)
+   * - Stuck sensor
+     - 774.8
+     - 784.4
+     - 777.5
+     - 791.3
+   * - Pinned sensor
+     - 768.7
+     - 788.1
+     - 767.4
+     - 783.9
+   * - Open phase
+     - 768.7
+     - 788.1
+     - 766.7
+     - 776.3
+   * - Shorted high side
+     - 767.2
+     - 781.2
+     - 765.1
+     - 774.0
+   * - Shorted low side
+     - 763.9
+     - 789.4
+     - 763.4
+     - 768.4
+
+With the reference settings every fault case of the large build stays inside
+plus or minus 3 % with at least 5 mV to spare. The small build does not. Its
+shorted high and low sides reach 774.0 mV and 768.4 mV, and the open phase
+passes by 0.3 mV. In the one small-build run we traced (shorted low side)
+the output recovered from the load applied before the step with the error
+near ``level_thr`` for tens of microseconds, so three all-ons started at a
+constant 12 A, and the all-on in the step raised the phase current by about
+6 A instead of the 11 A that three healthy phases give in a sample, because
+the shorted phase was not yet retired.
+
+The reset value of ``TRANS`` nevertheless stays inert, for two reasons that
+we measured on a copy of the design whose reset word held the reference
+settings. First, the start-up tests (``top_startup_*``, ``top_prebias_low``,
+``top_prebias_high``, ``top_prebias_high_heavy``) step the load by 22 A and
+24 A at 10 A/us in the windows where they measure the interleave offsets and
+the loop's clock-enable share in linear mode. These steps dip by 22 to 25 mV
+under the linear loop, as deep as the 12 A to 36 A step, and at 2 mV per LSB
+their errors cannot be told apart from it before the dip passes 8 mV, so the
+reference settings start an all-on in both windows. The all-on gives every
+channel a rising edge at the same instant and drops the compensator's
+samples during the hold, so the offsets come out at 0.14 to 1.76 counts
+against 1/16 and the clock-enable share at 62.3 to 62.4 % against 62.5 %.
+Second, the all-on lasts one or two samples, depending on where the step
+falls between two samples. With two it ends with the phases about 19 A
+above the load, the output overshoots to 812.5 mV and ``top_load_step``
+settles to within plus or minus 1 % after 24.9 us against its 25 us limit,
+where the linear loop alone takes 15.4 us. The reference settings therefore
+remain a host write until the all-on can be sized to the step and the
+start-up measurements allow for an override.
+
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
 only near the bottom of the dip, when even the mean duty before the event
 contains much of the compensator's proportional response to the step, so the
