@@ -1075,6 +1075,11 @@ Transient detector thresholds and handback.
      - Bits
      - Reset
      - Meaning
+   * - ``span_thr``
+     - [28:21]
+     - 0
+     - Error change over four samples that must also be reached, ADC LSB,
+       0 leaves the test out
    * - ``load_shift``
      - [20:17]
      - 7

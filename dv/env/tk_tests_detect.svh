@@ -333,16 +333,18 @@ class tk_test_detect extends tk_test_rail;
     reg_trans_t trans;
     int unsigned trans_level;
     int unsigned trans_slope;
+    int unsigned trans_span;
     if (!$value$plusargs("fault_ch=%d", channel)) channel = 1;
     if (!$value$plusargs("detect_fault=%s", form)) form = "open";
     if (!$value$plusargs("detect_load=%s", load)) load = "low";
 
-    // Transient thresholds written before the start, when both are given
+    // Transient thresholds written before the start, when level and slope are given
     if ($value$plusargs("trans_level=%d", trans_level) &&
         $value$plusargs("trans_slope=%d", trans_slope)) begin
       trans = env.regs.get(REG_TRANS);
       trans.level_thr = 9'(trans_level);
       trans.slope_thr = 8'(trans_slope);
+      if ($value$plusargs("trans_span=%d", trans_span)) trans.span_thr = 8'(trans_span);
       env.apb.write_reg(REG_TRANS, trans);
     end
     spare = active_count;

@@ -99,6 +99,7 @@ module tk_cfg_unpack
     unit.trans.enable = ctrl_reg.transient_en;
     unit.trans.level_thr = trans_reg.level_thr;
     unit.trans.slope_thr = trans_reg.slope_thr;
+    unit.trans.span_thr = trans_reg.span_thr;
     unit.trans.load_shift = trans_reg.load_shift;
     unit.trans.allon_max = trans_time_reg.allon_max;
     unit.trans.blank_max = trans_time_reg.blank_max;

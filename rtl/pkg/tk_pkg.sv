@@ -303,7 +303,8 @@ package tk_pkg;
   } reg_avp_t;
 
   typedef struct packed {
-    logic [10:0] reserved;
+    logic [2:0] reserved;
+    logic [7:0] span_thr;
     logic [3:0] load_shift;
     logic [8:0] level_thr;
     logic [7:0] slope_thr;
@@ -455,7 +456,7 @@ package tk_pkg;
       REG_LOOP: return 32'h000f_f1ff;
       REG_DUTY: return 32'h0fff_0fff;
       REG_AVP: return 32'h0003_ffff;
-      REG_TRANS: return 32'h001f_ffff;
+      REG_TRANS: return 32'h1fff_ffff;
       REG_TRANS_TIME: return 32'h00ff_ffff;
       REG_DPWM: return 32'h3f3f_0fff;
       REG_PHASE: return 32'hffff_ff3f;
@@ -498,7 +499,7 @@ package tk_pkg;
       REG_LOOP: word = {12'd0, 4'd3, 4'd2, 3'd0, 9'd60};
       REG_DUTY: word = {4'd0, 12'd0, 4'd0, 12'd1536};
       REG_AVP: word = 32'd0;
-      REG_TRANS: word = {11'd0, 4'd7, 9'd20, 8'd12};
+      REG_TRANS: word = {3'd0, 8'd0, 4'd7, 9'd20, 8'd12};
       REG_TRANS_TIME: word = {8'd0, 8'd64, 8'd64, 8'd160};
       REG_DPWM: word = {2'd0, 6'd4, 2'd0, 6'd4, 4'd0, 4'd2, 8'd192};
       REG_PHASE: begin
@@ -544,6 +545,7 @@ package tk_pkg;
     logic enable;
     logic [8:0] level_thr;
     logic [7:0] slope_thr;
+    logic [7:0] span_thr;
     logic [3:0] load_shift;
     logic [7:0] allon_max;
     logic [7:0] blank_max;

@@ -39,6 +39,8 @@ module tk_transient
   } trans_state_e;
 
   localparam int unsigned TIMER_W = 8;
+  localparam int unsigned SPAN = 4;
+  localparam int unsigned DEPTH_W = $clog2(SPAN + 1);
   localparam int unsigned SLOPE_W = ADC_W + 1;
   localparam int unsigned PRELOAD_W = DUTY_W + 3;
   localparam int unsigned COUNT_W = 16;
@@ -53,10 +55,10 @@ module tk_transient
   logic [TIMER_W-1:0] timer_next;
   logic [TIMER_W-1:0] rearm_q;
   logic [TIMER_W-1:0] rearm_next;
-  adc_err_t prev_q;
-  adc_err_t prev_next;
-  logic hist_q;
-  logic hist_next;
+  adc_err_t [SPAN-1:0] prev_q;
+  adc_err_t [SPAN-1:0] prev_next;
+  logic [DEPTH_W-1:0] depth_q;
+  logic [DEPTH_W-1:0] depth_next;
 
   logic [1:0] state_vote;
   logic state_err;
@@ -103,22 +105,28 @@ module tk_transient
   );
 
   tk_tmr_reg #(
-      .W(ADC_W + 1),
+      .W(SPAN * ADC_W + DEPTH_W),
       .RESET('0)
   ) u_history (
       .clk(clk),
       .rst_n(rst_n),
       .en(1'b1),
-      .d({hist_next, prev_next}),
-      .q({hist_q, prev_q}),
+      .d({depth_next, prev_next}),
+      .q({depth_q, prev_q}),
       .err(hist_err)
   );
 
   // Slope and level tests
   logic active;
   logic sample;
+  logic history;
+  logic full_span;
   slope_t slope;
+  slope_t span;
   slope_t slope_thr;
+  slope_t span_thr;
+  logic span_drop;
+  logic span_rise;
   slope_t level_thr;
   slope_t err_wide;
   logic fast_drop;
@@ -131,11 +139,21 @@ module tk_transient
       !pm_dpwm_ctrl.skip_mode;
   assign sample = vloop_all_err_s2.valid && !vloop_all_err_s2.seed;
   assign err_wide = slope_t'(vloop_all_err_s2.err);
-  assign slope = err_wide - slope_t'(prev_q);
+  assign history = depth_q != '0;
+  assign full_span = depth_q == DEPTH_W'(SPAN);
+  assign slope = err_wide - slope_t'(prev_q[0]);
+  assign span = err_wide - slope_t'(prev_q[SPAN-1]);
   assign slope_thr = slope_t'({1'b0, cfg_trans_cfg.slope_thr});
+  assign span_thr = slope_t'({1'b0, cfg_trans_cfg.span_thr});
   assign level_thr = slope_t'({1'b0, cfg_trans_cfg.level_thr});
-  assign fast_drop = sample && hist_q && (slope >= slope_thr) && (err_wide >= level_thr);
-  assign fast_rise = sample && hist_q && (slope <= -slope_thr) && (err_wide <= -level_thr);
+
+  // The rise over four samples keeps a slow drift, such as a lost phase, from starting an override
+  assign span_drop = (cfg_trans_cfg.span_thr == '0) || (full_span && (span >= span_thr));
+  assign span_rise = (cfg_trans_cfg.span_thr == '0) || (full_span && (span <= -span_thr));
+  assign fast_drop = sample && history && (slope >= slope_thr) && (err_wide >= level_thr) &&
+      span_drop;
+  assign fast_rise = sample && history && (slope <= -slope_thr) && (err_wide <= -level_thr) &&
+      span_rise;
   assign in_band = (err_wide < level_thr) && (err_wide > -level_thr);
 
   always_comb begin
@@ -167,14 +185,18 @@ module tk_transient
     timer_next = '0;
     rearm_next = rearm_q;
     prev_next = prev_q;
-    hist_next = hist_q;
+    depth_next = depth_q;
     handback = 1'b0;
     start = 1'b0;
 
     // History, restarted by a seed
     if (vloop_all_err_s2.valid) begin
-      prev_next = vloop_all_err_s2.err;
-      hist_next = 1'b1;
+      prev_next = {prev_q[SPAN-2:0], vloop_all_err_s2.err};
+      if (vloop_all_err_s2.seed) begin
+        depth_next = DEPTH_W'(1);
+      end else if (!full_span) begin
+        depth_next = depth_q + DEPTH_W'(1);
+      end
     end
 
     // A disarmed detector waits in REARM, so it arms only once the error has settled in the band

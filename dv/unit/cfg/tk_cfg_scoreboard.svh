@@ -185,6 +185,7 @@ class cfg_scoreboard;
     trans.enable = w[0][11];
     trans.level_thr = w[8][16:8];
     trans.slope_thr = w[8][7:0];
+    trans.span_thr = w[8][28:21];
     trans.load_shift = w[8][20:17];
     trans.allon_max = w[9][7:0];
     trans.blank_max = w[9][15:8];

@@ -100,7 +100,7 @@ package tk_cfg_tb_pkg;
           32'h000f_f1ff,
           32'h0fff_0fff,
           32'h0003_ffff,
-          32'h001f_ffff,
+          32'h1fff_ffff,
           32'h00ff_ffff,
           32'h3f3f_0fff,
           32'hffff_ff3f,

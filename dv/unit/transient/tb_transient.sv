@@ -369,6 +369,45 @@ module tb_transient;
     if (preloads != 0) fail("handback outside REGULATE");
   endtask
 
+  // The rise over four samples must also reach span_thr, both ways
+  task automatic test_span();
+    cfg.span_thr = 8'd30;
+    settle();
+    clear_counts();
+    send(25);
+    if (event_pulses != 0) fail("event with the span below its threshold");
+    repeat (4) send(1);
+    send(31);
+    if (event_pulses != 1 || allon_cycles == 0) fail("no all-on with the span exactly at its threshold");
+    send(-1);
+
+    repeat (cfg.rearm_samples) send(0);
+    clear_counts();
+    send(-29);
+    if (event_pulses != 0) fail("blank with the span above minus its threshold");
+    repeat (4) send(0);
+    send(-30);
+    if (event_pulses != 1 || blank_cycles == 0) fail("no blank with the span exactly at its threshold");
+    send(1);
+
+    // After a seed the span test waits for four samples
+    repeat (cfg.rearm_samples) send(0);
+    clear_counts();
+    send(0, 1'b1);
+    repeat (2) send(0);
+    send(40);
+    if (event_pulses != 0) fail("event with fewer than four samples after the seed");
+    repeat (4) send(0);
+    send(40);
+    if (event_pulses != 1) fail("no event with four samples after the seed");
+    send(-1);
+    repeat (cfg.rearm_samples) send(0);
+    send(0, 1'b1);
+    repeat (2) send(0);
+    send(-40);
+    if (event_pulses != 1) fail("blank with fewer than four samples after the seed");
+  endtask
+
   // Pulse skipping disarms the detector like leaving REGULATE
   task automatic test_skip();
     settle();
@@ -548,6 +587,7 @@ module tb_transient;
       "seed": test_seed();
       "inactive": test_inactive();
       "skip": test_skip();
+      "span": test_span();
       "upset": test_upset();
       "clamp": test_clamp();
       "mean": test_mean();
