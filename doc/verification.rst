@@ -924,6 +924,11 @@ fail are listed with their cause in ``dv/known_issues.txt``.
      - Vout stays at 781.2 mV or above in the large build. The small build
        passes with the stuck and pinned sensors and the open phase (776.3 mV)
        and falls to 774.0 mV and 768.4 mV with the shorted high and low sides
+   * - ``top_step_*_span``: the same with ``span_thr`` 2 as well, the
+       reference settings of the transient part
+     - within bounds
+     - Vout stays within 781.2 to 817.0 mV in the large build and within
+       779.6 to 821.3 mV in the small build, shares within 5.1 %
    * - ``top_detect_exhaust``, ``top_detect_exhaust_small``
      - within bounds
      - SPARE_EXHAUSTED logged after the last fault, five (two) phases
@@ -1298,7 +1303,7 @@ the test class, and the others set its options:
      - ``TRANS.level_thr`` and ``slope_thr`` of ``transient``, 4 and 1 by
        default, the values the transient part gives for the reference rail.
        The fault runs of ``detect`` write them before the start only when
-       both are given
+       both are given, with ``+trans_span=N`` for ``span_thr``
    * - ``+trace_us=X``
      - Print the reference, Vout, load, channel 0's duty word, bias, enables
        and current every X microseconds

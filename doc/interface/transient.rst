@@ -25,8 +25,8 @@ Ports
      - Meaning
    * - ``cfg_trans_cfg``
      - in
-     - ``enable``, ``level_thr``, ``slope_thr``, ``load_shift``,
-       ``allon_max``, ``blank_max``, ``rearm_samples``
+     - ``enable``, ``level_thr``, ``slope_thr``, ``span_thr``,
+       ``load_shift``, ``allon_max``, ``blank_max``, ``rearm_samples``
    * - ``vloop_all_err_s2``
      - in
      - Filtered sample ``{valid, seed, err}``, 2 mV per LSB
@@ -61,12 +61,13 @@ Detection
 ~~~~~~~~~
 
 The detector is armed when ``enable`` is set, the sequencer is in REGULATE
-and the phase manager is not pulse skipping (``skip_mode`` low). Every valid
-sample replaces the history ``e[n-1]``, in every state and whether armed or
-not. A sample flagged ``seed`` restarts the history and
-is never tested, and after reset the first sample is not tested either. Any
-other valid sample ``e[n]`` is tested in IDLE, with slope
-``e[n] - e[n-1]``:
+and the phase manager is not pulse skipping (``skip_mode`` low). The unit
+keeps the last four samples ``e[n-1]`` to ``e[n-4]`` and how many of them
+came after the last seed (0 to 4). Every valid sample enters this history, in
+every state and whether armed or not. A sample flagged ``seed`` restarts the
+history with itself and is never tested, and after reset the first sample is
+not tested either. Any other valid sample ``e[n]`` is tested in IDLE, with
+slope ``e[n] - e[n-1]`` and span ``e[n] - e[n-4]``:
 
 .. list-table::
    :header-rows: 1
@@ -76,19 +77,21 @@ other valid sample ``e[n]`` is tested in IDLE, with slope
      - Start condition
      - End condition
    * - All-on
-     - ``slope >= slope_thr`` and ``e[n] >= level_thr``
+     - ``slope >= slope_thr``, ``e[n] >= level_thr`` and span test
      - ``allon_max`` cycles, or a valid sample with ``slope <= 0`` or
        ``e[n] < 0``
    * - Blank
-     - ``slope <= -slope_thr`` and ``e[n] <= -level_thr``
+     - ``slope <= -slope_thr``, ``e[n] <= -level_thr`` and span test
      - ``blank_max`` cycles, or a valid sample with ``slope >= 0`` or
        ``e[n] > 0``
 
-A positive error means the output is below the reference, so a drop of the
-output raises the error and starts all-on. With the reset values
-(``slope_thr`` 12, ``level_thr`` 20) a jump of the error from 2 to 24 LSB
-(4 mV to 48 mV) starts all-on, and a jump from 2 to 20 (slope 18, level
-exactly 20) also does.
+With ``span_thr`` of 0 the span test always passes. Otherwise it needs four
+samples since the last seed and ``span >= span_thr`` for an all-on or
+``span <= -span_thr`` for a blank. A positive error means the output is
+below the reference, so a drop of the output raises the error and starts
+all-on. With the reset values (``slope_thr`` 12, ``level_thr`` 20,
+``span_thr`` 0) a jump of the error from 2 to 24 LSB (4 mV to 48 mV) starts
+all-on, and a jump from 2 to 20 (slope 18, level exactly 20) also does.
 
 An all-on ends at the first sample in which the error no longer rises,
 because the phase current has then caught up with the load and every further
@@ -165,7 +168,7 @@ lag (about 20 mV at zero load), and in pulse skipping it is held near
 ``skip_band`` below the reference (791.1 mV in ``top_light_load_aligned``),
 right at the level of the reference settings below. We measured the
 detector without this rule, on a copy of the design whose ``TRANS`` reset
-word held the reference settings. The end of the soft start then started an
+word held ``slope_thr`` 1 and ``level_thr`` 4. The end of the soft start then started an
 all-on at zero load in every run we traced, a start into a pre-bias of
 860 mV at 20 A started one that drove the output to 886 mV and on into
 overvoltage and a hiccup (``top_prebias_high_heavy``), and the skip ripple
@@ -179,11 +182,11 @@ On the reference rail (six phases, 5 V in, 220 nH per phase, 3 mF) a load
 step of 24 A in 1 us moves the error by at most about 1 LSB per sample, and
 the error peaks at about 13 LSB under the linear loop alone. The reset
 thresholds therefore never start an override on this rail. To act on the
-12 A to 36 A step in 1 us, ``TRANS`` is written with ``slope_thr`` 1 and
-``level_thr`` 4, which is 8 mV, the edge of the plus or minus 1 % band at
-800 mV. ``TRANS_TIME`` keeps its reset value. With these settings the step
-starts one all-on and its release one blank, and neither the end of the soft
-start nor steady regulation at a constant load starts one.
+12 A to 36 A step in 1 us, ``TRANS`` is written with ``slope_thr`` 1,
+``level_thr`` 4 (8 mV, the edge of the plus or minus 1 % band at 800 mV) and
+``span_thr`` 2. ``TRANS_TIME`` keeps its reset value. With these settings the
+step starts one all-on and its release one blank, and neither the end of the
+soft start nor steady regulation at a constant load starts one.
 
 The phases fall behind a fast step by a charge that only the capacitor can
 supply, because the plant has no ESR and the linear loop raises the phase
@@ -193,76 +196,125 @@ meets the 35 mV step figure but is already outside the plus or minus 3 %
 band (776 mV) that the spare-swap figure uses, before any phase fails. An
 all-on in the dip closes the gap within a sample. The step alone undershoots
 by 25.2 mV with the reset thresholds (``top_load_step``) and by 15.5 mV with
-the reference settings (``top_transient``), and in the small build, which
-steps from 6 A to 18 A on three phases, by 21.4 mV and 13.5 mV. The table
-gives the lowest output for a phase fault half-way through the step, from
-the start of the step to 500 us after the fault, from one run each of
-``top_detect_*_step`` (reset thresholds) and ``top_step_*`` (reference
-settings written before the start), both run by ``make test``.
+``slope_thr`` 1 and ``level_thr`` 4 (``top_transient``). In the small build,
+which steps from 6 A to 18 A on three phases, the figures are 21.4 mV and
+13.5 mV, and 8.3 mV with the span test added.
 
-.. list-table::
+The span test is there for the slow drift that follows the loss of a phase.
+The other phases are then a few amperes short until the loop catches up, and
+the error creeps up by about 1 LSB in four samples, so with ``slope_thr`` 1
+a single step of the ADC code can start an all-on. The all-on adds about
+23 A in a sample (11 A on the small build's three phases), far more than is
+missing, and the output overshoots. A ``span_thr`` of 2 asks for 4 mV in
+0.8 us, a shortfall of about 15 A on 3 mF. The 12 A to 36 A step passes it
+easily, because four samples before the error reaches ``level_thr`` it is
+still near zero, and ``top_transient`` gives the same figures in the large
+build with ``span_thr`` 0 and 2. The figures with ``span_thr`` 2 in
+``top_transient`` come from a copy of the design whose reset word held it,
+because the test writes only the other two thresholds.
+
+The tables give the lowest output for a phase fault half-way through the
+step, from the start of the step to 500 us after the fault, from one run each
+of ``top_detect_*_step`` (reset thresholds), ``top_step_*`` (``slope_thr`` 1
+and ``level_thr`` 4 written before the start) and ``top_step_*_span`` (the
+reference settings written before the start), all run by ``make test``.
+
+.. list-table:: Large build, 12 A to 36 A
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 31 23 23 23
 
-   * - Case
-     - Large, reset (mV)
-     - Large, reference (mV)
-     - Small, reset (mV)
-     - Small, reference (mV)
+   * - Fault
+     - Reset (mV)
+     - Without span (mV)
+     - Reference (mV)
    * - Stuck sensor
      - 774.8
      - 784.4
-     - 777.5
-     - 791.3
+     - 784.4
    * - Pinned sensor
      - 768.7
      - 788.1
-     - 767.4
-     - 783.9
+     - 788.1
    * - Open phase
      - 768.7
      - 788.1
-     - 766.7
-     - 776.3
+     - 788.1
    * - Shorted high side
      - 767.2
      - 781.2
-     - 765.1
-     - 774.0
+     - 781.2
    * - Shorted low side
      - 763.9
      - 789.4
+     - 789.4
+
+.. list-table:: Small build, 6 A to 18 A
+   :header-rows: 1
+   :widths: 31 23 23 23
+
+   * - Fault
+     - Reset (mV)
+     - Without span (mV)
+     - Reference (mV)
+   * - Stuck sensor
+     - 777.5
+     - 791.3
+     - 791.2
+   * - Pinned sensor
+     - 767.4
+     - 783.9
+     - 786.8
+   * - Open phase
+     - 766.7
+     - 776.3
+     - 787.8
+   * - Shorted high side
+     - 765.1
+     - 774.0
+     - 784.7
+   * - Shorted low side
      - 763.4
      - 768.4
+     - 779.6
 
-With the reference settings every fault case of the large build stays inside
-plus or minus 3 % with at least 5 mV to spare. The small build does not. Its
-shorted high and low sides reach 774.0 mV and 768.4 mV, and the open phase
-passes by 0.3 mV. In the one small-build run we traced (shorted low side)
-the output recovered from the load applied before the step with the error
-near ``level_thr`` for tens of microseconds, so three all-ons started at a
-constant 12 A, and the all-on in the step raised the phase current by about
-6 A instead of the 11 A that three healthy phases give in a sample, because
-the shorted phase was not yet retired.
+With the reference settings every case stays inside plus or minus 3 %, with
+at least 5 mV to spare in the large build and 3.6 mV in the small one. The
+highest output in these runs is 821.3 mV (small build, pinned sensor).
+Without the span test the small build recovers from the load applied before
+the step with the error near ``level_thr`` for tens of microseconds, so in
+the run we traced (shorted low side) three all-ons started at a constant
+12 A before the step.
 
-The reset value of ``TRANS`` nevertheless stays inert, for two reasons that
-we measured on a copy of the design whose reset word held the reference
-settings. First, the start-up tests (``top_startup_*``, ``top_prebias_low``,
-``top_prebias_high``, ``top_prebias_high_heavy``) step the load by 22 A and
-24 A at 10 A/us in the windows where they measure the interleave offsets and
-the loop's clock-enable share in linear mode. These steps dip by 22 to 25 mV
-under the linear loop, as deep as the 12 A to 36 A step, and at 2 mV per LSB
-their errors cannot be told apart from it before the dip passes 8 mV, so the
-reference settings start an all-on in both windows. The all-on gives every
-channel a rising edge at the same instant and drops the compensator's
-samples during the hold, so the offsets come out at 0.14 to 1.76 counts
-against 1/16 and the clock-enable share at 62.3 to 62.4 % against 62.5 %.
-Second, the all-on lasts one or two samples, depending on where the step
-falls between two samples. With two it ends with the phases about 19 A
-above the load, the output overshoots to 812.5 mV and ``top_load_step``
-settles to within plus or minus 1 % after 24.9 us against its 25 us limit,
-where the linear loop alone takes 15.4 us. The reference settings therefore
-remain a host write until the all-on can be sized to the step and the
+The reset value of ``TRANS`` nevertheless stays inert. We measured the
+reference settings as the reset word on a copy of the design, with the top
+tests that involve load steps, transients, starts and swaps (91 tests).
+Fifteen of them then fail that pass with the inert reset:
+
+* The start-up tests (``top_startup_*``, ``top_prebias_low``,
+  ``top_prebias_high``, ``top_prebias_high_heavy`` and the two
+  ``top_detect_quiet_prebias_*``) step the load by 22 A and 24 A at 10 A/us
+  in the windows where they measure the interleave offsets and the loop's
+  clock-enable share in linear mode. These steps dip by 22 to 25 mV under
+  the linear loop, as deep as the 12 A to 36 A step, and at 2 mV per LSB
+  their errors cannot be told apart from it before the dip passes 8 mV, so
+  an all-on starts in both windows. It gives every channel a rising edge at
+  the same instant and drops the compensator's samples during the hold, so
+  the offsets come out at 0.14 to 1.76 counts against 1/16 and the
+  clock-enable share at 62.3 to 62.4 % against 62.5 %.
+* A phase fault at full load, or a swap in the small build, still starts an
+  all-on whose current the loop must take out again. The output then
+  overshoots to 824.7 to 838.6 mV against 824 mV (``top_detect_short_48a``,
+  ``top_detect_short_24a_small``, ``top_detect_short_low_24a_small``,
+  ``top_detect_stuck_high_24a_small``, ``top_swap_share_small_ch2``), and
+  after an open phase at 6 A the small build's shares spread by 13.0 %
+  (``top_detect_open_6a_small``).
+
+The all-on also lasts one or two samples, depending on where the step falls
+between two samples. With two it ends with the phases about 19 A above the
+load, the output overshoots to 812.5 mV and ``top_load_step`` settles to
+within plus or minus 1 % after 24.9 us against its 25 us limit, where the
+linear loop alone takes 15.4 us. The reference settings therefore remain a
+host write until the all-on is sized to the current that is missing and the
 start-up measurements allow for an override.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
@@ -314,8 +366,8 @@ Voted state
      - 8
      - Samples in the band counted in REARM
    * - ``u_history``
-     - 10
-     - History valid flag and ``e[n-1]``
+     - 39
+     - History depth and ``e[n-1]`` to ``e[n-4]``
 
 The eight duties, their mean, the latched ``I0`` and the output registers are
 not voted.

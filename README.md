@@ -187,16 +187,17 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The reset `TRANS` thresholds never start an override on the reference
   rail, so a 12 A to 36 A step alone reaches 774.8 mV and every phase fault
   in the middle of it (but a stuck sensor in the small build) falls below
-  the 776 mV edge of plus or minus 3 %
-  (`top_detect_*_step`). With the reference settings written the large
-  build stays at 781.2 mV or above (`top_step_*`), but they are not the
-  reset value: they start all-ons in the start-up tests' offset and clock
-  gating windows, an all-on of two samples leaves the phases about 19 A
-  above the load (`top_load_step` then settles in 24.9 us), and in the small
-  build the shorted high and low sides still fall to 774.0 mV and 768.4 mV.
-  With the reference settings as the reset value we also saw a retirement
-  of an open phase at 48 A late by 76 cycles and a shorted high side at
-  48 A overshoot to 825.3 mV.
+  the 776 mV edge of plus or minus 3 % (`top_detect_*_step`). With the
+  reference settings written (`slope_thr` 1, `level_thr` 4, `span_thr` 2)
+  every case stays inside (`top_step_*_span`), but they are not the reset
+  value. As the reset value they start all-ons in the start-up tests'
+  offset and clock-gating windows, a fault at full load still starts an
+  all-on that overshoots to 824.7 to 838.6 mV, an all-on of two samples
+  leaves the phases about 19 A above the load (`top_load_step` then
+  settles in 24.9 us), and an open phase at 6 A in the small build leaves
+  the shares 13.0 % apart. Without the span test the small build's shorted
+  high and low sides in the step still fall to 774.0 mV and 768.4 mV
+  (`top_step_short_small`, `top_step_short_low_small`).
 - The transient test runs with `TRANS.level_thr` 4, the value the
   specification gives for the reference rail, and settles in 9.1 us. The
   handback preload is now the mean of the last eight duties before the
