@@ -378,7 +378,7 @@ module tb_transient;
     if (event_pulses != 0) fail("event with the span below its threshold");
     repeat (4) send(1);
     send(31);
-    if (event_pulses != 1 || allon_cycles == 0) fail("no all-on with the span exactly at its threshold");
+    if (event_pulses != 1 || allon_cycles == 0) fail("no all-on with the span at its threshold");
     send(-1);
 
     repeat (cfg.rearm_samples) send(0);
@@ -387,7 +387,7 @@ module tb_transient;
     if (event_pulses != 0) fail("blank with the span above minus its threshold");
     repeat (4) send(0);
     send(-30);
-    if (event_pulses != 1 || blank_cycles == 0) fail("no blank with the span exactly at its threshold");
+    if (event_pulses != 1 || blank_cycles == 0) fail("no blank with the span at its threshold");
     send(1);
 
     // After a seed the span test waits for four samples
