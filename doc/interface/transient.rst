@@ -313,9 +313,16 @@ The all-on also lasts one or two samples, depending on where the step falls
 between two samples. With two it ends with the phases about 19 A above the
 load, the output overshoots to 812.5 mV and ``top_load_step`` settles to
 within plus or minus 1 % after 24.9 us against its 25 us limit, where the
-linear loop alone takes 15.4 us. The reference settings therefore remain a
-host write until the all-on is sized to the current that is missing and the
-start-up measurements allow for an override.
+linear loop alone takes 15.4 us. On a further copy we also set ``allon_max``
+to 16, so that an all-on never outlasts one sample. ``top_load_step`` then
+undershoots by 15.9 mV and settles in 9.0 us, ``top_detect_short_48a`` peaks
+at 809.7 mV, and every ``top_detect_*_step`` case of both builds stays
+within 779.6 to 821.3 mV. The overshoots of the small build after a fault or
+a swap at full load and the spread after its open phase at 6 A do not
+change, and we have not traced their cause. The reference settings therefore
+remain a host write until those are fixed, the all-on is sized to the
+current that is missing and the start-up measurements allow for an
+override.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
 only near the bottom of the dip, when even the mean duty before the event

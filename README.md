@@ -198,6 +198,16 @@ Weaknesses found by reasoning or probes, with no failing test:
   the shares 13.0 % apart. Without the span test the small build's shorted
   high and low sides in the step still fall to 774.0 mV and 768.4 mV
   (`top_step_short_small`, `top_step_short_low_small`).
+- An override in a switching period makes that period irregular for the
+  phase fault detectors, and the open and frozen-sensor counts restart
+  from zero after such a period, so an all-on during the count delays a
+  retirement by the count already made. With `slope_thr` 1 and
+  `level_thr` 4 as the reset value and no span test, an open phase at 48 A
+  was retired after 2035 cycles against a bound of 1959
+  (`top_detect_open_48a`), and the exhaust tests missed their bounds the
+  same way. The span test avoids the all-on in these runs, but the counts
+  still restart after an override. We read this from the detector's RTL
+  and did not trace it in a run.
 - The transient test runs with `TRANS.level_thr` 4, the value the
   specification gives for the reference rail, and settles in 9.1 us. The
   handback preload is now the mean of the last eight duties before the
