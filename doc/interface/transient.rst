@@ -319,7 +319,12 @@ undershoots by 15.9 mV and settles in 9.0 us, ``top_detect_short_48a`` peaks
 at 809.7 mV, and every ``top_detect_*_step`` case of both builds stays
 within 779.6 to 821.3 mV. The overshoots of the small build after a fault or
 a swap at full load and the spread after its open phase at 6 A do not
-change, and we have not traced their cause. The reference settings therefore
+change. In the one of them we traced (shorted low side at 24 A) a single
+all-on started as the fault dragged the phase current down, the output then
+stayed near 773 mV for about 10 us after the handback and overshot to
+838.6 mV as the loop recovered, long before the spare joined. Without the
+override the same run stays within 776.5 to 813.1 mV, so the handback
+during a retirement is the next thing to look at. The reference settings therefore
 remain a host write until those are fixed, the all-on is sized to the
 current that is missing and the start-up measurements allow for an
 override.
