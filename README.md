@@ -200,8 +200,32 @@ Weaknesses found by reasoning or probes, with no failing test:
   channel that is not ACTIVE. An unplanned takeover whose image has no
   powered phase waits for phases-ready with no time limit. CFG_MISMATCH can
   fire at power-up before the scrub engine has a CRC.
+- The reset `TRANS` thresholds never start an override on the reference
+  rail, so a 12 A to 36 A step alone reaches 774.8 mV and every phase fault
+  in the middle of it (but a stuck sensor in the small build) falls below
+  the 776 mV edge of plus or minus 3 % (`top_detect_*_step`). With the
+  reference settings written (`slope_thr` 1, `level_thr` 4, `span_thr` 2)
+  every case stays inside (`top_step_*_span`), but they are not the reset
+  value. As the reset value they start all-ons in the start-up tests'
+  offset and clock-gating windows, a fault at full load still starts an
+  all-on that overshoots to 824.7 to 838.6 mV, an all-on of two samples
+  leaves the phases about 19 A above the load (`top_load_step` then
+  settles in 24.9 us), and an open phase at 6 A in the small build leaves
+  the shares 13.0 % apart. Without the span test the small build's shorted
+  high and low sides in the step still fall to 774.0 mV and 768.4 mV
+  (`top_step_short_small`, `top_step_short_low_small`).
+- An override in a switching period makes that period irregular for the
+  phase fault detectors, and the open and frozen-sensor counts restart
+  from zero after such a period, so an all-on during the count delays a
+  retirement by the count already made. With `slope_thr` 1 and
+  `level_thr` 4 as the reset value and no span test, an open phase at 48 A
+  was retired after 2035 cycles against a bound of 1959
+  (`top_detect_open_48a`), and the exhaust tests missed their bounds the
+  same way. The span test avoids the all-on in these runs, but the counts
+  still restart after an override. We read this from the detector's RTL
+  and did not trace it in a run.
 - The transient test runs with `TRANS.level_thr` 4, the value the
-  specification gives for the reference rail, and settles in 12.2 us. The
+  specification gives for the reference rail, and settles in 9.1 us. The
   handback preload is now the mean of the last eight duties before the
   override, a rule chosen by trying variants on `top_transient` itself, so
   that test is not independent of it. Settling depends strongly on the loop
