@@ -127,8 +127,9 @@ registers hold their value in every other cycle. Balance sends a zero trim
 for channels that are not ACTIVE.
 
 While ``seq_all_ctrl.run`` is low the registers are cleared instead. In the
-cycle after any cycle with ``run`` low every duty register holds 0, and a
-duty update in such a cycle is not written. The sequencer raises ``run`` in
+cycle after any cycle with ``run`` low (and ``xs_dpwm_ctrl.pending`` low, see
+below) every duty register holds 0, and a duty update in such a cycle is not
+written. The sequencer raises ``run`` in
 the same cycle as its start preload, and the preload reaches the registers
 three cycles later (two cycles through the loop and one through the mixer),
 while a channel decides its period two cycles after the word it uses is
@@ -141,6 +142,20 @@ later from the preload. For example, with ``run`` rising in cycle t the
 preload is in the registers from cycle t + 3, a channel with its period
 start in t + 1 to t + 5 reads 0, and one that starts in t + 6 or later
 reads the preload.
+
+A pending planned claim (``xs_dpwm_ctrl.pending``) is the exception to the
+clear. While ``pending`` is high every register is written in every cycle,
+from the word of the update in that cycle or, without one, from the word of
+the last update, with the trims and corrections of that cycle and the join
+limit as above. The standby's loop tracks the owner's samples (see the
+redundancy part), so this is the owner's current word. A channel that kept
+its period start due through the gap takes it in the first cycle in which
+the new owner's ``run`` is high, and without this rule it would compute its
+on-time from a cleared register and give no pulse. The old owner waits at
+least 18 cycles after the release instant before it drops the line, so the
+registers hold the word long before the three cycles ahead of that start
+that the on-time needs. When ``pending`` falls with ``run`` still low (a
+claim that failed), the registers are cleared in the next cycle.
 
 The trim and the correction are whole numbers of duty LSBs, and one LSB is
 1/16 count, so they go through the same sigma-delta dither as the fraction

@@ -503,16 +503,31 @@ phase manager has loaded the roles and the gates have opened. While the
 claim is pending, a channel whose period starts keeps the start due and
 takes it in the first cycle in which its gate is open, its role switches and
 the sequencer runs. Its first pulse then comes late by the rest of the gap,
-with its full on-time, and its next period start is its own again. In the
+with its full on-time, and its next period start is its own again. The
+on-time comes from the standby's duty registers, which the mixer keeps
+written from the tracked duty word while the claim is pending (see the
+DPWM part). A lost pulse is expensive, because the phase current then falls
+by Vout T / L for the whole period (8.7 A at 0.8 V, 2.4 us and 220 nH), and
+the output capacitors supply that current for the several microseconds the
+loop needs to raise the duty. In the
 same cycle every switching channel of the new owner turns its low side on,
 so no inductor current runs through the body diodes until the channel's
 first pulse. A phase left tri-stated for up to a period would lose most of
 its current through the diode.
 
-The new owner's first duty word of a channel still differs from the old
-owner's last one by the old owner's mixer correction for that channel,
-because the image carries no corrections and the standby's mixer does not
-learn them.
+The standby's compensator runs from the loaded states on its own samples of
+the same rail, so at the takeover its states and its duty word follow the
+owner's closely. The new owner's
+first duty word of a channel still differs from the old owner's last one in
+two ways. The image carries no mixer corrections and the standby's mixer
+does not learn them, so the new owner starts with zero corrections and its
+own trims until the mirrored trims are loaded. And every stage is
+tri-stated for about ten cycles from the old owner's drop until the new
+owner's low sides are on, so each inductor current runs through a body
+diode. A phase with positive current then sees about 0.7 V more across its
+inductor, and one with negative current about Vin more, which moves the
+rail by a millivolt or two. When that crosses an ADC code the loop moves
+the word by about 20 duty LSB per ADC LSB, as in any other period.
 
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~
