@@ -7,6 +7,7 @@ bind tk_dpwm tk_dpwm_checker #(
     .cfg_dpwm_cfg(cfg_dpwm_cfg),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .seq_dpwm_run(seq_all_ctrl.run),
+    .xs_dpwm_pending(xs_dpwm_ctrl.pending),
     .pm_all_role(pm_all_role),
     .pm_all_bias_en(pm_all_bias_en),
     .pm_dpwm_ctrl(pm_dpwm_ctrl),

@@ -126,6 +126,7 @@ module tk_dpwm
       .seq_all_ctrl(seq_all_ctrl),
       .master_mixer_tick(dpwm_all_period_tick),
       .chan_mixer_latched(chan_latched),
+      .xs_mixer_pending(xs_dpwm_ctrl.pending),
       .dpwm_all_chan_duty(dpwm_all_chan_duty)
   );
 
