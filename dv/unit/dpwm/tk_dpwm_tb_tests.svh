@@ -1373,4 +1373,47 @@
       wait_cycles(36 * 192);
       measure_offsets('1, settled, $sformatf("after alignment %0d", k));
     end
+
+    // A planned claim: the starts that come due while the claim is pending
+    // fire in the first cycle of run, with the on-time of the last word
+    for (int k = 0; k < 4; k++) begin
+      logic [NUM_CH-1:0] due;
+      longint run_at;
+      int gap;
+      xs_ctrl.stop = 1'b1;
+      wait_cycles(2 * 192);
+      own = 1'b0;
+      seq.run = 1'b0;
+      xs_ctrl.stop = 1'b0;
+      wait_cycles(2 * 192 + rng.range(0, 191));
+      xs_ctrl.pending = 1'b1;
+      due = '0;
+      gap = rng.range(52, 64);
+      for (int i = 0; i < gap; i++) begin
+        @(negedge clk);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (i >= 2 && i < gap - 2 && int'(xs_count) == ch * 192 / NUM_CH) due[ch] = 1'b1;
+        end
+      end
+      own = 1'b1;
+      @(negedge clk);
+      seq.run = 1'b1;
+      run_at = cycle;
+      wait_cycles(3);
+      xs_ctrl.pending = 1'b0;
+      wait_cycles(2 * 192);
+      if (due == '0) fail("no period start came due in the pending claim");
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        longint first;
+        if (!due[ch]) continue;
+        first = -1;
+        foreach (monitor[ch].pulses[i]) begin
+          if (first < 0 && monitor[ch].pulses[i].rise > run_at) first = monitor[ch].pulses[i].rise;
+        end
+        if (first < 0 || first > run_at + spec_dead + 4) begin
+          fail($sformatf("ch%0d due in the pending claim turned on at %0d, run rose at %0d", ch,
+                         first, run_at));
+        end
+      end
+    end
   endtask
