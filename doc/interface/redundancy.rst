@@ -131,6 +131,11 @@ error, ``len`` is above 8, the type or role is unknown, or the CRC does not
 match. Only a complete frame with a good CRC is delivered, so nothing acts on
 part of a frame.
 
+The receiver stores each header and payload byte after the CRC has taken it,
+and a frame waits up to 11 us in these registers before its strobe. They are
+voted like the receiver's state, because an upset in a plain register there
+would be delivered with a good CRC.
+
 After a dropped frame the receiver does not hunt at once. It discards the
 bytes that follow, without counting them, until no start edge has come for
 more than 12 cycles after the last stop-bit decision, as for a cut frame, and
@@ -816,6 +821,13 @@ Each counterexample found while the models were written is a directed test:
   the next heartbeat.
 * Owner death while the standby is armed: the standby claims after the line
   reads released for the confirm count, with no arbitration pulse.
+
+The link layer has a unit testbench with a transmitter and a receiver on
+clocks of their own. Besides clean, corrupted, cut and glitched frames and
+resets it flips single copies of the voted registers, and one test
+(``xs_link_frame_upset``) flips single copies of the stored header and
+payload of 300 frames between the store and the strobe, all of which must
+arrive as sent.
 
 The state mirror has a unit testbench (dv/unit/xs_mirror) with an owner and a
 standby instance joined by a link model that drops, swaps and repeats frames
