@@ -174,32 +174,47 @@ module tk_xs_frame_rx
     end
   end
 
-  // Header and payload; the payload is cleared by the SOF
+  // Header and payload; the payload is cleared by the SOF. They are voted
+  // because each byte is stored after the CRC has taken it, so an upset here
+  // in the microseconds before the strobe would pass with a good CRC.
   xs_frame_t frame_q;
+  xs_frame_t frame_d;
+  logic frame_en;
+  logic frame_tmr_err;
   logic sof_found;
 
   assign sof_found = (ctrl_q.state == RX_HUNT) && phy_valid && (phy_byte == XS_SOF);
+  assign frame_en = sof_found || byte_type || byte_len_field || byte_payload;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_q <= '0;
-    end else begin
-      if (sof_found) begin
-        frame_q.payload <= '0;
-      end
-      if (byte_type) begin
-        frame_q.header.frame_type <= phy_byte[7:4];
-        frame_q.header.seq <= phy_byte[3:0];
-      end
-      if (byte_len_field) begin
-        frame_q.header.len  <= byte_len;
-        frame_q.header.role <= byte_role;
-      end
-      if (byte_payload) begin
-        frame_q.payload[payload_index] <= phy_byte;
-      end
+  always_comb begin
+    frame_d = frame_q;
+    if (sof_found) begin
+      frame_d.payload = '0;
+    end
+    if (byte_type) begin
+      frame_d.header.frame_type = phy_byte[7:4];
+      frame_d.header.seq = phy_byte[3:0];
+    end
+    if (byte_len_field) begin
+      frame_d.header.len  = byte_len;
+      frame_d.header.role = byte_role;
+    end
+    if (byte_payload) begin
+      frame_d.payload[payload_index] = phy_byte;
     end
   end
+
+  tk_tmr_reg #(
+      .W($bits(xs_frame_t)),
+      .RESET('0)
+  ) u_frame (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(frame_en),
+      .d(frame_d),
+      .q(frame_q),
+      .err(frame_tmr_err)
+  );
 
   assign rx_frame = frame_q;
 
@@ -248,6 +263,6 @@ module tk_xs_frame_rx
   end
 
   assign rx_counts = counts_q;
-  assign rx_tmr_err = ctrl_tmr_err | phy_tmr_err;
+  assign rx_tmr_err = ctrl_tmr_err | phy_tmr_err | frame_tmr_err;
 
 endmodule
