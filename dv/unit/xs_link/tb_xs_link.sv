@@ -637,6 +637,72 @@ module tb_xs_link;
     if (upsets < count) fail($sformatf("only %0d upsets", upsets));
   endtask
 
+  // Single-copy upsets of the stored header and payload between the byte's
+  // store and the strobe. The CRC has already taken those bytes, so only the
+  // vote can keep the delivered frame right.
+`ifndef TK_XS_FRAME_COPY0
+`define TK_XS_FRAME_COPY0 u_rx.u_frame.copy0_q
+`endif
+`ifndef TK_XS_FRAME_COPY1
+`define TK_XS_FRAME_COPY1 u_rx.u_frame.copy1_q
+`endif
+`ifndef TK_XS_FRAME_COPY2
+`define TK_XS_FRAME_COPY2 u_rx.u_frame.copy2_q
+`endif
+
+  localparam int unsigned FRAME_W = $bits(xs_frame_t);
+  localparam int unsigned PAYLOAD_W = $bits(xs_payload_t);
+
+  logic [FRAME_W-1:0] frame_upset_value;
+
+`define XS_FRAME_UPSET(PATH, BIT) \
+  begin \
+    frame_upset_value = PATH ^ (FRAME_W'(1) << BIT); \
+    force PATH = frame_upset_value; \
+    #(1.0); \
+    release PATH; \
+  end
+
+  task automatic frame_upset_once();
+    int unsigned stored;
+    int unsigned pick;
+    int unsigned bit_index;
+    // Inside a frame whose header is stored
+    @(posedge clk_rx iff u_rx.ctrl_q.index > 4'd2 && u_rx.ctrl_q.index < 4'd11);
+    repeat ($urandom_range(0, 79)) @(posedge clk_rx);
+    @(negedge clk_rx);
+    if (u_rx.ctrl_q.index < 4'd3) return;
+    stored = 8 * (int'(u_rx.ctrl_q.index) - 3);
+    if (stored > int'(u_rx.ctrl_q.len) * 8) stored = int'(u_rx.ctrl_q.len) * 8;
+    pick = $urandom_range(0, 16 + stored - 1);
+    bit_index = (pick < 16) ? PAYLOAD_W + pick : pick - 16;
+    case ($urandom_range(0, 2))
+      0: `XS_FRAME_UPSET(`TK_XS_FRAME_COPY0, bit_index)
+      1: `XS_FRAME_UPSET(`TK_XS_FRAME_COPY1, bit_index)
+      default: `XS_FRAME_UPSET(`TK_XS_FRAME_COPY2, bit_index)
+    endcase
+    @(posedge clk_rx);
+    if (rx_tmr_err !== 1'b1) fail($sformatf("frame upset of bit %0d not flagged", bit_index));
+    upsets++;
+  endtask
+
+  // Clean frames while single copies of the stored header and payload flip;
+  // every frame must arrive as sent
+  task automatic test_frame_upset(input int unsigned count);
+    bit traffic_done = 1'b0;
+    tmr_watch = 1'b0;
+    fork
+      begin
+        test_clean(count);
+        traffic_done = 1'b1;
+      end
+      while (!traffic_done) frame_upset_once();
+    join_any
+    disable fork;
+    $display("%0d upsets", upsets);
+    if (upsets < count / 2) fail($sformatf("only %0d upsets", upsets));
+  endtask
+
   // Bytes driven by the testbench on the transmitter clock
   task automatic drive_bit(input bit value);
     @(posedge clk_tx);
@@ -727,6 +793,7 @@ module tb_xs_link;
       "messy": test_messy(count);
       "reset": test_reset(count);
       "upset": test_upset(count);
+      "frame_upset": test_frame_upset(count);
       "gap": test_gap(count);
       default: fail($sformatf("unknown test %s", test));
     endcase
