@@ -15,6 +15,7 @@ class tk_xs_test_handover extends tk_xs_test;
     int unsigned channels;
     int unsigned compared;
     real worst_duty;
+    real worst_old_step;
     for (int k = 0; k < env.num_ch; k++) begin
       realtime last_old;
       realtime first_new;
@@ -27,6 +28,13 @@ class tk_xs_test_handover extends tk_xs_test;
       for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
         if (env.pulses.driver[k][i] == 0 && env.pulses.rise[k][i] <= released &&
             env.pulses.rise[k][i] > released - 20us) begin
+          // The old owner's own step between two turn-ons, for comparison
+          if (last_old >= 0.0) begin
+            real step;
+            step = real'(int'(env.pulses.duty[k][i]) - int'(old_word));
+            if (step < 0.0) step = -step;
+            if (step > worst_old_step) worst_old_step = step;
+          end
           last_old = env.pulses.rise[k][i];
           old_word = env.pulses.duty[k][i];
         end
@@ -58,6 +66,7 @@ class tk_xs_test_handover extends tk_xs_test;
     sb.measure_max({label, "_lost_pulses"}, real'(total), 1.0, "pulses");
     sb.measure_max({label, "_channels_with_lost_pulse"}, real'(channels), 1.0, "channels");
     sb.measure_max({label, "_duty_step"}, worst_duty, 24.0, "duty LSB");
+    sb.info({label, "_old_owner_duty_step"}, worst_old_step, "duty LSB");
   endtask
 
   // The standby's adopted image against the owner's state in steady regulation
