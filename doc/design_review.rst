@@ -31,9 +31,9 @@ Findings of the first review
      - ``model/ownership.m`` checks the protocol, ``xs_core_handover`` and
        ``xs_core_handover_m500`` the release instants of both controllers.
        ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a`` and ``_small``
-       lose at most one pulse of one channel but fail (known issue): the new
-       owner's first duty is 35 to 92 duty LSB off, and at 36 A and 48 A the
-       rail dips to 788.6 mV
+       lose no pulse and keep the rail inside ±1 %, but all except ``_12a``
+       fail (known issue) because the new owner's first duty is 31 to 52
+       duty LSB off
    * - R2
      - Heartbeats 26 us apart force a timeout longer than the 3 mF output can
        hold 48 A, and resuming a collapsed rail from the mirror saturates the

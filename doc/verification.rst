@@ -1028,9 +1028,10 @@ design review to the test that measures it.
      - tested: the twin stays standby and the owner completes its retry
    * - R1 planned handover gap
      - ``top_xs_handover_*``
-     - tested with two controllers; at most one pulse of one channel is
-       lost, but the new owner's first duty is off by more than 24 duty LSB
-       and the rail dips below 792 mV at 36 A and 48 A (known issue)
+     - tested with two controllers; no pulse is lost and the rail stays
+       inside ±1 % at 1 A to 48 A, but the new owner's first duty is off by
+       more than 24 duty LSB at 1 A, 36 A, 48 A and in the small build
+       (known issue)
    * - R2 unplanned takeover and hold-up
      - ``top_xs_death_*``
      - claim 9.3 to 9.5 us after the death at 1 and 12 A, dip and recovery

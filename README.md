@@ -138,11 +138,17 @@ fail only in Verilator are in `dv/known_issues_verilator.txt`.
 
 Features not finished:
 
-- The planned handover loses at most one pulse of one channel and keeps
-  the rail inside +-1 % at 1 A and 12 A, but the new owner's first duty
-  differs from the old owner's last by 35 to 92 duty LSB against 24, and at
-  36 A and 48 A the rail dips to 788.6 mV (`top_xs_handover_*`). The owner's
-  per-channel sample corrections are not mirrored.
+- The planned handover loses no pulse and keeps the rail inside +-1 % at
+  1 A to 48 A (796.5 to 804.1 mV), and the new owner's compensator takes
+  over the old owner's states and word. Its first duty still differs from
+  the old owner's last by 31 to 52 duty LSB against 24 at 1 A, 36 A, 48 A
+  and in the small build (`top_xs_handover_*`, 2 LSB at 12 A). For about
+  ten cycles between the old owner's drop and the new owner's low sides
+  every stage is tri-stated and the inductor currents run through the body
+  diodes, which moves the rail across an ADC code, and the loop answers
+  one ADC LSB with about 20 duty LSB at once. A shorter drive gap needs a
+  change of the handover protocol. The sample corrections are not
+  mirrored, and the new owner starts them from zero.
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
   (`top_xs_death_48a`).
@@ -161,13 +167,16 @@ Failing tests and missed targets:
   input stops rising. The loop's integrator lags a 4 mV/us reference by
   about 20 mV and catches up at its own rate; a fix needs the voltage loop
   (for example a feed-forward of the reference slope), not the sequencer.
-- Two tests that passed earlier in this revision's work fail since every
+- A test that passed earlier in this revision's work fails since every
   channel may start at its offset in the first period after a start, which
   the pre-biased start above target needs to stay inside the negative
-  current limit: `top_xs_handover_small` has a 52 duty LSB step, and
-  `top_detect_short_low_6a_small` a 13.4 % share spread. The exemption acts
-  only at the ramp start in these runs, and what differs later is the loop
-  state that start leaves behind, which has not been traced.
+  current limit: `top_detect_short_low_6a_small` has a 13.4 % share spread.
+  The exemption acts only at the ramp start in this run, and what differs
+  later is the loop state that start leaves behind, which has not been
+  traced. `top_xs_handover_small`, which failed the same way, was traced:
+  the standby's compensator states equal the owner's at the takeover, and
+  the 52 LSB step is the loop's answer to the rail crossing an ADC code
+  1.5 us after it (see the handover above).
 - In the small build a pinned sensor at full load is retired by the
   overcurrent persistence rather than as STUCK, and late
   (`top_detect_pinned_24a_small`).
@@ -176,9 +185,6 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- The link receiver's header and payload registers are not voted and are
-  written after the CRC has used each byte, so an upset there in the about
-  11 us before the frame strobe can deliver a wrong frame with a good CRC.
 - A resume from pulse skipping after a takeover runs linear from the states
   frozen at skip entry, and an unplanned takeover clears the trims of every
   channel that is not ACTIVE. An unplanned takeover whose image has no
