@@ -144,18 +144,30 @@ start in t + 1 to t + 5 reads 0, and one that starts in t + 6 or later
 reads the preload.
 
 A pending planned claim (``xs_dpwm_ctrl.pending``) is the exception to the
-clear. While ``pending`` is high every register is written in every cycle,
-from the word of the update in that cycle or, without one, from the word of
-the last update, with the trims and corrections of that cycle and the join
-limit as above. The standby's loop tracks the owner's samples (see the
-redundancy part), so this is the owner's current word. A channel that kept
-its period start due through the gap takes it in the first cycle in which
-the new owner's ``run`` is high, and without this rule it would compute its
-on-time from a cleared register and give no pulse. The old owner waits at
-least 18 cycles after the release instant before it drops the line, so the
-registers hold the word long before the three cycles ahead of that start
-that the on-time needs. When ``pending`` falls with ``run`` still low (a
-claim that failed), the registers are cleared in the next cycle.
+clear. While ``pending`` is high the registers are not cleared, and every
+duty update is written as if ``run`` were high. The standby's loop tracks
+the owner's samples (see the redundancy part), so its updates carry the
+owner's word. A channel that kept its period start due through the drive
+gap takes it in the first cycle in which the new owner's ``run`` is high,
+and without this rule it would compute its on-time from a cleared register
+and give no pulse. Only updates that arrive while ``pending`` is high are
+written, so a standby whose loop is held (an image in SKIP, for example)
+keeps the registers at 0 and its delayed starts give no pulse, as before.
+
+The timing works out as follows. ``pending`` rises in the cycle after the
+standby's release instant, and the next update follows within one ADC
+sample (16 cycles), so the registers hold the word from 17 cycles after the
+release instant. The old owner drops the line no earlier than 19 cycles
+after its release instant. The standby needs at least 6 cycles from the
+drop to read the line released twice, claim it and read it back asserted
+through its synchronizer, and ``run`` follows one cycle after its
+``drive_oe``, so ``run`` comes at least 26 cycles after the owner's release
+instant, or 24 after the standby's, which can be 2 cycles later. The
+register is therefore written at least 4 cycles before the three cycles
+ahead of the start that the on-time needs. A sample dropped in that window
+(an adoption) can still cost the pulse. When ``pending`` falls with ``run``
+still low (a claim that failed), the registers are cleared in the next
+cycle.
 
 The trim and the correction are whole numbers of duty LSBs, and one LSB is
 1/16 count, so they go through the same sigma-delta dither as the fraction
