@@ -24,20 +24,16 @@ module tk_dpwm_checker
     input duty_t [NUM_CH-1:0] dpwm_all_chan_duty
 );
 
-  // Expected duty registers, from the update or, while a claim is pending, the last word
+  // Expected duty registers
   duty_t [NUM_CH-1:0] duty_expect;
   duty_t [NUM_CH-1:0] duty_expect_q;
-  duty_t last_word_q;
-  duty_t word;
   logic duty_written_q;
   logic duty_cleared_q;
-
-  assign word = vloop_dpwm_duty_s6.valid ? vloop_dpwm_duty_s6.duty : last_word_q;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       int sum;
-      sum = int'(word) + int'(signed'(bal_dpwm_trim[ch])) +
+      sum = int'(vloop_dpwm_duty_s6.duty) + int'(signed'(bal_dpwm_trim[ch])) +
           int'(signed'(equal_corr[ch]));
       if (sum < 0) begin
         sum = 0;
@@ -55,13 +51,11 @@ module tk_dpwm_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       duty_expect_q  <= '0;
-      last_word_q    <= '0;
       duty_written_q <= 1'b0;
       duty_cleared_q <= 1'b0;
     end else begin
       duty_expect_q  <= duty_expect;
-      last_word_q    <= word;
-      duty_written_q <= (vloop_dpwm_duty_s6.valid && seq_dpwm_run) || xs_dpwm_pending;
+      duty_written_q <= vloop_dpwm_duty_s6.valid && (seq_dpwm_run || xs_dpwm_pending);
       duty_cleared_q <= !seq_dpwm_run && !xs_dpwm_pending;
     end
   end
@@ -76,7 +70,7 @@ module tk_dpwm_checker
 
   a_duty_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_dpwm_run && !vloop_dpwm_duty_s6.valid && !xs_dpwm_pending
+    (seq_dpwm_run || xs_dpwm_pending) && !vloop_dpwm_duty_s6.valid
         |=> $stable(dpwm_all_chan_duty));
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan

@@ -232,18 +232,15 @@ module tk_dpwm_mixer
   localparam int unsigned SUM_W = DUTY_W + 2;
   localparam logic signed [SUM_W-1:0] DUTY_TOP = SUM_W'((1 << DUTY_W) - 1);
 
-  duty_t mix_word;
   duty_t [NUM_CH-1:0] mix_duty;
   duty_t [NUM_CH-1:0] duty_q;
-
-  assign mix_word = vloop_dpwm_duty_s6.valid ? vloop_dpwm_duty_s6.duty : word_q;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_mix
     logic signed [SUM_W-1:0] sum;
     duty_t clamped;
 
     // Trim, correction and clamp
-    assign sum = signed'({2'b00, mix_word}) + SUM_W'(signed'(bal_dpwm_trim[ch])) +
+    assign sum = signed'({2'b00, vloop_dpwm_duty_s6.duty}) + SUM_W'(signed'(bal_dpwm_trim[ch])) +
         SUM_W'(signed'(equal_corr[ch]));
 
     always_comb begin
@@ -271,15 +268,15 @@ module tk_dpwm_mixer
   // in between must not take the word from before a hiccup.
   //
   // A pending planned claim is the exception. The standby's loop tracks the
-  // owner, and the start that a channel kept due is taken in the first cycle
-  // of run, so we write the last word in every pending cycle to give that
-  // start its on-time instead of none.
+  // owner, and a start that a channel kept due through the drive gap is
+  // taken in the first cycle of run, so we write the tracked updates while
+  // the claim is pending to give that start its on-time instead of none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       duty_q <= '0;
     end else if (!seq_all_ctrl.run && !xs_mixer_pending) begin
       duty_q <= '0;
-    end else if (vloop_dpwm_duty_s6.valid || xs_mixer_pending) begin
+    end else if (vloop_dpwm_duty_s6.valid) begin
       duty_q <= mix_duty;
     end
   end
