@@ -113,7 +113,6 @@ module tk_dpwm_tb;
   bit tick_fire[$];
   int model_duty[NUM_CH];
   int model_next[NUM_CH];
-  int model_word;
   bit model_write;
   bit model_clear;
   logic [NUM_CH-1:0] bias_prev;
@@ -318,7 +317,6 @@ module tk_dpwm_tb;
         sd_acc[ch] = 0;
       end
       equalize_clear();
-      model_word = 0;
       model_write = 0;
       model_clear = 0;
       bias_prev = '0;
@@ -331,8 +329,8 @@ module tk_dpwm_tb;
       min_on_hist[idx] = spec_min_on;
 
       // Duty registers
-      // Cleared while run is low, written from an update otherwise, and from
-      // the last word in every cycle of a pending claim
+      // Cleared while run is low unless a claim is pending, written from an
+      // update otherwise
       if (model_clear) begin
         for (int ch = 0; ch < NUM_CH; ch++) model_duty[ch] = 0;
       end else if (model_write) begin
@@ -345,13 +343,12 @@ module tk_dpwm_tb;
                "ch%0d duty register 0x%03h, expected 0x%03h", ch, chan_duty[ch], model_duty[ch]));
         end
       end
-      if (duty_s6.valid) model_word = int'(duty_s6.duty);
-      model_write = duty_s6.valid || xs_ctrl.pending;
+      model_write = duty_s6.valid;
       model_clear = !seq.run && !xs_ctrl.pending;
-      if (model_write) begin
+      if (duty_s6.valid) begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
           model_next[ch] = mix(
-            model_word,
+            int'(duty_s6.duty),
             int'(trim[ch]) + eq_corr[ch],
             role[ch],
             pm_ctrl.join_valid,

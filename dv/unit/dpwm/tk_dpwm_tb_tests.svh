@@ -1375,17 +1375,25 @@
     end
 
     // A planned claim: the starts that come due while the claim is pending
-    // fire in the first cycle of run, with the on-time of the last word
-    for (int k = 0; k < 4; k++) begin
+    // fire in the first cycle of run, with the on-time of the updates that
+    // came while it was pending. In the last round the loop is held, so the
+    // registers stay cleared and those starts give no pulse.
+    for (int k = 0; k < 5; k++) begin
       logic [NUM_CH-1:0] due;
       longint run_at;
       int gap;
+      bit held;
+      held = (k == 4);
       xs_ctrl.stop = 1'b1;
       wait_cycles(2 * 192);
       own = 1'b0;
       seq.run = 1'b0;
       xs_ctrl.stop = 1'b0;
       wait_cycles(2 * 192 + rng.range(0, 191));
+      if (held) begin
+        @(negedge clk iff !duty_s6.valid);
+        loop_auto = 0;
+      end
       xs_ctrl.pending = 1'b1;
       due = '0;
       gap = rng.range(52, 64);
@@ -1401,18 +1409,21 @@
       run_at = cycle;
       wait_cycles(3);
       xs_ctrl.pending = 1'b0;
+      loop_auto = 1;
       wait_cycles(2 * 192);
       if (due == '0) fail("no period start came due in the pending claim");
       for (int ch = 0; ch < NUM_CH; ch++) begin
         longint first;
+        bit prompt;
         if (!due[ch]) continue;
         first = -1;
         foreach (monitor[ch].pulses[i]) begin
           if (first < 0 && monitor[ch].pulses[i].rise > run_at) first = monitor[ch].pulses[i].rise;
         end
-        if (first < 0 || first > run_at + spec_dead + 4) begin
-          fail($sformatf("ch%0d due in the pending claim turned on at %0d, run rose at %0d", ch,
-                         first, run_at));
+        prompt = (first >= 0) && (first <= run_at + spec_dead + 4);
+        if (prompt == held) begin
+          fail($sformatf("ch%0d due in the pending claim turned on at %0d, run rose at %0d%s", ch,
+                         first, run_at, held ? " with the loop held" : ""));
         end
       end
     end
