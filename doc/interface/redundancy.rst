@@ -509,9 +509,9 @@ claim is pending, a channel whose period starts keeps the start due and
 takes it in the first cycle in which its gate is open, its role switches and
 the sequencer runs. Its first pulse then comes late by the rest of the gap,
 with its full on-time, and its next period start is its own again. The
-on-time comes from the standby's duty registers, which the mixer keeps
-written from the tracked duty word while the claim is pending (see the
-DPWM part). A lost pulse is expensive, because the phase current then falls
+on-time comes from the standby's duty registers, into which the mixer
+writes the tracked duty updates while the claim is pending (see the DPWM
+part). A lost pulse is expensive, because the phase current then falls
 by Vout T / L for the whole period (8.7 A at 0.8 V, 2.4 us and 220 nH), and
 the output capacitors supply that current for the several microseconds the
 loop needs to raise the duty. In the
