@@ -185,6 +185,12 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
+- In a planned handover the channel whose start falls into the drive gap
+  takes its delayed pulse from the standby's last loop update, which comes
+  at least 4 cycles before it is needed. A sample dropped in that window,
+  by an adoption for example, leaves the register cleared and costs that
+  pulse. The pulse also carries the standby's own trim, not yet the
+  mirrored one.
 - A resume from pulse skipping after a takeover runs linear from the states
   frozen at skip entry, and an unplanned takeover clears the trims of every
   channel that is not ACTIVE. An unplanned takeover whose image has no
