@@ -142,7 +142,7 @@ Features not finished:
   1 A to 48 A (796.5 to 804.1 mV), and the new owner's compensator takes
   over the old owner's states and word. Its first duty still differs from
   the old owner's last by 31 to 52 duty LSB against 24 at 1 A, 36 A, 48 A
-  and in the small build (`top_xs_handover_*`, 2 LSB at 12 A). For about
+  and in the small build (`top_xs_handover_*`, 5 LSB at 12 A). For about
   ten cycles between the old owner's drop and the new owner's low sides
   every stage is tri-stated and the inductor currents run through the body
   diodes, which moves the rail across an ADC code, and the loop answers
