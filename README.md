@@ -124,6 +124,7 @@ this revision. The targets are the customer's figures.
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
+| Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 796.5 to 804.1 mV at 1 to 48 A, 798.4 to 801.5 mV in the small build, no pulse lost | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 22 to 26 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 105.0 mV and 44 us at 12 A | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
