@@ -522,17 +522,17 @@ its current through the diode.
 
 The standby's compensator runs from the loaded states on its own samples of
 the same rail, so at the takeover its states and its duty word follow the
-owner's closely. The new owner's
-first duty word of a channel still differs from the old owner's last one in
-two ways. The image carries no mixer corrections and the standby's mixer
-does not learn them, so the new owner starts with zero corrections and its
-own trims until the mirrored trims are loaded. And every stage is
-tri-stated for about ten cycles from the old owner's drop until the new
-owner's low sides are on, so each inductor current runs through a body
-diode. A phase with positive current then sees about 0.7 V more across its
-inductor, and one with negative current about Vin more, which moves the
-rail by a millivolt or two. When that crosses an ADC code the loop moves
-the word by about 20 duty LSB per ADC LSB, as in any other period.
+owner's closely. The new owner's first duty word of a channel still differs
+from the old owner's last one in two ways. The image carries no mixer
+corrections and the standby's mixer does not learn them, so the new owner
+starts with zero corrections and its own trims until the mirrored trims are
+loaded. And every stage is tri-stated for about ten cycles from the old
+owner's drop until the new owner's low sides are on, so each inductor
+current runs through a body diode. A phase with positive current then sees
+about 0.7 V more across its inductor, and one with negative current about
+Vin more, which moves the rail by a few millivolts. When that crosses an ADC
+code the loop moves the word by about 20 duty LSB per ADC LSB, as in any
+other period.
 
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~
