@@ -9,6 +9,7 @@ module tk_dpwm_checker
     input cfg_dpwm_t cfg_dpwm_cfg,
     input duty_preload_t vloop_dpwm_duty_s6,
     input logic seq_dpwm_run,
+    input logic xs_dpwm_pending,
     input role_e [NUM_CH-1:0] pm_all_role,
     input logic [NUM_CH-1:0] pm_all_bias_en,
     input pm_dpwm_t pm_dpwm_ctrl,
@@ -54,8 +55,8 @@ module tk_dpwm_checker
       duty_cleared_q <= 1'b0;
     end else begin
       duty_expect_q  <= duty_expect;
-      duty_written_q <= vloop_dpwm_duty_s6.valid && seq_dpwm_run;
-      duty_cleared_q <= !seq_dpwm_run;
+      duty_written_q <= vloop_dpwm_duty_s6.valid && (seq_dpwm_run || xs_dpwm_pending);
+      duty_cleared_q <= !seq_dpwm_run && !xs_dpwm_pending;
     end
   end
 
@@ -69,7 +70,8 @@ module tk_dpwm_checker
 
   a_duty_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_dpwm_run && !vloop_dpwm_duty_s6.valid |=> $stable(dpwm_all_chan_duty));
+    (seq_dpwm_run || xs_dpwm_pending) && !vloop_dpwm_duty_s6.valid
+        |=> $stable(dpwm_all_chan_duty));
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
     logic allowed;

@@ -25,6 +25,7 @@ module tk_dpwm_mixer
     /* verilator lint_on UNUSEDSIGNAL */
     input logic master_mixer_tick,
     input logic [NUM_CH-1:0] chan_mixer_latched,
+    input logic xs_mixer_pending,
     output duty_t [NUM_CH-1:0] dpwm_all_chan_duty
 );
 
@@ -265,10 +266,15 @@ module tk_dpwm_mixer
   // Cleared while run is low. The start preload comes with run but reaches
   // these registers three cycles later, and a channel that starts its period
   // in between must not take the word from before a hiccup.
+  //
+  // A pending planned claim is the exception. The standby's loop tracks the
+  // owner, and a start that a channel kept due through the drive gap is
+  // taken in the first cycle of run, so we write the tracked updates while
+  // the claim is pending to give that start its on-time instead of none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       duty_q <= '0;
-    end else if (!seq_all_ctrl.run) begin
+    end else if (!seq_all_ctrl.run && !xs_mixer_pending) begin
       duty_q <= '0;
     end else if (vloop_dpwm_duty_s6.valid) begin
       duty_q <= mix_duty;

@@ -329,7 +329,8 @@ module tk_dpwm_tb;
       min_on_hist[idx] = spec_min_on;
 
       // Duty registers
-      // Cleared while run is low, written from an update otherwise
+      // Cleared while run is low unless a claim is pending, written from an
+      // update otherwise
       if (model_clear) begin
         for (int ch = 0; ch < NUM_CH; ch++) model_duty[ch] = 0;
       end else if (model_write) begin
@@ -343,7 +344,7 @@ module tk_dpwm_tb;
         end
       end
       model_write = duty_s6.valid;
-      model_clear = !seq.run;
+      model_clear = !seq.run && !xs_ctrl.pending;
       if (duty_s6.valid) begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
           model_next[ch] = mix(

@@ -124,6 +124,7 @@ this revision. The targets are the customer's figures.
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
+| Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 796.5 to 804.1 mV at 1 to 48 A, 798.4 to 801.5 mV in the small build, no pulse lost | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 22 to 26 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 105.0 mV and 44 us at 12 A | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
@@ -138,11 +139,17 @@ fail only in Verilator are in `dv/known_issues_verilator.txt`.
 
 Features not finished:
 
-- The planned handover loses at most one pulse of one channel and keeps
-  the rail inside +-1 % at 1 A and 12 A, but the new owner's first duty
-  differs from the old owner's last by 35 to 92 duty LSB against 24, and at
-  36 A and 48 A the rail dips to 788.6 mV (`top_xs_handover_*`). The owner's
-  per-channel sample corrections are not mirrored.
+- The planned handover loses no pulse and keeps the rail inside +-1 % at
+  1 A to 48 A (796.5 to 804.1 mV), and the new owner's compensator takes
+  over the old owner's states and word. Its first duty still differs from
+  the old owner's last by 31 to 52 duty LSB against 24 at 1 A, 36 A, 48 A
+  and in the small build (`top_xs_handover_*`, 5 LSB at 12 A). For about
+  ten cycles between the old owner's drop and the new owner's low sides
+  every stage is tri-stated and the inductor currents run through the body
+  diodes, which moves the rail across an ADC code, and the loop answers
+  one ADC LSB with about 20 duty LSB at once. A shorter drive gap needs a
+  change of the handover protocol. The sample corrections are not
+  mirrored, and the new owner starts them from zero.
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
   (`top_xs_death_48a`).
@@ -161,13 +168,16 @@ Failing tests and missed targets:
   input stops rising. The loop's integrator lags a 4 mV/us reference by
   about 20 mV and catches up at its own rate; a fix needs the voltage loop
   (for example a feed-forward of the reference slope), not the sequencer.
-- Two tests that passed earlier in this revision's work fail since every
+- A test that passed earlier in this revision's work fails since every
   channel may start at its offset in the first period after a start, which
   the pre-biased start above target needs to stay inside the negative
-  current limit: `top_xs_handover_small` has a 52 duty LSB step, and
-  `top_detect_short_low_6a_small` a 13.4 % share spread. The exemption acts
-  only at the ramp start in these runs, and what differs later is the loop
-  state that start leaves behind, which has not been traced.
+  current limit: `top_detect_short_low_6a_small` has a 13.4 % share spread.
+  The exemption acts only at the ramp start in this run, and what differs
+  later is the loop state that start leaves behind, which has not been
+  traced. `top_xs_handover_small`, which failed the same way, was traced:
+  the standby's compensator states equal the owner's at the takeover, and
+  the 52 LSB step is the loop's answer to the rail crossing an ADC code
+  1.5 us after it (see the handover above).
 - In the small build a pinned sensor at full load is retired by the
   overcurrent persistence rather than as STUCK, and late
   (`top_detect_pinned_24a_small`).
@@ -192,9 +202,12 @@ Failing tests and missed targets:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- The link receiver's header and payload registers are not voted and are
-  written after the CRC has used each byte, so an upset there in the about
-  11 us before the frame strobe can deliver a wrong frame with a good CRC.
+- In a planned handover the channel whose start falls into the drive gap
+  takes its delayed pulse from the standby's last loop update, which comes
+  at least 4 cycles before it is needed. A sample dropped in that window,
+  by an adoption for example, leaves the register cleared and costs that
+  pulse. The pulse also carries the standby's own trim, not yet the
+  mirrored one.
 - A resume from pulse skipping after a takeover runs linear from the states
   frozen at skip entry, and an unplanned takeover clears the trims of every
   channel that is not ACTIVE. An unplanned takeover whose image has no
