@@ -264,9 +264,15 @@ Overcurrent persistence
 
 A period counts as an overcurrent period for channel k if it had at least one
 sample and every sample in it, including one in the tick cycle itself, was
-above ``oc_phase_limit``. We require every sample because the ripple peaks of
-a healthy, heavily loaded phase can cross the limit in many periods, and the
-DPWM already ends those pulses early through ``bal_dpwm_oc_fast``. At each
+above ``oc_phase_limit`` and below full scale. We require every sample
+because the ripple peaks of a healthy, heavily loaded phase can cross the
+limit in many periods, and the DPWM already ends those pulses early through
+``bal_dpwm_oc_fast``. A full-scale sample is not a current reading, so it
+ends the run of overcurrent periods like a sample under the limit. The phase
+has already been cut for the rest of its period, and a sensor pinned at full
+scale is the stuck detector's to report. A pinned phase is tri-stated in
+every period and carries no current, so an OC_PHASE entry for it would name
+the wrong fault. At each
 tick the count of consecutive overcurrent periods rises, and any other period
 clears it. At the tick that completes ``oc_persist`` consecutive periods (0
 counts as 1) the count clears, and in the next cycle ``bal_pm_phase_fault[k]``
@@ -443,9 +449,12 @@ A period counts as stuck for the channel when either of these holds:
   at least one cycle of the period, it does not move in the period, at least
   one of its samples in the period has ``|x| > open_band``, and at least one
   other channel, for which the period is also regular, moves in it.
-* *Pinned*: the period is not left to protection, the channel was powered in
-  every cycle of the period, had at least one sample in it, and every sample
-  in it was full scale or below ``-neg_limit``.
+* *Pinned*: the channel was powered in every cycle of the period, had at
+  least one sample in it, every sample in it was full scale or below
+  ``-neg_limit``, and the period is not left to protection. A rail
+  overcurrent does not stop a pinned count that is already running, so a
+  period that is a rail overcurrent still counts when the channel's previous
+  period raised its stuck count as a pinned period (see Rail faults).
 
 A frozen period needs another phase that moves, which is how we tell a stuck
 sensor from a rail whose current really does not change. The pinned condition
@@ -548,11 +557,27 @@ phase goes two periods without an extreme sample. The phases reach the limit
 at different times and do not stay in step. A healthy phase at its share of
 the rated load stays below the reset limit (8 A and half of a 7 A ripple are
 230 LSB against 280), so a single faulty phase does not make a rail
-overcurrent. When every phase reaches the limit in every period, for example
-a load far above the rating or a limit set below the load, a pinned sensor
-or a shorted phase is left to protection as well. An all-on of the transient path that takes every phase to the limit
-makes its period and the next a rail overcurrent, which delays a pinned
-detection by at most ``stuck_periods`` + 1 periods.
+overcurrent as long as the others keep their share. When every phase reaches
+the limit in every period, for example a load far above the rating or a
+limit set below the load, a pinned sensor or a shorted phase is left to
+protection as well. An all-on of the transient path that takes every phase
+to the limit makes its period and the next a rail overcurrent, which delays
+a pinned detection by at most ``stuck_periods`` + 1 periods.
+
+A pinned sensor is the exception. Its phase is cut at full scale in
+every period and carries nothing, so the others take its share. In the small
+build the two phases left at 24 A carry 12 A each, and their ripple peaks
+(12 A and half of 7 A are 310 LSB) pass the limit from about the third
+period after the fault. Every period is then a rail overcurrent of the
+fault's own making, and the stuck count would clear for ever. A pinned count
+that is already running therefore goes on through a rail overcurrent. A
+period that is pinned for the channel counts when the channel's previous
+period raised its stuck count as a pinned period, whether it is a rail
+overcurrent or not. Periods with ``run`` low or ``diode_emul`` high still
+clear the count. In a fault of the whole rail the phases reach the limit
+within a period of each other, and the look back to the period before leaves
+no phase a first pinned period outside a rail overcurrent. The flag that
+records a running pinned count is voted with the counts.
 
 While ``run`` is low (PREBIAS, HICCUP, LATCHED, OFF) no phase switches, and
 each current decays from wherever the rail left it. After a short with
@@ -642,8 +667,8 @@ cycle, and a period short wins over a release. When detector and
 persistence faults of one channel pulse in the same cycle, one
 ``bal_pm_phase_fault[k]`` pulse is sent and the event carries the first of
 SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent, because
-the phase is retired anyway. With the reset fields the pinned stuck
-condition (4 periods) comes before the overcurrent persistence (8 periods).
+the phase is retired anyway. A pinned sensor never raises OC_PHASE, because
+full-scale samples do not count as overcurrent periods.
 
 The short, stuck and open counts, the pending fault and the record of an
 extreme sample in the period before are cleared in every cycle that follows a
@@ -651,8 +676,9 @@ cycle in which the channel is not powered, and the counts of a detector whose
 enable (``stuck_en``, ``open_en``, ``short_en``) is low stay at zero, so it
 never fires. A retired, OFF or SPARE channel therefore never faults, and a
 channel that comes back from SPARE starts from zero. The counts, the period
-flags, the pending state, the record of an extreme sample and the count of
-cycles since the channel was last high are voted together
+flags, the pending state, the record of an extreme sample, the flag of a
+running pinned count and the count of cycles since the channel was last high
+are voted together
 (``u_balance.u_detect.g_chan[k].u_count``). The latest and previous samples
 and the stored event value are not voted. An upset there can add or drop one
 counting sample or change one event value, so a short needs ``short_count`` of
@@ -667,7 +693,9 @@ requires no detector event, and so does ``bal_detect_rail``. It pins every
 ACTIVE sensor at once, shorts the output of the plant with all phases and
 with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
 runs a hiccup and an up-ramp into the short with one phase far above full
-scale. It then requires a single pinned sensor to be retired as before. The
+scale. It then requires a single pinned sensor to be retired as before, also
+when the cut of its phase lifts the ripple peaks of the other phases over
+``oc_phase_limit`` from its third period on. The
 others inject each fault and require its code within the times given here.
 ``bal_detect_open_light`` opens each phase in turn with the others loaded at
 1.2 times ``open_current``, closer to the threshold than the 12 A point.
@@ -758,7 +786,7 @@ means the two sample conditions and the period condition together.
        regular for it, so its counts clear. The other channels go on
    * - Output short or overload (rail overcurrent)
      - samples
-     - frozen
+     - frozen, running pinned
      - yes
      - Every ACTIVE phase reaches full scale or ``oc_phase_limit`` in every
        period, which is left to protection (see Rail faults)

@@ -8,7 +8,8 @@
 // pulse before it fires, so a healthy pulse is never cut short. A period in
 // which every ACTIVE phase reaches full scale or its limit, or in which the
 // rail is stopped or ramping up, is left to protection, and the pinned and
-// minimum-duty verdicts skip it.
+// minimum-duty verdicts skip it, except that a pinned count already running
+// goes on through a rail overcurrent.
 module tk_balance_detect
   import tk_pkg::*;
 #(
@@ -112,6 +113,7 @@ module tk_balance_detect
     logic pending_pinned;
     logic high_since_pending;
     logic extreme_before;
+    logic pinned_run;
     period_flags_t flags;
   } chan_state_t;
 
@@ -126,6 +128,7 @@ module tk_balance_detect
       pending_pinned: 1'b0,
       high_since_pending: 1'b0,
       extreme_before: 1'b0,
+      pinned_run: 1'b0,
       flags: FLAGS_START
   };
 
@@ -391,6 +394,7 @@ module tk_balance_detect
     always_comb begin
       logic powered;
       logic protection_period;
+      logic pinned_counts;
       logic stuck_now;
       logic open_now;
       logic release_now;
@@ -427,26 +431,31 @@ module tk_balance_detect
         end
       end
 
-      // Period verdicts
+      // Period verdicts. A phase cut by its own pinned sensor can push the
+      // others over the limit, so a rail overcurrent does not stop a pinned
+      // count that is already running.
       protection_period = rail_period || unsteady_period[ch];
+      pinned_counts = pinned_period[ch] && !unsteady_period[ch] &&
+          (!rail_period || state_q[ch].pinned_run);
       stuck_now = 1'b0;
       open_now  = 1'b0;
       if (tick_q) begin
         next.flags = FLAGS_START;
         next.extreme_before = flags_next[ch].extreme_seen;
+        next.pinned_run = 1'b0;
         if (!fire && short_en_q && min_duty_period[ch] && !protection_period) begin
           fire  = 1'b1;
           code  = FLT_SHORT;
           value = event_value(CAUSE_MIN_DUTY, sample_value_q[ch]);
         end
-        if (state_q[ch].pending || !stuck_en_q ||
-            !(frozen_period[ch] || (pinned_period[ch] && !protection_period))) begin
+        if (state_q[ch].pending || !stuck_en_q || !(frozen_period[ch] || pinned_counts)) begin
           next.stuck_count = '0;
         end else if (state_q[ch].stuck_count >= stuck_last_q) begin
           next.stuck_count = '0;
           stuck_now = 1'b1;
         end else begin
           next.stuck_count = state_q[ch].stuck_count + 1'b1;
+          next.pinned_run = pinned_counts;
         end
         if (state_q[ch].pending || !open_en_q || !open_period[ch]) begin
           next.open_count = '0;
@@ -491,6 +500,7 @@ module tk_balance_detect
         next.open_count = '0;
         next.pending = 1'b0;
         next.extreme_before = 1'b0;
+        next.pinned_run = 1'b0;
       end
       if (!powered) begin
         fire = 1'b0;

@@ -597,6 +597,19 @@ module tb_balance;
       current[over_ch] = 100.0;
     end
 
+    // A sensor pinned at full scale is no overcurrent
+    force_sample[over_ch] = 511;
+    force_en[over_ch] = 1'b1;
+    wait_tick();
+    repeat (3 * cfg.oc_persist * PERIOD) begin
+      @(posedge clk);
+      #1;
+      if (phase_fault[over_ch]) fail("OC_PHASE fault on a sensor pinned at full scale");
+      if (dut.g_persist[1].count_q != '0) fail("persistence counted full-scale samples");
+    end
+    force_en[over_ch] = 1'b0;
+    wait_tick();
+
     // Not counted on an unpowered channel
     role[over_ch] = ROLE_RETIRED;
     wait_tick(cfg.oc_persist + 2);

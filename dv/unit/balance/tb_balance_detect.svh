@@ -198,6 +198,8 @@
   bit model_pending_pinned[NUM_CH];
   bit model_since[NUM_CH];
   bit model_extreme_before[NUM_CH];
+  bit model_pinned_run[NUM_CH];
+  int unsigned model_rail_ticks = 0;
   int model_pending_value[NUM_CH];
 
   // Inputs of the previous cycle
@@ -259,6 +261,7 @@
       model_pending_pinned[ch] = 1'b0;
       model_since[ch] = 1'b0;
       model_extreme_before[ch] = 1'b0;
+      model_pinned_run[ch] = 1'b0;
       model_pending_value[ch] = 0;
       prev_sample[ch] = 1'b0;
       prev_high[ch] = 1'b0;
@@ -413,11 +416,15 @@
           frozen = flags.regular && flags.high_seen && flags.seen && !flags.moved &&
               flags.away && others_moved[ch];
           protection = rail || !flags.steady_all;
-          pinned = flags.powered && flags.seen && flags.all_pinned && !protection;
+          if (ch == 0 && rail) model_rail_ticks++;
+          // A running pinned count goes on through a rail overcurrent
+          pinned = flags.powered && flags.seen && flags.all_pinned && flags.steady_all &&
+              (!rail || model_pinned_run[ch]);
           open = flags.regular && flags.high_seen && flags.duty_ok && flags.seen &&
               flags.all_near && prev_loaded[ch];
           min_duty = flags.powered && flags.seen && flags.all_over && !flags.high_seen;
           duty_fire[ch] = cfg.short_en && min_duty && !protection;
+          model_pinned_run[ch] = 1'b0;
           if (model_pending[ch] || !cfg.stuck_en || !(frozen || pinned)) begin
             model_stuck[ch] = 0;
           end else if (int'(model_stuck[ch]) >= last_of(cfg.stuck_periods)) begin
@@ -425,6 +432,7 @@
             stuck_now = 1'b1;
           end else begin
             model_stuck[ch]++;
+            model_pinned_run[ch] = pinned;
           end
           if (model_pending[ch] || !cfg.open_en || !open) begin
             model_open[ch] = 0;
@@ -474,6 +482,7 @@
           model_open[ch] = 0;
           model_pending[ch] = 1'b0;
           model_extreme_before[ch] = 1'b0;
+          model_pinned_run[ch] = 1'b0;
         end
       end
 
@@ -1101,4 +1110,43 @@
     clear_faults();
     wait_tick(12);
     expect_quiet("after the rail faults");
+
+    // A pinned phase is cut every period, and with three phases the other
+    // two then carry half as much again, so their ripple peaks pass the limit
+    // and every period after the first two is a rail overcurrent. The others'
+    // samples are a ripple from 220 to 300 LSB with the peak once a period.
+    begin
+      int unsigned start;
+      wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+      start = cycle;
+      force_sample[1] = 511;
+      force_en[1] = 1'b1;
+      wait_tick(3);
+      model_rail_ticks = 0;
+      while (role[1] != ROLE_RETIRED && cycle - start < 10 * PERIOD) begin
+        for (int ch = 0; ch < active_channels(); ch++) begin
+          if (ch != 1) begin
+            force_sample[ch] = (((cycle + ch * PERIOD / 3) % PERIOD) < 4 * SAMPLE_CYCLES) ?
+                300 : 220;
+            force_en[ch] = 1'b1;
+          end
+        end
+        step();
+      end
+      if (role[1] != ROLE_RETIRED || det_last_code[1] != FLT_STUCK ||
+          det_last_value[1][13:12] != 2'd1) begin
+        fail($sformatf("pinned sensor that overloads the others: role %s code %s value %h",
+                       role[1].name(), det_last_code[1].name(), det_last_value[1]));
+      end else if (cycle - start > (int'(SPEC_STUCK_PERIODS) + 2) * PERIOD + 4) begin
+        fail($sformatf("pinned sensor that overloads the others retired after %0d cycles",
+                       cycle - start));
+      end
+      if (model_rail_ticks == 0) fail("the others never made a rail overcurrent");
+      step(4);
+      clear_faults();
+      set_load(4.0);
+      for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = 4.0;
+      wait_tick(20);
+      expect_quiet("after the pinned sensor that overloads the others");
+    end
   endtask

@@ -168,9 +168,6 @@ Failing tests and missed targets:
   `top_detect_short_low_6a_small` a 13.4 % share spread. The exemption acts
   only at the ramp start in these runs, and what differs later is the loop
   state that start leaves behind, which has not been traced.
-- In the small build a pinned sensor at full load is retired by the
-  overcurrent persistence rather than as STUCK, and late
-  (`top_detect_pinned_24a_small`).
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
 
@@ -201,7 +198,13 @@ Weaknesses found by reasoning or probes, with no failing test:
   sensor stuck near zero reports OPEN and one stuck above the per-phase
   limit reports SHORT. Frozen-sensor and open-phase detection need another
   ACTIVE phase. If every phase is at the limit in a period (heavy overload),
-  a single pinned sensor or minimum-duty short is left to protection. The
+  a single pinned sensor or minimum-duty short is left to protection, unless
+  the pinned count started before the overload. A phase that reaches a pinned
+  period one period before the other phases of an output short reach the
+  limit would be retired as STUCK, which the specification rules out by
+  reasoning and `bal_detect_rail` checks only for the shorts it runs. Full
+  scale no longer counts as an overcurrent period, so with `stuck_en` cleared
+  a pinned phase stays cut in every period and is not retired at all. The
   detectors' sample registers and the open detector's "others loaded" flag
   are not voted.
 - The pre-bias duty used as the skip-exit preload is the lossless ideal, so
