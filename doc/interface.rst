@@ -392,9 +392,13 @@ bits in one word must raise a STORE_DED event.
        first-period count
    * - Protection
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
-       ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``
+       ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``,
+       ``u_protect.u_slot_reg``, ``u_protect.u_lost_reg``,
+       ``u_protect.u_sticky_reg``
      - Fault state and retry count, OV hold and retry-clear timers,
-       overtemperature counts, fault log pointers and clearing walk
+       overtemperature counts, fault log pointers and clearing walk, the
+       pending flag, code and channel of every event slot, lost event counts,
+       sticky fault status
    * - Phase manager
      - ``u_phase_mgr.g_chan[k].u_role``, ``u_phase_mgr.g_chan[k].u_timer``,
        ``u_phase_mgr.u_mode``, ``u_phase_mgr.u_shed_dwell``,

@@ -422,9 +422,23 @@ Voted state and reset
 The flags ``shutdown``, ``latched`` and ``ov_hold``, the shutdown release
 flag, the retry count, the OV sample count, the UV and OC counts, the OV hold
 timer, the retry-clear timers and each stage's OT count are held in
-``tk_tmr_reg`` instances that reload every cycle. The event slots and the
-sticky bits are plain registers. During reset every output is low and every
-slot is empty.
+``tk_tmr_reg`` instances that reload every cycle. So are the pending flag,
+code and channel of every event slot (``u_slot_reg``), the lost counts
+(``u_lost_reg``) and the sticky bits (``u_sticky_reg``), because an upset in
+any of them would lose, invent or misfile an event, or raise or drop a
+status bit and the interrupt with it. During reset every output is low and
+every slot is empty.
+
+The 16-bit value held in each slot is a plain register. The drain takes the
+event's presence from the voted pending flag and its code and channel from
+the voted copies, so an upset in a held value changes only the value field
+of the one entry that the slot drains next. The event is still logged in
+its place with its code, channel and timestamp, it still sets its sticky
+bit, and no retirement or fault response reads the value. The registered
+outputs (the log write port, ``irq`` and the status) are loaded again in
+every cycle, so an upset there lasts one cycle, except that an upset in
+``log_wr_entry_q`` in the cycle it is written changes that entry as the
+value upset does.
 
 Verification
 ~~~~~~~~~~~~
@@ -492,6 +506,13 @@ raises its source's lost count, and the interrupt rule.
    * - ``protect_upset``
      - One-copy upsets in every voted register during counts and timers,
        compared cycle by cycle with an undisturbed run
+   * - ``protect_upset_events``, ``protect_small_upset_events``
+     - An event burst with lost events, run undisturbed and then with one
+       upset in one copy of the slot, lost count and sticky registers while
+       events wait. Every logged entry, the lost counts, the sticky bits and
+       ``irq`` must equal the undisturbed run, and the upsets must be
+       reported. A third run flips one bit of a held value and must log the
+       same entries with that one value changed
    * - ``protect_events_random_1``, ``_2``
      - 8,000 cycles of random events from every outside source at 4 % and
        60 % per source and cycle, compared entry by entry with the model,
@@ -536,6 +557,6 @@ Limitations
 An event is not stored when its source raises a second event before the
 first has drained, which can happen when a source raises events in
 consecutive cycles while slots ahead of it are pending. Such an event is only
-counted, so its code, value and time are not kept. The event slots, the lost
-counts and the sticky bits are not voted, so an upset there can lose or
-invent one event.
+counted, so its code, value and time are not kept. The value field of a
+waiting event is not voted, so an upset there changes the value of that one
+entry (see `Voted state and reset`_).

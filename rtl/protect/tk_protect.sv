@@ -6,7 +6,9 @@
 // and which turns into a latch-off after the retry limit. Its control flags, the
 // retry count and every detection counter and timer are voted. Fault events from
 // every source wait in a pending slot of their own and drain one per cycle, in
-// fixed source order, into the fault log and the sticky status bits.
+// fixed source order, into the fault log and the sticky status bits. The slots'
+// pending flags, codes and channels, the lost counts and the sticky bits are
+// voted as well, and only the event values are plain flops.
 module tk_protect
   import tk_pkg::*;
 #(
@@ -111,7 +113,7 @@ module tk_protect
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_q;
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_d;
 
-  logic [3:0] tmr_err;
+  logic [6:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(ctrl_state_t)),
@@ -468,11 +470,27 @@ module tk_protect
   end
 
   // Pending slots and the fixed-order drain
+  //
+  // An upset in a pending flag, a code or a channel would lose, invent or
+  // misfile an event, so those are voted. An upset in a held value changes
+  // only the value of the entry it belongs to, so the values are plain flops.
+  typedef struct packed {
+    logic pending;
+    fault_code_e code;
+    logic [3:0] channel;
+  } slot_tag_t;
+
+  slot_tag_t [NUM_SRC-1:0] slot_q;
+  slot_tag_t [NUM_SRC-1:0] slot_d;
+  logic [NUM_SRC-1:0][15:0] slot_value_q;
   logic [NUM_SRC-1:0] pending_q;
-  fault_event_t [NUM_SRC-1:0] held_q;
   logic [NUM_SRC-1:0] grant;
   logic [NUM_SRC-1:0] slot_full;
   fault_event_t drain_event;
+
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_pending
+    assign pending_q[src] = slot_q[src].pending;
+  end
 
   // The drain holds for one cycle when the log needs its port for a host read
   logic log_drain_hold;
@@ -491,7 +509,12 @@ module tk_protect
     drain_event = '0;
     for (int src = 0; src < NUM_SRC; src++) begin
       if (grant[src]) begin
-        drain_event = held_q[src];
+        drain_event = '{
+            valid: 1'b1,
+            code: slot_q[src].code,
+            channel: slot_q[src].channel,
+            value: slot_value_q[src]
+        };
       end
     end
   end
@@ -500,35 +523,69 @@ module tk_protect
   // and the newer one is counted as lost
   logic [NUM_SRC-1:0] lost;
   lost_count_t [NUM_SRC-1:0] lost_count_q;
+  lost_count_t [NUM_SRC-1:0] lost_count_d;
 
   assign slot_full = pending_q & ~grant;
   assign lost = raise & slot_full;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_count_q <= '0;
-    end else begin
-      for (int src = 0; src < NUM_SRC; src++) begin
-        if (cfg_all_cmd.clear_counters) begin
-          lost_count_q[src] <= lost_count_t'(lost[src]);
-        end else if (lost[src] && lost_count_q[src] != '1) begin
-          lost_count_q[src] <= lost_count_q[src] + lost_count_t'(1);
-        end
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (cfg_all_cmd.clear_counters) begin
+        lost_count_d[src] = lost_count_t'(lost[src]);
+      end else if (lost[src] && lost_count_q[src] != '1) begin
+        lost_count_d[src] = lost_count_q[src] + lost_count_t'(1);
+      end else begin
+        lost_count_d[src] = lost_count_q[src];
       end
     end
   end
 
+  tk_tmr_reg #(
+      .W(NUM_SRC * LOST_COUNT_W),
+      .RESET('0)
+  ) u_lost_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(lost_count_d),
+      .q(lost_count_q),
+      .err(tmr_err[4])
+  );
+
+  always_comb begin
+    slot_d = slot_q;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (raise[src] && !slot_full[src]) begin
+        slot_d[src] = '{
+            pending: 1'b1,
+            code: raise_event[src].code,
+            channel: raise_event[src].channel
+        };
+      end else if (grant[src]) begin
+        slot_d[src].pending = 1'b0;
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(NUM_SRC * $bits(slot_tag_t)),
+      .RESET('0)
+  ) u_slot_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(slot_d),
+      .q(slot_q),
+      .err(tmr_err[5])
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      held_q <= '0;
+      slot_value_q <= '0;
     end else begin
       for (int src = 0; src < NUM_SRC; src++) begin
         if (raise[src] && !slot_full[src]) begin
-          pending_q[src] <= 1'b1;
-          held_q[src] <= raise_event[src];
-        end else if (grant[src]) begin
-          pending_q[src] <= 1'b0;
+          slot_value_q[src] <= raise_event[src].value;
         end
       end
     end
@@ -583,6 +640,18 @@ module tk_protect
   logic [FAULT_CODES-1:0] sticky_set;
   logic [FAULT_CODES-1:0] sticky_d;
 
+  tk_tmr_reg #(
+      .W(FAULT_CODES),
+      .RESET('0)
+  ) u_sticky_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(sticky_d),
+      .q(sticky_q),
+      .err(tmr_err[6])
+  );
+
   always_comb begin
     sticky_set = '0;
     if (drain_event.valid && int'(drain_event.code) < FAULT_CODES) begin
@@ -597,10 +666,8 @@ module tk_protect
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sticky_q <= '0;
       irq <= 1'b0;
     end else begin
-      sticky_q <= sticky_d;
       irq <= |(sticky_d & cfg_prot_cfg.irq_mask[FAULT_CODES-1:0]);
     end
   end

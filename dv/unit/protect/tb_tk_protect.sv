@@ -1094,6 +1094,144 @@ module tb_tk_protect;
     trace_on = 1'b0;
   endtask
 
+  // Events waiting in their slots, undisturbed (mode 0), with one bit of one
+  // copy flipped in each voted event register (mode 1), or with one bit of a
+  // held value flipped (mode 2)
+  int event_trace[$];
+  bit event_trace_on;
+
+  always @(negedge clk) begin
+    if (rst_n && event_trace_on) event_trace.push_back({irq, status.fault_sticky});
+  end
+
+`define PROT_FLIP(PATH, BIT) \
+  begin \
+    prot_flipped = 1024'(PATH) ^ (1024'(1) << (BIT)); \
+    force PATH = prot_flipped; \
+  end
+
+  logic [1023:0] prot_flipped;
+
+  task automatic events_upset_run(int mode);
+    int tag_w;
+    int src_pm;
+    tag_w  = $bits(dut.slot_q[0]);
+    src_pm = 2 * NUM_CH + 6;
+    cfg.irq_mask = '1;
+    event_trace.delete();
+    event_trace_on = 1'b1;
+    wait_cycles(3);
+
+    // One event from balance, the phase manager, configuration, scrub and the
+    // cross-strap source in one cycle
+    for (int ch = 0; ch < NUM_CH; ch++) bal_event[ch] = own_event(FLT_OC_PHASE, ch, 300 + ch);
+    pm_event = own_event(FLT_READY, 5, 77);
+    cfg_event = own_event(FLT_STORE_DED, 15, {STORE_COEF, 1'b0, 13'h44});
+    scrub_event = own_event(FLT_STORE_DED, 15, {STORE_CFG, 1'b0, 13'h05});
+    xs_event = own_event(FLT_XS_LINK, 15, 9);
+    @(negedge clk);
+    bal_event = '0;
+    cfg_event = '0;
+    scrub_event = '0;
+    xs_event = '0;
+    pm_event = '0;
+
+    // Upsets while the phase manager's slot waits behind balance
+    if (mode == 1) begin
+      `PROT_FLIP(dut.u_slot_reg.copy0_q, src_pm * tag_w + tag_w - 1)
+      `PROT_FLIP(dut.u_lost_reg.copy1_q, src_pm * LOST_COUNT_W)
+      `PROT_FLIP(dut.u_sticky_reg.copy2_q, FLT_OV)
+      #3;
+      release dut.u_slot_reg.copy0_q;
+      release dut.u_lost_reg.copy1_q;
+      release dut.u_sticky_reg.copy2_q;
+      @(negedge clk);
+      if (!tmr_err) fail("event register upset not reported");
+    end else if (mode == 2) begin
+      `PROT_FLIP(dut.slot_value_q, src_pm * 16 + 3)
+      #3;
+      release dut.slot_value_q;
+      @(negedge clk);
+    end else begin
+      @(negedge clk);
+    end
+
+    // The phase manager and the cross-strap source raise again while their
+    // slots wait, so both lose events
+    for (int n = 0; n < 3; n++) begin
+      pm_event = own_event(FLT_READY, 6, 80 + n);
+      xs_event = own_event(FLT_XS_LINK, 15, 10 + n);
+      @(negedge clk);
+    end
+    pm_event = '0;
+    xs_event = '0;
+    wait_cycles(3 * NUM_SRC);
+    event_trace_on = 1'b0;
+  endtask
+
+`undef PROT_FLIP
+
+  function automatic bit same_entries(fault_event_t a[$], fault_event_t b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit same_trace(int a[$], int b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic test_upset_events();
+    fault_event_t golden_log[$];
+    int golden_trace[$];
+    lost_count_t [LOST_FIELDS-1:0] golden_lost;
+    int src_pm;
+    int changed;
+    src_pm = 2 * NUM_CH + 6;
+    events_upset_run(0);
+    golden_log = log_seen;
+    golden_trace = event_trace;
+    golden_lost = status.lost;
+    if (golden_lost[src_pm] == 0 || golden_lost[src_pm+4] == 0) fail("the burst lost no event");
+    if (golden_log.size() != NUM_CH + 4) fail($sformatf("%0d entries logged", golden_log.size()));
+
+    // Voted copies: nothing may differ
+    reset_dut();
+    events_upset_run(1);
+    if (!same_entries(log_seen, golden_log)) fail("logged entries differ after voted upsets");
+    if (!same_trace(event_trace, golden_trace)) fail("sticky bits or irq differ after voted upsets");
+    if (status.lost != golden_lost) fail("lost counts differ after voted upsets");
+
+    // A held value: the same entries, one value changed by the flipped bit
+    reset_dut();
+    events_upset_run(2);
+    if (!same_trace(event_trace, golden_trace)) fail("sticky bits or irq differ after a value upset");
+    if (status.lost != golden_lost) fail("lost counts differ after a value upset");
+    if (log_seen.size() != golden_log.size()) begin
+      fail($sformatf("%0d entries after a value upset, %0d undisturbed", log_seen.size(),
+                     golden_log.size()));
+    end else begin
+      changed = 0;
+      foreach (log_seen[i]) begin
+        if (log_seen[i].code != golden_log[i].code ||
+            log_seen[i].channel != golden_log[i].channel) begin
+          fail($sformatf("entry %0d misfiled after a value upset", i));
+        end
+        if (log_seen[i].value != golden_log[i].value) begin
+          changed++;
+          if (log_seen[i].value != (golden_log[i].value ^ 16'h0008) ||
+              log_seen[i].code != FLT_READY) begin
+            fail($sformatf("entry %0d value %h, undisturbed %h", i, log_seen[i].value,
+                           golden_log[i].value));
+          end
+        end
+      end
+      if (changed != 1) fail($sformatf("%0d values changed by one upset", changed));
+    end
+  endtask
+
   // Host read of one log word, held until the answer
   task automatic log_read(int slot, bit word, output reg_word_t data);
     int waits;
@@ -1248,6 +1386,7 @@ module tb_tk_protect;
     errors = 0;
     cycle = 0;
     trace_on = 1'b0;
+    event_trace_on = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ov";
     reset_dut();
     case (test_name)
@@ -1266,6 +1405,7 @@ module tb_tk_protect;
       "sticky_irq": test_sticky_irq();
       "events_random": test_events_random();
       "upset": test_upset();
+      "upset_events": test_upset_events();
       "log": test_log();
       "log_read_stream": test_log_read_stream();
       default: fail($sformatf("unknown test %s", test_name));

@@ -210,8 +210,9 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The pre-bias duty used as the skip-exit preload is the lossless ideal, so
   the exit still dips about 10 mV at 2 A.
 - Each fault-event source holds one pending event and counts further ones
-  in a 3-bit lost count (saturating at 7). The event slots, lost counts and
-  sticky bits are not voted.
+  in a 3-bit lost count (saturating at 7). The value field of a waiting
+  event is not voted, so an upset there changes the value of that one log
+  entry (`protect_upset_events`).
 - The DPWM's duty registers and sample corrections are not voted. The sample
   correction's gain was chosen on the swap cases that measure it.
 - The top-level model checker reads the balance trims and the DPWM sample
