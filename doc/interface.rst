@@ -423,9 +423,12 @@ bits in one word must raise a STORE_DED event.
      - Override state, override timer, rearm count, slope history
    * - Balance
      - ``u_balance.g_persist[k].u_persist``,
-       ``u_balance.u_detect.g_chan[k].u_count``
+       ``u_balance.u_detect.g_chan[k].u_count``,
+       ``u_balance.u_detect.u_strobe``, ``u_balance.u_neg_raised``
      - Overcurrent persistence count of channel k, detector counts, period
-       flags and pending fault of channel k
+       flags and pending fault of channel k, the detectors' tick and sample
+       strobes and loaded flags, the flags that allow one NEG_CURRENT event
+       per period
    * - Voltage loop
      - ``u_vloop.u_sched.u_step``, ``u_vloop.u_sched.u_avp_state``,
        ``u_vloop.u_capture.u_spike_count``,

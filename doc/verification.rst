@@ -442,6 +442,11 @@ overcurrent limit, as it should.
        specification gives the scrub engine no ``TMR_STATUS`` nibble, so its
        two upsets are checked for repair and for no output change only.
      - as above
+   * - ``top_upset_voted_events``
+     - The same for the balance detectors' strobe register (its tick bit),
+       balance's NEG_CURRENT flags, and protection's event slot, lost count
+       and sticky registers
+     - as above
    * - ``top_upset_voted_dpwm_pipe``
      - The same for the DPWM period tick (two copies) and the on-time
        pipelines of channels 0, 2, 4 and 5, one bit each in the on-time,

@@ -327,9 +327,9 @@ limit, so the two events never fall in the same cycle. A detector event in
 the same cycle takes the port instead (see Events and priority below). ``bal_pm_phase_fault``
 stays low for a NEG_CURRENT event. The negative limit also acts during a
 down-ramp of a pre-biased start above target, where it holds the phases by
-design, so such a start raises these events too. The flag that allows one
-event per period is not voted. An upset there can drop or add one event,
-and the next tick clears it.
+design, so such a start raises these events too. The flags that allow one
+event per period are voted (``u_neg_raised``), because a flag set by an
+upset would drop the channel's next event.
 
 Phase fault detectors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -679,10 +679,50 @@ channel that comes back from SPARE starts from zero. The counts, the period
 flags, the pending state, the record of an extreme sample, the flag of a
 running pinned count and the count of cycles since the channel was last high
 are voted together
-(``u_balance.u_detect.g_chan[k].u_count``). The latest and previous samples
-and the stored event value are not voted. An upset there can add or drop one
-counting sample or change one event value, so a short needs ``short_count`` of
-2 or more to be safe from a single upset.
+(``u_balance.u_detect.g_chan[k].u_count``). The registered tick and sample
+strobes, the registered rail mode (``run`` without ``diode_emul``, and the
+regular mode), the registered ACTIVE and powered roles and the loaded flags
+of the open condition are voted together (``u_balance.u_detect.u_strobe``).
+A false tick would judge a partial period, in which a healthy phase over the
+limit for one sample interval without a pulse would look like an
+overcurrent at minimum duty. A repeated sample strobe would count a sample
+twice, and a false loaded flag would count an open period. A dropped ACTIVE
+bit would take a lone phase out of the rail overcurrent of an output short,
+so its minimum-duty verdict would retire the last phase.
+
+The other detector registers are plain flops, and one upset in them cannot
+retire a healthy phase, for these reasons.
+
+* The latest and previous samples (``sample_value_q``, ``previous_value_q``).
+  A changed sample is judged once as ``x`` and once as ``x'``. A short needs
+  ``short_count`` consecutive counting samples (2 at reset), and one changed
+  value cannot make both of its judgements count on a healthy phase. As
+  ``x`` it needs to stand ``short_rise`` above the sample before while off,
+  and as ``x'`` ``short_rise`` below the sample after, but a healthy phase
+  that is off only falls, so the sample after is below the sample before. A
+  negative runaway needs the sample after to be lower still, which a
+  healthy phase cut at the negative limit never is. The period conditions
+  need every sample of a period (pinned, open, minimum duty) or no sample
+  (frozen) to meet them, so one changed sample can only break a period,
+  which delays a verdict by a period.
+* The open margin step (``margin_step_q``). It changes one channel's margin
+  for one period, so at most one open period is counted, against
+  ``open_periods`` (8) in a row.
+* The registered pins and duty flag (``high_q``, ``duty_ok_q``). The duty
+  flag enters the open condition through an AND over every cycle of the
+  period, which one upset can only clear. The pins enter the pulse seen flag,
+  which one upset can set in a period without a pulse. That period can then
+  no longer be an overcurrent at minimum duty, and it counts at most one
+  frozen period against ``stuck_periods`` (4). An upset of ``high_q`` can
+  also move a pending release to another cycle in which the channel is not
+  high, or to the next pulse end.
+* The stored event value (``pending_value_q``). It changes the value of one
+  event only.
+
+Short of the voted strobes, a short therefore needs ``short_count`` of 2 or
+more to be safe from a single upset. The test ``bal_detect_upset`` flips each
+of these registers on every channel of a healthy rail and requires no
+detector event.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
 ``bal_detect_open_light``, ``bal_detect_pinned``, ``bal_detect_rail`` and

@@ -510,6 +510,8 @@ module tk_balance
   // overcurrent count.
   logic [NUM_CH-1:0] neg_fire;
   logic [NUM_CH-1:0] neg_raised_q;
+  logic [NUM_CH-1:0] neg_raised_d;
+  logic neg_raised_err;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -518,15 +520,20 @@ module tk_balance
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      neg_raised_q <= '0;
-    end else if (dpwm_all_period_tick) begin
-      neg_raised_q <= '0;
-    end else begin
-      neg_raised_q <= neg_raised_q | neg_fire;
-    end
-  end
+  assign neg_raised_d = dpwm_all_period_tick ? '0 : (neg_raised_q | neg_fire);
+
+  // Voted, since a raised flag set by an upset would drop the next event
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_neg_raised (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(neg_raised_d),
+      .q(neg_raised_q),
+      .err(neg_raised_err)
+  );
 
   // Stuck-sensor, open-phase and shorted-phase detectors
   logic [NUM_CH-1:0] detect_fire;
@@ -624,7 +631,7 @@ module tk_balance
           bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
         end
       end
-      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err;
+      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err || neg_raised_err;
     end
   end
 

@@ -191,7 +191,9 @@ module tk_balance_detect
     end
   end
 
-  // Rail mode and per-channel inputs, registered with the samples
+  // Rail mode and per-channel inputs, registered with the samples. The tick,
+  // the sample strobes, the mode and the roles sit in the voted strobe
+  // register below.
   logic tick_q;
   logic steady_q;
   logic mode_ok_q;
@@ -208,32 +210,23 @@ module tk_balance_detect
   assign high = stage_pwm & stage_pwm_en;
 
   logic [NUM_CH-1:0] active;
+  logic [NUM_CH-1:0] powered_now;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      active[ch] = pm_all_role[ch] == ROLE_ACTIVE;
+      active[ch]  = pm_all_role[ch] == ROLE_ACTIVE;
+      powered_now[ch] = is_powered(pm_all_role[ch]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_q <= 1'b0;
-      steady_q <= 1'b0;
-      mode_ok_q <= 1'b0;
-      sample_q <= '0;
       sample_value_q <= '0;
       previous_value_q <= '0;
       high_q <= '0;
-      active_q <= '0;
-      powered_q <= '0;
       duty_ok_q <= '0;
       margin_step_q <= '0;
     end else begin
-      tick_q <= dpwm_all_period_tick;
-      steady_q <= seq_all_ctrl.run && !seq_all_ctrl.diode_emul;
-      mode_ok_q <= seq_all_ctrl.run && !seq_all_ctrl.diode_emul && !pm_dpwm_ctrl.skip_mode &&
-          !trans_all_ctrl.allon && !trans_all_ctrl.blank;
-      sample_q <= stage_isense_valid;
       high_q <= high;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (stage_isense_valid[ch]) begin
@@ -241,8 +234,6 @@ module tk_balance_detect
           previous_value_q[ch] <= sample_value_q[ch];
           margin_step_q[ch] <= margin_step_t'(stage_isense[ch]) - margin_step_t'(open_current_q);
         end
-        active_q[ch] <= active[ch];
-        powered_q[ch] <= is_powered(pm_all_role[ch]);
         duty_ok_q[ch] <= dpwm_all_chan_duty[ch] >= open_duty_q;
       end
     end
@@ -260,6 +251,7 @@ module tk_balance_detect
   total_margin_t margin_total;
   logic [NUM_CH-1:0] counted_seen;
   logic [NUM_CH-1:0] others_loaded_q;
+  logic [NUM_CH-1:0] others_loaded;
 
   always_comb begin
     margin_total = '0;
@@ -270,18 +262,63 @@ module tk_balance_detect
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      others_loaded_q <= '0;
-    end else begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        logic [NUM_CH-1:0] others;
-        others = ~(NUM_CH'(1) << ch);
-        others_loaded_q[ch] <= (margin_total - counted_margin[ch] >= 0) &&
-            ((counted_seen & others) != '0);
-      end
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      logic [NUM_CH-1:0] others;
+      others = ~(NUM_CH'(1) << ch);
+      others_loaded[ch] = (margin_total - counted_margin[ch] >= 0) &&
+          ((counted_seen & others) != '0);
     end
   end
+
+  // Voted strobes. A false tick would judge a partial period, a repeated
+  // sample strobe would count a sample twice, a false loaded flag would count
+  // an open period, and a dropped role or mode bit can take a lone phase out
+  // of the rail overcurrent.
+  typedef struct packed {
+    logic tick;
+    logic steady;
+    logic mode_ok;
+    logic [NUM_CH-1:0] sample;
+    logic [NUM_CH-1:0] active;
+    logic [NUM_CH-1:0] powered;
+    logic [NUM_CH-1:0] others_loaded;
+  } strobe_t;
+
+  strobe_t strobe_d;
+  strobe_t strobe_q;
+  logic strobe_err;
+
+  assign strobe_d = '{
+          tick: dpwm_all_period_tick,
+          steady: seq_all_ctrl.run && !seq_all_ctrl.diode_emul,
+          mode_ok: seq_all_ctrl.run && !seq_all_ctrl.diode_emul && !pm_dpwm_ctrl.skip_mode &&
+              !trans_all_ctrl.allon && !trans_all_ctrl.blank,
+          sample: stage_isense_valid,
+          active: active,
+          powered: powered_now,
+          others_loaded: others_loaded
+      };
+
+  tk_tmr_reg #(
+      .W($bits(strobe_t)),
+      .RESET('0)
+  ) u_strobe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(strobe_d),
+      .q(strobe_q),
+      .err(strobe_err)
+  );
+
+  assign tick_q = strobe_q.tick;
+  assign steady_q = strobe_q.steady;
+  assign mode_ok_q = strobe_q.mode_ok;
+  assign sample_q = strobe_q.sample;
+  assign active_q = strobe_q.active;
+  assign powered_q = strobe_q.powered;
+  assign others_loaded_q = strobe_q.others_loaded;
 
   // Per-sample conditions, one cycle after the sample
   chan_state_t [NUM_CH-1:0] state_next;
@@ -534,6 +571,6 @@ module tk_balance_detect
     end
   end
 
-  assign detect_tmr_err = |chan_err;
+  assign detect_tmr_err = (|chan_err) || strobe_err;
 
 endmodule

@@ -742,6 +742,25 @@ module tb_balance;
       end
       if (ticks != cfg.oc_persist) fail($sformatf("fault after %0d ticks with an upset", ticks));
     end
+
+    // An upset copy of the NEG_CURRENT flags drops no event, checked every
+    // cycle against the model
+    current[0] = 100.0;
+    current[1] = -real'(cfg.neg_limit) - 1.0;
+    wait_tick();
+    neg_check  = 1'b1;
+    neg_events = 0;
+    for (int n = 0; n < 6; n++) begin
+      wait_cycle_in_period(2 + 29 * n);
+      force dut.u_neg_raised.copy1_q = '1;
+      step();
+      release dut.u_neg_raised.copy1_q;
+      if (!tmr_err) fail("NEG_CURRENT flag upset not reported");
+      wait_tick();
+    end
+    neg_check = 1'b0;
+    if (neg_events < 5) fail($sformatf("%0d NEG_CURRENT events in 6 periods", neg_events));
+    current[1] = 100.0;
   endtask
 
   task automatic test_gate();

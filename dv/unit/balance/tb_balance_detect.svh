@@ -974,7 +974,31 @@
   endtask
 
   // One upset in a copy of the voted detector state changes no output
+  task automatic expect_reported(input string name);
+    bit reported;
+    reported = 1'b0;
+    repeat (3) begin
+      reported |= tmr_err;
+      step();
+    end
+    if (!reported) fail({name, " upset not reported"});
+  endtask
+
+  // Flips one bit of a register after a falling edge and releases it before
+  // the rising one, so the flipped value stays until the register is next
+  // written
+`define DET_FLIP(PATH, BIT) \
+  begin \
+    @(negedge clk); \
+    det_flipped = 1024'(PATH) ^ (1024'(1) << (BIT)); \
+    force PATH = det_flipped; \
+    #3 release PATH; \
+  end
+
+  logic [1023:0] det_flipped;
+
   task automatic test_detect_upset();
+    int unsigned width;
     det_setup();
     wait_tick(10);
     @(posedge clk);
@@ -983,18 +1007,53 @@
     @(posedge clk);
     #2;
     release dut.u_detect.g_chan[0].u_count.copy1_q;
-    begin
-      bit reported;
-      reported = 1'b0;
-      repeat (3) begin
-        reported |= tmr_err;
-        step();
-      end
-      if (!reported) fail("detector upset not reported");
-    end
+    expect_reported("detector state");
     wait_tick(20);
     expect_quiet("detector upset");
+
+    // Voted strobes, one bit of one copy at a time
+    width = $bits(dut.u_detect.u_strobe.copy0_q);
+    for (int n = 0; n < 4 * int'(width); n++) begin
+      wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+      case (n % 3)
+        0: `DET_FLIP(dut.u_detect.u_strobe.copy0_q, n % width)
+        1: `DET_FLIP(dut.u_detect.u_strobe.copy1_q, n % width)
+        default: `DET_FLIP(dut.u_detect.u_strobe.copy2_q, n % width)
+      endcase
+      expect_reported($sformatf("strobe bit %0d", n % width));
+    end
+    wait_tick(4);
+    expect_quiet("strobe upsets");
+
+    // Plain registers, every bit of every channel at a random point of the
+    // period, on a healthy rail
+    for (int n = 0; n < NUM_CH * (ISENSE_W + 1); n++) begin
+      int unsigned ch;
+      int unsigned bit_index;
+      ch = n % NUM_CH;
+      bit_index = n / NUM_CH;
+      if (bit_index < ISENSE_W) begin
+        wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+        `DET_FLIP(dut.u_detect.sample_value_q, ch * ISENSE_W + bit_index)
+        step($urandom_range(40, 1));
+        `DET_FLIP(dut.u_detect.previous_value_q, ch * ISENSE_W + bit_index)
+        step($urandom_range(40, 1));
+        `DET_FLIP(dut.u_detect.pending_value_q, ch * ISENSE_W + bit_index)
+      end
+      wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+      `DET_FLIP(dut.u_detect.margin_step_q, ch * (ISENSE_W + 1) + bit_index)
+      step($urandom_range(40, 1));
+      `DET_FLIP(dut.u_detect.high_q, ch)
+      step($urandom_range(40, 1));
+      `DET_FLIP(dut.u_detect.duty_ok_q, ch)
+      step($urandom_range(40, 1));
+      `DET_FLIP(dut.u_detect.pending_value_q, ch * ISENSE_W + (bit_index % ISENSE_W))
+    end
+    wait_tick(4);
+    expect_quiet("plain register upsets");
   endtask
+
+`undef DET_FLIP
 
   // Output shorts that drive every ACTIVE phase into the limit together. This
   // is a rail fault for protection, so no phase may be retired.

@@ -205,8 +205,9 @@ Weaknesses found by reasoning or probes, with no failing test:
   reasoning and `bal_detect_rail` checks only for the shorts it runs. Full
   scale no longer counts as an overcurrent period, so with `stuck_en` cleared
   a pinned phase stays cut in every period and is not retired at all. The
-  detectors' sample registers and the open detector's "others loaded" flag
-  are not voted.
+  detectors' sample registers, registered pins and duty flags are not voted,
+  and the specification argues that one upset there cannot retire a healthy
+  phase; `bal_detect_upset` flips each of them on a healthy rail only.
 - The pre-bias duty used as the skip-exit preload is the lossless ideal, so
   the exit still dips about 10 mV at 2 A.
 - Each fault-event source holds one pending event and counts further ones
