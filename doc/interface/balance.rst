@@ -54,7 +54,7 @@ Ports
      - Channel duty registers of the DPWM
    * - ``seq_all_ctrl``
      - in
-     - Uses ``run`` and ``diode_emul``
+     - Uses ``run``, ``hold``, ``ramping`` and ``diode_emul``
    * - ``pm_dpwm_ctrl``
      - in
      - Uses ``skip_mode``
@@ -199,19 +199,48 @@ every channel that was ACTIVE at the tick and still is becomes
 
 ``T - round((N * P_k - S) * 2^8 / 2^(4 + trim_shift))``
 
-four cycles after the tick, clamped to ``+-trim_max * 2^8``. ``T`` keeps 8
-fractional bits below the duty LSB. A channel that carries more than the
-average share has a positive ``N * P_k - S``, so its trim falls and its duty
-falls. The gain is ``2^-trim_shift`` duty LSB per period for each current LSB
-of ``(N * P_k - S) / 16``, which is 0.75 times the gain per current LSB of
-the share error of the means at P = 192. The comparison needs no divide,
-because the share ``S / N`` is never formed.
+four cycles after the tick, clamped to ``+-trim_max * 2^8``, provided the
+sequencer regulated in every cycle of the period that ends at the tick
+(``seq_all_ctrl.run`` high, ``ramping`` and ``hold`` low, the tick cycle
+included). After any other period every ``T`` keeps its value. The first
+period after reset does not count. ``T`` keeps 8 fractional bits below the
+duty LSB. A channel that carries more than the average share has a positive
+``N * P_k - S``, so its trim falls and its duty falls. The gain is
+``2^-trim_shift`` duty LSB per period for each current LSB of
+``(N * P_k - S) / 16``, which is 0.75 times the gain per current LSB of the
+share error of the means at P = 192. The comparison needs no divide, because
+the share ``S / N`` is never formed.
+
+The periods that update ``T`` are the *counted periods*. The first 128
+counted periods after ``run`` rises use ``trim_shift - 1`` in place of
+``trim_shift`` (0 stays 0), so the trims learn at twice the gain while they
+settle after a start. The count restarts whenever ``run`` is low. It is a
+plain register, since an upset there only moves the end of the faster phase.
 
 ``bal_dpwm_trim[k]`` is ``T`` rounded half up to the duty LSB and is loaded
 one cycle after the integrator, five cycles after the tick. It is 0 whenever
 ``trim_en`` is low or the channel is not ACTIVE (from the cycle after), and
 then the integrator is cleared within two cycles, so a channel that comes
 back starts from zero.
+
+We hold the trims through a ramp because its shares say nothing about the
+phases. The duty word moves on purpose, the phases run in diode emulation
+below the target, and in the first period after ``run`` rises every channel
+may start at its own offset. In the small build at 6 A the channel at offset
+0 carried most of the charge current of the up-ramp for about 80 periods,
+and the integrator learnt a trim of -6 duty LSB from it. At the reset gain
+such a trim takes about a millisecond to unwind, and one duty LSB moves a
+phase by about 0.5 A, so a spare swap in that time ended with the shares
+13 % apart. The DPWM's sample correction skips the same periods
+for the same reason.
+
+Held through the ramp, the trims start from zero when the rail begins to
+regulate, and at the reset gain they need about 125 periods (300 us) per
+time constant to reach the phases' mismatch. The faster start halves that,
+and its gain lies within the range of ``trim_shift`` (4 to 12) that the
+balance sizing sweep ran. The factor of two and the 128 periods were chosen
+on the small build's shorted low side cases at 6 A and 24 A, which a fourfold
+gain over 64 or 128 periods did not both pass.
 
 The fractional width of ``T`` and the rounding were chosen by the sweep
 described in the balance sizing note. The sums are exact, so they need no

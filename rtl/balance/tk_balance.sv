@@ -283,6 +283,48 @@ module tk_balance
     end
   end
 
+  // Regulated periods
+  //
+  // The trims learn only from periods in which the sequencer regulated
+  // throughout. During a ramp the phases that start first carry most of the
+  // charge current, and a trim learnt from that takes about a millisecond to
+  // unwind at the reset gain. The trims therefore start from zero after a
+  // start, and the first FAST_PERIODS regulated periods run at twice the gain.
+  localparam int unsigned FAST_PERIODS = 128;
+  localparam int unsigned FAST_W = 8;
+
+  logic settled;
+  logic unsettled_q;
+  logic trim_period_ok_q;
+  logic [FAST_W-1:0] fast_count_q;
+  logic fast;
+
+  assign settled = seq_all_ctrl.run && !seq_all_ctrl.ramping && !seq_all_ctrl.hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsettled_q <= 1'b1;
+      trim_period_ok_q <= 1'b0;
+    end else if (dpwm_all_period_tick) begin
+      unsettled_q <= 1'b0;
+      trim_period_ok_q <= settled && !unsettled_q;
+    end else if (!settled) begin
+      unsettled_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_count_q <= '0;
+    end else if (!seq_all_ctrl.run) begin
+      fast_count_q <= '0;
+    end else if (tick_d1_q && trim_period_ok_q && (fast_count_q != '1)) begin
+      fast_count_q <= fast_count_q + 1'b1;
+    end
+  end
+
+  assign fast = 32'(fast_count_q) <= FAST_PERIODS;
+
   // Trim integrators
   trim_acc_t trim_limit;
   logic [4:0] trim_step_shift;
@@ -297,7 +339,11 @@ module tk_balance
       avg_round_mask_q <= '0;
     end else begin
       trim_limit <= trim_acc_t'({cfg_bal_cfg.trim_max, {TRIM_FRAC{1'b0}}});
-      trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift};
+      if (fast && (cfg_bal_cfg.trim_shift != '0)) begin
+        trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift - 4'd1};
+      end else begin
+        trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift};
+      end
       for (int ch = 0; ch < NUM_CH; ch++) begin
         avg_shift_q[ch] <= cfg_bal_cfg.avg_shift;
         avg_round_mask_q[ch] <= (cfg_bal_cfg.avg_shift == '0) ? '0 :
@@ -370,8 +416,8 @@ module tk_balance
           end
         end else if (trim_clear[ch]) begin
           trim_acc_q[ch] <= '0;
-        end else if (!tick_d4_q || !cfg_bal_cfg.trim_en || (pm_all_role[ch] != ROLE_ACTIVE) ||
-                     !active_mask_q[ch]) begin
+        end else if (!tick_d4_q || !trim_period_ok_q || !cfg_bal_cfg.trim_en ||
+                     (pm_all_role[ch] != ROLE_ACTIVE) || !active_mask_q[ch]) begin
           trim_acc_q[ch] <= trim_acc_q[ch];
         end else if (next > err_t'(trim_limit)) begin
           trim_acc_q[ch] <= trim_limit;

@@ -126,6 +126,8 @@ module tb_balance;
   real model_sum[NUM_CH];
   real model_share[NUM_CH];
   real model_trim[NUM_CH];
+  bit model_unsettled = 1'b1;
+  int unsigned model_fast_count = 0;
   int unsigned sample_count = 0;
   int unsigned gate_cycles = 0;
   int unsigned live_cycles = 0;
@@ -141,10 +143,19 @@ module tb_balance;
         end
       end
 
+      // A period teaches the trims only if the rail regulated in every cycle,
+      // and the first 128 such periods after run rises at twice the gain
+      if (!(seq_ctrl.run && !seq_ctrl.ramping && !seq_ctrl.hold)) model_unsettled = 1'b1;
+      if (!seq_ctrl.run) model_fast_count = 0;
+
       // Period decisions see the sums of the period that ends at the tick
       if (period_tick) begin
         real sum;
         int unsigned active;
+        int unsigned trim_gain_shift;
+        if (!model_unsettled && seq_ctrl.run) model_fast_count++;
+        trim_gain_shift = (model_fast_count <= 128 && cfg.trim_shift != 0) ? cfg.trim_shift - 1 :
+            cfg.trim_shift;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           model_share[ch] = model_sum[ch] / 16.0;
           model_sum[ch] = 0.0;
@@ -158,14 +169,15 @@ module tb_balance;
           end
         end
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          if (cfg.trim_en && role[ch] == ROLE_ACTIVE) begin
-            model_trim[ch] -= (real'(active) * model_share[ch] - sum) / real'(2 ** cfg.trim_shift);
+          if (!cfg.trim_en || role[ch] != ROLE_ACTIVE) begin
+            model_trim[ch] = 0.0;
+          end else if (!model_unsettled) begin
+            model_trim[ch] -= (real'(active) * model_share[ch] - sum) / real'(2 ** trim_gain_shift);
             if (model_trim[ch] > real'(cfg.trim_max)) model_trim[ch] = real'(cfg.trim_max);
             if (model_trim[ch] < -real'(cfg.trim_max)) model_trim[ch] = -real'(cfg.trim_max);
-          end else begin
-            model_trim[ch] = 0.0;
           end
         end
+        model_unsettled = 1'b0;
         if (plant_closed) begin
           real mean_trim;
           mean_trim = 0.0;
@@ -350,6 +362,7 @@ module tb_balance;
     pwm_en = '0;
     chan_duty = '0;
     seq_ctrl = '0;
+    seq_ctrl.run = 1'b1;
     pm_ctrl = '0;
     trans_ctrl = '0;
     xs_ctrl = '0;
@@ -472,7 +485,7 @@ module tb_balance;
     // output rounding and the rounding of 60 steps
     cfg.trim_en = 1'b0;
     wait_tick();
-    step(2);
+    step(8);
     cfg.trim_en = 1'b1;
     for (int ch = 0; ch < NUM_CH; ch++) model_trim[ch] = 0.0;
     for (int p = 0; p < 60; p++) begin
@@ -481,6 +494,37 @@ module tb_balance;
       compare_trims($sformatf("period %0d", p), 1.0);
     end
     if ($signed(trim[0]) <= 0 || $signed(trim[NUM_CH-2]) >= 0) fail("trim signs");
+
+    // A ramp, or a single cycle of it in a period, holds the trims
+    begin
+      trim_t held[NUM_CH];
+      for (int ch = 0; ch < NUM_CH; ch++) held[ch] = trim[ch];
+      seq_ctrl.ramping = 1'b1;
+      for (int p = 0; p < 20; p++) begin
+        wait_tick();
+        step(8);
+        compare_trims($sformatf("ramp period %0d", p), 1.0);
+      end
+      seq_ctrl.ramping = 1'b0;
+      for (int p = 0; p < 6; p++) begin
+        wait_cycle_in_period($urandom_range(PERIOD - 1, 9));
+        seq_ctrl.run = 1'b0;
+        step();
+        seq_ctrl.run = 1'b1;
+        wait_tick();
+        step(8);
+        compare_trims($sformatf("period %0d with a cycle of run low", p), 1.0);
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (role[ch] == ROLE_ACTIVE && trim[ch] !== held[ch]) begin
+          fail($sformatf("trim of channel %0d moved from %0d to %0d while not regulating", ch,
+                         $signed(held[ch]), $signed(trim[ch])));
+        end
+      end
+      wait_tick();
+      step(8);
+      compare_trims("after the ramp", 1.0);
+    end
 
     // Clamp at trim_max
     cfg.trim_shift = 4'd2;
