@@ -394,11 +394,11 @@ bits in one word must raise a STORE_DED event.
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
        ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``,
        ``u_protect.u_slot_reg``, ``u_protect.u_lost_reg``,
-       ``u_protect.u_sticky_reg``
+       ``u_protect.u_sticky_reg``, ``u_protect.u_phase_fault_reg``
      - Fault state and retry count, OV hold and retry-clear timers,
        overtemperature counts, fault log pointers and clearing walk, the
        pending flag, code and channel of every event slot, lost event counts,
-       sticky fault status
+       sticky fault status, the overtemperature phase fault output
    * - Phase manager
      - ``u_phase_mgr.g_chan[k].u_role``, ``u_phase_mgr.g_chan[k].u_timer``,
        ``u_phase_mgr.u_mode``, ``u_phase_mgr.u_shed_dwell``,
@@ -424,11 +424,12 @@ bits in one word must raise a STORE_DED event.
    * - Balance
      - ``u_balance.g_persist[k].u_persist``,
        ``u_balance.u_detect.g_chan[k].u_count``,
-       ``u_balance.u_detect.u_strobe``, ``u_balance.u_neg_raised``
+       ``u_balance.u_detect.u_strobe``, ``u_balance.u_neg_raised``,
+       ``u_balance.u_phase_fault``
      - Overcurrent persistence count of channel k, detector counts, period
        flags and pending fault of channel k, the detectors' tick and sample
-       strobes and loaded flags, the flags that allow one NEG_CURRENT event
-       per period
+       strobes, registered roles and mode and loaded flags, the flags that
+       allow one NEG_CURRENT event per period, the phase fault output
    * - Voltage loop
      - ``u_vloop.u_sched.u_step``, ``u_vloop.u_sched.u_avp_state``,
        ``u_vloop.u_capture.u_spike_count``,

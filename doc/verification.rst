@@ -444,8 +444,8 @@ overcurrent limit, as it should.
      - as above
    * - ``top_upset_voted_events``
      - The same for the balance detectors' strobe register (its tick bit),
-       balance's NEG_CURRENT flags, and protection's event slot, lost count
-       and sticky registers
+       balance's NEG_CURRENT flags and phase fault register, and protection's
+       event slot, lost count, sticky and phase fault registers
      - as above
    * - ``top_upset_voted_dpwm_pipe``
      - The same for the DPWM period tick (two copies) and the on-time

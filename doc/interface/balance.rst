@@ -94,7 +94,8 @@ Ports
      - Latest sample at or below 0
    * - ``bal_pm_phase_fault[k]``
      - out
-     - One-cycle pulse, persistent overcurrent or a detector fault
+     - One-cycle pulse, persistent overcurrent or a detector fault, from a
+       voted register (``u_phase_fault``) because it retires the channel
    * - ``bal_prot_event[k]``
      - out
      - OC_PHASE, STUCK, OPEN or SHORT event, in the same cycle as the phase
@@ -231,8 +232,8 @@ may start at its own offset. In the small build at 6 A the channel at offset
 and the integrator learnt a trim of -6 duty LSB from it. At the reset gain
 such a trim takes about a millisecond to unwind, and one duty LSB moves a
 phase by about 0.5 A, so a spare swap in that time ended with the shares
-13 % apart. The DPWM's sample correction skips the same periods
-for the same reason.
+13 % apart. The DPWM's sample correction skips the same periods for the
+same reason.
 
 Held through the ramp, the trims start from zero when the rail begins to
 regulate, and at the reset gain they need about 125 periods (300 us) per
@@ -748,8 +749,8 @@ retire a healthy phase, for these reasons.
 * The stored event value (``pending_value_q``). It changes the value of one
   event only.
 
-Short of the voted strobes, a short therefore needs ``short_count`` of 2 or
-more to be safe from a single upset. The test ``bal_detect_upset`` flips each
+Because the sample registers are plain flops, a short still needs
+``short_count`` of 2 or more to be safe from a single upset. The test ``bal_detect_upset`` flips each
 of these registers on every channel of a healthy rail and requires no
 detector event.
 

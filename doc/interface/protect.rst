@@ -426,7 +426,9 @@ timer, the retry-clear timers and each stage's OT count are held in
 code and channel of every event slot (``u_slot_reg``), the lost counts
 (``u_lost_reg``) and the sticky bits (``u_sticky_reg``), because an upset in
 any of them would lose, invent or misfile an event, or raise or drop a
-status bit and the interrupt with it. During reset every output is low and
+status bit and the interrupt with it. ``prot_pm_phase_fault`` comes from a
+voted register too (``u_phase_fault_reg``), because a false pulse would
+retire a healthy stage. During reset every output is low and
 every slot is empty.
 
 The 16-bit value held in each slot is a plain register. The drain takes the
@@ -434,11 +436,14 @@ event's presence from the voted pending flag and its code and channel from
 the voted copies, so an upset in a held value changes only the value field
 of the one entry that the slot drains next. The event is still logged in
 its place with its code, channel and timestamp, it still sets its sticky
-bit, and no retirement or fault response reads the value. The registered
-outputs (the log write port, ``irq`` and the status) are loaded again in
-every cycle, so an upset there lasts one cycle, except that an upset in
-``log_wr_entry_q`` in the cycle it is written changes that entry as the
-value upset does.
+bit, and no retirement or fault response reads the value.
+
+The registered outputs (``irq``, the status and the log write port
+``log_wr_valid_q`` and ``log_wr_entry_q``) are loaded again in every cycle
+and are not voted, so an upset there lasts one cycle. In the cycle of a log
+write that is still enough to drop, add or change the one entry being
+written, as an upset in the event output register of another unit can drop
+or add the event it carries.
 
 Verification
 ~~~~~~~~~~~~
@@ -510,7 +515,8 @@ raises its source's lost count, and the interrupt rule.
      - An event burst with lost events, run undisturbed and then with one
        upset in one copy of the slot, lost count and sticky registers while
        events wait. Every logged entry, the lost counts, the sticky bits and
-       ``irq`` must equal the undisturbed run, and the upsets must be
+       ``irq`` must equal the undisturbed run, no phase fault may pulse for
+       an upset in the phase fault register, and the upsets must be
        reported. A third run flips one bit of a held value and must log the
        same entries with that one value changed
    * - ``protect_events_random_1``, ``_2``

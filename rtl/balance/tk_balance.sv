@@ -495,11 +495,11 @@ module tk_balance
     // reading, so it breaks the period and a pinned sensor is left to the
     // stuck detector.
     assign sample = stage_isense_valid[ch];
-    assign over = sample && !full_scale[ch] && (11'($signed(
+    assign over = sample && (11'($signed(
         stage_isense[ch]
     )) > $signed(
         {1'b0, cfg_bal_cfg.oc_phase_limit}
-    ));
+    )) && !full_scale[ch];
 
     always_comb begin
       count_next = count_q;
@@ -650,16 +650,29 @@ module tk_balance
   assign detect_judged = detect_fire & {NUM_CH{judge}};
   assign neg_judged = neg_fire & {NUM_CH{judge}};
 
+  // The phase fault retires a channel, so its register is voted
+  logic phase_fault_err;
+
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_phase_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(oc_judged | detect_judged),
+      .q(bal_pm_phase_fault),
+      .err(phase_fault_err)
+  );
+
   // Events. A sample is either over the overcurrent limit or under the
   // negative one, so those two never meet in a cycle, and a detector fault
   // takes the port before either.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bal_pm_phase_fault <= '0;
       bal_prot_event <= '0;
       bal_scrub_tmr_err <= 1'b0;
     end else begin
-      bal_pm_phase_fault <= oc_judged | detect_judged;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         bal_prot_event[ch].valid   <= detect_judged[ch] || oc_judged[ch] || neg_judged[ch];
         bal_prot_event[ch].channel <= 4'(ch);
@@ -677,7 +690,8 @@ module tk_balance
           bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
         end
       end
-      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err || neg_raised_err;
+      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err || neg_raised_err ||
+          phase_fault_err;
     end
   end
 

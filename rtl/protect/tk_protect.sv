@@ -113,7 +113,7 @@ module tk_protect
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_q;
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_d;
 
-  logic [6:0] tmr_err;
+  logic [7:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(ctrl_state_t)),
@@ -386,19 +386,30 @@ module tk_protect
     end
   end
 
-  // Control outputs
+  // Control outputs. The phase fault retires a stage, so its register is
+  // voted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prot_all_ctrl <= '0;
-      prot_pm_phase_fault <= '0;
     end else begin
       prot_all_ctrl.shutdown <= ctrl_d.shutdown;
       prot_all_ctrl.ov_hold <= ctrl_d.ov_hold;
       prot_all_ctrl.hiccup <= hiccup_now;
       prot_all_ctrl.latch <= latch_now;
-      prot_pm_phase_fault <= pm_prot_last_phase ? '0 : ot_detect;
     end
   end
+
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_phase_fault_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(pm_prot_last_phase ? '0 : ot_detect),
+      .q(prot_pm_phase_fault),
+      .err(tmr_err[7])
+  );
 
   // Raised events
   fault_event_t log_event;
@@ -473,7 +484,8 @@ module tk_protect
   //
   // An upset in a pending flag, a code or a channel would lose, invent or
   // misfile an event, so those are voted. An upset in a held value changes
-  // only the value of the entry it belongs to, so the values are plain flops.
+  // only the value of the entry it belongs to, so the held events are plain
+  // flops, of which the drain reads only the value.
   typedef struct packed {
     logic pending;
     fault_code_e code;
@@ -482,7 +494,9 @@ module tk_protect
 
   slot_tag_t [NUM_SRC-1:0] slot_q;
   slot_tag_t [NUM_SRC-1:0] slot_d;
-  logic [NUM_SRC-1:0][15:0] slot_value_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // valid, code and channel come from the voted copies
+  fault_event_t [NUM_SRC-1:0] held_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SRC-1:0] pending_q;
   logic [NUM_SRC-1:0] grant;
   logic [NUM_SRC-1:0] slot_full;
@@ -513,7 +527,7 @@ module tk_protect
             valid: 1'b1,
             code: slot_q[src].code,
             channel: slot_q[src].channel,
-            value: slot_value_q[src]
+            value: held_q[src].value
         };
       end
     end
@@ -581,11 +595,11 @@ module tk_protect
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_value_q <= '0;
+      held_q <= '0;
     end else begin
       for (int src = 0; src < NUM_SRC; src++) begin
         if (raise[src] && !slot_full[src]) begin
-          slot_value_q[src] <= raise_event[src].value;
+          held_q[src] <= raise_event[src];
         end
       end
     end

@@ -787,6 +787,19 @@ module tb_balance;
       if (ticks != cfg.oc_persist) fail($sformatf("fault after %0d ticks with an upset", ticks));
     end
 
+    // An upset copy of the phase fault register retires nothing
+    current[0] = 100.0;
+    wait_tick(2);
+    step(8);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      force dut.u_phase_fault.copy2_q = NUM_CH'(1) << ch;
+      step();
+      release dut.u_phase_fault.copy2_q;
+      if (phase_fault != '0) fail("phase fault from an upset copy");
+      if (!tmr_err) fail("phase fault upset not reported");
+      step(3);
+    end
+
     // An upset copy of the NEG_CURRENT flags drops no event, checked every
     // cycle against the model
     current[0] = 100.0;

@@ -793,7 +793,7 @@ module tb_tk_protect;
            ));
     end
     for (int i = 0; i < log_seen.size() && i < model_log.size(); i++) begin
-      if (log_seen[i] != model_log[i]) begin
+      if (log_seen[i] !== model_log[i]) begin
         fail($sformatf(
              "log %0d: %s ch %0d value %0d, model %s ch %0d value %0d",
              i,
@@ -985,7 +985,7 @@ module tb_tk_protect;
       fail($sformatf("%0d log writes, model %0d", log_seen.size(), model_log.size()));
     end
     for (int i = 0; i < log_seen.size() && i < model_log.size(); i++) begin
-      if (log_seen[i] != model_log[i]) begin
+      if (log_seen[i] !== model_log[i]) begin
         fail($sformatf(
              "log %0d: %s ch %0d value %0d, model %s ch %0d value %0d",
              i,
@@ -1101,7 +1101,7 @@ module tb_tk_protect;
   bit event_trace_on;
 
   always @(negedge clk) begin
-    if (rst_n && event_trace_on) event_trace.push_back({irq, status.fault_sticky});
+    if (rst_n && event_trace_on) event_trace.push_back({phase_fault, irq, status.fault_sticky});
   end
 
 `define PROT_FLIP(PATH, BIT) \
@@ -1141,16 +1141,18 @@ module tb_tk_protect;
       `PROT_FLIP(dut.u_slot_reg.copy0_q, src_pm * tag_w + tag_w - 1)
       `PROT_FLIP(dut.u_lost_reg.copy1_q, src_pm * LOST_COUNT_W)
       `PROT_FLIP(dut.u_sticky_reg.copy2_q, FLT_OV)
+      `PROT_FLIP(dut.u_phase_fault_reg.copy1_q, 0)
       #3;
       release dut.u_slot_reg.copy0_q;
       release dut.u_lost_reg.copy1_q;
       release dut.u_sticky_reg.copy2_q;
+      release dut.u_phase_fault_reg.copy1_q;
       @(negedge clk);
       if (!tmr_err) fail("event register upset not reported");
     end else if (mode == 2) begin
-      `PROT_FLIP(dut.slot_value_q, src_pm * 16 + 3)
+      `PROT_FLIP(dut.held_q, src_pm * $bits(fault_event_t) + 3)
       #3;
-      release dut.slot_value_q;
+      release dut.held_q;
       @(negedge clk);
     end else begin
       @(negedge clk);

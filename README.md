@@ -222,7 +222,9 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Each fault-event source holds one pending event and counts further ones
   in a 3-bit lost count (saturating at 7). The value field of a waiting
   event is not voted, so an upset there changes the value of that one log
-  entry (`protect_upset_events`).
+  entry (`protect_upset_events`). The log write port register and the event
+  output registers of the units are loaded every cycle and not voted, so an
+  upset in the one cycle that carries an event can drop, add or change it.
 - The DPWM's duty registers and sample corrections are not voted. The sample
   correction's gain was chosen on the swap cases that measure it.
 - The top-level model checker reads the balance trims and the DPWM sample
