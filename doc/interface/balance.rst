@@ -54,7 +54,7 @@ Ports
      - Channel duty registers of the DPWM
    * - ``seq_all_ctrl``
      - in
-     - Uses ``run`` and ``diode_emul``
+     - Uses ``run``, ``hold``, ``ramping`` and ``diode_emul``
    * - ``pm_dpwm_ctrl``
      - in
      - Uses ``skip_mode``
@@ -94,7 +94,8 @@ Ports
      - Latest sample at or below 0
    * - ``bal_pm_phase_fault[k]``
      - out
-     - One-cycle pulse, persistent overcurrent or a detector fault
+     - One-cycle pulse, persistent overcurrent or a detector fault, from a
+       voted register (``u_phase_fault``) because it retires the channel
    * - ``bal_prot_event[k]``
      - out
      - OC_PHASE, STUCK, OPEN or SHORT event, in the same cycle as the phase
@@ -199,19 +200,48 @@ every channel that was ACTIVE at the tick and still is becomes
 
 ``T - round((N * P_k - S) * 2^8 / 2^(4 + trim_shift))``
 
-four cycles after the tick, clamped to ``+-trim_max * 2^8``. ``T`` keeps 8
-fractional bits below the duty LSB. A channel that carries more than the
-average share has a positive ``N * P_k - S``, so its trim falls and its duty
-falls. The gain is ``2^-trim_shift`` duty LSB per period for each current LSB
-of ``(N * P_k - S) / 16``, which is 0.75 times the gain per current LSB of
-the share error of the means at P = 192. The comparison needs no divide,
-because the share ``S / N`` is never formed.
+four cycles after the tick, clamped to ``+-trim_max * 2^8``, provided the
+sequencer regulated in every cycle of the period that ends at the tick
+(``seq_all_ctrl.run`` high, ``ramping`` and ``hold`` low, the tick cycle
+included). After any other period every ``T`` keeps its value. The first
+period after reset does not count. ``T`` keeps 8 fractional bits below the
+duty LSB. A channel that carries more than the average share has a positive
+``N * P_k - S``, so its trim falls and its duty falls. The gain is
+``2^-trim_shift`` duty LSB per period for each current LSB of
+``(N * P_k - S) / 16``, which is 0.75 times the gain per current LSB of the
+share error of the means at P = 192. The comparison needs no divide, because
+the share ``S / N`` is never formed.
+
+The periods that update ``T`` are the *counted periods*. The first 128
+counted periods after ``run`` rises use ``trim_shift - 1`` in place of
+``trim_shift`` (0 stays 0), so the trims learn at twice the gain while they
+settle after a start. The count restarts whenever ``run`` is low. It is a
+plain register, since an upset there only moves the end of the faster phase.
 
 ``bal_dpwm_trim[k]`` is ``T`` rounded half up to the duty LSB and is loaded
 one cycle after the integrator, five cycles after the tick. It is 0 whenever
 ``trim_en`` is low or the channel is not ACTIVE (from the cycle after), and
 then the integrator is cleared within two cycles, so a channel that comes
 back starts from zero.
+
+We hold the trims through a ramp because its shares say nothing about the
+phases. The duty word moves on purpose, the phases run in diode emulation
+below the target, and in the first period after ``run`` rises every channel
+may start at its own offset. In the small build at 6 A the channel at offset
+0 carried most of the charge current of the up-ramp for about 80 periods,
+and the integrator learnt a trim of -6 duty LSB from it. At the reset gain
+such a trim takes about a millisecond to unwind, and one duty LSB moves a
+phase by about 0.5 A, so a spare swap in that time ended with the shares
+13 % apart. The DPWM's sample correction skips the same periods for the
+same reason.
+
+Held through the ramp, the trims start from zero when the rail begins to
+regulate, and at the reset gain they need about 125 periods (300 us) per
+time constant to reach the phases' mismatch. The faster start halves that,
+and its gain lies within the range of ``trim_shift`` (4 to 12) that the
+balance sizing sweep ran. The factor of two and the 128 periods were chosen
+on the small build's shorted low side cases at 6 A and 24 A, which a fourfold
+gain over 64 or 128 periods did not both pass.
 
 The fractional width of ``T`` and the rounding were chosen by the sweep
 described in the balance sizing note. The sums are exact, so they need no
@@ -264,9 +294,15 @@ Overcurrent persistence
 
 A period counts as an overcurrent period for channel k if it had at least one
 sample and every sample in it, including one in the tick cycle itself, was
-above ``oc_phase_limit``. We require every sample because the ripple peaks of
-a healthy, heavily loaded phase can cross the limit in many periods, and the
-DPWM already ends those pulses early through ``bal_dpwm_oc_fast``. At each
+above ``oc_phase_limit`` and below full scale. We require every sample
+because the ripple peaks of a healthy, heavily loaded phase can cross the
+limit in many periods, and the DPWM already ends those pulses early through
+``bal_dpwm_oc_fast``. A full-scale sample is not a current reading, so it
+ends the run of overcurrent periods like a sample under the limit. The phase
+has already been cut for the rest of its period, and a sensor pinned at full
+scale is the stuck detector's to report. A pinned phase is tri-stated in
+every period and carries no current, so an OC_PHASE entry for it would name
+the wrong fault. At each
 tick the count of consecutive overcurrent periods rises, and any other period
 clears it. At the tick that completes ``oc_persist`` consecutive periods (0
 counts as 1) the count clears, and in the next cycle ``bal_pm_phase_fault[k]``
@@ -321,9 +357,9 @@ limit, so the two events never fall in the same cycle. A detector event in
 the same cycle takes the port instead (see Events and priority below). ``bal_pm_phase_fault``
 stays low for a NEG_CURRENT event. The negative limit also acts during a
 down-ramp of a pre-biased start above target, where it holds the phases by
-design, so such a start raises these events too. The flag that allows one
-event per period is not voted. An upset there can drop or add one event,
-and the next tick clears it.
+design, so such a start raises these events too. The flags that allow one
+event per period are voted (``u_neg_raised``), because a flag set by an
+upset would drop the channel's next event.
 
 Phase fault detectors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -443,9 +479,12 @@ A period counts as stuck for the channel when either of these holds:
   at least one cycle of the period, it does not move in the period, at least
   one of its samples in the period has ``|x| > open_band``, and at least one
   other channel, for which the period is also regular, moves in it.
-* *Pinned*: the period is not left to protection, the channel was powered in
-  every cycle of the period, had at least one sample in it, and every sample
-  in it was full scale or below ``-neg_limit``.
+* *Pinned*: the channel was powered in every cycle of the period, had at
+  least one sample in it, every sample in it was full scale or below
+  ``-neg_limit``, and the period is not left to protection. A rail
+  overcurrent does not stop a pinned count that is already running, so a
+  period that is a rail overcurrent still counts when the channel's previous
+  period raised its stuck count as a pinned period (see Rail faults).
 
 A frozen period needs another phase that moves, which is how we tell a stuck
 sensor from a rail whose current really does not change. The pinned condition
@@ -548,11 +587,27 @@ phase goes two periods without an extreme sample. The phases reach the limit
 at different times and do not stay in step. A healthy phase at its share of
 the rated load stays below the reset limit (8 A and half of a 7 A ripple are
 230 LSB against 280), so a single faulty phase does not make a rail
-overcurrent. When every phase reaches the limit in every period, for example
-a load far above the rating or a limit set below the load, a pinned sensor
-or a shorted phase is left to protection as well. An all-on of the transient path that takes every phase to the limit
-makes its period and the next a rail overcurrent, which delays a pinned
-detection by at most ``stuck_periods`` + 1 periods.
+overcurrent as long as the others keep their share. When every phase reaches
+the limit in every period, for example a load far above the rating or a
+limit set below the load, a pinned sensor or a shorted phase is left to
+protection as well. An all-on of the transient path that takes every phase
+to the limit makes its period and the next a rail overcurrent, which delays
+a pinned detection by at most ``stuck_periods`` + 1 periods.
+
+A pinned sensor is the exception. Its phase is cut at full scale in
+every period and carries nothing, so the others take its share. In the small
+build the two phases left at 24 A carry 12 A each, and their ripple peaks
+(12 A and half of 7 A are 310 LSB) pass the limit from about the third
+period after the fault. Every period is then a rail overcurrent of the
+fault's own making, and the stuck count would clear for ever. A pinned count
+that is already running therefore goes on through a rail overcurrent. A
+period that is pinned for the channel counts when the channel's previous
+period raised its stuck count as a pinned period, whether it is a rail
+overcurrent or not. Periods with ``run`` low or ``diode_emul`` high still
+clear the count. In a fault of the whole rail the phases reach the limit
+within a period of each other, and the look back to the period before leaves
+no phase a first pinned period outside a rail overcurrent. The flag that
+records a running pinned count is voted with the counts.
 
 While ``run`` is low (PREBIAS, HICCUP, LATCHED, OFF) no phase switches, and
 each current decays from wherever the rail left it. After a short with
@@ -642,8 +697,8 @@ cycle, and a period short wins over a release. When detector and
 persistence faults of one channel pulse in the same cycle, one
 ``bal_pm_phase_fault[k]`` pulse is sent and the event carries the first of
 SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent, because
-the phase is retired anyway. With the reset fields the pinned stuck
-condition (4 periods) comes before the overcurrent persistence (8 periods).
+the phase is retired anyway. A pinned sensor never raises OC_PHASE, because
+full-scale samples do not count as overcurrent periods.
 
 The short, stuck and open counts, the pending fault and the record of an
 extreme sample in the period before are cleared in every cycle that follows a
@@ -651,12 +706,53 @@ cycle in which the channel is not powered, and the counts of a detector whose
 enable (``stuck_en``, ``open_en``, ``short_en``) is low stay at zero, so it
 never fires. A retired, OFF or SPARE channel therefore never faults, and a
 channel that comes back from SPARE starts from zero. The counts, the period
-flags, the pending state, the record of an extreme sample and the count of
-cycles since the channel was last high are voted together
-(``u_balance.u_detect.g_chan[k].u_count``). The latest and previous samples
-and the stored event value are not voted. An upset there can add or drop one
-counting sample or change one event value, so a short needs ``short_count`` of
-2 or more to be safe from a single upset.
+flags, the pending state, the record of an extreme sample, the flag of a
+running pinned count and the count of cycles since the channel was last high
+are voted together
+(``u_balance.u_detect.g_chan[k].u_count``). The registered tick and sample
+strobes, the registered rail mode (``run`` without ``diode_emul``, and the
+regular mode), the registered ACTIVE and powered roles and the loaded flags
+of the open condition are voted together (``u_balance.u_detect.u_strobe``).
+A false tick would judge a partial period, in which a healthy phase over the
+limit for one sample interval without a pulse would look like an
+overcurrent at minimum duty. A repeated sample strobe would count a sample
+twice, and a false loaded flag would count an open period. A dropped ACTIVE
+bit would take a lone phase out of the rail overcurrent of an output short,
+so its minimum-duty verdict would retire the last phase.
+
+The other detector registers are plain flops, and one upset in them cannot
+retire a healthy phase, for these reasons.
+
+* The latest and previous samples (``sample_value_q``, ``previous_value_q``).
+  A changed sample is judged once as ``x`` and once as ``x'``. A short needs
+  ``short_count`` consecutive counting samples (2 at reset), and one changed
+  value cannot make both of its judgements count on a healthy phase. As
+  ``x`` it needs to stand ``short_rise`` above the sample before while off,
+  and as ``x'`` ``short_rise`` below the sample after, but a healthy phase
+  that is off only falls, so the sample after is below the sample before. A
+  negative runaway needs the sample after to be lower still, which a
+  healthy phase cut at the negative limit never is. The period conditions
+  need every sample of a period (pinned, open, minimum duty) or no sample
+  (frozen) to meet them, so one changed sample can only break a period,
+  which delays a verdict by a period.
+* The open margin step (``margin_step_q``). It changes one channel's margin
+  for one period, so at most one open period is counted, against
+  ``open_periods`` (8) in a row.
+* The registered pins and duty flag (``high_q``, ``duty_ok_q``). The duty
+  flag enters the open condition through an AND over every cycle of the
+  period, which one upset can only clear. The pins enter the pulse seen flag,
+  which one upset can set in a period without a pulse. That period can then
+  no longer be an overcurrent at minimum duty, and it counts at most one
+  frozen period against ``stuck_periods`` (4). An upset of ``high_q`` can
+  also move a pending release to another cycle in which the channel is not
+  high, or to the next pulse end.
+* The stored event value (``pending_value_q``). It changes the value of one
+  event only.
+
+Because the sample registers are plain flops, a short still needs
+``short_count`` of 2 or more to be safe from a single upset. The test ``bal_detect_upset`` flips each
+of these registers on every channel of a healthy rail and requires no
+detector event.
 
 The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
 ``bal_detect_open_light``, ``bal_detect_pinned``, ``bal_detect_rail`` and
@@ -667,7 +763,9 @@ requires no detector event, and so does ``bal_detect_rail``. It pins every
 ACTIVE sensor at once, shorts the output of the plant with all phases and
 with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
 runs a hiccup and an up-ramp into the short with one phase far above full
-scale. It then requires a single pinned sensor to be retired as before. The
+scale. It then requires a single pinned sensor to be retired as before, also
+when the cut of its phase lifts the ripple peaks of the other phases over
+``oc_phase_limit`` from its third period on. The
 others inject each fault and require its code within the times given here.
 ``bal_detect_open_light`` opens each phase in turn with the others loaded at
 1.2 times ``open_current``, closer to the threshold than the 12 A point.
@@ -758,7 +856,7 @@ means the two sample conditions and the period condition together.
        regular for it, so its counts clear. The other channels go on
    * - Output short or overload (rail overcurrent)
      - samples
-     - frozen
+     - frozen, running pinned
      - yes
      - Every ACTIVE phase reaches full scale or ``oc_phase_limit`` in every
        period, which is left to protection (see Rail faults)

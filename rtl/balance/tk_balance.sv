@@ -283,6 +283,48 @@ module tk_balance
     end
   end
 
+  // Regulated periods
+  //
+  // The trims learn only from periods in which the sequencer regulated
+  // throughout. During a ramp the phases that start first carry most of the
+  // charge current, and a trim learnt from that takes about a millisecond to
+  // unwind at the reset gain. The trims therefore start from zero after a
+  // start, and the first FAST_PERIODS regulated periods run at twice the gain.
+  localparam int unsigned FAST_PERIODS = 128;
+  localparam int unsigned FAST_W = 8;
+
+  logic settled;
+  logic unsettled_q;
+  logic trim_period_ok_q;
+  logic [FAST_W-1:0] fast_count_q;
+  logic fast;
+
+  assign settled = seq_all_ctrl.run && !seq_all_ctrl.ramping && !seq_all_ctrl.hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsettled_q <= 1'b1;
+      trim_period_ok_q <= 1'b0;
+    end else if (dpwm_all_period_tick) begin
+      unsettled_q <= 1'b0;
+      trim_period_ok_q <= settled && !unsettled_q;
+    end else if (!settled) begin
+      unsettled_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_count_q <= '0;
+    end else if (!seq_all_ctrl.run) begin
+      fast_count_q <= '0;
+    end else if (tick_d1_q && trim_period_ok_q && (fast_count_q != '1)) begin
+      fast_count_q <= fast_count_q + 1'b1;
+    end
+  end
+
+  assign fast = 32'(fast_count_q) <= FAST_PERIODS;
+
   // Trim integrators
   trim_acc_t trim_limit;
   logic [4:0] trim_step_shift;
@@ -297,7 +339,11 @@ module tk_balance
       avg_round_mask_q <= '0;
     end else begin
       trim_limit <= trim_acc_t'({cfg_bal_cfg.trim_max, {TRIM_FRAC{1'b0}}});
-      trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift};
+      if (fast && (cfg_bal_cfg.trim_shift != '0)) begin
+        trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift - 4'd1};
+      end else begin
+        trim_step_shift <= {1'b0, cfg_bal_cfg.trim_shift};
+      end
       for (int ch = 0; ch < NUM_CH; ch++) begin
         avg_shift_q[ch] <= cfg_bal_cfg.avg_shift;
         avg_round_mask_q[ch] <= (cfg_bal_cfg.avg_shift == '0) ? '0 :
@@ -370,8 +416,8 @@ module tk_balance
           end
         end else if (trim_clear[ch]) begin
           trim_acc_q[ch] <= '0;
-        end else if (!tick_d4_q || !cfg_bal_cfg.trim_en || (pm_all_role[ch] != ROLE_ACTIVE) ||
-                     !active_mask_q[ch]) begin
+        end else if (!tick_d4_q || !trim_period_ok_q || !cfg_bal_cfg.trim_en ||
+                     (pm_all_role[ch] != ROLE_ACTIVE) || !active_mask_q[ch]) begin
           trim_acc_q[ch] <= trim_acc_q[ch];
         end else if (next > err_t'(trim_limit)) begin
           trim_acc_q[ch] <= trim_limit;
@@ -445,13 +491,15 @@ module tk_balance
 
     // A period counts only if every sample in it was over the limit. Ripple
     // peaks of a healthy phase, which the DPWM already cuts pulse by pulse,
-    // must not add up to a phase fault.
+    // must not add up to a phase fault. A full-scale sample is no current
+    // reading, so it breaks the period and a pinned sensor is left to the
+    // stuck detector.
     assign sample = stage_isense_valid[ch];
     assign over = sample && (11'($signed(
         stage_isense[ch]
     )) > $signed(
         {1'b0, cfg_bal_cfg.oc_phase_limit}
-    ));
+    )) && !full_scale[ch];
 
     always_comb begin
       count_next = count_q;
@@ -508,6 +556,8 @@ module tk_balance
   // overcurrent count.
   logic [NUM_CH-1:0] neg_fire;
   logic [NUM_CH-1:0] neg_raised_q;
+  logic [NUM_CH-1:0] neg_raised_d;
+  logic neg_raised_err;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -516,15 +566,20 @@ module tk_balance
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      neg_raised_q <= '0;
-    end else if (dpwm_all_period_tick) begin
-      neg_raised_q <= '0;
-    end else begin
-      neg_raised_q <= neg_raised_q | neg_fire;
-    end
-  end
+  assign neg_raised_d = dpwm_all_period_tick ? '0 : (neg_raised_q | neg_fire);
+
+  // Voted, since a raised flag set by an upset would drop the next event
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_neg_raised (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(neg_raised_d),
+      .q(neg_raised_q),
+      .err(neg_raised_err)
+  );
 
   // Stuck-sensor, open-phase and shorted-phase detectors
   logic [NUM_CH-1:0] detect_fire;
@@ -595,16 +650,29 @@ module tk_balance
   assign detect_judged = detect_fire & {NUM_CH{judge}};
   assign neg_judged = neg_fire & {NUM_CH{judge}};
 
+  // The phase fault retires a channel, so its register is voted
+  logic phase_fault_err;
+
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_phase_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(oc_judged | detect_judged),
+      .q(bal_pm_phase_fault),
+      .err(phase_fault_err)
+  );
+
   // Events. A sample is either over the overcurrent limit or under the
   // negative one, so those two never meet in a cycle, and a detector fault
   // takes the port before either.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bal_pm_phase_fault <= '0;
       bal_prot_event <= '0;
       bal_scrub_tmr_err <= 1'b0;
     end else begin
-      bal_pm_phase_fault <= oc_judged | detect_judged;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         bal_prot_event[ch].valid   <= detect_judged[ch] || oc_judged[ch] || neg_judged[ch];
         bal_prot_event[ch].channel <= 4'(ch);
@@ -622,7 +690,8 @@ module tk_balance
           bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
         end
       end
-      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err;
+      bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err || neg_raised_err ||
+          phase_fault_err;
     end
   end
 
