@@ -72,6 +72,10 @@ Ports
      - out
      - Integrator preload, a one-cycle valid with the pre-bias duty (see
        `Start above target`_)
+   * - ``seq_vloop_ff``
+     - out
+     - Feed-forward step, a one-cycle valid with the duty change of a 1 mV
+       reference step (see `Reference feed-forward`_)
    * - ``seq_all_status``
      - out
      - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
@@ -343,6 +347,28 @@ target - m. A target of 800 mV is margined to 840 or 760 mV, and 810 mV to
 851 or 769 mV. A change of target or margin reaches the ramp one cycle later
 and is slewed at the ramp rate.
 
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+The voltage loop moves its integrator with the reference instead of waiting
+for the error to drive it (see the voltage loop part). For that the sequencer
+reports every reference step of exactly 1 mV. In a cycle in which the state
+was RAMP, REGULATE or STOP in the cycle before and still is, and
+``adc_ref_code`` differs from its value in the cycle before by exactly 1 mV,
+``seq_vloop_ff`` carries ``{1, step}`` with
+
+   step = +floor((vin_recip + 32) / 64) for a rise, and the negative of it for a fall
+
+which is rnd(vin_recip, 6), the change of the pre-bias duty for 1 mV
+(vin_recip / 2^16 duty LSB) in the loop's state unit of 2^-10 duty LSB. With
+the reset ``vin_recip`` of 40265 the step is 629 (0.614 duty LSB). Its
+rounding is sized in the compensator sizing document. In every other cycle
+``valid`` is low, and ``step`` keeps its last value.
+
+Ramp steps, tracking steps of 1 mV, margin slews and the soft stop all give
+feed-forward steps. A move of more than 1 mV pulses ``ref_step`` and gives no
+step, and so does the ramp start, which comes with the preload.
+
 Power-good
 ~~~~~~~~~~
 
@@ -481,8 +507,8 @@ The unit testbench (dv/unit/seq) drives the sequencer with a behavioural
 output model, a window ADC and a loop sample stream that follow the
 plant-side models, and checks every cycle against a scoreboard built from
 this part: the state table, the 16-sample average and its rounding, the
-preload duty, the ramp value, ``diode_emul``, ``ramping``, power-good and the
-``ref_step`` rule. A
+preload duty, the ramp value, ``diode_emul``, ``ramping``, power-good, the
+``ref_step`` rule and the feed-forward steps. A
 bound checker (``tk_seq_checker``) asserts the state rules above in every
 test.
 

@@ -55,6 +55,10 @@ Ports
    * - ``seq_vloop_preload``, ``trans_vloop_preload``, ``pm_vloop_preload``
      - in
      - One-cycle preload requests, each a valid bit and a duty word
+   * - ``seq_vloop_ff``
+     - in
+     - One-cycle feed-forward step, a valid bit and the signed duty change
+       of a 1 mV reference step (see `Reference feed-forward`_)
    * - ``bal_all_itotal``
      - in
      - Total current, 13-bit signed, 50 mA per LSB
@@ -118,6 +122,9 @@ the duty word, a range of -8192 to +8192 duty LSB.
      - ADC LSB, in [-512, 511]
    * - States x0, x1, x2, state sum, u_full
      - s24
+     - 2^-10 duty LSB
+   * - Feed-forward step, pending sum F
+     - s12, s24
      - 2^-10 duty LSB
    * - Pole operand op_i
      - s18
@@ -303,7 +310,7 @@ the bit-exact computation is:
    duty    = clamp_hi ? duty_max : clamp_lo ? duty_min : r
 
    inc     = sat24(rnd(KI * e, s_ki))                     cycle 6
-   x0'     = (clamp_hi and inc > 0) or (clamp_lo and inc < 0) ? x0 : add(x0, inc)
+   x0'     = M > 0 or (clamp_hi and inc > 0) or (clamp_lo and inc < 0) ? x0 : add(x0, inc)
 
    op1     = sat18(rnd(x1, 6))
    op2     = sat18(rnd(x2, 6))
@@ -317,8 +324,9 @@ of the sample feed its own integrator update. That is the anti-windup rule
 (conditional integration): while the output sits on a clamp, the integrator
 never moves further into it, and it is free to move back out at once.
 
-The states x0', x1', x2' are written together at the end of cycle 10 (the
-commit). The state sum xs is a register that is recomputed from the states
+M is the hold timer of `Reference feed-forward`_ as it is in cycle 6. The
+states x0', x1', x2' are written together at the end of cycle 10 (the
+commit), and x0 then also takes the pending feed-forward (see below). The state sum xs is a register that is recomputed from the states
 in every cycle in which the compensator clock runs, so after a commit or a
 preload it is current two cycles later.
 
@@ -399,7 +407,8 @@ the end of that cycle:
   high in cycles 1 to 10.
 
 So while a hold is high the states never change (a preload excepted) and no
-new duty update appears from the cycle after the hold rises. A duty update
+new duty update appears from the cycle after the hold rises. A feed-forward
+step is no hold and drops no sample. A duty update
 already emitted in the cycle of the rise stands. ``pm_vloop_hold`` also
 drops the clock enable (see `Clock gating`_).
 
@@ -424,6 +433,66 @@ The sequencer's start preload arrives in the cycle in which ``run`` rises, so
 its duty update in t + 2 is the first word of the start. The DPWM writes it
 into its duty registers in t + 3, and it clears them while ``run`` is low,
 so no word from before the start is left there.
+
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+When the reference moves, the duty that holds the output on it moves with
+it. The integrator alone can only follow a ramp while the error is large
+enough to drive it, so the output trails the ramp by the duty change per
+sample over ki. With bank 0 at 4 mV/us that is 0.49 / 0.0424 = 11.6 ADC LSB
+(23 mV), and when the ramp stops the integrator catches up at its own rate.
+We therefore give the loop the reference's duty directly. For every 1 mV step
+of the reference the sequencer sends the duty change of that step on
+``seq_vloop_ff`` (see the sequencer part), and the loop adds it to x0. The
+integrator holds while the reference moves. The duty that the ramp's
+charging current needs is then carried by d and the two branches, and it
+goes away with the error when the ramp stops instead of staying in x0 to be
+unwound.
+
+A step ``{1, step}`` in cycle t is registered and applied at the end of cycle
+t + 1, where a pending sum F (reset 0) takes ``add(F, step)`` with the step
+sign-extended. F is folded into x0 at the next commit:
+
+.. code-block:: none
+
+   x0 = (clamp_hi and F > 0) or (clamp_lo and F < 0) ? x0' : add(x0', F)
+
+with the clamp flags of the committing sample, so a feed-forward never drives
+x0 further into a clamp, the same rule as for the integrator. F then restarts
+whether it was added or dropped. A commit, a preload and a mirror load each
+restart F at the edge at which they write the states, to the step applied at
+that same edge or to 0 when there is none. A preload and a mirrored image
+already give the duty at the reference in use, so the steps collected before
+them are dropped.
+
+The integrator hold uses a timer M (9 bits, reset 0). M is loaded with 256 at
+the end of a cycle in which a step is applied and otherwise counts down to 0.
+A sample adds no integrator increment when M is not 0 in its cycle 6, so a
+step applied at the end of cycle a holds every sample whose cycle 6 lies in
+a + 1 to a + 256. Any ramp of at least 1 mV per 3.2 us therefore runs with the
+integrator held throughout. A slower ramp needs little charging current, and
+the integrator runs between its steps.
+
+Steps are collected in F during a hold as well, and the first commit after
+the hold folds them in unless the preload that ends the hold restarts F
+first. F can only saturate if it collects far more than a full-scale ramp
+without a commit (1023 steps of at most 1024 are below 2^20), and a clip of
+the fold counts in ``sat_count`` like any other saturation of the sample.
+
+The feed-forward follows from the rules above for every source of 1 mV
+steps: the soft-start ramp (including diode emulation), tracking, margin
+slews and the soft stop. The bank switch leaves F and M alone, since both
+banks share the state unit. A reference step of more than 1 mV (the ramp
+start and a falling tracking input) comes with ``ref_step`` and no
+feed-forward, so the loop reseeds and the integrator covers the change as
+before. The transient path's handback preload and the phase manager's
+skip-exit preload restart F.
+
+For example, at the reset ``vin_recip`` each 1 mV step adds 629 (0.614 duty
+LSB) to x0. A rise of 300 mV at 4 mV/us with one sample every 16 cycles sends
+a step every 20 cycles, most samples fold one step at their commit, and x0
+ends the rise 188,700 (184.3 duty LSB) above where it started.
 
 Standby and takeover
 ~~~~~~~~~~~~~~~~~~~~
@@ -479,11 +548,11 @@ enable is a register, ``vloop_gate_en``, that is high in cycle k when
 
 * a sample is in cycles 2 to 11 of the schedule in cycle k, or
 * an AVP request is in its product or update cycle in cycle k, or
-* a preload or a mirror load is being applied in cycle k, or the state sum
-  of a preload is recomputed in cycle k.
+* a preload, a mirror load or a feed-forward step is being applied in cycle
+  k, or the state sum of a preload is recomputed in cycle k.
 
 A sample or AVP request never runs while ``pm_vloop_hold`` is high, so
-the enable is low then. A preload still raises it. With the nominal sample
+the enable is low then. A preload and a feed-forward step still raise it. With the nominal sample
 rate the enable is high in 10 of 16 cycles plus at most 2 cycles per
 switching period, and in pulse skipping it is low except around preloads.
 
