@@ -68,6 +68,9 @@ class tk_model_check #(
     duty_preload_t seq_preload;
     duty_preload_t trans_preload;
     duty_preload_t pm_preload;
+    ref_ff_t seq_ff;
+    logic ff_hold;
+    longint ff_pending;
     itot_t itotal;
     logic period_tick;
     duty_preload_t duty_s6;
@@ -201,6 +204,9 @@ class tk_model_check #(
     o.seq_preload = oif.seq_preload;
     o.trans_preload = oif.trans_preload;
     o.pm_preload = oif.pm_preload;
+    o.seq_ff = oif.seq_ff;
+    o.ff_hold = 1'b0;
+    o.ff_pending = 0;
     o.itotal = oif.itotal;
     o.period_tick = oif.period_tick;
     o.duty_s6 = oif.duty_s6;
@@ -294,12 +300,28 @@ class tk_model_check #(
       pending.push_back(t);
     end
 
+    track_feed_forward(c);
     process_pending(c);
     compare_registers(c - 11);
 
     if (history.exists(c - 64)) history.delete(c - 64);
     if (samples.exists(c - 64)) samples.delete(c - 64);
     if (model_emit.exists(c - 64)) model_emit.delete(c - 64);
+  endfunction
+
+  // Feed-forward in real time: a step is applied a cycle after it is sent, and
+  // the commit of the sample from c - 10 or a preload sent in c - 1 restarts F
+  function void track_feed_forward(longint c);
+    logic apply;
+    logic restart;
+    int step;
+    apply = history.exists(c - 1) && history[c-1].seq_ff.valid;
+    step = apply ? int'(history[c-1].seq_ff.step) : 0;
+    restart = history.exists(c - 1) && (history[c-1].seq_preload.valid
+        || history[c-1].trans_preload.valid || history[c-1].pm_preload.valid);
+    if (samples.exists(c - 10) && admitted(samples[c-10]) && !blocked_range(c - 9, c)) restart = 1'b1;
+    history[c].ff_hold = comp.ff_holding();
+    history[c].ff_pending = comp.ff_edge(apply, step, restart);
   endfunction
 
   function void process_pending(longint c);
@@ -335,7 +357,7 @@ class tk_model_check #(
     for (int b = 0; b < COEF_BANKS; b++)
     for (int w = 0; w < COEF_WORDS; w++) comp.coef[b][w] = int'(coef_t'(regs.coef[b][w]));
     result = comp.compensate(s.error, int'(history[c0+1].cfg.bank_sel), history[c0+5].cfg, emit,
-                             commit);
+                             commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
     if (emit) begin
       emission_t e;
       e.duty = result.duty;

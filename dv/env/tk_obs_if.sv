@@ -12,6 +12,7 @@ interface tk_obs_if (
   trans_ctrl_t trans_ctrl;
   logic pm_hold;
   duty_preload_t seq_preload;
+  ref_ff_t seq_ff;
   duty_preload_t trans_preload;
   duty_preload_t pm_preload;
   itot_t itotal;

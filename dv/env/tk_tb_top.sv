@@ -116,6 +116,7 @@ module tk_tb_top;
   assign obs_if.trans_ctrl = dut.trans_all_ctrl;
   assign obs_if.pm_hold = dut.pm_vloop_hold;
   assign obs_if.seq_preload = dut.seq_vloop_preload;
+  assign obs_if.seq_ff = dut.seq_vloop_ff;
   assign obs_if.trans_preload = dut.trans_vloop_preload;
   assign obs_if.pm_preload = dut.pm_vloop_preload;
   assign obs_if.itotal = dut.bal_all_itotal;

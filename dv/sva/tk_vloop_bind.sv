@@ -29,5 +29,11 @@ bind tk_vloop tk_vloop_checker u_checker (
     .drive_term(u_comp.drive_term),
     .branch_next(u_comp.branch_next),
     .partial_term(u_comp.partial_term),
-    .state_sum_next(u_comp.state_sum_next)
+    .state_sum_next(u_comp.state_sum_next),
+    .ff_request(seq_vloop_ff.valid),
+    .ff_apply(sched_comp_ff_q.valid),
+    .ff_blocked(u_comp.ff_blocked),
+    .ff_sum(u_comp.ff_sum_q),
+    .x0_pending(u_comp.x0_next_q),
+    .x0_commit(u_comp.x0_commit)
 );

@@ -32,7 +32,13 @@ module tk_vloop_checker
     input acc_t drive_term,
     input acc_t branch_next,
     input acc_t partial_term,
-    input acc_t state_sum_next
+    input acc_t state_sum_next,
+    input logic ff_request,
+    input logic ff_apply,
+    input logic ff_blocked,
+    input acc_t ff_sum,
+    input acc_t x0_pending,
+    input acc_t x0_commit
 );
 
   // A saturating add never gives a sign that differs from both operands
@@ -58,6 +64,11 @@ module tk_vloop_checker
   a_branch_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) step inside {4'd8, 4'd10} |-> !wrapped(
       pole_term, drive_term, branch_next
+  ));
+
+  a_feed_forward_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && !ff_blocked |-> !wrapped(
+      x0_pending, ff_sum, x0_commit
   ));
 
   a_state_sum_no_wrap :
@@ -115,11 +126,12 @@ module tk_vloop_checker
   // Clock gate off under the phase manager's hold
   a_gate_off_in_pm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pm_vloop_hold && !preload_any && !preload_apply && !xs_load_request |=> !vloop_gate_en);
+    pm_vloop_hold && !preload_any && !preload_apply && !xs_load_request && !ff_request |=>
+    !vloop_gate_en);
 
   a_gate_covers_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-    step inside {[4'd2 : 4'd11]} || preload_apply || xs_load_apply |-> vloop_gate_en);
+    step inside {[4'd2 : 4'd11]} || preload_apply || xs_load_apply || ff_apply |-> vloop_gate_en);
 
   // Mirror load
   a_xs_load_no_commit :

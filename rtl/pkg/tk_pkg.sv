@@ -692,6 +692,14 @@ package tk_pkg;
     duty_t duty;
   } duty_preload_t;
 
+  // Sequencer to loop, duty change of a 1 mV reference step in 2^-10 duty LSB
+  localparam int unsigned REF_FF_W = 12;
+
+  typedef struct packed {
+    logic valid;
+    logic signed [REF_FF_W-1:0] step;
+  } ref_ff_t;
+
   // Sequencer to loop, DPWM and protection
   typedef struct packed {
     logic ref_step;

@@ -34,6 +34,7 @@ module tk_seq
     output ref_mv_t adc_ref_code,
     output seq_ctrl_t seq_all_ctrl,
     output duty_preload_t seq_vloop_preload,
+    output ref_ff_t seq_vloop_ff,
     output seq_status_t seq_all_status,
     output seq_xs_state_t seq_xs_state,
     output logic pgood,
@@ -666,6 +667,22 @@ module tk_seq
   assign ref_jump_d = running && running_d && ((REF_W + 1)'(ramp_ref_d) > (REF_W + 1)'(ramp_ref_q) +
       (REF_W + 1)'(1) || (REF_W + 1)'(ramp_ref_q) > (REF_W + 1)'(ramp_ref_d) + (REF_W + 1)'(1));
 
+  // Duty change of one ramp step, rnd(vin_recip, 6) in 2^-10 duty LSB
+  localparam int unsigned FF_SHIFT = 6;
+  localparam int unsigned FF_SUM_W = 17;
+
+  logic ff_d;
+  logic ff_down_d;
+  /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall away in the rounding
+  logic [FF_SUM_W-1:0] ff_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FF_SUM_W-FF_SHIFT-1:0] ff_magnitude;
+
+  assign ff_d = running && running_d && ramp_ref_d != ramp_ref_q && !ref_jump_d;
+  assign ff_down_d = ramp_ref_d < ramp_ref_q;
+  assign ff_rounded = FF_SUM_W'(cfg_seq_cfg.vin_recip) + FF_SUM_W'(1 << (FF_SHIFT - 1));
+  assign ff_magnitude = ff_rounded[FF_SUM_W-1:FF_SHIFT];
+
   assign preload_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP;
   assign ref_step_d = preload_d || (state_d == SEQ_PREBIAS && state_q != SEQ_PREBIAS) || ref_jump_d ||
       ((xs_ref_d || xs_ref_q) && (ref_jump > (REF_W + 1)'(1)));
@@ -703,6 +720,7 @@ module tk_seq
           state: SEQ_OFF
       };
       seq_vloop_preload <= '0;
+      seq_vloop_ff <= '0;
       pgood <= 1'b0;
     end else begin
       adc_ref_code <= ref_d;
@@ -721,6 +739,10 @@ module tk_seq
         seq_vloop_preload.duty <= prebias_duty;
       end else if (first_end_d) begin
         seq_vloop_preload.duty <= full_duty_q;
+      end
+      seq_vloop_ff.valid <= ff_d;
+      if (ff_d) begin
+        seq_vloop_ff.step <= ff_down_d ? -REF_FF_W'(ff_magnitude) : REF_FF_W'(ff_magnitude);
       end
       pgood <= pg_good_d;
     end

@@ -170,6 +170,7 @@ module tk_dpc_top
 
   seq_ctrl_t seq_all_ctrl;
   duty_preload_t seq_vloop_preload;
+  ref_ff_t seq_vloop_ff;
   seq_status_t seq_all_status;
 
   prot_ctrl_t prot_all_ctrl;
@@ -280,6 +281,7 @@ module tk_dpc_top
     .trans_all_ctrl(trans_all_ctrl),
     .pm_vloop_hold(pm_vloop_hold),
     .seq_vloop_preload(seq_vloop_preload),
+    .seq_vloop_ff(seq_vloop_ff),
     .trans_vloop_preload(trans_vloop_preload),
     .pm_vloop_preload(pm_vloop_preload),
     .bal_all_itotal(bal_all_itotal),
@@ -431,6 +433,7 @@ module tk_dpc_top
     .adc_ref_code(adc_ref_code),
     .seq_all_ctrl(seq_all_ctrl),
     .seq_vloop_preload(seq_vloop_preload),
+    .seq_vloop_ff(seq_vloop_ff),
     .seq_all_status(seq_all_status),
     .seq_xs_state(seq_xs_state),
     .pgood(pgood),

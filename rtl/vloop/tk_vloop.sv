@@ -26,6 +26,7 @@ module tk_vloop
     input duty_preload_t seq_vloop_preload,
     input duty_preload_t trans_vloop_preload,
     input duty_preload_t pm_vloop_preload,
+    input ref_ff_t seq_vloop_ff,
     input itot_t bal_all_itotal,
     input logic dpwm_all_period_tick,
     /* verilator lint_off UNUSEDSIGNAL */  // the loop uses standby and adopt
@@ -65,6 +66,8 @@ module tk_vloop
   logic sched_comp_avp_product;
   logic sched_comp_avp_update;
   duty_preload_t sched_comp_preload_q;
+  ref_ff_t sched_comp_ff_q;
+  logic sched_comp_moving;
   logic sched_comp_xs_load_q;
   logic sched_gate_en_q;
   logic sched_idle_q;
@@ -90,6 +93,7 @@ module tk_vloop
       .seq_vloop_preload(seq_vloop_preload),
       .trans_vloop_preload(trans_vloop_preload),
       .pm_vloop_preload(pm_vloop_preload),
+      .seq_vloop_ff(seq_vloop_ff),
       .dpwm_all_period_tick(dpwm_all_period_tick),
       .vloop_cfg_coef_rd(vloop_cfg_coef_rd),
       .vloop_cfg_coef_addr(vloop_cfg_coef_addr),
@@ -101,6 +105,8 @@ module tk_vloop
       .sched_comp_avp_product(sched_comp_avp_product),
       .sched_comp_avp_update(sched_comp_avp_update),
       .sched_comp_preload_q(sched_comp_preload_q),
+      .sched_comp_ff_q(sched_comp_ff_q),
+      .sched_comp_moving(sched_comp_moving),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
       .sched_gate_en_q(sched_gate_en_q),
       .sched_idle_q(sched_idle_q),
@@ -149,6 +155,8 @@ module tk_vloop
       .sched_comp_commit(sched_comp_commit),
       .sched_comp_avp_product(sched_comp_avp_product),
       .sched_comp_preload_q(sched_comp_preload_q),
+      .sched_comp_ff_q(sched_comp_ff_q),
+      .sched_comp_moving(sched_comp_moving),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
       .xs_comp_state(xs_all_mirror.vloop),
       .cfg_vloop_coef_data(cfg_vloop_coef_data),

@@ -17,6 +17,8 @@ module tk_vloop_comp
     input logic sched_comp_commit,
     input logic sched_comp_avp_product,
     input duty_preload_t sched_comp_preload_q,
+    input ref_ff_t sched_comp_ff_q,
+    input logic sched_comp_moving,
     input logic sched_comp_xs_load_q,
     /* verilator lint_off UNUSEDSIGNAL */  // the bank is the configuration's, not loaded here
     input vloop_xs_state_t xs_comp_state,
@@ -136,7 +138,7 @@ module tk_vloop_comp
   assign integ_round = round_sat(wide_t'(product_a_q), shift_q.ki);
   assign integ_increment = rounded_value(integ_round.base, integ_round.round);
   assign integ_sum = widen(x0_q) + widen_term(integ_round.base) + widen_bit(integ_round.round);
-  assign integ_blocked = (clamp_comp_hi_q && (integ_increment > 0))
+  assign integ_blocked = sched_comp_moving || (clamp_comp_hi_q && (integ_increment > 0))
       || (clamp_comp_lo_q && (integ_increment < 0));
   assign x0_next = integ_blocked ? x0_q : sat_acc(integ_sum);
 
@@ -256,6 +258,33 @@ module tk_vloop_comp
     end
   end
 
+  // Reference feed-forward, collected between commits and added to x0 at the
+  // next commit unless that moves it further into the sample's clamp
+  acc_t  ff_sum_q;
+  acc_t  ff_step;
+  wide_t ff_sum_next;
+  wide_t ff_fold_sum;
+  logic  ff_blocked;
+  acc_t  x0_commit;
+  logic  ff_restart;
+
+  assign ff_step = acc_t'(sched_comp_ff_q.step);
+  assign ff_sum_next = widen(ff_sum_q) + widen(ff_step);
+  assign ff_fold_sum = widen(x0_next_q) + widen(ff_sum_q);
+  assign ff_blocked = (clamp_comp_hi_q && (ff_sum_q > 0)) || (clamp_comp_lo_q && (ff_sum_q < 0));
+  assign x0_commit = ff_blocked ? x0_next_q : sat_acc(ff_fold_sum);
+  assign ff_restart = sched_comp_preload_q.valid || sched_comp_xs_load_q || sched_comp_commit;
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ff_sum_q <= '0;
+    end else if (ff_restart) begin
+      ff_sum_q <= sched_comp_ff_q.valid ? ff_step : '0;
+    end else if (sched_comp_ff_q.valid) begin
+      ff_sum_q <= sat_acc(ff_sum_next);
+    end
+  end
+
   // Saturation seen by the sample
   logic path_clips;
   logic integ_clips;
@@ -279,7 +308,7 @@ module tk_vloop_comp
     end
   end
 
-  assign comp_saturated = saturated_q || branch_clips;
+  assign comp_saturated = saturated_q || branch_clips || (!ff_blocked && acc_clips(ff_fold_sum));
 
   // Commit, preload and mirror load
   always_ff @(posedge gclk or negedge rst_n) begin
@@ -296,7 +325,7 @@ module tk_vloop_comp
       x1_q <= xs_comp_state.x1;
       x2_q <= xs_comp_state.x2;
     end else if (sched_comp_commit) begin
-      x0_q <= x0_next_q;
+      x0_q <= x0_commit;
       x1_q <= x1_next_q;
       x2_q <= branch_next;
     end

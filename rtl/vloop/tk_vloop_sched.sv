@@ -23,6 +23,7 @@ module tk_vloop_sched
     input duty_preload_t seq_vloop_preload,
     input duty_preload_t trans_vloop_preload,
     input duty_preload_t pm_vloop_preload,
+    input ref_ff_t seq_vloop_ff,
     input logic dpwm_all_period_tick,
     output logic vloop_cfg_coef_rd,
     output coef_addr_t vloop_cfg_coef_addr,
@@ -34,6 +35,8 @@ module tk_vloop_sched
     output logic sched_comp_avp_product,
     output logic sched_comp_avp_update,
     output duty_preload_t sched_comp_preload_q,
+    output ref_ff_t sched_comp_ff_q,
+    output logic sched_comp_moving,
     output logic sched_comp_xs_load_q,
     output logic sched_gate_en_q,
     output logic sched_idle_q,
@@ -41,6 +44,8 @@ module tk_vloop_sched
 );
 
   localparam int unsigned STEP_W = 4;
+  localparam int unsigned FF_HOLD_CYCLES = 256;
+  localparam int unsigned FF_HOLD_W = 9;
 
   // Step of the sample in flight, 0 when idle
   localparam logic [STEP_W-1:0] STEP_IDLE = 4'd0;
@@ -77,7 +82,7 @@ module tk_vloop_sched
   logic [STEP_W-1:0] step;
   logic [STEP_W-1:0] step_next;
   logic step_ready;
-  logic [1:0] vote_err;
+  logic [2:0] vote_err;
 
   assign step_ready = (step == STEP_IDLE) || (step == STEP_LAST);
 
@@ -187,6 +192,48 @@ module tk_vloop_sched
     end
   end
 
+  // Reference feed-forward, added a cycle after the step like a preload. It
+  // never drops the sample in flight, since ramp steps come every few samples.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_comp_ff_q <= '0;
+    end else begin
+      sched_comp_ff_q.valid <= seq_vloop_ff.valid;
+      if (seq_vloop_ff.valid) begin
+        sched_comp_ff_q.step <= seq_vloop_ff.step;
+      end
+    end
+  end
+
+  // The integrator holds while the reference moves, so the charging current
+  // of a ramp leaves nothing in x0 to unwind when the ramp stops
+  logic [FF_HOLD_W-1:0] moving_timer;
+  logic [FF_HOLD_W-1:0] moving_timer_next;
+
+  always_comb begin
+    if (sched_comp_ff_q.valid) begin
+      moving_timer_next = FF_HOLD_W'(FF_HOLD_CYCLES);
+    end else if (moving_timer != '0) begin
+      moving_timer_next = moving_timer - 1'b1;
+    end else begin
+      moving_timer_next = moving_timer;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(FF_HOLD_W),
+      .RESET('0)
+  ) u_moving_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(moving_timer_next),
+      .q(moving_timer),
+      .err(vote_err[2])
+  );
+
+  assign sched_comp_moving = moving_timer != '0;
+
   // Mirror load a cycle after the adoption
   assign xs_load = xs_adopt & xs_standby;
 
@@ -234,7 +281,7 @@ module tk_vloop_sched
 
   assign work_next = ((step_next >= STEP_ADMIT) && (step_next <= STEP_LAST))
       || (avp_next == AVP_TRY) || (avp_next == AVP_RETRY) || (avp_next == AVP_UPDATE)
-      || preload_any || sched_comp_preload_q.valid || xs_load;
+      || preload_any || sched_comp_preload_q.valid || xs_load || seq_vloop_ff.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

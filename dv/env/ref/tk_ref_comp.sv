@@ -8,6 +8,7 @@ class tk_ref_comp;
   localparam int POLE_SHIFT = 11;
   localparam int ERROR_W = 10;
   localparam int AVP_SHIFT = 15;
+  localparam int FF_HOLD = 256;
 
   typedef struct {
     logic ref_step;
@@ -45,6 +46,10 @@ class tk_ref_comp;
   longint x1;
   longint x2;
 
+  // Reference feed-forward: pending sum F and the integrator hold timer M
+  longint ff_sum;
+  int ff_timer;
+
   // Status
   tk_pkg::duty_t status_duty;
   logic status_clamp_hi;
@@ -67,6 +72,8 @@ class tk_ref_comp;
     x0 = 0;
     x1 = 0;
     x2 = 0;
+    ff_sum = 0;
+    ff_timer = 0;
     status_duty = '0;
     status_clamp_hi = 1'b0;
     status_clamp_lo = 1'b0;
@@ -162,9 +169,36 @@ class tk_ref_comp;
     return int'(sat(longint'(err) - longint'(avp_corr), ERROR_W));
   endfunction
 
-  // One compensator step on e; states move only when commit is set
+  // One clock edge of the feed-forward. apply is a step applied at this edge,
+  // restart a commit, preload or mirror load at it. Returns F as it was before
+  // the edge, which is what a commit at this edge folds into x0.
+  function longint ff_edge(logic apply, int step, logic restart);
+    longint pending = ff_sum;
+    if (restart) ff_sum = apply ? longint'(step) : 0;
+    else if (apply) ff_sum = saturate(ff_sum + longint'(step), tk_pkg::ACC_W);
+    if (apply) ff_timer = FF_HOLD;
+    else if (ff_timer > 0) ff_timer--;
+    return pending;
+  endfunction
+
+  // Integrator hold in the cycle before the next edge
+  function logic ff_holding();
+    return ff_timer != 0;
+  endfunction
+
+  static function longint saturate(longint value, int width);
+    longint top = (longint'(1) <<< (width - 1)) - 1;
+    longint bottom = -(longint'(1) <<< (width - 1));
+    if (value > top) return top;
+    if (value < bottom) return bottom;
+    return value;
+  endfunction
+
+  // One compensator step on e; states move only when commit is set. hold is
+  // the feed-forward's integrator hold in cycle 6, ff the pending sum at the
+  // commit.
   function sample_result_t compensate(int e, int bank, tk_pkg::cfg_vloop_t cfg, logic emit,
-                                      logic commit);
+                                      logic commit, logic hold = 1'b0, longint ff = 0);
     sample_result_t result;
     longint kd = coef[bank][tk_pkg::COEF_KD];
     longint ki = coef[bank][tk_pkg::COEF_KI];
@@ -178,7 +212,7 @@ class tk_ref_comp;
     int shift_r1 = shift_word[11:8];
     int shift_r2 = shift_word[15:12];
     logic cascade = shift_word[16];
-    longint pd, xs, u_full, r, inc, x0_next, op1, op2, in2, x1_next, x2_next;
+    longint pd, xs, u_full, r, inc, x0_next, op1, op2, in2, x1_next, x2_next, x0_commit;
 
     result = '{default: '0};
     result.error = e;
@@ -197,7 +231,7 @@ class tk_ref_comp;
 
     // Branch updates
     inc = sat(rnd(ki * e, shift_ki), tk_pkg::ACC_W);
-    if ((result.clamp_hi && inc > 0) || (result.clamp_lo && inc < 0)) x0_next = x0;
+    if (hold || (result.clamp_hi && inc > 0) || (result.clamp_lo && inc < 0)) x0_next = x0;
     else x0_next = add(x0, inc);
 
     op1 = sat(rnd(x1, OPERAND_SHIFT), OPERAND_W);
@@ -207,6 +241,10 @@ class tk_ref_comp;
     in2 = cascade ? op1 : longint'(e);
     x2_next = add(sat(rnd(p2 * op2, POLE_SHIFT), tk_pkg::ACC_W),
                   sat(rnd(r2 * in2, shift_r2), tk_pkg::ACC_W));
+
+    // Feed-forward fold at the commit, never further into a clamp
+    if ((result.clamp_hi && ff > 0) || (result.clamp_lo && ff < 0)) x0_commit = x0_next;
+    else x0_commit = add(x0_next, ff);
     result.saturated = clipped;
 
     if (emit) begin
@@ -217,7 +255,7 @@ class tk_ref_comp;
     end
     if (commit) begin
       result.committed = 1'b1;
-      x0 = x0_next;
+      x0 = x0_commit;
       x1 = x1_next;
       x2 = x2_next;
       if (clipped && sat_count < 65535) sat_count++;
