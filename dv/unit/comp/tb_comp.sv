@@ -17,7 +17,8 @@ module tb_comp;
     ACT_PRELOAD_PM,
     ACT_REF_STEP,
     ACT_ITOTAL,
-    ACT_TICK
+    ACT_TICK,
+    ACT_FF
   } action_e;
 
   typedef struct {
@@ -42,6 +43,7 @@ module tb_comp;
   duty_preload_t seq_vloop_preload;
   duty_preload_t trans_vloop_preload;
   duty_preload_t pm_vloop_preload;
+  ref_ff_t seq_vloop_ff;
   itot_t bal_all_itotal;
   logic dpwm_all_period_tick;
   err_sample_t vloop_all_err_s2;
@@ -66,6 +68,7 @@ module tb_comp;
       .seq_vloop_preload(seq_vloop_preload),
       .trans_vloop_preload(trans_vloop_preload),
       .pm_vloop_preload(pm_vloop_preload),
+      .seq_vloop_ff(seq_vloop_ff),
       .bal_all_itotal(bal_all_itotal),
       .dpwm_all_period_tick(dpwm_all_period_tick),
       .xs_all_ctrl('0),
@@ -121,6 +124,7 @@ module tb_comp;
     o.seq_preload = seq_vloop_preload;
     o.trans_preload = trans_vloop_preload;
     o.pm_preload = pm_vloop_preload;
+    o.seq_ff = seq_vloop_ff;
     o.itotal = bal_all_itotal;
     o.period_tick = dpwm_all_period_tick;
     o.coef_rd = vloop_cfg_coef_rd;
@@ -165,6 +169,7 @@ module tb_comp;
     seq_vloop_preload = '{valid: 1'b0, duty: duty_t'($urandom)};
     trans_vloop_preload = '{valid: 1'b0, duty: duty_t'($urandom)};
     pm_vloop_preload = '{valid: 1'b0, duty: duty_t'($urandom)};
+    seq_vloop_ff = '{valid: 1'b0, step: REF_FF_W'($urandom)};
     dpwm_all_period_tick = 1'b0;
     if (tick_period != 0 && (cycle % tick_period) == 0) dpwm_all_period_tick = 1'b1;
 
@@ -192,6 +197,7 @@ module tb_comp;
       ACT_REF_STEP: seq_all_ctrl.ref_step = 1'b1;
       ACT_ITOTAL: bal_all_itotal = itot_t'(a.value);
       ACT_TICK: dpwm_all_period_tick = 1'b1;
+      ACT_FF: seq_vloop_ff = '{valid: 1'b1, step: REF_FF_W'(a.value)};
       default: ;
     endcase
   endfunction

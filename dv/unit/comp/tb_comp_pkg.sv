@@ -17,6 +17,9 @@ package tb_comp_pkg;
     duty_preload_t seq_preload;
     duty_preload_t trans_preload;
     duty_preload_t pm_preload;
+    ref_ff_t seq_ff;
+    logic ff_hold;
+    longint ff_pending;
     itot_t itotal;
     logic period_tick;
     logic coef_rd;
@@ -90,6 +93,10 @@ package tb_comp_pkg;
     int unsigned replaced_seen;
     int unsigned discarded_seen;
     int unsigned idle_gaps_checked;
+    int unsigned ff_applied;
+    int unsigned ff_folded;
+    int unsigned ff_blocked_seen;
+    int unsigned integrator_holds;
 
     // DUT duty of each sample, for the lfilter comparison
     duty_t sample_duty[longint];
@@ -113,6 +120,10 @@ package tb_comp_pkg;
       replaced_seen = 0;
       discarded_seen = 0;
       idle_gaps_checked = 0;
+      ff_applied = 0;
+      ff_folded = 0;
+      ff_blocked_seen = 0;
+      integrator_holds = 0;
     endfunction
 
     function void clear();
@@ -289,6 +300,7 @@ package tb_comp_pkg;
         pending.push_back(t);
       end
 
+      track_feed_forward(c);
       process_pending(c);
       compare_emissions(c - 12);
       check_idle_gap(c - 14);
@@ -317,6 +329,28 @@ package tb_comp_pkg;
 
       if (history.exists(c - 64)) history.delete(c - 64);
       if (samples.exists(c - 64)) samples.delete(c - 64);
+    endfunction
+
+    // Feed-forward in real time: a step sent in c - 1 is applied at the end of
+    // c, and the commit of the sample from c - 10 or a preload sent in c - 1
+    // restarts F at that edge
+    function void track_feed_forward(longint c);
+      logic apply;
+      logic restart;
+      int step;
+      apply = history.exists(c - 1) && history[c-1].seq_ff.valid;
+      step = apply ? int'(history[c-1].seq_ff.step) : 0;
+      restart = history.exists(c - 1) && (history[c-1].seq_preload.valid
+          || history[c-1].trans_preload.valid || history[c-1].pm_preload.valid);
+      if (samples.exists(c - 10) && admitted(samples[c-10]) && !blocked_range(c - 9, c))
+        restart = 1'b1;
+      history[c].ff_hold = model.ff_holding();
+      history[c].ff_pending = model.ff_edge(apply, step, restart);
+      if (apply) begin
+        ff_applied++;
+        if (history[c].gate_en !== 1'b1)
+          fail($sformatf("cycle %0d: gate enable low while a feed-forward step is applied", c));
+      end
     endfunction
 
     function void process_pending(longint c);
@@ -362,7 +396,14 @@ package tb_comp_pkg;
       emit = !blocked_range(c0 + 1, c0 + 5);
       commit = !blocked_range(c0 + 1, c0 + 10);
       result = model.compensate(s.error, int'(history[c0+1].cfg.bank_sel), history[c0+5].cfg, emit,
-                                commit);
+                                commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
+      if (commit && history[c0+6].ff_hold) integrator_holds++;
+      if (commit && history[c0+10].ff_pending != 0) begin
+        if ((result.clamp_hi && history[c0+10].ff_pending > 0)
+            || (result.clamp_lo && history[c0+10].ff_pending < 0))
+          ff_blocked_seen++;
+        else ff_folded++;
+      end
       if (emit) begin
         emission_t e;
         e.duty = result.duty;
@@ -479,6 +520,9 @@ package tb_comp_pkg;
           err_checked, emissions_checked, samples_committed, samples_emitted - samples_committed,
           samples_dropped, samples_skipped);
       $display("comp scoreboard: %0d quiet gaps with idle checked", idle_gaps_checked);
+      $display(
+          "comp scoreboard: %0d feed-forward steps applied, %0d sums folded, %0d dropped at a clamp, %0d integrator holds",
+          ff_applied, ff_folded, ff_blocked_seen, integrator_holds);
       $display(
           "comp scoreboard: %0d preloads, %0d AVP updates, %0d seeds, %0d replaced, %0d discarded, clamp hi %0d lo %0d, %0d saturated samples, %0d errors",
           preloads_applied, avp_updates, seeds_seen, replaced_seen, discarded_seen, clamp_hi_seen,

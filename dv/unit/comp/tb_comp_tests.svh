@@ -203,6 +203,8 @@ task automatic test_random();
   int level = 0;
   int amplitude = 10;
   int segments;
+  int ff_period;
+  int ff_step;
   action_e holds[3] = '{ACT_HOLD_SEQ, ACT_HOLD_TRANS, ACT_HOLD_PM};
   action_e preloads[3] = '{ACT_PRELOAD_SEQ, ACT_PRELOAD_TRANS, ACT_PRELOAD_PM};
 
@@ -246,6 +248,11 @@ task automatic test_random();
       default: ;
     endcase
     if (value != cfg_vloop_cfg) commit(value);
+
+    // Reference ramp of the segment, one feed-forward step every ff_period cycles
+    ff_period = $urandom_range(0, 2) == 0 ? 0 : $urandom_range(1, 40);
+    ff_step = $urandom_range(0, 1024);
+    if ($urandom_range(0, 1) == 0) ff_step = -ff_step;
     if ($urandom_range(0, 3) == 0) schedule(cycle + 3, ACT_ITOTAL, $urandom_range(0, 8191) - 4096);
 
     // Error pattern of the segment
@@ -292,6 +299,10 @@ task automatic test_random();
       if ($urandom_range(0, 30) == 0)
         schedule(start + $urandom_range(1, 15), ACT_ITOTAL, $urandom_range(0, 8191) - 4096);
       if ($urandom_range(0, 100) == 0) schedule(start + $urandom_range(1, 15), ACT_TICK, 0);
+      if (ff_period != 0) begin
+        for (int k = 1; k <= gap; k++)
+        if ((start + k) % ff_period == 0) schedule(start + k, ACT_FF, ff_step);
+      end
     end
 
     // Reset in mid-traffic, then a sample in the first cycle after it
@@ -324,6 +335,8 @@ task automatic test_random();
   if (sb.clamp_hi_seen == 0 || sb.clamp_lo_seen == 0) sb.fail("a clamp rail was never reached");
   if (sb.saturated_samples == 0) sb.fail("no saturation");
   if (sb.avp_updates == 0) sb.fail("no AVP update");
+  if (sb.ff_folded == 0 || sb.ff_blocked_seen == 0 || sb.integrator_holds == 0)
+    sb.fail("feed-forward never folded, dropped at a clamp or holding the integrator");
   void'(finish("comp_random"));
 endtask
 

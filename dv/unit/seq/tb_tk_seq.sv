@@ -69,6 +69,7 @@ module tb_tk_seq;
   ref_mv_t adc_ref_code;
   seq_ctrl_t ctrl;
   duty_preload_t preload;
+  ref_ff_t feed_forward;
   seq_status_t status;
   logic pgood;
   logic tmr_err;
@@ -108,6 +109,7 @@ module tb_tk_seq;
       .adc_ref_code(adc_ref_code),
       .seq_all_ctrl(ctrl),
       .seq_vloop_preload(preload),
+      .seq_vloop_ff(feed_forward),
       .seq_all_status(status),
       .seq_xs_state(xs_state),
       .pgood(pgood),
@@ -267,6 +269,8 @@ module tb_tk_seq;
   int full_preloads;
   int averages;
   int jump_steps;
+  int ff_up;
+  int ff_down;
   bit expect_regulate;
   bit diode_seen;
   bit pg_in;
@@ -442,6 +446,24 @@ module tb_tk_seq;
                ctrl.state.name(), prev_state.name(), adc_ref_code, prev_ref));
         end
         follow_prev = follow_now;
+
+        // Feed-forward step for every 1 mV move while running
+        begin
+          bit ff_expected;
+          int ff_size;
+          ff_expected = cycle > 1 && is_running(ctrl.state) && is_running(prev_state) && jump == 1;
+          ff_size = (int'(s_cfg.vin_recip) + 32) / 64;
+          if (int'(adc_ref_code) < prev_ref) ff_size = -ff_size;
+          if (feed_forward.valid != ff_expected) begin
+            fail($sformatf("feed-forward valid %0b in %s after %s, reference %0d from %0d",
+                           feed_forward.valid, ctrl.state.name(), prev_state.name(), adc_ref_code,
+                           prev_ref));
+          end else if (feed_forward.valid && int'(feed_forward.step) != ff_size) begin
+            fail($sformatf("feed-forward step %0d, expected %0d", feed_forward.step, ff_size));
+          end
+          if (feed_forward.valid && ff_size > 0) ff_up++;
+          if (feed_forward.valid && ff_size < 0) ff_down++;
+        end
 
         // Last sample against the reference in use
         if (ctrl.ref_step) begin
@@ -721,8 +743,21 @@ module tb_tk_seq;
   endtask
 
   // Scenarios
+  // One feed-forward step per millivolt of a start's ramp
+  task automatic check_ramp_steps(int up, int down, int from_mv, int to_mv);
+    int want_up = to_mv > from_mv ? to_mv - from_mv : 0;
+    int want_down = from_mv > to_mv ? from_mv - to_mv : 0;
+    if (ff_up - up != want_up || ff_down - down != want_down) begin
+      fail($sformatf("%0d rising and %0d falling feed-forward steps from %0d to %0d mV", ff_up - up,
+                     ff_down - down, from_mv, to_mv));
+    end
+  endtask
+
   task automatic test_start_0v();
+    int up = ff_up;
+    int down = ff_down;
     start_rail(0.0);
+    check_ramp_steps(up, down, exp_vout, int'(cfg.target_mv));
     if (!diode_seen) fail("no diode emulation on the up-ramp");
     wait_cycles(20 * CLK_PER_US + 2000);
     if (!pgood) fail("pgood low in regulation");
@@ -736,7 +771,10 @@ module tb_tk_seq;
   endtask
 
   task automatic test_prebias_860();
+    int up = ff_up;
+    int down = ff_down;
     start_rail(860.0);
+    check_ramp_steps(up, down, exp_vout, int'(cfg.target_mv));
     if (diode_seen) fail("diode emulation on a down-ramp");
     wait_cycles(200);
     if (ccm_starts != 1 || full_preloads != 1) begin
@@ -1677,6 +1715,7 @@ module tb_tk_seq;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
+    $display("feed-forward steps: %0d rising, %0d falling", ff_up, ff_down);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

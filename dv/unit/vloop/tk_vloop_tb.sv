@@ -32,6 +32,7 @@ module tk_vloop_tb;
   trans_ctrl_t trans_ctrl;
   logic pm_hold;
   duty_preload_t seq_preload;
+  ref_ff_t feed_forward;
   duty_preload_t trans_preload;
   duty_preload_t pm_preload;
   itot_t itotal;
@@ -61,6 +62,7 @@ module tk_vloop_tb;
       .seq_vloop_preload(seq_preload),
       .trans_vloop_preload(trans_preload),
       .pm_vloop_preload(pm_preload),
+      .seq_vloop_ff(feed_forward),
       .bal_all_itotal(itotal),
       .dpwm_all_period_tick(period_tick),
       .xs_all_ctrl(xs_ctrl),
@@ -191,6 +193,7 @@ module tk_vloop_tb;
     seq_preload = '0;
     trans_preload = '0;
     pm_preload = '0;
+    feed_forward = '0;
     itotal = '0;
     period_tick = 1'b0;
     xs_ctrl = '0;
@@ -602,6 +605,48 @@ module tk_vloop_tb;
     if (status.sat_count == 0) fail("the full-scale drives never saturated an adder");
   endtask
 
+  // Feed-forward steps between zero-error samples move the duty by exactly their
+  // sum, rising and falling, also when sent during a hold
+  task automatic feed_forward_run(input int start, input int step, input int count);
+    int sent = 0;
+    int expected_x0;
+    preload(start);
+    idle_cycles(4);
+    while (sent < count) begin
+      fork
+        send_sample(0, 1'b1);
+        begin
+          repeat (3) @(negedge clk);
+          feed_forward = '{valid: 1'b1, step: REF_FF_W'(step)};
+          @(negedge clk);
+          feed_forward = '0;
+        end
+      join
+      sent++;
+      idle_cycles(SAMPLE_CYCLES - 5);
+    end
+    pm_hold = 1'b1;
+    repeat (5) begin
+      feed_forward = '{valid: 1'b1, step: REF_FF_W'(step)};
+      @(negedge clk);
+      feed_forward = '0;
+      idle_cycles(7);
+    end
+    pm_hold = 1'b0;
+    idle_cycles(4);
+    send_sample(0, 1'b1);
+    idle_cycles(SAMPLE_CYCLES);
+    expected_x0 = start * 1024 + (count + 5) * step;
+    send_sample(0, 1'b1, 0, 1'b0, (expected_x0 + 512) >>> 10);
+    idle_cycles(SAMPLE_CYCLES);
+  endtask
+
+  task automatic test_feed_forward();
+    feed_forward_run(400, 629, 120);
+    feed_forward_run(900, -629, 120);
+    feed_forward_run(600, 1024, 37);
+  endtask
+
   // Hold in each cycle of a sample, gating under the phase manager's hold, preloads
   task automatic test_hold();
     int gate_cycles;
@@ -797,6 +842,7 @@ module tk_vloop_tb;
       "avp_open_loop": test_avp_open_loop(bank);
       "sat_count": test_sat_count();
       "xs_mirror": test_xs_mirror();
+      "feed_forward": test_feed_forward();
       default: $fatal(1, "TEST FAILED: unknown test %s", test);
     endcase
     drain();
