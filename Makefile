@@ -49,6 +49,7 @@ synth:
 
 sweep:
 	python3 scripts/sweep.py
+	python3 scripts/ff_sweep.py
 
 model:
 	@if [ -x model/run.sh ]; then model/run.sh; \

@@ -275,6 +275,54 @@ The worst errors equal those of the sweep's model for the shipped format,
 which is a good sign that the RTL follows the specified arithmetic, although
 the bit-exact comparison itself belongs to the reference model's tests.
 
+Feed-forward step
+-----------------
+
+The reference feed-forward adds the duty change of each 1 mV reference step to
+the integrator. The exact change is vin_recip / 2^16 duty LSB, and the step is
+rounded to a fixed number of bits below the duty LSB in the sequencer. Its
+rounding error adds up over a ramp, so we size it for the longest one, a
+full-scale ramp of 1023 steps. We set the bound ourselves, since the
+requirements give none for this path: after a full-scale ramp the sum of the
+steps must stay within half a duty LSB of the exact change. The integrator
+removes any such drift once the ramp stops, so the bound only keeps the duty
+word during the ramp within one LSB of the exact duty of the reference.
+
+The sweep script for the step (``scripts/ff_sweep.py``, run by ``make
+sweep``) tries every 16-bit vin_recip at each width, with round half up and
+with truncation, and prints the worst drift.
+
+.. list-table:: Feed-forward step, worst drift after 1023 steps in duty LSB
+   :header-rows: 1
+
+   * - Bits below the duty LSB
+     - Round half up
+     - Truncate
+   * - 8
+     - 1.998
+     - 3.981
+   * - 9
+     - 0.999
+     - 1.982
+   * - 10
+     - 0.4995
+     - 0.983
+   * - 11
+     - 0.250
+     - 0.484
+
+Round half up meets the bound with 10 bits, while truncation needs 11. Ten
+bits is also the state's own fraction, so the step is added to x0 without a
+further shift and the pending sum F has the state's format. The step itself
+is at most 1024 in magnitude, which gives 12 bits with the sign. At the reset
+``vin_recip`` of 40265 the step is 629 and a full-scale ramp drifts by 0.14
+duty LSB.
+
+The integrator hold after a step lasts 256 cycles. This is a time, not a
+width, and we chose it from the ramp rates rather than from a sweep: every
+ramp of at least 1 mV per 3.2 us keeps the integrator held without a gap,
+and a slower one charges the 3 mF output with under 1 A.
+
 Limits
 ------
 
