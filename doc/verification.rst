@@ -998,9 +998,7 @@ design review to the test that measures it.
      - tested
    * - Tracking up and down, falling ``trk_code`` step
      - ``top_tracking``, ``top_tracking_small``
-     - ``top_tracking_small`` tested. ``top_tracking`` fails, known issue
-       (output below the tracking input at the start of the window after a
-       rise)
+     - tested, with the reference feed-forward of the voltage loop
    * - Soft stop with the negative current limit and power-good
      - ``top_soft_stop``, ``top_soft_stop_small``
      - tested
@@ -1145,8 +1143,12 @@ The tests below were added with the model checker. Their figures from
        small build)
    * - ``top_bank_switch``, ``top_bank_switch_small``
      - Vout within ±1 % and ``pgood`` high through both switches
-   * - ``top_tracking``, ``top_tracking_small``, ``top_neg_limit``,
-       ``top_load_sweep``, ``top_load_sweep_small``
+   * - ``top_tracking``, ``top_tracking_small``
+     - In the window from 20 us after the rise to 700 mV, Vout 698.6 to
+       700.1 mV (mean 699.5 mV) in the large build and 699.0 to 703.0 mV
+       (mean 700.5 mV) in the small one. Before the reference feed-forward
+       the large build reached 692.5 mV against the 693 mV edge
+   * - ``top_neg_limit``, ``top_load_sweep``, ``top_load_sweep_small``
      - Fail, listed as known issues with their causes
 
 Every top-level test now also prints its model-checker counts. On the whole
@@ -1262,7 +1264,8 @@ because on Verilator's random stream no pulse was cut in a valley.
 passes with the simulator's figures. A first
 build of ``top_margin`` crashed at run time on an unpacked array of strings
 set from an assignment pattern, so the test no longer uses one. The other new
-tests were not run in Verilator.
+tests were not run in Verilator, and ``top_tracking`` has not been run there
+again since the reference feed-forward was added.
 
 How to run
 ----------

@@ -39,7 +39,9 @@ log) and a small build (four channels, 16-entry log) from one top,
 - Voltage loop with spike rejection, reseed after reference steps, AVP load
   line and a three-pole three-zero compensator in parallel form on two 18x18
   multipliers with saturating 24-bit states, bank switching, hold and
-  preload. ADC sample to duty register in 7 cycles.
+  preload, and a feed-forward of every 1 mV reference step into the
+  integrator, which holds while the reference moves. ADC sample to duty
+  register in 7 cycles.
 - DPWM with eight channels, 0.78125 ns average resolution by 4-bit
   sigma-delta dither, dead time, diode emulation, interleave offsets for any
   N from 1 to 8, a per-channel sample correction that gives every channel
@@ -157,10 +159,6 @@ Failing tests and missed targets:
   band of the swap figures, because the step alone already reaches 774 mV
   (`top_detect_*_step*`). The requirements give the step 35 mV and the swap
   +-3 %, and no band for both at once.
-- `top_tracking` misses its +-1 % band by 0.5 mV 20 us after the tracking
-  input stops rising. The loop's integrator lags a 4 mV/us reference by
-  about 20 mV and catches up at its own rate; a fix needs the voltage loop
-  (for example a feed-forward of the reference slope), not the sequencer.
 - Two tests that passed earlier in this revision's work fail since every
   channel may start at its offset in the first period after a start, which
   the pre-biased start above target needs to stay inside the negative
@@ -215,6 +213,12 @@ Weaknesses found by reasoning or probes, with no failing test:
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
 - A pre-biased start at 860 mV under a 20 A load dips to about 750 mV.
+- With the reference feed-forward the output follows the soft-start ramp
+  within about 7 mV instead of trailing it by about 44 mV, so the charging
+  current of the ramp stops at once when the ramp ends. At the testbench's
+  8 mV/us (24 A into 3 mF) the start peaks at 820.7 mV, where it peaked at
+  799.5 mV before (`top_startup_large`, printed, no limit). No requirement
+  bounds the overshoot of a start.
 - RETIRED roles are lost on a reset.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
