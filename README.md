@@ -202,8 +202,13 @@ Weaknesses found by reasoning or probes, with no failing test:
   a single pinned sensor or minimum-duty short is left to protection. The
   detectors' sample registers and the open detector's "others loaded" flag
   are not voted.
-- The pre-bias duty used as the skip-exit preload is the lossless ideal, so
-  the exit still dips about 10 mV at 2 A.
+- Around a skip exit at 2.3 A (`top_load_sweep`) Vout sits at about 790 mV
+  before the exit, because pulse skipping fires only below the reference
+  less `skip_band` (8 mV at reset) and the exit needs `skip_exit` such
+  periods in a row. The exit adds no further dip, but the pre-bias duty it
+  preloads is the lossless ideal (485 at 790 mV, where about 515 is needed
+  with one phase), so the integrator takes about 25 us to bring Vout back to
+  797 mV.
 - Each fault-event source holds one pending event and counts further ones
   in a 3-bit lost count (saturating at 7). The event slots, lost counts and
   sticky bits are not voted.
@@ -212,7 +217,12 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The top-level model checker reads the balance trims and the DPWM sample
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
-- A pre-biased start at 860 mV under a 20 A load dips to about 750 mV.
+- A pre-biased start at 860 mV under a 20 A load dips to 765 mV
+  (`top_prebias_above_heavy`, printed, no limit). Most of it comes before
+  any phase may switch: the load discharges the output at 6.7 mV/us while
+  the stages wake (about 11 us from bias to ready in the testbench's stage
+  model), so the ramp starts near 769 mV. The loop then recovers to 800 mV
+  with a peak of 813 mV.
 - With the reference feed-forward the output follows the soft-start ramp
   within about 7 mV instead of trailing it by about 44 mV, so the charging
   current of the ramp stops at once when the ramp ends. At the testbench's
