@@ -57,8 +57,17 @@ timing in between.
      - e[n] from the filtered sample and the current ``avp_corr``
    * - ``compensate()``
      - One sample through the parallel form. States move only on a commit.
+       The caller passes the feed-forward's integrator hold of the sample's
+       cycle 6 and the pending sum F of its commit cycle, which the commit
+       folds into x0.
    * - ``preload()``
      - x0 = duty * 2^10, x1 = x2 = 0, and the clamped duty update
+   * - ``ff_edge()``
+     - One clock edge of the reference feed-forward: a step applied at the
+       edge, and a restart of F by a commit or a preload at the same edge.
+       It returns F as it was before the edge and moves the hold timer.
+   * - ``ff_holding()``
+     - Whether the hold timer is not 0 in the current cycle
 
 Every arithmetic step uses the specification's ``rnd``, ``satN`` and
 ``add`` on 64-bit integers, so nothing in the model can wrap. A saturation
@@ -94,6 +103,11 @@ as follows.
      - Picks the source by priority (sequencer, transient, phase manager) and
        applies it after every sample whose cycle 0 came before t. The update
        is expected in cycle t + 2 and the gate enable in t + 1 and t + 2.
+   * - Feed-forward step in cycle t
+     - Calls ``ff_edge()`` at the end of t + 1, with a restart when a sample
+       commits or a preload is applied at that edge, and keeps the hold and
+       the pending sum of every cycle for ``compensate()``. The gate enable
+       must be high in t + 1.
    * - Period tick in cycle t
      - Takes the AVP product in t + 2, or t + 3 when an admitted sample not
        yet dropped uses multiplier B (its cycle 7 or 9) in t + 2. The update
@@ -492,9 +506,12 @@ the scoreboard above in every cycle and fails on any difference.
      - Constrained-random traffic on three seeds: levels, noise and spikes,
        runs on both rails, random and reset banks with bank switches, spike
        and settle settings, AVP with random gains and currents, holds and
-       preloads from each source, reference steps, sample gaps of 11 to 24
-       and a reset in mid-traffic followed by a sample in the first cycle
-       after it. The test fails if any of these features was never reached.
+       preloads from each source, reference steps, sample gaps of 11 to 24,
+       reference ramps of feed-forward steps (up to 1024, one every 1 to 40
+       cycles, in about two segments of three) and a reset in mid-traffic
+       followed by a sample in the first cycle after it. The test fails if
+       any of these features was never reached, a feed-forward sum that is
+       folded, one dropped at a clamp and an integrator hold included.
    * - ``comp_lfilter_bank0``, ``_bank1``
      - The 100,000 open-loop samples of each bank against lfilter, with the
        spike filter off (``spike_max`` = 0)

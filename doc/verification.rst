@@ -194,7 +194,8 @@ design's store.
    * - Voltage loop
      - ``cfg_vloop_cfg``, ``seq_all_ctrl``, ``trans_all_ctrl``,
        ``pm_vloop_hold``, ``seq_vloop_preload``, ``trans_vloop_preload``,
-       ``pm_vloop_preload``, ``bal_all_itotal``, ``dpwm_all_period_tick``
+       ``pm_vloop_preload``, ``seq_vloop_ff``, ``bal_all_itotal``,
+       ``dpwm_all_period_tick``
    * - Duty mixer
      - ``bal_dpwm_trim``, ``pm_dpwm_ctrl``, ``pm_all_role``, and
        ``dpwm_all_chan_duty`` as the observation point

@@ -4,7 +4,8 @@
 // and pole products, multiplier B the branch input products and the AVP
 // product. Coefficients are registered as they arrive from the read port, and
 // every product is registered before it is shifted, rounded and added with
-// saturation. The three branch states are written together at the commit.
+// saturation. The three branch states are written together at the commit,
+// where x0 also takes the reference feed-forward collected since the last one.
 module tk_vloop_comp
   import tk_pkg::*;
   import tk_coef_pkg::*;
