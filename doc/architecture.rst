@@ -88,6 +88,12 @@ I because 18-bit coefficients cannot hold the integral gain of a direct form
 near z = 1 (see the review table, R7). The word widths come from a sweep
 against double precision, documented in ``compensator_sizing.rst``.
 
+The sequencer also tells the loop about every 1 mV step of the reference,
+and the loop adds that step's duty change to x0 at its next commit while the
+integrator holds. The output then follows a reference ramp without the lag
+that an integrator alone would need to be driven along it, and nothing is
+left in x0 to unwind when the ramp stops.
+
 Sixteen cycles separate two samples, so the loop is idle for most of them.
 Commits of the configuration and bank switches happen in those idle cycles,
 and every sample therefore sees one consistent set of coefficients.
