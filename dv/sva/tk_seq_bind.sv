@@ -6,6 +6,7 @@ bind tk_seq tk_seq_checker u_checker (
     .adc_ref_code(adc_ref_code),
     .seq_all_ctrl(seq_all_ctrl),
     .seq_vloop_preload(seq_vloop_preload),
+    .seq_vloop_ff(seq_vloop_ff),
     .seq_all_status(seq_all_status),
     .pgood(pgood),
     .own_all_drive(own_all_drive),

@@ -8,6 +8,7 @@ module tk_seq_checker
     input ref_mv_t adc_ref_code,
     input seq_ctrl_t seq_all_ctrl,
     input duty_preload_t seq_vloop_preload,
+    input ref_ff_t seq_vloop_ff,
     input seq_status_t seq_all_status,
     input logic pgood,
     input logic own_all_drive,
@@ -101,6 +102,21 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
         seq_vloop_preload.valid);
+
+  // A feed-forward step exactly with each 1 mV move while running
+  logic ref_moved_1mv;
+
+  assign ref_moved_1mv = ({1'b0, adc_ref_code} == {1'b0, past_ref_q} + (REF_W + 1)'(1)) ||
+      ({1'b0, past_ref_q} == {1'b0, adc_ref_code} + (REF_W + 1)'(1));
+
+  a_feed_forward_with_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_vloop_ff.valid |-> past_valid_q && past_running_q && running && ref_moved_1mv &&
+        !seq_all_ctrl.ref_step);
+
+  a_move_with_feed_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && past_running_q && running && ref_moved_1mv |-> seq_vloop_ff.valid);
 
   a_idle_reference :
   assert property (@(posedge clk) disable iff (!rst_n)
