@@ -143,7 +143,9 @@ Features not finished:
 - The planned handover loses at most one pulse of one channel and keeps
   the rail inside +-1 % at 1 A and 12 A, but the new owner's first duty
   differs from the old owner's last by 35 to 92 duty LSB against 24, and at
-  36 A and 48 A the rail dips to 788.6 mV (`top_xs_handover_*`). The owner's
+  36 A and 48 A the rail dips to 788.6 mV (`top_xs_handover_*`). In the
+  small build at 12 A it dips to 786.7 mV since the reference feed-forward
+  changed the loop state that the start leaves behind. The owner's
   per-channel sample corrections are not mirrored.
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
