@@ -485,14 +485,15 @@ steps: the soft-start ramp (including diode emulation), tracking, margin
 slews and the soft stop. The bank switch leaves F and M alone, since both
 banks share the state unit. A reference step of more than 1 mV (the ramp
 start and a falling tracking input) comes with ``ref_step`` and no
-feed-forward, so the loop reseeds and the integrator covers the change as
-before. The transient path's handback preload and the phase manager's
+feed-forward, so the loop reseeds and the integrator alone covers the
+change. The transient path's handback preload and the phase manager's
 skip-exit preload restart F.
 
 For example, at the reset ``vin_recip`` each 1 mV step adds 629 (0.614 duty
 LSB) to x0. A rise of 300 mV at 4 mV/us with one sample every 16 cycles sends
-a step every 20 cycles, most samples fold one step at their commit, and x0
-ends the rise 188,700 (184.3 duty LSB) above where it started.
+a step every 20 cycles, most samples fold one step at their commit, and the
+steps add 188,700 (184.3 duty LSB) to x0 over the rise while the integrator
+holds.
 
 Standby and takeover
 ~~~~~~~~~~~~~~~~~~~~
