@@ -173,6 +173,10 @@ Failing tests and missed targets:
   (`top_detect_pinned_24a_small`).
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
+  `top_tracking` and `top_tracking_small` fail in Verilator at 6 ns on the
+  reset-output assertion, the small one also on the revision before the
+  reference feed-forward; no other top-level test was run in Verilator to
+  see how far this reaches.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
