@@ -577,7 +577,8 @@ Status
    * - ``sat_count``
      - Number of committed samples in which at least one ``sat24`` or
        ``sat18`` of the computation above clipped its input (the state sum
-       xs included), 16 bits, holding at 65535, reset 0
+       xs and the feed-forward fold included), 16 bits, holding at 65535,
+       reset 0
 
 Open-loop vectors and the 1-LSB target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
