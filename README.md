@@ -113,21 +113,21 @@ this revision. The targets are the customer's figures.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Compensator against double-precision lfilter, 100,000 random samples per bank | 99.9 % within 1 duty LSB, never more than 2 | 100.000 % within 1, largest 0.781 (bank 0) and 0.883 (bank 1) | `make test` (`comp_lfilter_bank0`, `comp_lfilter_bank1`) |
-| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 25.2 mV | `make test` (`top_load_step`) |
-| Same step, settling to within +-1 % | at most 25 us | 15.4 us | `make test` (`top_load_step`) |
+| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 25.3 mV | `make test` (`top_load_step`) |
+| Same step, settling to within +-1 % | at most 25 us | 15.9 us | `make test` (`top_load_step`) |
 | ADC sample to every channel's duty register | at most 8 cycles | 7 cycles | `make test` (`top_latency`) |
-| Phase failure at 48 A, spare cover | within 500 us | 52.7 us (at most 67.0 us over 27 swap cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Same, rail during the swap | within +-3 % | 794 to 808 mV (788 to 811 mV over the large-build cases, 778 to 808 mV in the small build) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Same, phase shares over the 20 periods up to 500 us | within 10 % of average | 1.1 %; 1.1 % to 6.1 % over 24 large-build cases (every active channel failed at 24, 36 and 48 A), 5.4 % to 6.4 % in the small build | `make test` (`top_spare_swap*`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | shorts 28 to 43 cycles, stuck or pinned sensor 207 to 1,842 cycles, open phase 1,647 to 1,801 cycles; spare switching about 53 us after the fault | `make test` (`top_detect_*`) |
+| Phase failure at 48 A, spare cover | within 500 us | 50.9 us (at most 67.6 us over 27 swap cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, rail during the swap | within +-3 % | 793 to 808 mV (788 to 810 mV over the large-build cases, 779 to 808 mV in the small build) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, phase shares over the 20 periods up to 500 us | within 10 % of average | 1.4 %; 1.3 % to 4.4 % over 24 large-build cases (every active channel failed at 24, 36 and 48 A), 4.7 % to 7.1 % in the small build | `make test` (`top_spare_swap*`, `top_swap_share_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | shorts 32 to 104 cycles, stuck or pinned sensor 255 to 1,827 cycles, open phase 1,656 to 1,769 cycles; spare switching 51 to 75 us after the fault | `make test` (`top_detect_*`) |
 | Margining up and down, and back | exactly 5 % (840 and 760 mV at 800 mV) | reference 840, 760 and 800 mV exactly | `make test` (`top_margin`, `top_margin_small`) |
 | Hiccup retries on a shorted output | bounded in count (3, then latch-off) | retries 1, 2 and 3, latched on the 4th request, no drive while latched | `make test` (`top_uv_short`, `top_uv_short_small`) |
 | 1 A load | one phase in pulse skipping | one phase switching, compensator held | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
-| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
-| Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
-| Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 22 to 26 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
-| Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 105.0 mV and 44 us at 12 A | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
+| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,880 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
+| Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
+| Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 20 to 24 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
+| Owner death, dip and recovery to +-1 % | reported | 6.8 mV and 30 us at 1 A, 97.3 mV and 46 us at 12 A | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.583 ns, 153,683 cells, 21,956 flip-flops | `make synth` |
 | Same, small build | no negative slack | +0.472 ns, 104,420 cells, 14,351 flip-flops | `make synth` |
