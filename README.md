@@ -236,6 +236,10 @@ Weaknesses found by reasoning or probes, with no failing test:
   799.5 mV before (`top_startup_large`, printed, no limit). No requirement
   bounds the overshoot of a start.
 - RETIRED roles are lost on a reset.
+- `top_detect_short_step_small` retires the short 104 cycles after the
+  fault against its bound of 105 (40 cycles on the revision before the
+  reference feed-forward, which moved the start and with it the point of
+  the switching period at which the fault lands), so it passes by one cycle.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
   small) runs from the sequencer's pre-bias sample counter to its takeover
