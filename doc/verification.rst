@@ -194,7 +194,8 @@ design's store.
    * - Voltage loop
      - ``cfg_vloop_cfg``, ``seq_all_ctrl``, ``trans_all_ctrl``,
        ``pm_vloop_hold``, ``seq_vloop_preload``, ``trans_vloop_preload``,
-       ``pm_vloop_preload``, ``bal_all_itotal``, ``dpwm_all_period_tick``
+       ``pm_vloop_preload``, ``seq_vloop_ff``, ``bal_all_itotal``,
+       ``dpwm_all_period_tick``
    * - Duty mixer
      - ``bal_dpwm_trim``, ``pm_dpwm_ctrl``, ``pm_all_role``, and
        ``dpwm_all_chan_duty`` as the observation point
@@ -1131,9 +1132,7 @@ design review to the test that measures it.
      - tested
    * - Tracking up and down, falling ``trk_code`` step
      - ``top_tracking``, ``top_tracking_small``
-     - ``top_tracking_small`` tested. ``top_tracking`` fails, known issue
-       (output below the tracking input at the start of the window after a
-       rise)
+     - tested, with the reference feed-forward of the voltage loop
    * - Soft stop with the negative current limit and power-good
      - ``top_soft_stop``, ``top_soft_stop_small``
      - tested
@@ -1301,8 +1300,12 @@ The tests below were added with the model checker. Their figures from
        small build)
    * - ``top_bank_switch``, ``top_bank_switch_small``
      - Vout within ±1 % and ``pgood`` high through both switches
-   * - ``top_tracking``, ``top_tracking_small``, ``top_neg_limit``,
-       ``top_load_sweep``, ``top_load_sweep_small``
+   * - ``top_tracking``, ``top_tracking_small``
+     - In the window from 20 us after the rise to 700 mV, Vout 698.6 to
+       700.1 mV (mean 699.5 mV) in the large build and 699.0 to 703.0 mV
+       (mean 700.5 mV) in the small one. Before the reference feed-forward
+       the large build reached 692.5 mV against the 693 mV edge
+   * - ``top_neg_limit``, ``top_load_sweep``, ``top_load_sweep_small``
      - Fail, listed as known issues with their causes
 
 Every top-level test now also prints its model-checker counts. On the whole
@@ -1493,7 +1496,8 @@ because on Verilator's random stream no pulse was cut in a valley.
 passes with the simulator's figures. A first
 build of ``top_margin`` crashed at run time on an unpacked array of strings
 set from an assignment pattern, so the test no longer uses one. The other new
-tests were not run in Verilator.
+tests were not run in Verilator, and ``top_tracking`` has not been run there
+again since the reference feed-forward was added.
 
 How to run
 ----------

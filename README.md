@@ -39,7 +39,9 @@ log) and a small build (four channels, 16-entry log) from one top,
 - Voltage loop with spike rejection, reseed after reference steps, AVP load
   line and a three-pole three-zero compensator in parallel form on two 18x18
   multipliers with saturating 24-bit states, bank switching, hold and
-  preload. ADC sample to duty register in 7 cycles.
+  preload, and a feed-forward of every 1 mV reference step into the
+  integrator, which holds while the reference moves. ADC sample to duty
+  register in 7 cycles.
 - DPWM with eight channels, 0.78125 ns average resolution by 4-bit
   sigma-delta dither, dead time, diode emulation, interleave offsets for any
   N from 1 to 8, a per-channel sample correction that gives every channel
@@ -111,8 +113,8 @@ this revision. The targets are the customer's figures.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Compensator against double-precision lfilter, 100,000 random samples per bank | 99.9 % within 1 duty LSB, never more than 2 | 100.000 % within 1, largest 0.781 (bank 0) and 0.883 (bank 1) | `make test` (`comp_lfilter_bank0`, `comp_lfilter_bank1`) |
-| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 25.2 mV | `make test` (`top_load_step`) |
-| Same step, settling to within +-1 % | at most 25 us | 15.4 us | `make test` (`top_load_step`) |
+| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 25.3 mV | `make test` (`top_load_step`) |
+| Same step, settling to within +-1 % | at most 25 us | 15.9 us | `make test` (`top_load_step`) |
 | ADC sample to every channel's duty register | at most 8 cycles | 7 cycles | `make test` (`top_latency`) |
 | Phase failure at 48 A, spare cover | within 500 us | 52.7 us (at most 69.4 us over 27 swap cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within +-3 % | 793 to 809 mV (788 to 811 mV over the large-build cases, 780 to 808 mV in the small build) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
@@ -150,6 +152,9 @@ Features not finished:
   one ADC LSB with about 20 duty LSB at once. A shorter drive gap needs a
   change of the handover protocol. The sample corrections are not
   mirrored, and the new owner starts them from zero.
+- In the small build at 12 A the handover dips to 786.7 mV since the
+  reference feed-forward changed the loop state that the start leaves
+  behind (`top_xs_handover_small`).
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
   (`top_xs_death_48a`).
@@ -166,10 +171,6 @@ Failing tests and missed targets:
   +-3 %, and no band for both at once. `top_detect_stuck_step_small` passed
   with 0.8 mV to spare until the trims were held through the start ramp, and
   now misses the edge by 0.04 mV.
-- `top_tracking` misses its +-1 % band by 0.5 mV 20 us after the tracking
-  input stops rising. The loop's integrator lags a 4 mV/us reference by
-  about 20 mV and catches up at its own rate; a fix needs the voltage loop
-  (for example a feed-forward of the reference slope), not the sequencer.
 - A test that passed earlier in this revision's work fails since every
   channel may start at its offset in the first period after a start, which
   the pre-biased start above target needs to stay inside the negative
@@ -201,6 +202,10 @@ Failing tests and missed targets:
   (as for `top_startup_random_init`). Other tests were not tried.
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
+  `top_tracking` and `top_tracking_small` fail in Verilator at 6 ns on the
+  reset-output assertion, the small one also on the revision before the
+  reference feed-forward; no other top-level test was run in Verilator to
+  see how far this reaches.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
@@ -276,8 +281,13 @@ Weaknesses found by reasoning or probes, with no failing test:
   spreads by 11.1 %. Both cases, and the step cases above, sit within about
   2 mV or a few percent of their limits and move by that much with small
   changes of the trim state.
-- The pre-bias duty used as the skip-exit preload is the lossless ideal, so
-  the exit still dips about 10 mV at 2 A.
+- Around a skip exit at 2.3 A (`top_load_sweep`) Vout sits at about 790 mV
+  before the exit, because pulse skipping fires only below the reference
+  less `skip_band` (8 mV at reset) and the exit needs `skip_exit` such
+  periods in a row. The exit adds no further dip, but the pre-bias duty it
+  preloads is the lossless ideal (485 at 790 mV, where about 515 is needed
+  with one phase), so the integrator takes about 25 us to bring Vout back to
+  797 mV.
 - Each fault-event source holds one pending event and counts further ones
   in a 3-bit lost count (saturating at 7). The value field of a waiting
   event is not voted, so an upset there changes the value of that one log
@@ -289,8 +299,26 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The top-level model checker reads the balance trims and the DPWM sample
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
-- A pre-biased start at 860 mV under a 20 A load dips to about 750 mV.
+- A pre-biased start at 860 mV under a 20 A load dips to 765 mV
+  (`top_prebias_above_heavy`, printed, no limit). Most of it comes before
+  any phase may switch: the load discharges the output at 6.7 mV/us while
+  the stages wake (about 11 us from bias to ready in the testbench's stage
+  model), so the ramp starts near 769 mV. The loop then recovers to 800 mV
+  with a peak of 813 mV.
+- With the reference feed-forward the output follows the soft-start ramp
+  within about 7 mV instead of trailing it by about 44 mV, so the charging
+  current of the ramp stops at once when the ramp ends. At the testbench's
+  8 mV/us (24 A into 3 mF) the start peaks at 820.7 mV, where it peaked at
+  799.5 mV before (`top_startup_large`, printed, no limit). No requirement
+  bounds the overshoot of a start.
 - RETIRED roles are lost on a reset.
+- `top_detect_short_step_small` retires the short 104 cycles after the
+  fault against its bound of 105, so it passes by one cycle. It took 40
+  cycles on the revision before the reference feed-forward, and
+  `top_detect_short_12a` went from 28 to 76 of 106. The feed-forward moves
+  the start and the loop state at the fault, and we expect the difference
+  to be where in the switching period the fault lands, but this was not
+  traced.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
   small) runs from the sequencer's pre-bias sample counter to its takeover
