@@ -564,11 +564,20 @@ is lost during that time, because the stage hold-up (5 us in the testbench
 model) is shorter than the holdoff, so the new owner moves every mirrored
 ACTIVE, JOINING and SHED channel to WAKING, keeps SPARE, RETIRED and OFF
 channels as mirrored, and starts regulation only when the phase manager
-reports the phases ready (each ready, or retired on its ready timeout). At
-that moment the sequencer resumes in REGULATE from the adopted reference and
-compensator states if the last sample was inside the power-good window around
-the adopted reference and the adopted sequencer state was REGULATE, and
-otherwise it starts through PREBIAS. A new owner whose image shows LATCHED
+reports the phases ready (each ready, or retired on its ready timeout). An
+image with no powered channel, from an owner whose rail was off, gives the
+configured start roles instead, with the image's RETIRED channels kept, so
+the new owner does not wait for phases that nobody wakes.
+
+When the phases are ready the sequencer decides from the last sample, which
+it has taken against the adopted reference all along. If the adopted state
+was REGULATE and the sample is inside the power-good window, it resumes in
+REGULATE from the adopted reference and compensator states. If the adopted
+state was REGULATE and the output has fallen below the window, which is what
+a loaded rail does during the claim, it ramps from the measured output to
+the target without the PREBIAS average, and the ramp waits for the output
+and backs off near the overcurrent limit (see the sequencer part, Ramp from
+the measured output). Otherwise it starts through PREBIAS. A new owner whose image shows LATCHED
 stays in LATCHED until the host clears it, so a takeover never restarts a
 rail that protection had latched off. With no valid adopted image the new
 owner starts as a controller that was never standby, through PREBIAS with its
@@ -579,13 +588,50 @@ holds it low. A new owner that resumes in REGULATE with the mirrored
 power-good high and its first sample inside the window starts with ``pgood``
 high, so a handover does not drop power-good for the power-good delay.
 
-With the reset configuration the new owner claims between 10 us (holdoff
-after the death) and 15.2 us (heartbeat timeout after the last heartbeat)
-after the owner died, and its first pulse comes after the stages' ready delay
-and the next period decision. The output falls by about I t / C in that time
-(16 mV per us at 48 A, 0.33 mV per us at 1 A), so at full load the new owner
-restarts through PREBIAS. The takeover tests measure and report the time and
-the dip.
+With the reset configuration the new owner claims between about 9 us (the
+holdoff of 10 microsecond ticks after the line was released) and 15.2 us
+(heartbeat timeout after the last heartbeat) after the owner died. Its first
+pulse comes after the stages' ready delay (10 us in the testbench model), the
+phase manager's period decision for the woken phases and the sequencer's
+decision, which adds no sample average. The output falls by about I t / C in
+that time (16 mV per us at 48 A, 0.33 mV per us at 1 A), so at 12 A and above
+the new owner ramps from the measured output.
+
+The takeover tests report the time from the death to the first pulse of the
+new owner, the lowest output after the death against the target (the dip),
+and the time from the death until the output stays within +-1 % of the target
+for good (the recovery). The figures below were measured with the reset
+``XS`` fields by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Test
+     - Claim
+     - First pulse
+     - Dip
+     - Recovery to +-1 %
+   * - ``top_xs_death_1a``
+     - 9.5 us
+     - 22.2 us
+     - 6.3 mV
+     - 32.2 us
+   * - ``top_xs_death_12a``
+     - 9.3 us
+     - 22.0 us
+     - 89.0 mV
+     - 39.3 us
+   * - ``top_xs_death_48a``
+     - 9.5 us
+     - 22.2 us
+     - 344.9 mV
+     - 148.6 us
+   * - ``top_xs_death_small`` (12 A)
+     - 9.5 us
+     - 21.8 us
+     - 88.9 mV
+     - 108.6 us
 
 Registers
 ~~~~~~~~~

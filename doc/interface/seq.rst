@@ -54,6 +54,13 @@ Ports
    * - ``own_all_drive``
      - in
      - This controller owns the phase drive
+   * - ``bal_all_itotal``
+     - in
+     - Total current of the switching phases, 50 mA per LSB (see
+       `Ramp from the measured output`_)
+   * - ``cfg_seq_oc_limit``
+     - in
+     - ``OCT.oc_total_limit`` of protection
    * - ``xs_all_ctrl``
      - in
      - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see
@@ -432,10 +439,23 @@ the owner stays off until ``clear_latch``.
        ``adc_ref_code`` held at the mirrored reference and ``hold`` high
 
 While the unplanned takeover waits, the first cycle with
-``pm_seq_phases_ready`` high decides. The sequencer resumes in REGULATE at the
-held reference if the mirrored state was REGULATE and the last sample was
-inside the window, and otherwise it enters PREBIAS with its ``ref_step``. A
-drive loss, a request going low, or a latch or hiccup pulse ends the wait by
+``pm_seq_phases_ready`` high decides, from the last sample before that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Mirrored state and last sample
+     - Next state
+   * - REGULATE, sample inside the window
+     - REGULATE at the held reference
+   * - REGULATE, sample below the window and not at the converter's
+       positive full scale (255), ``set_valid`` still high
+     - RAMP from the measured output (see `Ramp from the measured output`_)
+   * - Any other
+     - PREBIAS with its ``ref_step``
+
+A drive loss, a request going low, or a latch or hiccup pulse ends the wait by
 the normal rows. At a resume the ramp value is the mirrored reference and the
 goal is the margined target of this controller's own configuration. The
 mirrored reference already carries the owner's margin, and in a planned
@@ -454,16 +474,55 @@ unplanned one the image in use at the takeover.
 ``seq_xs_state`` carries the voted state and ``adc_ref_code``, which are
 loaded at the same edge, with the configured margin and the tracking flag.
 
+Ramp from the measured output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the owner dies under load the output falls for the whole claim and the
+stages' ready delay, by about 16 mV per microsecond at 48 A on 3 mF. The new
+owner's window ADC has measured the output against the held reference all
+that time, so a PREBIAS average would only add 16 samples of delay and let
+the output fall further. Instead the sequencer enters RAMP directly, with
+the ramp value and ``adc_ref_code`` set to ``vout_sensed`` of the last
+sample, and ``ref_step`` pulses because the reference moves by more than
+1 mV. ``run`` rises in the same cycle, and one cycle later
+``seq_vloop_preload`` carries the pre-bias duty of the ramp value,
+floor(vout * ``vin_recip`` / 2^16), as at a normal ramp start. The output is
+below the target, so this is a start into a loaded rail, and it runs in CCM
+(``diode_emul`` stays low) with the single full preload.
+
+Such a start needs the load current plus the charging current of the ramp,
+and the loop, which starts from no inductor current, overshoots on top of
+both. At the testbench's ramp rate of 8 mV per microsecond, 48 A on 3 mF
+already needs 72 A, the reset ``oc_total_limit``. Two rules therefore apply
+in RAMP after such a start, until the next start through PREBIAS:
+
+* The ramp value does not step while the last sample is below the
+  power-good window (``2 * err > pg_window_mv``, a full-scale sample not
+  counted, as in the table above). The ramp divider keeps
+  counting up to ``ramp_div`` - 1 and stops there, so the first step after
+  the hold comes in the cycle after the hold ends.
+* While ``bal_all_itotal`` is above ``oc_total_limit`` -
+  floor(``oc_total_limit`` / 8), the ramp value steps down by 1 mV every
+  ``ramp_div`` cycles instead of up. With the reset limit of 1440 the
+  threshold is 1260 (63 A). This rule wins over the first.
+
+Neither rule moves the reference by more than 1 mV in a cycle, so neither
+pulses ``ref_step``. RAMP ends at the goal, and power-good follows the normal
+rule from there. For example, in ``top_xs_death_48a`` the ramp starts from
+480 mV, holds at about 490 mV while the phases build up their current, and
+reaches 800 mV about 99 us later.
+
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
 The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
-flags (waiting, mirrored REGULATE, last sample inside) are each held in a
+flags (waiting, mirrored REGULATE, last sample inside, last sample below) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
 (``u_first_reg``) and the ramp start value with the end of diode emulation
-(``u_diode_reg``), so an upset in one copy is
+and the flag of a ramp from the measured output (``u_diode_reg``), so an
+upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
 margined target, the window of the 16 latest pre-bias samples, the full duty
 held for the second preload and the output
@@ -553,8 +612,9 @@ test.
      - Planned takeover resuming in REGULATE, from a RAMP image, without an
        image and without a request
    * - ``seq_xs_unplanned``
-     - Unplanned takeovers resuming or restarting by the window and the
-       mirrored state, the wait ended by a drive loss and by a hiccup
+     - Unplanned takeovers resuming, ramping from the measured output or
+       restarting by the window and the mirrored state, the wait ended by a
+       drive loss and by a hiccup
    * - ``seq_xs_drive_loss``
      - Drive loss in REGULATE, RAMP, STOP and PREBIAS
    * - ``seq_xs_random_1``, ``_2``
