@@ -97,10 +97,11 @@ module tk_seq_checker
       running
   )));
 
+  // A ramp from the measured output after a takeover takes its preload a cycle later
   a_ramp_start_preload :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
-        seq_vloop_preload.valid);
+        ##[0:1] seq_vloop_preload.valid);
 
   a_idle_reference :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,6 +26,8 @@ module tk_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic pm_seq_phases_ready,
     input logic own_all_drive,
+    input itot_t bal_all_itotal,
+    input logic [12:0] cfg_seq_oc_limit,
     /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads its own part of the image
     input xs_ctrl_t xs_all_ctrl,
     input xs_mirror_t xs_all_mirror,
@@ -45,6 +47,7 @@ module tk_seq
   localparam int unsigned SAMPLE_CNT_W = 5;
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned SUM_W = ADC_W + 4;
+  localparam adc_err_t ERR_FULL = {1'b0, {(ADC_W - 1) {1'b1}}};
 
   // Sample counter: 0 waits for the seed, 1..16 fill the window, 17 means the
   // window is full and every further sample replaces the oldest one
@@ -63,12 +66,13 @@ module tk_seq
   } pg_state_t;
 
   // Takeover resume: waiting for the phases, mirrored state was REGULATE,
-  // mirrored power-good, last sample inside the window
+  // mirrored power-good, last sample inside the window, last sample below it
   typedef struct packed {
     logic pending;
     logic regulate;
     logic pgood;
     logic last_in;
+    logic last_low;
   } xs_state_t;
 
   // First switching period of a start in CCM, counted down to the full preload
@@ -77,8 +81,10 @@ module tk_seq
     count_t count;
   } first_period_t;
 
-  // Ramp start value, and diode emulation over for the rest of RAMP
+  // Ramp start value, diode emulation over for the rest of RAMP, and a ramp
+  // that resumes a takeover
   typedef struct packed {
+    logic    resume;
     logic    done;
     ref_mv_t start_mv;
   } diode_state_t;
@@ -246,6 +252,7 @@ module tk_seq
   logic xs_decide;
   logic xs_resume_decided;
   logic xs_latched;
+  logic xs_reseed;
   logic xs_pgood_credit;
 
   assign waiting = (state_q == SEQ_OFF || state_q == SEQ_STANDBY) && !prot_all_ctrl.latch &&
@@ -259,6 +266,7 @@ module tk_seq
   assign xs_wait_now = waiting && xs_image && !xs_all_ctrl.planned;
   assign xs_decide = waiting && xs_q.pending && enable && pm_seq_phases_ready;
   assign xs_resume_decided = xs_decide && xs_q.regulate && xs_q.last_in;
+  assign xs_reseed = xs_decide && xs_q.regulate && xs_q.last_low && xs_all_mirror.set_valid;
   assign xs_pgood_credit = (xs_resume_now && xs_all_mirror.seq.pgood && xs_q.last_in) ||
       (xs_resume_decided && xs_q.pgood);
 
@@ -325,6 +333,13 @@ module tk_seq
       {2'b00, cfg_seq_cfg.pg_window_mv}
   ));
 
+  // Below the window and inside the converter's range, so the sample still
+  // measures the output
+  logic below_window;
+
+  assign below_window = (err_x2 > $signed({2'b00, cfg_seq_cfg.pg_window_mv})) &&
+      (vloop_all_err_s2.err != ERR_FULL);
+
   // Sliding window of the 16 latest samples, newest in entry 0
   logic prebias_done;
   adc_err_t [AVG_SAMPLES-1:0] window_q;
@@ -369,20 +384,46 @@ module tk_seq
     end
   end
 
+  // A takeover ramp holds its value while the last sample is below the
+  // power-good window, and steps back down while the phases carry more than
+  // 7/8 of the total overcurrent limit. A rail that has fallen under full
+  // load needs the load current plus the charging current of the ramp, and
+  // the loop overshoots on top of both when it starts from no inductor
+  // current, so we trade ramp time for headroom to the limit.
+  logic resume_ramp;
+  logic output_hold;
+  logic current_back;
+  logic [ITOT_W-1:0] hold_limit;
+
+  assign hold_limit = ITOT_W'(cfg_seq_oc_limit) - ITOT_W'(cfg_seq_oc_limit >> 3);
+  assign resume_ramp = state_q == SEQ_RAMP && diode_q.resume;
+  assign output_hold = resume_ramp && xs_q.last_low;
+  assign current_back = resume_ramp &&
+      $signed({bal_all_itotal[ITOT_W-1], bal_all_itotal}) > $signed({1'b0, hold_limit});
+
   // Ramp step
   logic running;
   ref_mv_t ramp_goal;
   logic [15:0] div_last;
+  logic div_done;
   logic ramp_step;
+  logic ramp_back;
 
   assign running   = state_q inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
   assign ramp_goal = (state_q == SEQ_STOP) ? '0 : goal_q;
   assign div_last  = (cfg_seq_cfg.ramp_div == '0) ? '0 : cfg_seq_cfg.ramp_div - 16'd1;
-  assign ramp_step = running && (ramp_ref_q != ramp_goal) && (div_q >= div_last);
+  assign div_done  = div_q >= div_last;
+  assign ramp_step = running && (ramp_ref_q != ramp_goal) && div_done && !output_hold &&
+      !current_back;
+  assign ramp_back = current_back && div_done && (ramp_ref_q != '0);
 
   always_comb begin
-    if (running && ramp_ref_q != ramp_goal && !ramp_step) begin
+    if (ramp_step || ramp_back) begin
+      div_d = '0;
+    end else if (running && (ramp_ref_q != ramp_goal || current_back) && !div_done) begin
       div_d = div_q + 16'd1;
+    end else if (running && (ramp_ref_q != ramp_goal || current_back)) begin
+      div_d = div_q;
     end else begin
       div_d = '0;
     end
@@ -411,7 +452,13 @@ module tk_seq
           end else if (xs_wait_now || (xs_q.pending && enable && !pm_seq_phases_ready)) begin
             state_d = SEQ_STANDBY;
           end else if (xs_decide) begin
-            state_d = xs_resume_decided ? SEQ_REGULATE : SEQ_PREBIAS;
+            if (xs_resume_decided) begin
+              state_d = SEQ_REGULATE;
+            end else if (xs_reseed) begin
+              state_d = SEQ_RAMP;
+            end else begin
+              state_d = SEQ_PREBIAS;
+            end
           end else if (enable) begin
             state_d = SEQ_PREBIAS;
           end else if (request) begin
@@ -493,6 +540,8 @@ module tk_seq
     ramp_next = ramp_ref_q;
     if (xs_resume_now || xs_wait_now) begin
       ramp_next = xs_all_mirror.seq.ref_mv;
+    end else if (xs_reseed) begin
+      ramp_next = seq_all_status.vout_sensed;
     end else if (state_q == SEQ_PREBIAS) begin
       if (window_shift && sample_cnt_q >= CNT_LAST) begin
         ramp_next = prebias_vout_mv;
@@ -500,6 +549,8 @@ module tk_seq
     end else if (running) begin
       if (ramp_step) begin
         ramp_next = (ramp_ref_q < ramp_goal) ? ramp_ref_q + REF_W'(1) : ramp_ref_q - REF_W'(1);
+      end else if (ramp_back) begin
+        ramp_next = ramp_ref_q - REF_W'(1);
       end
     end else if (!xs_q.pending || (xs_decide && !xs_resume_decided)) begin
       ramp_next = '0;
@@ -586,7 +637,7 @@ module tk_seq
   end
 
   assign xs_ref_d = xs_pending_d || (!running_d && standby_ref) || xs_resume_now ||
-      xs_resume_decided;
+      xs_resume_decided || xs_reseed;
   assign ref_jump = (ref_d > adc_ref_code) ? {1'b0, ref_d} - {1'b0, adc_ref_code} :
       {1'b0, adc_ref_code} - {1'b0, ref_d};
 
@@ -645,8 +696,14 @@ module tk_seq
   always_comb begin
     diode_d = diode_q;
     if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
+      diode_d.resume = 1'b0;
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
+    end
+    if (xs_reseed) begin
+      diode_d.resume = 1'b1;
+      diode_d.done = 1'b1;
+      diode_d.start_mv = ramp_next;
     end
     if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;
@@ -655,9 +712,11 @@ module tk_seq
 
   assign diode_emul_d = state_d == SEQ_RAMP && ramp_ref_d < goal_q && !diode_d.done;
 
-  // Outputs
+  // Outputs. A ramp from the measured output takes its preload a cycle after
+  // the ramp value, from the same pre-bias duty product as a normal start.
   logic ref_step_d;
   logic preload_d;
+  logic xs_reseed_q;
 
   // A reference step larger than one ramp step (a falling tracking input)
   // reseeds the loop like the ramp start does
@@ -682,11 +741,14 @@ module tk_seq
       xs_d.pgood = xs_q.pgood && xs_pending_d;
     end
     if (ref_step_d) begin
-      xs_d.last_in = 1'b0;
+      xs_d.last_in  = 1'b0;
+      xs_d.last_low = 1'b0;
     end else if (sample_valid) begin
-      xs_d.last_in = inside_window;
+      xs_d.last_in  = inside_window;
+      xs_d.last_low = below_window;
     end else begin
-      xs_d.last_in = xs_q.last_in;
+      xs_d.last_in  = xs_q.last_in;
+      xs_d.last_low = xs_q.last_low;
     end
   end
 
@@ -704,7 +766,9 @@ module tk_seq
       };
       seq_vloop_preload <= '0;
       pgood <= 1'b0;
+      xs_reseed_q <= 1'b0;
     end else begin
+      xs_reseed_q <= xs_reseed;
       adc_ref_code <= ref_d;
       seq_all_ctrl.ref_step <= ref_step_d;
       seq_all_ctrl.hold <= !running_d;
@@ -714,10 +778,10 @@ module tk_seq
           (state_d == SEQ_REGULATE && ref_d != goal_q);
       seq_all_ctrl.start_fail <= prebias_timeout_d;
       seq_all_ctrl.state <= state_d;
-      seq_vloop_preload.valid <= preload_d || first_end_d;
+      seq_vloop_preload.valid <= preload_d || first_end_d || xs_reseed_q;
       if (ccm_start_d) begin
         seq_vloop_preload.duty <= prebias_duty >> 1;
-      end else if (preload_d) begin
+      end else if (preload_d || xs_reseed_q) begin
         seq_vloop_preload.duty <= prebias_duty;
       end else if (first_end_d) begin
         seq_vloop_preload.duty <= full_duty_q;

@@ -426,6 +426,8 @@ module tk_dpc_top
     .prot_all_ctrl(prot_all_ctrl),
     .pm_seq_phases_ready(pm_seq_phases_ready),
     .own_all_drive(own_all_drive),
+    .bal_all_itotal(bal_all_itotal),
+    .cfg_seq_oc_limit(cfg_prot_cfg.oc_total_limit),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),
     .adc_ref_code(adc_ref_code),

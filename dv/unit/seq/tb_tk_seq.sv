@@ -103,6 +103,8 @@ module tb_tk_seq;
       .prot_all_ctrl(prot),
       .pm_seq_phases_ready(phases_ready),
       .own_all_drive(own),
+      .bal_all_itotal('0),
+      .cfg_seq_oc_limit(13'd1440),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
       .adc_ref_code(adc_ref_code),
@@ -282,9 +284,17 @@ module tb_tk_seq;
   bit pending_next;
   bit m_regulate;
   bit m_last_in;
+  bit m_last_low;
+  int m_sensed;
   int m_held_ref;
   bit resumed;
+  bit reseeded;
+  bit m_resume_ramp;
   int resume_ref;
+  int takeover_reseeds;
+  bit reseed_due;
+  int reseed_mv;
+  int reseed_preloads;
   bit follow_prev;
   int mirror_steps;
   int takeover_resumes;
@@ -319,6 +329,7 @@ module tb_tk_seq;
         expected  = prev_state;
         pending_next = 1'b0;
         resumed = 1'b0;
+        reseeded = 1'b0;
         pg_credit = 1'b0;
         if (s_prot.latch) begin
           expected = SEQ_LATCHED;
@@ -354,6 +365,13 @@ module tb_tk_seq;
                   resume_ref = m_held_ref;
                   pg_credit = m_pgood;
                   takeover_resumes++;
+                end else if (m_regulate && m_last_low && s_xs_mirror.set_valid) begin
+                  // Output fell below the window: ramp from the measured output
+                  expected = SEQ_RAMP;
+                  resumed = 1'b1;
+                  reseeded = 1'b1;
+                  resume_ref = m_sensed;
+                  takeover_reseeds++;
                 end else begin
                   expected = SEQ_PREBIAS;
                   takeover_restarts++;
@@ -445,10 +463,17 @@ module tb_tk_seq;
 
         // Last sample against the reference in use
         if (ctrl.ref_step) begin
-          m_last_in = 1'b0;
+          m_last_in  = 1'b0;
+          m_last_low = 1'b0;
         end else if (s_err.valid) begin
           m_last_in = 2 * int'(s_err.err) <= int'(s_cfg.pg_window_mv) &&
               2 * int'(s_err.err) >= -int'(s_cfg.pg_window_mv);
+          m_last_low = 2 * int'(s_err.err) > int'(s_cfg.pg_window_mv) && int'(s_err.err) != 255;
+        end
+        if (s_err.valid && m_pending) begin
+          m_sensed = m_held_ref - 2 * int'(s_err.err);
+          if (m_sensed < 0) m_sensed = 0;
+          if (m_sensed > 1023) m_sensed = 1023;
         end
       end
       if (pgood && ctrl.state != SEQ_REGULATE) fail("pgood outside REGULATE");
@@ -501,6 +526,7 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
+        m_resume_ramp = 1'b0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -519,8 +545,30 @@ module tb_tk_seq;
         end
         full_due = 0;
         full_preloads++;
+      end else if (reseed_due) begin
+        longint duty;
+        duty = (longint'(reseed_mv) * longint'(s_cfg.vin_recip)) >>> 16;
+        if (!preload.valid || preload.duty != duty_t'(duty)) begin
+          fail($sformatf("reseed preload valid %0b duty %0d, expected %0d", preload.valid,
+                         preload.duty, duty));
+        end
+        reseed_due = 1'b0;
+        reseed_preloads++;
       end else if (preload.valid) begin
         fail("preload outside the ramp start");
+      end else if (reseeded) begin
+        // The preload follows a cycle later, from the pre-bias duty of the ramp value
+        reseed_due = 1'b1;
+        reseed_mv = resume_ref;
+        model_ref = resume_ref;
+        model_start = resume_ref;
+        model_diode_done = 1'b1;
+        m_resume_ramp = 1'b1;
+        if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
+          model_ref = int'(s1_trk_code);
+        end
+        model_div = 0;
+        model_on = 1'b1;
       end else if (resumed) begin
         model_ref = resume_ref;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
@@ -566,7 +614,9 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (model_ref != goal) begin
+        if (ctrl.state == SEQ_RAMP && m_resume_ramp && m_last_low) begin
+          if (model_div < rate - 1) model_div++;
+        end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
             model_ref += (model_ref < goal) ? 1 : -1;
             model_div = 0;
@@ -668,6 +718,11 @@ module tb_tk_seq;
     pg_credit = 1'b0;
     m_regulate = 1'b0;
     m_last_in = 1'b0;
+    m_last_low = 1'b0;
+    m_sensed = 0;
+    m_resume_ramp = 1'b0;
+    reseeded = 1'b0;
+    reseed_due = 1'b0;
     follow_prev = 1'b0;
     resumed = 1'b0;
     ready_forced = 1'b0;
@@ -1515,7 +1570,7 @@ module tb_tk_seq;
   task automatic test_xs_unplanned();
     unplanned_case(SEQ_REGULATE, 800, 800.0, 500, SEQ_REGULATE);
     unplanned_case(SEQ_REGULATE, 800, 806.0, 3000, SEQ_REGULATE);
-    unplanned_case(SEQ_REGULATE, 800, 760.0, 500, SEQ_PREBIAS);
+    unplanned_case(SEQ_REGULATE, 800, 760.0, 500, SEQ_RAMP);
     unplanned_case(SEQ_REGULATE, 800, 830.0, 500, SEQ_PREBIAS);
     unplanned_case(SEQ_RAMP, 640, 640.0, 500, SEQ_PREBIAS);
     unplanned_case(SEQ_REGULATE, 760, 760.0, 10, SEQ_REGULATE);
@@ -1561,7 +1616,11 @@ module tb_tk_seq;
     wait_state(SEQ_REGULATE, 300_000);
     leave_to_off();
     $display("takeovers: %0d resumed, %0d restarted", takeover_resumes, takeover_restarts);
-    if (takeover_resumes != 4 || takeover_restarts != 3) fail("takeover decisions miscounted");
+    $display("takeovers: %0d ramped from the measured output", takeover_reseeds);
+    if (takeover_resumes != 4 || takeover_restarts != 2 || takeover_reseeds != 1 ||
+        reseed_preloads != 1) begin
+      fail("takeover decisions miscounted");
+    end
   endtask
 
   // Drive loss from every running state
