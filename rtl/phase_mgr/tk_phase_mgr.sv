@@ -405,9 +405,13 @@ module tk_phase_mgr
 
   // Takeover roles. A planned takeover keeps the mirrored roles. After an
   // unplanned one the stages have lost their bias, so every powered phase
-  // wakes again. Without a valid image the start is the configured one.
+  // wakes again. Without a valid image the start is the configured one, and
+  // so is an unplanned start from an image with no powered phase (an owner
+  // whose rail was off), which keeps the image's retired channels.
   logic xs_load;
   logic ready_ignored;
+  logic xs_image_powered;
+  logic xs_fresh;
   role_e [NUM_CH-1:0] xs_role;
   num_t xs_count;
   logic xs_joining;
@@ -416,11 +420,21 @@ module tk_phase_mgr
   assign ready_ignored = xs_all_ctrl.standby || xs_all_ctrl.takeover;
 
   always_comb begin
+    xs_image_powered = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      xs_image_powered = xs_image_powered || is_powered(xs_all_mirror.pm.role[ch]);
+    end
+  end
+
+  assign xs_fresh = !xs_all_ctrl.resume_ok || (!xs_all_ctrl.planned && !xs_image_powered);
+
+  always_comb begin
     xs_count = '0;
     xs_joining = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (!xs_all_ctrl.resume_ok) begin
-        if (role_q[ch] == ROLE_RETIRED) begin
+      if (xs_fresh) begin
+        if ((role_q[ch] == ROLE_RETIRED) ||
+            (xs_all_ctrl.resume_ok && (xs_all_mirror.pm.role[ch] == ROLE_RETIRED))) begin
           xs_role[ch] = ROLE_RETIRED;
         end else if (num_t'(ch) < active_count) begin
           xs_role[ch] = ROLE_WAKING;
@@ -640,7 +654,7 @@ module tk_phase_mgr
       shed_dwell_next = '0;
       skip_dwell_next = '0;
       skip_run_next = '0;
-      if (!xs_all_ctrl.resume_ok) begin
+      if (xs_fresh) begin
         demand_next = '0;
         join_duty_next = '0;
       end else begin

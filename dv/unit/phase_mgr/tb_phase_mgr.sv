@@ -1448,6 +1448,23 @@ module tb_phase_mgr;
     seq.state = SEQ_OFF;
     step(READY_HOLD + 2);
 
+    // Unplanned from an image with no powered phase (the owner's rail was off):
+    // the configured start, with the image's retirements and the own ones
+    enter_standby();
+    set_mirror();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      xs_mirror.pm.role[ch] = (ch == NUM_CH - 1) ? ROLE_RETIRED : ROLE_OFF;
+      retired[ch] = (role[ch] == ROLE_RETIRED) || (ch == NUM_CH - 1);
+    end
+    takeover(1'b0, 1'b1);
+    initial_roles(expected, cfg.active_count, cfg.spare_count, retired, ROLE_WAKING);
+    expect_roles("unplanned takeover of an image with no powered phase", expected);
+    if (xs_state.demand != 4'd0) fail("demand loaded from an image with no powered phase");
+    step(READY_DELAY + 2 * PERIOD);
+    if (phases_ready !== 1'b1) fail("phases not ready after a takeover of an image with no powered phase");
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+
     // Rail off: nothing to load
     set_mirror();
     takeover(1'b1, 1'b1);
