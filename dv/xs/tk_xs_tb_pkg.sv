@@ -8,5 +8,6 @@ package tk_xs_tb_pkg;
   `include "tk_xs_env.svh"
   `include "tk_xs_tests_base.svh"
   `include "tk_xs_loopback.svh"
+  `include "tk_xs_tests_takeover.svh"
   `include "tk_xs_tests.svh"
 endpackage
