@@ -339,11 +339,19 @@ while the live values equal them. The comparison is combinational on the
 live inputs, so it shows a change in the cycle after the unit's register
 changed.
 
-The standby compares the owner's ``cfg_crc`` with its own from its scrub
-engine. A mismatch sets ``XS_STATUS.cfg_mismatch`` and raises a CFG_MISMATCH
-event. It refuses a planned handover, but it never blocks an unplanned
-takeover, because a rail with a differently configured controller is better
-than no rail at all.
+Each controller compares the peer's configuration CRC, from its last STATUS
+frame or adopted image, with its own from its scrub engine. A difference
+refuses a planned handover, but it never blocks an unplanned takeover,
+because a rail with a differently configured controller is better than no
+rail at all.
+
+The scrub engine's CRC is 0 from reset until its first pass is done, about
+51 us, and a controller that has just powered up sends that 0 in its STATUS
+frames. So ``XS_STATUS.cfg_mismatch`` and the CFG_MISMATCH event only count a
+difference when neither CRC is 0. A configuration whose CRC happens to be 0
+therefore never reports a mismatch. The handover check compares the CRCs as
+they are, so it still refuses a handover against a controller that has no
+CRC yet.
 
 The mirror (``tk_redund_mirror``) connects to the rest of the unit as below.
 Outputs are registered unless the table says otherwise.
@@ -688,7 +696,8 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - An adopted image is valid
    * -
      - ``cfg_mismatch`` [9]
-     - The peer's configuration CRC differs from this controller's
+     - The peer's configuration CRC differs from this controller's, and
+       neither is 0
    * -
      - ``handover_result`` [12:10]
      - 0 none, 1 completed (this controller released), 2 taken over

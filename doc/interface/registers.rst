@@ -558,7 +558,8 @@ Status registers
    * - ``XS_STATUS``
      - ``cfg_mismatch``
      - [9]
-     - The peer's configuration CRC differs from this controller's
+     - The peer's configuration CRC differs from this controller's, and
+       neither is 0 (a scrub engine before its first pass)
    * - ``XS_STATUS``
      - ``handover_result``
      - [12:10]
