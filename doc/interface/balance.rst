@@ -209,9 +209,12 @@ because the share ``S / N`` is never formed.
 
 ``bal_dpwm_trim[k]`` is ``T`` rounded half up to the duty LSB and is loaded
 one cycle after the integrator, five cycles after the tick. It is 0 whenever
-``trim_en`` is low or the channel is not ACTIVE (from the cycle after), and
-then the integrator is cleared within two cycles, so a channel that comes
-back starts from zero.
+``trim_en`` is low or the channel is not ACTIVE (from the cycle after). The
+integrator is then cleared within two cycles, unless the channel is WAKING
+with ``trim_en`` high, so a channel that comes back from SPARE, SHED or
+RETIRED starts from zero. A WAKING channel keeps its integrator because only
+an unplanned takeover takes an ACTIVE phase back to WAKING, and that phase
+should return with its mirrored trim.
 
 The fractional width of ``T`` and the rounding were chosen by the sweep
 described in the balance sizing note. The sums are exact, so they need no
@@ -225,8 +228,9 @@ integrator from the mirror at the end of cycle t + 1, with the mirrored trim
 k times 2^8 clamped to ``+-trim_max * 2^8``. The load has priority over the
 update and the clear of that cycle, and ``bal_dpwm_trim[k]`` shows the loaded
 trim in cycle t + 3. The normal rules then go on, so the trim of a channel
-that is not ACTIVE after the takeover is cleared again, which is the case
-for every powered phase after an unplanned takeover.
+that is neither ACTIVE nor WAKING after the takeover is cleared again. After
+an unplanned takeover every powered phase is WAKING, shows 0 and keeps its
+loaded trim, which it shows again from the cycle after it is ACTIVE.
 
 A controller that does not own the drive sees the currents of stages that
 its twin drives, so its detectors would find a short or a stuck sensor on
