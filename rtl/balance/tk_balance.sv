@@ -312,10 +312,12 @@ module tk_balance
     end
   end
 
+  // A WAKING channel keeps its integrator. Only an unplanned takeover takes an
+  // ACTIVE phase back to WAKING, and it should return with its mirrored trim.
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      trim_clear[ch] = (!cfg_bal_cfg.trim_en || (pm_all_role[ch] != ROLE_ACTIVE)) &&
-          (trim_acc_q[ch] != '0);
+      trim_clear[ch] = (!cfg_bal_cfg.trim_en || ((pm_all_role[ch] != ROLE_ACTIVE) &&
+          (pm_all_role[ch] != ROLE_WAKING))) && (trim_acc_q[ch] != '0);
     end
   end
 

@@ -162,7 +162,7 @@ module tb_balance;
             model_trim[ch] -= (real'(active) * model_share[ch] - sum) / real'(2 ** cfg.trim_shift);
             if (model_trim[ch] > real'(cfg.trim_max)) model_trim[ch] = real'(cfg.trim_max);
             if (model_trim[ch] < -real'(cfg.trim_max)) model_trim[ch] = -real'(cfg.trim_max);
-          end else begin
+          end else if (!cfg.trim_en || role[ch] != ROLE_WAKING) begin
             model_trim[ch] = 0.0;
           end
         end
@@ -372,7 +372,7 @@ module tb_balance;
   task automatic compare_trims(input string tag, input real tolerance);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       real diff;
-      diff = real'($signed(trim[ch])) - model_trim[ch];
+      diff = real'($signed(trim[ch])) - ((cfg.trim_en && role[ch] == ROLE_ACTIVE) ? model_trim[ch] : 0.0);
       if (diff > tolerance || diff < -tolerance) begin
         fail($sformatf(
              "%s: trim of channel %0d is %0d, model %f", tag, ch, $signed(trim[ch]), model_trim[ch]
@@ -904,6 +904,31 @@ module tb_balance;
       step(8);
       compare_trims($sformatf("period %0d after the load", p), 1.0);
       check_export("after the load");
+    end
+
+    // Unplanned: the phases wake with their outputs at 0, and each gets its
+    // mirrored trim back when it is ACTIVE again
+    role[NUM_CH-1] = ROLE_ACTIVE;
+    loaded[NUM_CH-1] = int'($signed(xs_mirror.trim[NUM_CH-1]));
+    if (loaded[NUM_CH-1] > int'(cfg.trim_max)) loaded[NUM_CH-1] = int'(cfg.trim_max);
+    if (loaded[NUM_CH-1] < -int'(cfg.trim_max)) loaded[NUM_CH-1] = -int'(cfg.trim_max);
+    wait_cycle_in_period(20);
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_WAKING;
+    xs_takeover(1'b1);
+    step(3);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (trim[ch] !== '0) fail($sformatf("trim %0d on WAKING channel %0d", $signed(trim[ch]), ch));
+      model_trim[ch] = real'(loaded[ch]);
+    end
+    wait_tick(3);
+    wait_cycle_in_period(20);
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_ACTIVE;
+    step(3);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if ($signed(trim[ch]) != loaded[ch]) begin
+        fail($sformatf("trim of channel %0d is %0d after waking, expected the mirrored %0d", ch,
+                       $signed(trim[ch]), loaded[ch]));
+      end
     end
   endtask
 
