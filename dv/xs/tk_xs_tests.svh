@@ -766,6 +766,10 @@ function automatic tk_xs_test tk_xs_make_test(string name, tk_xs_env env);
       tk_xs_test_off_image t = new(env);
       return t;
     end
+    "cfg_power_up": begin
+      tk_xs_test_cfg_power_up t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction

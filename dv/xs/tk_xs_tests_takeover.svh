@@ -41,3 +41,29 @@ class tk_xs_test_off_image extends tk_xs_test;
   endtask
 
 endclass
+
+// Both controllers power up with the same configuration, so neither may see a
+// configuration mismatch, not even before its scrub engine has a CRC
+class tk_xs_test_cfg_power_up extends tk_xs_test;
+
+  function new(tk_xs_env env);
+    super.new(env, "cfg_power_up");
+  endfunction
+
+  virtual task run();
+    xs_status_t s;
+    logic [31:0] word;
+    logic [31:0] faults;
+    standard_start(1.0);
+    env.wait_us(200.0);
+    for (int c = 0; c < 2; c++) begin
+      env.side[c].read_xs(s, word);
+      sb.check(!s.cfg_mismatch, $sformatf("no_cfg_mismatch_ctrl%0d", c), $sformatf("XS_STATUS 0x%08h", word));
+      env.side[c].apb.read(ADDR_FAULT_STATUS, faults);
+      sb.check(!faults[18], $sformatf("no_cfg_mismatch_event_ctrl%0d", c),
+               $sformatf("FAULT_STATUS 0x%08h", faults));
+    end
+    check_owner(0, "after");
+  endtask
+
+endclass

@@ -108,6 +108,7 @@ module tk_redund
   logic [15:0] peer_crc_q;
   logic peer_crc_known_q;
   logic cfg_mismatch_q;
+  logic cfg_report_q;
   logic mirror_adopt;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,6 +116,7 @@ module tk_redund
       peer_crc_q <= '0;
       peer_crc_known_q <= 1'b0;
       cfg_mismatch_q <= 1'b0;
+      cfg_report_q <= 1'b0;
     end else begin
       if (rx_valid && rx_frame.header.frame_type == XS_TYPE_STATUS) begin
         peer_crc_q <= {rx_frame.payload[2], rx_frame.payload[1]};
@@ -124,6 +126,10 @@ module tk_redund
         peer_crc_known_q <= 1'b1;
       end
       cfg_mismatch_q <= peer_crc_known_q && (peer_crc_q != scrub_xs_crc);
+      // A CRC of 0 is a scrub engine's value before its first pass, so a
+      // controller that has just powered up reports no mismatch with it
+      cfg_report_q <= peer_crc_known_q && (peer_crc_q != scrub_xs_crc) && (peer_crc_q != '0) &&
+          (scrub_xs_crc != '0);
     end
   end
 
@@ -363,7 +369,7 @@ module tk_redund
   logic cfg_mismatch_prev_q;
   logic mismatch_rise;
 
-  assign mismatch_rise = cfg_mismatch_q && !cfg_mismatch_prev_q;
+  assign mismatch_rise = cfg_report_q && !cfg_mismatch_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,7 +377,7 @@ module tk_redund
       cfg_mismatch_prev_q <= 1'b0;
       xs_prot_event <= '0;
     end else begin
-      cfg_mismatch_prev_q <= cfg_mismatch_q;
+      cfg_mismatch_prev_q <= cfg_report_q;
       xs_prot_event <= '0;
 
       if (pend_q.owner) begin
@@ -461,7 +467,7 @@ module tk_redund
     xs_cfg_status.state.peer_alive = own_peer_alive;
     xs_cfg_status.state.peer_role = own_peer_role[2:0];
     xs_cfg_status.state.set_valid = xs_all_mirror.set_valid;
-    xs_cfg_status.state.cfg_mismatch = cfg_mismatch_q;
+    xs_cfg_status.state.cfg_mismatch = cfg_report_q;
     xs_cfg_status.state.handover_result = own_result;
     xs_cfg_status.state.ctrl_id = ctrl_id;
     xs_cfg_status.state.tmr_count = tmr_count_q;

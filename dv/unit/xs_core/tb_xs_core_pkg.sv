@@ -667,6 +667,12 @@ package tb_xs_core_pkg;
       check(vif.status[0].state.handover_result == RESULT_REFUSED,
             "request outside REGULATE taken");
       vif.seq_state[0] = SEQ_REGULATE;
+      // A CRC of 0 (a scrub engine before its first pass) reports no mismatch on either side
+      vif.crc[1] = 16'h0000;
+      us(20);
+      check(!vif.status[1].state.cfg_mismatch && !vif.status[0].state.cfg_mismatch,
+            "mismatch reported against a CRC of 0");
+      check(!has_event(0, FLT_CFG_MISMATCH, 16'h0000), "CFG_MISMATCH event for a CRC of 0");
       vif.crc[1] = 16'h1111;
       us(20);
       check(vif.status[1].state.cfg_mismatch && vif.status[0].state.cfg_mismatch, "no mismatch");
