@@ -219,8 +219,8 @@ every channel takes its role from the table below at the next edge, the ready
 timers, dwell counters and skip count clear, and the mode becomes LINEAR.
 With ``resume_ok`` the spare demand is the mirrored one, so a swap that was
 under way goes on, and a planned takeover also takes the mirrored
-``join_duty``, so a joining channel continues its ramp. Otherwise both are
-cleared. ``N`` is counted from the loaded roles. Ready faults are ignored in that cycle too, so
+``join_duty``, so a joining channel continues its ramp. Otherwise, and when
+the start rule applies, both are cleared. ``N`` is counted from the loaded roles. Ready faults are ignored in that cycle too, so
 the roles from before the load cause no retirement.
 
 .. list-table::
@@ -234,6 +234,10 @@ the roles from before the load cause no retirement.
    * - Unplanned, ``resume_ok``
      - WAKING if the mirrored role is ACTIVE, JOINING or SHED, otherwise the
        mirrored role (SPARE, WAKING, RETIRED, OFF)
+   * - Unplanned, ``resume_ok``, no mirrored role WAKING, JOINING, ACTIVE
+       or SHED
+     - The start rule of `Start and stop`_, with the channels RETIRED in
+       the image or in this controller kept
    * - Without ``resume_ok``
      - The start rule of `Start and stop`_: RETIRED kept, then WAKING, SPARE
        and OFF from the configuration
@@ -245,6 +249,22 @@ while the rail does not run, or RETIRED on the ready timeout.
 with the mirrored roles ACTIVE, JOINING, SHED, RETIRED, ACTIVE, SPARE,
 ACTIVE and OFF, an unplanned takeover loads WAKING, WAKING, WAKING, RETIRED,
 WAKING, SPARE, WAKING and OFF.
+
+An image with no powered channel comes from an owner whose rail was off, for
+example after a soft stop, while this controller's rail request is still up.
+Its roles would leave nothing to wake, and the sequencer would wait for the
+phases without end, so the takeover starts as a controller without an image
+does, keeping the retirements that either controller knows of.
+
+An image with the SKIP flag set holds the compensator states frozen at the
+owner's skip entry, because the loop is held in SKIP and the standby does not
+follow it. A takeover with ``resume_ok`` from such an image therefore leaves
+skip as a skip exit does, with the takeover cycle in the place of the exit
+cycle: ``pm_vloop_hold`` is high in the next cycle and ``pm_vloop_preload``
+carries the pre-bias duty in the cycle after, so the loop starts from the
+sensed output and not from the old states. The
+sequencer's own preload, at a start through PREBIAS or a ramp from the
+measured output, comes later and wins.
 
 Phase faults
 ~~~~~~~~~~~~
