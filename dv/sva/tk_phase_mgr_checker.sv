@@ -80,10 +80,13 @@ module tk_phase_mgr_checker
   a_skip_hold :
   assert property (@(posedge clk) disable iff (!rst_n) pm_dpwm_ctrl.skip_mode |-> pm_vloop_hold);
 
+  // or in the cycle after a takeover of a skip image
   a_hold_only_skip :
   assert property (@(posedge clk) disable iff (!rst_n)
       pm_vloop_hold |-> (pm_dpwm_ctrl.skip_mode || $past(
       pm_dpwm_ctrl.skip_mode
+  ) || $past(
+      xs_takeover
   )));
 
   // Events

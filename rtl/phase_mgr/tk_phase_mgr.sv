@@ -661,6 +661,9 @@ module tk_phase_mgr
         demand_next = xs_all_mirror.pm.demand;
         join_duty_next = xs_all_ctrl.planned ? xs_all_mirror.pm.join_duty : '0;
       end
+
+      // The image's compensator states were frozen at the owner's skip entry
+      skip_preload = xs_all_ctrl.resume_ok && xs_all_mirror.pm.skip;
     end else if (rail_stop) begin
       // Back at OFF
       for (int ch = 0; ch < NUM_CH; ch++) begin

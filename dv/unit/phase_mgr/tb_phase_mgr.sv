@@ -1435,6 +1435,27 @@ module tb_phase_mgr;
     seq.state = SEQ_OFF;
     step(READY_HOLD + 2);
 
+    // A skip image: the loop restarts from the pre-bias duty as at a skip exit
+    for (int k = 0; k < 2; k++) begin
+      int unsigned skip_duty;
+      enter_standby();
+      set_mirror();
+      xs_mirror.pm.skip = 1'b1;
+      send_sample(-3, 300);
+      skip_duty = prebias_duty(800, -3, cfg.vin_recip);
+      step(12);
+      takeover(k == 0, 1'b1);
+      if (preload.valid || !vloop_hold) fail("no hold right after a takeover of a skip image");
+      step();
+      if (!preload.valid || preload.duty !== duty_t'(skip_duty)) begin
+        fail($sformatf("takeover of a skip image: preload %b %0d, expected the pre-bias duty %0d",
+                       preload.valid, preload.duty, skip_duty));
+      end
+      if (vloop_hold) fail("hold after the preload of a skip image");
+      seq.state = SEQ_OFF;
+      step(READY_HOLD + 2);
+    end
+
     // No valid image: the configured start, retirements kept
     enter_standby();
     set_mirror();
