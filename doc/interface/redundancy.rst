@@ -811,6 +811,26 @@ its drive, and the twin takes over by the unplanned rules. A reset of the
 standby alone changes nothing for the owner except that the peer's STATUS
 frames stop until it listens again.
 
+A reset clears the channel roles with every other control state, RETIRED
+included. With a live twin no retirement is lost. When the owner is reset,
+the twin takes over with the mirrored roles, which keep RETIRED channels
+RETIRED, and the reset controller adopts the new owner's image as soon as it
+is standby, so a later handover back carries them again. A reset of the
+standby alone loses nothing, because it takes its roles from the image.
+
+Retirements are lost when the controller that is reset has no twin to take
+them from: a controller running alone, both controllers reset together, or
+a new owner that claims without a valid image. It then starts with the
+configured roles and drives the faulted phase until the phase fault
+detectors retire it again, which for a short takes 28 to 43 cycles and for
+an open phase or a stuck sensor up to about 1,850 cycles (see the balance
+part). We keep it this way in this revision. Keeping retirements through a
+reset would need registers outside the reset, which the design rules exclude
+for control state, or a host that writes them back, for which no register
+exists. A production controller should have the second: a write-once
+retirement mask in the configuration, loaded by the host from its fault
+log before the rail is enabled.
+
 What the models check
 ~~~~~~~~~~~~~~~~~~~~~
 

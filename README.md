@@ -71,7 +71,8 @@ log) and a small build (four channels, 16-entry log) from one top,
   heartbeats, a drive claim arbitrated on the shared line, a state mirror in
   numbered sets of five frames, planned handover with a token and a
   release instant, and unplanned takeover through WAKING with a resume from
-  the mirror inside the power-good window. The ownership protocol is
+  the mirror inside the power-good window, or a current-limited ramp from the
+  measured output when the rail has fallen. The ownership protocol is
   model-checked (`make model`).
 
 ## Layout
@@ -176,11 +177,22 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The link receiver's header and payload registers are not voted and are
   written after the CRC has used each byte, so an upset there in the about
   11 us before the frame strobe can deliver a wrong frame with a good CRC.
-- A resume from pulse skipping after a takeover runs linear from the states
-  frozen at skip entry, and an unplanned takeover clears the trims of every
-  channel that is not ACTIVE. An unplanned takeover whose image has no
-  powered phase waits for phases-ready with no time limit. CFG_MISMATCH can
-  fire at power-up before the scrub engine has a CRC.
+- The takeover ramp from the measured output holds and backs off on the
+  filtered total current, which lags the phase currents by the balance
+  average's time constant. At 48 A the filtered total peaks at about 65.5 A
+  against the 72 A limit (`top_xs_death_48a`), and no other load, ramp rate
+  or capacitance has been tried. Only takeover ramps have these rules: a
+  start through PREBIAS into 48 A at the testbench's ramp rate of 8 mV/us,
+  for example the restart after a hiccup, still trips the total overcurrent
+  limit, because the load and the charging current alone reach 72 A.
+- A takeover whose image shows RAMP (an owner that died during its soft
+  start) restarts through PREBIAS, not from the measured output.
+- An unplanned takeover in which no channel can be woken (every configured
+  channel RETIRED) still waits for phases-ready with no time limit.
+- A configuration whose CRC is 0 never reports CFG_MISMATCH, because 0 is
+  the scrub engine's value before its first pass. The takeover of a skip
+  image and the trims kept through WAKING are tested in the phase manager
+  and balance testbenches only, not in the two-controller testbench.
 - The transient test runs with `TRANS.level_thr` 4, the value the
   specification gives for the reference rail, and settles in 12.2 us. The
   handback preload is now the mean of the last eight duties before the
@@ -212,7 +224,11 @@ Weaknesses found by reasoning or probes, with no failing test:
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
 - A pre-biased start at 860 mV under a 20 A load dips to about 750 mV.
-- RETIRED roles are lost on a reset.
+- RETIRED roles are lost on a reset of a controller that has no twin to
+  take them from (running alone, both reset, or a claim without a valid
+  image). The faulted phase is then driven until its detector retires it
+  again. A host-written retirement mask is proposed in the redundancy part
+  and not built.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
   small) runs from the sequencer's pre-bias sample counter to its takeover
