@@ -179,8 +179,8 @@ Weaknesses found by reasoning or probes, with no failing test:
   11 us before the frame strobe can deliver a wrong frame with a good CRC.
 - The takeover ramp from the measured output holds and backs off on the
   filtered total current, which lags the phase currents by the balance
-  average's time constant. At 48 A the filtered total peaks at about 65.5 A
-  against the 72 A limit (`top_xs_death_48a`), and no other load, ramp rate
+  average's time constant. A probe of that total in `top_xs_death_48a` saw
+  a peak of about 65.5 A against the 72 A limit, and no other load, ramp rate
   or capacitance has been tried. Only takeover ramps have these rules: a
   start through PREBIAS into 48 A at the testbench's ramp rate of 8 mV/us,
   for example the restart after a hiccup, still trips the total overcurrent
@@ -190,9 +190,10 @@ Weaknesses found by reasoning or probes, with no failing test:
 - An unplanned takeover in which no channel can be woken (every configured
   channel RETIRED) still waits for phases-ready with no time limit.
 - A configuration whose CRC is 0 never reports CFG_MISMATCH, because 0 is
-  the scrub engine's value before its first pass. The takeover of a skip
-  image and the trims kept through WAKING are tested in the phase manager
-  and balance testbenches only, not in the two-controller testbench.
+  the scrub engine's value before its first pass.
+- The loop preload after a takeover of a skip image and the trims kept
+  through WAKING are tested in the phase manager and balance testbenches
+  only, not in the two-controller testbench.
 - The transient test runs with `TRANS.level_thr` 4, the value the
   specification gives for the reference rail, and settles in 12.2 us. The
   handback preload is now the mean of the last eight duties before the
