@@ -1525,6 +1525,18 @@ turn-on, less one.
        Every channel that was ACTIVE must read WAKING on the new owner before
        the first pulse if bias was lost, and ``handover_result`` must be 6.
      - 9 to 16.2 us; ±1 % over 50 us at the end
+   * - ``top_xs_takeover_off_image``
+     - Host 0 alone clears ``sw_en``, so the owner soft-stops and its image
+       shows no powered channel, while controller 1 still requests the rail.
+       Then the owner loses power. Controller 1 must take the drive, start
+       the rail and reach ``pgood`` (it waited without end before the start
+       rule for such images).
+     - ``pgood`` within 1.5 ms of the takeover; ±1 % over 50 us after
+   * - ``top_xs_cfg_power_up``, ``_small``
+     - Both controllers power up 60 us apart with the same configuration.
+       Neither may read ``cfg_mismatch`` or have a CFG_MISMATCH event, also
+       not from the CRC of 0 that a scrub engine has before its first pass.
+     - 200 us after the twin's first adopted set
    * - ``top_xs_cold_twin_hiccup``
      - A hiccup (ten ADC samples at 690 mV, 200 us delay), and controller 1
        powered 20 us into it. Controller 0 keeps ``drive_oe`` high, controller
