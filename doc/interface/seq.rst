@@ -389,7 +389,8 @@ Control outputs
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
    * - ``start_fail``
-     - One cycle, when the PREBIAS timer reaches ``prebias_max_us``
+     - One cycle, when the PREBIAS timer reaches ``prebias_max_us`` in
+       PREBIAS
    * - ``state``
      - The voted state
 
@@ -456,7 +457,14 @@ While the unplanned takeover waits, the first cycle with
      - PREBIAS with its ``ref_step``
 
 A drive loss, a request going low, or a latch or hiccup pulse ends the wait by
-the normal rows. At a resume the ramp value is the mirrored reference and the
+the normal rows. The wait also has the PREBIAS time limit. The PREBIAS timer
+counts ``tb_all_tick_us`` pulses while the sequencer stays waiting, and when it
+has reached a nonzero ``prebias_max_us`` with the phases still not ready, the
+sequencer enters PREBIAS. Its timer starts again there, so a start whose
+phases never become ready ends in ``start_fail`` after twice the limit.
+``start_fail`` pulses only in PREBIAS. For example, an image whose channels
+are all RETIRED leaves nothing to wake, and the new owner goes to PREBIAS
+500 us after the takeover with the reset limit. At a resume the ramp value is the mirrored reference and the
 goal is the margined target of this controller's own configuration. The
 mirrored reference already carries the owner's margin, and in a planned
 handover both configurations are equal because their CRCs were compared, so
@@ -613,8 +621,8 @@ test.
        image and without a request
    * - ``seq_xs_unplanned``
      - Unplanned takeovers resuming, ramping from the measured output or
-       restarting by the window and the mirrored state, the wait ended by a
-       drive loss and by a hiccup
+       restarting by the window and the mirrored state, the wait ended by its
+       time limit, by a drive loss and by a hiccup
    * - ``seq_xs_drive_loss``
      - Drive loss in REGULATE, RAMP, STOP and PREBIAS
    * - ``seq_xs_random_1``, ``_2``
