@@ -254,6 +254,8 @@ module tk_seq
   logic xs_latched;
   logic xs_reseed;
   logic xs_pgood_credit;
+  logic xs_pending_d;
+  logic xs_wait_expired;
 
   assign waiting = (state_q == SEQ_OFF || state_q == SEQ_STANDBY) && !prot_all_ctrl.latch &&
       !prot_all_ctrl.hiccup;
@@ -269,6 +271,11 @@ module tk_seq
   assign xs_reseed = xs_decide && xs_q.regulate && xs_q.last_low && xs_all_mirror.set_valid;
   assign xs_pgood_credit = (xs_resume_now && xs_all_mirror.seq.pgood && xs_q.last_in) ||
       (xs_resume_decided && xs_q.pgood);
+
+  // The wait for the phases has the PREBIAS time limit, and the start then
+  // goes through PREBIAS, which has its own
+  assign xs_wait_expired = waiting && xs_q.pending && enable && !pm_seq_phases_ready &&
+      (cfg_seq_cfg.prebias_max_us != '0) && (prebias_timer_q >= cfg_seq_cfg.prebias_max_us);
 
   // Tracking input
   logic trk_valid_q;
@@ -449,6 +456,8 @@ module tk_seq
             state_d = SEQ_LATCHED;
           end else if (xs_resume_now) begin
             state_d = SEQ_REGULATE;
+          end else if (xs_wait_expired) begin
+            state_d = SEQ_PREBIAS;
           end else if (xs_wait_now || (xs_q.pending && enable && !pm_seq_phases_ready)) begin
             state_d = SEQ_STANDBY;
           end else if (xs_decide) begin
@@ -552,7 +561,7 @@ module tk_seq
       end else if (ramp_back) begin
         ramp_next = ramp_ref_q - REF_W'(1);
       end
-    end else if (!xs_q.pending || (xs_decide && !xs_resume_decided)) begin
+    end else if (!xs_q.pending || (xs_decide && !xs_resume_decided) || xs_wait_expired) begin
       ramp_next = '0;
     end
   end
@@ -573,18 +582,24 @@ module tk_seq
     end
   end
 
-  // PREBIAS time limit, a limit of 0 never ends
+  // PREBIAS time limit, a limit of 0 never ends. The same timer limits a
+  // takeover's wait for the phases, without a start_fail.
   logic prebias_timeout_d;
+  logic timer_counts;
+
+  assign timer_counts = (state_q == SEQ_PREBIAS && state_d == SEQ_PREBIAS) ||
+      (xs_q.pending && xs_pending_d);
 
   always_comb begin
     prebias_timer_d   = prebias_timer_q;
     prebias_timeout_d = 1'b0;
-    if (state_q != SEQ_PREBIAS || state_d != SEQ_PREBIAS) begin
+    if (!timer_counts) begin
       prebias_timer_d = '0;
     end else if (tb_all_tick_us && cfg_seq_cfg.prebias_max_us != '0 &&
                  prebias_timer_q < cfg_seq_cfg.prebias_max_us) begin
       prebias_timer_d   = prebias_timer_q + TIMER_W'(1);
-      prebias_timeout_d = prebias_timer_d == cfg_seq_cfg.prebias_max_us;
+      prebias_timeout_d = (state_q == SEQ_PREBIAS) &&
+          (prebias_timer_d == cfg_seq_cfg.prebias_max_us);
     end
   end
 
@@ -618,7 +633,6 @@ module tk_seq
   // already measure the rail against it when it takes over.
   ref_mv_t ref_d;
   logic standby_ref;
-  logic xs_pending_d;
   logic xs_ref_d;
   logic xs_ref_q;
   logic [REF_W:0] ref_jump;

@@ -293,6 +293,8 @@ module tb_tk_seq;
   int resume_ref;
   int takeover_reseeds;
   bit reseed_due;
+  int m_wait;
+  int takeover_waits_expired;
   int reseed_mv;
   int reseed_preloads;
   bit follow_prev;
@@ -355,6 +357,11 @@ module tb_tk_seq;
                 m_regulate = s_xs_mirror.seq.state == SEQ_REGULATE;
                 m_pgood = s_xs_mirror.seq.pgood;
                 m_held_ref = int'(s_xs_mirror.seq.ref_mv);
+              end else if (m_pending && enabled && !s_phases_ready && s_cfg.prebias_max_us != 0 &&
+                           m_wait >= int'(s_cfg.prebias_max_us)) begin
+                // The wait has the PREBIAS time limit
+                expected = SEQ_PREBIAS;
+                takeover_waits_expired++;
               end else if (m_pending && enabled && !s_phases_ready) begin
                 expected = SEQ_STANDBY;
                 pending_next = 1'b1;
@@ -417,6 +424,11 @@ module tb_tk_seq;
         if (ctrl.state != SEQ_HICCUP || prev_state != SEQ_HICCUP || s_prot.hiccup) begin
           hiccup_ticks = 0;
         end else if (s_tick) hiccup_ticks++;
+        if (!m_pending || !pending_next) begin
+          m_wait = 0;
+        end else if (s_tick && s_cfg.prebias_max_us != 0 && m_wait < int'(s_cfg.prebias_max_us)) begin
+          m_wait++;
+        end
         m_pending = pending_next;
       end
 
@@ -723,6 +735,7 @@ module tb_tk_seq;
     m_resume_ramp = 1'b0;
     reseeded = 1'b0;
     reseed_due = 1'b0;
+    m_wait = 0;
     follow_prev = 1'b0;
     resumed = 1'b0;
     ready_forced = 1'b0;
@@ -1589,6 +1602,24 @@ module tb_tk_seq;
     if (ctrl.state != SEQ_REGULATE || !pgood) fail("pgood not kept at an unplanned resume");
     plant.leak_mv = 0.0004;
     leave_to_off();
+
+    // Phases that never get ready: the wait ends at the PREBIAS time limit
+    begin
+      logic [15:0] limit_before;
+      limit_before = cfg.prebias_max_us;
+      cfg.prebias_max_us = 16'd20;
+      enter_standby(SEQ_REGULATE, 800, 800.0);
+      ready_forced = 1'b1;
+      ready_force_value = 1'b0;
+      takeover(1'b0, 1'b1);
+      wait_cycles(18 * CLK_PER_US);
+      if (ctrl.state != SEQ_STANDBY) fail($sformatf("wait ended early in %s", ctrl.state.name()));
+      wait_cycles(4 * CLK_PER_US);
+      if (ctrl.state != SEQ_PREBIAS) fail($sformatf("wait not ended at its limit, %s", ctrl.state.name()));
+      if (takeover_waits_expired != 1) fail("expired wait not seen by the model");
+      cfg.prebias_max_us = limit_before;
+      leave_to_off();
+    end
 
     // Drive lost again while waiting
     enter_standby(SEQ_REGULATE, 800, 800.0);
