@@ -187,8 +187,6 @@ Weaknesses found by reasoning or probes, with no failing test:
   limit, because the load and the charging current alone reach 72 A.
 - A takeover whose image shows RAMP (an owner that died during its soft
   start) restarts through PREBIAS, not from the measured output.
-- An unplanned takeover in which no channel can be woken (every configured
-  channel RETIRED) still waits for phases-ready with no time limit.
 - A configuration whose CRC is 0 never reports CFG_MISMATCH, because 0 is
   the scrub engine's value before its first pass.
 - The loop preload after a takeover of a skip image and the trims kept
