@@ -90,6 +90,9 @@ module tb_tk_seq;
           resume_ok: xs_resume_ok
       };
 
+  // Total phase current, driven by the tests of the takeover ramp
+  itot_t itotal_in;
+
   tk_seq dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -103,7 +106,7 @@ module tb_tk_seq;
       .prot_all_ctrl(prot),
       .pm_seq_phases_ready(phases_ready),
       .own_all_drive(own),
-      .bal_all_itotal('0),
+      .bal_all_itotal(itotal_in),
       .cfg_seq_oc_limit(13'd1440),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
@@ -626,7 +629,16 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (ctrl.state == SEQ_RAMP && m_resume_ramp && m_last_low) begin
+        if (ctrl.state == SEQ_RAMP && m_resume_ramp &&
+            int'(itotal_in) > 1440 - 1440 / 8) begin
+          // Above 7/8 of the total current limit the ramp steps back down
+          if (model_div < rate - 1) begin
+            model_div++;
+          end else if (model_ref > 0) begin
+            model_ref--;
+            model_div = 0;
+          end
+        end else if (ctrl.state == SEQ_RAMP && m_resume_ramp && m_last_low) begin
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
@@ -697,6 +709,7 @@ module tb_tk_seq;
     cfg = '0;
     cfg.target_mv = 10'd800;
     cfg.ramp_div = 16'd100;
+    itotal_in = '0;
     cfg.pg_window_mv = 8'd24;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
@@ -1603,6 +1616,36 @@ module tb_tk_seq;
     plant.leak_mv = 0.0004;
     leave_to_off();
 
+    // The ramp from the measured output backs off above 7/8 of the current limit
+    begin
+      int ref_before;
+      enter_standby(SEQ_REGULATE, 800, 700.0);
+      ready_forced = 1'b1;
+      ready_force_value = 1'b0;
+      takeover(1'b0, 1'b1);
+      plant.twin_on = 1'b0;
+      plant.leak_mv = 0.0;
+      wait_cycles(500);
+      ready_force_value = 1'b1;
+      wait_cycles(3);
+      if (ctrl.state != SEQ_RAMP) fail($sformatf("ramp from 700 mV went to %s", ctrl.state.name()));
+      wait_cycles(20 * CLK_PER_US);
+      ref_before = int'(adc_ref_code);
+      itotal_in = itot_t'(1261);
+      wait_cycles(20 * int'(cfg.ramp_div));
+      if (int'(adc_ref_code) > ref_before - 19) begin
+        fail($sformatf("ramp at %0d mV with the current above the limit, %0d mV before", adc_ref_code,
+                       ref_before));
+      end
+      itotal_in = itot_t'(1260);
+      wait_cycles(20 * int'(cfg.ramp_div));
+      if (int'(adc_ref_code) <= ref_before - 19) fail("ramp did not rise again at 7/8 of the limit");
+      itotal_in = '0;
+      plant.leak_mv = 0.0004;
+      wait_state(SEQ_REGULATE, 200_000);
+      leave_to_off();
+    end
+
     // Phases that never get ready: the wait ends at the PREBIAS time limit
     begin
       logic [15:0] limit_before;
@@ -1648,8 +1691,8 @@ module tb_tk_seq;
     leave_to_off();
     $display("takeovers: %0d resumed, %0d restarted", takeover_resumes, takeover_restarts);
     $display("takeovers: %0d ramped from the measured output", takeover_reseeds);
-    if (takeover_resumes != 4 || takeover_restarts != 2 || takeover_reseeds != 1 ||
-        reseed_preloads != 1) begin
+    if (takeover_resumes != 4 || takeover_restarts != 2 || takeover_reseeds != 2 ||
+        reseed_preloads != 2) begin
       fail("takeover decisions miscounted");
     end
   endtask
