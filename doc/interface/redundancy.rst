@@ -624,7 +624,7 @@ for good (the recovery). The figures below were measured with the reset
      - 9.5 us
      - 22.2 us
      - 6.3 mV
-     - 32.2 us
+     - 32.1 us
    * - ``top_xs_death_12a``
      - 9.3 us
      - 22.0 us
@@ -634,12 +634,12 @@ for good (the recovery). The figures below were measured with the reset
      - 9.5 us
      - 22.2 us
      - 344.9 mV
-     - 148.6 us
+     - 149.6 us
    * - ``top_xs_death_small`` (12 A)
      - 9.5 us
      - 21.8 us
      - 88.9 mV
-     - 108.6 us
+     - 105.4 us
 
 Registers
 ~~~~~~~~~

@@ -126,7 +126,7 @@ this revision. The targets are the customer's figures.
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
-| Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 89.0 mV and 39 us at 12 A, 344.9 mV and 149 us at 48 A (small build at 12 A: 88.9 mV and 109 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
+| Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 89.0 mV and 39 us at 12 A, 344.9 mV and 150 us at 48 A (small build at 12 A: 88.9 mV and 105 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.583 ns, 153,683 cells, 21,956 flip-flops | `make synth` |
 | Same, small build | no negative slack | +0.472 ns, 104,420 cells, 14,351 flip-flops | `make synth` |
