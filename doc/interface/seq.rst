@@ -516,9 +516,10 @@ in RAMP after such a start, until the next start through PREBIAS:
 
 Neither rule moves the reference by more than 1 mV in a cycle, so neither
 pulses ``ref_step``. RAMP ends at the goal, and power-good follows the normal
-rule from there. For example, in ``top_xs_death_48a`` the ramp starts from
-480 mV, holds at about 490 mV while the phases build up their current, and
-reaches 800 mV about 99 us later.
+rule from there. For example, a probe of the sequencer in
+``top_xs_death_48a`` showed the ramp starting from 480 mV, holding near
+490 mV while the phases built up their current, and reaching 800 mV about
+99 us later.
 
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
