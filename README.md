@@ -171,6 +171,12 @@ Failing tests and missed targets:
   (`top_detect_pinned_24a_small`).
 - `top_startup_random_init` fails in Verilator only, because Verilator
   randomizes the whole model, including the testbench's reset synchronizer.
+- The two-controller tests that were run in Verilator (`top_xs_death_1a`,
+  `top_xs_cfg_power_up`, `top_xs_takeover_off_image`) fail there at 6 ns on
+  the reset-output assertion of controller 0, before the test starts, and
+  `top_xs_death_1a` fails the same way on the revision before the takeover
+  changes. The cause has not been traced. The other two-controller tests
+  were not run in Verilator.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
