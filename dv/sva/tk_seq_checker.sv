@@ -98,10 +98,11 @@ module tk_seq_checker
       running
   )));
 
+  // A ramp from the measured output after a takeover takes its preload a cycle later
   a_ramp_start_preload :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
-        seq_vloop_preload.valid);
+        ##[0:1] seq_vloop_preload.valid);
 
   // A feed-forward step exactly with each 1 mV move while running
   logic ref_moved_1mv;

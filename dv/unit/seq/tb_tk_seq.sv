@@ -91,6 +91,9 @@ module tb_tk_seq;
           resume_ok: xs_resume_ok
       };
 
+  // Total phase current, driven by the tests of the takeover ramp
+  itot_t itotal_in;
+
   tk_seq dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -104,6 +107,8 @@ module tb_tk_seq;
       .prot_all_ctrl(prot),
       .pm_seq_phases_ready(phases_ready),
       .own_all_drive(own),
+      .bal_all_itotal(itotal_in),
+      .cfg_seq_oc_limit(13'd1440),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
       .adc_ref_code(adc_ref_code),
@@ -286,9 +291,19 @@ module tb_tk_seq;
   bit pending_next;
   bit m_regulate;
   bit m_last_in;
+  bit m_last_low;
+  int m_sensed;
   int m_held_ref;
   bit resumed;
+  bit reseeded;
+  bit m_resume_ramp;
   int resume_ref;
+  int takeover_reseeds;
+  bit reseed_due;
+  int m_wait;
+  int takeover_waits_expired;
+  int reseed_mv;
+  int reseed_preloads;
   bit follow_prev;
   int mirror_steps;
   int takeover_resumes;
@@ -323,6 +338,7 @@ module tb_tk_seq;
         expected  = prev_state;
         pending_next = 1'b0;
         resumed = 1'b0;
+        reseeded = 1'b0;
         pg_credit = 1'b0;
         if (s_prot.latch) begin
           expected = SEQ_LATCHED;
@@ -348,6 +364,11 @@ module tb_tk_seq;
                 m_regulate = s_xs_mirror.seq.state == SEQ_REGULATE;
                 m_pgood = s_xs_mirror.seq.pgood;
                 m_held_ref = int'(s_xs_mirror.seq.ref_mv);
+              end else if (m_pending && enabled && !s_phases_ready && s_cfg.prebias_max_us != 0 &&
+                           m_wait >= int'(s_cfg.prebias_max_us)) begin
+                // The wait has the PREBIAS time limit
+                expected = SEQ_PREBIAS;
+                takeover_waits_expired++;
               end else if (m_pending && enabled && !s_phases_ready) begin
                 expected = SEQ_STANDBY;
                 pending_next = 1'b1;
@@ -358,6 +379,13 @@ module tb_tk_seq;
                   resume_ref = m_held_ref;
                   pg_credit = m_pgood;
                   takeover_resumes++;
+                end else if (m_regulate && m_last_low && s_xs_mirror.set_valid) begin
+                  // Output fell below the window: ramp from the measured output
+                  expected = SEQ_RAMP;
+                  resumed = 1'b1;
+                  reseeded = 1'b1;
+                  resume_ref = m_sensed;
+                  takeover_reseeds++;
                 end else begin
                   expected = SEQ_PREBIAS;
                   takeover_restarts++;
@@ -403,6 +431,11 @@ module tb_tk_seq;
         if (ctrl.state != SEQ_HICCUP || prev_state != SEQ_HICCUP || s_prot.hiccup) begin
           hiccup_ticks = 0;
         end else if (s_tick) hiccup_ticks++;
+        if (!m_pending || !pending_next) begin
+          m_wait = 0;
+        end else if (s_tick && s_cfg.prebias_max_us != 0 && m_wait < int'(s_cfg.prebias_max_us)) begin
+          m_wait++;
+        end
         m_pending = pending_next;
       end
 
@@ -467,10 +500,17 @@ module tb_tk_seq;
 
         // Last sample against the reference in use
         if (ctrl.ref_step) begin
-          m_last_in = 1'b0;
+          m_last_in  = 1'b0;
+          m_last_low = 1'b0;
         end else if (s_err.valid) begin
           m_last_in = 2 * int'(s_err.err) <= int'(s_cfg.pg_window_mv) &&
               2 * int'(s_err.err) >= -int'(s_cfg.pg_window_mv);
+          m_last_low = 2 * int'(s_err.err) > int'(s_cfg.pg_window_mv) && int'(s_err.err) != 255;
+        end
+        if (s_err.valid && m_pending) begin
+          m_sensed = m_held_ref - 2 * int'(s_err.err);
+          if (m_sensed < 0) m_sensed = 0;
+          if (m_sensed > 1023) m_sensed = 1023;
         end
       end
       if (pgood && ctrl.state != SEQ_REGULATE) fail("pgood outside REGULATE");
@@ -523,6 +563,7 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
+        m_resume_ramp = 1'b0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -541,8 +582,30 @@ module tb_tk_seq;
         end
         full_due = 0;
         full_preloads++;
+      end else if (reseed_due) begin
+        longint duty;
+        duty = (longint'(reseed_mv) * longint'(s_cfg.vin_recip)) >>> 16;
+        if (!preload.valid || preload.duty != duty_t'(duty)) begin
+          fail($sformatf("reseed preload valid %0b duty %0d, expected %0d", preload.valid,
+                         preload.duty, duty));
+        end
+        reseed_due = 1'b0;
+        reseed_preloads++;
       end else if (preload.valid) begin
         fail("preload outside the ramp start");
+      end else if (reseeded) begin
+        // The preload follows a cycle later, from the pre-bias duty of the ramp value
+        reseed_due = 1'b1;
+        reseed_mv = resume_ref;
+        model_ref = resume_ref;
+        model_start = resume_ref;
+        model_diode_done = 1'b1;
+        m_resume_ramp = 1'b1;
+        if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
+          model_ref = int'(s1_trk_code);
+        end
+        model_div = 0;
+        model_on = 1'b1;
       end else if (resumed) begin
         model_ref = resume_ref;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
@@ -588,7 +651,18 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (model_ref != goal) begin
+        if (ctrl.state == SEQ_RAMP && m_resume_ramp &&
+            int'(itotal_in) > 1440 - 1440 / 8) begin
+          // Above 7/8 of the total current limit the ramp steps back down
+          if (model_div < rate - 1) begin
+            model_div++;
+          end else if (model_ref > 0) begin
+            model_ref--;
+            model_div = 0;
+          end
+        end else if (ctrl.state == SEQ_RAMP && m_resume_ramp && m_last_low) begin
+          if (model_div < rate - 1) model_div++;
+        end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
             model_ref += (model_ref < goal) ? 1 : -1;
             model_div = 0;
@@ -657,6 +731,7 @@ module tb_tk_seq;
     cfg = '0;
     cfg.target_mv = 10'd800;
     cfg.ramp_div = 16'd100;
+    itotal_in = '0;
     cfg.pg_window_mv = 8'd24;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
@@ -690,6 +765,12 @@ module tb_tk_seq;
     pg_credit = 1'b0;
     m_regulate = 1'b0;
     m_last_in = 1'b0;
+    m_last_low = 1'b0;
+    m_sensed = 0;
+    m_resume_ramp = 1'b0;
+    reseeded = 1'b0;
+    reseed_due = 1'b0;
+    m_wait = 0;
     follow_prev = 1'b0;
     resumed = 1'b0;
     ready_forced = 1'b0;
@@ -1553,7 +1634,7 @@ module tb_tk_seq;
   task automatic test_xs_unplanned();
     unplanned_case(SEQ_REGULATE, 800, 800.0, 500, SEQ_REGULATE);
     unplanned_case(SEQ_REGULATE, 800, 806.0, 3000, SEQ_REGULATE);
-    unplanned_case(SEQ_REGULATE, 800, 760.0, 500, SEQ_PREBIAS);
+    unplanned_case(SEQ_REGULATE, 800, 760.0, 500, SEQ_RAMP);
     unplanned_case(SEQ_REGULATE, 800, 830.0, 500, SEQ_PREBIAS);
     unplanned_case(SEQ_RAMP, 640, 640.0, 500, SEQ_PREBIAS);
     unplanned_case(SEQ_REGULATE, 760, 760.0, 10, SEQ_REGULATE);
@@ -1572,6 +1653,54 @@ module tb_tk_seq;
     if (ctrl.state != SEQ_REGULATE || !pgood) fail("pgood not kept at an unplanned resume");
     plant.leak_mv = 0.0004;
     leave_to_off();
+
+    // The ramp from the measured output backs off above 7/8 of the current limit
+    begin
+      int ref_before;
+      enter_standby(SEQ_REGULATE, 800, 700.0);
+      ready_forced = 1'b1;
+      ready_force_value = 1'b0;
+      takeover(1'b0, 1'b1);
+      plant.twin_on = 1'b0;
+      plant.leak_mv = 0.0;
+      wait_cycles(500);
+      ready_force_value = 1'b1;
+      wait_cycles(3);
+      if (ctrl.state != SEQ_RAMP) fail($sformatf("ramp from 700 mV went to %s", ctrl.state.name()));
+      wait_cycles(20 * CLK_PER_US);
+      ref_before = int'(adc_ref_code);
+      itotal_in = itot_t'(1261);
+      wait_cycles(20 * int'(cfg.ramp_div));
+      if (int'(adc_ref_code) > ref_before - 19) begin
+        fail($sformatf("ramp at %0d mV with the current above the limit, %0d mV before", adc_ref_code,
+                       ref_before));
+      end
+      itotal_in = itot_t'(1260);
+      wait_cycles(20 * int'(cfg.ramp_div));
+      if (int'(adc_ref_code) <= ref_before - 19) fail("ramp did not rise again at 7/8 of the limit");
+      itotal_in = '0;
+      plant.leak_mv = 0.0004;
+      wait_state(SEQ_REGULATE, 200_000);
+      leave_to_off();
+    end
+
+    // Phases that never get ready: the wait ends at the PREBIAS time limit
+    begin
+      logic [15:0] limit_before;
+      limit_before = cfg.prebias_max_us;
+      cfg.prebias_max_us = 16'd20;
+      enter_standby(SEQ_REGULATE, 800, 800.0);
+      ready_forced = 1'b1;
+      ready_force_value = 1'b0;
+      takeover(1'b0, 1'b1);
+      wait_cycles(18 * CLK_PER_US);
+      if (ctrl.state != SEQ_STANDBY) fail($sformatf("wait ended early in %s", ctrl.state.name()));
+      wait_cycles(4 * CLK_PER_US);
+      if (ctrl.state != SEQ_PREBIAS) fail($sformatf("wait not ended at its limit, %s", ctrl.state.name()));
+      if (takeover_waits_expired != 1) fail("expired wait not seen by the model");
+      cfg.prebias_max_us = limit_before;
+      leave_to_off();
+    end
 
     // Drive lost again while waiting
     enter_standby(SEQ_REGULATE, 800, 800.0);
@@ -1599,7 +1728,11 @@ module tb_tk_seq;
     wait_state(SEQ_REGULATE, 300_000);
     leave_to_off();
     $display("takeovers: %0d resumed, %0d restarted", takeover_resumes, takeover_restarts);
-    if (takeover_resumes != 4 || takeover_restarts != 3) fail("takeover decisions miscounted");
+    $display("takeovers: %0d ramped from the measured output", takeover_reseeds);
+    if (takeover_resumes != 4 || takeover_restarts != 2 || takeover_reseeds != 2 ||
+        reseed_preloads != 2) begin
+      fail("takeover decisions miscounted");
+    end
   endtask
 
   // Drive loss from every running state

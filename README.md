@@ -73,7 +73,8 @@ log) and a small build (four channels, 16-entry log) from one top,
   heartbeats, a drive claim arbitrated on the shared line, a state mirror in
   numbered sets of five frames, planned handover with a token and a
   release instant, and unplanned takeover through WAKING with a resume from
-  the mirror inside the power-good window. The ownership protocol is
+  the mirror inside the power-good window, or a current-limited ramp from the
+  measured output when the rail has fallen. The ownership protocol is
   model-checked (`make model`).
 
 ## Layout
@@ -127,8 +128,8 @@ this revision. The targets are the customer's figures.
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
 | Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 796.5 to 804.1 mV at 1 to 48 A, 798.4 to 801.5 mV in the small build, no pulse lost | `make test` (`top_xs_handover_*`) |
-| Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 22 to 26 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
-| Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 105.0 mV and 44 us at 12 A | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
+| Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
+| Owner death, dip and recovery to +-1 % | reported | 6.3 mV and 32 us at 1 A, 89.0 mV and 39 us at 12 A, 344.9 mV and 150 us at 48 A (small build at 12 A: 88.9 mV and 105 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.583 ns, 153,683 cells, 21,956 flip-flops | `make synth` |
 | Same, small build | no negative slack | +0.472 ns, 104,420 cells, 14,351 flip-flops | `make synth` |
@@ -155,9 +156,6 @@ Features not finished:
 - In the small build at 12 A the handover dips to 786.7 mV since the
   reference feed-forward changed the loop state that the start leaves
   behind (`top_xs_handover_small`).
-- After an owner dies at 48 A the rail has collapsed before the twin claims,
-  and the restart into the 48 A load reaches no power-good
-  (`top_xs_death_48a`).
 - Place and route has not been run and has no make target yet. Hold timing,
   the fast corner and equivalence checks of netlists have not been run either.
   `make coverage` and `make model` run outside CI, and no formal proofs exist
@@ -207,19 +205,36 @@ Failing tests and missed targets:
   reference feed-forward; no other top-level test was run in Verilator to
   see how far this reaches.
 
+- The two-controller tests that were run in Verilator (`top_xs_death_1a`,
+  `top_xs_cfg_power_up`, `top_xs_takeover_off_image`) fail there at 6 ns on
+  the reset-output assertion of controller 0, before the test starts, and
+  `top_xs_death_1a` fails the same way on the revision before the takeover
+  changes. The cause has not been traced. The other two-controller tests
+  were not run in Verilator.
+
 Weaknesses found by reasoning or probes, with no failing test:
 
+- The takeover ramp from the measured output holds and backs off on the
+  filtered total current, which lags the phase currents by the balance
+  average's time constant. A probe of that total in `top_xs_death_48a` saw
+  a peak of about 65.5 A against the 72 A limit, and no other load, ramp rate
+  or capacitance has been tried. Only takeover ramps have these rules: a
+  start through PREBIAS into 48 A at the testbench's ramp rate of 8 mV/us,
+  for example the restart after a hiccup, still trips the total overcurrent
+  limit, because the load and the charging current alone reach 72 A.
+- A takeover whose image shows RAMP (an owner that died during its soft
+  start) restarts through PREBIAS, not from the measured output.
+- A configuration whose CRC is 0 never reports CFG_MISMATCH, because 0 is
+  the scrub engine's value before its first pass.
+- The loop preload after a takeover of a skip image and the trims kept
+  through WAKING are tested in the phase manager and balance testbenches
+  only, not in the two-controller testbench.
 - In a planned handover the channel whose start falls into the drive gap
   takes its delayed pulse from the standby's last loop update, which comes
   at least 4 cycles before it is needed. A sample dropped in that window,
   by an adoption for example, leaves the register cleared and costs that
   pulse. The pulse also carries the standby's own trim, not yet the
   mirrored one.
-- A resume from pulse skipping after a takeover runs linear from the states
-  frozen at skip entry, and an unplanned takeover clears the trims of every
-  channel that is not ACTIVE. An unplanned takeover whose image has no
-  powered phase waits for phases-ready with no time limit. CFG_MISMATCH can
-  fire at power-up before the scrub engine has a CRC.
 - The reset `TRANS` thresholds never start an override on the reference
   rail, so a 12 A to 36 A step alone reaches 774.8 mV and every phase fault
   in the middle of it (but a stuck sensor in the small build) falls below
@@ -311,7 +326,6 @@ Weaknesses found by reasoning or probes, with no failing test:
   8 mV/us (24 A into 3 mF) the start peaks at 820.7 mV, where it peaked at
   799.5 mV before (`top_startup_large`, printed, no limit). No requirement
   bounds the overshoot of a start.
-- RETIRED roles are lost on a reset.
 - `top_detect_short_step_small` retires the short 104 cycles after the
   fault against its bound of 105, so it passes by one cycle. It took 40
   cycles on the revision before the reference feed-forward, and
@@ -319,6 +333,11 @@ Weaknesses found by reasoning or probes, with no failing test:
   the start and the loop state at the fault, and we expect the difference
   to be where in the switching period the fault lands, but this was not
   traced.
+- RETIRED roles are lost on a reset of a controller that has no twin to
+  take them from (running alone, both reset, or a claim without a valid
+  image). The faulted phase is then driven until its detector retires it
+  again. A host-written retirement mask is proposed in the redundancy part
+  and not built.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
   small) runs from the sequencer's pre-bias sample counter to its takeover
