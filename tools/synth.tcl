@@ -1,16 +1,20 @@
 # gatesyn synthesis of one top on the SG13G2 slow corner
 #
-# gatesyn tools/synth.tcl [-lef LEF].. [-margin SDC] [-paths N] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE [NAME=VALUE ...]
+# gatesyn tools/synth.tcl [-lef LEF].. [-margin SDC] [-paths N] [-stages DIR] [-voted 0|1] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE [NAME=VALUE ...]
 
 set path_count 20
 set lefs {}
 set margin ""
+set stages ""
+set need_voted 1
 while {[llength $argv] > 0 && [string index [lindex $argv 0] 0] eq "-"} {
   set argv [lassign $argv option value]
   switch -- $option {
     -lef {lappend lefs $value}
     -paths {set path_count $value}
     -margin {set margin $value}
+    -stages {set stages $value}
+    -voted {set need_voted $value}
     default {
       puts stderr "synth: unknown option $option"
       exit 2
@@ -18,7 +22,7 @@ while {[llength $argv] > 0 && [string index [lindex $argv 0] 0] eq "-"} {
   }
 }
 if {[llength $argv] < 6} {
-  puts stderr "usage: gatesyn tools/synth.tcl \[-lef LEF\].. \[-margin SDC\] \[-paths N\] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE \[NAME=VALUE ...\]"
+  puts stderr "usage: gatesyn tools/synth.tcl \[-lef LEF\].. \[-margin SDC\] \[-paths N\] \[-stages DIR\] \[-voted 0|1\] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE \[NAME=VALUE ...\]"
   exit 2
 }
 lassign $argv top filelist sdc liberty outdir gatefile
@@ -120,7 +124,13 @@ read_sdc $sdc
 if {$margin ne ""} {
   read_sdc $margin
 }
-synthesize
+# The stages guide the equivalence check of the routed netlist
+if {$stages ne ""} {
+  file delete -force $stages
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # The margin file holds derates only. They shape the netlist, and clearing
 # them here leaves every report timed against the SDC alone.
@@ -314,7 +324,7 @@ puts "cells: $cell_count, flops: $flop_count"
 puts "voted registers: [llength $instances] instances, $tmr_bits copy flops"
 puts "summary: $outdir/summary.txt, paths: $outdir/timing.txt"
 
-if {[llength $instances] == 0} {
+if {$need_voted && [llength $instances] == 0} {
   puts stderr "synth: no voted register found in the register record"
   exit 1
 }

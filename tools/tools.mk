@@ -19,3 +19,7 @@ SYNTH_LEF ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef 
 SYNTH_CMD = gatesyn tools/synth.tcl $(addprefix -lef ,$(SYNTH_LEF))
 
 TOOL_VERSIONS = gatesyn --version; poppy --version; eqcheck --version; laypnr --version
+
+# Layout of one unit: synthesis, the OpenROAD flow scripts with laypnr as
+# OPENROAD_EXE, and eqcheck of the routed netlist: UNIT OUTDIR
+PNR_CMD = tools/pnr_unit.sh
