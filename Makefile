@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth model sweep mutants coverage clean
+.PHONY: all lint test elab synth pnr model sweep mutants coverage clean
 
 all: lint test elab
 
@@ -45,6 +45,22 @@ synth:
 	for build in large small; do \
 		echo "== $$build build"; cat $(BUILD)/synth/$$build/summary.txt || status=1; \
 	done; \
+	exit $$status
+
+# Layout unit by unit at the large build's parameters, outside CI, with one
+# config (pnr/config.mk) and one SDC (syn/tk_unit.sdc). Every unit runs even
+# if one fails. The telemetry unit holds no voted register.
+PNR_UNITS ?= vloop dpwm cfg balance protect telemetry redund phase_mgr seq transient scrub
+PNR_UNVOTED := telemetry
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		echo "== $$unit"; \
+		case " $(PNR_UNVOTED) " in *" $$unit "*) voted=0;; *) voted=1;; esac; \
+		PNR_VOTED=$$voted $(PNR_CMD) $$unit $(BUILD)/pnr/$$unit || status=1; \
+	done; \
+	python3 pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
 	exit $$status
 
 sweep:
