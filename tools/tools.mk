@@ -23,3 +23,9 @@ TOOL_VERSIONS = gatesyn --version; poppy --version; eqcheck --version; laypnr --
 # Layout of one unit: synthesis, the OpenROAD flow scripts with laypnr as
 # OPENROAD_EXE, and eqcheck of the routed netlist: UNIT OUTDIR
 PNR_CMD = tools/pnr_unit.sh
+
+# Gate-level simulation of a netlist with the kit's cell models, without
+# timing: TOP and the files follow
+GATE_MODELS ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_SIM_CMD = poppy sim -nospecify --seed 1 $(addprefix -v ,$(GATE_MODELS)) --top
