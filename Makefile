@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth pnr model sweep mutants coverage clean
+.PHONY: all lint test elab synth pnr gate model sweep mutants coverage clean
 
 all: lint test elab
 
@@ -62,6 +62,16 @@ pnr:
 	done; \
 	python3 pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
 	exit $$status
+
+# The large build's netlist from make synth, started from unknown register
+# values, must leave reset with every control output known
+GATE_NETLIST ?= $(BUILD)/synth/large/netlist.v
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	mkdir -p $(BUILD)/gate
+	cd $(BUILD)/gate && $(GATE_SIM_CMD) tk_gate_reset_tb $(CURDIR)/rtl/pkg/tk_pkg.sv \
+		$(abspath $(GATE_NETLIST)) $(CURDIR)/dv/gate/tk_gate_reset_tb.sv
 
 sweep:
 	python3 scripts/sweep.py
