@@ -4,7 +4,7 @@
 import sys
 from pathlib import Path
 
-COLUMNS = ["unit", "cells", "slow setup", "slow hold", "fast setup", "fast hold", "DRC", "routed",
+COLUMNS = ["unit", "synthesis", "cells", "slow setup", "slow hold", "fast setup", "fast hold", "DRC", "routed",
            "equivalence", "result"]
 
 
@@ -14,6 +14,11 @@ def read_result(folder):
     row["unit"] = Path(folder).name
     if not path.exists():
         return row, False
+    synthesis = Path(folder) / "synth" / "summary.txt"
+    if synthesis.exists():
+        for line in synthesis.read_text().splitlines():
+            if line.startswith("worst setup slack "):
+                row["synthesis"] = line.split()[3]
     lines = path.read_text().splitlines()
     row["equivalence"] = "failed"
     row["result"] = "FAIL"
@@ -45,6 +50,7 @@ def main():
     print("  ".join(column.ljust(width) for column, width in zip(COLUMNS, widths)))
     for row in rows:
         print("  ".join(row[column].ljust(width) for column, width in zip(COLUMNS, widths)))
+    print("synthesis: worst setup slack of synthesis at the slow corner")
     print("slack in ns at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners")
     return 0 if passed else 1
 
