@@ -8,9 +8,10 @@ of ``syn/tk_dpc.sdc`` (12.5 ns, 0.25 ns uncertainty, port delays of 4 ns).
 the small build (four channels, 16-entry fault log) one after the other, and
 fails if either misses timing or loses a register that must stay. Every figure
 in this document was measured by ``make synth`` on the RTL as it stood when
-this document was written, and those of the section without the margin by
-``make synth SYNTH_MARGIN=``. ``tools/README.rst`` says which tool runs the step and what each output
-file holds.
+this document was written, those of the section without the margin by
+``make synth SYNTH_MARGIN=``, and those of the layout section by
+``make pnr``. ``tools/README.rst`` says which tool runs each step and what
+each output file holds.
 
 How a run is set up
 -------------------
@@ -124,12 +125,132 @@ and the compensator and voltage loop tests pass unchanged. With the margin in pl
 +0.382 ns in the run above. Other units changed between those two runs as
 well.
 
+Layout
+------
+
+Both builds are far past the 40,000 cells up to which a block is laid out
+whole (153,683 and 104,420 cells above), so we lay out the controller unit by
+unit. ``make pnr`` takes each unit that ``tk_dpc_top`` instantiates through
+synthesis, placement, clock tree, routing and extraction on its own, at the
+large build's parameters (eight channels, 64-entry fault log), with one shared
+layout configuration (``pnr/config.mk``) and one SDC (``syn/tk_unit.sdc``).
+The timebase and the top's synchronizers are left out, because they are a few
+hundred cells with no logic between flops. ``make pnr PNR_UNITS="vloop dpwm"``
+runs a subset.
+
+The unit SDC keeps the rules of ``syn/tk_dpc.sdc``. The clock is the same
+12.5 ns with 0.25 ns of uncertainty, every input (the synchronized reset
+included) has a maximum delay of 4.0 ns and a minimum of 0.5 ns, and every
+output the same. Inputs are driven by ``sg13g2_buf_1`` and outputs load
+0.01 pF. The neighbours of a unit are the other units, which launch and
+capture on the same edge, so we treat them as the top treats the far end of a
+port. The unit SDC has no timing exception. The only asynchronous input of a
+unit is ``xs_rx`` of the redundancy unit, and it goes straight into a
+synchronizer flop, so timing it against the port delay costs nothing.
+
+A unit is synthesized at the slow corner with the margin of ``make synth``,
+and the router then takes the netlist through the stock OpenROAD flow for
+IHP SG13G2. The layout settings are these:
+
+========================== ==================================================
+Setting                    Value
+========================== ==================================================
+Core                       square at 40 % utilization, at least 120 um a
+                           side, 20 um inside the die for the power ring
+Placement density          0.55
+Corners                    slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C)
+Hold repair                0.2 ns above zero at every corner
+Parasitics                 extracted from the routed wires
+Clocks                     propagated through the built clock tree
+========================== ==================================================
+
+A unit passes when every net is routed, the router reports no DRC
+violation, the worst setup and hold slack at both corners are zero or more,
+and the equivalence checker proves the routed netlist equal to the RTL. The
+proof starts both designs from two cycles of reset and does not pair
+registers one to one, because synthesis removes registers that nothing reads
+(the low bits of ``u_comp.sum_s5_q`` in the voltage loop are an example), and
+a register-by-register claim then has nothing to pair them with. It says
+nothing about a netlist that starts without a reset, and glitches on a clock
+or a reset are looked for only on a best-effort basis. ``tools/README.rst``
+gives the settings of the check.
+
+The results below are from ``make pnr`` on the RTL of this revision, run in
+two halves with ``PNR_UNITS``. Cells are those of the routed netlist,
+buffers, clock tree and antenna diodes included, without fill and decap
+cells. Slack is in nanoseconds.
+
+=============== ========= ======== ======= ======= ======= ======= === ===========
+Unit            Synthesis Routed   Setup   Hold    Setup   Hold    DRC Equivalence
+                cells     cells    slow    slow    fast    fast
+=============== ========= ======== ======= ======= ======= ======= === ===========
+``u_cfg``       31,091    38,030   +2.135  +0.318  +5.767  +0.175  0   proved
+``u_vloop``     6,589     7,767    +2.114  +0.265  +4.212  +0.191  0   proved
+``u_transient`` 1,584     1,974    +2.926  +0.205  +6.036  +0.193  0   proved
+``u_balance``   27,414    33,638   +2.767  +0.244  +6.004  +0.159  0   proved
+``u_dpwm``      22,976    27,525   +2.259  +0.279  +3.479  +0.167  0   proved
+``u_phase_mgr`` 4,454     5,477    +3.100  +0.225  +6.155  +0.197  0   proved
+``u_seq``       3,831     4,756    +2.047  +0.271  +4.026  +0.184  0   proved
+``u_protect``   25,105    34,932   +2.099  +0.305  +5.745  +0.176  0   proved
+``u_scrub``     768       1,157    +4.719  +0.247  +6.785  +0.199  0   proved
+``u_telemetry`` 12,551    14,252   +1.849  +0.241  +5.572  +0.199  0   proved
+``u_redund``    11,186    14,673   +2.282  +0.234  +3.433  +0.162  0   proved
+=============== ========= ======== ======= ======= ======= ======= === ===========
+
+Every net of every unit is routed, and every unit but the telemetry passes.
+The telemetry unit fails ``make pnr`` in synthesis, before layout, where it
+misses the unit SDC by 0.140 ns at eight endpoints. Two paths start at input
+ports and run through logic in the same cycle:
+
+* ``bal_all_itotal`` to ``power_q``, the product of the output voltage and the
+  total current, which ``tk_telemetry`` takes straight from the port
+  (-0.140 ns);
+* ``cfg_telem_cfg`` (the averaging shift) to ``phase_iavg_q`` and
+  ``phase_temp_q``, the per-phase averages (-0.102 ns to -0.001 ns).
+
+The fix belongs in the RTL, for example by taking the product from the
+registered ``itotal_q`` one cycle later. The layout of the same netlist meets
++1.849 ns, because repair sizes the path and the input gains the insertion
+delay of the clock tree (below). Neither relaxes the clock.
+
+The worst setup path at the slow corner of each unit is listed below.
+
+=============== ===================================== ===========================================
+Unit            From                                  To
+=============== ===================================== ===========================================
+``u_cfg``       ``paddr``                             a shadow codeword, ``u_regs.g_word[6]``
+``u_vloop``     ``u_sched.u_step`` (voted)            ``u_comp.product_b_q``, the multiply
+``u_transient`` ``bal_all_itotal``                   ``trans_vloop_preload``
+``u_balance``   ``stage_isense_valid``                ``share_q``
+``u_dpwm``      ``bal_dpwm_trim``                     ``u_mixer.duty_q``
+``u_phase_mgr`` ``sync_all_ready``                    ``u_count`` (voted)
+``u_seq``       ``cfg_seq_cfg``                       ``u_xs_reg`` (voted)
+``u_protect``   ``scrub_prot_addr``                   the log RAM model's read data
+``u_scrub``     ``prot_scrub_rsp``                    ``pass_q``
+``u_telemetry`` ``cfg_telem_cfg``                     ``phase_iavg_q``
+``u_redund``    ``cfg_xs_period``                     the output ``xs_dpwm_ctrl``
+=============== ===================================== ===========================================
+
+Most worst paths start at an input port. The port delays count from the clock
+source, while the unit's flops are clocked through its own tree, about 0.6 ns
+deep at the slow corner, so a path from an input gains that much over what
+synthesis saw. In the controller the launching flop of the neighbour unit sits
+behind a tree as well, so the unit figures are close for paths between units,
+but they are not a timing of the whole controller.
+
+Hold is the tighter check. Repair aims at 0.2 ns at every corner and ends
+between +0.159 ns and +0.199 ns at the fast corner, on short paths from
+register to register, about half of them between the copies of a voted
+register.
+
 What was not run
 ----------------
 
-* Place and route, so no slack here includes real wires, a built clock tree or
-  repair. The figures are estimates of synthesis.
-* Hold timing, which synthesis does not time.
-* The fast corner and the typical corner. Only the slow library was read.
-* An equivalence check of the netlists against the RTL, and a simulation of
-  the netlists.
+* Place and route of the whole controller. The units are laid out one by
+  one, so the paths between units are timed only against the port delays of
+  the unit SDC, and no clock tree spans the controller.
+* The typical corner, and the small build's parameters in layout.
+* KLayout DRC and LVS of the unit layouts. Only the router's own DRC check
+  was run.
+* An equivalence check of the full netlists of ``make synth``.
+* A simulation of the synthesized top in a top-level test.
