@@ -82,6 +82,7 @@ log) and a small build (four channels, 16-entry log) from one top,
 | `dv/` | Testbench environment, unit and top-level tests, bound checkers, reference model, mutant table |
 | `doc/` | Specification (`interface.rst`), architecture, design review, sizing, synthesis, verification |
 | `syn/` | Timing constraints and the clock-gate cell binding |
+| `pnr/` | Layout config shared by the units, and its report script |
 | `model/` | Murphi models of the ownership protocol |
 | `scripts/` | Coefficient and balance sweeps, test runner, mutant script |
 | `tools/` | Everything specific to the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
@@ -94,13 +95,18 @@ make test     # every unit and top-level test in the simulator
 make elab     # synthesis lint: no latch, loop, undriven or multiply driven net
 make mutants  # the deliberate-bug table, each applied to a copy
 make synth    # full-size synthesis at the SG13G2 slow corner, 80 MHz
+make pnr      # layout and equivalence unit by unit, outside CI (doc/synthesis.rst)
+make gate     # the synthesized top through reset from unknown state (after make synth)
 make model    # Murphi models of the ownership protocol (needs rumur)
 make sweep    # compensator word-width sweep and coefficient table (needs SciPy)
 make coverage # line and branch coverage in Verilator, outside CI (doc/coverage.rst)
 ```
 
 CI runs `.ci/run`, which installs what it needs and runs
-`make lint elab mutants test`. Tool versions and which tool runs each step are
+`make lint elab mutants test`. Both builds are past 40,000 cells, so
+`make pnr` lays the design out unit by unit, each unit of `tk_dpc_top` at the
+large build's parameters from one layout config (`pnr/config.mk`) and one SDC
+(`syn/tk_unit.sdc`), and proves each routed netlist equal to its RTL. Tool versions and which tool runs each step are
 in `tools/README.rst`.
 
 ## Measured results
@@ -129,6 +135,8 @@ this revision. The targets are the customer's figures.
 | Claim races | exactly one owner | one owner in every race (same edge, ID 1 three edges late, both powering up) | `make test` (`top_xs_race_*`, `xs_core_*`) |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.583 ns, 153,683 cells, 21,956 flip-flops | `make synth` |
 | Same, small build | no negative slack | +0.472 ns, 104,420 cells, 14,351 flip-flops | `make synth` |
+| Layout unit by unit at the large build's parameters, SG13G2 slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | every net routed and no DRC violation in all 11 units; least setup slack +1.849 ns (slow), least hold slack +0.159 ns (fast); the telemetry unit misses in synthesis by 0.140 ns | `make pnr` |
+| Equivalence of each routed unit netlist with its RTL | proved | proved for all 11 units, from a reset | `make pnr` |
 
 ## Known issues
 
@@ -146,9 +154,16 @@ Features not finished:
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
   (`top_xs_death_48a`).
-- Place and route has not been run and has no make target yet. Hold timing,
-  the fast corner and equivalence checks of netlists have not been run either.
-  `make coverage` and `make model` run outside CI, and no formal proofs exist
+- Layout runs unit by unit (`make pnr`, outside CI), so the paths between
+  units are timed only against the port delays of the unit SDC, and no clock
+  tree spans the whole controller. The equivalence proofs start from a reset
+  and do not pair registers. KLayout DRC and LVS of the layouts have not been
+  run.
+- The synthesized top has not been simulated in a top-level test, because the
+  top-level testbench reads internal signals that a flat netlist lacks.
+  `make gate` (reset from unknown state) needs the netlist of `make synth`
+  and has not been run on it. Its testbench has run on the RTL only.
+- `make coverage` and `make model` run outside CI, and no formal proofs exist
   yet.
 
 Failing tests and missed targets:
@@ -216,6 +231,11 @@ Weaknesses found by reasoning or probes, with no failing test:
   testbench (`dpwm_equalize`).
 - A pre-biased start at 860 mV under a 20 A load dips to about 750 mV.
 - RETIRED roles are lost on a reset.
+- The telemetry unit misses the unit SDC in synthesis by 0.140 ns at eight
+  endpoints, from the input `bal_all_itotal` into the power product
+  `power_q` and from the averaging shift of `cfg_telem_cfg` into the
+  per-phase averages, so `make pnr` fails. Its layout meets +1.849 ns
+  (`make pnr`, `doc/synthesis.rst`).
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
   small) runs from the sequencer's pre-bias sample counter to its takeover
