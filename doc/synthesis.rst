@@ -220,7 +220,7 @@ Unit            From                                  To
 =============== ===================================== ===========================================
 ``u_cfg``       ``paddr``                             a shadow codeword, ``u_regs.g_word[6]``
 ``u_vloop``     ``u_sched.u_step`` (voted)            ``u_comp.product_b_q``, the multiply
-``u_transient`` ``bal_all_itotal``                   ``trans_vloop_preload``
+``u_transient`` ``bal_all_itotal``                    ``trans_vloop_preload``
 ``u_balance``   ``stage_isense_valid``                ``share_q``
 ``u_dpwm``      ``bal_dpwm_trim``                     ``u_mixer.duty_q``
 ``u_phase_mgr`` ``sync_all_ready``                    ``u_count`` (voted)
