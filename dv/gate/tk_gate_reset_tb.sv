@@ -69,7 +69,15 @@ module tk_gate_reset_tb;
   // Control outputs, each of which must be known once reset is released
   logic [3*NUM_CH+6:0] control;
   assign control = {
-    stage_pwm, stage_pwm_en, stage_bias_en, drive_oe, drive_claim, xs_tx, pgood, irq, pready,
+    stage_pwm,
+    stage_pwm_en,
+    stage_bias_en,
+    drive_oe,
+    drive_claim,
+    xs_tx,
+    pgood,
+    irq,
+    pready,
     pslverr
   };
 
@@ -84,9 +92,10 @@ module tk_gate_reset_tb;
       @(negedge clk);
       if ($isunknown(control)) begin
         unknown_cycles++;
-        $error("control outputs unknown after reset: pwm %b pwm_en %b bias_en %b oe %b claim %b tx %b pgood %b irq %b pready %b pslverr %b",
-               stage_pwm, stage_pwm_en, stage_bias_en, drive_oe, drive_claim, xs_tx, pgood, irq,
-               pready, pslverr);
+        $error(
+            "control outputs unknown after reset: pwm %b pwm_en %b bias_en %b oe %b claim %b tx %b pgood %b irq %b pready %b pslverr %b",
+            stage_pwm, stage_pwm_en, stage_bias_en, drive_oe, drive_claim, xs_tx, pgood, irq,
+            pready, pslverr);
       end
     end
     $display("gate reset: %0d of %0d cycles after reset with an unknown control output",
