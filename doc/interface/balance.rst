@@ -294,22 +294,25 @@ Overcurrent persistence
 
 A period counts as an overcurrent period for channel k if it had at least one
 sample and every sample in it, including one in the tick cycle itself, was
-above ``oc_phase_limit`` and below full scale. We require every sample
-because the ripple peaks of a healthy, heavily loaded phase can cross the
-limit in many periods, and the DPWM already ends those pulses early through
-``bal_dpwm_oc_fast``. A full-scale sample is not a current reading, so it
-ends the run of overcurrent periods like a sample under the limit. The phase
-has already been cut for the rest of its period, and a sensor pinned at full
-scale is the stuck detector's to report. A pinned phase is tri-stated in
-every period and carries no current, so an OC_PHASE entry for it would name
-the wrong fault. At each
-tick the count of consecutive overcurrent periods rises, and any other period
-clears it. At the tick that completes ``oc_persist`` consecutive periods (0
+above ``oc_phase_limit``. A full-scale sample of 511 counts like any other.
+We require every sample because the ripple peaks of a healthy, heavily
+loaded phase can cross the limit in many periods, and the DPWM already ends
+those pulses early through ``bal_dpwm_oc_fast``. At each tick the count of
+consecutive overcurrent periods rises, and any other period clears it. At the tick that completes ``oc_persist`` consecutive periods (0
 counts as 1) the count clears, and in the next cycle ``bal_pm_phase_fault[k]``
 pulses together with the event below. If the overcurrent continues, another
 fault follows every ``oc_persist`` periods. The count and the per-period flags
 are held at zero while the channel is not powered, so a retired or spare
 channel never faults. They are voted together (``g_persist[k].u_persist``).
+
+A sensor pinned at 511 makes every whole period an overcurrent period,
+although its phase is cut at full scale and carries little current. We keep
+it in the count so that the phase is still retired, and a spare called in,
+when the stuck detector is switched off (``stuck_en`` low). Otherwise the
+rail would run one phase short for good. With ``stuck_en`` high the stuck
+detector reports the same sensor first (see Events and priority). A sensor
+pinned at -512 or below ``-neg_limit`` is never above the limit, so only the
+stuck detector retires it.
 
 .. list-table::
    :header-rows: 1
@@ -697,8 +700,24 @@ cycle, and a period short wins over a release. When detector and
 persistence faults of one channel pulse in the same cycle, one
 ``bal_pm_phase_fault[k]`` pulse is sent and the event carries the first of
 SHORT, STUCK, OPEN, OC_PHASE, NEG_CURRENT. The others are not sent, because
-the phase is retired anyway. A pinned sensor never raises OC_PHASE, because
-full-scale samples do not count as overcurrent periods.
+the phase is retired anyway.
+
+A sensor pinned at 511 meets the pinned condition and the overcurrent
+persistence in the same periods, from its first whole period on. Once the
+stuck count runs it goes on through rail overcurrents. The stuck fault is
+released at the end of the phase's next pulse, which the full-scale cut ends
+within about a sample interval, or at the next tick if the phase has no
+pulse, so the release follows the decision by at most a period and a sample
+interval. When the first whole pinned period is not left to protection and
+``stuck_periods`` is at most ``oc_persist`` - 2, the phase is therefore
+retired as STUCK before the persistence fires. With the reset fields (4 and
+8) the pinned count may also start up to two periods late, as after an
+all-on, and still end in STUCK. The phase is retired as OC_PHASE, with the
+value 511, after ``oc_persist`` periods when ``stuck_en`` is low, when
+``stuck_periods`` is too close to ``oc_persist``, or when periods left to
+protection hold off the start of the pinned count for longer. A load well
+above the rating, with which the other phases reach the limit from the
+first pinned period on, is such a case.
 
 The short, stuck and open counts, the pending fault and the record of an
 extreme sample in the period before are cleared in every cycle that follows a

@@ -181,9 +181,6 @@ Failing tests and missed targets:
   the standby's compensator states equal the owner's at the takeover, and
   the 52 LSB step is the loop's answer to the rail crossing an ADC code
   1.5 us after it (see the handover above).
-- In the small build a pinned sensor at full load is retired by the
-  overcurrent persistence rather than as STUCK, and late
-  (`top_detect_pinned_24a_small`).
 - After a spare swap at 2 A per phase in the small build the shares spread
   by 10.8 % against 10 % (`top_oc_persist_pinned_small`), as in
   `top_detect_short_low_6a_small`.
@@ -267,9 +264,11 @@ Weaknesses found by reasoning or probes, with no failing test:
   the pinned count started before the overload. A phase that reaches a pinned
   period one period before the other phases of an output short reach the
   limit would be retired as STUCK, which the specification rules out by
-  reasoning and `bal_detect_rail` checks only for the shorts it runs. Full
-  scale no longer counts as an overcurrent period, so with `stuck_en` cleared
-  a pinned phase stays cut in every period and is not retired at all. The
+  reasoning and `bal_detect_rail` checks only for the shorts it runs. A
+  sensor pinned at full scale is retired as OC_PHASE rather than STUCK when
+  the other phases reach the limit from its first pinned period on, which
+  no test runs. With `stuck_en` cleared a sensor pinned at -512 or below
+  `-neg_limit` is cut in every period and not retired at all. The
   detectors' sample registers, registered pins and duty flags are not voted,
   and the specification argues that one upset there cannot retire a healthy
   phase; `bal_detect_upset` flips each of them on a healthy rail only.
