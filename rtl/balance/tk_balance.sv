@@ -491,15 +491,14 @@ module tk_balance
 
     // A period counts only if every sample in it was over the limit. Ripple
     // peaks of a healthy phase, which the DPWM already cuts pulse by pulse,
-    // must not add up to a phase fault. A full-scale sample is no current
-    // reading, so it breaks the period and a pinned sensor is left to the
-    // stuck detector.
+    // must not add up to a phase fault. A sensor pinned at full scale counts,
+    // so its phase is still retired when the stuck detector is off.
     assign sample = stage_isense_valid[ch];
     assign over = sample && (11'($signed(
         stage_isense[ch]
     )) > $signed(
         {1'b0, cfg_bal_cfg.oc_phase_limit}
-    )) && !full_scale[ch];
+    ));
 
     always_comb begin
       count_next = count_q;
