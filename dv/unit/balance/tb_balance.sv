@@ -641,15 +641,38 @@ module tb_balance;
       current[over_ch] = 100.0;
     end
 
-    // A sensor pinned at full scale is no overcurrent
+    // A sensor pinned at 511 counts, so its phase is retired with the
+    // stuck detector off
+    wait_tick();
     force_sample[over_ch] = 511;
     force_en[over_ch] = 1'b1;
+    fire_tick = 0;
+    for (int t = 1; t <= cfg.oc_persist + 2; t++) begin
+      @(posedge clk iff period_tick);
+      #1;
+      if (phase_fault[over_ch]) begin
+        fire_tick = t;
+        if (!prot_event[over_ch].valid || prot_event[over_ch].code != FLT_OC_PHASE ||
+            $signed(prot_event[over_ch].value) != 511) begin
+          fail($sformatf("OC_PHASE event of a pinned sensor %p", prot_event[over_ch]));
+        end
+        break;
+      end
+      if (phase_fault != '0) fail("fault on the wrong channel");
+    end
+    if (fire_tick != cfg.oc_persist) begin
+      fail($sformatf("pinned sensor faulted after %0d periods, expected %0d", fire_tick,
+                     cfg.oc_persist));
+    end
+
+    // Pinned at -512 it is no overcurrent
+    force_sample[over_ch] = -512;
     wait_tick();
     repeat (3 * cfg.oc_persist * PERIOD) begin
       @(posedge clk);
       #1;
-      if (phase_fault[over_ch]) fail("OC_PHASE fault on a sensor pinned at full scale");
-      if (dut.g_persist[1].count_q != '0) fail("persistence counted full-scale samples");
+      if (phase_fault[over_ch]) fail("OC_PHASE fault on a sensor pinned at -512");
+      if (dut.g_persist[1].count_q != '0) fail("persistence counted samples of -512");
     end
     force_en[over_ch] = 1'b0;
     wait_tick();

@@ -15,6 +15,7 @@
   localparam logic [7:0] SPEC_OPEN_BAND = 8'd10;
   localparam logic [7:0] SPEC_OPEN_CURRENT = 8'd30;
   localparam logic [7:0] SPEC_STUCK_PERIODS = 8'd4;
+  localparam logic [7:0] SPEC_OC_PERSIST = 8'd8;
   localparam logic [7:0] SPEC_OPEN_PERIODS = 8'd8;
   localparam duty_t SPEC_OPEN_DUTY = 12'd256;
   localparam int unsigned SPEC_OFF_WINDOW = 24;
@@ -1087,6 +1088,76 @@
     expect_quiet({"after ", name});
   endtask
 
+  // Pins channel 1 at full scale and forces the others to a ripple from 220
+  // to 300 LSB with the peak once a period, from the third tick on. With
+  // stuck_en high the phase must be retired as STUCK, and with it low as
+  // OC_PHASE with the value 511 by the persistence, which the model leaves
+  // out, so the model check is off then.
+  task automatic pinned_overload(input string name);
+    int unsigned start;
+    int unsigned bound;
+    bit stuck_on;
+    bit oc_seen;
+    bit other_event;
+    logic [15:0] oc_value;
+    stuck_on = cfg.stuck_en;
+    det_check = stuck_on;
+    det_fires.delete();
+    oc_seen = 1'b0;
+    other_event = 1'b0;
+    oc_value = '0;
+    wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
+    start = cycle;
+    force_sample[1] = 511;
+    force_en[1] = 1'b1;
+    wait_tick(3);
+    model_rail_ticks = 0;
+    while (role[1] != ROLE_RETIRED && cycle - start < 12 * PERIOD) begin
+      for (int ch = 0; ch < active_channels(); ch++) begin
+        if (ch != 1) begin
+          force_sample[ch] = (((cycle + ch * PERIOD / 3) % PERIOD) < 4 * SAMPLE_CYCLES) ?
+              300 : 220;
+          force_en[ch] = 1'b1;
+        end
+      end
+      step();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (phase_fault[ch] && ch == 1 && prot_event[ch].valid &&
+            prot_event[ch].code == FLT_OC_PHASE) begin
+          oc_seen  = 1'b1;
+          oc_value = prot_event[ch].value;
+        end else if (phase_fault[ch] && !stuck_on) begin
+          other_event = 1'b1;
+        end
+      end
+    end
+    if (stuck_on) begin
+      bound = (int'(SPEC_STUCK_PERIODS) + 2) * PERIOD + 4;
+      if (role[1] != ROLE_RETIRED || det_last_code[1] != FLT_STUCK ||
+          det_last_value[1][13:12] != 2'd1) begin
+        fail($sformatf("%s: role %s code %s value %h", name, role[1].name(),
+                       det_last_code[1].name(), det_last_value[1]));
+      end
+    end else begin
+      bound = (int'(cfg.oc_persist) + 1) * PERIOD + 4;
+      if (role[1] != ROLE_RETIRED || !oc_seen || $signed(oc_value) != 511 || other_event) begin
+        fail($sformatf("%s: role %s, OC_PHASE %b value %0d, other fault %b", name,
+                       role[1].name(), oc_seen, $signed(oc_value), other_event));
+      end
+    end
+    if (role[1] == ROLE_RETIRED && cycle - start > bound) begin
+      fail($sformatf("%s: retired after %0d cycles, bound %0d", name, cycle - start, bound));
+    end
+    if (model_rail_ticks == 0) fail({name, ": the others never made a rail overcurrent"});
+    step(4);
+    clear_faults();
+    set_load(4.0);
+    for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = 4.0;
+    wait_tick(20);
+    det_check = 1'b1;
+    expect_quiet({"after the ", name});
+  endtask
+
   task automatic test_detect_rail();
     int values[2] = '{511, -512};
     det_setup();
@@ -1172,40 +1243,16 @@
 
     // A pinned phase is cut every period, and with three phases the other
     // two then carry half as much again, so their ripple peaks pass the limit
-    // and every period after the first two is a rail overcurrent. The others'
-    // samples are a ripple from 220 to 300 LSB with the peak once a period.
-    begin
-      int unsigned start;
-      wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
-      start = cycle;
-      force_sample[1] = 511;
-      force_en[1] = 1'b1;
-      wait_tick(3);
-      model_rail_ticks = 0;
-      while (role[1] != ROLE_RETIRED && cycle - start < 10 * PERIOD) begin
-        for (int ch = 0; ch < active_channels(); ch++) begin
-          if (ch != 1) begin
-            force_sample[ch] = (((cycle + ch * PERIOD / 3) % PERIOD) < 4 * SAMPLE_CYCLES) ?
-                300 : 220;
-            force_en[ch] = 1'b1;
-          end
-        end
-        step();
-      end
-      if (role[1] != ROLE_RETIRED || det_last_code[1] != FLT_STUCK ||
-          det_last_value[1][13:12] != 2'd1) begin
-        fail($sformatf("pinned sensor that overloads the others: role %s code %s value %h",
-                       role[1].name(), det_last_code[1].name(), det_last_value[1]));
-      end else if (cycle - start > (int'(SPEC_STUCK_PERIODS) + 2) * PERIOD + 4) begin
-        fail($sformatf("pinned sensor that overloads the others retired after %0d cycles",
-                       cycle - start));
-      end
-      if (model_rail_ticks == 0) fail("the others never made a rail overcurrent");
-      step(4);
-      clear_faults();
-      set_load(4.0);
-      for (int ch = 0; ch < active_channels(); ch++) det_amps[ch] = 4.0;
-      wait_tick(20);
-      expect_quiet("after the pinned sensor that overloads the others");
-    end
+    // and every period after the first two is a rail overcurrent
+    pinned_overload("pinned sensor that overloads the others");
+
+    // The same with the persistence at its reset count, which the stuck
+    // detector must beat, and with the stuck detector off, which leaves the
+    // phase to the persistence
+    cfg.oc_persist = SPEC_OC_PERSIST;
+    pinned_overload("pinned sensor that overloads the others, reset oc_persist");
+    cfg.stuck_en = 1'b0;
+    pinned_overload("pinned sensor that overloads the others, stuck_en low");
+    cfg.stuck_en = 1'b1;
+    cfg.oc_persist = 8'd255;
   endtask
