@@ -181,9 +181,6 @@ Failing tests and missed targets:
   the standby's compensator states equal the owner's at the takeover, and
   the 52 LSB step is the loop's answer to the rail crossing an ADC code
   1.5 us after it (see the handover above).
-- After a spare swap at 2 A per phase in the small build the shares spread
-  by 10.8 % against 10 % (`top_oc_persist_pinned_small`), as in
-  `top_detect_short_low_6a_small`.
 - When the armed standby is reset right after it claimed, the old owner
   claims again about 1.8 us after its drop and the rail stays inside +-3 %,
   but the specification does not say whether a one-cycle claim inside the
