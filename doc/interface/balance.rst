@@ -784,7 +784,11 @@ with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
 runs a hiccup and an up-ramp into the short with one phase far above full
 scale. It then requires a single pinned sensor to be retired as before, also
 when the cut of its phase lifts the ripple peaks of the other phases over
-``oc_phase_limit`` from its third period on. The
+``oc_phase_limit`` from its third period on. That case runs three times, with
+``oc_persist`` out of reach, with the reset ``oc_persist``, which the STUCK
+retirement must beat, and with ``stuck_en`` low, which must end in OC_PHASE
+with the value 511 within ``oc_persist`` + 1 periods. The model check is off
+in the last run, because the model leaves out the persistence. The
 others inject each fault and require its code within the times given here.
 ``bal_detect_open_light`` opens each phase in turn with the others loaded at
 1.2 times ``open_current``, closer to the threshold than the 12 A point.
