@@ -298,9 +298,10 @@ above ``oc_phase_limit``. A full-scale sample of 511 counts like any other.
 We require every sample because the ripple peaks of a healthy, heavily
 loaded phase can cross the limit in many periods, and the DPWM already ends
 those pulses early through ``bal_dpwm_oc_fast``. At each tick the count of
-consecutive overcurrent periods rises, and any other period clears it. At the tick that completes ``oc_persist`` consecutive periods (0
-counts as 1) the count clears, and in the next cycle ``bal_pm_phase_fault[k]``
-pulses together with the event below. If the overcurrent continues, another
+consecutive overcurrent periods rises, and any other period clears it. At
+the tick that completes ``oc_persist`` consecutive periods (0 counts as 1)
+the count clears, and in the next cycle ``bal_pm_phase_fault[k]`` pulses
+together with the event below. If the overcurrent continues, another
 fault follows every ``oc_persist`` periods. The count and the per-period flags
 are held at zero while the channel is not powered, so a retired or spare
 channel never faults. They are voted together (``g_persist[k].u_persist``).
