@@ -181,6 +181,11 @@ Failing tests and missed targets:
   the standby's compensator states equal the owner's at the takeover, and
   the 52 LSB step is the loop's answer to the rail crossing an ADC code
   1.5 us after it (see the handover above).
+- `top_detect_open_6a_small` spreads the shares by 12.1 % after the swap,
+  and in `top_detect_short_low_24a_small` Vout falls to 775.6 mV against
+  776 mV. Both give the same figures on the revision before full-scale
+  samples counted toward the phase overcurrent persistence again, so they
+  come from an earlier change, which has not been traced.
 - When the armed standby is reset right after it claimed, the old owner
   claims again about 1.8 us after its drop and the rail stays inside +-3 %,
   but the specification does not say whether a one-cycle claim inside the
