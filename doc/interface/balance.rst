@@ -780,7 +780,8 @@ The balance unit tests ``bal_detect_modes``, ``bal_detect_faults``,
 ``bal_pm_phase_fault`` and the detector events with a model of this section.
 The first runs healthy phases through every mode of the table below and
 requires no detector event, and so does ``bal_detect_rail``. It pins every
-ACTIVE sensor at once, shorts the output of the plant with all phases and
+ACTIVE sensor at once, freezes every one at 100 LSB (a rail whose current
+does not move), shorts the output of the plant with all phases and
 with one phase ACTIVE, with the reset ``oc_phase_limit`` and with 511, and
 runs a hiccup and an up-ramp into the short with one phase far above full
 scale. It then requires a single pinned sensor to be retired as before, also

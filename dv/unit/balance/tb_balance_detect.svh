@@ -1159,11 +1159,12 @@
   endtask
 
   task automatic test_detect_rail();
-    int values[2] = '{511, -512};
+    int values[3] = '{511, -512, 100};
     det_setup();
     wait_tick(20);
 
-    // Every ACTIVE sensor pinned in the same sample
+    // Every ACTIVE sensor pinned in the same sample, and every one frozen at
+    // a value inside the limits, which is a rail whose current does not move
     foreach (values[i]) begin
       wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
       for (int ch = 0; ch < active_channels(); ch++) begin
