@@ -145,8 +145,9 @@ fresh check bits.
 Every control state machine keeps its state in ``tk_tmr_reg``, three copies
 with a majority voter that feeds the next-state logic. The voted state
 includes every counter, timer and queue that decides a transition, the DPWM
-period tick, and each DPWM channel's period counter, on-time pipeline and
-guard state. A single upset is outvoted at
+period tick, each DPWM channel's period counter, on-time pipeline and
+guard state, and the DPWM duty registers and sample correction, whose upset
+could move a phase by amperes for longer than a scrub pass. A single upset is outvoted at
 once and overwritten one cycle later. Datapath registers such as the
 compensator states and averages are not voted, because the closed loop absorbs
 an upset in them. The asynchronous inputs that gate the drive (stage ready and

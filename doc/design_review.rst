@@ -194,7 +194,7 @@ Cases of the second reading
        load
      - medium
      - The offset table is recomputed on every change of N or PERIOD and at
-       least once every 4,096 cycles, by a voted sequencer
+       least once every 2,016 cycles, by a voted sequencer
      - ``dpwm_upset_table``, ``top_upset_offset_table``
 
 Cases of the cross-strap review

@@ -409,10 +409,14 @@ bits in one word must raise a STORE_DED event.
        ``u_dpwm.g_chan[k].u_channel.u_state_tmr``,
        ``u_dpwm.g_chan[k].u_channel.u_modulator.u_pipe_tmr``,
        ``u_dpwm.g_chan[k].u_channel.u_guard.u_state_tmr``,
-       ``u_dpwm.g_chan[k].u_channel.u_gate.u_bias_tmr``
+       ``u_dpwm.g_chan[k].u_channel.u_gate.u_bias_tmr``,
+       ``u_dpwm.u_mixer.u_duty_tmr``, ``u_dpwm.u_mixer.u_common_tmr``,
+       ``u_dpwm.u_mixer.g_equal[k].u_equal_tmr``
      - Master counter, derived limits, period tick, offset recompute
        sequencer, channel counter and state, on-time pipeline and dither
-       accumulator, guard state, bias history
+       accumulator, guard state, bias history, duty registers, sample
+       correction word pipeline, sum and count, and channel k's latched
+       words, error, step and integrator
    * - Transient path
      - ``u_transient.u_state``, ``u_transient.u_timer``,
        ``u_transient.u_rearm``, ``u_transient.u_history``
@@ -485,7 +489,31 @@ two-flop synchronizers behind a voter. Their flops are
 
 The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every
-4,096 cycles, so an upset in it is repaired within that time.
+2,016 cycles, so an upset in it is repaired within 2,027 cycles, and the
+channel starts at its own offset again within 3,051 cycles. The walk's
+``u_dpwm.u_offset.recip_q``, ``period_q``, ``step_q`` and ``sum_q`` are
+repaired by the same rewrite.
+
+A few other DPWM registers are single, because they are rewritten so often
+that the effect of an upset is gone well within one pass. The DPWM part
+gives the effect of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Register
+     - Effect gone after
+   * - ``u_dpwm.u_mixer.equal_corr[k]``
+     - The next duty update, at most 16 cycles
+   * - ``u_dpwm.g_chan[k].u_channel.place_start_q``
+     - The channel's next period start
+   * - ``u_dpwm.g_chan[k].u_channel.place_acc_q``,
+       ``place_acc_next_q``
+     - Never changes the mean offset, the carry pattern of the fraction
+       is left in another phase
+   * - ``u_dpwm.layout_mirror_q``
+     - One cycle
 
 The fault log words of slots that hold no entry are scrubbed too. A single or
 double error there is repaired by the next scrub step of the slot, within one

@@ -246,11 +246,15 @@ offset of the next position.
 The offset table is rewritten by a small sequencer. A change of N, of P or of
 the set of switching channels starts it in the next cycle, and every entry
 holds its new value within 11 cycles of the change. The sequencer also
-rewrites the table every 4,064 cycles when nothing changes, because N can
+rewrites the table every 2,016 cycles when nothing changes, because N can
 stay the same for days and an upset table entry must not stay. An upset entry
-is therefore repaired within 4,096 cycles. The sequencer's state, its refresh
-timer and its copies of N, P and the channel set are voted. The table itself
-is not.
+is therefore repaired within 2,027 cycles. A channel takes the repaired
+entry at its second period start after the repair, and a channel period
+lasts at most 512 cycles, so the channel starts at its own offset again
+within 3,051 cycles of the upset, inside one 4,096-cycle scrub pass. The
+sequencer's state, its refresh timer and its copies of N, P and the channel
+set are voted. The table and the walk's reciprocal, step and running sum
+are not (see `Voted state`_).
 
 Channel period
 ~~~~~~~~~~~~~~
@@ -525,14 +529,72 @@ The master counter, the derived limits, the period tick, every channel's
 period counter, latched compare values and flags, both stages of every
 channel's on-time pipeline with its dither accumulator, every guard's level
 and run counters, the bias history of every drive gate and the offset
-sequencer live in ``tk_tmr_reg``. A single upset in one copy is masked at
-once and repaired at the next clock edge, and it raises
-``dpwm_scrub_tmr_err`` one cycle later. The duty registers, the sample
-correction, the offset accumulators and the offset table are not voted. An
-upset in a duty register or a correction changes the width of a few pulses,
-still inside the guard's bounds, until the next update or the next periods
-correct it, and an upset in the offset table is repaired by the next
-rewrite.
+sequencer live in ``tk_tmr_reg``. So do the duty registers and the whole
+sample correction: the delayed word, the tick delays, the latched and
+snapshot words with their flags, the sum and count, and every channel's
+error, step and integrator. A single upset in one copy is masked at once and
+repaired at the next clock edge, and it raises ``dpwm_scrub_tmr_err`` one
+cycle later.
+
+The duty registers and the correction are voted because a single register
+of either can move a phase by amperes for longer than a scrub pass. A flip
+of the top bit of a duty register sets that channel's on-time up to
+``on_max`` for one pulse, which at 5 V in and 220 nH is about 30 A more in
+that phase, enough to trip the phase's fast overcurrent. The integrator of
+a channel leaks toward zero only by a factor of 1 - N / 8 per counted
+period, and not at all in pulse skipping or while periods do not count. A
+flip of its top bit adds 64 duty LSB (4 counts) to the channel's duty. At
+the 0.5 A per LSB given under `Sample correction`_ the phase current heads
+for a shift of 32 A, and with L / R at about 30 periods it moves by several
+amperes before a slow leak has taken the jump away. Any stage that feeds the integrator (the word,
+a latched word, the sum, count, error or step) can give it the same jump.
+With the registers unvoted, the unit testbench measured this effect on the
+duty registers for 4,867 cycles at N = 1 and P = 192, 4,956 cycles at N = 2
+and P = 255 for the integrator and 5,119 cycles for the step, against 638
+cycles at N = 6.
+
+The remaining registers are not voted. Each is rewritten often enough that
+the effect of an upset is gone within one scrub pass, and no pulse leaves
+the guard's bounds, because the guard sits behind all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Register
+     - Effect of its worst bit
+     - Gone after
+   * - Rounded correction of a channel
+     - Rewritten from the voted integrator in every cycle. Only an upset in
+       a cycle that writes the duty registers counts, and it sets that
+       channel's duty off by up to 64 LSB, so one pulse is up to 4 counts
+       off (about 1 A at 5 V in, well inside the ripple)
+     - The next update, at most 16 cycles later while samples arrive
+   * - Offset table entry, and the walk's reciprocal, step and running sum
+     - An entry is wrong by up to 256 counts until the next rewrite. The
+       channel's period start moves, and a period can stretch to 512
+       cycles. Widths, ``min_off`` and the dead time still hold
+     - The channel's own offset within 3,051 cycles (see `Master counter
+       and offsets`_)
+   * - A channel's offset accumulator, its next value and its latched
+       start value
+     - The start value is rewritten in every cycle and taken only at a
+       period start, so one period start moves by up to 128 counts. A
+       flipped accumulator bit only moves the 16-period carry pattern of
+       the offset fraction, which keeps its mean
+     - The next period start, and the mean offset over any 16 periods is
+       unchanged
+   * - The standby layout select
+     - Rewritten in every cycle. One cycle of the wrong roles restarts the
+       offset sequencer, which is restarted with the right ones in the
+       next cycle before it writes an entry
+     - One cycle
+
+Note that a corrupted offset fraction or accumulator leaves the fraction's
+carry pattern in another phase for good, so single period starts can differ
+by one count from those of a controller without the upset, as can the
+dither of the on-time after a pulse of another width. Both patterns keep
+their means.
 
 Worked example
 ~~~~~~~~~~~~~~
@@ -639,7 +701,22 @@ computes the expected values from the rules above. Its tests run in the
      - All flagged, no pulse changed
    * - ``dpwm_upset_table``
      - Upset offset table entries, one just after its rewrite
-     - Repaired after at most 4,063 cycles (bound 4,096)
+     - Repaired after at most 2,015 cycles (bound 2,027)
+   * - ``dpwm_upset_mixer``, ``dpwm_upset_mixer_small``
+     - Top bit of a copy of the integrator (N = 1 at P = 192, N = 2 at
+       P = 255, N = 6), of the step in the cycle it is used, of the word and
+       of a duty register, and of the unvoted rounded correction in a cycle
+       that writes, each watched for one scrub pass against the model
+     - Voted ones flagged and no duty register changed. Rounded correction
+       gone after 16 cycles (bound 16)
+   * - ``dpwm_upset_place``, ``dpwm_upset_place_small``
+     - A channel's offset accumulator and its next value, its start value
+       at a period start, the walk's step and running sum during a walk
+       and the layout select, every width exact and the pin bounds kept
+       throughout
+     - Table exact after at most 2,018 cycles (bound 2,027), every mean
+       offset within 1/16 count over 32 periods from one scrub pass after
+       the upset
    * - ``dpwm_xs``, ``dpwm_xs_small``
      - Exported count, ``stop`` at six random instants with an ``allon``
        under it, ``align`` to random counts and to a count above P - 1

@@ -264,8 +264,13 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Each fault-event source holds one pending event and counts further ones
   in a 3-bit lost count (saturating at 7). The event slots, lost counts and
   sticky bits are not voted.
-- The DPWM's duty registers and sample corrections are not voted. The sample
-  correction's gain was chosen on the swap cases that measure it.
+- The DPWM's offset table, the rounded sample corrections and the offset
+  fraction accumulators are not voted. Their upsets are gone within one
+  scrub pass, but an upset in an offset fraction or its accumulator leaves
+  the fraction's carry pattern in another phase for good, so single period
+  starts can differ by one count from those of a controller without the
+  upset (the mean offset is unchanged). The sample correction's gain was
+  chosen on the swap cases that measure it.
 - The top-level model checker reads the balance trims and the DPWM sample
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
