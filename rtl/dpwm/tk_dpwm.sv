@@ -113,6 +113,7 @@ module tk_dpwm
 
   // Duty mixer and sample correction
   logic [NUM_CH-1:0] chan_latched;
+  logic mixer_err;
 
   tk_dpwm_mixer #(
       .NUM_CH(NUM_CH)
@@ -127,7 +128,8 @@ module tk_dpwm
       .master_mixer_tick(dpwm_all_period_tick),
       .chan_mixer_latched(chan_latched),
       .xs_mixer_pending(xs_dpwm_ctrl.pending),
-      .dpwm_all_chan_duty(dpwm_all_chan_duty)
+      .dpwm_all_chan_duty(dpwm_all_chan_duty),
+      .mixer_tmr_err(mixer_err)
   );
 
   // Channels
@@ -179,7 +181,7 @@ module tk_dpwm
     if (!rst_n) begin
       tmr_err_q <= 1'b0;
     end else begin
-      tmr_err_q <= master_err || offset_err || (|chan_err);
+      tmr_err_q <= master_err || offset_err || mixer_err || (|chan_err);
     end
   end
 

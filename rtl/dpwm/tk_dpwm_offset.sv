@@ -29,9 +29,10 @@ module tk_dpwm_offset
   localparam logic [STEP_W-1:0] ROUND_HALF = STEP_W'(1 << (ACC_SHIFT - 1));
   localparam int unsigned INDEX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
-  // Rewrites start at least every 4,064 cycles, so with the 10-cycle walk an
-  // upset in the table is gone within 4,096 cycles.
-  localparam logic [TIMER_W-1:0] REFRESH_LAST = 12'd4063;
+  // Rewrites start at least every 2,016 cycles. A channel takes a repaired
+  // entry at its second period start, which can be 1,024 cycles later, so
+  // this leaves the pins right again within one 4,096-cycle scrub pass.
+  localparam logic [TIMER_W-1:0] REFRESH_LAST = 12'd2015;
 
   typedef enum logic [1:0] {
     SEQ_IDLE = 2'd0,
