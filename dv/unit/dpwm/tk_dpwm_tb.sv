@@ -119,6 +119,12 @@ module tk_dpwm_tb;
   logic [NUM_CH-1:0] cut_prev;
   int tmr_err_seen;
 
+  // While an upset is being watched, a duty register that differs from the
+  // model is recorded instead of failed
+  bit duty_watch;
+  longint duty_diff_last;
+  int duty_diff_max;
+
   // Sample correction model, one variable for each register of the specified timing
   int eq_word[3];
   int eq_sample[NUM_CH];
@@ -338,7 +344,15 @@ module tk_dpwm_tb;
       end
       for (int ch = 0; ch < NUM_CH; ch++) begin
         duty_hist[idx][ch] = model_duty[ch];
-        if (int'(chan_duty[ch]) != model_duty[ch]) begin
+        if (int'(chan_duty[ch]) != model_duty[ch] && duty_watch) begin
+          duty_diff_last = cycle;
+          if (int'(chan_duty[ch]) - model_duty[ch] > duty_diff_max) begin
+            duty_diff_max = int'(chan_duty[ch]) - model_duty[ch];
+          end
+          if (model_duty[ch] - int'(chan_duty[ch]) > duty_diff_max) begin
+            duty_diff_max = model_duty[ch] - int'(chan_duty[ch]);
+          end
+        end else if (int'(chan_duty[ch]) != model_duty[ch]) begin
           fail($sformatf(
                "ch%0d duty register 0x%03h, expected 0x%03h", ch, chan_duty[ch], model_duty[ch]));
         end
@@ -566,6 +580,7 @@ module tk_dpwm_tb;
     rst_n = 1'b0;
     failures = 0;
     tmr_err_seen = 0;
+    duty_watch = 0;
     cfg = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "width";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -594,6 +609,8 @@ module tk_dpwm_tb;
       end
       "upset_counter": test_upset_counter();
       "upset_table": test_upset_table();
+      "upset_mixer": test_upset_mixer();
+      "upset_place": test_upset_place();
       "equalize": test_equalize();
       "xs": test_xs();
       default: fail($sformatf("unknown test %s", test_name));

@@ -749,6 +749,127 @@
              flagged);
   endtask
 
+  // One chosen bit flipped between two edges
+  `define TB_FLIP(path, index) \
+      begin \
+        upset_word = 64'(path) ^ (64'd1 << (index)); \
+        force path = upset_word[$bits(path)-1:0]; \
+        #1 release path; \
+      end
+
+  // The integrator and step of channel 0 in one copy of its voted word, and
+  // the duty registers. A run can point these at other registers to compare
+  // designs.
+`ifndef TB_CORR_PATH
+  `define TB_CORR_PATH u_dut.u_mixer.g_equal[0].u_equal_tmr.copy1_q
+  `define TB_CORR_BIT 14
+`endif
+`ifndef TB_DUTY_PATH
+  `define TB_DUTY_PATH u_dut.u_mixer.u_duty_tmr.copy0_q
+`endif
+`ifndef TB_STEP_PATH
+  `define TB_STEP_PATH u_dut.u_mixer.g_equal[0].u_equal_tmr.copy2_q
+  `define TB_STEP_BIT 37
+`endif
+
+  localparam int SCRUB_PASS = 4096;
+  localparam int UPDATE_GAP = 16;
+
+  typedef enum int {
+    MIX_INTEGRATOR,
+    MIX_STEP,
+    MIX_WORD,
+    MIX_DUTY,
+    MIX_ROUNDED
+  } mix_target_e;
+
+  // Upsets in the duty mixer. Each case runs channels 0 to n - 1 with a word
+  // pattern that gives every channel its own correction, flips the top bit
+  // of one register and watches the duty registers against the model, which
+  // is never upset. Voted registers must not change a duty register, and
+  // the effect of any other must be gone within one scrub pass.
+  task automatic upset_mixer_case(int period, int n, mix_target_e target);
+    logic [NUM_CH-1:0] mask;
+    int prior_count;
+    bit voted;
+    longint upset_at;
+    longint effect;
+    longint limit;
+    reset_dut();
+    set_config(period, 2, 4, 4, 1'b0);
+    mask = '0;
+    for (int k = 0; k < n; k++) mask[k] = 1'b1;
+    run_with(mask);
+    for (int ch = 0; ch < NUM_CH; ch++) trim[ch] = trim_t'(rng.range(-20, 20));
+    for (int i = 0; i < 12; i++) loop_pattern.push_back(rng.range(-12, 12));
+    loop_low  = 28 * 16 + 9;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(40 * period + rng.range(0, period));
+
+    set_checks(CHECK_NONE);
+    duty_watch = 1;
+    duty_diff_last = -1;
+    duty_diff_max = 0;
+    prior_count = tmr_err_seen;
+    voted = 1'b1;
+    limit = SCRUB_PASS;
+    case (target)
+      MIX_INTEGRATOR: `TB_FLIP(`TB_CORR_PATH, `TB_CORR_BIT)
+      MIX_STEP: begin
+        // The step is read only in the cycle after it is written
+        do @(negedge clk); while (!u_dut.dpwm_all_period_tick);
+        wait_cycles(4);
+        `TB_FLIP(`TB_STEP_PATH, `TB_STEP_BIT)
+      end
+      MIX_WORD: `TB_FLIP(u_dut.u_mixer.u_common_tmr.copy2_q, 60)
+      MIX_DUTY: `TB_FLIP(`TB_DUTY_PATH, DUTY_W - 1)
+      default: begin
+        // The rounded correction matters only in a cycle that writes
+        do begin
+          @(negedge clk);
+          #1;
+        end while (!duty_s6.valid);
+        `TB_FLIP(u_dut.u_mixer.equal_corr[0], 6)
+        voted = 1'b0;
+        limit = UPDATE_GAP;
+      end
+    endcase
+    upset_at = cycle;
+    wait_cycles(4);
+    if (voted && tmr_err_seen == prior_count) fail($sformatf("%s upset not flagged", target.name()));
+    wait_cycles(SCRUB_PASS + 4 * period);
+
+    effect = (duty_diff_last < 0) ? 0 : duty_diff_last - upset_at;
+    $display("%s upset at N=%0d P=%0d: duty registers differ for %0d cycles, by up to %0d LSB",
+             target.name(), n, period, effect, duty_diff_max);
+    if (voted && duty_diff_last >= 0) begin
+      fail($sformatf("%s upset changed a duty register", target.name()));
+    end
+    if (effect > limit) begin
+      fail($sformatf("%s upset lasted %0d cycles, more than %0d", target.name(), effect, limit));
+    end
+
+    // Widths exact again from the model
+    duty_watch = 0;
+    wait_cycles(2 * period);
+    set_checks(CHECK_EXACT);
+    wait_cycles(8 * period);
+  endtask
+
+  task automatic test_upset_mixer();
+    int few;
+    few = (NUM_CH > 4) ? 6 : NUM_CH;
+    upset_mixer_case(192, 1, MIX_INTEGRATOR);
+    upset_mixer_case(255, 2, MIX_INTEGRATOR);
+    upset_mixer_case(192, few, MIX_INTEGRATOR);
+    upset_mixer_case(255, 2, MIX_STEP);
+    upset_mixer_case(192, few, MIX_WORD);
+    upset_mixer_case(192, few, MIX_DUTY);
+    upset_mixer_case(255, 1, MIX_DUTY);
+    upset_mixer_case(192, 3, MIX_ROUNDED);
+  endtask
+
   // Sample correction: a word pattern that repeats every period gives each
   // channel its own latched word, and the corrections must settle on minus its
   // distance from the mean, while every duty register stays exact
@@ -865,6 +986,78 @@
     settled = cycle;
     wait_cycles(36 * 192);
     measure_offsets(mask, settled, "after table upsets");
+  endtask
+
+  // Upsets in the offset placement: a channel's fraction accumulator and its
+  // next value, the start value it latches, the step and running sum of the
+  // table walk and the standby layout select. Widths stay
+  // exact and every pulse keeps its bounds throughout, and one scrub pass
+  // later every mean offset is back within 1/16 count and the table is
+  // exact again.
+  task automatic test_upset_place();
+    logic [NUM_CH-1:0] mask;
+    int n;
+    int period;
+    longint settled;
+    real expected;
+    n = (NUM_CH > 4) ? 5 : 3;
+    period = (NUM_CH > 4) ? 192 : 200;
+    reset_dut();
+    set_config(period, 2, 4, 4, 1'b1);
+    mask = '0;
+    for (int k = 0; k < n; k++) mask[k] = 1'b1;
+    run_with(mask);
+    loop_duty = 20 * 16 + 7;
+    loop_auto = 1;
+    set_checks(CHECK_EXACT);
+    wait_cycles(12 * period);
+
+    for (int trial = 0; trial < 6; trial++) begin
+      longint upset_at;
+      int repaired;
+      case (trial)
+        0: `TB_FLIP(u_dut.g_chan[1].u_channel.place_acc_q, DUTY_FRAC_W - 1)
+        1: begin
+          // Taken as the next start value only at a period start
+          do @(negedge clk); while (!u_dut.g_chan[2].u_channel.start);
+          `TB_FLIP(u_dut.g_chan[2].u_channel.place_start_q, CNT_W - 1)
+        end
+        2: begin
+          // The running sum during the walk, ahead of the entry of channel 2
+          do
+          @(negedge clk);
+          while (!(u_dut.u_offset.state_q.phase == 2'd2 && u_dut.u_offset.state_q.index == 2));
+          `TB_FLIP(u_dut.u_offset.sum_q, 22)
+        end
+        3: begin
+          do
+          @(negedge clk);
+          while (!(u_dut.u_offset.state_q.phase == 2'd2 && u_dut.u_offset.state_q.index == 1));
+          `TB_FLIP(u_dut.u_offset.step_q, 20)
+        end
+        4: begin
+          do @(negedge clk); while (!u_dut.g_chan[2].u_channel.start);
+          `TB_FLIP(u_dut.g_chan[2].u_channel.place_acc_next_q, DUTY_FRAC_W - 1)
+        end
+        default: `TB_FLIP(u_dut.layout_mirror_q, 0)
+      endcase
+      upset_at = cycle;
+      repaired = -1;
+      expected = 2.0 * real'(period) / real'(n);
+      for (int t = 0; t < SCRUB_PASS + 16; t++) begin
+        real value;
+        @(negedge clk);
+        value = real'(u_dut.u_offset.table_q[2]) / 16.0;
+        if (value - expected > 1.0 / 16.0 || expected - value > 1.0 / 16.0) repaired = -1;
+        else if (repaired < 0) repaired = t + 1;
+      end
+      $display("placement upset %0d: table entry of ch2 exact from %0d cycles after the upset",
+               trial, repaired);
+      if (repaired < 0 || repaired > SCRUB_PASS) fail("offset table not repaired within one pass");
+      settled = cycle;
+      wait_cycles(36 * period);
+      measure_offsets(mask, settled, $sformatf("one pass after placement upset %0d", trial));
+    end
   endtask
 
   // Channels that start switching together, as at a pre-biased start, where
