@@ -173,7 +173,7 @@ module tk_dpwm_mixer
   // the word it latches next.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_equal
     scaled_t scaled;
-    next_t next;
+    next_t   next;
 
     assign scaled = (scaled_t'(chan_q[ch].sample_err) <<< CORR_FRAC) +
         scaled_t'(common_q.word_count) * scaled_t'(chan_q[ch].corr);
@@ -229,7 +229,6 @@ module tk_dpwm_mixer
         .err(chan_err[ch])
     );
   end
-
 
   // Rounded corrections, zero for a channel that is not ACTIVE
   logic [NUM_CH-1:0][EQUAL_W-1:0] equal_corr;
