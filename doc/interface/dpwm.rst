@@ -546,12 +546,13 @@ period, and not at all in pulse skipping or while periods do not count. A
 flip of its top bit adds 64 duty LSB (4 counts) to the channel's duty. At
 the 0.5 A per LSB given under `Sample correction`_ the phase current heads
 for a shift of 32 A, and with L / R at about 30 periods it moves by several
-amperes before a slow leak has taken the jump away. Any stage that feeds the integrator (the word,
-a latched word, the sum, count, error or step) can give it the same jump.
-With the registers unvoted, the unit testbench measured this effect on the
-duty registers for 4,867 cycles at N = 1 and P = 192, 4,956 cycles at N = 2
-and P = 255 for the integrator and 5,119 cycles for the step, against 638
-cycles at N = 6.
+amperes before a slow leak has taken the jump away. Any stage that feeds
+the integrator (the word, a latched word, the sum, count, error or step) can
+give it the same jump.
+Before these registers were voted, ``dpwm_upset_mixer`` saw the duty
+registers differ for 4,867 cycles after an integrator upset at N = 1 and
+P = 192, for 4,956 cycles at N = 2 and P = 255, for 5,119 cycles after a
+step upset at N = 2 and P = 255, and for 638 cycles at N = 6.
 
 The remaining registers are not voted. Each is rewritten often enough that
 the effect of an upset is gone within one scrub pass, and no pulse leaves
@@ -571,7 +572,7 @@ the guard's bounds, because the guard sits behind all of them.
        off (about 1 A at 5 V in, well inside the ripple)
      - The next update, at most 16 cycles later while samples arrive
    * - Offset table entry, and the walk's reciprocal, step and running sum
-     - An entry is wrong by up to 256 counts until the next rewrite. The
+     - An entry is off by up to 128 counts until the next rewrite. The
        channel's period start moves, and a period can stretch to 512
        cycles. Widths, ``min_off`` and the dead time still hold
      - The channel's own offset within 3,051 cycles (see `Master counter

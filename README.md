@@ -122,7 +122,7 @@ this revision. The targets are the customer's figures.
 | Hiccup retries on a shorted output | bounded in count (3, then latch-off) | retries 1, 2 and 3, latched on the 4th request, no drive while latched | `make test` (`top_uv_short`, `top_uv_short_small`) |
 | 1 A load | one phase in pulse skipping | one phase switching, compensator held | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
-| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
+| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 1,995 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
 | Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 796.5 to 804.1 mV at 1 to 48 A, 798.4 to 801.5 mV in the small build, no pulse lost | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1 and 12 A, first pulse after 22 to 26 us | `make test` (`top_xs_death_1a`, `top_xs_death_12a`) |
