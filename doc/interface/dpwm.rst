@@ -539,8 +539,8 @@ cycle later.
 The duty registers and the correction are voted because a single register
 of either can move a phase by amperes for longer than a scrub pass. A flip
 of the top bit of a duty register sets that channel's on-time up to
-``on_max`` for one pulse, which at 5 V in and 220 nH is about 30 A more in
-that phase, enough to trip the phase's fast overcurrent. The integrator of
+``on_max`` for one pulse, which at 5 V in and 220 nH would add about 30 A
+to that phase unless the phase's fast overcurrent ends the pulse early. The integrator of
 a channel leaks toward zero only by a factor of 1 - N / 8 per counted
 period, and not at all in pulse skipping or while periods do not count. A
 flip of its top bit adds 64 duty LSB (4 counts) to the channel's duty. At
