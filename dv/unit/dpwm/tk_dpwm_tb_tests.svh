@@ -846,6 +846,9 @@
     if (voted && duty_diff_last >= 0) begin
       fail($sformatf("%s upset changed a duty register", target.name()));
     end
+    if (!voted && duty_diff_last < 0) begin
+      fail($sformatf("%s upset changed no duty register, nothing was measured", target.name()));
+    end
     if (effect > limit) begin
       fail($sformatf("%s upset lasted %0d cycles, more than %0d", target.name(), effect, limit));
     end
@@ -990,10 +993,9 @@
 
   // Upsets in the offset placement: a channel's fraction accumulator and its
   // next value, the start value it latches, the step and running sum of the
-  // table walk and the standby layout select. Widths stay
-  // exact and every pulse keeps its bounds throughout, and one scrub pass
-  // later every mean offset is back within 1/16 count and the table is
-  // exact again.
+  // table walk and the standby layout select. Widths stay exact and every
+  // pulse keeps its bounds throughout, and one scrub pass later every mean
+  // offset is back within 1/16 count and the table is exact again.
   task automatic test_upset_place();
     logic [NUM_CH-1:0] mask;
     int n;
@@ -1053,6 +1055,21 @@
       end
       $display("placement upset %0d: table entry of ch2 exact from %0d cycles after the upset",
                trial, repaired);
+
+      // The start value upset must have moved a period start of channel 2
+      if (trial == 1) begin
+        int first;
+        longint longest;
+        first = first_rise_after(2, upset_at);
+        longest = 0;
+        for (int i = first; i > 0 && i < first + 3 && i < monitor[2].pulses.size(); i++) begin
+          longint gap;
+          gap = monitor[2].pulses[i].rise - monitor[2].pulses[i-1].rise;
+          if (gap > longest) longest = gap;
+        end
+        $display("start value upset: longest period of ch2 after it %0d cycles", longest);
+        if (longest < period + 64) fail("the start value upset moved no period start");
+      end
       if (repaired < 0 || repaired > SCRUB_PASS) fail("offset table not repaired within one pass");
       settled = cycle;
       wait_cycles(36 * period);
