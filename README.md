@@ -271,6 +271,10 @@ Weaknesses found by reasoning or probes, with no failing test:
   starts can differ by one count from those of a controller without the
   upset (the mean offset is unchanged). The sample correction's gain was
   chosen on the swap cases that measure it.
+- Voting the DPWM duty registers and sample correction adds about 1,340
+  flip-flops to the large build and 730 to the small one, counted from the
+  register widths. Synthesis has not been rerun since, so the synthesis
+  figures above predate them.
 - The top-level model checker reads the balance trims and the DPWM sample
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
