@@ -536,13 +536,14 @@ error, step and integrator. A single upset in one copy is masked at once and
 repaired at the next clock edge, and it raises ``dpwm_scrub_tmr_err`` one
 cycle later.
 
-The duty registers and the correction are voted because a single register
-of either can move a phase by amperes for longer than a scrub pass. A flip
-of the top bit of a duty register sets that channel's on-time up to
-``on_max`` for one pulse, which at 5 V in and 220 nH would add about 30 A
-to that phase unless the phase's fast overcurrent ends the pulse early. The integrator of
-a channel leaks toward zero only by a factor of 1 - N / 8 per counted
-period, and not at all in pulse skipping or while periods do not count. A
+The duty registers and the correction are voted because an upset in either
+can move a phase by amperes, a duty register at once and the correction for
+longer than a scrub pass. A flip of the top bit of a duty register sets that
+channel's on-time up to ``on_max`` for one pulse, which at 5 V in and 220 nH
+would add about 30 A to that phase unless the phase's fast overcurrent ends
+the pulse early. The integrator of a channel leaks toward zero only by a
+factor of 1 - N / 8 per counted period, and not at all in pulse skipping or
+while periods do not count. A
 flip of its top bit adds 64 duty LSB (4 counts) to the channel's duty. At
 the 0.5 A per LSB given under `Sample correction`_ the phase current heads
 for a shift of 32 A, and with L / R at about 30 periods it moves by several
