@@ -131,7 +131,7 @@ this revision. The targets are the customer's figures.
 | Hiccup retries on a shorted output | bounded in count (3, then latch-off) | retries 1, 2 and 3, latched on the 4th request, no drive while latched | `make test` (`top_uv_short`, `top_uv_short_small`) |
 | 1 A load | one phase in pulse skipping | one phase switching, compensator held | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
-| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 3,640 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
+| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 1,995 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
 | Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 796.5 to 804.1 mV at 1 to 48 A, 798.4 to 801.5 mV in the small build, no pulse lost | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
@@ -325,8 +325,17 @@ Weaknesses found by reasoning or probes, with no failing test:
   entry (`protect_upset_events`). The log write port register and the event
   output registers of the units are loaded every cycle and not voted, so an
   upset in the one cycle that carries an event can drop, add or change it.
-- The DPWM's duty registers and sample corrections are not voted. The sample
-  correction's gain was chosen on the swap cases that measure it.
+- The DPWM's offset table, the rounded sample corrections and the offset
+  fraction accumulators are not voted. Their upsets are gone within one
+  scrub pass, but an upset in an offset fraction or its accumulator leaves
+  the fraction's carry pattern in another phase for good, so single period
+  starts can differ by one count from those of a controller without the
+  upset (the mean offset is unchanged). The sample correction's gain was
+  chosen on the swap cases that measure it.
+- Voting the DPWM duty registers and sample correction adds about 1,340
+  flip-flops to the large build and 730 to the small one, counted from the
+  register widths. Synthesis has not been rerun since, so the synthesis
+  figures above predate them.
 - The top-level model checker reads the balance trims and the DPWM sample
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
