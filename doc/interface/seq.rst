@@ -239,6 +239,14 @@ steps or the ramp value reaches the goal, so the first step comes
 a start from 0 V to 800 mV takes 80,000 cycles (1 ms). RAMP ends in the
 cycle after the ramp value equals the goal.
 
+The end of a start must not overshoot. In a start from below the margined
+target with tracking off, the output may rise at most 1 % above the margined
+target, measured on the plant's output from the enable until power-good
+(top-level tests ``top_startup_large``, ``_small``, ``_small_bank1``,
+``_random_init``, ``_reset_ramp`` and ``top_prebias_low``, which apply the
+limit to ``startup_peak_vout_mv``). That is the band to which the rail is
+regulated afterwards, so a start never leaves it from above.
+
 ``diode_emul`` is high in RAMP while the ramp value is below the goal, until
 tracking first limits a ramp value that has reached the ramp start value (the
 sensed output the ramp was loaded with). Tracking limits the ramp value in a
@@ -352,8 +360,9 @@ Reference feed-forward
 
 The voltage loop moves its integrator with the reference instead of waiting
 for the error to drive it (see the voltage loop part). For that the sequencer
-reports every reference step of exactly 1 mV. In a cycle in which the state
-was RAMP, REGULATE or STOP in the cycle before and still is, and
+reports every reference step of exactly 1 mV while the phases run in CCM. In
+a cycle in which the state was RAMP, REGULATE or STOP in the cycle before and
+still is, ``diode_emul`` is low in the cycle before and in this cycle, and
 ``adc_ref_code`` differs from its value in the cycle before by exactly 1 mV,
 ``seq_vloop_ff`` carries ``{1, step}`` with
 
@@ -365,9 +374,26 @@ the reset ``vin_recip`` of 40265 the step is 629 (0.614 duty LSB). Its
 rounding is sized in the compensator sizing document. In every other cycle
 ``valid`` is low, and ``step`` keeps its last value.
 
-Ramp steps, tracking steps of 1 mV, margin slews and the soft stop all give
-feed-forward steps. A move of more than 1 mV pulses ``ref_step`` and gives no
-step, and so does the ramp start, which comes with the preload.
+Tracking steps of 1 mV, margin slews, the soft stop and a down-ramp in CCM
+give feed-forward steps. A move of more than 1 mV pulses ``ref_step`` and
+gives no step, and so does the ramp start, which comes with the preload.
+
+The up-ramp of a start in diode emulation gives no steps, and its last step
+(the one that ends diode emulation) gives none either. The step is the
+lossless duty change, which holds only in CCM. In diode emulation at a light
+charging current the phases run discontinuous and need far less duty than
+Vout / Vin, and the feed-forward also holds the integrator, the only part of
+the loop that could learn the difference. When steps were sent on this ramp,
+a start at the reset ``ramp_div`` of 100 (0.8 mV/us, 2.4 A into 3 mF) ran the
+output up to 98 mV above the reference and into the overvoltage limit
+(``top_startup_reset_ramp``). At 8 mV/us (24 A) the ramp ended with x0 at the
+lossless 491 duty LSB, 30 above the 461 that the rail needs at no load, and
+with the 24 A carried by the proportional path 6 mV behind the reference, so
+the output peaked at 820.6 mV (``top_startup_large``). The integrator
+therefore carries the up-ramp of a start, and the output trails the ramp by
+the integrator's lag, which brings the charging current down before the
+output reaches the target. Once tracking has ended diode emulation, the steps
+start with the next 1 mV step.
 
 Power-good
 ~~~~~~~~~~
@@ -519,7 +545,8 @@ test.
    * - Test
      - Case
    * - ``seq_start_0v``
-     - Start from 0 V with the up-ramp in diode emulation
+     - Start from 0 V with the up-ramp in diode emulation and no
+       feed-forward step
    * - ``seq_prebias_400``
      - Pre-biased start at 0.4 V
    * - ``seq_prebias_860``

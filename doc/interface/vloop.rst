@@ -474,6 +474,15 @@ a + 1 to a + 256. Any ramp of at least 1 mV per 3.2 us therefore runs with the
 integrator held throughout. A slower ramp needs little charging current, and
 the integrator runs between its steps.
 
+While the integrator holds, the loop's gain at low frequency is only
+d + r1 / (1 - p1) + r2 / (1 - p2), which for bank 0 is
+19.81 - 61.10 + 46.77 = 5.47 duty LSB per ADC LSB. A feed-forward that misses
+the duty the rail needs by some amount therefore shows up as an error of that
+amount over 5.47 until the integrator runs again. The step is the lossless
+duty change, close to the truth in CCM, where x0 already holds what the rail
+needed before the reference moved. It is far off in diode emulation, where
+the phases can run discontinuous, so the sequencer sends no steps there.
+
 Steps are collected in F during a hold as well, and the first commit after
 the hold folds them in unless the preload that ends the hold restarts F
 first. F can only saturate if it collects far more than a full-scale ramp
@@ -481,8 +490,9 @@ without a commit (1023 steps of at most 1024 are below 2^20), and a clip of
 the fold counts in ``sat_count`` like any other saturation of the sample.
 
 The feed-forward follows from the rules above for every source of 1 mV
-steps: the soft-start ramp (including diode emulation), tracking, margin
-slews and the soft stop. The bank switch leaves F and M alone, since both
+steps in CCM: tracking, margin slews, the soft stop and the down-ramp of a
+start above the target. The up-ramp of a start in diode emulation sends none,
+and the integrator carries it as it carries any error. The bank switch leaves F and M alone, since both
 banks share the state unit. A reference step of more than 1 mV (the ramp
 start and a falling tracking input) comes with ``ref_step`` and no
 feed-forward, so the loop reseeds and the integrator alone covers the
