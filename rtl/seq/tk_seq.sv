@@ -678,7 +678,13 @@ module tk_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic [FF_SUM_W-FF_SHIFT-1:0] ff_magnitude;
 
-  assign ff_d = running && running_d && ramp_ref_d != ramp_ref_q && !ref_jump_d;
+  // Steps go out only in CCM. In diode emulation the phases can run
+  // discontinuous, far below the lossless duty, so the integrator carries that
+  // ramp and its last step.
+  logic ff_ccm;
+
+  assign ff_ccm = !seq_all_ctrl.diode_emul && !diode_emul_d;
+  assign ff_d = running && running_d && ramp_ref_d != ramp_ref_q && !ref_jump_d && ff_ccm;
   assign ff_down_d = ramp_ref_d < ramp_ref_q;
   assign ff_rounded = FF_SUM_W'(cfg_seq_cfg.vin_recip) + FF_SUM_W'(1 << (FF_SHIFT - 1));
   assign ff_magnitude = ff_rounded[FF_SUM_W-1:FF_SHIFT];
