@@ -103,20 +103,30 @@ module tk_seq_checker
     seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
         seq_vloop_preload.valid);
 
-  // A feed-forward step exactly with each 1 mV move while running
+  // A feed-forward step exactly with each 1 mV move while running in CCM
   logic ref_moved_1mv;
+  logic past_diode_q;
+  logic ccm_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_diode_q <= 1'b0;
+    end else begin
+      past_diode_q <= seq_all_ctrl.diode_emul;
+    end
+  end
 
   assign ref_moved_1mv = ({1'b0, adc_ref_code} == {1'b0, past_ref_q} + (REF_W + 1)'(1)) ||
       ({1'b0, past_ref_q} == {1'b0, adc_ref_code} + (REF_W + 1)'(1));
+  assign ccm_move = past_valid_q && past_running_q && running && ref_moved_1mv && !past_diode_q &&
+      !seq_all_ctrl.diode_emul;
 
   a_feed_forward_with_move :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_vloop_ff.valid |-> past_valid_q && past_running_q && running && ref_moved_1mv &&
-        !seq_all_ctrl.ref_step);
+    seq_vloop_ff.valid |-> ccm_move && !seq_all_ctrl.ref_step);
 
   a_move_with_feed_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    past_valid_q && past_running_q && running && ref_moved_1mv |-> seq_vloop_ff.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ccm_move |-> seq_vloop_ff.valid);
 
   a_idle_reference :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -277,6 +277,7 @@ module tb_tk_seq;
   int pg_timer;
   int pg_rises;
   bit prev_pgood;
+  bit prev_diode;
   int prev_ref;
   int hiccup_ticks;
   bit check_ramp_model;
@@ -447,11 +448,13 @@ module tb_tk_seq;
         end
         follow_prev = follow_now;
 
-        // Feed-forward step for every 1 mV move while running
+        // Feed-forward step for every 1 mV move while running in CCM. The
+        // diode emulation flag itself is checked against the model below.
         begin
           bit ff_expected;
           int ff_size;
-          ff_expected = cycle > 1 && is_running(ctrl.state) && is_running(prev_state) && jump == 1;
+          ff_expected = cycle > 1 && is_running(ctrl.state) && is_running(prev_state) && jump == 1 &&
+              !prev_diode && !ctrl.diode_emul;
           ff_size = (int'(s_cfg.vin_recip) + 32) / 64;
           if (int'(adc_ref_code) < prev_ref) ff_size = -ff_size;
           if (feed_forward.valid != ff_expected) begin
@@ -630,6 +633,7 @@ module tb_tk_seq;
       end
       if (pgood && !prev_pgood) pg_rises++;
       prev_pgood = pgood;
+      prev_diode = ctrl.diode_emul;
       prev_state = ctrl.state;
     end
   end
@@ -698,6 +702,7 @@ module tb_tk_seq;
     pg_in = 1'b0;
     pg_timer = 0;
     prev_pgood = 1'b0;
+    prev_diode = 1'b0;
     cycle = 0;
     avg_active = 1'b0;
     exp_vout_valid = 1'b0;
@@ -757,7 +762,9 @@ module tb_tk_seq;
     int up = ff_up;
     int down = ff_down;
     start_rail(0.0);
-    check_ramp_steps(up, down, exp_vout, int'(cfg.target_mv));
+
+    // The whole up-ramp runs in diode emulation and sends no step
+    check_ramp_steps(up, down, exp_vout, exp_vout);
     if (!diode_seen) fail("no diode emulation on the up-ramp");
     wait_cycles(20 * CLK_PER_US + 2000);
     if (!pgood) fail("pgood low in regulation");
