@@ -47,6 +47,7 @@ class tk_test;
     reg_ctrl_t   ctrl;
     reg_vout_t   vout;
     int unsigned bank;
+    if (ramp_div == 0) void'($value$plusargs("ramp_div=%d", ramp_div));
     if (ramp_div == 0) ramp_div = (active_count >= 6) ? 10 : (60 + active_count - 1) / active_count;
     env.apb.write_reg(REG_RAMP, 32'(ramp_div));
     ctrl = env.regs.get(REG_CTRL);
@@ -192,7 +193,12 @@ class tk_test_startup extends tk_test;
       sb.measure_min("prebias_not_pulled_down_mv", env.vmon.window_min_v * 1000.0,
                      real'(prebias_mv) - 10.0, "mV");
     end
-    sb.info("startup_peak_vout_mv", env.vmon.window_max_v * 1000.0, "mV");
+    if (real'(prebias_mv) < target_v * 1000.0) begin
+      sb.measure_max("startup_peak_vout_mv", env.vmon.window_max_v * 1000.0,
+                     (target_v + band_v(0.01)) * 1000.0, "mV");
+    end else begin
+      sb.info("startup_peak_vout_mv", env.vmon.window_max_v * 1000.0, "mV");
+    end
     sb.info("startup_lowest_vout_mv", env.vmon.window_min_v * 1000.0, "mV");
     check_no_faults("startup");
     foreach (loads[i]) begin
