@@ -39,7 +39,7 @@ log) and a small build (four channels, 16-entry log) from one top,
 - Voltage loop with spike rejection, reseed after reference steps, AVP load
   line and a three-pole three-zero compensator in parallel form on two 18x18
   multipliers with saturating 24-bit states, bank switching, hold and
-  preload, and a feed-forward of every 1 mV reference step into the
+  preload, and a feed-forward of every 1 mV reference step in CCM into the
   integrator, which holds while the reference moves. ADC sample to duty
   register in 7 cycles.
 - DPWM with eight channels, 0.78125 ns average resolution by 4-bit
@@ -152,9 +152,6 @@ Features not finished:
   one ADC LSB with about 20 duty LSB at once. A shorter drive gap needs a
   change of the handover protocol. The sample corrections are not
   mirrored, and the new owner starts them from zero.
-- In the small build at 12 A the handover dips to 786.7 mV since the
-  reference feed-forward changed the loop state that the start leaves
-  behind (`top_xs_handover_small`).
 - After an owner dies at 48 A the rail has collapsed before the twin claims,
   and the restart into the 48 A load reaches no power-good
   (`top_xs_death_48a`).
@@ -245,11 +242,14 @@ Weaknesses found by reasoning or probes, with no failing test:
   still restart after an override. We read this from the detector's RTL
   and did not trace it in a run.
 - The transient test runs with `TRANS.level_thr` 4, the value the
-  specification gives for the reference rail, and settles in 9.1 us. The
-  handback preload is now the mean of the last eight duties before the
-  override, a rule chosen by trying variants on `top_transient` itself, so
-  that test is not independent of it. Settling depends strongly on the loop
-  state: one run each gave 32.9 us at `level_thr` 3 and 48.8 us at 10.
+  specification gives for the reference rail. The handback preload is the
+  mean of the last eight duties before the override, a rule chosen by
+  trying variants on `top_transient` itself, so that test is not
+  independent of it. Settling depends strongly on the loop state: one run
+  each gave 32.9 us at `level_thr` 3 and 48.8 us at 10, and since the start
+  ramp runs without the feed-forward again the test settles in 37.7 us
+  against 25 us (listed as a known issue), where it settled in 11.3 us with
+  a different duty word at the step.
 - `top_ov_skip` passes only while the output, with no load after the OV
   pulse, parks below the 880 mV OV threshold. An output parked above it at
   zero load can never restart and latches off after the retries.
@@ -305,12 +305,23 @@ Weaknesses found by reasoning or probes, with no failing test:
   the stages wake (about 11 us from bias to ready in the testbench's stage
   model), so the ramp starts near 769 mV. The loop then recovers to 800 mV
   with a peak of 813 mV.
-- With the reference feed-forward the output follows the soft-start ramp
-  within about 7 mV instead of trailing it by about 44 mV, so the charging
-  current of the ramp stops at once when the ramp ends. At the testbench's
-  8 mV/us (24 A into 3 mF) the start peaks at 820.7 mV, where it peaked at
-  799.5 mV before (`top_startup_large`, printed, no limit). No requirement
-  bounds the overshoot of a start.
+- The reference feed-forward runs only in CCM, so the up-ramp of a start
+  in diode emulation is carried by the integrator and trails the reference
+  by about 44 mV at 8 mV/us, as before the feed-forward. The start now peaks
+  at 799.6 mV (`top_startup_large`, limit 808 mV) and at 799.6 mV at the
+  reset ramp rate (`top_startup_reset_ramp`), where the feed-forward on the
+  diode-emulation ramp had driven the output into the overvoltage limit. A
+  ramp in CCM still ends with its charging current carried by the
+  proportional path while the integrator holds, like a load release of that
+  current. In a probe run of `top_tracking` the rise from 700 mV to the
+  target at 8 mV/us after tracking was released peaked at 811 mV, and the
+  end of a margin slew at that rate was not measured. Neither has a limit.
+- While the feed-forward holds the integrator the loop's gain at low
+  frequency is only 5.47 duty LSB per ADC LSB (bank 0), so any miss of the
+  lossless step against the duty the rail needs shows up as error at that
+  gain. At no load the rail needs about 30 duty LSB less than the lossless
+  duty at 800 mV, which the integrator has learned in regulation but not
+  after a preload.
 - RETIRED roles are lost on a reset.
 - `top_detect_short_step_small` retires the short 104 cycles after the
   fault against its bound of 105, so it passes by one cycle. It took 40
