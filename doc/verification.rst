@@ -316,13 +316,17 @@ overcurrent limit, as it should.
      - Stimulus and checks
      - Limits
    * - ``top_startup_large``, ``top_startup_small``
-     - Cold start, then 2 A, 4 A and 8 A per active phase. Mean, minimum and
-       maximum Vout, the number of switching phases, the interleave, idle
-       spares and no fault status bits. At 4 A per phase the fraction of
-       cycles with ``vloop_gate_en`` high must be 10 in 16 plus at most 2 per
-       period, and with ``scrub_gate_en`` high one in eight, as the unit parts
-       state.
-     - ±1 %, offsets within 1/16 count
+     - Cold start, then 2 A, 4 A and 8 A per active phase. The peak Vout from
+       the enable to power-good, mean, minimum and maximum Vout, the number
+       of switching phases, the interleave, idle spares and no fault status
+       bits. At 4 A per phase the fraction of cycles with ``vloop_gate_en``
+       high must be 10 in 16 plus at most 2 per period, and with
+       ``scrub_gate_en`` high one in eight, as the unit parts state.
+     - ±1 %, start peak 1 % above target, offsets within 1/16 count
+   * - ``top_startup_reset_ramp``
+     - As ``top_startup_large`` at the reset ``ramp_div`` of 100
+       (0.8 mV/us)
+     - as above
    * - ``top_startup_small_bank1``
      - As ``top_startup_small`` with coefficient bank 1 selected
      - ±1 %
@@ -1301,10 +1305,13 @@ The tests below were added with the model checker. Their figures from
    * - ``top_bank_switch``, ``top_bank_switch_small``
      - Vout within ±1 % and ``pgood`` high through both switches
    * - ``top_tracking``, ``top_tracking_small``
-     - In the window from 20 us after the rise to 700 mV, Vout 698.6 to
-       700.1 mV (mean 699.5 mV) in the large build and 699.0 to 703.0 mV
-       (mean 700.5 mV) in the small one. Before the reference feed-forward
-       the large build reached 692.5 mV against the 693 mV edge
+     - In the window from 20 us after the rise to 700 mV, Vout 698.5 to
+       699.9 mV (mean 699.3 mV) in the large build and 698.5 to 701.3 mV
+       (mean 699.6 mV) in the small one. Before the reference feed-forward
+       the large build reached 692.5 mV against the 693 mV edge. The hold
+       at 400 mV ends a start ramp in diode emulation, which has no
+       feed-forward, and the small build's minimum there is 396.9 mV against
+       the 396 mV edge
    * - ``top_neg_limit``, ``top_load_sweep``, ``top_load_sweep_small``
      - Fail, listed as known issues with their causes
 
