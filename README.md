@@ -323,13 +323,6 @@ Weaknesses found by reasoning or probes, with no failing test:
   duty at 800 mV, which the integrator has learned in regulation but not
   after a preload.
 - RETIRED roles are lost on a reset.
-- `top_detect_short_step_small` retires the short 104 cycles after the
-  fault against its bound of 105, so it passes by one cycle. It took 40
-  cycles on the revision before the reference feed-forward, and
-  `top_detect_short_12a` went from 28 to 76 of 106. The feed-forward moves
-  the start and the loop state at the fault, and we expect the difference
-  to be where in the switching period the fault lands, but this was not
-  traced.
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
   built, and the worst path of both builds (+0.583 ns large, +0.472 ns
   small) runs from the sequencer's pre-bias sample counter to its takeover
