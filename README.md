@@ -313,9 +313,11 @@ Weaknesses found by reasoning or probes, with no failing test:
   diode-emulation ramp had driven the output into the overvoltage limit. A
   ramp in CCM still ends with its charging current carried by the
   proportional path while the integrator holds, like a load release of that
-  current. In a probe run of `top_tracking` the rise from 700 mV to the
-  target at 8 mV/us after tracking was released peaked at 811 mV, and the
-  end of a margin slew at that rate was not measured. Neither has a limit.
+  current. In runs of `top_tracking` and `top_margin` with the rail trace
+  every 0.5 us, the rise from 700 mV to the target at 8 mV/us after
+  tracking was released peaked at 811.4 mV, the margin slew up to 840 mV
+  peaked at 846.2 mV (843.2 mV before the feed-forward) and the slew down
+  to 760 mV fell to 737.7 mV (744.3 mV before). None of these has a limit.
 - While the feed-forward holds the integrator the loop's gain at low
   frequency is only 5.47 duty LSB per ADC LSB (bank 0), so any miss of the
   lossless step against the duty the rail needs shows up as error at that
