@@ -383,13 +383,14 @@ The up-ramp of a start in diode emulation gives no steps, and its last step
 lossless duty change, which holds only in CCM. In diode emulation at a light
 charging current the phases run discontinuous and need far less duty than
 Vout / Vin, and the feed-forward also holds the integrator, the only part of
-the loop that could learn the difference. When steps were sent on this ramp,
-a start at the reset ``ramp_div`` of 100 (0.8 mV/us, 2.4 A into 3 mF) ran the
-output up to 98 mV above the reference and into the overvoltage limit
-(``top_startup_reset_ramp``). At 8 mV/us (24 A) the ramp ended with x0 at the
-lossless 491 duty LSB, 30 above the 461 that the rail needs at no load, and
-with the 24 A carried by the proportional path 6 mV behind the reference, so
-the output peaked at 820.6 mV (``top_startup_large``). The integrator
+the loop that could learn the difference. In the revision that sent steps
+on this ramp, the start test at the reset ``ramp_div`` of 100 (0.8 mV/us,
+2.4 A into 3 mF, now ``top_startup_reset_ramp``) ran the output up to 98 mV
+above the reference and into the overvoltage limit. At 8 mV/us (24 A,
+``top_startup_large``) the ramp ended with x0 at the lossless 491 duty LSB,
+30 above the 461 that the rail needs at no load, and with the 24 A carried by
+the proportional path 6 mV behind the reference, so the output peaked at
+820.6 mV. The integrator
 therefore carries the up-ramp of a start, and the output trails the ramp by
 the integrator's lag, which brings the charging current down before the
 output reaches the target. Once tracking has ended diode emulation, the steps
