@@ -476,7 +476,7 @@ the integrator runs between its steps.
 
 While the integrator holds, the loop's gain at low frequency is only
 d + r1 / (1 - p1) + r2 / (1 - p2), which for bank 0 is
-19.81 - 61.10 + 46.77 = 5.47 duty LSB per ADC LSB. A feed-forward that misses
+19.81 - 61.11 + 46.77 = 5.47 duty LSB per ADC LSB. A feed-forward that misses
 the duty the rail needs by some amount therefore shows up as an error of that
 amount over 5.47 until the integrator runs again. The step is the lossless
 duty change, close to the truth in CCM, where x0 already holds what the rail
