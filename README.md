@@ -318,6 +318,10 @@ Weaknesses found by reasoning or probes, with no failing test:
   tracking was released peaked at 811.4 mV, the margin slew up to 840 mV
   peaked at 846.2 mV (843.2 mV before the feed-forward) and the slew down
   to 760 mV fell to 737.7 mV (744.3 mV before). None of these has a limit.
+  A start ramp in diode emulation that tracking stops lands on the
+  integrator's lag, so in the small build the hold at 400 mV dips to
+  396.9 mV against the 396 mV edge (`top_tracking_small`), as before the
+  feed-forward.
 - While the feed-forward holds the integrator the loop's gain at low
   frequency is only 5.47 duty LSB per ADC LSB (bank 0), so any miss of the
   lossless step against the duty the rail needs shows up as error at that
