@@ -243,9 +243,14 @@ module tk_tb_top;
     // Every class object draws from this thread's generator, so one plusarg fixes the run
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
-    // A real falling edge, so asynchronous resets act before the first clock
+    // A real falling edge, so asynchronous resets act before the first clock. Verilator starts the
+    // reset synchronizer at 0 rather than X, so its output would not fall with rst_n and the flops
+    // behind it would keep their start values until the first clock edge. We hold it high until
+    // rst_n falls, which gives those flops the same edge in both simulators.
     rail_if.rst_n = 1'b1;
+    force dut.u_rst_sync.sync_q = 1'b1;
     #1ns;
+    release dut.u_rst_sync.sync_q;
     rail_if.rst_n = 1'b0;
     env = new(rail_if, apb_if, NUM_CH);
     // The checker's objects would take seeds from this thread and move every later random draw, so the

@@ -284,7 +284,16 @@ module tk_xs_tb_top;
     string test_name;
     int unsigned max_cycles;
 
+    // Each reset starts high and falls in env.start(), before the first clock edge. Verilator starts the
+    // reset synchronizers at 0 rather than X, so we hold them high until then to give the flops behind
+    // them a falling edge in both simulators.
+    rail0.rst_n = 1'b1;
+    rail1.rst_n = 1'b1;
+    force dut0.u_rst_sync.sync_q = 1'b1;
+    force dut1.u_rst_sync.sync_q = 1'b1;
     #0.0005;
+    release dut0.u_rst_sync.sync_q;
+    release dut1.u_rst_sync.sync_q;
     env = new(board, link01, link10, rail0, rail1, apb0, apb1, NUM_CH);
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "handover";
