@@ -177,15 +177,14 @@ its reference model, ``top_prebias_high`` and ``top_swap_share_48a_ch4``. All bu
 ``pm_ref_decisions_small_2`` were listed in ``dv/known_issues.txt`` when the
 figures were measured. Their coverage is not in the figures.
 
-One test passes in the simulator and fails in Verilator, and is listed in
-``dv/known_issues_verilator.txt``. In ``top_startup_random_init`` the random
-start state reaches the reset synchronizer of the top. Where it starts at 0,
-no falling edge of the synchronized reset is seen, so the flops behind it
-keep their random values until the first clock edge, and
-``a_reset_outputs`` fails at 6 ns. The simulator randomizes ``tk_dpc_top``
-alone and passes it. With ``--x-initial-edge`` the same assertion failed at
-time 0 instead, and ``cfg_random_2`` failed as well, so that option is not
-used.
+In that run one test passed in the simulator and failed in Verilator.
+In ``top_startup_random_init`` the reset synchronizer of the top started at
+0, so no falling edge of the synchronized reset was seen, the flops behind
+it kept their random values until the first clock edge, and
+``a_reset_outputs`` failed at 6 ns. With ``--x-initial-edge`` the same
+assertion failed at time 0 instead, and ``cfg_random_2`` failed as well, so
+that option is not used. The testbench now gives the synchronized reset its
+falling edge (see above), and the test passes in Verilator.
 
 The random tests draw different numbers in Verilator, since its generator
 is not the simulator's. The top-level random tests and the tests with ADC

@@ -171,8 +171,12 @@ Failing tests and missed targets:
 - In the small build a pinned sensor at full load is retired by the
   overcurrent persistence rather than as STUCK, and late
   (`top_detect_pinned_24a_small`).
-- `top_startup_random_init` fails in Verilator only, because Verilator
-  randomizes the whole model, including the testbench's reset synchronizer.
+- `top_random_s3` fails in Verilator only. Verilator's random generator
+  draws a configuration with a 751 mV target and a 19 A first step on three
+  phases, which takes Vout to 719 mV, under the 720 mV reset UV threshold,
+  and the hiccup ends the test. The simulator, given the same configuration,
+  reaches 719.1 mV and recovers, so the random test's lowest targets leave
+  almost no margin to the UV threshold.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
