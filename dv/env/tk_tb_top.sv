@@ -249,8 +249,14 @@ module tk_tb_top;
     // rst_n falls, which gives those flops the same edge in both simulators.
     rail_if.rst_n = 1'b1;
     force dut.u_rst_sync.sync_q = 1'b1;
+`ifdef TK_LOCKSTEP
+    force dut_ref.u_rst_sync.sync_q = 1'b1;
+`endif
     #1ns;
     release dut.u_rst_sync.sync_q;
+`ifdef TK_LOCKSTEP
+    release dut_ref.u_rst_sync.sync_q;
+`endif
     rail_if.rst_n = 1'b0;
     env = new(rail_if, apb_if, NUM_CH);
     // The checker's objects would take seeds from this thread and move every later random draw, so the
