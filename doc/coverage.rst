@@ -25,16 +25,18 @@ options, and every test that shares them runs the same binary. The model is
 built again only when a file in a folder that the file list reads has
 changed. Each run writes its own ``coverage.dat``.
 
-Verilator models two states and starts every variable at 0, where the
-simulator starts it at X. An asynchronous reset only acts on an edge in
-simulation, so where a reset signal starts at 0 the flops behind it are not
-reset until the first clock edge, and the port checker's ``a_reset_outputs``
-sees their start values (for example ``xs_tx`` at 0). This is a difference of
-the models, not of the chip, whose reset acts on the level. The testbench tops
-therefore start ``rst_n`` high and force the output flop of the top's reset
-synchronizer high until ``rst_n`` falls, before the first clock edge. The
-synchronized reset then falls as well, and every flop behind it is reset by that
-edge in both simulators.
+Verilator models two states and starts every variable at 0 (or at random
+for a random start state), where the simulator starts it at X. An
+asynchronous reset only acts on an edge in simulation, so where a reset
+signal starts at 0 the flops behind it are not reset until the first clock
+edge, and the port checker's ``a_reset_outputs`` sees their start values (for
+example ``xs_tx`` at 0). This is a difference of the models, not of the chip,
+whose reset acts on the level. The testbench tops therefore start ``rst_n``
+high and force the output flop of each reset synchronizer of the top high
+until ``rst_n`` falls, before the first clock edge. The synchronized reset
+then falls as well, and every flop behind it is reset by that edge in both
+simulators. A wrong output during reset still fails the assertion at the
+first clock edge in both.
 
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``. A random start
 state (``+random_init=N`` with ``+random_init_scope=M``) becomes Verilator's
