@@ -1,3 +1,5 @@
+../../../rtl/lib/tk_secded_pkg.sv
+../../../rtl/pkg/tk_pkg.sv
 ../../../rtl/lib/tk_tmr_reg.sv
 ../../../rtl/lib/tk_sync.sv
 ../../../rtl/lib/tk_sync_voted.sv
