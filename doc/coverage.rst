@@ -25,6 +25,19 @@ options, and every test that shares them runs the same binary. The model is
 built again only when a file in a folder that the file list reads has
 changed. Each run writes its own ``coverage.dat``.
 
+Verilator models two states and starts every variable at 0 (or at random
+for a random start state), where the simulator starts it at X. An
+asynchronous reset only acts on an edge in simulation, so where a reset
+signal starts at 0 the flops behind it are not reset until the first clock
+edge, and the port checker's ``a_reset_outputs`` sees their start values (for
+example ``xs_tx`` at 0). This is a difference of the models, not of the chip,
+whose reset acts on the level. The testbench tops therefore start ``rst_n``
+high and force the output flop of each reset synchronizer of the top high
+until ``rst_n`` falls, before the first clock edge. The synchronized reset
+then falls as well, and every flop behind it is reset by that edge in both
+simulators. A wrong output during reset still fails the assertion at the
+first clock edge in both.
+
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``. A random start
 state (``+random_init=N`` with ``+random_init_scope=M``) becomes Verilator's
 random reset with seed N. Note that Verilator cannot limit it to module M, so
@@ -166,15 +179,14 @@ its reference model, ``top_prebias_high`` and ``top_swap_share_48a_ch4``. All bu
 ``pm_ref_decisions_small_2`` were listed in ``dv/known_issues.txt`` when the
 figures were measured. Their coverage is not in the figures.
 
-One test passes in the simulator and fails in Verilator, and is listed in
-``dv/known_issues_verilator.txt``. In ``top_startup_random_init`` the random
-start state reaches the reset synchronizer of the top. Where it starts at 0,
-no falling edge of the synchronized reset is seen, so the flops behind it
-keep their random values until the first clock edge, and
-``a_reset_outputs`` fails at 6 ns. The simulator randomizes ``tk_dpc_top``
-alone and passes it. With ``--x-initial-edge`` the same assertion failed at
-time 0 instead, and ``cfg_random_2`` failed as well, so that option is not
-used.
+In that run one test passed in the simulator and failed in Verilator.
+In ``top_startup_random_init`` the reset synchronizer of the top started at
+0, so no falling edge of the synchronized reset was seen, the flops behind
+it kept their random values until the first clock edge, and
+``a_reset_outputs`` failed at 6 ns. With ``--x-initial-edge`` the same
+assertion failed at time 0 instead, and ``cfg_random_2`` failed as well, so
+that option is not used. The testbench now gives the synchronized reset its
+falling edge (see above), and the test passes in Verilator.
 
 The random tests draw different numbers in Verilator, since its generator
 is not the simulator's. The top-level random tests and the tests with ADC

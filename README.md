@@ -201,27 +201,12 @@ Failing tests and missed targets:
   but the specification does not say whether a one-cycle claim inside the
   owner's 128-cycle reclaim wait counts, and the two-controller testbench's
   ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
-- In Verilator, `top_transient`, `top_oc_persist_pinned` and
-  `top_xs_upset_steady` build and then fail at 6 ns on `a_reset_outputs`;
-  `top_transient` fails the same way on the revision before the two new
-  test files, so the cause is not in them. The output at fault is `xs_tx`,
-  which reads 0 at the first clock edge with every other output at its reset
-  value. It probably comes from a flop reset through the reset synchronizer,
-  whose output starts at 0 in Verilator and so never falls before that edge
-  (as for `top_startup_random_init`). Other tests were not tried.
-- `top_startup_random_init` fails in Verilator only, because Verilator
-  randomizes the whole model, including the testbench's reset synchronizer.
-  `top_tracking` and `top_tracking_small` fail in Verilator at 6 ns on the
-  reset-output assertion, the small one also on the revision before the
-  reference feed-forward; no other top-level test was run in Verilator to
-  see how far this reaches.
-
-- The two-controller tests that were run in Verilator (`top_xs_death_1a`,
-  `top_xs_cfg_power_up`, `top_xs_takeover_off_image`) fail there at 6 ns on
-  the reset-output assertion of controller 0, before the test starts, and
-  `top_xs_death_1a` fails the same way on the revision before the takeover
-  changes. The cause has not been traced. The other two-controller tests
-  were not run in Verilator.
+- `top_random_s3` fails in Verilator only. Verilator's random generator
+  draws a configuration with a 751 mV target and a 19 A first step on three
+  phases, which takes Vout to 719 mV, under the 720 mV reset UV threshold,
+  and the hiccup ends the test. The simulator, given the same configuration,
+  reaches 719.1 mV and recovers, so the random test's lowest targets leave
+  almost no margin to the UV threshold.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
