@@ -729,8 +729,8 @@ specification defines how each field acts.
      - ``TRANS``
      - 0x060
      - 0x160
-     - 0x000E140C
-     - same
+     - 0x0008140C
+     - 0x0006140C
      - transient path
    * - 9
      - ``TRANS_TIME``
@@ -1083,7 +1083,7 @@ Transient detector thresholds and handback.
        0 leaves the test out
    * - ``load_shift``
      - [20:17]
-     - 7
+     - 4 large, 3 small
      - Right shift of the load change (50 mA per LSB) added to the handback
        duty
    * - ``level_thr``

@@ -122,12 +122,86 @@ pulses in the cycle the override outputs drop, with the duty
 
 where ``I1`` is ``bal_all_itotal`` in the last cycle of the override and
 ``load_shift`` (0 to 15) is the field of the ``TRANS`` register. The reset
-shift of 7 adds one duty LSB (1.6 mV of switch-node voltage at 5 V in) for
-every 6.4 A of load change, which is the resistive drop of about 1.5 mOhm per
-phase over six phases. A 24 A step therefore adds 3 duty LSBs. A rail with
-more resistance per phase, or fewer phases, takes a smaller shift. With a
-shift of 5 the same 24 A step adds 15 duty LSBs, and with a shift of 15 any
-load change below 1,638 A adds nothing.
+shift is 4 in the large build and 3 in the small one. A shift of 4 adds one
+duty LSB (1.6 mV of switch-node voltage at 5 V in) for every 0.8 A of load
+change and a shift of 3 one for every 0.4 A, so a 24 A step adds 30 duty LSBs
+in the large build and a 12 A step 30 in the small one. A rail with less duty
+change per ampere takes a larger shift, and with a shift of 15 any load change
+below 1,638 A adds nothing.
+
+The reset shifts come from the duty the reference rail needs at a constant
+load, measured without any override. We ran the load-step test
+(``top_load_step`` and ``top_load_step_small`` with ``+step_low_a``,
+``+step_high_a`` and ``+trace_us=0.2``) with the reset ``TRANS``, so no
+override started, and took the mean of the duty word of channel 0 over the
+last 80 us in which the load stayed at each level. Each level is held for at
+least 120 us, and the loop settles from the step in less than 40 us. The word
+of channel 0 includes its balance trim, which moves the level but hardly the
+slope. The shift is the power of two nearest to the least-squares slope over
+every measured load of the build, and it was fixed before any test with an
+override was run on it.
+
+.. list-table:: Mean duty word at a constant load
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Large build (A)
+     - Duty (LSB)
+     - Small build (A)
+     - Duty (LSB)
+   * - 2
+     - 459.8
+     - 2
+     - 459.9
+   * - 6
+     - 460.9
+     - 4
+     - 461.8
+   * - 12
+     - 463.2
+     - 6
+     - 462.5
+   * - 18
+     - 464.9
+     - 9
+     - 461.4
+   * - 24
+     - 505.8
+     - 12
+     - 502.6
+   * - 30
+     - 509.4
+     - 16
+     - 505.7
+   * - 36
+     - 509.5
+     - 18
+     - 507.6
+   * - 42
+     - 510.8
+     - 21
+     - 511.5
+   * - 48
+     - 517.1
+     - 24
+     - 513.9
+
+The values at 24 A (large) and 12 A (small) are the mean of two runs, which
+differ by 2.3 and 2.4 LSB. The fitted slope is 1.47 duty LSB per ampere in the
+large build and 2.97 in the small one, about 8.8 LSB per ampere of phase
+current in both. A shift of 4 gives 1.25 LSB per ampere (15 % low) and a shift
+of 3 gives 2.5 (16 % low), and in both builds the neighbouring shifts are about
+70 % high or 57 % low, so no finer scale is needed. A shift of 7 gives 0.16
+LSB per ampere, an eighth of the large build's slope.
+
+Note that the rail's duty is not a straight line in the load. It stays near
+462 up to 3 A per phase, jumps by about 40 LSB between 3 and 4 A per phase and
+then rises by only about 0.5 LSB per ampere in the large build (0.9 in the
+small one). We have not traced the cause of the jump in the plant. A linear
+load term is therefore a compromise. A step that crosses the jump, such as
+12 A to 36 A, gets 30 LSBs where the table gives 46, and a step above it, such
+as 24 A to 48 A, gets 30 where the table gives 11. Releases are short or long
+by the same amounts.
 
 We take the mean rather than the last duty because the loop has already
 started to answer the step by the time the detector fires. The proportional
@@ -139,7 +213,7 @@ before the step and also smooths the duty ripple of light load. As an example,
 in ``top_transient`` (``level_thr`` 4) with the last duty as ``D0``, the
 12 A to 36 A step in 1 us moved the duty from about 464 to 552 before the
 all-on, the duty settled near 510 at 36 A, and the handback loaded 552. With
-the mean the handback loads 502.
+the mean and a shift of 7 the handback loaded 502.
 
 After a normal end the unit waits in REARM and ignores steps until
 ``rearm_samples`` valid non-seed samples in a row have had an error inside the
@@ -177,6 +251,9 @@ started an all-on every few microseconds, so six phases switched at 1 A
 
 Settings for the reference rail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures in this section up to the results of the load-term change were
+measured with a ``load_shift`` of 7 and have not been measured again.
 
 On the reference rail (six phases, 5 V in, 220 nH per phase, 3 mF) a load
 step of 24 A in 1 us moves the error by at most about 1 LSB per sample, and
