@@ -499,7 +499,14 @@ package tk_pkg;
       REG_LOOP: word = {12'd0, 4'd3, 4'd2, 3'd0, 9'd60};
       REG_DUTY: word = {4'd0, 12'd0, 4'd0, 12'd1536};
       REG_AVP: word = 32'd0;
-      REG_TRANS: word = {3'd0, 8'd0, 4'd7, 9'd20, 8'd12};
+      REG_TRANS: begin
+        // The handback load shift follows the rail's duty slope, twice as steep on three phases
+        if (num_ch == SMALL_NUM_CH) begin
+          word = {3'd0, 8'd0, 4'd3, 9'd20, 8'd12};
+        end else begin
+          word = {3'd0, 8'd0, 4'd4, 9'd20, 8'd12};
+        end
+      end
       REG_TRANS_TIME: word = {8'd0, 8'd64, 8'd64, 8'd160};
       REG_DPWM: word = {2'd0, 6'd4, 2'd0, 6'd4, 4'd0, 4'd2, 8'd192};
       REG_PHASE: begin
