@@ -39,11 +39,10 @@ class tk_test_transient_case extends tk_test_transient;
     if (!$value$plusargs("trans_edge_us=%f", edge_us)) edge_us = 1.0;
     rising = to_a > from_a;
 
-    // Reference-rail settings of the transient part, TRANS_TIME left at reset
+    // Reference-rail settings of the transient part, load_shift and TRANS_TIME left at reset
     trans = env.regs.get(REG_TRANS);
     trans.level_thr = 9'd4;
     trans.slope_thr = 8'd1;
-    trans.load_shift = 4'd7;
     env.apb.write_reg(REG_TRANS, trans);
     start_and_regulate(from_a);
     measure_regulation("before", 150.0, 20.0, 0.01);

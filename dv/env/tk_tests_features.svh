@@ -690,11 +690,13 @@ class tk_test_transient extends tk_test_feature;
           if (!sample_last) handback_errors++;
         end else if (in_override && !hold_now) begin
           int expected;
+          reg_trans_t trans_now;
           in_override = 1'b0;
+          trans_now = env.regs.get(REG_TRANS);
           d0 = 0;
           foreach (duties[k]) d0 += duties[k];
           d0 = d0 >> 3;
-          expected = int'(d0) + ((i1 - i0) >>> 7);
+          expected = int'(d0) + ((i1 - i0) >>> trans_now.load_shift);
           if (expected < 0) expected = 0;
           if (expected > 4095) expected = 4095;
           if (env.oif.trans_preload.valid === 1'b1 && d0_known) begin

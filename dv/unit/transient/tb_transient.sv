@@ -117,7 +117,7 @@ module tb_transient;
     cfg.enable = 1'b1;
     cfg.level_thr = 9'd20;
     cfg.slope_thr = 8'd12;
-    cfg.load_shift = 4'd7;
+    cfg.load_shift = 4'd4;
     cfg.allon_max = 8'd160;
     cfg.blank_max = 8'd64;
     cfg.rearm_samples = 8'd8;
@@ -490,9 +490,10 @@ module tb_transient;
     send(60);
     itotal = itot_t'(600 + 512);
     step(cfg.allon_max + 2);
-    if (preloads != 1 || last_preload !== duty_t'(mean + 4)) begin
+    if (preloads != 1 || last_preload !== duty_t'(mean + (512 >> cfg.load_shift))) begin
       fail($sformatf(
-           "handback %0d preloads, duty %0d, expected %0d", preloads, last_preload, mean + 4));
+           "handback %0d preloads, duty %0d, expected %0d", preloads, last_preload,
+           mean + (512 >> cfg.load_shift)));
     end
   endtask
 
