@@ -968,8 +968,13 @@ were written from the transient part alone and were not given to the
 transient path's designer, and the transient part records its settings as
 chosen on the 12 A to 36 A step in 1 us only. Each test writes ``TRANS`` with
 the settings that the transient part gives for the reference rail
-(``level_thr`` 4, ``slope_thr`` 1, ``load_shift`` 7) and leaves
-``TRANS_TIME`` at its reset value. Note that the requirement states the
+(``level_thr`` 4 and ``slope_thr`` 1) and leaves ``load_shift`` and
+``TRANS_TIME`` at their reset values. The cases first wrote a ``load_shift``
+of 7. When the reset shift was derived from the duty at constant load, the
+write was removed and the case's set-up and figures in the test source were
+read for that change, so from then on the cases are no longer unseen by the
+transient path's design. The shift itself was fixed before any of them ran
+with it. Note that the requirement states the
 35 mV and 25 us figures for the 12 A to 36 A step in 1 us only. The tests hold
 every other step and release to the same figures, and a release's overshoot
 to the step's undershoot limit, which the specification does not state.
