@@ -435,6 +435,72 @@ one run of ``top_transient`` for each ``level_thr`` (``+trans_level``), with
      - 49.8
      - 48.8
 
+Results with the derived load shift
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transient tests were run only after the reset shifts had been fixed from
+the load runs above, once each, as part of ``make test``. They write
+``slope_thr`` 1 and ``level_thr`` 4 and leave ``load_shift`` at its reset
+value. The table gives the handback of the first override (duty LSB and
+current LSB), the undershoot of a step or the overshoot of a release, and the
+settling time to within plus or minus 1 %.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 22 20 20
+
+   * - Test
+     - D0, I1 - I0, preload
+     - Excursion (mV)
+     - Settling (us)
+   * - ``top_transient``
+     - 493, 73, 497
+     - 11.4
+     - 10.7
+   * - ``top_transient_12_to_36_2us``
+     - 498, 73, 502
+     - 11.1
+     - 13.1
+   * - ``top_transient_6_to_30``
+     - 505, 183, 516
+     - 11.2
+     - 14.5
+   * - ``top_transient_24_to_48``
+     - 545, 176, 556
+     - 11.3
+     - 16.8
+   * - ``top_transient_release_48_to_24``
+     - 485, -20, 483
+     - 15.1
+     - 6.6
+   * - ``top_transient_release_30_to_6``
+     - 477, -18, 475
+     - 16.8
+     - 8.7
+   * - ``top_transient_small``
+     - 528, 14, 529
+     - 9.4
+     - 28.3
+   * - ``top_transient_small_6_to_18``
+     - 512, 9, 513
+     - 11.9
+     - 8.3
+   * - ``top_transient_small_release_18_to_6``
+     - 458, -6, 457
+     - 11.8
+     - 8.2
+
+Every one of them passes, and ``top_transient`` settled in 37.7 us with a
+shift of 7. ``top_transient_small`` states no settling limit, so its 28.3 us
+is reported only. Note that the load term adds only 1 to 11 LSBs in these runs,
+far less than the table of duty at constant load asks for. The all-on ends
+within one or two samples, before the phase currents have caught up with the
+load, so ``I1 - I0`` is 3.7 A for the 24 A step of ``top_transient`` and
+0.3 to 1 A for the releases. The change from 37.7 us to 10.7 us therefore
+rests on 4 LSBs of preload and is as sensitive to the loop state as before.
+Taking ``I1`` later, or sizing the term from the load estimate rather than
+the phase current, is the next step for the handback.
+
 Voted state
 ~~~~~~~~~~~
 
