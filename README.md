@@ -274,11 +274,14 @@ Weaknesses found by reasoning or probes, with no failing test:
   specification gives for the reference rail. The handback preload is the
   mean of the last eight duties before the override, a rule chosen by
   trying variants on `top_transient` itself, so that test is not
-  independent of it. Settling depends strongly on the loop state: one run
-  each gave 32.9 us at `level_thr` 3 and 48.8 us at 10, and since the start
-  ramp runs without the feed-forward again the test settles in 37.7 us
-  against 25 us (listed as a known issue), where it settled in 11.3 us with
-  a different duty word at the step.
+  independent of it. The load term's reset shift (4 large, 3 small) now
+  follows the duty measured at constant load, and every transient test
+  passes, `top_transient` in 10.7 us against 25 us. The term still adds
+  only 1 to 11 duty LSB, because the all-on ends before the phase currents
+  have caught up with the load (3.7 A of a 24 A step), so settling still
+  rests on the loop state at the step. The rail's duty is also not linear in
+  the load (a jump of about 40 LSB between 3 and 4 A per phase), so no single
+  shift fits every step.
 - `top_ov_skip` passes only while the output, with no load after the OV
   pulse, parks below the 880 mV OV threshold. An output parked above it at
   zero load can never restart and latches off after the retries.
