@@ -139,7 +139,8 @@ least 120 us, and the loop settles from the step in less than 40 us. The word
 of channel 0 includes its balance trim, which moves the level but hardly the
 slope. The shift is the power of two nearest to the least-squares slope over
 every measured load of the build, and it was fixed before any test with an
-override was run on it.
+override was run on it. These runs are not part of ``make test``, because the
+tests list only the default loads and leave the trace off.
 
 .. list-table:: Mean duty word at a constant load
    :header-rows: 1
@@ -439,7 +440,8 @@ Results with the derived load shift
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The transient tests were run only after the reset shifts had been fixed from
-the load runs above, once each, as part of ``make test``. They write
+the load runs above, once each, with the test runner that ``make test``
+uses. They write
 ``slope_thr`` 1 and ``level_thr`` 4 and leave ``load_shift`` at its reset
 value. The table gives the handback of the first override (duty LSB and
 current LSB), the undershoot of a step or the overshoot of a release, and the
