@@ -1,0 +1,237 @@
+// Proof harness of two ownership state machines on one drive line
+//
+// Both twins run on one clock. Each reads the wired-OR of the two claims
+// through its own voted synchronizer, and a line edge may reach the first
+// flop one cycle late, which stands in for the phase of the other clock.
+// Frames travel in a one-frame link per direction that takes the sender's
+// role and pending offer or accept when the frame starts, and delivers it
+// any time later or loses it. Resets, microsecond ticks and every other
+// input of the state machines are free.
+module tk_redund_own_formal
+  import tk_pkg::*;
+  import tk_xs_pkg::*;
+#(
+    // Cycles from one microsecond tick to the next, at least
+    parameter int unsigned TICK_GAP = 4,
+    // A synchronizer sample may resolve to the old line level
+    parameter bit META = 1'b0
+) (
+    input logic clk,
+    input logic [1:0] rst_n,
+    input logic [1:0] tick_us,
+    input logic [1:0] line_late,
+
+    // Link per direction, indexed by the receiver
+    input logic [1:0] link_send,
+    input logic [1:0] link_deliver,
+    input logic [1:0] link_drop,
+    input logic [1:0] link_pick,
+    input logic [1:0][2:0][7:0] link_payload,
+
+    // Everything else a twin sees, free in every cycle
+    input logic [1:0] handover,
+    input logic [1:0] seq_regulate,
+    input count_t [1:0] period,
+    input logic [1:0] dpwm_tick,
+    input count_t [1:0] dpwm_count,
+    input logic [1:0][15:0] scrub_crc,
+    input logic [1:0] cfg_mismatch,
+    input logic [1:0][MAX_CH-1:0] stage_high,
+    input logic [1:0] align_pulse,
+    input logic [1:0][3:0] align_periods,
+    input count_t [1:0] align_count,
+    input logic [1:0] mirror_set_valid,
+    input logic [1:0][3:0] mirror_set_id,
+    input logic [1:0] mirror_set_done,
+    input logic [1:0] mirror_same,
+    input logic [1:0] sched_part0,
+    input logic [1:0] sched_set_end,
+    input logic [1:0] sched_offer_start,
+    input logic [1:0] sched_offer_end,
+    input logic [1:0][3:0] sched_status_set,
+    input logic [1:0] sched_status_valid
+);
+
+  localparam cfg_redund_t XS_CFG = '{
+      holdoff_us: 8'd2,
+      hb_timeout_us: 8'd3,
+      offer_timeout_us: 8'd2,
+      release_periods: 8'd4
+  };
+
+  logic started_q = 1'b0;
+  logic line;
+  logic line_q = 1'b0;
+  logic [1:0] line_in;
+  logic [1:0] line_sync;
+  logic [1:0] drive_claim;
+  logic [1:0] drive_oe;
+  logic [1:0][3:0] role;
+  logic [1:0] owning;
+  logic [1:0] offer_due;
+  logic [1:0][3:0] offer_set;
+  logic [1:0] accept;
+  logic [1:0][3:0] accept_set;
+
+  // Every trace starts with both twins in reset
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+    line_q <= line;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      a_start_reset : assume (rst_n == 2'b00);
+    end
+  end
+
+  // Open-drain line, asserted while either twin claims
+  assign line = |drive_claim;
+
+  for (genvar twin = 0; twin < 2; twin++) begin : g_twin
+    localparam int unsigned PEER = 1 - twin;
+
+    logic [7:0] tick_gap_q = '0;
+    logic flight_q = 1'b0;
+    logic [3:0] flight_type_q = '0;
+    logic [3:0] flight_role_q = '0;
+    logic [2:0][7:0] flight_payload_q = '0;
+    logic [3:0] send_type;
+    logic [2:0][7:0] send_payload;
+    logic rx_valid;
+    logic [3:0] rx_len;
+
+    // Ticks at least TICK_GAP cycles apart
+    always_ff @(posedge clk) begin
+      if (tick_us[twin]) begin
+        tick_gap_q <= '0;
+      end else if (tick_gap_q != 8'hff) begin
+        tick_gap_q <= tick_gap_q + 8'd1;
+      end
+    end
+
+    always_comb begin
+      if (tick_us[twin]) begin
+        a_tick_gap : assume (tick_gap_q >= 8'(TICK_GAP - 1));
+      end
+    end
+
+    // A line edge seen at once or one cycle late
+    assign line_in[twin] = (META && line_late[twin]) ? line_q : line;
+
+    tk_sync_voted #(
+        .RESET(1'b0)
+    ) u_line_sync (
+        .clk(clk),
+        .rst_n(rst_n[twin]),
+        .async_in(line_in[twin]),
+        .sync_out(line_sync[twin])
+    );
+
+    // Frame the peer starts now, from its state in this cycle
+    always_comb begin
+      send_payload = link_payload[twin];
+      if (offer_due[PEER] && (link_pick[twin] || !accept[PEER])) begin
+        send_type = XS_TYPE_OFFER;
+        send_payload[0] = {4'd0, offer_set[PEER]};
+      end else if (accept[PEER]) begin
+        send_type = XS_TYPE_ACCEPT;
+        send_payload[0] = {4'd0, accept_set[PEER]};
+      end else if (owning[PEER]) begin
+        send_type = XS_TYPE_MIRROR;
+      end else begin
+        send_type = XS_TYPE_STATUS;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!flight_q && link_send[twin] && rst_n[PEER]) begin
+        flight_q <= 1'b1;
+        flight_type_q <= send_type;
+        flight_role_q <= role[PEER];
+        flight_payload_q <= send_payload;
+      end else if (flight_q && (link_deliver[twin] || link_drop[twin])) begin
+        flight_q <= 1'b0;
+      end
+    end
+
+    assign rx_valid = flight_q && link_deliver[twin] && !link_drop[twin];
+
+    always_comb begin
+      unique case (flight_type_q)
+        XS_TYPE_STATUS: rx_len = 4'd3;
+        XS_TYPE_OFFER: rx_len = 4'd4;
+        XS_TYPE_ACCEPT: rx_len = 4'd1;
+        default: rx_len = 4'd8;
+      endcase
+    end
+
+    tk_redund_own u_own (
+        .clk(clk),
+        .rst_n(rst_n[twin]),
+        .ctrl_id(1'(twin)),
+        .cfg_xs_cfg(XS_CFG),
+        .cfg_xs_handover(handover[twin]),
+        .tb_all_tick_us(tick_us[twin]),
+        .sync_own_line(line_sync[twin]),
+        .seq_own_regulate(seq_regulate[twin]),
+        .own_period(period[twin]),
+        .dpwm_own_tick(dpwm_tick[twin]),
+        .dpwm_own_count(dpwm_count[twin]),
+        .scrub_own_crc(scrub_crc[twin]),
+        .own_cfg_mismatch(cfg_mismatch[twin]),
+        .stage_own_high(stage_high[twin]),
+        .rx_own_valid(rx_valid),
+        .rx_own_type(flight_type_q),
+        .rx_own_role(flight_role_q),
+        .rx_own_len(rx_len),
+        .rx_own_payload(flight_payload_q),
+        .align_own_pulse(align_pulse[twin]),
+        .align_own_periods(align_periods[twin]),
+        .align_own_count(align_count[twin]),
+        .mirror_own_set_valid(mirror_set_valid[twin]),
+        .mirror_own_set_id(mirror_set_id[twin]),
+        .mirror_own_set_done(mirror_set_done[twin]),
+        .mirror_own_same(mirror_same[twin]),
+        .sched_own_part0(sched_part0[twin]),
+        .sched_own_set_end(sched_set_end[twin]),
+        .sched_own_offer_start(sched_offer_start[twin]),
+        .sched_own_offer_end(sched_offer_end[twin]),
+        .sched_own_status_set(sched_status_set[twin]),
+        .sched_own_status_valid(sched_status_valid[twin]),
+        .drive_claim(drive_claim[twin]),
+        .drive_oe(drive_oe[twin]),
+        .own_all_role(role[twin]),
+        .own_mirror_send(),
+        .own_mirror_keep(),
+        .own_sched_offer_due(offer_due[twin]),
+        .own_sched_offer_set(offer_set[twin]),
+        .own_sched_accept(accept[twin]),
+        .own_sched_accept_set(accept_set[twin]),
+        .own_align_req(),
+        .own_align_bytes(),
+        .own_dpwm_stop(),
+        .own_dpwm_pending(),
+        .own_redund_takeover(),
+        .own_redund_planned(),
+        .own_redund_result(),
+        .own_redund_peer_alive(),
+        .own_redund_peer_role(),
+        .own_event_owner(),
+        .own_event_owner_value(),
+        .own_event_link(),
+        .own_tmr_err()
+    );
+
+    assign owning[twin] = (role[twin] == XS_ROLE_OWNER) ||
+        (role[twin] == XS_ROLE_HANDING_OVER);
+  end
+
+  // At most one owner, at most one driver
+  always_comb begin
+    a_one_owner : assert (!(owning[0] && owning[1]));
+    a_one_driver : assert (!(drive_oe[0] && drive_oe[1]));
+    c_owner : cover (drive_oe[0] || drive_oe[1]);
+  end
+
+endmodule
