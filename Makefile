@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth model sweep mutants coverage clean
+.PHONY: all lint test elab synth model sweep mutants coverage formal clean
 
 all: lint test elab
 
@@ -60,16 +60,21 @@ mutants:
 # Line and branch coverage, measured in Verilator because the simulator
 # measures none. Every test runs in both, and a test that passes in the
 # simulator must pass in Verilator too, unless dv/known_issues_verilator.txt
-# lists it. Not part of CI yet.
+# lists it. COVERAGE_SIM_SUMMARY names the summary of a finished simulator
+# run (make test writes $(BUILD)/tests/summary.json), which is then used in
+# place of a second run.
 COVERAGE := $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
 # A test's time limit includes its wait for the build that it shares
 COVERAGE_TIMEOUT ?= 1200
+COVERAGE_SIM_SUMMARY ?=
 
 coverage:
 	rm -f $(COVERAGE)/sim/summary.json $(COVERAGE)/verilator/summary.json
-	-python3 scripts/run_tests.py --sim $(SIM) --build $(COVERAGE)/sim --jobs $(JOBS) \
-		--summary $(COVERAGE)/sim/summary.json
+	$(if $(COVERAGE_SIM_SUMMARY),mkdir -p $(COVERAGE)/sim && \
+		cp $(COVERAGE_SIM_SUMMARY) $(COVERAGE)/sim/summary.json,\
+		-python3 scripts/run_tests.py --sim $(SIM) --build $(COVERAGE)/sim --jobs $(JOBS) \
+		--summary $(COVERAGE)/sim/summary.json)
 	-SIM_VERILATOR_CACHE=$(abspath $(COVERAGE))/models python3 scripts/run_tests.py \
 		--sim scripts/sim_verilator --build $(COVERAGE)/verilator --jobs $(JOBS) \
 		--timeout $(COVERAGE_TIMEOUT) --summary $(COVERAGE)/verilator/summary.json
@@ -77,6 +82,11 @@ coverage:
 		--verilator-summary $(COVERAGE)/verilator/summary.json \
 		--known dv/known_issues_verilator.txt --exclusions dv/coverage_exclusions.txt \
 		--target $(COVERAGE_TARGET) --out $(COVERAGE)/report
+
+# Proofs of dv/formal. Any task that fails, stays undecided or cannot run
+# fails the target, unless dv/formal/known_failures.txt lists it.
+formal:
+	python3 scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
