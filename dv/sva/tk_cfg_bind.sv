@@ -30,3 +30,13 @@ bind tk_cfg tk_cfg_checker u_cfg_checker (
     .pready(pready),
     .pwrite(pwrite)
 );
+
+bind tk_cfg_apb tk_cfg_apb_checker u_apb_wait_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .pready(pready),
+    .commit_pending(commit_pending),
+    .cfg_prot_log_rd(cfg_prot_log_rd),
+    .log_ready(log_ready)
+);

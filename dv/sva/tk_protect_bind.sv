@@ -14,5 +14,7 @@ bind tk_protect tk_protect_checker #(
     .grant(grant),
     .slot_full(slot_full),
     .log_wr_valid_q(log_wr_valid_q),
+    .log_wr_entry_q(log_wr_entry_q),
+    .tb_all_timestamp(tb_all_timestamp),
     .log_drain_hold(log_drain_hold)
 );

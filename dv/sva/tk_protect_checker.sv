@@ -16,6 +16,8 @@ module tk_protect_checker
     input logic [NUM_SRC-1:0] grant,
     input logic [NUM_SRC-1:0] slot_full,
     input logic log_wr_valid_q,
+    input log_entry_t log_wr_entry_q,
+    input timestamp_t tb_all_timestamp,
     input logic log_drain_hold
 );
 
@@ -69,6 +71,29 @@ module tk_protect_checker
 
   a_log_from_grant :
   assert property (log_wr_valid_q |-> $past(|grant));
+
+  // A drained slot empties unless a new event refills it, so no event is
+  // logged twice
+  a_grant_clears :
+  assert property (1'b1 |=> (($past(grant) & ~$past(raise) & pending_q) == '0));
+
+  // Log order: every entry carries the time of its drain cycle, never older
+  // than the entry before it
+  timestamp_t last_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_time_q <= '0;
+    end else if (log_wr_valid_q) begin
+      last_time_q <= log_wr_entry_q.timestamp;
+    end
+  end
+
+  a_log_time :
+  assert property (log_wr_valid_q |-> log_wr_entry_q.timestamp == $past(tb_all_timestamp));
+
+  a_log_order :
+  assert property (log_wr_valid_q |-> log_wr_entry_q.timestamp >= last_time_q);
 
   // Interrupt
   a_irq_mask :

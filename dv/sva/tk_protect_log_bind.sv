@@ -18,5 +18,6 @@ bind tk_protect_log tk_protect_log_checker #(
     .ram_en(ram_en),
     .ram_we(ram_we),
     .count(ptr_q.count),
-    .log_overflow(log_overflow)
+    .log_overflow(log_overflow),
+    .log_drain_hold(log_drain_hold)
 );

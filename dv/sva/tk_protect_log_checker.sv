@@ -20,7 +20,8 @@ module tk_protect_log_checker
     input logic ram_en,
     input logic ram_we,
     input logic [COUNT_W-1:0] count,
-    input logic log_overflow
+    input logic log_overflow,
+    input logic log_drain_hold
 );
 
   default clocking cb @(posedge clk);
@@ -46,6 +47,40 @@ module tk_protect_log_checker
 
   a_host_answer :
   assert property (host_issue |=> !prot_cfg_log_rsp.ready ##1 prot_cfg_log_rsp.ready);
+
+  // Three cycles at most from a request to its answer, while the drain keeps
+  // to the hold. The log's own testbench writes through it on purpose.
+  logic [2:0] read_wait_q;
+  logic hold_q;
+  logic hold_broken_q;
+  logic hold_broken;
+
+  assign hold_broken = hold_q && log_wr_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q <= '0;
+      hold_q <= 1'b0;
+      hold_broken_q <= 1'b0;
+    end else begin
+      hold_q <= log_drain_hold;
+      if (!cfg_prot_log_rd.valid || prot_cfg_log_rsp.ready) begin
+        read_wait_q <= '0;
+        hold_broken_q <= 1'b0;
+      end else begin
+        if (read_wait_q != 3'd7) begin
+          read_wait_q <= read_wait_q + 3'd1;
+        end
+        if (hold_broken) begin
+          hold_broken_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_read_bound :
+  assert property (cfg_prot_log_rd.valid && !prot_cfg_log_rsp.ready && read_wait_q >= 3'd3 |->
+                   hold_broken_q || hold_broken);
 
   a_answer_from_read :
   assert property (prot_cfg_log_rsp.ready |-> $past(host_issue, 2));

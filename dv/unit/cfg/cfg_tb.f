@@ -4,6 +4,7 @@
 -F ../../../rtl/cfg/cfg.f
 ../../sva/tk_apb_checker.sv
 ../../sva/tk_cfg_checker.sv
+../../sva/tk_cfg_apb_checker.sv
 ../../sva/tk_cfg_bind.sv
 +incdir+.
 tk_cfg_if.sv

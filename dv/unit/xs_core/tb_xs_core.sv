@@ -40,6 +40,12 @@ module tb_xs_core;
       ((claim_pad[0] && !tif.dead[0]) || (claim_pad[1] && !tif.dead[1]));
 
   tk_redund_pair_checker u_pair_checker (
+      .clk_0(clk0),
+      .clk_1(clk1),
+      .live_0(!tif.dead[0]),
+      .live_1(!tif.dead[1]),
+      .role_0(g_ctrl[0].u_redund.u_own.own_all_role),
+      .role_1(g_ctrl[1].u_redund.u_own.own_all_role),
       .drive_oe_0(oe_pad[0]),
       .drive_oe_1(oe_pad[1])
   );
