@@ -73,6 +73,7 @@ module tk_protect_formal
   logic write_seen_q;
   timestamp_t write_time_q;
   logic hold_q;
+  logic held_q;
 
   // Every trace starts in reset, the pick and contents fixed from there
   always_ff @(posedge clk) begin
@@ -202,8 +203,12 @@ module tk_protect_formal
       write_seen_q <= 1'b0;
       write_time_q <= '0;
       hold_q <= 1'b0;
+      held_q <= 1'b0;
     end else begin
       hold_q <= log_hold;
+      if (raised_q && !written_q && log_hold) begin
+        held_q <= 1'b1;
+      end
       if (raise_match) begin
         raised_q <= 1'b1;
       end
@@ -249,7 +254,7 @@ module tk_protect_formal
 
       c_written : cover (write_match);
       c_lost : cover (lost_q);
-      c_written_after_hold : cover (write_match && hold_q);
+      c_written_after_hold : cover (write_match && held_q);
     end
   end
 

@@ -12,7 +12,7 @@ module tk_redund_own_formal
   import tk_xs_pkg::*;
 #(
     // Cycles from one microsecond tick to the next, at least
-    parameter int unsigned TICK_GAP = 4,
+    parameter int unsigned TICK_GAP = 2,
     // A synchronizer sample may resolve to the old line level
     parameter bit META = 1'b0
 ) (
@@ -53,8 +53,8 @@ module tk_redund_own_formal
 );
 
   localparam cfg_redund_t XS_CFG = '{
-      holdoff_us: 8'd2,
-      hb_timeout_us: 8'd3,
+      holdoff_us: 8'd1,
+      hb_timeout_us: 8'd2,
       offer_timeout_us: 8'd2,
       release_periods: 8'd4
   };
