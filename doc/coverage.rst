@@ -8,8 +8,12 @@ Verilator through ``scripts/sim_verilator``. The coverage files of the tests
 that pass in Verilator are merged with ``verilator_coverage``, and the
 figures are printed per unit folder of ``rtl/``. The target is 90 % of the
 lines and 90 % of the branches of the RTL, every exclusion with a written
-reason, and every cover point of the test plan hit. The target is not part of
-CI yet.
+reason, and every cover point of the test plan hit.
+
+CI runs ``make test`` and then ``make coverage
+COVERAGE_SIM_SUMMARY=build/tests/summary.json``, which takes the results of
+that simulator run instead of running the suite in the simulator a second
+time. Without the variable ``make coverage`` runs both simulators itself.
 
 How it is measured
 ------------------
@@ -27,7 +31,11 @@ changed. Each run writes its own ``coverage.dat``.
 
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``. A random start
 state (``+random_init=N`` with ``+random_init_scope=M``) becomes Verilator's
-random reset with seed N. Note that Verilator cannot limit it to module M, so
+random reset with seed N. Every other run starts all variables at 1, because
+a reset synchronizer that starts at 0 shows no falling edge when the
+testbench asserts reset, and the flops behind it would then keep their start
+values up to the first clock edge. The simulator starts them at X, and X to 0
+is a falling edge. Note that Verilator cannot limit it to module M, so
 the testbench also starts from random values.
 
 Verilator places a line point on each block of procedural statements and a

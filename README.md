@@ -96,12 +96,14 @@ make mutants  # the deliberate-bug table, each applied to a copy
 make synth    # full-size synthesis at the SG13G2 slow corner, 80 MHz
 make model    # Murphi models of the ownership protocol (needs rumur)
 make sweep    # compensator word-width sweep and coefficient table (needs SciPy)
-make coverage # line and branch coverage in Verilator, outside CI (doc/coverage.rst)
+make coverage # line and branch coverage in Verilator (doc/coverage.rst)
+make formal   # proofs at small sizes with SymbiYosys (doc/formal.rst)
 ```
 
 CI runs `.ci/run`, which installs what it needs and runs
-`make lint elab mutants test`. Tool versions and which tool runs each step are
-in `tools/README.rst`.
+`make lint elab formal mutants test`, then `make coverage` on the results of
+that simulator run, so the suite runs once in each simulator. Tool versions
+and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
 
@@ -148,11 +150,20 @@ Features not finished:
   (`top_xs_death_48a`).
 - Place and route has not been run and has no make target yet. Hold timing,
   the fast corner and equivalence checks of netlists have not been run either.
-  `make coverage` and `make model` run outside CI, and no formal proofs exist
-  yet.
+  `make model` runs outside CI.
 
 Failing tests and missed targets:
 
+- Two controllers can both win a claim race when one sample of the drive
+  line's synchronizer resolves a cycle late, as a metastable first flop can.
+  ID 1 then starts its claim four edges after ID 0, and the 9-cycle and
+  4-cycle pulses leave no margin for it. The proof finds this at step 37
+  (`redund_own_meta`, listed in `dv/formal/known_failures.txt`). With
+  samples on time no two owners were found within 40 cycles, and the
+  simulated races never show it because the simulator samples without
+  metastability.
+- The ownership proof is bounded to 40 cycles and the fault event path proof
+  to 24, because neither converged as a full proof (doc/formal.rst).
 - A fault in the middle of a 12 A to 36 A step takes Vout below the +-3 %
   band of the swap figures, because the step alone already reaches 774 mV
   (`top_detect_*_step*`). The requirements give the step 35 mV and the swap
