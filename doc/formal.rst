@@ -125,7 +125,7 @@ The late synchronizer sample
 
 The ``meta`` task of ``redund_own`` lets either synchronizer see an edge of
 the line one cycle late, which is what a first flop that resolves to the
-old level does. It finds two owners at step 37. ID 0 starts its 9-cycle
+old level does. It finds two owners at step 23. ID 0 starts its 9-cycle
 pulse, the sample of ID 1 that would show it resolves late, ID 1 starts its
 own claim four edges after ID 0 instead of three, and its window then reads
 the line after ID 0's pulse has ended. Both controllers win and enable

@@ -157,11 +157,15 @@ Failing tests and missed targets:
 - Two controllers can both win a claim race when one sample of the drive
   line's synchronizer resolves a cycle late, as a metastable first flop can.
   ID 1 then starts its claim four edges after ID 0, and the 9-cycle and
-  4-cycle pulses leave no margin for it. The proof finds this at step 37
+  4-cycle pulses leave no margin for it. The proof finds this at step 23
   (`redund_own_meta`, listed in `dv/formal/known_failures.txt`). With
   samples on time no two owners were found within 40 cycles, and the
   simulated races never show it because the simulator samples without
   metastability.
+- In Verilator, `top_random_s3` draws 3 active phases and 2 spares with
+  loads up to 19 A, and the rail ends in UV and hiccup at 1.8 mV. The
+  simulator draws another configuration from the same seed and passes. Not
+  traced yet (`dv/known_issues_verilator.txt`).
 - The ownership proof is bounded to 40 cycles and the fault event path proof
   to 24, because neither converged as a full proof (doc/formal.rst).
 - A fault in the middle of a 12 A to 36 A step takes Vout below the +-3 %
