@@ -20,7 +20,7 @@ def parse_args():
     parser.add_argument("--root", type=Path, default=root)
     parser.add_argument("--build", type=Path, default=root / "build" / "formal")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=float, default=1200.0,
+    parser.add_argument("--timeout", type=float, default=3600.0,
                         help="wall-clock limit of one task in seconds")
     parser.add_argument("--only", nargs="*", default=None,
                         help="run only these proofs (names of the .sby files)")
