@@ -18,8 +18,8 @@ run because a tool is missing fails the target. The one exception is a task
 listed with its reason in ``dv/formal/known_failures.txt``, which is run and
 reported but does not fail the target. A full proof uses the PDR engine of
 ABC, which finds an inductive invariant by itself. Where PDR did not
-converge within 15 minutes the task is a bounded model check, and its depth
-is given below. A ``cover`` task runs next to every proof and must reach
+converge in the time it was given, the task is a bounded model check, and
+its depth is given below. A ``cover`` task runs next to every proof and must reach
 each cover statement, so that no property holds only because its trigger
 never occurs.
 
@@ -97,8 +97,10 @@ code OWNER. Since protection raises no event with that code itself, the log
 entry with that code is the followed event. The timestamp counts cycles so
 that order is strict, and ``CMD.clear_counters`` stays low so that the lost
 count shows a loss two cycles after it. The 24 cycles cover a burst from
-every source (19 in the small build) behind the followed event. PDR and
-k-induction were run on the same harness and did not converge.
+every source (19 in the small build) behind the followed event. PDR was
+stopped after seven minutes without a result, and k-induction to depth 24
+failed its induction step, which needs invariants on the event slots that
+the harness cannot see.
 
 The APB front end and the log port are proved with a bus that follows APB4
 and a host read that holds its request until the answer. Their other inputs
