@@ -73,7 +73,9 @@ Proofs
      - No counterexample with synchronizer samples on time. A
        counterexample with one late sample (see below)
 
-The results above are those of ``make formal`` on this revision.
+The results above are those of ``make formal`` on this revision. Its 13
+tasks ran in parallel in 11 minutes on 8 cores that other jobs kept loaded
+(a load average of 60 to 78), and the two bounded checks took most of it.
 
 Sizes and what is cut
 ---------------------
