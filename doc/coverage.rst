@@ -76,8 +76,13 @@ The figures below were measured by ``make coverage`` on the whole test list
 of 283 tests, with the three exclusions of ``dv/coverage_exclusions.txt``.
 The run used a copy of the tree taken before the last changes to current
 balance, the DPWM channel start, the voltage-loop operand selects and the
-phase-manager reference test were made, and it was not repeated on this
-revision.
+phase-manager reference test were made. A run of the CI script on this
+revision (522 tests), which ends with ``make coverage``, had not finished its
+Verilator run when this was written, so these figures are not yet from this
+revision. In that run every test passed in the simulator except the 18 listed
+in ``dv/known_issues.txt``, and the Verilator failures seen up to 242 of 522
+tests were those same tests, ``top_startup_random_init`` and
+``top_random_s3``, the last two listed in ``dv/known_issues_verilator.txt``.
 All 270 tests that passed in Verilator were merged. Both totals meet the
 target, and every cover point was hit.
 
