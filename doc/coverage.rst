@@ -31,11 +31,13 @@ changed. Each run writes its own ``coverage.dat``.
 
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``. A random start
 state (``+random_init=N`` with ``+random_init_scope=M``) becomes Verilator's
-random reset with seed N. Every other run starts all variables at 1, because
-a reset synchronizer that starts at 0 shows no falling edge when the
-testbench asserts reset, and the flops behind it would then keep their start
-values up to the first clock edge. The simulator starts them at X, and X to 0
-is a falling edge. Note that Verilator cannot limit it to module M, so
+random reset with seed N. Every other run of the top-level testbenches
+starts all variables at 1, because the reset synchronizer of the top shows no
+falling edge when it starts at 0, and the flops behind it would then keep
+their start values up to the first clock edge. The simulator starts them at
+X, and X to 0 is a falling edge. The unit testbenches start at 0, because a
+start at 1 gives the clock gate's testbench an edge of its gated clock at
+time 0. Note that Verilator cannot limit it to module M, so
 the testbench also starts from random values.
 
 Verilator places a line point on each block of procedural statements and a
