@@ -1,3 +1,4 @@
+../../../rtl/pkg/tk_pkg.sv
 ../../../rtl/lib/tk_tmr_reg.sv
 ../../../rtl/lib/tk_sync.sv
 ../../../rtl/lib/tk_sync_voted.sv
