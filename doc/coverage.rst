@@ -84,15 +84,15 @@ Verilator run when this was written, so these figures are not yet from this
 revision. In that run every test passed in the simulator except the 18 listed
 in ``dv/known_issues.txt``, and the Verilator failures seen up to 490 of 522
 tests were those same tests, ``top_startup_random_init`` and
-``top_random_s3``, the last two listed in ``dv/known_issues_verilator.txt``,
-and ``lib_clk_gate``. That run started every testbench at 1, and
-``lib_clk_gate`` and the ``xs_core_*`` tests pass again in Verilator with
+``top_random_s3`` (both listed in ``dv/known_issues_verilator.txt``),
+``lib_clk_gate``, every ``xs_core_*`` test and every ``xs_link_*`` test.
+That run started every testbench at 1, and ``lib_clk_gate`` and the
+``xs_core_*`` tests pass again in Verilator with
 the start at 0 that the unit testbenches now have (checked on
 ``lib_clk_gate`` and ``xs_core_holdoff``). The ``xs_link_*`` tests did not
 build in Verilator, because their file list did not read ``tk_pkg`` ahead of
 the cross-strap sources. With the package added, ``xs_link_crc`` builds and
-passes.
-All 270 tests that passed in Verilator were merged. Both totals meet the
+passes. In the older run all 270 tests that passed in Verilator were merged. Both totals meet the
 target, and every cover point was hit.
 
 .. list-table::
