@@ -74,25 +74,29 @@ and the sources annotated with their counts to ``build/coverage/report/``.
 Results
 -------
 
+A run of the CI script from a fresh clone of this revision, on a tree that
+still started every Verilator testbench at 1, measured 92.4 % of the lines
+(3,216 of 3,480) and 89.8 % of the branches (916 of 1,020), so ``make
+coverage`` failed on the branch target. Every cover point was hit. The
+figures of ``rtl/redund`` (70.2 % and 65.2 %) are low because 79 tests of
+the cross-strap unit failed in Verilator in that run and their coverage is
+missing: every ``xs_core_*`` and two-controller ``top_xs_*`` test failed at
+time 0 on its check of a single ``drive_oe``, and no ``xs_link_*`` test
+built, because its file list did not read ``tk_pkg`` ahead of the
+cross-strap sources. The unit testbenches now start at 0 and the file list
+reads the package, and ``lib_clk_gate``, ``xs_core_holdoff`` and
+``xs_link_crc`` then pass in Verilator. The two-controller top still starts
+at 1 in that run and at 0 now, and has not been run in Verilator since.
+The coverage run was not repeated on the final revision, so coverage stays
+in CI without a passing run, and the other units' figures of that run are
+close to the older ones below.
+
+
 The figures below were measured by ``make coverage`` on the whole test list
 of 283 tests, with the three exclusions of ``dv/coverage_exclusions.txt``.
 The run used a copy of the tree taken before the last changes to current
 balance, the DPWM channel start, the voltage-loop operand selects and the
-phase-manager reference test were made. A run of the CI script on this
-revision (522 tests), which ends with ``make coverage``, had not finished its
-Verilator run when this was written, so these figures are not yet from this
-revision. In that run every test passed in the simulator except the 18 listed
-in ``dv/known_issues.txt``, and the Verilator failures seen up to 490 of 522
-tests were those same tests, ``top_startup_random_init`` and
-``top_random_s3`` (both listed in ``dv/known_issues_verilator.txt``),
-``lib_clk_gate``, every ``xs_core_*`` test and every ``xs_link_*`` test.
-That run started every testbench at 1, and ``lib_clk_gate`` and the
-``xs_core_*`` tests pass again in Verilator with
-the start at 0 that the unit testbenches now have (checked on
-``lib_clk_gate`` and ``xs_core_holdoff``). The ``xs_link_*`` tests did not
-build in Verilator, because their file list did not read ``tk_pkg`` ahead of
-the cross-strap sources. With the package added, ``xs_link_crc`` builds and
-passes. In the older run all 270 tests that passed in Verilator were merged. Both totals meet the
+phase-manager reference test were made. In the older run all 270 tests that passed in Verilator were merged. Both totals meet the
 target, and every cover point was hit.
 
 .. list-table::

@@ -105,9 +105,9 @@ CI runs `.ci/run`, which installs what it needs and runs
 that simulator run, so the suite runs once in each simulator. Tool versions
 and which tool runs each step are in `tools/README.rst`. From a fresh clone on
 8 cores that other jobs kept at a load average of 40 to 88, installing, lint
-and elaboration took 1 minute, `make formal` 11, `make mutants` 2 and
-`make test` 10, and the Verilator run of `make coverage` had not finished
-after 64 minutes, so the aim of half an hour is missed there.
+and elaboration took 1 minute, `make formal` 11, `make mutants` 2,
+`make test` 10 and the Verilator run of `make coverage` 78, 102 minutes in
+all (217 minutes of processor time), so the aim of half an hour is missed.
 
 ## Measured results
 
@@ -166,9 +166,11 @@ Failing tests and missed targets:
   samples on time no two owners were found within 40 cycles, and the
   simulated races never show it because the simulator samples without
   metastability.
-- The Verilator run of `make coverage` has not completed on this revision,
-  so the coverage figures in doc/coverage.rst are from an earlier tree, and
-  CI has not been seen to pass with coverage in it.
+- CI has not been seen to pass with coverage in it. The run from a fresh
+  clone failed `make coverage` at 89.8 % of the branches (92.4 % of the
+  lines), because 79 cross-strap tests failed in Verilator from a wrong start
+  value and a file list without `tk_pkg`. Both are changed since, and the
+  full run was not repeated (doc/coverage.rst).
 - In Verilator, `top_random_s3` draws 3 active phases and 2 spares with
   loads up to 19 A, and the rail ends in UV and hiccup at 1.8 mV. The
   simulator draws another configuration from the same seed and passes. Not
