@@ -8,8 +8,12 @@ Verilator through ``scripts/sim_verilator``. The coverage files of the tests
 that pass in Verilator are merged with ``verilator_coverage``, and the
 figures are printed per unit folder of ``rtl/``. The target is 90 % of the
 lines and 90 % of the branches of the RTL, every exclusion with a written
-reason, and every cover point of the test plan hit. The target is not part of
-CI yet.
+reason, and every cover point of the test plan hit.
+
+CI runs ``make test`` and then ``make coverage
+COVERAGE_SIM_SUMMARY=build/tests/summary.json``, which takes the results of
+that simulator run instead of running the suite in the simulator a second
+time. Without the variable ``make coverage`` runs both simulators itself.
 
 How it is measured
 ------------------
@@ -40,7 +44,13 @@ first clock edge in both.
 
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``. A random start
 state (``+random_init=N`` with ``+random_init_scope=M``) becomes Verilator's
-random reset with seed N. Note that Verilator cannot limit it to module M, so
+random reset with seed N. Every other run of the top-level testbenches
+starts all variables at 1, because the reset synchronizer of the top shows no
+falling edge when it starts at 0, and the flops behind it would then keep
+their start values up to the first clock edge. The simulator starts them at
+X, and X to 0 is a falling edge. The unit testbenches start at 0, because a
+start at 1 gives the clock gate's testbench an edge of its gated clock at
+time 0. Note that Verilator cannot limit it to module M, so
 the testbench also starts from random values.
 
 Verilator places a line point on each block of procedural statements and a
@@ -77,13 +87,29 @@ and the sources annotated with their counts to ``build/coverage/report/``.
 Results
 -------
 
+A run of the CI script from a fresh clone of this revision, on a tree that
+still started every Verilator testbench at 1, measured 92.4 % of the lines
+(3,216 of 3,480) and 89.8 % of the branches (916 of 1,020), so ``make
+coverage`` failed on the branch target. Every cover point was hit. The
+figures of ``rtl/redund`` (70.2 % and 65.2 %) are low because 79 tests of
+the cross-strap unit failed in Verilator in that run and their coverage is
+missing: every ``xs_core_*`` and two-controller ``top_xs_*`` test failed at
+time 0 on its check of a single ``drive_oe``, and no ``xs_link_*`` test
+built, because its file list did not read ``tk_pkg`` ahead of the
+cross-strap sources. The unit testbenches now start at 0 and the file list
+reads the package, and ``lib_clk_gate``, ``xs_core_holdoff`` and
+``xs_link_crc`` then pass in Verilator. The two-controller top still starts
+at 1 in that run and at 0 now, and has not been run in Verilator since.
+The coverage run was not repeated on the final revision, so coverage stays
+in CI without a passing run, and the other units' figures of that run are
+close to the older ones below.
+
+
 The figures below were measured by ``make coverage`` on the whole test list
 of 283 tests, with the three exclusions of ``dv/coverage_exclusions.txt``.
 The run used a copy of the tree taken before the last changes to current
 balance, the DPWM channel start, the voltage-loop operand selects and the
-phase-manager reference test were made, and it was not repeated on this
-revision.
-All 270 tests that passed in Verilator were merged. Both totals meet the
+phase-manager reference test were made. In the older run all 270 tests that passed in Verilator were merged. Both totals meet the
 target, and every cover point was hit.
 
 .. list-table::

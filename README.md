@@ -102,7 +102,8 @@ make pnr      # layout and equivalence unit by unit, outside CI (doc/synthesis.r
 make gate     # the synthesized top through reset from unknown state (after make synth)
 make model    # Murphi models of the ownership protocol (needs rumur)
 make sweep    # compensator word-width sweep and coefficient table (needs SciPy)
-make coverage # line and branch coverage in Verilator, outside CI (doc/coverage.rst)
+make coverage # line and branch coverage in Verilator (doc/coverage.rst)
+make formal   # proofs at small sizes with SymbiYosys (doc/formal.rst)
 ```
 
 CI runs `.ci/run`, which installs what it needs and runs
@@ -175,6 +176,25 @@ Features not finished:
 
 Failing tests and missed targets:
 
+- Two controllers can both win a claim race when one sample of the drive
+  line's synchronizer resolves a cycle late, as a metastable first flop can.
+  ID 1 then starts its claim four edges after ID 0, and the 9-cycle and
+  4-cycle pulses leave no margin for it. The proof finds this at step 23
+  (`redund_own_meta`, listed in `dv/formal/known_failures.txt`). With
+  samples on time no two owners were found within 40 cycles, and the
+  simulated races never show it because the simulator samples without
+  metastability.
+- CI has not been seen to pass with coverage in it. The run from a fresh
+  clone failed `make coverage` at 89.8 % of the branches (92.4 % of the
+  lines), because 79 cross-strap tests failed in Verilator from a wrong start
+  value and a file list without `tk_pkg`. Both are changed since, and the
+  full run was not repeated (doc/coverage.rst).
+- In Verilator, `top_random_s3` draws 3 active phases and 2 spares with
+  loads up to 19 A, and the rail ends in UV and hiccup at 1.8 mV. The
+  simulator draws another configuration from the same seed and passes. Not
+  traced yet (`dv/known_issues_verilator.txt`).
+- The ownership proof is bounded to 40 cycles and the fault event path proof
+  to 24, because neither converged as a full proof (doc/formal.rst).
 - A fault in the middle of a 12 A to 36 A step takes Vout below the +-3 %
   band of the swap figures, because the step alone already reaches 774 mV
   (`top_detect_*_step*`). The requirements give the step 35 mV and the swap
