@@ -10,10 +10,16 @@ figures are printed per unit folder of ``rtl/``. The target is 90 % of the
 lines and 90 % of the branches of the RTL, every exclusion with a written
 reason, and every cover point of the test plan hit.
 
-CI runs ``make test`` and then ``make coverage
-COVERAGE_SIM_SUMMARY=build/tests/summary.json``, which takes the results of
-that simulator run instead of running the suite in the simulator a second
-time. Without the variable ``make coverage`` runs both simulators itself.
+``make coverage COVERAGE_SIM_SUMMARY=build/tests/summary.json`` takes the
+results of a finished ``make test`` instead of running the suite in the
+simulator a second time. Without the variable ``make coverage`` runs both
+simulators itself.
+
+Coverage is not part of CI yet. Its last full run (below) missed the branch
+target, its Verilator part took 78 minutes on a loaded machine, and it has
+not been run on this revision since the testbench fixes that make every
+test pass in Verilator, so we keep it out of CI until a run on the current
+tree meets the target.
 
 How it is measured
 ------------------
@@ -87,7 +93,7 @@ and the sources annotated with their counts to ``build/coverage/report/``.
 Results
 -------
 
-A run of the CI script from a fresh clone of this revision, on a tree that
+A run of the CI script from a fresh clone of an earlier revision, on a tree that
 still started every Verilator testbench at 1, measured 92.4 % of the lines
 (3,216 of 3,480) and 89.8 % of the branches (916 of 1,020), so ``make
 coverage`` failed on the branch target. Every cover point was hit. The
@@ -100,9 +106,12 @@ cross-strap sources. The unit testbenches now start at 0 and the file list
 reads the package, and ``lib_clk_gate``, ``xs_core_holdoff`` and
 ``xs_link_crc`` then pass in Verilator. The two-controller top still starts
 at 1 in that run and at 0 now, and has not been run in Verilator since.
-The coverage run was not repeated on the final revision, so coverage stays
-in CI without a passing run, and the other units' figures of that run are
-close to the older ones below.
+The coverage run was not repeated on this revision, so coverage stays out
+of CI, and the other units' figures of that run are close to the older ones
+below. Since that run the testbench tops give Verilator a real reset edge
+(see How it is measured), and a separate run of the whole list in
+Verilator on an earlier revision of this work passed every test that passed
+in the simulator except ``top_random_s3``; that run wrote no merged report.
 
 
 The figures below were measured by ``make coverage`` on the whole test list
