@@ -56,25 +56,33 @@ Results
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              153,683           104,420
-Flip-flops                         21,956            14,351
-Worst setup slack                  +0.583 ns         +0.472 ns
-Least slack of the layout estimate +0.078 ns         +0.181 ns
-Failing endpoints                  0 of 39,743       0 of 27,623
-Voted registers                    120               88
-Flip-flops in their copies         6,849             4,500
+Cells                              165,551           113,483
+Flip-flops                         24,869            16,272
+Worst setup slack                  +0.025 ns         +0.527 ns
+Least slack of the layout estimate +0.378 ns         +0.396 ns
+Failing endpoints                  0 of 45,566       0 of 31,462
+Voted registers                    139               103
+Flip-flops in their copies         10,941            7,068
 ================================== ================= =================
+
+These figures come from ``make synth`` on the RTL before the last change of
+the transient path's reset ``load_shift``, which changes one reset constant
+and no logic. The voted DPWM duty registers and sample correction account for
+most of the growth since the previous revision (153,683 cells and 21,956
+flip-flops in the large build).
 
 The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
 bits, at the limit below which the RAM wrapper keeps flops), which is most of
 the difference in flip-flops between the builds.
 
-The worst path of both builds runs in the sequencer, from the voted
+The worst path of the large build runs in the sequencer, from the voted
 pre-bias sample counter ``u_seq.u_sample_cnt_reg`` through the takeover
-decision to the voted takeover flags ``u_seq.u_xs_reg``. The compensator's
-multiply, the worst path of the previous revision, follows closely. The
-figures of a run move by a few tenths of a nanosecond with small changes of
-the RTL (a run one change earlier gave +0.383 ns and +0.641 ns).
+decision to the voted takeover flags ``u_seq.u_xs_reg``. It met the clock
+with only 0.025 ns to spare after the takeover ramp from the measured output
+added to that decision, so it is the first path to pipeline when the
+sequencer changes next. In the small build the same counter feeds the
+reference feed-forward step (``seq_vloop_ff``) with +0.527 ns. The figures of
+a run move by a few tenths of a nanosecond with small changes of the RTL.
 
 The worst slack under each instance of the top is given below. The rows in
 brackets hold the endpoints that lie in no unit: output ports, and the top's
@@ -83,20 +91,20 @@ own synchronizers, whose reset pins are timed from the reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_seq``           +0.583 ns   +0.472 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_vloop``         +0.590 ns   +0.579 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
-``u_balance``       +0.623 ns   +1.445 ns   ``share_q`` to ``active_sum_q``
-``u_dpwm``          +0.800 ns   +1.813 ns   ``u_mixer.corr_q``, the sample correction's integrator
-``u_transient``     +0.891 ns   +1.572 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_telemetry``     +1.044 ns   +0.962 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``phase_iavg_q``
-``u_timebase``      +1.412 ns   +1.525 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_cfg``           +1.615 ns   +1.397 ns   ``paddr`` to a shadow codeword, the host write
-``u_phase_mgr``     +2.170 ns   +2.777 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_protect``       +2.635 ns   +2.204 ns   the log RAM model's read data to a log word
-``u_redund``        +2.809 ns   +3.327 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +3.851 ns   +4.111 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +5.373 ns   +5.218 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
-(synchronizers)     +9.033 ns   +9.072 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
+``u_seq``           +0.025 ns   +0.527 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_vloop``         +0.697 ns   +0.800 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
+``u_balance``       +0.955 ns   +1.578 ns   ``active_count_q`` to ``share_error_q``
+``u_dpwm``          +0.825 ns   +0.988 ns   ``u_mixer`` voted correction to the voted common word
+``u_transient``     +1.406 ns   +1.612 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_telemetry``     +0.844 ns   +1.185 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
+``u_timebase``      +0.998 ns   +1.393 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_cfg``           +1.098 ns   +1.924 ns   ``paddr`` to a shadow codeword, the host write
+``u_phase_mgr``     +1.709 ns   +3.073 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_protect``       +2.762 ns   +2.142 ns   the log RAM model's read data to a log word
+``u_redund``        +2.513 ns   +3.248 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +3.882 ns   +4.207 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +5.468 ns   +5.542 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
+(synchronizers)     +9.032 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
 
 Without the margin
@@ -129,7 +137,7 @@ Layout
 ------
 
 Both builds are far past the 40,000 cells up to which a block is laid out
-whole (153,683 and 104,420 cells above), so we lay out the controller unit by
+whole (165,551 and 113,483 cells above), so we lay out the controller unit by
 unit. ``make pnr`` takes each unit that ``tk_dpc_top`` instantiates through
 synthesis, placement, clock tree, routing and extraction on its own, at the
 large build's parameters (eight channels, 64-entry fault log), with one shared
@@ -184,17 +192,17 @@ cells. Slack is in nanoseconds.
 Unit            Synthesis Routed   Setup   Hold    Setup   Hold    DRC Equivalence
                 cells     cells    slow    slow    fast    fast
 =============== ========= ======== ======= ======= ======= ======= === ===========
-``u_cfg``       31,091    38,030   +2.135  +0.318  +5.767  +0.175  0   proved
-``u_vloop``     6,589     7,767    +2.114  +0.265  +4.212  +0.191  0   proved
-``u_transient`` 1,584     1,974    +2.926  +0.205  +6.036  +0.193  0   proved
-``u_balance``   27,414    33,638   +2.767  +0.244  +6.004  +0.159  0   proved
-``u_dpwm``      22,976    27,525   +2.259  +0.279  +3.479  +0.167  0   proved
-``u_phase_mgr`` 4,454     5,477    +3.100  +0.225  +6.155  +0.197  0   proved
-``u_seq``       3,831     4,756    +2.047  +0.271  +4.026  +0.184  0   proved
-``u_protect``   25,105    34,932   +2.099  +0.305  +5.745  +0.176  0   proved
-``u_scrub``     768       1,157    +4.719  +0.247  +6.785  +0.199  0   proved
-``u_telemetry`` 12,551    14,252   +1.849  +0.241  +5.572  +0.199  0   proved
-``u_redund``    11,186    14,673   +2.282  +0.234  +3.433  +0.162  0   proved
+``u_cfg``           +1.098 ns   +1.924 ns   ``paddr`` to a shadow codeword, the host write
+``u_vloop``         +0.697 ns   +0.800 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
+``u_transient``     +1.406 ns   +1.612 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_balance``       +0.955 ns   +1.578 ns   ``active_count_q`` to ``share_error_q``
+``u_dpwm``          +0.825 ns   +0.988 ns   ``u_mixer`` voted correction to the voted common word
+``u_phase_mgr``     +1.709 ns   +3.073 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_seq``           +0.025 ns   +0.527 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_protect``       +2.762 ns   +2.142 ns   the log RAM model's read data to a log word
+``u_scrub``         +3.882 ns   +4.207 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+``u_telemetry``     +0.844 ns   +1.185 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
+``u_redund``        +2.513 ns   +3.248 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
 =============== ========= ======== ======= ======= ======= ======= === ===========
 
 Every net of every unit is routed, and every unit but the telemetry passes.
@@ -218,17 +226,17 @@ The worst setup path at the slow corner of each unit is listed below.
 =============== ===================================== ===========================================
 Unit            From                                  To
 =============== ===================================== ===========================================
-``u_cfg``       ``paddr``                             a shadow codeword, ``u_regs.g_word[6]``
-``u_vloop``     ``u_sched.u_step`` (voted)            ``u_comp.product_b_q``, the multiply
-``u_transient`` ``bal_all_itotal``                    ``trans_vloop_preload``
-``u_balance``   ``stage_isense_valid``                ``share_q``
-``u_dpwm``      ``bal_dpwm_trim``                     ``u_mixer.duty_q``
-``u_phase_mgr`` ``sync_all_ready``                    ``u_count`` (voted)
-``u_seq``       ``cfg_seq_cfg``                       ``u_xs_reg`` (voted)
-``u_protect``   ``scrub_prot_addr``                   the log RAM model's read data
-``u_scrub``     ``prot_scrub_rsp``                    ``pass_q``
-``u_telemetry`` ``cfg_telem_cfg``                     ``phase_iavg_q``
-``u_redund``    ``cfg_xs_period``                     the output ``xs_dpwm_ctrl``
+``u_cfg``           +1.098 ns   +1.924 ns   ``paddr`` to a shadow codeword, the host write
+``u_vloop``         +0.697 ns   +0.800 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
+``u_transient``     +1.406 ns   +1.612 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_balance``       +0.955 ns   +1.578 ns   ``active_count_q`` to ``share_error_q``
+``u_dpwm``          +0.825 ns   +0.988 ns   ``u_mixer`` voted correction to the voted common word
+``u_phase_mgr``     +1.709 ns   +3.073 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_seq``           +0.025 ns   +0.527 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_protect``       +2.762 ns   +2.142 ns   the log RAM model's read data to a log word
+``u_scrub``         +3.882 ns   +4.207 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+``u_telemetry``     +0.844 ns   +1.185 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
+``u_redund``        +2.513 ns   +3.248 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
 =============== ===================================== ===========================================
 
 Most worst paths start at an input port. The port delays count from the clock
