@@ -243,7 +243,7 @@ eventually, so it cannot show X2.
        released claims again with a short holdoff, and the ownership model gets
        this rule
      - ``xs_core_release_needs_armed_status``, ``xs_core_armed_image_invalid``,
-       ``xs_core_reclaim``; ``top_xs_handover_standby_reset`` and
+       ``xs_core_reclaim``, ``top_xs_handover_standby_reset``;
        ``top_xs_handover_image_upset`` (to be written)
    * - X3
      - A period change committed between the OFFER and the release. With P
@@ -255,7 +255,7 @@ eventually, so it cannot show X2.
        the release, the standby disarms on a change of its own period, and the
        release check compares both
      - ``xs_core_period_change_owner``, ``xs_core_period_change_standby``;
-       ``top_xs_handover_period_change`` (to be written)
+       ``top_xs_handover_period_change``
    * - X4
      - At eight phases two pulses are lost. The 2-cycle alignment plus 5.4
        cycles of drift over 32 periods at 1,000 ppm put the standby 7 cycles
@@ -279,7 +279,7 @@ eventually, so it cannot show X2.
        own_all_drive only after two consecutive released samples, and list both
        as upset injection points
      - ``xs_core_upsets``, ``xs_core_armed_line_glitch``;
-       ``top_xs_upset_drive_outputs`` (to be written)
+       ``top_xs_upset_drive_outputs``
    * - X6
      - The image has no spare demand, join ramp or loop mode. A takeover during
        a swap with a second fault pending leaves a healthy spare unused and the
@@ -301,7 +301,7 @@ eventually, so it cannot show X2.
      - Repeat the check in every cycle up to the drop and on a difference keep
        the line and return to OWNER
      - ``xs_core_cancel_at_release``, ``xs_core_cancel_after_release``;
-       ``top_xs_handover_fault_at_release`` (to be written)
+       ``top_xs_handover_fault_at_release``
    * - X8
      - The register part gives XS a reset of 0x0A1E0000, so hb_timeout_us is 30
        and release_periods and offer_timeout_us are 0. Nothing enforces the
@@ -352,4 +352,4 @@ eventually, so it cannot show X2.
        restarts the rail through PREBIAS into the same fault
      - low
      - A new owner whose image shows LATCHED stays latched until clear_latch
-     - ``top_xs_takeover_latched`` (to be written)
+     - ``top_xs_takeover_latched``

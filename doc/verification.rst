@@ -1878,6 +1878,34 @@ turn-on, less one.
        owner and two in the standby, in regulation. Each flop is repaired
        within two cycles and nothing changes owner.
      - ±1 %
+   * - ``top_xs_handover_standby_reset``
+     - ``CMD.handover`` at 12 A, and the armed standby is reset for six
+       cycles 5 us after its first ARMED frame, after its ACCEPT. No STATUS
+       frame with role ARMED follows, so the owner must keep the drive and
+       read ``handover_result`` 5, and the standby must not claim.
+     - from the command to 250 us after the reset, ±1 %
+   * - ``top_xs_handover_period_change``
+     - ``CMD.handover`` at 12 A, and both hosts raise the period from 192 to
+       255 counts 3 us after the standby's first ARMED frame. The standby
+       must send STANDBY again, the owner must keep the drive with
+       ``handover_result`` 5, and its channel 0 must then switch at 254 to
+       256 cycles.
+     - 250 us after the change; the band is reported
+   * - ``top_xs_handover_fault_at_release``
+     - ``CMD.handover`` at 48 A, and phase 2 loses its ready at the release
+       instant (the OFFER's start plus 32 periods of 192 counts), before the
+       owner's drop. The owner must keep the drive with ``handover_result``
+       5, take the stage's bias away within 8 cycles, and the standby must
+       not claim.
+     - 250 us after the fault, band reported; ±1 % over 50 us after that
+   * - ``top_xs_takeover_latched``
+     - Controller 0 starts into an output held at 950 mV with 100 us of
+       hiccup delay and latches off after its retries. Once the standby's
+       adopted image shows LATCHED, controller 0 loses power. Controller 1
+       must take the drive, read LATCHED 400 us later and start no pulse
+       until the host writes ``clear_latch``. It must then reach ``pgood``
+       and regulate at 12 A.
+     - ``pgood`` within 2.5 ms of the clear; ±1 % over 50 us
 
 The tests below inject single upsets into the cross-strap unit at the top
 level, at the injection points that the specification lists for the state
@@ -1906,6 +1934,11 @@ and the shared-pin checker, the ownership model and the per-cycle rules
        claims, and the good frames and adopted sets in ``XS_COUNTS`` must
        equal the receiver model's.
      - 150 us after the last upset, ±1 %
+   * - ``top_xs_upset_drive_outputs``
+     - Steady regulation, each of the three copies of the owner's
+       ``drive_claim`` and ``drive_oe`` registers, 5 us apart. Checked as
+       above, and the checker must see no pulse cut below ``min_on``.
+     - as above
    * - ``top_xs_upset_mirror_set``
      - Each upset right after part 2 of a set was sent: the owner's send
        and sent registers and framing, the standby's staging, adopted and

@@ -11,4 +11,5 @@ package tk_xs_tb_pkg;
   `include "tk_xs_tests_takeover.svh"
   `include "tk_xs_tests.svh"
   `include "tk_xs_tests_upset.svh"
+  `include "tk_xs_tests_review.svh"
 endpackage
