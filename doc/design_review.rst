@@ -229,7 +229,8 @@ eventually, so it cannot show X2.
        valid image, a state-load input of the loop, a role-load input of the
        phase manager with the WAKING rule, and stop and align inputs of the
        DPWM with their rank among the overrides
-     - ``top_xs_handover_bumpless`` (to be written)
+     - ``top_xs_handover_1a``, ``_12a``, ``_36a`` and ``_48a`` (lost pulses
+       and the ±1 % band through the handover)
    * - X2
      - The standby is reset, loses power or has its image invalidated by an
        upset after its ACCEPT. The owner still releases at the release instant,
@@ -243,8 +244,8 @@ eventually, so it cannot show X2.
        released claims again with a short holdoff, and the ownership model gets
        this rule
      - ``xs_core_release_needs_armed_status``, ``xs_core_armed_image_invalid``,
-       ``xs_core_reclaim``, ``top_xs_handover_standby_reset``;
-       ``top_xs_handover_image_upset`` (to be written)
+       ``xs_core_reclaim``, ``top_xs_handover_standby_reset``,
+       ``top_xs_handover_image_upset``
    * - X3
      - A period change committed between the OFFER and the release. With P
        raised from 192 to 255 one period after the OFFER, the owner releases at
@@ -268,8 +269,8 @@ eventually, so it cannot show X2.
        claim, let the armed standby's offset table follow the mirrored roles,
        and state the bound for eight phases
      - The re-alignment in ``xs_core_handover_m500`` and
-       ``xs_core_handover_p1000``; ``top_xs_handover_n8_drift`` and
-       ``top_xs_handover_after_swap`` (to be written)
+       ``xs_core_handover_p1000``, ``top_xs_handover_after_swap``;
+       ``top_xs_handover_n8_drift`` (to be written)
    * - X5
      - One upset in the owner's drive_claim or drive_oe output flop. The owner
        reads its own line released for a cycle, or its pads float for a cycle,
@@ -331,8 +332,7 @@ eventually, so it cannot show X2.
      - medium
      - Only the owner drives pgood, behind drive_oe, and a new owner that
        resumes inside the window starts with the mirrored pgood
-     - ``top_xs_handover_pgood``, ``top_xs_takeover_light_pgood`` (to be
-       written)
+     - ``top_xs_handover_pgood``, ``top_xs_takeover_light_pgood``
    * - X11
      - The 4-bit set number wraps. A standby stuck on set 5 for 16 sets (1.056
        ms) acknowledges the owner's fresh set 5, and the new owner takes roles
@@ -346,7 +346,7 @@ eventually, so it cannot show X2.
        12 us, so the stated 132 us bound does not hold for the resume decision
      - low
      - State the bound with one lost frame and use it in the takeover tests
-     - ``xs_image_age`` (to be written)
+     - ``xs_image_age``
    * - X13
      - An owner latched off after its retries dies or is reset, and the standby
        restarts the rail through PREBIAS into the same fault

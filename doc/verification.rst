@@ -1898,6 +1898,40 @@ turn-on, less one.
        5, take the stage's bias away within 8 cycles, and the standby must
        not claim.
      - 250 us after the fault, band reported; ±1 % over 50 us after that
+   * - ``top_xs_handover_image_upset``
+     - ``CMD.handover`` at 12 A, and one bit of the armed standby's adopted
+       image (``u_redund.u_mirror.image_q``) flips 5 us after its first
+       ARMED frame. The receiver model then expects ``set_valid`` low and a
+       reference of 512 mV until the next adoption. The standby must send
+       STANDBY again, the owner must keep the drive with ``handover_result``
+       5, and the standby must not claim.
+     - 250 us after the upset, ±1 %
+   * - ``top_xs_handover_pgood``
+     - ``CMD.handover`` at 12 A. In no cycle may a controller drive
+       ``drive_oe`` with its ``pgood`` low, and the longest time in which
+       neither ``pgood`` is high must stay below ``pg_delay_us`` (100 us).
+       The drive gap and the longest low time are reported.
+     - from the command for 300 us
+   * - ``top_xs_takeover_light_pgood``
+     - The owner dies at 1 A, so the output stays in the power-good window
+       through the claim. The new owner's ``pgood`` must rise less than
+       ``pg_delay_us`` (100 us) after its ``drive_oe``, and
+       ``handover_result`` must be 6.
+     - ±1 % over 50 us, 100 us after ``pgood``
+   * - ``top_xs_handover_after_swap``
+     - Phase 2 loses its ready at 24 A, a spare takes its place, and 600 us
+       later ``ROLES`` must show one RETIRED and six ACTIVE channels and the
+       standby's image the owner's roles. Then ``CMD.handover``, checked as
+       ``top_xs_handover_48a`` (band, lost pulses, duty step, results), with
+       phase 2 never biased or driven.
+     - 200 us after the takeover, ±1 %
+   * - ``xs_image_age``
+     - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
+       around it must lie 99 to 145 us apart (the 211 us bound less one set
+       time of 66 us). After a second corrupted frame the owner dies 125 us
+       after the last adoption, when the standby must still read
+       ``set_valid``. It must take over with ``handover_result`` 6.
+     - ±1 % over 50 us, 1.2 ms after the takeover
    * - ``top_xs_takeover_latched``
      - Controller 0 starts into an output held at 950 mV with 100 us of
        hiccup delay and latches off after its retries. Once the standby's

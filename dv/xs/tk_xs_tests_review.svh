@@ -2,8 +2,11 @@
 
 localparam int unsigned CMD_CLEAR_LATCH = 32'h1;
 
-// Cases of the cross-strap review: +xreview=standby_reset, period_change,
-// fault_at_release or latched
+// Reset pg_delay_us, which a new owner must not wait out again
+localparam real PG_DELAY_US = 100.0;
+
+// Cases of the cross-strap review: +xreview=standby_reset, image_upset,
+// period_change, fault_at_release, latched, handover_pgood, takeover_light_pgood or image_age
 class tk_xs_test_xreview extends tk_xs_test;
 
   function new(tk_xs_env env);
@@ -170,6 +173,150 @@ class tk_xs_test_xreview extends tk_xs_test;
     measure_regulation("after", 50.0);
   endtask
 
+  // X2: one bit of the armed standby's adopted image flips, so its parity clears set_valid
+  task automatic image_upset();
+    bit ok;
+    realtime t_cmd;
+    realtime t_upset;
+    standard_start(12.0);
+    band_start(0.01);
+    t_cmd = $realtime;
+    handover_command(0);
+    wait_armed(t_cmd, 150.0, ok);
+    env.wait_us(5.0);
+    wait (env.rif[0].upset_done === 1'b0);
+    #1ns;
+
+    // The receiver model learns of the lost image here, so its per-cycle rules expect 512 mV and
+    // an invalid acknowledgement until the next adoption, after a grace of 2 us for the parity check
+    t_upset = $realtime;
+    env.rx[1].set_valid = 1'b0;
+    env.rx[1].last_adopt_time = t_upset;
+
+    env.rif[0].upset_index = 0;
+    env.rif[0].upset_bit = 0;
+    env.rif[0].upset_req = 1'b1;
+    @(posedge env.rif[0].upset_done);
+    env.rif[0].upset_req = 1'b0;
+
+    env.wait_us(250.0);
+    band_check("image_upset", 0.01);
+    sb.check(env.tx[1].role_time[XS_STANDBY] > t_upset, "standby_disarmed",
+             "controller 1 sent no STANDBY frame after the upset");
+    check_cancelled(t_cmd, "after");
+    check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
+  endtask
+
+  // Longest run of cycles in which a controller drives but holds its pgood low, and of cycles in
+  // which neither drives pgood high, from now for the given time
+  task automatic watch_pgood(real window_us, output int unsigned driven_low, output int unsigned board_low);
+    int unsigned run;
+    realtime stop;
+    stop = $realtime + window_us * 1us;
+    driven_low = 0;
+    board_low = 0;
+    run = 0;
+    while ($realtime < stop) begin
+      env.wait_cycles(1);
+      for (int c = 0; c < 2; c++)
+        if (env.bif.pad_oe[c] === 1'b1 && env.rif[c].pgood !== 1'b1) begin
+          driven_low++;
+          $display("[%0t] ctrl%0d drives with pgood low", $realtime, c);
+        end
+      if (env.rif[0].pgood !== 1'b1 && env.rif[1].pgood !== 1'b1) begin
+        run++;
+        if (run > board_low) board_low = run;
+      end else run = 0;
+    end
+  endtask
+
+  // X10: a planned handover at 12 A keeps power-good
+  task automatic handover_pgood();
+    bit ok;
+    realtime t_cmd;
+    int unsigned driven_low;
+    int unsigned board_low;
+    standard_start(12.0);
+    sb.check(env.rif[0].pgood === 1'b1, "pgood_before", "controller 0 has no pgood before the handover");
+    t_cmd = $realtime;
+    handover_command(0);
+    watch_pgood(300.0, driven_low, board_low);
+    sb.check(env.model.oe_rise[1] > t_cmd, "handover_done", "controller 1 did not take the drive");
+    sb.measure_max("owner_pgood_low_cycles", real'(driven_low), 0.0, "cycles");
+    sb.info("pgood_low_run_cycles", real'(board_low), "cycles");
+    sb.info("drive_gap_cycles", (env.model.oe_rise[1] - env.model.oe_fall[0]) / 12.5ns, "cycles");
+    sb.measure_max("pgood_low_run_us", real'(board_low) / real'(CLK_PER_US), PG_DELAY_US, "us");
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+  endtask
+
+  // X10: the owner dies at 1 A, and the standby resumes with pgood inside the window
+  task automatic takeover_light_pgood();
+    bit ok;
+    realtime t_death;
+    realtime pgood_at;
+    standard_start(1.0);
+    sb.check(env.rif[0].pgood === 1'b1, "pgood_before", "controller 0 has no pgood before its death");
+    env.wait_us(20.0);
+    t_death = $realtime;
+    env.power_off(0);
+    wait_drive(1, 200.0, ok);
+    sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
+    pgood_at = $realtime;
+    while (env.rif[1].pgood !== 1'b1 && $realtime - pgood_at < 300us) env.wait_cycles(1);
+    sb.check(env.rif[1].pgood === 1'b1, "pgood_after", "no pgood from the new owner within 300 us");
+    sb.measure_max("drive_to_pgood_us", ($realtime - pgood_at) / 1us, PG_DELAY_US, "us");
+    sb.info("death_to_pgood_us", ($realtime - t_death) / 1us, "us");
+    env.wait_us(100.0);
+    measure_regulation("after_takeover", 50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+  endtask
+
+  // X12: one MIRROR frame is lost. The adoptions around it may be at most 211 us minus one set time
+  // (66 us) apart, so the image is never older than the stated bound. A second loss follows, and the
+  // owner dies just before the next adoption is due, when the image must still be valid.
+  task automatic lose_mirror_frame(output realtime before_loss);
+    realtime start;
+    start = $realtime;
+    env.lnk[0].corrupt_type = XS_MIRROR_FRAME;
+    env.lnk[0].corrupt_count = 1;
+    while (env.lnk[0].corrupt_count > 0 && $realtime - start < 300us) env.wait_cycles(1);
+    before_loss = env.rx[1].last_adopt_time;
+  endtask
+
+  task automatic image_age();
+    bit ok;
+    realtime before_loss;
+    realtime t_death;
+    xs_status_t s;
+    logic [31:0] word;
+    standard_start(12.0);
+    lose_mirror_frame(before_loss);
+    while (env.rx[1].last_adopt_time == before_loss && $realtime - before_loss < 300us) env.wait_cycles(4);
+    sb.measure_max("adoption_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 211.0 - 66.0, "us");
+    sb.measure_band("sets_lost_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 66.0 * 1.5, 211.0 - 66.0,
+                    "us");
+
+    lose_mirror_frame(before_loss);
+    while ($realtime - before_loss < 125us && env.rx[1].last_adopt_time == before_loss) env.wait_cycles(4);
+    sb.check(env.rx[1].last_adopt_time == before_loss, "set_skipped",
+             $sformatf("a set was adopted %.1f us after the previous one", (env.rx[1].last_adopt_time - before_loss) / 1us));
+    env.side[1].read_xs(s, word);
+    sb.check(s.set_valid, "image_valid_at_oldest", $sformatf("XS_STATUS 0x%08h %.1f us after the last adoption",
+             word, ($realtime - before_loss) / 1us));
+    sb.measure_band("mirror_frames_corrupted", real'(env.lnk[0].corrupted), 2.0, 2.0, "frames");
+    t_death = $realtime;
+    env.power_off(0);
+    sb.info("adopted_age_at_death_us", (t_death - before_loss) / 1us, "us");
+    wait_drive(1, 200.0, ok);
+    sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
+    env.wait_us(1200.0);
+    measure_regulation("after_takeover", 50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+  endtask
+
   virtual task run();
     string kind;
     if (!$value$plusargs("xreview=%s", kind)) kind = "standby_reset";
@@ -177,6 +324,10 @@ class tk_xs_test_xreview extends tk_xs_test;
       "standby_reset": standby_reset();
       "period_change": period_change();
       "latched": latched();
+      "image_age": image_age();
+      "image_upset": image_upset();
+      "handover_pgood": handover_pgood();
+      "takeover_light_pgood": takeover_light_pgood();
       "fault_at_release": fault_at_release();
       default: sb.check(1'b0, "known_case", {"unknown case ", kind});
     endcase
@@ -184,9 +335,72 @@ class tk_xs_test_xreview extends tk_xs_test;
 
 endclass
 
+// X4: a planned handover after a spare has taken the place of a retired phase, so the
+// mirrored roles differ from the configured ones and the standby's offsets must follow them
+class tk_xs_test_after_swap extends tk_xs_test_handover;
+
+  function new(tk_xs_env env);
+    super.new(env);
+    name = "after_swap";
+  endfunction
+
+  virtual task run();
+    bit ok;
+    realtime t_cmd;
+    logic [31:0] roles;
+    int unsigned retired;
+    int unsigned powered;
+    longint unsigned bias_wait;
+    standard_start(24.0);
+
+    env.stages.inject(2, STAGE_FAULT_READY_LOST);
+    bias_wait = 0;
+    while (env.bif.pin_bias_en[2] === 1'b1 && bias_wait < 100) begin
+      env.wait_cycles(1);
+      bias_wait++;
+    end
+    env.retired[2] = 1'b1;
+    env.wait_us(600.0);
+    env.side[0].apb.read(ADDR_ROLES, roles);
+    for (int k = 0; k < env.num_ch; k++) begin
+      if (roles[4*k+:3] == 3'd6) retired++;
+      if (roles[4*k+:3] == 3'd4) powered++;
+    end
+    sb.measure_band("retired_phases", real'(retired), 1.0, 1.0, "channels");
+    sb.measure_band("active_phases_after_swap", real'(powered), real'(active_count), real'(active_count), "channels");
+    check_image("swapped");
+
+    band_start(0.01);
+    t_cmd = $realtime;
+    fork
+      repeat (int'(400.0 * CLK_PER_US)) begin
+        env.wait_cycles(1);
+        if (env.bif.pin_bias_en[2] === 1'b1 || env.bif.pin_pwm_en[2] === 1'b1)
+          $display("[%0t] retired channel 2: bias_en %b pwm_en %b, drive_oe %b", $realtime, env.bif.pin_bias_en[2],
+                   env.bif.pin_pwm_en[2], env.bif.pad_oe);
+      end
+    join_none
+    handover_command(0);
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
+    env.wait_us(200.0);
+    band_check("after_swap", 0.01);
+    lost_pulses(env.model.oe_fall[0], "after_swap");
+    check_owner(1, "after");
+    check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+    sb.measure_max("unplanned_claims", real'(env.model.unplanned_claims[1]), 0.0, "count");
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_review_test(string name, tk_xs_env env);
   if (name == "xreview") begin
     tk_xs_test_xreview t = new(env);
+    return t;
+  end
+  if (name == "after_swap") begin
+    tk_xs_test_after_swap t = new(env);
     return t;
   end
   return null;

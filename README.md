@@ -178,6 +178,11 @@ Features not finished:
   but the specification does not say whether a one-cycle claim inside the
   owner's 128-cycle reclaim wait counts, and the two-controller testbench's
   ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
+- At a planned takeover the new owner's first cycle with `drive_oe` high
+  still shows its own standby roles. A phase that the old owner had retired
+  is then biased for that cycle, and `pgood` is low in it although the
+  resuming owner should start with `pgood` high
+  (`top_xs_handover_after_swap`, `top_xs_handover_pgood`).
 - RETIRED roles are lost on a reset of a controller that has no twin to take
   them from (running alone, both reset, or a claim without a valid image).
   The faulted phase is then driven until its detector retires it again. A
