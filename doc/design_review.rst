@@ -269,8 +269,8 @@ eventually, so it cannot show X2.
        claim, let the armed standby's offset table follow the mirrored roles,
        and state the bound for eight phases
      - The re-alignment in ``xs_core_handover_m500`` and
-       ``xs_core_handover_p1000``, ``top_xs_handover_after_swap``;
-       ``top_xs_handover_n8_drift`` (to be written)
+       ``xs_core_handover_p1000``, ``top_xs_handover_n8_drift`` and
+       ``top_xs_handover_after_swap``
    * - X5
      - One upset in the owner's drive_claim or drive_oe output flop. The owner
        reads its own line released for a cycle, or its pads float for a cycle,

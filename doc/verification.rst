@@ -1925,6 +1925,12 @@ turn-on, less one.
        ``top_xs_handover_48a`` (band, lost pulses, duty step, results), with
        phase 2 never biased or driven.
      - 200 us after the takeover, ±1 %
+   * - ``top_xs_handover_n8_drift``
+     - Both controllers configured for eight active phases and no spare,
+       controller 1's clock 1,000 ppm off, 48 A. ``ROLES`` must show eight
+       ACTIVE channels, then ``CMD.handover`` is checked as
+       ``top_xs_handover_48a``.
+     - 200 us after the takeover, ±1 %; at most one lost pulse
    * - ``xs_image_age``
      - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
        around it must lie 99 to 145 us apart (the 211 us bound less one set

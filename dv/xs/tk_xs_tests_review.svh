@@ -394,9 +394,72 @@ class tk_xs_test_after_swap extends tk_xs_test_handover;
 
 endclass
 
+// X4: a planned handover at eight active phases, with the standby's clock 1,000 ppm off
+class tk_xs_test_n8_drift extends tk_xs_test_handover;
+
+  function new(tk_xs_env env);
+    super.new(env);
+    name = "n8_drift";
+  endfunction
+
+  task automatic eight_phases(int c);
+    reg_phase_t phase;
+    phase = env.side[c].regs.get(REG_PHASE);
+    phase.active_count = 4'(env.num_ch);
+    phase.spare_count = 2'd0;
+    env.side[c].apb.write_reg(REG_PHASE, phase);
+    active_count = env.num_ch;
+  endtask
+
+  virtual task run();
+    bit ok;
+    real took_us;
+    realtime t_cmd;
+    logic [31:0] roles;
+    int unsigned active;
+    start_pollers();
+    env.ref_checking = 1'b1;
+    env.power_on(0);
+    eight_phases(0);
+    configure(0);
+    wait_drive(0, 40.0, ok);
+    sb.check(ok, "first_owner", "controller 0 alone did not take the drive within 40 us");
+    env.wait_us(60.0);
+    env.power_on(1);
+    eight_phases(1);
+    configure(1);
+    wait_pgood(0, 1500.0, took_us);
+    env.plant.set_load(48.0, 10.0);
+    env.wait_us(150.0);
+    wait_set_valid(1, 300.0, ok);
+    env.side[0].apb.read(ADDR_ROLES, roles);
+    for (int k = 0; k < env.num_ch; k++) if (roles[4*k+:3] == 3'd4) active++;
+    sb.measure_band("active_phases", real'(active), real'(env.num_ch), real'(env.num_ch), "channels");
+    check_image("before");
+
+    band_start(0.01);
+    t_cmd = $realtime;
+    handover_command(0);
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
+    env.wait_us(200.0);
+    band_check("n8_drift", 0.01);
+    lost_pulses(env.model.oe_fall[0], "n8_drift");
+    check_owner(1, "after");
+    check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+    sb.measure_max("unplanned_claims", real'(env.model.unplanned_claims[1]), 0.0, "count");
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_review_test(string name, tk_xs_env env);
   if (name == "xreview") begin
     tk_xs_test_xreview t = new(env);
+    return t;
+  end
+  if (name == "n8_drift") begin
+    tk_xs_test_n8_drift t = new(env);
     return t;
   end
   if (name == "after_swap") begin
