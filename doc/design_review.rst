@@ -291,7 +291,7 @@ eventually, so it cannot show X2.
      - Demand and join duty in the reserved bytes 33 and 34, the loop mode in
        bit 7 of byte 9, a skip exit through the phase manager's preload, and
        demand and mode in the release check
-     - ``top_xs_takeover_during_swap``, ``top_xs_handover_skip`` (to be
+     - ``top_xs_takeover_during_swap``; ``top_xs_handover_skip`` (to be
        written)
    * - X7
      - A phase fault between the release-instant check (count 0) and the line

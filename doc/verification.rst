@@ -1931,6 +1931,13 @@ turn-on, less one.
        ACTIVE channels, then ``CMD.handover`` is checked as
        ``top_xs_handover_48a``.
      - 200 us after the takeover, ±1 %; at most one lost pulse
+   * - ``top_xs_takeover_during_swap``
+     - At 24 A phase 2 loses its ready, and phase 3 3 us after phase 2's
+       bias is off, so one spare is waking and a second is demanded. The
+       owner dies 140 us later. 2 ms after the death the new owner's
+       ``ROLES`` must show six ACTIVE and two RETIRED channels, with no
+       retired phase biased or driven, and ``handover_result`` 6.
+     - ±1 % over 50 us at the end
    * - ``xs_image_age``
      - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
        around it must lie 99 to 145 us apart (the 211 us bound less one set

@@ -6,7 +6,8 @@ localparam int unsigned CMD_CLEAR_LATCH = 32'h1;
 localparam real PG_DELAY_US = 100.0;
 
 // Cases of the cross-strap review: +xreview=standby_reset, image_upset,
-// period_change, fault_at_release, latched, handover_pgood, takeover_light_pgood or image_age
+// period_change, fault_at_release, latched, handover_pgood, takeover_light_pgood,
+// image_age or during_swap
 class tk_xs_test_xreview extends tk_xs_test;
 
   function new(tk_xs_env env);
@@ -317,6 +318,47 @@ class tk_xs_test_xreview extends tk_xs_test;
     check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
   endtask
 
+  // X6: the owner dies while a spare is waking for a retired phase and a second phase has just
+  // failed, so the new owner must wake the second spare from the mirrored demand
+  task automatic during_swap();
+    bit ok;
+    realtime t_death;
+    logic [31:0] roles;
+    int unsigned active;
+    int unsigned retired;
+    longint unsigned bias_wait;
+    standard_start(24.0);
+    for (int i = 0; i < 2; i++) begin
+      env.stages.inject(2 + i, STAGE_FAULT_READY_LOST);
+      bias_wait = 0;
+      while (env.bif.pin_bias_en[2+i] === 1'b1 && bias_wait < 100) begin
+        env.wait_cycles(1);
+        bias_wait++;
+      end
+      env.retired[2+i] = 1'b1;
+      if (i == 0) env.wait_us(3.0);
+    end
+
+    // The MIRROR set after the second fault must reach the standby before the death
+    env.wait_us(140.0);
+    t_death = $realtime;
+    env.power_off(0);
+    wait_drive(1, 200.0, ok);
+    sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
+    env.wait_us(2000.0);
+    env.side[1].apb.read(ADDR_ROLES, roles);
+    for (int k = 0; k < env.num_ch; k++) begin
+      if (roles[4*k+:3] == 3'd4) active++;
+      if (roles[4*k+:3] == 3'd6) retired++;
+    end
+    $display("ROLES ctrl1 0x%08h", roles);
+    sb.measure_band("active_after_takeover", real'(active), real'(active_count), real'(active_count), "channels");
+    sb.measure_band("retired_after_takeover", real'(retired), 2.0, 2.0, "channels");
+    measure_regulation("after_takeover", 50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+  endtask
+
   virtual task run();
     string kind;
     if (!$value$plusargs("xreview=%s", kind)) kind = "standby_reset";
@@ -324,6 +366,7 @@ class tk_xs_test_xreview extends tk_xs_test;
       "standby_reset": standby_reset();
       "period_change": period_change();
       "latched": latched();
+      "during_swap": during_swap();
       "image_age": image_age();
       "image_upset": image_upset();
       "handover_pgood": handover_pgood();

@@ -182,7 +182,9 @@ Features not finished:
   still shows its own standby roles. A phase that the old owner had retired
   is then biased for that cycle, and `pgood` is low in it although the
   resuming owner should start with `pgood` high
-  (`top_xs_handover_after_swap`, `top_xs_handover_pgood`).
+  (`top_xs_handover_after_swap`, `top_xs_handover_pgood`). An unplanned
+  takeover biases the retired phases for one cycle in the same way
+  (`top_xs_takeover_during_swap`).
 - RETIRED roles are lost on a reset of a controller that has no twin to take
   them from (running alone, both reset, or a claim without a valid image).
   The faulted phase is then driven until its detector retires it again. A
