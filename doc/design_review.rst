@@ -202,8 +202,8 @@ Cases of the cross-strap review
 
 The detailed design of the cross-strap unit was worked through with the
 stated numbers before its RTL was written. The fixes are in the
-specification, and each row names the tests that cover it, the top-level
-ones still to be written. ``make model`` passes on the
+specification, and each row names the unit and top-level tests that cover
+it. ``make model`` passes on the
 unchanged models, which already count the heartbeat timeout and the holdoff
 at the same time (3,725 states for the ownership model, 1,162 for the claim
 model). The ownership model only checks that some controller drives
@@ -291,8 +291,7 @@ eventually, so it cannot show X2.
      - Demand and join duty in the reserved bytes 33 and 34, the loop mode in
        bit 7 of byte 9, a skip exit through the phase manager's preload, and
        demand and mode in the release check
-     - ``top_xs_takeover_during_swap``; ``top_xs_handover_skip`` (to be
-       written)
+     - ``top_xs_takeover_during_swap``, ``top_xs_handover_skip``
    * - X7
      - A phase fault between the release-instant check (count 0) and the line
        drop (count 11, up to 185 cycles at high duty). The new owner gets the

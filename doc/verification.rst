@@ -1938,6 +1938,13 @@ turn-on, less one.
        ``ROLES`` must show six ACTIVE and two RETIRED channels, with no
        retired phase biased or driven, and ``handover_result`` 6.
      - ±1 % over 50 us at the end
+   * - ``top_xs_handover_skip``
+     - Both controllers with ``skip_en`` and ``shed_en`` at 1 A. The owner
+       must read loop mode 2 (pulse skipping) within 1 ms, and the
+       standby's image must then carry the SKIP flag (bit 7 of byte 9).
+       Then ``CMD.handover``, with ``handover_result`` 1 and 2 and no
+       arbitration pulse. The new owner's loop mode is reported.
+     - from the command to 300 us after the takeover, ±3 %
    * - ``xs_image_age``
      - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
        around it must lie 99 to 145 us apart (the 211 us bound less one set

@@ -302,7 +302,8 @@ class tk_xs_test_xreview extends tk_xs_test;
     lose_mirror_frame(before_loss);
     while ($realtime - before_loss < 125us && env.rx[1].last_adopt_time == before_loss) env.wait_cycles(4);
     sb.check(env.rx[1].last_adopt_time == before_loss, "set_skipped",
-             $sformatf("a set was adopted %.1f us after the previous one", (env.rx[1].last_adopt_time - before_loss) / 1us));
+             $sformatf("a set was adopted %.1f us after the previous one",
+                       (env.rx[1].last_adopt_time - before_loss) / 1us));
     env.side[1].read_xs(s, word);
     sb.check(s.set_valid, "image_valid_at_oldest", $sformatf("XS_STATUS 0x%08h %.1f us after the last adoption",
              word, ($realtime - before_loss) / 1us));
@@ -496,9 +497,81 @@ class tk_xs_test_n8_drift extends tk_xs_test_handover;
 
 endclass
 
+// X6: a planned handover at 1 A in pulse skipping, with shedding on as in the light-load test.
+// The image must carry the loop mode.
+class tk_xs_test_handover_skip extends tk_xs_test;
+
+  function new(tk_xs_env env);
+    super.new(env, "handover_skip");
+  endfunction
+
+  task automatic skip_on(int c);
+    reg_ctrl_t ctrl;
+    ctrl = env.side[c].regs.get(REG_CTRL);
+    ctrl.skip_en = 1'b1;
+    ctrl.shed_en = 1'b1;
+    env.side[c].apb.write_reg(REG_CTRL, ctrl);
+  endtask
+
+  task automatic read_loop_mode(int c, output int unsigned mode);
+    logic [31:0] status;
+    env.side[c].apb.read(ADDR_STATUS, status);
+    mode = status[13:12];
+  endtask
+
+  virtual task run();
+    bit ok;
+    real took_us;
+    realtime t_cmd;
+    int unsigned mode;
+    start_pollers();
+    env.ref_checking = 1'b1;
+    env.power_on(0);
+    skip_on(0);
+    configure(0);
+    wait_drive(0, 40.0, ok);
+    sb.check(ok, "first_owner", "controller 0 alone did not take the drive within 40 us");
+    env.wait_us(60.0);
+    env.power_on(1);
+    skip_on(1);
+    configure(1);
+    wait_pgood(0, 1500.0, took_us);
+    env.plant.set_load(1.0, 10.0);
+    env.wait_us(600.0);
+    wait_set_valid(1, 300.0, ok);
+    for (int i = 0; i < 100 && mode != 2; i++) begin
+      read_loop_mode(0, mode);
+      if (mode != 2) env.wait_us(10.0);
+    end
+    sb.measure_band("owner_loop_mode", real'(mode), 2.0, 2.0, "mode");
+    env.wait_us(140.0);
+    sb.check(env.rx[1].set_valid && env.rx[1].image[9][7], "image_skip_flag",
+             $sformatf("image byte 9 is 0x%02h", env.rx[1].image[9]));
+
+    band_start(0.03);
+    t_cmd = $realtime;
+    handover_command(0);
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
+    env.wait_us(300.0);
+    band_check("handover_skip", 0.03);
+    read_loop_mode(1, mode);
+    sb.info("new_owner_loop_mode", real'(mode), "mode");
+    check_owner(1, "after");
+    check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+    sb.measure_max("unplanned_claims", real'(env.model.unplanned_claims[1]), 0.0, "count");
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_review_test(string name, tk_xs_env env);
   if (name == "xreview") begin
     tk_xs_test_xreview t = new(env);
+    return t;
+  end
+  if (name == "handover_skip") begin
+    tk_xs_test_handover_skip t = new(env);
     return t;
   end
   if (name == "n8_drift") begin
