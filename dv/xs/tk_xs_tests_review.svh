@@ -2,9 +2,6 @@
 
 localparam int unsigned CMD_CLEAR_LATCH = 32'h1;
 
-// Reset pg_delay_us, which a new owner must not wait out again
-localparam real PG_DELAY_US = 100.0;
-
 // Cases of the cross-strap review: +xreview=standby_reset, image_upset,
 // period_change, fault_at_release, latched, handover_pgood, takeover_light_pgood,
 // image_age or during_swap
@@ -25,6 +22,13 @@ class tk_xs_test_xreview extends tk_xs_test;
     env.side[c].apb.read(ADDR_STATUS, status);
     state = status[7:5];
   endtask
+
+  // The configured power-good delay, which a new owner must not wait out again
+  function real pg_delay_us(int c);
+    reg_pgood_t pgood;
+    pgood = env.side[c].regs.get(REG_PGOOD);
+    return real'(pgood.pg_delay_us);
+  endfunction
 
   // The owner keeps the drive and cancels, and the standby stays standby
   task automatic check_cancelled(realtime t_cmd, string label);
@@ -246,7 +250,7 @@ class tk_xs_test_xreview extends tk_xs_test;
     sb.measure_max("owner_pgood_low_cycles", real'(driven_low), 0.0, "cycles");
     sb.info("pgood_low_run_cycles", real'(board_low), "cycles");
     sb.info("drive_gap_cycles", (env.model.oe_rise[1] - env.model.oe_fall[0]) / 12.5ns, "cycles");
-    sb.measure_max("pgood_low_run_us", real'(board_low) / real'(CLK_PER_US), PG_DELAY_US, "us");
+    sb.measure_max("pgood_low_run_us", real'(board_low) / real'(CLK_PER_US), pg_delay_us(1), "us");
     check_owner(1, "after");
     check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
   endtask
@@ -266,7 +270,7 @@ class tk_xs_test_xreview extends tk_xs_test;
     pgood_at = $realtime;
     while (env.rif[1].pgood !== 1'b1 && $realtime - pgood_at < 300us) env.wait_cycles(1);
     sb.check(env.rif[1].pgood === 1'b1, "pgood_after", "no pgood from the new owner within 300 us");
-    sb.measure_max("drive_to_pgood_us", ($realtime - pgood_at) / 1us, PG_DELAY_US, "us");
+    sb.measure_max("drive_to_pgood_us", ($realtime - pgood_at) / 1us, pg_delay_us(1), "us");
     sb.info("death_to_pgood_us", ($realtime - t_death) / 1us, "us");
     env.wait_us(100.0);
     measure_regulation("after_takeover", 50.0);
