@@ -202,8 +202,8 @@ Cases of the cross-strap review
 
 The detailed design of the cross-strap unit was worked through with the
 stated numbers before its RTL was written. The fixes are in the
-specification, and each row names the tests that cover it, the top-level
-ones still to be written. ``make model`` passes on the
+specification, and each row names the unit and top-level tests that cover
+it. ``make model`` passes on the
 unchanged models, which already count the heartbeat timeout and the holdoff
 at the same time (3,725 states for the ownership model, 1,162 for the claim
 model). The ownership model only checks that some controller drives
@@ -229,7 +229,8 @@ eventually, so it cannot show X2.
        valid image, a state-load input of the loop, a role-load input of the
        phase manager with the WAKING rule, and stop and align inputs of the
        DPWM with their rank among the overrides
-     - ``top_xs_handover_bumpless`` (to be written)
+     - ``top_xs_handover_1a``, ``_12a``, ``_36a`` and ``_48a`` (lost pulses
+       and the ±1 % band through the handover)
    * - X2
      - The standby is reset, loses power or has its image invalidated by an
        upset after its ACCEPT. The owner still releases at the release instant,
@@ -243,8 +244,8 @@ eventually, so it cannot show X2.
        released claims again with a short holdoff, and the ownership model gets
        this rule
      - ``xs_core_release_needs_armed_status``, ``xs_core_armed_image_invalid``,
-       ``xs_core_reclaim``; ``top_xs_handover_standby_reset`` and
-       ``top_xs_handover_image_upset`` (to be written)
+       ``xs_core_reclaim``, ``top_xs_handover_standby_reset``,
+       ``top_xs_handover_image_upset``
    * - X3
      - A period change committed between the OFFER and the release. With P
        raised from 192 to 255 one period after the OFFER, the owner releases at
@@ -255,7 +256,7 @@ eventually, so it cannot show X2.
        the release, the standby disarms on a change of its own period, and the
        release check compares both
      - ``xs_core_period_change_owner``, ``xs_core_period_change_standby``;
-       ``top_xs_handover_period_change`` (to be written)
+       ``top_xs_handover_period_change``
    * - X4
      - At eight phases two pulses are lost. The 2-cycle alignment plus 5.4
        cycles of drift over 32 periods at 1,000 ppm put the standby 7 cycles
@@ -268,8 +269,8 @@ eventually, so it cannot show X2.
        claim, let the armed standby's offset table follow the mirrored roles,
        and state the bound for eight phases
      - The re-alignment in ``xs_core_handover_m500`` and
-       ``xs_core_handover_p1000``; ``top_xs_handover_n8_drift`` and
-       ``top_xs_handover_after_swap`` (to be written)
+       ``xs_core_handover_p1000``, ``top_xs_handover_n8_drift`` and
+       ``top_xs_handover_after_swap``
    * - X5
      - One upset in the owner's drive_claim or drive_oe output flop. The owner
        reads its own line released for a cycle, or its pads float for a cycle,
@@ -279,7 +280,7 @@ eventually, so it cannot show X2.
        own_all_drive only after two consecutive released samples, and list both
        as upset injection points
      - ``xs_core_upsets``, ``xs_core_armed_line_glitch``;
-       ``top_xs_upset_drive_outputs`` (to be written)
+       ``top_xs_upset_drive_outputs``
    * - X6
      - The image has no spare demand, join ramp or loop mode. A takeover during
        a swap with a second fault pending leaves a healthy spare unused and the
@@ -290,8 +291,7 @@ eventually, so it cannot show X2.
      - Demand and join duty in the reserved bytes 33 and 34, the loop mode in
        bit 7 of byte 9, a skip exit through the phase manager's preload, and
        demand and mode in the release check
-     - ``top_xs_takeover_during_swap``, ``top_xs_handover_skip`` (to be
-       written)
+     - ``top_xs_takeover_during_swap``, ``top_xs_handover_skip``
    * - X7
      - A phase fault between the release-instant check (count 0) and the line
        drop (count 11, up to 185 cycles at high duty). The new owner gets the
@@ -301,7 +301,7 @@ eventually, so it cannot show X2.
      - Repeat the check in every cycle up to the drop and on a difference keep
        the line and return to OWNER
      - ``xs_core_cancel_at_release``, ``xs_core_cancel_after_release``;
-       ``top_xs_handover_fault_at_release`` (to be written)
+       ``top_xs_handover_fault_at_release``
    * - X8
      - The register part gives XS a reset of 0x0A1E0000, so hb_timeout_us is 30
        and release_periods and offer_timeout_us are 0. Nothing enforces the
@@ -331,8 +331,7 @@ eventually, so it cannot show X2.
      - medium
      - Only the owner drives pgood, behind drive_oe, and a new owner that
        resumes inside the window starts with the mirrored pgood
-     - ``top_xs_handover_pgood``, ``top_xs_takeover_light_pgood`` (to be
-       written)
+     - ``top_xs_handover_pgood``, ``top_xs_takeover_light_pgood``
    * - X11
      - The 4-bit set number wraps. A standby stuck on set 5 for 16 sets (1.056
        ms) acknowledges the owner's fresh set 5, and the new owner takes roles
@@ -346,10 +345,10 @@ eventually, so it cannot show X2.
        12 us, so the stated 132 us bound does not hold for the resume decision
      - low
      - State the bound with one lost frame and use it in the takeover tests
-     - ``xs_image_age`` (to be written)
+     - ``xs_image_age``
    * - X13
      - An owner latched off after its retries dies or is reset, and the standby
        restarts the rail through PREBIAS into the same fault
      - low
      - A new owner whose image shows LATCHED stays latched until clear_latch
-     - ``top_xs_takeover_latched`` (to be written)
+     - ``top_xs_takeover_latched``

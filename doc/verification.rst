@@ -1878,6 +1878,88 @@ turn-on, less one.
        owner and two in the standby, in regulation. Each flop is repaired
        within two cycles and nothing changes owner.
      - ±1 %
+   * - ``top_xs_handover_standby_reset``
+     - ``CMD.handover`` at 12 A, and the armed standby is reset for six
+       cycles 5 us after its first ARMED frame, after its ACCEPT. No STATUS
+       frame with role ARMED follows, so the owner must keep the drive and
+       read ``handover_result`` 5, and the standby must not claim.
+     - from the command to 250 us after the reset, ±1 %
+   * - ``top_xs_handover_period_change``
+     - ``CMD.handover`` at 12 A, and both hosts raise the period from 192 to
+       255 counts 3 us after the standby's first ARMED frame. The standby
+       must send STANDBY again, the owner must keep the drive with
+       ``handover_result`` 5, and its channel 0 must then switch at 254 to
+       256 cycles.
+     - 250 us after the change; the band is reported
+   * - ``top_xs_handover_fault_at_release``
+     - ``CMD.handover`` at 48 A, and phase 2 loses its ready at the release
+       instant (the OFFER's start plus 32 periods of 192 counts), before the
+       owner's drop. The owner must keep the drive with ``handover_result``
+       5, take the stage's bias away within 8 cycles, and the standby must
+       not claim.
+     - 250 us after the fault, band reported; ±1 % over 50 us after that
+   * - ``top_xs_handover_image_upset``
+     - ``CMD.handover`` at 12 A, and one bit of the armed standby's adopted
+       image (``u_redund.u_mirror.image_q``) flips 5 us after its first
+       ARMED frame. The receiver model then expects ``set_valid`` low and a
+       reference of 512 mV until the next adoption. The standby must send
+       STANDBY again, the owner must keep the drive with ``handover_result``
+       5, and the standby must not claim.
+     - 250 us after the upset, ±1 %
+   * - ``top_xs_handover_pgood``
+     - ``CMD.handover`` at 12 A. In no cycle may a controller drive
+       ``drive_oe`` with its ``pgood`` low, and the longest time in which
+       neither ``pgood`` is high must stay below ``pg_delay_us`` (100 us).
+       The drive gap and the longest low time are reported.
+     - from the command for 300 us
+   * - ``top_xs_takeover_light_pgood``
+     - The owner dies at 1 A, so the output stays in the power-good window
+       through the claim. The new owner's ``pgood`` must rise less than
+       ``pg_delay_us`` (100 us) after its ``drive_oe``, and
+       ``handover_result`` must be 6.
+     - ±1 % over 50 us, 100 us after ``pgood``
+   * - ``top_xs_handover_after_swap``
+     - Phase 2 loses its ready at 24 A, a spare takes its place, and 600 us
+       later ``ROLES`` must show one RETIRED and six ACTIVE channels and the
+       standby's image the owner's roles. Then ``CMD.handover``, checked as
+       ``top_xs_handover_48a`` (band, lost pulses, duty step, results), with
+       phase 2 never biased or driven.
+     - 200 us after the takeover, ±1 %
+   * - ``top_xs_handover_n8_drift``
+     - Both controllers configured for eight active phases and no spare,
+       controller 1's clock 1,000 ppm off, 48 A. ``ROLES`` must show eight
+       ACTIVE channels, then ``CMD.handover`` is checked as
+       ``top_xs_handover_48a``.
+     - 200 us after the takeover, ±1 %; at most one lost pulse
+   * - ``top_xs_takeover_during_swap``
+     - At 24 A phase 2 loses its ready, and phase 3 3 us after phase 2's
+       bias is off, so one spare is waking and a second is demanded. The
+       owner dies 140 us later. 2 ms after the death the new owner's
+       ``ROLES`` must show six ACTIVE and two RETIRED channels, with no
+       retired phase biased or driven, and ``handover_result`` 6.
+     - ±1 % over 50 us at the end
+   * - ``top_xs_handover_skip``
+     - Both controllers with ``skip_en`` and ``shed_en`` at 1 A. The owner
+       must read loop mode 2 (pulse skipping) within 1 ms, and the
+       standby's image must then carry the SKIP flag (bit 7 of byte 9).
+       Then ``CMD.handover``, with ``handover_result`` 1 and 2 and no
+       arbitration pulse. The new owner's loop mode is reported.
+     - from the command to 300 us after the takeover, ±3 %
+   * - ``xs_image_age``
+     - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
+       around it must lie 99 to 145 us apart (the 211 us bound less one set
+       time of 66 us). After a second corrupted frame the owner dies 125 us
+       after the last adoption, when the standby must still read
+       ``set_valid``. It must take over with ``handover_result`` 6.
+     - ±1 % over 50 us, 1.2 ms after the takeover
+   * - ``top_xs_takeover_latched``
+     - Controller 0 starts into an output held at 950 mV with 100 us of
+       hiccup delay and latches off after its retries. Once the standby's
+       adopted image shows LATCHED, controller 0 loses power. Controller 1
+       must take the drive, read LATCHED 400 us later and start no pulse
+       until the host writes ``clear_latch``. It must then reach ``pgood``
+       and regulate at 12 A.
+     - ``pgood`` within 2.5 ms of the clear; ±1 % over 50 us
 
 The tests below inject single upsets into the cross-strap unit at the top
 level, at the injection points that the specification lists for the state
@@ -1906,6 +1988,11 @@ and the shared-pin checker, the ownership model and the per-cycle rules
        claims, and the good frames and adopted sets in ``XS_COUNTS`` must
        equal the receiver model's.
      - 150 us after the last upset, ±1 %
+   * - ``top_xs_upset_drive_outputs``
+     - Steady regulation, each of the three copies of the owner's
+       ``drive_claim`` and ``drive_oe`` registers, 5 us apart. Checked as
+       above, and the checker must see no pulse cut below ``min_on``.
+     - as above
    * - ``top_xs_upset_mirror_set``
      - Each upset right after part 2 of a set was sent: the owner's send
        and sent registers and framing, the standby's staging, adopted and
