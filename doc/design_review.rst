@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements before design work, by
 working concrete cases through it (R1 to R12). A second reading of the plan
 added six more cases (S1 to S6), and the detailed design of the cross-strap
-unit was worked through the same way before its RTL (X1 to X13). Each row gives the failing case, its
+unit was worked through the same way before its RTL (X1 to X13), and a proof
+added X14. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
@@ -352,3 +353,14 @@ eventually, so it cannot show X2.
      - low
      - A new owner whose image shows LATCHED stays latched until clear_latch
      - ``top_xs_takeover_latched``
+   * - X14
+     - One sample of the drive line's synchronizer resolves a cycle late, as a
+       metastable first flop can. ID 1 then starts its claim four edges after
+       ID 0, its window samples the line only after ID 0's 9-cycle pulse has
+       ended, and both controllers win and enable drive_oe. Found by the
+       bounded ownership proof, not by a review of the plan
+     - high
+     - None yet. The claim pulses need a margin for one late sample (a longer
+       ID 0 pulse or a longer window), which changes the protocol and must be
+       reviewed and model-checked before its RTL
+     - ``redund_own_meta`` (``make formal``, listed as a known failure)
