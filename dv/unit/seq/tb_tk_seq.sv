@@ -1613,12 +1613,17 @@ module tb_tk_seq;
   endtask
 
   // Unplanned: wait for the phases, then resume or start through PREBIAS
-  task automatic unplanned_case(seq_state_e state, int ref_mv, real vout, int ready_after,
-                                seq_state_e want);
+  // Unplanned takeover of an image, with every phase held not ready
+  task automatic takeover_unready(seq_state_e state, int ref_mv, real vout);
     enter_standby(state, ref_mv, vout);
     ready_forced = 1'b1;
     ready_force_value = 1'b0;
     takeover(1'b0, 1'b1);
+  endtask
+
+  task automatic unplanned_case(seq_state_e state, int ref_mv, real vout, int ready_after,
+                                seq_state_e want);
+    takeover_unready(state, ref_mv, vout);
     plant.twin_on = 1'b0;
     plant.leak_mv = 0.0;
     wait_cycles(ready_after);
@@ -1664,10 +1669,7 @@ module tb_tk_seq;
     // The ramp from the measured output backs off above 7/8 of the current limit
     begin
       int ref_before;
-      enter_standby(SEQ_REGULATE, 800, 700.0);
-      ready_forced = 1'b1;
-      ready_force_value = 1'b0;
-      takeover(1'b0, 1'b1);
+      takeover_unready(SEQ_REGULATE, 800, 700.0);
       plant.twin_on = 1'b0;
       plant.leak_mv = 0.0;
       wait_cycles(500);
@@ -1696,10 +1698,7 @@ module tb_tk_seq;
       logic [15:0] limit_before;
       limit_before = cfg.prebias_max_us;
       cfg.prebias_max_us = 16'd20;
-      enter_standby(SEQ_REGULATE, 800, 800.0);
-      ready_forced = 1'b1;
-      ready_force_value = 1'b0;
-      takeover(1'b0, 1'b1);
+      takeover_unready(SEQ_REGULATE, 800, 800.0);
       wait_cycles(18 * CLK_PER_US);
       if (ctrl.state != SEQ_STANDBY) fail($sformatf("wait ended early in %s", ctrl.state.name()));
       wait_cycles(4 * CLK_PER_US);
@@ -1710,10 +1709,7 @@ module tb_tk_seq;
     end
 
     // Drive lost again while waiting
-    enter_standby(SEQ_REGULATE, 800, 800.0);
-    ready_forced = 1'b1;
-    ready_force_value = 1'b0;
-    takeover(1'b0, 1'b1);
+    takeover_unready(SEQ_REGULATE, 800, 800.0);
     wait_cycles(200);
     own = 1'b0;
     wait_cycles(3);
@@ -1723,10 +1719,7 @@ module tb_tk_seq;
     leave_to_off();
 
     // A hiccup while waiting ends the wait
-    enter_standby(SEQ_REGULATE, 800, 800.0);
-    ready_forced = 1'b1;
-    ready_force_value = 1'b0;
-    takeover(1'b0, 1'b1);
+    takeover_unready(SEQ_REGULATE, 800, 800.0);
     wait_cycles(100);
     pulse_prot(1'b0);
     if (ctrl.state != SEQ_HICCUP) fail("hiccup during the takeover wait");
