@@ -4,9 +4,11 @@ Telemetry
 Telemetry (``tk_telemetry``) turns the filtered samples and the balance
 unit's currents into the values the host reads: averaged output voltage and
 current, per-phase current and temperature, the extremes since the last
-clear, and energy and charge sums. It works once per ADC sample. A sample is
-caught by a small free-running stage, and in the next cycle the gated logic
-updates every value, so the gated clock runs in one cycle of sixteen.
+clear, and energy and charge sums. It works once per ADC sample. A sample
+passes two small free-running stages, the second of which forms the power
+product, and in the cycle after them the gated logic updates every value, so
+the gated clock runs in one cycle of sixteen. The product has a stage of its
+own because the input ports already arrive late in the cycle.
 
 Ports
 ~~~~~
@@ -53,12 +55,13 @@ Measurements
 A sample counts when ``vloop_all_err_s2.valid`` is high, ``enable`` is set
 and no ``clear_telem`` pulse comes in the same cycle. Its output voltage is
 ``vout = ref_mv - 2 * err`` in millivolts (the same rule as protection), and
-its current is ``bal_all_itotal`` of the same cycle. The per-phase values are
-``bal_all_iavg`` and ``bal_all_temp`` of the following cycle, in which the
-gated logic runs.
+its current is ``bal_all_itotal`` of the same cycle. The gated logic runs in
+the second cycle after the sample (the update cycle), and the per-phase values
+are ``bal_all_iavg`` and ``bal_all_temp`` of that cycle.
 
 Every average is exponential, with 16 fraction bits and a time constant of
-``2^avg_shift`` samples. The first sample after a reset or a clear loads the
+``2^avg_shift`` samples. An update takes ``avg_shift`` from a registered copy,
+so it uses the value of the cycle before the update cycle. The first sample after a reset or a clear loads the
 average, and each later sample x moves it by
 ``A = A - (A >>> avg_shift) + ((x * 65536) >>> avg_shift)``, where ``>>>`` is
 an arithmetic shift (it rounds towards minus infinity). The host reads the
@@ -145,21 +148,22 @@ Control
 ``enable`` [4] (reset 1). With ``enable`` low no sample counts, every value
 holds and the clock gate stays closed, while reads still work. ``CMD`` bit 3
 (``clear_telem``) clears every value, the sums and the sample count, which
-read zero from the third cycle after the write is decided. A sample in the
-cycle of the ``clear_telem`` pulse is dropped. A reset clears everything, including the kept high halves.
+read zero from the fourth cycle after the write is decided. The pulse passes
+the same two stages as a sample, so a clear and the samples around it keep
+their order. A sample in the cycle of the ``clear_telem`` pulse is dropped. A reset clears everything, including the kept high halves.
 
 Clock gating
 ~~~~~~~~~~~~
 
 The averages, extremes, sums and per-phase values sit behind ``tk_clk_gate``.
-Its enable ``telem_gate_en`` is registered and is high in the cycle after a
-counted sample or a ``clear_telem`` pulse, and in no other cycle. With a
+Its enable ``telem_gate_en`` is registered and is high in the second cycle
+after a counted sample or a ``clear_telem`` pulse, and in no other cycle. With a
 sample every 16 cycles the enable is high in 1/16 = 6.25 % of cycles, well
 under the 15 % light-load target. The telemetry unit test measures exactly
 one gated cycle per sample (``make test``, ``telem_gate``: 2,000 of 32,000
 cycles), and ``top_light_load`` reports ``telem_gate_en_pct`` at 1 A. The
-capture stage, the kept high halves and the read register run on the free
-clock.
+two stages ahead of the update, the kept high halves and the read register
+run on the free clock.
 
 Verification
 ~~~~~~~~~~~~
