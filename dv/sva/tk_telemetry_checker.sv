@@ -28,12 +28,13 @@ module tk_telemetry_checker
 
   default disable iff (!rst_n);
 
-  // The gated clock runs only for a sample or a clear, once each
+  // The gated clock runs only for a sample or a clear, once each, in the
+  // second cycle after it
   a_gate_for_work :
-  assert property (telem_gate_en |-> $past(sample_take || clear_telem));
+  assert property (telem_gate_en |-> $past(sample_take || clear_telem, 2));
 
   a_gate_each_sample :
-  assert property (sample_take || clear_telem |=> telem_gate_en);
+  assert property (sample_take || clear_telem |=> ##1 telem_gate_en);
 
   // Extremes and averages stay ordered
   a_range_ordered :
@@ -48,7 +49,7 @@ module tk_telemetry_checker
                    && (iout_avg_q >>> 16) <= AVG_W'(iout_max_q));
 
   a_samples_count :
-  assert property ($changed(samples_q) && !$past(clear_telem, 2) |-> samples_q == $past(samples_q) + 1);
+  assert property ($changed(samples_q) && !$past(clear_telem, 3) |-> samples_q == $past(samples_q) + 1);
 
   // Read port answers in the next cycle
   a_read_one_cycle :

@@ -2,10 +2,11 @@
 //
 // Each filtered sample gives Vout (reference minus twice the error) and is
 // paired with the total current of the same cycle. A free-running capture
-// stage holds the pair and their product, and in the next cycle the gated
-// logic updates the exponential averages, the minimum and maximum, the energy
-// and charge sums and the per-phase averages. The clock gate opens only for
-// that cycle and for a clear, so the gated logic clocks once per sample.
+// stage holds the pair, a second one forms their product, and in the cycle
+// after that the gated logic updates the exponential averages, the minimum
+// and maximum, the energy and charge sums and the per-phase averages. The
+// clock gate opens only for that cycle and for a clear, so the gated logic
+// clocks once per sample.
 module tk_telemetry
   import tk_pkg::*;
 #(
@@ -46,11 +47,12 @@ module tk_telemetry
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Capture stage, free-running
-  logic   sample_take;
-  vout_t  sample_vout;
-  vout_t  vout_q;
-  itot_t  itotal_q;
-  power_t power_q;
+  logic  sample_take;
+  vout_t sample_vout;
+  logic  take_s1_q;
+  logic  clear_s1_q;
+  vout_t vout_s1_q;
+  itot_t itotal_s1_q;
 
   assign sample_take = vloop_all_err_s2.valid && cfg_telem_cfg.enable && !cfg_all_cmd.clear_telem;
   assign sample_vout = $signed(
@@ -61,17 +63,44 @@ module tk_telemetry
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vout_q   <= '0;
-      itotal_q <= '0;
-      power_q  <= '0;
-    end else if (sample_take) begin
-      vout_q   <= sample_vout;
-      itotal_q <= bal_all_itotal;
-      power_q  <= POWER_W'(sample_vout * bal_all_itotal);
+      take_s1_q  <= 1'b0;
+      clear_s1_q <= 1'b0;
+    end else begin
+      take_s1_q  <= sample_take;
+      clear_s1_q <= cfg_all_cmd.clear_telem;
     end
   end
 
-  // Gate enable, registered ahead of the update and clear cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vout_s1_q   <= '0;
+      itotal_s1_q <= '0;
+    end else if (sample_take) begin
+      vout_s1_q   <= sample_vout;
+      itotal_s1_q <= bal_all_itotal;
+    end
+  end
+
+  // Product stage, free-running. The multiply starts from flops, because from
+  // the late input ports it missed the clock period.
+  vout_t  vout_q;
+  itot_t  itotal_q;
+  power_t power_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vout_q   <= '0;
+      itotal_q <= '0;
+      power_q  <= '0;
+    end else if (take_s1_q) begin
+      vout_q   <= vout_s1_q;
+      itotal_q <= itotal_s1_q;
+      power_q  <= POWER_W'(vout_s1_q * itotal_s1_q);
+    end
+  end
+
+  // Gate enable, registered ahead of the update and clear cycles. The clear
+  // takes the same two stages as a sample, so the two keep their order.
   logic gate_en_q;
   logic update_q;
   logic clear_q;
@@ -82,9 +111,20 @@ module tk_telemetry
       update_q  <= 1'b0;
       clear_q   <= 1'b0;
     end else begin
-      gate_en_q <= sample_take || cfg_all_cmd.clear_telem;
-      update_q  <= sample_take;
-      clear_q   <= cfg_all_cmd.clear_telem;
+      gate_en_q <= take_s1_q || clear_s1_q;
+      update_q  <= take_s1_q;
+      clear_q   <= clear_s1_q;
+    end
+  end
+
+  // Registered copy of the averaging shift, which fans out to every average
+  logic [3:0] avg_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_shift_q <= '0;
+    end else begin
+      avg_shift_q <= cfg_telem_cfg.avg_shift;
     end
   end
 
@@ -136,8 +176,8 @@ module tk_telemetry
       samples_q <= '0;
     end else if (update_q) begin
       seen_q <= 1'b1;
-      vout_avg_q <= average(vout_avg_q, ITOT_W'(vout_q), seen_q, cfg_telem_cfg.avg_shift);
-      iout_avg_q <= average(iout_avg_q, itotal_q, seen_q, cfg_telem_cfg.avg_shift);
+      vout_avg_q <= average(vout_avg_q, ITOT_W'(vout_q), seen_q, avg_shift_q);
+      iout_avg_q <= average(iout_avg_q, itotal_q, seen_q, avg_shift_q);
       if (!seen_q || vout_q < vout_min_q) vout_min_q <= vout_q;
       if (!seen_q || vout_q > vout_max_q) vout_max_q <= vout_q;
       if (!seen_q || itotal_q < iout_min_q) iout_min_q <= itotal_q;
@@ -180,7 +220,7 @@ module tk_telemetry
         )),
         ITOT_W'(bal_all_iavg[ch]),
         seen_q,
-        cfg_telem_cfg.avg_shift
+        avg_shift_q
     );
     assign temp_wide = average(
         (ITOT_W + FRAC_W)'($unsigned(
@@ -190,7 +230,7 @@ module tk_telemetry
             bal_all_temp[ch]
         )),
         seen_q,
-        cfg_telem_cfg.avg_shift
+        avg_shift_q
     );
 
     always_ff @(posedge telem_gclk or negedge rst_n) begin

@@ -67,12 +67,15 @@ module tb_tk_telemetry;
   longint energy_hi_held;
   longint charge_hi_held;
 
-  // Sample taken in the previous cycle
-  bit pending;
-  longint pending_vout;
-  longint pending_itotal;
-  bit pending_clear;
+  // Samples and clears of the last two cycles, stage 2 the older
+  bit pending[2];
+  longint pending_vout[2];
+  longint pending_itotal[2];
+  bit pending_clear[2];
   bit exp_gate;
+
+  // Averaging shift of the previous cycle
+  int shift_prev;
 
   // Read answer expected in this cycle
   bit read_due;
@@ -136,8 +139,8 @@ module tb_tk_telemetry;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_clear();
-      pending = 0;
-      pending_clear = 0;
+      pending = '{0, 0};
+      pending_clear = '{0, 0};
       exp_gate = 0;
       read_due = 0;
       energy_hi_held = 0;
@@ -165,34 +168,40 @@ module tb_tk_telemetry;
         if (rd_addr == TELEM_CHARGE_LO) charge_hi_held = longint'(charge[63:32]);
       end
 
-      // Update from the sample taken one cycle earlier, with this cycle's phase values
-      if (pending_clear) begin
+      // Update from the sample taken two cycles earlier, with this cycle's
+      // phase values and the previous cycle's shift
+      if (pending_clear[1]) begin
         model_clear();
-      end else if (pending) begin
+      end else if (pending[1]) begin
         updates++;
-        vout_avg = average(vout_avg, pending_vout, seen, cfg.avg_shift);
-        iout_avg = average(iout_avg, pending_itotal, seen, cfg.avg_shift);
+        vout_avg = average(vout_avg, pending_vout[1], seen, shift_prev);
+        iout_avg = average(iout_avg, pending_itotal[1], seen, shift_prev);
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          phase_iavg[ch] = average(phase_iavg[ch], longint'(iavg[ch]), seen, cfg.avg_shift);
-          phase_temp[ch] = average(phase_temp[ch], longint'(temp[ch]), seen, cfg.avg_shift);
+          phase_iavg[ch] = average(phase_iavg[ch], longint'(iavg[ch]), seen, shift_prev);
+          phase_temp[ch] = average(phase_temp[ch], longint'(temp[ch]), seen, shift_prev);
         end
-        if (!seen || pending_vout < vout_min) vout_min = pending_vout;
-        if (!seen || pending_vout > vout_max) vout_max = pending_vout;
-        if (!seen || pending_itotal < iout_min) iout_min = pending_itotal;
-        if (!seen || pending_itotal > iout_max) iout_max = pending_itotal;
-        energy += pending_vout * pending_itotal;
-        charge += pending_itotal;
+        if (!seen || pending_vout[1] < vout_min) vout_min = pending_vout[1];
+        if (!seen || pending_vout[1] > vout_max) vout_max = pending_vout[1];
+        if (!seen || pending_itotal[1] < iout_min) iout_min = pending_itotal[1];
+        if (!seen || pending_itotal[1] > iout_max) iout_max = pending_itotal[1];
+        energy += pending_vout[1] * pending_itotal[1];
+        charge += pending_itotal[1];
         if (samples < 64'hffff_ffff) samples++;
         seen = 1;
       end
 
       // Sample of this cycle; a clear in the same cycle wins
-      pending_clear = cmd.clear_telem;
-      pending = err_s2.valid && cfg.enable && !cmd.clear_telem;
-      pending_vout = longint'(seq_status.ref_mv) - 2 * longint'(err_s2.err);
-      pending_itotal = longint'(itotal);
-      exp_gate = pending || pending_clear;
+      pending_clear[1] = pending_clear[0];
+      pending[1] = pending[0];
+      pending_vout[1] = pending_vout[0];
+      pending_itotal[1] = pending_itotal[0];
+      pending_clear[0] = cmd.clear_telem;
+      pending[0] = err_s2.valid && cfg.enable && !cmd.clear_telem;
+      pending_vout[0] = longint'(seq_status.ref_mv) - 2 * longint'(err_s2.err);
+      pending_itotal[0] = longint'(itotal);
+      exp_gate = pending[1] || pending_clear[1];
     end
+    shift_prev = int'(cfg.avg_shift);
   end
 
   // Stimulus
