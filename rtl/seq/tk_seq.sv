@@ -96,6 +96,7 @@ module tk_seq
   logic [$bits(seq_state_e)-1:0] state_raw_q;
   ref_mv_t ramp_ref_q;
   ref_mv_t ramp_ref_d;
+  ref_mv_t ramp_ref_load;
   logic [15:0] div_q;
   logic [15:0] div_d;
   pg_state_t pg_q;
@@ -137,7 +138,7 @@ module tk_seq
       .clk(clk),
       .rst_n(rst_n),
       .en(1'b1),
-      .d(ramp_ref_d),
+      .d(ramp_ref_load),
       .q(ramp_ref_q),
       .err(tmr_err[1])
   );
@@ -541,6 +542,7 @@ module tk_seq
   logic running_d;
   logic tracking;
   logic track_limit;
+  logic prebias_load;
   ref_mv_t ramp_next;
 
   assign running_d = state_d inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
@@ -553,9 +555,7 @@ module tk_seq
     end else if (xs_reseed) begin
       ramp_next = seq_all_status.vout_sensed;
     end else if (state_q == SEQ_PREBIAS) begin
-      if (window_shift && sample_cnt_q >= CNT_LAST) begin
-        ramp_next = prebias_vout_mv;
-      end
+      ramp_next = ramp_ref_q;
     end else if (running) begin
       if (ramp_step) begin
         ramp_next = (ramp_ref_q < ramp_goal) ? ramp_ref_q + REF_W'(1) : ramp_ref_q - REF_W'(1);
@@ -571,6 +571,13 @@ module tk_seq
   // jumps up when tracking ends and rises from there at the ramp rate.
   assign track_limit = running_d && tracking && trk_code_q < ramp_next;
   assign ramp_ref_d  = track_limit ? trk_code_q : ramp_next;
+
+  // The average goes straight into the ramp register and not through
+  // ramp_ref_d. It loads only in PREBIAS cycles that stay out of RAMP, in
+  // which neither the reference nor ref_step reads ramp_ref_d, so the sum and
+  // its clamp stay off the path to the takeover flags.
+  assign prebias_load = window_shift && sample_cnt_q >= CNT_LAST;
+  assign ramp_ref_load = prebias_load ? prebias_vout_mv : ramp_ref_d;
 
   // Hiccup delay
   always_comb begin
