@@ -6,9 +6,11 @@ unit's currents into the values the host reads: averaged output voltage and
 current, per-phase current and temperature, the extremes since the last
 clear, and energy and charge sums. It works once per ADC sample. A sample
 passes two small free-running stages, the second of which forms the power
-product, and in the cycle after them the gated logic updates every value, so
-the gated clock runs in one cycle of sixteen. The product has a stage of its
-own because the input ports already arrive late in the cycle.
+product and takes the per-phase values, and in the cycle after them the gated
+logic updates every value, so the gated clock runs in one cycle of sixteen.
+Nothing goes from an input port into the gated logic in one cycle, because
+the ports arrive late in the cycle and an average or the product behind them
+would not meet the clock period.
 
 Ports
 ~~~~~
@@ -57,7 +59,8 @@ and no ``clear_telem`` pulse comes in the same cycle. Its output voltage is
 ``vout = ref_mv - 2 * err`` in millivolts (the same rule as protection), and
 its current is ``bal_all_itotal`` of the same cycle. The gated logic runs in
 the second cycle after the sample (the update cycle), and the per-phase values
-are ``bal_all_iavg`` and ``bal_all_temp`` of that cycle.
+are ``bal_all_iavg`` and ``bal_all_temp`` of the cycle before it, the first
+cycle after the sample.
 
 Every average is exponential, with 16 fraction bits and a time constant of
 ``2^avg_shift`` samples. An update takes ``avg_shift`` from a registered copy,
