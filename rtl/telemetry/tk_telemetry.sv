@@ -2,8 +2,8 @@
 //
 // Each filtered sample gives Vout (reference minus twice the error) and is
 // paired with the total current of the same cycle. A free-running capture
-// stage holds the pair, a second one forms their product, and in the cycle
-// after that the gated logic updates the exponential averages, the minimum
+// stage holds the pair, a second one forms their product and takes the
+// per-phase values, and in the cycle after that the gated logic updates the exponential averages, the minimum
 // and maximum, the energy and charge sums and the per-phase averages. The
 // clock gate opens only for that cycle and for a clear, so the gated logic
 // clocks once per sample.
@@ -81,21 +81,28 @@ module tk_telemetry
     end
   end
 
-  // Product stage, free-running. The multiply starts from flops, because from
-  // the late input ports it missed the clock period.
-  vout_t  vout_q;
-  itot_t  itotal_q;
-  power_t power_q;
+  // Product stage, free-running. The multiply and the per-phase averages
+  // start from flops, because from the late input ports they missed the
+  // clock period.
+  vout_t                vout_q;
+  itot_t                itotal_q;
+  power_t               power_q;
+  isense_t [NUM_CH-1:0] iavg_q;
+  temp_t   [NUM_CH-1:0] temp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vout_q   <= '0;
       itotal_q <= '0;
       power_q  <= '0;
+      iavg_q   <= '0;
+      temp_q   <= '0;
     end else if (take_s1_q) begin
       vout_q   <= vout_s1_q;
       itotal_q <= itotal_s1_q;
       power_q  <= POWER_W'(vout_s1_q * itotal_s1_q);
+      iavg_q   <= bal_all_iavg;
+      temp_q   <= bal_all_temp;
     end
   end
 
@@ -218,7 +225,7 @@ module tk_telemetry
         (ITOT_W + FRAC_W)'($signed(
             phase_iavg_q[ch]
         )),
-        ITOT_W'(bal_all_iavg[ch]),
+        ITOT_W'(iavg_q[ch]),
         seen_q,
         avg_shift_q
     );
@@ -227,7 +234,7 @@ module tk_telemetry
             phase_temp_q[ch]
         )),
         ITOT_W'($unsigned(
-            bal_all_temp[ch]
+            temp_q[ch]
         )),
         seen_q,
         avg_shift_q

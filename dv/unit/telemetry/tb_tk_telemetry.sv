@@ -74,8 +74,10 @@ module tb_tk_telemetry;
   bit pending_clear[2];
   bit exp_gate;
 
-  // Averaging shift of the previous cycle
+  // Averaging shift and per-phase inputs of the previous cycle
   int shift_prev;
+  longint iavg_prev[NUM_CH];
+  longint temp_prev[NUM_CH];
 
   // Read answer expected in this cycle
   bit read_due;
@@ -168,8 +170,8 @@ module tb_tk_telemetry;
         if (rd_addr == TELEM_CHARGE_LO) charge_hi_held = longint'(charge[63:32]);
       end
 
-      // Update from the sample taken two cycles earlier, with this cycle's
-      // phase values and the previous cycle's shift
+      // Update from the sample taken two cycles earlier, with the previous
+      // cycle's phase values and shift
       if (pending_clear[1]) begin
         model_clear();
       end else if (pending[1]) begin
@@ -177,8 +179,8 @@ module tb_tk_telemetry;
         vout_avg = average(vout_avg, pending_vout[1], seen, shift_prev);
         iout_avg = average(iout_avg, pending_itotal[1], seen, shift_prev);
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          phase_iavg[ch] = average(phase_iavg[ch], longint'(iavg[ch]), seen, shift_prev);
-          phase_temp[ch] = average(phase_temp[ch], longint'(temp[ch]), seen, shift_prev);
+          phase_iavg[ch] = average(phase_iavg[ch], iavg_prev[ch], seen, shift_prev);
+          phase_temp[ch] = average(phase_temp[ch], temp_prev[ch], seen, shift_prev);
         end
         if (!seen || pending_vout[1] < vout_min) vout_min = pending_vout[1];
         if (!seen || pending_vout[1] > vout_max) vout_max = pending_vout[1];
@@ -202,6 +204,10 @@ module tb_tk_telemetry;
       exp_gate = pending[1] || pending_clear[1];
     end
     shift_prev = int'(cfg.avg_shift);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      iavg_prev[ch] = longint'(iavg[ch]);
+      temp_prev[ch] = longint'(temp[ch]);
+    end
   end
 
   // Stimulus
