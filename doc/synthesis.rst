@@ -56,33 +56,44 @@ Results
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              165,551           113,483
-Flip-flops                         24,869            16,272
-Worst setup slack                  +0.025 ns         +0.527 ns
-Least slack of the layout estimate +0.378 ns         +0.396 ns
-Failing endpoints                  0 of 45,566       0 of 31,462
+Cells                              166,270           113,494
+Flip-flops                         25,044            16,374
+Worst setup slack                  +0.352 ns         +1.085 ns
+Least slack of the layout estimate +0.280 ns         +0.499 ns
+Failing endpoints                  0 of 45,916       0 of 31,666
 Voted registers                    139               103
 Flip-flops in their copies         10,941            7,068
 ================================== ================= =================
 
-These figures come from ``make synth`` on the RTL before the last change of
-the transient path's reset ``load_shift``, which changes one reset constant
-and no logic. The voted DPWM duty registers and sample correction account for
-most of the growth since the previous revision (153,683 cells and 21,956
-flip-flops in the large build).
+These figures come from ``make synth`` on the RTL of this revision. Most of
+the growth in flip-flops since the previous run (165,551 cells and 24,869
+flip-flops in the large build) is the two telemetry stages ahead of the gated
+update, whose bits add up to 175 flip-flops in the large build and 103 in the
+small build.
 
 The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
 bits, at the limit below which the RAM wrapper keeps flops), which is most of
 the difference in flip-flops between the builds.
 
-The worst path of the large build runs in the sequencer, from the voted
-pre-bias sample counter ``u_seq.u_sample_cnt_reg`` through the takeover
-decision to the voted takeover flags ``u_seq.u_xs_reg``. It met the clock
-with only 0.025 ns to spare after the takeover ramp from the measured output
-added to that decision, so it is the first path to pipeline when the
-sequencer changes next. In the small build the same counter feeds the
-reference feed-forward step (``seq_vloop_ff``) with +0.527 ns. The figures of
-a run move by a few tenths of a nanosecond with small changes of the RTL.
+The worst path of the large build now runs in the voltage loop, from the
+compensator's shift select ``u_vloop.u_comp.shift_q`` to the branch update
+``u_vloop.u_comp.x0_next_q``. In the small build it runs in telemetry, from
+the registered averaging shift ``avg_shift_q`` to ``iout_avg_q``. The figures
+of a run move by a few tenths of a nanosecond with small changes of the RTL.
+
+In the previous run the worst path of the large build (+0.025 ns) ran in the
+sequencer, from the voted pre-bias sample counter ``u_seq.u_sample_cnt_reg``
+through the pre-bias average, the ramp value and the reference step to the
+voted takeover flags ``u_seq.u_xs_reg``. The average loads the ramp register
+only in PREBIAS cycles that stay in PREBIAS or leave it for a state other than
+RAMP, and in those cycles neither the reference nor the reference step reads
+the next ramp value. The average now goes straight into the ramp register
+beside that value instead of through it, which changes no cycle of the
+sequencer. A run of the equivalence checker by hand, outside any make target,
+proved the previous sequencer RTL equal to a unit netlist synthesized from the
+new RTL, from a reset and with registers not paired. The counter's paths
+now end at the ramp register with +3.163 ns, and the sequencer's worst path
+runs from the voted state to the takeover flags with +0.767 ns.
 
 The worst slack under each instance of the top is given below. The rows in
 brackets hold the endpoints that lie in no unit: output ports, and the top's
@@ -91,19 +102,19 @@ own synchronizers, whose reset pins are timed from the reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_seq``           +0.025 ns   +0.527 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_vloop``         +0.697 ns   +0.800 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
-``u_balance``       +0.955 ns   +1.578 ns   ``active_count_q`` to ``share_error_q``
-``u_dpwm``          +0.825 ns   +0.988 ns   ``u_mixer`` voted correction to the voted common word
-``u_transient``     +1.406 ns   +1.612 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_telemetry``     +0.844 ns   +1.185 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
-``u_timebase``      +0.998 ns   +1.393 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_cfg``           +1.098 ns   +1.924 ns   ``paddr`` to a shadow codeword, the host write
-``u_phase_mgr``     +1.709 ns   +3.073 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_protect``       +2.762 ns   +2.142 ns   the log RAM model's read data to a log word
-``u_redund``        +2.513 ns   +3.248 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +3.882 ns   +4.207 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +5.468 ns   +5.542 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
+``u_vloop``         +0.352 ns   +1.225 ns   ``u_comp.shift_q`` to ``u_comp.x0_next_q``
+``u_dpwm``          +0.606 ns   +1.198 ns   ``u_mixer`` voted correction to the voted common word
+``u_telemetry``     +0.658 ns   +1.085 ns   ``energy_q`` to ``energy_q``, the energy sum
+``u_seq``           +0.767 ns   +1.187 ns   ``u_state_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_balance``       +1.094 ns   +1.646 ns   ``stage_isense_valid`` to ``share_q``
+``u_transient``     +1.218 ns   +1.677 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_cfg``           +1.280 ns   +1.682 ns   ``paddr`` to a shadow codeword, the host write
+``u_timebase``      +1.391 ns   +1.580 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_phase_mgr``     +1.652 ns   +3.138 ns   ``g_chan[1].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_protect``       +2.356 ns   +2.741 ns   the log RAM model's read data to a log word
+``u_redund``        +2.888 ns   +3.080 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +4.074 ns   +4.041 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +5.568 ns   +5.551 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
 (synchronizers)     +9.032 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
 
@@ -137,7 +148,7 @@ Layout
 ------
 
 Both builds are far past the 40,000 cells up to which a block is laid out
-whole (165,551 and 113,483 cells above), so we lay out the controller unit by
+whole (166,270 and 113,494 cells above), so we lay out the controller unit by
 unit. ``make pnr`` takes each unit that ``tk_dpc_top`` instantiates through
 synthesis, placement, clock tree, routing and extraction on its own, at the
 large build's parameters (eight channels, 64-entry fault log), with one shared
@@ -183,77 +194,47 @@ nothing about a netlist that starts without a reset, and glitches on a clock
 or a reset are looked for only on a best-effort basis. ``tools/README.rst``
 gives the settings of the check.
 
-The results below are from ``make pnr`` on the RTL of this revision, run in
-two halves with ``PNR_UNITS``. Cells are those of the routed netlist,
-buffers, clock tree and antenna diodes included, without fill and decap
-cells. Slack is in nanoseconds.
+On this revision only the telemetry unit was laid out, with ``make pnr
+PNR_UNITS=telemetry``. The other ten units passed ``make pnr`` on an earlier
+revision, and most of their RTL has changed since, so their figures are not
+given here. Cells are those of the routed netlist, buffers, clock tree and
+antenna diodes included, without fill and decap cells. Slack is in
+nanoseconds.
 
 =============== ========= ======== ======= ======= ======= ======= === ===========
 Unit            Synthesis Routed   Setup   Hold    Setup   Hold    DRC Equivalence
                 cells     cells    slow    slow    fast    fast
 =============== ========= ======== ======= ======= ======= ======= === ===========
-``u_cfg``           +1.098 ns   +1.924 ns   ``paddr`` to a shadow codeword, the host write
-``u_vloop``         +0.697 ns   +0.800 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
-``u_transient``     +1.406 ns   +1.612 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_balance``       +0.955 ns   +1.578 ns   ``active_count_q`` to ``share_error_q``
-``u_dpwm``          +0.825 ns   +0.988 ns   ``u_mixer`` voted correction to the voted common word
-``u_phase_mgr``     +1.709 ns   +3.073 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_seq``           +0.025 ns   +0.527 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_protect``       +2.762 ns   +2.142 ns   the log RAM model's read data to a log word
-``u_scrub``         +3.882 ns   +4.207 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-``u_telemetry``     +0.844 ns   +1.185 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
-``u_redund``        +2.513 ns   +3.248 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_telemetry`` 12,734    14,868   +3.584  +0.253  +6.923  +0.188  0   proved
 =============== ========= ======== ======= ======= ======= ======= === ===========
 
-Every net of every unit is routed, and every unit but the telemetry passes.
-The telemetry unit fails ``make pnr`` in synthesis, before layout, where it
-misses the unit SDC by 0.140 ns at eight endpoints. Two paths start at input
-ports and run through logic in the same cycle:
+Every net of the telemetry unit is routed and it passes. Its synthesis meets
+the unit SDC with +1.278 ns. On the previous revision it missed in synthesis
+by 0.140 ns, on paths that ran from input ports through logic in the same
+cycle: from ``bal_all_itotal`` into the power product ``power_q``, and from
+the averaging shift into the per-phase averages. The product, the per-phase
+inputs and the shift now have a register stage of their own ahead of the
+gated update (telemetry part of the specification). With only the shift
+registered, the data path from ``bal_all_iavg`` into the per-phase averages
+missed by 0.267 ns, so the per-phase inputs got their stage as well.
 
-* ``bal_all_itotal`` to ``power_q``, the product of the output voltage and the
-  total current, which ``tk_telemetry`` takes straight from the port
-  (-0.140 ns);
-* ``cfg_telem_cfg`` (the averaging shift) to ``phase_iavg_q`` and
-  ``phase_temp_q``, the per-phase averages (-0.102 ns to -0.001 ns).
+The worst setup path of the routed unit at the slow corner runs from
+``avg_shift_q`` to ``phase_temp_q``, and its worst hold path from the input
+``bal_all_temp`` to ``temp_q``.
 
-The fix belongs in the RTL, for example by taking the product from the
-registered ``itotal_q`` one cycle later. The layout of the same netlist meets
-+1.849 ns, because repair sizes the path and the input gains the insertion
-delay of the clock tree (below). Neither relaxes the clock.
-
-The worst setup path at the slow corner of each unit is listed below.
-
-=============== ===================================== ===========================================
-Unit            From                                  To
-=============== ===================================== ===========================================
-``u_cfg``           +1.098 ns   +1.924 ns   ``paddr`` to a shadow codeword, the host write
-``u_vloop``         +0.697 ns   +0.800 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``, the multiply
-``u_transient``     +1.406 ns   +1.612 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_balance``       +0.955 ns   +1.578 ns   ``active_count_q`` to ``share_error_q``
-``u_dpwm``          +0.825 ns   +0.988 ns   ``u_mixer`` voted correction to the voted common word
-``u_phase_mgr``     +1.709 ns   +3.073 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_seq``           +0.025 ns   +0.527 ns   ``u_sample_cnt_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_protect``       +2.762 ns   +2.142 ns   the log RAM model's read data to a log word
-``u_scrub``         +3.882 ns   +4.207 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-``u_telemetry``     +0.844 ns   +1.185 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``iout_avg_q``
-``u_redund``        +2.513 ns   +3.248 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-=============== ===================================== ===========================================
-
-Most worst paths start at an input port. The port delays count from the clock
-source, while the unit's flops are clocked through its own tree, about 0.6 ns
-deep at the slow corner, so a path from an input gains that much over what
-synthesis saw. In the controller the launching flop of the neighbour unit sits
+The port delays count from the clock source, while the unit's flops are
+clocked through its own tree, so a path from an input gains the insertion
+delay of that tree over what synthesis saw. In the controller the launching flop of the neighbour unit sits
 behind a tree as well, so the unit figures are close for paths between units,
 but they are not a timing of the whole controller.
 
-Hold is the tighter check. Repair aims at 0.2 ns at every corner and ends
-between +0.159 ns and +0.199 ns at the fast corner, on short paths from
-register to register, about half of them between the copies of a voted
-register.
+Hold is the tighter check. Repair aims at 0.2 ns at every corner, and the
+telemetry unit ends at +0.188 ns at the fast corner.
 
 What was not run
 ----------------
 
+* Layout of the ten units other than telemetry on this revision.
 * Place and route of the whole controller. The units are laid out one by
   one, so the paths between units are timed only against the port delays of
   the unit SDC, and no clock tree spans the controller.

@@ -140,10 +140,10 @@ this revision. The targets are the customer's figures.
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 44 us at 12 A, 344.6 mV and 139 us at 48 A (small build at 12 A: 88.5 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds two owners when a synchronizer sample resolves a cycle late (known issues) | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
-| Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.025 ns, 165,551 cells, 24,869 flip-flops | `make synth` |
-| Same, small build | no negative slack | +0.527 ns, 113,483 cells, 16,272 flip-flops | `make synth` |
-| Layout unit by unit at the large build's parameters, SG13G2 slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | every net routed and no DRC violation in all 11 units; least setup slack +1.849 ns (slow), least hold slack +0.159 ns (fast); the telemetry unit misses in synthesis by 0.140 ns | `make pnr` |
-| Equivalence of each routed unit netlist with its RTL | proved | proved for all 11 units, from a reset | `make pnr` |
+| Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.352 ns, 166,270 cells, 25,044 flip-flops | `make synth` |
+| Same, small build | no negative slack | +1.085 ns, 113,494 cells, 16,374 flip-flops | `make synth` |
+| Layout unit by unit at the large build's parameters, SG13G2 slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | telemetry unit: every net routed, no DRC violation, setup +3.584 ns (slow) and +6.923 ns (fast), hold +0.253 ns (slow) and +0.188 ns (fast); the other ten units were not laid out on this revision | `make pnr PNR_UNITS=telemetry` |
+| Equivalence of each routed unit netlist with its RTL | proved | proved for the telemetry unit, from a reset; not run for the other ten units on this revision | `make pnr PNR_UNITS=telemetry` |
 
 ## Known issues
 
@@ -196,11 +196,10 @@ Features not finished:
   reasons fixed since, and it has not been repeated (doc/coverage.rst).
 - Layout runs unit by unit (`make pnr`, outside CI), so the paths between
   units are timed only against the port delays of the unit SDC, and no clock
-  tree spans the whole controller. The telemetry unit misses the unit SDC in
-  synthesis by 0.140 ns (from the input `bal_all_itotal` into `power_q`, and
-  from the averaging shift into the per-phase averages), so `make pnr` fails;
-  its layout meets +1.849 ns. The equivalence proofs start from a reset and
-  do not pair registers. KLayout DRC and LVS have not been run. The
+  tree spans the whole controller. Only the telemetry unit was laid out on
+  this revision. The other ten passed on an earlier one and have not been
+  laid out since their RTL changed. The equivalence proofs start from a reset
+  and do not pair registers. KLayout DRC and LVS have not been run. The
   synthesized top has not been simulated in a top-level test, and `make gate`
   has not been run on the top netlist.
 - The ownership proof is bounded to 40 cycles and the fault event path proof
@@ -302,10 +301,8 @@ Weaknesses found by reasoning or probes, with no failing test:
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
 - Synthesis meets 80 MHz only with a 20 % late derate while the netlist is
-  built, and the large build's worst path (+0.025 ns) runs from the
-  sequencer's pre-bias sample counter to its takeover flags
-  (`make synth`, doc/synthesis.rst). The synthesis figures come from the
-  revision before the last change of a reset constant.
+  built. The large build's worst path (+0.352 ns) runs in the compensator,
+  from its shift select to a branch update (`make synth`, doc/synthesis.rst).
 - The testbench tops force the reset synchronizer's flop high until `rst_n`
   falls, so that Verilator sees a reset edge; renaming that flop breaks the
   testbench build.
