@@ -12,4 +12,5 @@ package tk_xs_tb_pkg;
   `include "tk_xs_tests.svh"
   `include "tk_xs_tests_upset.svh"
   `include "tk_xs_tests_review.svh"
+  `include "tk_xs_tests_random.svh"
 endpackage
