@@ -2041,6 +2041,95 @@ and the shared-pin checker, the ownership model and the per-cycle rules
        drop-to-claim times and the rail during the gap are reported.
      - ±1 % over 50 us after 200 us
 
+Random event sequences
+~~~~~~~~~~~~~~~~~~~~~~
+
+The random tests (``top_xs_random_1`` to ``_6`` and ``top_xs_random_small_1``
+to ``_3``, ``+test=random``) start as the others and then draw 4 to 10
+events from ``+seed``, each followed by a gap of 20 to 800 us. The drawn
+list is printed first, and each event when it happens. Power events always
+leave one controller powered, and no more phase faults are drawn than the
+build has spares. The gap and duration ranges below are our own choice
+where the specification gives none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Stimulus
+   * - Load
+     - A new load of 1 A to full load (48 A, or 24 A in the small build) in
+       0.5 A steps, reached in 1 us
+   * - Handover
+     - ``CMD.handover`` to controller 0 or 1, whichever role it has
+   * - Owner off, standby off, power-up
+     - Power removed from the owner or the standby, and the unpowered
+       controller powered again and configured by its host
+   * - Reset
+     - ``rst_n`` of one controller alone for 1 to 16 cycles, and the host
+       configures it again
+   * - Bit errors
+     - 1,000 flips per million bit times in both directions (the rate of
+       ``top_xs_link_ber``) for 100 to 1,000 us
+   * - Dropped, cut frames
+     - One to three frames of one direction
+   * - Stuck link
+     - One direction held at 0 or 1 for 5 to 300 us, both sides of the
+       250 us image age
+   * - Phase fault
+     - An open phase, a shorted high side or a stuck sensor (the value of
+       the moment, seen by both controllers) on an ACTIVE channel of the
+       owner
+
+After a reset or power-up ``XS_STATUS`` is read in the first cycle and must
+read LISTEN with only ``ctrl_id`` set. Every test then checks throughout:
+
+* the shared-pin checker and the ownership model, as in every test;
+* no owner only from a planned release until the armed standby drives
+  (72 cycles, the 64-cycle claim limit and the confirm) or the old owner
+  reclaims (160 cycles), and from the owner's loss until the first running
+  controller may claim (the later of 16.2 us after the line fell and the
+  listen time plus 1 us after its reset) plus 2 us for the arbitration;
+* ``pgood`` high only with Vout inside the ``pg_window_mv`` window plus one
+  ADC step, allowing 1 us of sample delay;
+* 20 us before each next event, ``XS_STATUS`` of every running controller
+  against the ownership model as in ``check_xs``, and ``handover_result``
+  against the results the events since the last reset allow.
+
+The rail is judged against a figure only in the cases the specification
+gives one, from steady regulation (one owner with ``pgood`` for 150 us and
+no event in that time) and with no other event inside the window.
+Everything else is checked for the invariants above only, and the test
+prints that it did so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Figure
+   * - Load step from and to 12 to 36 A, large build
+     - Vout within 35 mV for 26 us, then ±1 % over 50 us
+   * - Handover to the owner
+     - ±1 % from the command to 200 us after the new owner's ``drive_oe``,
+       both ``pgood`` low together no longer than the drive gap plus 4
+       cycles, and the handover done within 300 us when the standby read
+       STANDBY with ``set_valid`` and no ``cfg_mismatch`` on a clean link
+   * - Phase fault that the balance part finds (a short, or an open phase
+       or stuck sensor from 12 A, 6 A in the small build)
+     - ±3 %, the channel RETIRED and the active count restored within
+       500 us
+   * - Loss of the owner
+     - Owner's ``pgood`` within 1.5 ms when the gap allows it, times to
+       claim, drive and ``pgood`` printed
+   * - End of the sequence
+     - ``pgood`` within 1.5 ms, then ±1 % over 50 us after 150 us, and
+       every detectable fault RETIRED on the owner
+
+A takeover with an image adopted more than 80 us after a retirement (a set
+time and a frame) must show the channel RETIRED in that image.
+
 The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
 ``+max_cycles``:
 
@@ -2053,7 +2142,7 @@ The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
    * - ``+test=NAME``
      - ``handover``, ``death``, ``cold_twin``, ``race``, ``token``,
        ``review``, ``link``, ``reset``, ``refuse``, ``upset``,
-       ``upset_moment``, ``reset_claim`` or ``loopback``
+       ``upset_moment``, ``reset_claim``, ``loopback`` or ``random``
    * - ``+moment=WHEN``, ``+claim=KIND``
      - ``steady``, ``mirror``, ``armed``, ``handover``, ``claim`` or
        ``race`` of ``upset_moment``, and ``death`` or ``planned`` of ``reset_claim``

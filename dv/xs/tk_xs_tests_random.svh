@@ -17,6 +17,7 @@ typedef enum int {
 localparam int unsigned XS_EVENT_KINDS = 11;
 localparam int unsigned XS_LINK_BER_PPM = 1000;
 localparam real XS_STEADY_US = 150.0;
+localparam int XS_OPEN_BAND = 10;
 localparam real XS_PGOOD_WINDOW_MV = 24.0;
 localparam real XS_ADC_LSB_MV = 2.0;
 localparam real XS_RECOVERY_US = 1500.0;
@@ -91,7 +92,8 @@ class tk_xs_test_random extends tk_xs_test;
 
   // Phase faults
   int fault_channel[$];
-  bit fault_detectable[$];
+  stage_fault_e fault_kind[$];
+  int fault_frozen[$];
   realtime fault_retired_at[$];
 
   function new(tk_xs_env env);
@@ -299,6 +301,19 @@ class tk_xs_test_random extends tk_xs_test;
       sb.check(rx.image_role(fault_channel[i]) == 3'd6, $sformatf("takeover_keeps_channel%0d_retired", fault_channel[i]),
                $sformatf("ctrl%0d took over with an image that shows role %0d", c, rx.image_role(fault_channel[i])));
     end
+  endfunction
+
+  // Lightest rail load at which the balance part promises to find an open phase
+  function real open_load_a();
+    return env.num_ch >= 8 ? 12.0 : 6.0;
+  endfunction
+
+  // A frozen sensor outside the open band is found at any load, a short always
+  function bit found_now(int i);
+    int frozen;
+    frozen = fault_frozen[i] < 0 ? -fault_frozen[i] : fault_frozen[i];
+    return fault_kind[i] == STAGE_FAULT_SHORT || load_a >= open_load_a() ||
+           (fault_kind[i] == STAGE_FAULT_STUCK_SENSOR && frozen > XS_OPEN_BAND);
   endfunction
 
   function bit faulted(int k);
@@ -561,7 +576,7 @@ class tk_xs_test_random extends tk_xs_test;
       return;
     end
     ch = active[$urandom_range(active.size() - 1, 0)];
-    detectable = e.fault == STAGE_FAULT_SHORT || load_a >= (env.num_ch >= 8 ? 12.0 : 6.0);
+    detectable = e.fault == STAGE_FAULT_SHORT || load_a >= open_load_a();
     covered = steady_at_event && detectable;
     env.stages.inject(ch, e.fault);
 
@@ -575,7 +590,8 @@ class tk_xs_test_random extends tk_xs_test;
       end
     end
     fault_channel.push_back(ch);
-    fault_detectable.push_back(detectable);
+    fault_kind.push_back(e.fault);
+    fault_frozen.push_back(int'(env.side[0].sense.stuck_value[ch]));
     fault_retired_at.push_back(-1.0);
     $display("EVENT %0d %s on channel %0d at %.1f A, owner ctrl%0d", n, e.fault.name(), ch, load_a, c);
 
@@ -661,7 +677,10 @@ class tk_xs_test_random extends tk_xs_test;
     check_owner(owner_now(), "end");
     check_status("end");
     foreach (fault_channel[i]) begin
-      if (!fault_detectable[i]) continue;
+      if (!found_now(i)) begin
+        $display("END fault %0d on channel %0d not judged at %.1f A", i, fault_channel[i], load_a);
+        continue;
+      end
       c = owner_now();
       env.side[c].apb.read(ADDR_ROLES, roles);
       sb.check(roles[4*fault_channel[i]+:3] == 3'd6, $sformatf("end_fault%0d_retired", i),
