@@ -2113,8 +2113,9 @@ prints that it did so.
      - Vout within 35 mV for 26 us, then ±1 % over 50 us
    * - Handover to the owner
      - ±1 % from the command to 200 us after the new owner's ``drive_oe``,
-       both ``pgood`` low together no longer than the drive gap plus 4
-       cycles, and the handover done within 300 us when the standby read
+       at most one pulse lost (counted as in the handover tests), both
+       ``pgood`` low together no longer than the drive gap plus 4 cycles,
+       and the handover done within 300 us when the standby read
        STANDBY with ``set_valid`` and no ``cfg_mismatch`` on a clean link
    * - Phase fault that the balance part finds (a short, or an open phase
        or stuck sensor from 12 A, 6 A in the small build)
@@ -2128,7 +2129,11 @@ prints that it did so.
        every detectable fault RETIRED on the owner
 
 A takeover with an image adopted more than 80 us after a retirement (a set
-time and a frame) must show the channel RETIRED in that image.
+time and a frame) must show the channel RETIRED in that image. A faulted
+channel is held as never to be driven or biased (the environment's retired
+rule) while the owner reads it RETIRED and every running twin holds an image
+younger than 240 us that shows it RETIRED, and for the first 10 us after a
+takeover, before the next poll of ``ROLES``, as it was before the takeover.
 
 The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
 ``+max_cycles``:

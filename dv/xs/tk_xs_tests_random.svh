@@ -218,6 +218,7 @@ class tk_xs_test_random extends tk_xs_test;
         check_pgood_window(c);
       end
       check_gap(owners);
+      if (owners == 1) mark_retired(owner_now());
       if (owners == 1 && env.rif[owner_now()].pgood === 1'b1) begin
         if (steady_since < 0) steady_since = $realtime;
       end else steady_since = -1.0;
@@ -287,6 +288,27 @@ class tk_xs_test_random extends tk_xs_test;
       gap_violations++;
       $display("[%0t] no owner since %0t, allowed until %0t (%s)", now, gap_start, allowed,
                planned ? "planned release" : "owner lost");
+    end
+  endfunction
+
+  // The board-level rule of the environment holds a faulted channel as never to be driven while
+  // the owner reads it RETIRED and every running twin holds a live image that keeps it so, because
+  // only then does every takeover keep it RETIRED
+  function void mark_retired(int owner);
+    // The roles a new owner took from the image are read back by the next poll only
+    if ($realtime - env.model.oe_rise[owner] < 10us) return;
+    foreach (fault_channel[i]) begin
+      int k;
+      bit carried;
+      k = fault_channel[i];
+      carried = env.bif.retired_read[owner][k] === 1'b1;
+      for (int c = 0; c < 2; c++) begin
+        if (c == owner || !running(c)) continue;
+        if (!env.rx[c].set_valid || $realtime - env.rx[c].last_adopt_time > XS_IMAGE_AGE - 10us ||
+            env.rx[c].image_role(k) != 3'd6)
+          carried = 1'b0;
+      end
+      env.retired[k] = carried;
     end
   endfunction
 
@@ -408,6 +430,35 @@ class tk_xs_test_random extends tk_xs_test;
     return 1'b1;
   endfunction
 
+  // Whole periods between the old owner's last turn-on before the release and the new owner's
+  // first, less one, summed over the channels the old owner switched
+  function int unsigned lost_pulses(int old_owner, int new_owner, realtime released, string label);
+    int unsigned total;
+    for (int k = 0; k < env.num_ch; k++) begin
+      realtime last_old;
+      realtime first_new;
+      int gap;
+      last_old = -1.0;
+      first_new = -1.0;
+      for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
+        if (env.pulses.driver[k][i] == old_owner && env.pulses.rise[k][i] <= released &&
+            env.pulses.rise[k][i] > released - 20us)
+          last_old = env.pulses.rise[k][i];
+        if (env.pulses.driver[k][i] == new_owner && env.pulses.rise[k][i] > released && first_new < 0.0)
+          first_new = env.pulses.rise[k][i];
+      end
+      if (last_old < 0.0) continue;
+      if (first_new < 0.0) begin
+        $display("%s channel %0d has no pulse from the new owner", label, k);
+        total += 100;
+        continue;
+      end
+      gap = $rtoi((first_new - last_old) / XS_PERIOD + 0.5) - 1;
+      if (gap > 0) total += gap;
+    end
+    return total;
+  endfunction
+
   task automatic do_handover(tk_xs_event e, int n, realtime next_at);
     bit covered;
     int c;
@@ -466,6 +517,8 @@ class tk_xs_test_random extends tk_xs_test;
       return;
     end
     band_limits($sformatf("event%0d_handover", n), low_mv, high_mv, 0.01);
+    sb.measure_max($sformatf("event%0d_handover_lost_pulses", n),
+                   real'(lost_pulses(c, 1 - c, env.model.oe_fall[c], $sformatf("EVENT %0d", n))), 1.0, "pulses");
     sb.info($sformatf("event%0d_drive_gap_cycles", n), (env.model.oe_rise[1 - c] - env.model.oe_fall[c]) / 12.5ns,
             "cycles");
     sb.measure_max($sformatf("event%0d_board_pgood_low_cycles", n), real'(board_low),
