@@ -184,7 +184,21 @@ Features not finished:
   resuming owner should start with `pgood` high
   (`top_xs_handover_after_swap`, `top_xs_handover_pgood`). An unplanned
   takeover biases the retired phases for one cycle in the same way
-  (`top_xs_takeover_during_swap`).
+  (`top_xs_takeover_during_swap`). The random two-controller tests meet it
+  after a phase fault followed by a handover (`top_xs_random_2`) or by the
+  owner's death (`top_xs_random_5`).
+- The redundancy part says that with a live twin no retirement is lost, but
+  the twin's image may be up to two set times (132 us) older than a
+  retirement, and a takeover in that time starts with the phase as it was in
+  the image. The random tests hold a retirement as carried only once an
+  image adopted more than 80 us after it shows it.
+- The random two-controller tests judge the rail against a figure only where
+  the specification gives one (a load step inside 12 to 36 A in the large
+  build, a handover, a phase fault, each from steady regulation and alone in
+  its window). Other cases, such as steps outside that span, the small
+  build's steps, or events that come close together, are checked for the
+  invariants only. The specification states no bit-error rate for the link,
+  so they use the 1,000 flips per million bit times of `top_xs_link_ber`.
 - RETIRED roles are lost on a reset of a controller that has no twin to take
   them from (running alone, both reset, or a claim without a valid image).
   The faulted phase is then driven until its detector retires it again. A
