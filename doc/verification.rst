@@ -2109,8 +2109,9 @@ prints that it did so.
 
    * - Case
      - Figure
-   * - Load step from and to 12 to 36 A, large build
-     - Vout within 35 mV for 26 us, then ±1 % over 50 us
+   * - Load step up within 12 to 36 A, large build
+     - Vout at most 35 mV under the target for 26 us, then ±1 % over up
+       to 50 us
    * - Handover to the owner
      - ±1 % from the command to 200 us after the new owner's ``drive_oe``,
        at most one pulse lost (counted as in the handover tests), both

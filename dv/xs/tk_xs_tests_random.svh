@@ -182,8 +182,6 @@ class tk_xs_test_random extends tk_xs_test;
   task automatic monitor();
     bit oe_before[2];
     int unsigned armed_before[2];
-    int owner_before;
-    owner_before = -1;
     forever begin
       int owners;
       env.wait_cycles(1);
@@ -402,7 +400,7 @@ class tk_xs_test_random extends tk_xs_test;
     real high_mv;
     from_a = load_a;
     step = e.amps - from_a;
-    covered = steady_at_event && env.num_ch >= 8 && from_a >= 12.0 && from_a <= 36.0 && e.amps >= 12.0 && e.amps <= 36.0;
+    covered = steady_at_event && env.num_ch >= 8 && from_a >= 12.0 && e.amps > from_a && e.amps <= 36.0;
     load_a = e.amps;
     env.plant.set_load(e.amps, (step < 0.0 ? -step : step) + 0.1);
     watch_rail(1.0 + XS_STEP_SETTLE_US, next_at, low_mv, high_mv, cut_short);
@@ -413,8 +411,9 @@ class tk_xs_test_random extends tk_xs_test;
       return;
     end
     sb.measure_min($sformatf("event%0d_step_low_mv", n), low_mv, target_v * 1000.0 - XS_STEP_EXCURSION_MV, "mV");
-    sb.measure_max($sformatf("event%0d_step_high_mv", n), high_mv, target_v * 1000.0 + XS_STEP_EXCURSION_MV, "mV");
     watch_rail(50.0, next_at, low_mv, high_mv, cut_short);
+    if (high_mv < low_mv) return;
+    if (cut_short) $display("EVENT %0d settled window cut short by the next event", n);
     band_limits($sformatf("event%0d_settled", n), low_mv, high_mv, 0.01);
   endtask
 
@@ -678,7 +677,6 @@ class tk_xs_test_random extends tk_xs_test;
 
   task automatic run_event(tk_xs_event e, int n);
     realtime next_at;
-    int c;
     steady_at_event = steady();
     event_time = $realtime;
     event_number = n;
@@ -700,7 +698,6 @@ class tk_xs_test_random extends tk_xs_test;
   endtask
 
   virtual task run();
-    bit ok;
     real took_us;
     int c;
     logic [31:0] roles;

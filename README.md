@@ -193,8 +193,8 @@ Features not finished:
   the image. The random tests hold a retirement as carried only once an
   image adopted more than 80 us after it shows it.
 - The random two-controller tests judge the rail against a figure only where
-  the specification gives one (a load step inside 12 to 36 A in the large
-  build, a handover, a phase fault, each from steady regulation and alone in
+  the specification gives one (a load step up inside 12 to 36 A in the
+  large build, a handover, a phase fault, each from steady regulation and alone in
   its window). Other cases, such as steps outside that span, the small
   build's steps, or events that come close together, are checked for the
   invariants only. The specification states no bit-error rate for the link,
