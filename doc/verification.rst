@@ -2114,7 +2114,8 @@ prints that it did so.
        to 50 us
    * - Handover to the owner
      - ±1 % from the command to 200 us after the new owner's ``drive_oe``,
-       at most one pulse lost (counted as in the handover tests), both
+       at most one pulse lost (counted as in the handover tests), the new
+       owner's ``pgood`` high in its first ``drive_oe`` cycle, both
        ``pgood`` low together no longer than the drive gap plus 4 cycles,
        and the handover done within 300 us when the standby read
        STANDBY with ``set_valid`` and no ``cfg_mismatch`` on a clean link

@@ -469,6 +469,7 @@ class tk_xs_test_random extends tk_xs_test;
     int unsigned board_low;
     int unsigned run;
     bit must_complete;
+    bit first_pgood;
     c = e.target;
     covered = steady_at_event && env.bif.pad_oe[c] === 1'b1 && running(1 - c);
 
@@ -506,7 +507,10 @@ class tk_xs_test_random extends tk_xs_test;
         run++;
         if (run > board_low) board_low = run;
       end else run = 0;
-      if (env.bif.pad_oe[1 - c] === 1'b1) ok = 1'b1;
+      if (env.bif.pad_oe[1 - c] === 1'b1 && !ok) begin
+        ok = 1'b1;
+        first_pgood = env.rif[1 - c].pgood === 1'b1;
+      end
     end
     if (must_complete && $realtime - start >= 300us)
       sb.check(ok, $sformatf("event%0d_handover_done", n), "the standby did not take the drive within 300 us");
@@ -520,6 +524,8 @@ class tk_xs_test_random extends tk_xs_test;
                    real'(lost_pulses(c, 1 - c, env.model.oe_fall[c], $sformatf("EVENT %0d", n))), 1.0, "pulses");
     sb.info($sformatf("event%0d_drive_gap_cycles", n), (env.model.oe_rise[1 - c] - env.model.oe_fall[c]) / 12.5ns,
             "cycles");
+    sb.check(first_pgood, $sformatf("event%0d_new_owner_pgood", n),
+             "the new owner's pgood was low in its first drive_oe cycle, after a handover in regulation");
     sb.measure_max($sformatf("event%0d_board_pgood_low_cycles", n), real'(board_low),
                    (env.model.oe_rise[1 - c] - env.model.oe_fall[c]) / 12.5ns + 4.0, "cycles");
   endtask
