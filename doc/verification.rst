@@ -2050,7 +2050,8 @@ events from ``+seed``, each followed by a gap of 20 to 800 us. The drawn
 list is printed first, and each event when it happens. Power events always
 leave one controller powered, and no more phase faults are drawn than the
 build has spares. The gap and duration ranges below are our own choice
-where the specification gives none.
+where the specification gives none. Verilator's random generator is not the
+simulator's, so in Verilator a seed draws another sequence.
 
 .. list-table::
    :header-rows: 1
