@@ -5,8 +5,46 @@ localparam realtime XS_PERIOD = 192 * 12.5ns;
 // Planned handover in regulation
 class tk_xs_test_handover extends tk_xs_test;
 
+  // Vout around the drive gap
+  realtime rail_time[$];
+  real rail_mv[$];
+
   function new(tk_xs_env env);
     super.new(env, "handover");
+  endfunction
+
+  // Records Vout every four cycles while the handover runs
+  task automatic watch_rail(real span_us);
+    rail_time.delete();
+    rail_mv.delete();
+    fork
+      repeat (int'(span_us * real'(CLK_PER_US) / 4.0)) begin
+        rail_time.push_back($realtime);
+        rail_mv.push_back(env.plant.vout_v * 1000.0);
+        env.wait_cycles(4);
+      end
+    join_none
+  endtask
+
+  // Largest move of Vout within one period after the old owner's drop. The
+  // loop answers a move across an ADC code with about 20 duty LSB.
+  function void gap_move(realtime released, string label);
+    real start_mv;
+    real worst;
+    bit found;
+    foreach (rail_time[i]) begin
+      if (rail_time[i] <= released) begin
+        start_mv = rail_mv[i];
+        found = 1'b1;
+      end else if (found && rail_time[i] <= released + XS_PERIOD) begin
+        real move;
+        move = rail_mv[i] - start_mv;
+        if (move < 0.0) move = -move;
+        if (move > worst) worst = move;
+      end
+    end
+    sb.check(found, {label, "_gap_rail_recorded"}, "Vout was not recorded across the old owner's drop");
+    sb.info({label, "_gap_vout_move_mv"}, worst, "mV");
   endfunction
 
   // Whole periods between the old owner's last turn-on and the new owner's first, less one
@@ -124,6 +162,7 @@ class tk_xs_test_handover extends tk_xs_test;
 
     band_start(0.01);
     t_cmd = $realtime;
+    watch_rail(500.0);
     handover_command(0);
     wait_drive(1, 300.0, ok);
     sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
@@ -135,6 +174,7 @@ class tk_xs_test_handover extends tk_xs_test;
     env.wait_us(200.0);
     band_check("handover", 0.01);
     lost_pulses(env.model.oe_fall[0], "handover");
+    gap_move(env.model.oe_fall[0], "handover");
     check_token(t_cmd);
     check_owner(1, "after");
     check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);

@@ -428,12 +428,14 @@ class tk_xs_test_after_swap extends tk_xs_test_handover;
                    env.bif.pin_pwm_en[2], env.bif.pad_oe);
       end
     join_none
+    watch_rail(500.0);
     handover_command(0);
     wait_drive(1, 300.0, ok);
     sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
     env.wait_us(200.0);
     band_check("after_swap", 0.01);
     lost_pulses(env.model.oe_fall[0], "after_swap");
+    gap_move(env.model.oe_fall[0], "after_swap");
     check_owner(1, "after");
     check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
     check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
@@ -487,12 +489,14 @@ class tk_xs_test_n8_drift extends tk_xs_test_handover;
 
     band_start(0.01);
     t_cmd = $realtime;
+    watch_rail(500.0);
     handover_command(0);
     wait_drive(1, 300.0, ok);
     sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
     env.wait_us(200.0);
     band_check("n8_drift", 0.01);
     lost_pulses(env.model.oe_fall[0], "n8_drift");
+    gap_move(env.model.oe_fall[0], "n8_drift");
     check_owner(1, "after");
     check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
     check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
