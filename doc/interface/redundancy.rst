@@ -319,8 +319,10 @@ While it is not owner, a controller uses the adopted image as follows.
   the image shows REGULATE and not SKIP, the compensator then runs on the
   controller's own ADC samples from the loaded states, in step with the
   owner's, so that its fast branches ``x1`` and ``x2`` are current at a
-  takeover and not as old as the image. The sample in flight at a load is
-  dropped. Otherwise the compensator is held.
+  takeover and not as old as the image. ``x0`` lags the owner's by what the
+  owner's integrator moved between the snapshot and the adoption (see the
+  voltage-loop part, Standby and takeover). The sample in flight at a load
+  is dropped. Otherwise the compensator is held.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
@@ -529,18 +531,36 @@ first pulse. A phase left tri-stated for up to a period would lose most of
 its current through the diode.
 
 The standby's compensator runs from the loaded states on its own samples of
-the same rail, so at the takeover its states and its duty word follow the
-owner's closely. The new owner's first duty word of a channel still differs
-from the old owner's last one in two ways. The image carries no mixer
-corrections and the standby's mixer does not learn them, so the new owner
-starts with zero corrections and its own trims until the mirrored trims are
-loaded. And every stage is tri-stated for about ten cycles from the old
-owner's drop until the new owner's low sides are on, so each inductor
-current runs through a body diode. A phase with positive current then sees
-about 0.7 V more across its inductor, and one with negative current about
-Vin more, which moves the rail by a few millivolts. When that crosses an ADC
-code the loop moves the word by about 20 duty LSB per ADC LSB, as in any
-other period.
+the same rail. The two ADCs sample within a cycle or two of each other, so in
+steady regulation both loops see the same codes and run the same arithmetic,
+and at the release instant the standby's duty word is the owner's. The
+handover tests show this. Every channel whose first pulse from the new owner
+comes before the rail has moved takes exactly the old owner's last word.
+
+The new owner's first duty word of a channel can still differ from the old
+owner's last one, for three reasons that lie outside the compensator.
+
+* The drive gap moves the rail. Every stage is tri-stated for about eight
+  cycles from the old owner's drop until the new owner's low sides are on,
+  so each inductor current runs through a body diode. A phase with positive
+  current then sees about 0.7 V more across its inductor and loses about
+  0.3 A, and one with negative current sees about Vin more and gains until
+  its current reaches zero, up to about 2 A. The difference stays until the
+  loop answers it, so the rail moves by 2 to 3 mV in the period after the
+  drop (``handover_gap_vout_move_mv`` in the handover tests). Once the rail
+  crosses an ADC code, the loop moves the word by about 20 duty LSB per ADC
+  LSB at once and by up to 40 within a microsecond. The old owner's loop
+  would have answered the same samples in the same way, so this step comes
+  from the gap and not from the state transfer.
+* The image carries no mixer corrections and the standby's mixer does not
+  learn them, so the new owner starts with zero corrections, and with its
+  own trims until the mirrored trims are loaded. The corrections follow the
+  word's movement over the last period or two, so a mirrored copy would be
+  as stale as the image. They reach about 15 duty LSB while the word moves.
+* The old owner's last pulse of a channel can lie up to a period before the
+  release, and its own word moves in that time when the rail crosses an ADC
+  code. Its own step between two turn-ons of a channel is reported as
+  ``handover_old_owner_duty_step``.
 
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -534,6 +534,15 @@ configuration, whose CRC the redundancy unit compares. When ``standby``
 falls at the takeover, the first admitted sample computes its duty from the
 loaded states exactly as after a commit.
 
+Each adoption replaces the tracked states with the owner's snapshot, which
+was taken at least one set time (66 us) before the adoption. In steady
+regulation this loses nothing, because both loops integrate the same codes
+and x1 and x2 settle again within a few samples. After a load step or a
+reference move, the standby's x0 lags the owner's by what the owner's
+integrator moved between the snapshot and the adoption, and the lag lasts
+until a set whose snapshot was taken after the integrator settled is
+adopted. A takeover in that time starts with x0 off by that amount.
+
 ``vloop_xs_state`` carries the three states as the registers hold them, so
 between commits they are the states after the last committed sample. The
 redundancy unit samples them in a cycle in which ``vloop_cfg_idle`` is high.
