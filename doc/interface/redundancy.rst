@@ -533,9 +533,10 @@ its current through the diode.
 The standby's compensator runs from the loaded states on its own samples of
 the same rail. The two ADCs sample within a cycle or two of each other, so in
 steady regulation both loops see the same codes and run the same arithmetic,
-and at the release instant the standby's duty word is the owner's. The
-handover tests show this. Every channel whose first pulse from the new owner
-comes before the rail has moved takes exactly the old owner's last word.
+and at the release instant the standby's duty word is the owner's. In a
+handover from a quiet rail, every channel whose first pulse from the new
+owner comes before the rail moves takes the old owner's last word to within
+a duty LSB or two of trim.
 
 The new owner's first duty word of a channel can still differ from the old
 owner's last one, for three reasons that lie outside the compensator.
@@ -546,8 +547,8 @@ owner's last one, for three reasons that lie outside the compensator.
   current then sees about 0.7 V more across its inductor and loses about
   0.3 A, and one with negative current sees about Vin more and gains until
   its current reaches zero, up to about 2 A. The difference stays until the
-  loop answers it, so the rail moves by 2 to 3 mV in the period after the
-  drop (``handover_gap_vout_move_mv`` in the handover tests). Once the rail
+  loop answers it, so the rail moves by up to about 3 mV in the period after
+  the drop (``handover_gap_vout_move_mv`` in the handover tests). Once the rail
   crosses an ADC code, the loop moves the word by about 20 duty LSB per ADC
   LSB at once and by up to 40 within a microsecond. The old owner's loop
   would have answered the same samples in the same way, so this step comes

@@ -136,7 +136,7 @@ this revision. The targets are the customer's figures.
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, SECDED words and the offset table at most 1,995 cycles, no pulse outside the on and off bounds | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
-| Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 797.0 to 803.9 mV at 1 to 48 A and in the small build, no pulse lost; first duty 28 to 40 duty LSB from the old owner's last (the tests allow 24) | `make test` (`top_xs_handover_*`) |
+| Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 797.0 to 803.9 mV at 1 to 48 A and in the small build, no pulse lost; first duty 28 to 40 duty LSB from the old owner's last (the tests allow 24), from the rail's move in the drive gap | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 44 us at 12 A, 344.6 mV and 139 us at 48 A (small build at 12 A: 88.5 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds two owners when a synchronizer sample resolves a cycle late (known issues) | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
@@ -163,16 +163,29 @@ Features not finished:
   simulator samples without metastability. The fix needs a longer claim
   pulse and a change of the protocol, which must be reviewed before its RTL.
 - The planned handover loses no pulse and keeps the rail inside +-1 %
-  (797.0 to 803.9 mV at 1 A to 48 A and in the small build), and the new
-  owner's compensator takes over the old owner's states and word. Its first
-  duty still differs from the old owner's last by 28 to 40 duty LSB against
-  the 24 the tests allow (`top_xs_handover_*`). The loop's own duty moves by
-  up to 78 LSB between two turn-ons of a channel, and in the drive gap of
-  about ten cycles every stage is tri-stated, so the rail can cross an ADC
-  code and the loop answers one ADC LSB with about 20 duty LSB. The step
-  moves between 5 and 52 LSB from one revision to the next, and
-  `top_xs_handover_12a` passed on one revision of this work. The sample
-  corrections are not mirrored, and the new owner starts them from zero.
+  (797.0 to 803.9 mV at 1 A to 48 A and in the small build), but the new
+  owner's first duty differs from the old owner's last by 28 to 40 duty LSB
+  against the 24 the tests allow (`top_xs_handover_*`). The compensator
+  state is not the cause. The standby's tracked loop sees the owner's ADC
+  codes, and its word at the release equals the owner's. The step is
+  mostly the loop's answer to the drive gap, in which the body diodes move
+  the phase currents so that the rail moves by up to 2.9 mV in the next
+  period and crosses an ADC code. The mixer corrections, which the new
+  owner starts from zero, add up to about 15 LSB, and the old owner's own
+  word moves by up to 78 LSB between two turn-ons of a channel, so even a
+  perfect transfer misses the 24 LSB when the rail crosses a code in the
+  period before the release. Meeting it otherwise needs a drive gap that
+  leaves the phase currents alone (for example stages that keep the low
+  side on while their enable floats, or a shorter gap) and a standby mixer
+  that learns the corrections in shadow. Neither is built.
+- Each adoption reloads the standby's compensator from a snapshot at least
+  66 us old, so after a load step or a reference move the standby's x0 lags
+  the owner's by what the owner's integrator moved between snapshot and
+  adoption (voltage-loop part, Standby and takeover). No test covers a
+  handover in the few hundred microseconds after a load step. Correcting
+  the loaded x0 by the standby's own integrator movement since the set's
+  part 0 arrived would remove most of the lag without a change of the
+  frames.
 - When the armed standby is reset right after it claimed, the old owner
   claims again about 1.8 us after its drop and the rail stays inside +-3 %,
   but the specification does not say whether a one-cycle claim inside the
