@@ -319,10 +319,10 @@ While it is not owner, a controller uses the adopted image as follows.
   the image shows REGULATE and not SKIP, the compensator then runs on the
   controller's own ADC samples from the loaded states, in step with the
   owner's, so that its fast branches ``x1`` and ``x2`` are current at a
-  takeover and not as old as the image. ``x0`` lags the owner's by what the
-  owner's integrator moved between the snapshot and the adoption (see the
-  voltage-loop part, Standby and takeover). The sample in flight at a load
-  is dropped. Otherwise the compensator is held.
+  takeover and not as old as the image. ``x0`` is loaded with the loop's
+  own movement since the snapshot added (see the voltage-loop part,
+  Standby and takeover). The sample in flight at a load is dropped.
+  Otherwise the compensator is held.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
@@ -413,6 +413,11 @@ Outputs are registered unless the table says otherwise.
      - out
      - One cycle, two cycles after the frame that completed the set, in the
        first cycle in which ``xs_all_mirror`` holds it
+   * - ``mirror_peer_frame``, ``mirror_set_start``
+     - out
+     - One cycle, in the cycle after a valid frame from a sender in OWNER or
+       HANDING_OVER while ``own_mirror_send`` is low, and with it when that
+       frame was a MIRROR part 0. The voltage loop marks its x0 on them
    * - ``mirror_parity_err``
      - out
      - One cycle, a parity error skipped a set or cleared ``set_valid``
@@ -809,6 +814,9 @@ Interfaces between the unit and the others
    * - ``xs_all_ctrl``
      - out
      - ``standby`` (not owner), ``adopt`` (one cycle, an image was adopted),
+       ``peer_frame`` (one cycle, a frame from a sender in OWNER or
+       HANDING_OVER arrived while this controller does not send sets),
+       ``set_start`` (with ``peer_frame``, the frame was a MIRROR part 0),
        ``takeover`` (one cycle, this controller became owner),
        ``planned`` (with ``takeover``, from an armed standby),
        ``resume_ok`` (with ``takeover``, a valid image is in use)

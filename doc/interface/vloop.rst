@@ -67,7 +67,8 @@ Ports
      - One-cycle pulse at every master period start
    * - ``xs_all_ctrl``
      - in
-     - Uses ``standby`` and ``adopt`` (see `Standby and takeover`_)
+     - Uses ``standby``, ``adopt``, ``peer_frame`` and ``set_start`` (see
+       `Standby and takeover`_)
    * - ``xs_all_mirror``
      - in
      - Uses the compensator states of the adopted image
@@ -534,14 +535,36 @@ configuration, whose CRC the redundancy unit compares. When ``standby``
 falls at the takeover, the first admitted sample computes its duty from the
 loaded states exactly as after a commit.
 
-Each adoption replaces the tracked states with the owner's snapshot, which
-was taken at least one set time (66 us) before the adoption. In steady
-regulation this loses nothing, because both loops integrate the same codes
-and x1 and x2 settle again within a few samples. After a load step or a
-reference move, the standby's x0 lags the owner's by what the owner's
-integrator moved between the snapshot and the adoption, and the lag lasts
-until a set whose snapshot was taken after the integrator settled is
-adopted. A takeover in that time starts with x0 off by that amount.
+The snapshot in an adopted image was taken at least one set time (66 us)
+before the adoption, and after a load step or a reference move the owner's
+integrator may have moved by tens of duty LSB in that time. A tracking
+standby has integrated the same ADC codes over the same time, so the load
+adds its own movement of x0 since the snapshot to the mirrored x0. The owner
+takes the snapshot right after its previous frame has left, so the loop
+marks its own x0 at every frame from the owner and keeps the mark of the
+frame that came before part 0 of the set:
+
+* An ``xs_all_ctrl.peer_frame`` pulse in cycle t while ``standby`` is high
+  sets the frame mark Q to x0 as the register holds it in cycle t + 1, at
+  the end of that cycle, and marks Q valid. With ``set_start`` high in the
+  same cycle, the set mark K first takes the old Q and its valid flag.
+* A preload clears both valid flags at the edge at which it is applied. A
+  mirror load clears the valid flag of K and sets Q to the loaded x0, so
+  the mark of the frame that completed the set stays usable for the next
+  set. A preload or a load at the same edge as a mark takes precedence.
+* The load then sets x0 = sat24(m + x0 - K) when K is valid, where m is the
+  mirrored x0 and x0 the register in cycle t + 1 of the adoption, and x0 = m
+  when it is not. x1 and x2 take the mirrored values. A clip of this sum is
+  not counted in ``sat_count``.
+
+The frame before part 0 ends within about 20 cycles of the snapshot, so the
+loaded x0 misses at most one sample of the owner's integration. When that
+frame was lost, K comes from an earlier frame or is not valid, and the load
+misses the owner's integration since then, as a load without marks does.
+The price is that x0 also carries the standby's own code difference since
+the mark, one set time more than without it. With ADCs whose offsets differ
+by one LSB that is about 0.0424 duty LSB per sample, or 14 duty LSB per set
+time, at bank 0.
 
 ``vloop_xs_state`` carries the three states as the registers hold them, so
 between commits they are the states after the last committed sample. The
@@ -568,8 +591,8 @@ enable is a register, ``vloop_gate_en``, that is high in cycle k when
 
 * a sample is in cycles 2 to 11 of the schedule in cycle k, or
 * an AVP request is in its product or update cycle in cycle k, or
-* a preload, a mirror load or a feed-forward step is being applied in cycle
-  k, or the state sum of a preload is recomputed in cycle k.
+* a preload, a mirror load, a mark or a feed-forward step is being applied
+  in cycle k, or the state sum of a preload is recomputed in cycle k.
 
 A sample or AVP request never runs while ``pm_vloop_hold`` is high, so
 the enable is low then. A preload and a feed-forward step still raise it. With the nominal sample
