@@ -940,7 +940,10 @@ from its own copy of the table above, keeps every snapshot that the owner
 should have taken (the live state of the last idle cycle before part 0), and
 checks every part sent against it. Its model of the receiving rule predicts
 each adoption to the cycle, and every adopted image must equal the snapshot
-of the one set whose five parts completed it.
+of the one set whose five parts completed it. In every test it also predicts
+``mirror_peer_frame`` and ``mirror_set_start`` from the frames it delivers.
+The x0 marks themselves are tested in the voltage-loop testbench
+(``vloop_xs_mark``).
 
 .. list-table::
    :header-rows: 1

@@ -548,10 +548,11 @@ frame that came before part 0 of the set:
   sets the frame mark Q to x0 as the register holds it in cycle t + 1, at
   the end of that cycle, and marks Q valid. With ``set_start`` high in the
   same cycle, the set mark K first takes the old Q and its valid flag.
-* A preload clears both valid flags at the edge at which it is applied. A
-  mirror load clears the valid flag of K and sets Q to the loaded x0, so
-  the mark of the frame that completed the set stays usable for the next
-  set. A preload or a load at the same edge as a mark takes precedence.
+* A preload clears both valid flags at the edge at which it is applied,
+  and both are clear while ``standby`` is low. A mirror load clears the
+  valid flag of K and sets Q to the loaded x0, so the mark of the frame
+  that completed the set stays usable for the next set. A preload or a
+  load at the same edge as a mark takes precedence.
 * The load then sets x0 = sat24(m + x0 - K) when K is valid, where m is the
   mirrored x0 and x0 the register in cycle t + 1 of the adoption, and x0 = m
   when it is not. x1 and x2 take the mirrored values. A clip of this sum is
