@@ -882,6 +882,8 @@ package tk_pkg;
   typedef struct packed {
     logic standby;
     logic adopt;
+    logic peer_frame;
+    logic set_start;
     logic takeover;
     logic planned;
     logic resume_ok;

@@ -110,6 +110,8 @@ module tk_redund
   logic cfg_mismatch_q;
   logic cfg_report_q;
   logic mirror_adopt;
+  logic mirror_peer_frame;
+  logic mirror_set_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,6 +298,8 @@ module tk_redund
       .rx_frame_payload(rx_frame.payload),
       .xs_all_mirror(xs_all_mirror),
       .mirror_adopt(mirror_adopt),
+      .mirror_peer_frame(mirror_peer_frame),
+      .mirror_set_start(mirror_set_start),
       .mirror_parity_err(mirror_parity_err),
       .mirror_tmr_err(mirror_tmr_err)
   );
@@ -350,6 +354,8 @@ module tk_redund
   assign xs_all_ctrl = '{
           standby: !drive_oe,
           adopt: mirror_adopt,
+          peer_frame: mirror_peer_frame,
+          set_start: mirror_set_start,
           takeover: own_takeover,
           planned: own_takeover && own_planned,
           resume_ok: own_takeover && xs_all_mirror.set_valid

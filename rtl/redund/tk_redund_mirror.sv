@@ -35,6 +35,8 @@ module tk_redund_mirror
     input logic [7:0][7:0] rx_frame_payload,
     output xs_mirror_t xs_all_mirror,
     output logic mirror_adopt,
+    output logic mirror_peer_frame,
+    output logic mirror_set_start,
     output logic mirror_parity_err,
     output logic mirror_tmr_err
 );
@@ -293,8 +295,11 @@ module tk_redund_mirror
   logic rx_store;
   logic stage_bad;
 
-  assign rx_mirror = rx_frame_valid && !own_mirror_send && (rx_frame_type == TYPE_MIRROR) &&
+  logic rx_peer;
+
+  assign rx_peer = rx_frame_valid && !own_mirror_send &&
       ((rx_frame_role == ROLE_OWNER) || (rx_frame_role == ROLE_HANDING_OVER));
+  assign rx_mirror = rx_peer && (rx_frame_type == TYPE_MIRROR);
   assign rx_set = rx_frame_payload[0][7:4];
   assign rx_part = rx_frame_payload[0][3:0];
 
@@ -439,6 +444,18 @@ module tk_redund_mirror
       mirror_adopt <= adopt;
       mirror_parity_err <= parity_err;
       mirror_tmr_err <= |tmr_err;
+    end
+  end
+
+  // Owner frames for the loop's x0 marks. The owner snapshots right after
+  // the frame before part 0 has left.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_peer_frame <= 1'b0;
+      mirror_set_start  <= 1'b0;
+    end else begin
+      mirror_peer_frame <= rx_peer;
+      mirror_set_start  <= rx_mirror && (rx_part == 4'd0);
     end
   end
 

@@ -29,7 +29,7 @@ module tk_vloop
     input ref_ff_t seq_vloop_ff,
     input itot_t bal_all_itotal,
     input logic dpwm_all_period_tick,
-    /* verilator lint_off UNUSEDSIGNAL */  // the loop uses standby and adopt
+    /* verilator lint_off UNUSEDSIGNAL */  // the loop uses standby, adopt and the frame marks
     input xs_ctrl_t xs_all_ctrl,
     input xs_mirror_t xs_all_mirror,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -69,12 +69,18 @@ module tk_vloop
   ref_ff_t sched_comp_ff_q;
   logic sched_comp_moving;
   logic sched_comp_xs_load_q;
+  xs_mark_t sched_comp_mark_q;
+  logic sched_comp_set_mark_valid;
   logic sched_gate_en_q;
   logic sched_idle_q;
   logic sched_tmr_err;
 
   // Standby tracking of an owner in linear regulation
   logic xs_track;
+  xs_mark_t xs_mark;
+
+  assign xs_mark.frame = xs_all_ctrl.peer_frame;
+  assign xs_mark.set_start = xs_all_ctrl.set_start;
 
   assign xs_track = xs_all_ctrl.standby && xs_all_mirror.set_valid &&
       (xs_all_mirror.seq.state == SEQ_REGULATE) && !xs_all_mirror.pm.skip;
@@ -90,6 +96,7 @@ module tk_vloop
       .xs_standby(xs_all_ctrl.standby),
       .xs_track(xs_track),
       .xs_adopt(xs_all_ctrl.adopt),
+      .xs_mark(xs_mark),
       .seq_vloop_preload(seq_vloop_preload),
       .trans_vloop_preload(trans_vloop_preload),
       .pm_vloop_preload(pm_vloop_preload),
@@ -108,6 +115,8 @@ module tk_vloop
       .sched_comp_ff_q(sched_comp_ff_q),
       .sched_comp_moving(sched_comp_moving),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
+      .sched_comp_mark_q(sched_comp_mark_q),
+      .sched_comp_set_mark_valid(sched_comp_set_mark_valid),
       .sched_gate_en_q(sched_gate_en_q),
       .sched_idle_q(sched_idle_q),
       .sched_tmr_err(sched_tmr_err)
@@ -158,6 +167,8 @@ module tk_vloop
       .sched_comp_ff_q(sched_comp_ff_q),
       .sched_comp_moving(sched_comp_moving),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
+      .sched_comp_mark_q(sched_comp_mark_q),
+      .sched_comp_set_mark_valid(sched_comp_set_mark_valid),
       .xs_comp_state(xs_all_mirror.vloop),
       .cfg_vloop_coef_data(cfg_vloop_coef_data),
       .avp_comp_err_s3(avp_comp_err_s3),

@@ -21,6 +21,8 @@ module tk_vloop_comp
     input ref_ff_t sched_comp_ff_q,
     input logic sched_comp_moving,
     input logic sched_comp_xs_load_q,
+    input xs_mark_t sched_comp_mark_q,
+    input logic sched_comp_set_mark_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the bank is the configuration's, not loaded here
     input vloop_xs_state_t xs_comp_state,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -311,6 +313,31 @@ module tk_vloop_comp
 
   assign comp_saturated = saturated_q || branch_clips || (!ff_blocked && acc_clips(ff_fold_sum));
 
+  // x0 marks at the owner's frames. The mark of the frame before part 0 lies
+  // within a sample of the owner's snapshot, so the load adds our own x0
+  // movement since then to the mirrored x0, which is a set time old.
+  acc_t  frame_mark_q;
+  acc_t  set_mark_q;
+  wide_t load_sum;
+  acc_t  x0_load;
+
+  assign load_sum = widen(xs_comp_state.x0) + widen(x0_q) - widen(set_mark_q);
+  assign x0_load  = sched_comp_set_mark_valid ? sat_acc(load_sum) : xs_comp_state.x0;
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_mark_q <= '0;
+      set_mark_q <= '0;
+    end else if (sched_comp_xs_load_q && !sched_comp_preload_q.valid) begin
+      frame_mark_q <= x0_load;
+    end else if (sched_comp_mark_q.frame && !sched_comp_preload_q.valid) begin
+      frame_mark_q <= x0_q;
+      if (sched_comp_mark_q.set_start) begin
+        set_mark_q <= frame_mark_q;
+      end
+    end
+  end
+
   // Commit, preload and mirror load
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,7 +349,7 @@ module tk_vloop_comp
       x1_q <= '0;
       x2_q <= '0;
     end else if (sched_comp_xs_load_q) begin
-      x0_q <= xs_comp_state.x0;
+      x0_q <= x0_load;
       x1_q <= xs_comp_state.x1;
       x2_q <= xs_comp_state.x2;
     end else if (sched_comp_commit) begin

@@ -22,6 +22,12 @@ package tk_vloop_pkg;
     logic cascade;
   } operand_sel_t;
 
+  // Owner frame seen by a standby, for the x0 marks
+  typedef struct packed {
+    logic frame;
+    logic set_start;
+  } xs_mark_t;
+
   // SHIFT word fields, bit 17 reserved
   typedef struct packed {
     logic   cascade;

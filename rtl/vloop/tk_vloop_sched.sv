@@ -20,6 +20,7 @@ module tk_vloop_sched
     input logic xs_standby,
     input logic xs_track,
     input logic xs_adopt,
+    input xs_mark_t xs_mark,
     input duty_preload_t seq_vloop_preload,
     input duty_preload_t trans_vloop_preload,
     input duty_preload_t pm_vloop_preload,
@@ -38,6 +39,8 @@ module tk_vloop_sched
     output ref_ff_t sched_comp_ff_q,
     output logic sched_comp_moving,
     output logic sched_comp_xs_load_q,
+    output xs_mark_t sched_comp_mark_q,
+    output logic sched_comp_set_mark_valid,
     output logic sched_gate_en_q,
     output logic sched_idle_q,
     output logic sched_tmr_err
@@ -82,7 +85,7 @@ module tk_vloop_sched
   logic [STEP_W-1:0] step;
   logic [STEP_W-1:0] step_next;
   logic step_ready;
-  logic [2:0] vote_err;
+  logic [3:0] vote_err;
 
   assign step_ready = (step == STEP_IDLE) || (step == STEP_LAST);
 
@@ -234,16 +237,61 @@ module tk_vloop_sched
 
   assign sched_comp_moving = moving_timer != '0;
 
-  // Mirror load a cycle after the adoption
+  // Mirror load and x0 marks a cycle after the request
+  xs_mark_t standby_mark;
+
   assign xs_load = xs_adopt & xs_standby;
+  assign standby_mark.frame = xs_mark.frame & xs_standby;
+  assign standby_mark.set_start = xs_mark.frame & xs_mark.set_start & xs_standby;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_comp_xs_load_q <= 1'b0;
+      sched_comp_mark_q <= '0;
     end else begin
       sched_comp_xs_load_q <= xs_load;
+      sched_comp_mark_q <= standby_mark;
     end
   end
+
+  // Valid flags of the frame mark and the set mark. They live on the free
+  // clock, so that they clear as soon as we stop being standby even while
+  // the compensator clock stands.
+  typedef struct packed {
+    logic frame;
+    logic set;
+  } mark_valid_t;
+
+  mark_valid_t mark_valid;
+  mark_valid_t mark_valid_next;
+
+  always_comb begin
+    mark_valid_next = mark_valid;
+    if (!xs_standby || sched_comp_preload_q.valid) begin
+      mark_valid_next = '0;
+    end else if (sched_comp_xs_load_q) begin
+      mark_valid_next.set = 1'b0;
+    end else if (sched_comp_mark_q.frame) begin
+      mark_valid_next.frame = 1'b1;
+      if (sched_comp_mark_q.set_start) begin
+        mark_valid_next.set = mark_valid.frame;
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(mark_valid_t)),
+      .RESET('0)
+  ) u_mark_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(mark_valid_next),
+      .q(mark_valid),
+      .err(vote_err[3])
+  );
+
+  assign sched_comp_set_mark_valid = mark_valid.set;
 
   // Coefficient reads, one word per step
   coef_addr_t read_addr;
@@ -281,7 +329,8 @@ module tk_vloop_sched
 
   assign work_next = ((step_next >= STEP_ADMIT) && (step_next <= STEP_LAST))
       || (avp_next == AVP_TRY) || (avp_next == AVP_RETRY) || (avp_next == AVP_UPDATE)
-      || preload_any || sched_comp_preload_q.valid || xs_load || seq_vloop_ff.valid;
+      || preload_any || sched_comp_preload_q.valid || xs_load || standby_mark.frame
+      || seq_vloop_ff.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

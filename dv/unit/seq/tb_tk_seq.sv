@@ -86,6 +86,8 @@ module tb_tk_seq;
   assign xs_ctrl = '{
           standby: !own,
           adopt: xs_adopt,
+          peer_frame: 1'b0,
+          set_start: 1'b0,
           takeover: xs_takeover,
           planned: xs_planned,
           resume_ok: xs_resume_ok
