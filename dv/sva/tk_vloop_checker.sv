@@ -17,6 +17,8 @@ module tk_vloop_checker
     input logic xs_load_request,
     input logic xs_load_apply,
     input vloop_xs_state_t xs_load_state,
+    input acc_t set_mark,
+    input logic set_mark_valid,
     input logic [3:0] step,
     input logic commit,
     input acc_t x0,
@@ -137,10 +139,22 @@ module tk_vloop_checker
   a_xs_load_no_commit :
   assert property (@(posedge clk) disable iff (!rst_n) xs_load_apply |-> !commit);
 
+  // The mirrored x0 plus our own movement since the set mark
+  function automatic acc_t marked_x0(input acc_t mirrored, input acc_t now, input acc_t mark,
+                                     input logic valid);
+    longint sum;
+    if (!valid) return mirrored;
+    sum = longint'(mirrored) + longint'(now) - longint'(mark);
+    if (sum > longint'(ACC_MAX)) return ACC_MAX;
+    if (sum < longint'(ACC_MIN)) return ACC_MIN;
+    return acc_t'(sum);
+  endfunction
+
   a_xs_load_states :
   assert property (@(posedge clk) disable iff (!rst_n) xs_load_apply && !preload_apply |=>
-    x0 == $past(xs_load_state.x0) && x1 == $past(xs_load_state.x1) &&
-    x2 == $past(xs_load_state.x2));
+    x0 == marked_x0(
+      $past(xs_load_state.x0), $past(x0), $past(set_mark), $past(set_mark_valid)
+  ) && x1 == $past(xs_load_state.x1) && x2 == $past(xs_load_state.x2));
 
   a_idle_means_no_sample :
   assert property (@(posedge clk) disable iff (!rst_n) vloop_cfg_idle |-> step == 4'd0);

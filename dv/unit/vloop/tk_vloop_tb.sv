@@ -825,6 +825,161 @@ module tk_vloop_tb;
     drain();
   endtask
 
+  // x0 marks at the owner's frames and the load that brings a snapshot up to date
+  function automatic longint integrator_step(input int bank, input int e);
+    longint product;
+    longint shift;
+    product = longint'(banks[bank][COEF_KI]) * e;
+    shift = longint'(banks[bank][COEF_SHIFT][7:4]);
+    if (shift > 0) product = (product + (64'sd1 <<< (shift - 1))) >>> shift;
+    return sat24(product);
+  endfunction
+
+  task automatic owner_frame(input bit set_start);
+    xs_ctrl.peer_frame = 1'b1;
+    xs_ctrl.set_start = set_start;
+    @(negedge clk);
+    xs_ctrl.peer_frame = 1'b0;
+    xs_ctrl.set_start = 1'b0;
+  endtask
+
+  // Tracked samples with a constant error, each moving x0 by one step
+  task automatic tracked_samples(input int count, input int e);
+    repeat (count) begin
+      send_sample(e, 1'b1);
+      idle_cycles(SAMPLE_CYCLES - 1);
+    end
+  endtask
+
+  function automatic vloop_xs_state_t mirrored(input longint x0);
+    vloop_xs_state_t state;
+    state.x0 = ACC_W'(x0);
+    state.x1 = ACC_W'(int'($urandom_range(4000, 0)) - 2000);
+    state.x2 = ACC_W'(int'($urandom_range(4000, 0)) - 2000);
+    state.bank = 1'b0;
+    return state;
+  endfunction
+
+  task automatic check_load(input vloop_xs_state_t image, input longint want_x0, input string where);
+    vloop_xs_state_t want;
+    adopt(image);
+    @(negedge clk);
+    want = image;
+    want.x0 = ACC_W'(sat24(want_x0));
+    check_states(want, where);
+  endtask
+
+  task automatic test_xs_mark();
+    localparam int E = 10;
+    localparam longint START = 64'sd768 <<< 10;
+    longint inc;
+    longint x0;
+    longint mark;
+    vloop_xs_state_t image;
+
+    void'($urandom(11));
+    inc = integrator_step(0, E);
+    preload(768);
+    idle_cycles(4);
+
+    // A tracking standby: its samples move x0 by one step each
+    xs_mirror.set_valid = 1'b1;
+    xs_mirror.seq.state = SEQ_REGULATE;
+    xs_mirror.pm.skip = 1'b0;
+    xs_ctrl.standby = 1'b1;
+    tracked_samples(3, E);
+    x0 = START + 3 * inc;
+    if (longint'(xs_state.x0) != x0) fail($sformatf("tracked x0 %0d, expected %0d", xs_state.x0, x0));
+
+    // The frame before part 0 gives the set mark, and the load adds the movement since
+    owner_frame(1'b0);
+    mark = x0;
+    tracked_samples(2, E);
+    owner_frame(1'b1);
+    tracked_samples(4, E);
+    x0 = START + 9 * inc;
+    image = mirrored(START + 100 * 1024);
+    check_load(image, longint'(image.x0) + x0 - mark, "load with a set mark");
+    x0 = longint'(image.x0) + x0 - mark;
+
+    // The load clears the set mark, so a second load takes the image as it is
+    image = mirrored(START - 50 * 1024);
+    check_load(image, longint'(image.x0), "second load without a new part 0");
+    x0 = longint'(image.x0);
+
+    // The load also moved the frame mark to the loaded x0
+    owner_frame(1'b0);
+    mark = x0;
+    image = mirrored(START + 20 * 1024);
+    check_load(image, longint'(image.x0), "set mark cleared by the load");
+    x0 = longint'(image.x0);
+    mark = x0;
+    tracked_samples(2, E);
+    owner_frame(1'b1);
+    tracked_samples(1, E);
+    x0 = x0 + 3 * inc;
+    image = mirrored(START + 40 * 1024);
+    check_load(image, longint'(image.x0) + 3 * inc, "frame mark taken at the load");
+    x0 = longint'(image.x0) + 3 * inc;
+
+    // A frame mark taken in cycle k of a sample sees the commit at the end of cycle 10
+    for (int k = 0; k < SAMPLE_CYCLES; k++) begin
+      longint x0_start;
+      x0_start = longint'(xs_state.x0);
+      fork
+        send_sample(E, 1'b1);
+        begin
+          repeat (k) @(negedge clk);
+          owner_frame(1'b0);
+        end
+      join
+      idle_cycles(SAMPLE_CYCLES);
+      owner_frame(1'b1);
+      image = mirrored(START + longint'(k) * 1024);
+      mark = (k + 1 <= 10) ? x0_start : x0_start + inc;
+      check_load(image, longint'(image.x0) + x0_start + inc - mark,
+                 $sformatf("frame mark %0d cycles into a sample", k));
+    end
+
+    // A preload clears both marks
+    owner_frame(1'b0);
+    owner_frame(1'b1);
+    tracked_samples(1, E);
+    preload(700);
+    idle_cycles(4);
+    owner_frame(1'b1);
+    image = mirrored(START);
+    check_load(image, longint'(image.x0), "load after a preload");
+
+    // Leaving standby clears both marks, and no mark is taken outside standby
+    owner_frame(1'b0);
+    owner_frame(1'b0);
+    tracked_samples(1, E);
+    xs_ctrl.standby = 1'b0;
+    @(negedge clk);
+    owner_frame(1'b0);
+    owner_frame(1'b1);
+    xs_ctrl.standby = 1'b1;
+    @(negedge clk);
+    owner_frame(1'b1);
+    tracked_samples(1, E);
+    image = mirrored(START + 10 * 1024);
+    check_load(image, longint'(image.x0), "load after leaving standby");
+
+    // The corrected x0 saturates
+    owner_frame(1'b0);
+    tracked_samples(2, E);
+    owner_frame(1'b1);
+    tracked_samples(3, E);
+    image = mirrored(64'sd8388607 - 100);
+    check_load(image, 64'sd8388607 - 100 + 5 * inc, "saturated load");
+    xs_ctrl.standby = 1'b0;
+    xs_mirror = '0;
+    preload(768);
+    idle_cycles(4);
+    drain();
+  endtask
+
   initial begin
     string test;
     int bank;
@@ -842,6 +997,7 @@ module tk_vloop_tb;
       "avp_open_loop": test_avp_open_loop(bank);
       "sat_count": test_sat_count();
       "xs_mirror": test_xs_mirror();
+      "xs_mark": test_xs_mark();
       "feed_forward": test_feed_forward();
       default: $fatal(1, "TEST FAILED: unknown test %s", test);
     endcase

@@ -259,6 +259,8 @@ module tb_xs_mirror;
   logic standby_same;
   xs_mirror_t mirror;
   logic adopt;
+  logic peer_frame;
+  logic set_start;
   logic parity_err;
   logic tmr_err;
 
@@ -286,6 +288,8 @@ module tb_xs_mirror;
       .rx_frame_payload(rx_payload),
       .xs_all_mirror(owner_mirror),
       .mirror_adopt(owner_adopt),
+      .mirror_peer_frame(),
+      .mirror_set_start(),
       .mirror_parity_err(owner_parity_err),
       .mirror_tmr_err(owner_tmr_err)
   );
@@ -314,6 +318,8 @@ module tb_xs_mirror;
       .rx_frame_payload(rx_payload),
       .xs_all_mirror(mirror),
       .mirror_adopt(adopt),
+      .mirror_peer_frame(peer_frame),
+      .mirror_set_start(set_start),
       .mirror_parity_err(parity_err),
       .mirror_tmr_err(tmr_err)
   );
@@ -345,6 +351,9 @@ module tb_xs_mirror;
   int sets_done;
   int adoptions;
   int expected_adoptions;
+  bit peer_due;
+  bit start_due;
+  int set_starts;
   int owner_skips;
   int standby_parity;
   int adopted_serial;
@@ -441,6 +450,13 @@ module tb_xs_mirror;
       end
       if (adopt) adoptions++;
 
+      // Owner frames for the loop's x0 marks, one cycle after the frame
+      if (peer_frame !== peer_due || set_start !== start_due) begin
+        fail($sformatf("peer_frame %b set_start %b, expected %b %b", peer_frame, set_start, peer_due,
+                       start_due));
+      end
+      if (set_start) set_starts++;
+
       // Adopted image equal to one snapshot of the owner
       if (mirror.set_valid) begin
         xs_mirror_t want;
@@ -527,6 +543,8 @@ module tb_xs_mirror;
           board.start();
         end
       end
+      peer_due = rx_valid && !standby_send && (rx_role == 4'd4 || rx_role == 4'd5);
+      start_due = peer_due && rx_type == 4'd2 && rx_payload[0][3:0] == 4'd0;
 
       // Scheduler: take the next part once the previous frame has gone
       take = 1'b0;
@@ -658,6 +676,7 @@ module tb_xs_mirror;
     wait_cycles(60 * 5 * FRAME_CYCLES);
     if (adoptions < 55) fail($sformatf("only %0d sets adopted on a clean link", adoptions));
     if (adoptions != expected_adoptions) fail("adoptions differ from the receiver rule");
+    if (set_starts < adoptions) fail($sformatf("%0d set starts for %0d adoptions", set_starts, adoptions));
 
     // No idle cycle, no snapshot and no part
     idle_pct = 0;
