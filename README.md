@@ -178,14 +178,16 @@ Features not finished:
   leaves the phase currents alone (for example stages that keep the low
   side on while their enable floats, or a shorter gap) and a standby mixer
   that learns the corrections in shadow. Neither is built.
-- Each adoption reloads the standby's compensator from a snapshot at least
-  66 us old, so after a load step or a reference move the standby's x0 lags
-  the owner's by what the owner's integrator moved between snapshot and
-  adoption (voltage-loop part, Standby and takeover). No test covers a
-  handover in the few hundred microseconds after a load step. Correcting
-  the loaded x0 by the standby's own integrator movement since the set's
-  part 0 arrived would remove most of the lag without a change of the
-  frames.
+- A standby brings each loaded snapshot up to date with its own x0
+  movement since the owner frame before the set's part 0 (voltage-loop
+  part, Standby and takeover). Its x0 therefore also carries its own ADC
+  code difference to the owner over one more set time, about 14 duty LSB
+  per LSB of offset difference at bank 0, which the testbench's identical
+  ADCs never show. When that frame was lost, the load falls back to the
+  snapshot as it is. No top-level test runs a handover shortly after a load
+  step, because the step itself leaves the +-1 % band that the handover
+  tests check, so the effect at the top level was only seen with a
+  temporary probe.
 - When the armed standby is reset right after it claimed, the old owner
   claims again about 1.8 us after its drop and the rail stays inside +-3 %,
   but the specification does not say whether a one-cycle claim inside the
