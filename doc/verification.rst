@@ -1931,6 +1931,19 @@ turn-on, less one.
        ACTIVE channels, then ``CMD.handover`` is checked as
        ``top_xs_handover_48a``.
      - 200 us after the takeover, ±1 %; at most one lost pulse
+   * - ``top_xs_handover_load_step``
+     - ``CMD.handover`` at 12 A, and the load steps to 36 A at 10 A/us
+       140 us after the command. With the reset ``XS`` fields the step
+       then falls after the snapshot of the last set that the standby
+       adopts before the release. Both hosts read ``LOOP_STATUS.duty`` at
+       the same time, ten times 1 us apart, starting 11 us before the
+       release instant (the OFFER's start plus 32 periods), and the sixth
+       smallest of the ten differences is taken as the distance between
+       the standby's loop word and the owner's. Afterwards controller 1 is
+       OWNER with ``handover_result`` 2. The rail band is not checked,
+       because the step itself leaves it.
+     - the sixth smallest difference at most 24 duty LSB, the planned
+       handover's duty step
    * - ``top_xs_takeover_during_swap``
      - At 24 A phase 2 loses its ready, and phase 3 3 us after phase 2's
        bias is off, so one spare is waking and a second is demanded. The
