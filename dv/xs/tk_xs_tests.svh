@@ -765,10 +765,80 @@ class tk_xs_test_refuse extends tk_xs_test;
 
 endclass
 
+// A load step between the snapshot of the last adopted set and the release
+class tk_xs_test_handover_load_step extends tk_xs_test_handover;
+
+  localparam int READS = 10;
+
+  function new(tk_xs_env env);
+    super.new(env);
+    name = "handover_load_step";
+  endfunction
+
+  // Both loop words read at the same moment
+  task automatic read_words(output int difference);
+    logic [31:0] owner_word;
+    logic [31:0] standby_word;
+    fork
+      env.side[0].apb.read(ADDR_LOOP_STATUS, owner_word);
+      env.side[1].apb.read(ADDR_LOOP_STATUS, standby_word);
+    join
+    difference = int'(owner_word[11:0]) - int'(standby_word[11:0]);
+    if (difference < 0) difference = -difference;
+  endtask
+
+  virtual task run();
+    bit ok;
+    realtime t_cmd;
+    realtime release_at;
+    int differences[$];
+    standard_start(12.0);
+    check_xs(1, "before_ctrl1", -1, 1 << XS_STANDBY);
+    check_image("before");
+
+    t_cmd = $realtime;
+    handover_command(0);
+    fork
+      begin
+        env.wait_us(140.0);
+        env.plant.set_load(36.0, 10.0);
+      end
+    join_none
+
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] <= t_cmd && $realtime - t_cmd < 300us) env.wait_us(1.0);
+    sb.check(env.lnk[0].type_start[XS_OFFER_FRAME] > t_cmd, "offer_sent", "the owner sent no OFFER");
+    release_at = env.lnk[0].type_start[XS_OFFER_FRAME] + XS_RELEASE_PERIODS * XS_PERIOD;
+    while ($realtime < release_at - 11us) env.wait_cycles(1);
+    for (int i = 0; i < READS; i++) begin
+      realtime next;
+      int difference;
+      next = $realtime + 1us;
+      read_words(difference);
+      differences.push_back(difference);
+      while ($realtime < next) env.wait_cycles(1);
+    end
+    sb.check(env.bif.pad_oe[0] === 1'b1, "reads_before_release", "the owner released before the last read");
+    differences.sort();
+    sb.measure_max("loop_word_difference", real'(differences[READS/2]), 24.0, "duty LSB");
+    sb.info("loop_word_difference_largest", real'(differences[READS-1]), "duty LSB");
+
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
+    env.wait_us(50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_test(string name, tk_xs_env env);
   case (name)
     "handover": begin
       tk_xs_test_handover t = new(env);
+      return t;
+    end
+    "handover_load_step": begin
+      tk_xs_test_handover_load_step t = new(env);
       return t;
     end
     "death": begin
