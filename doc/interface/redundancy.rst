@@ -538,7 +538,9 @@ its current through the diode.
 The standby's compensator runs from the loaded states on its own samples of
 the same rail. The two ADCs sample within a cycle or two of each other, so in
 steady regulation both loops see the same codes and run the same arithmetic,
-and at the release instant the standby's duty word is the owner's. In a
+and at the release instant the standby's duty word is the owner's. Each
+load brings the snapshot's ``x0`` up to date, so this also holds after a
+load step shortly before the release (``top_xs_handover_load_step``). In a
 handover from a quiet rail, every channel whose first pulse from the new
 owner comes before the rail moves takes the old owner's last word to within
 a duty LSB or two of trim.

@@ -184,10 +184,8 @@ Features not finished:
   code difference to the owner over one more set time, about 14 duty LSB
   per LSB of offset difference at bank 0, which the testbench's identical
   ADCs never show. When that frame was lost, the load falls back to the
-  snapshot as it is. No top-level test runs a handover shortly after a load
-  step, because the step itself leaves the +-1 % band that the handover
-  tests check, so the effect at the top level was only seen with a
-  temporary probe.
+  snapshot as it is. `top_xs_handover_load_step` checks the loop words
+  after one load step only, and no test loses the frame before part 0.
 - When the armed standby is reset right after it claimed, the old owner
   claims again about 1.8 us after its drop and the rail stays inside +-3 %,
   but the specification does not say whether a one-cycle claim inside the
