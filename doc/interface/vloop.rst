@@ -524,7 +524,8 @@ filtered samples still reach the other units.
 An ``xs_all_ctrl.adopt`` pulse in cycle t while ``standby`` is high loads
 the states at the end of cycle t + 1:
 
-* x0, x1 and x2 take the values of ``xs_all_mirror.vloop``.
+* x1 and x2 take the values of ``xs_all_mirror.vloop``, and x0 takes the
+  mirrored x0 brought up to date by the marks described below.
 
 The adoption drops the sample in flight in cycle t, and a sample that
 starts in cycle t + 1 reads the loaded states, so a load never meets a
@@ -555,8 +556,7 @@ frame that came before part 0 of the set:
   load at the same edge as a mark takes precedence.
 * The load then sets x0 = sat24(m + x0 - K) when K is valid, where m is the
   mirrored x0 and x0 the register in cycle t + 1 of the adoption, and x0 = m
-  when it is not. x1 and x2 take the mirrored values. A clip of this sum is
-  not counted in ``sat_count``.
+  when it is not. A clip of this sum is not counted in ``sat_count``.
 
 The frame before part 0 ends within about 20 cycles of the snapshot, so the
 loaded x0 misses at most one sample of the owner's integration. When that
