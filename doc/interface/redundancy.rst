@@ -554,10 +554,10 @@ owner's last one, for three reasons that lie outside the compensator.
   current then sees about 0.7 V more across its inductor and loses about
   0.3 A, and one with negative current sees about Vin more and gains until
   its current reaches zero, up to about 2 A. The difference stays until the
-  loop answers it, so the rail moves by up to about 3 mV in the period after
-  the drop (``handover_gap_vout_move_mv`` in the handover tests). Once the rail
-  crosses an ADC code, the loop moves the word by about 20 duty LSB per ADC
-  LSB at once and by up to 40 within a microsecond. The old owner's loop
+  loop answers it, so the rail moves by up to about 3 mV in the period
+  after the drop (``handover_gap_vout_move_mv`` in the handover tests).
+  Once the rail crosses an ADC code, the loop moves the word by about 20
+  duty LSB per ADC LSB at once and by up to 40 within a microsecond. The old owner's loop
   would have answered the same samples in the same way, so this step comes
   from the gap and not from the state transfer.
 * The image carries no mixer corrections and the standby's mixer does not
