@@ -319,8 +319,10 @@ While it is not owner, a controller uses the adopted image as follows.
   the image shows REGULATE and not SKIP, the compensator then runs on the
   controller's own ADC samples from the loaded states, in step with the
   owner's, so that its fast branches ``x1`` and ``x2`` are current at a
-  takeover and not as old as the image. The sample in flight at a load is
-  dropped. Otherwise the compensator is held.
+  takeover and not as old as the image. ``x0`` is loaded with the loop's
+  own movement since the snapshot added (see the voltage-loop part,
+  Standby and takeover). The sample in flight at a load is dropped.
+  Otherwise the compensator is held.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
@@ -411,6 +413,11 @@ Outputs are registered unless the table says otherwise.
      - out
      - One cycle, two cycles after the frame that completed the set, in the
        first cycle in which ``xs_all_mirror`` holds it
+   * - ``mirror_peer_frame``, ``mirror_set_start``
+     - out
+     - One cycle, in the cycle after a valid frame from a sender in OWNER or
+       HANDING_OVER while ``own_mirror_send`` is low, and with it when that
+       frame was a MIRROR part 0. The voltage loop marks its x0 on them
    * - ``mirror_parity_err``
      - out
      - One cycle, a parity error skipped a set or cleared ``set_valid``
@@ -529,18 +536,39 @@ first pulse. A phase left tri-stated for up to a period would lose most of
 its current through the diode.
 
 The standby's compensator runs from the loaded states on its own samples of
-the same rail, so at the takeover its states and its duty word follow the
-owner's closely. The new owner's first duty word of a channel still differs
-from the old owner's last one in two ways. The image carries no mixer
-corrections and the standby's mixer does not learn them, so the new owner
-starts with zero corrections and its own trims until the mirrored trims are
-loaded. And every stage is tri-stated for about ten cycles from the old
-owner's drop until the new owner's low sides are on, so each inductor
-current runs through a body diode. A phase with positive current then sees
-about 0.7 V more across its inductor, and one with negative current about
-Vin more, which moves the rail by a few millivolts. When that crosses an ADC
-code the loop moves the word by about 20 duty LSB per ADC LSB, as in any
-other period.
+the same rail. The two ADCs sample within a cycle or two of each other, so in
+steady regulation both loops see the same codes and run the same arithmetic,
+and at the release instant the standby's duty word is the owner's. Each
+load brings the snapshot's ``x0`` up to date, so this also holds after a
+load step shortly before the release (``top_xs_handover_load_step``). In a
+handover from a quiet rail, every channel whose first pulse from the new
+owner comes before the rail moves takes the old owner's last word to within
+a duty LSB or two of trim.
+
+The new owner's first duty word of a channel can still differ from the old
+owner's last one, for three reasons that lie outside the compensator.
+
+* The drive gap moves the rail. Every stage is tri-stated for about eight
+  cycles from the old owner's drop until the new owner's low sides are on,
+  so each inductor current runs through a body diode. A phase with positive
+  current then sees about 0.7 V more across its inductor and loses about
+  0.3 A, and one with negative current sees about Vin more and gains until
+  its current reaches zero, up to about 2 A. The difference stays until the
+  loop answers it, so the rail moves by up to about 3 mV in the period
+  after the drop (``handover_gap_vout_move_mv`` in the handover tests).
+  Once the rail crosses an ADC code, the loop moves the word by about 20
+  duty LSB per ADC LSB at once and by up to 40 within a microsecond. The old owner's loop
+  would have answered the same samples in the same way, so this step comes
+  from the gap and not from the state transfer.
+* The image carries no mixer corrections and the standby's mixer does not
+  learn them, so the new owner starts with zero corrections, and with its
+  own trims until the mirrored trims are loaded. The corrections follow the
+  word's movement over the last period or two, so a mirrored copy would be
+  as stale as the image. They reach about 15 duty LSB while the word moves.
+* The old owner's last pulse of a channel can lie up to a period before the
+  release, and its own word moves in that time when the rail crosses an ADC
+  code. Its own step between two turn-ons of a channel is reported as
+  ``handover_old_owner_duty_step``.
 
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -788,6 +816,9 @@ Interfaces between the unit and the others
    * - ``xs_all_ctrl``
      - out
      - ``standby`` (not owner), ``adopt`` (one cycle, an image was adopted),
+       ``peer_frame`` (one cycle, a frame from a sender in OWNER or
+       HANDING_OVER arrived while this controller does not send sets),
+       ``set_start`` (with ``peer_frame``, the frame was a MIRROR part 0),
        ``takeover`` (one cycle, this controller became owner),
        ``planned`` (with ``takeover``, from an armed standby),
        ``resume_ok`` (with ``takeover``, a valid image is in use)
@@ -911,7 +942,10 @@ from its own copy of the table above, keeps every snapshot that the owner
 should have taken (the live state of the last idle cycle before part 0), and
 checks every part sent against it. Its model of the receiving rule predicts
 each adoption to the cycle, and every adopted image must equal the snapshot
-of the one set whose five parts completed it.
+of the one set whose five parts completed it. In every test it also predicts
+``mirror_peer_frame`` and ``mirror_set_start`` from the frames it delivers.
+The x0 marks themselves are tested in the voltage-loop testbench
+(``vloop_xs_mark``).
 
 .. list-table::
    :header-rows: 1

@@ -5,8 +5,46 @@ localparam realtime XS_PERIOD = 192 * 12.5ns;
 // Planned handover in regulation
 class tk_xs_test_handover extends tk_xs_test;
 
+  // Vout around the drive gap
+  realtime rail_time[$];
+  real rail_mv[$];
+
   function new(tk_xs_env env);
     super.new(env, "handover");
+  endfunction
+
+  // Records Vout every four cycles while the handover runs
+  task automatic watch_rail(real span_us);
+    rail_time.delete();
+    rail_mv.delete();
+    fork
+      repeat (int'(span_us * real'(CLK_PER_US) / 4.0)) begin
+        rail_time.push_back($realtime);
+        rail_mv.push_back(env.plant.vout_v * 1000.0);
+        env.wait_cycles(4);
+      end
+    join_none
+  endtask
+
+  // Largest move of Vout within one period after the old owner's drop. The
+  // loop answers a move across an ADC code with about 20 duty LSB.
+  function void gap_move(realtime released, string label);
+    real start_mv;
+    real worst;
+    bit found;
+    foreach (rail_time[i]) begin
+      if (rail_time[i] <= released) begin
+        start_mv = rail_mv[i];
+        found = 1'b1;
+      end else if (found && rail_time[i] <= released + XS_PERIOD) begin
+        real move;
+        move = rail_mv[i] - start_mv;
+        if (move < 0.0) move = -move;
+        if (move > worst) worst = move;
+      end
+    end
+    sb.check(found, {label, "_gap_rail_recorded"}, "Vout was not recorded across the old owner's drop");
+    sb.info({label, "_gap_vout_move_mv"}, worst, "mV");
   endfunction
 
   // Whole periods between the old owner's last turn-on and the new owner's first, less one
@@ -124,6 +162,7 @@ class tk_xs_test_handover extends tk_xs_test;
 
     band_start(0.01);
     t_cmd = $realtime;
+    watch_rail(500.0);
     handover_command(0);
     wait_drive(1, 300.0, ok);
     sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
@@ -135,6 +174,7 @@ class tk_xs_test_handover extends tk_xs_test;
     env.wait_us(200.0);
     band_check("handover", 0.01);
     lost_pulses(env.model.oe_fall[0], "handover");
+    gap_move(env.model.oe_fall[0], "handover");
     check_token(t_cmd);
     check_owner(1, "after");
     check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
@@ -725,10 +765,80 @@ class tk_xs_test_refuse extends tk_xs_test;
 
 endclass
 
+// A load step between the snapshot of the last adopted set and the release
+class tk_xs_test_handover_load_step extends tk_xs_test_handover;
+
+  localparam int READS = 10;
+
+  function new(tk_xs_env env);
+    super.new(env);
+    name = "handover_load_step";
+  endfunction
+
+  // Both loop words read at the same moment
+  task automatic read_words(output int difference);
+    logic [31:0] owner_word;
+    logic [31:0] standby_word;
+    fork
+      env.side[0].apb.read(ADDR_LOOP_STATUS, owner_word);
+      env.side[1].apb.read(ADDR_LOOP_STATUS, standby_word);
+    join
+    difference = int'(owner_word[11:0]) - int'(standby_word[11:0]);
+    if (difference < 0) difference = -difference;
+  endtask
+
+  virtual task run();
+    bit ok;
+    realtime t_cmd;
+    realtime release_at;
+    int differences[$];
+    standard_start(12.0);
+    check_xs(1, "before_ctrl1", -1, 1 << XS_STANDBY);
+    check_image("before");
+
+    t_cmd = $realtime;
+    handover_command(0);
+    fork
+      begin
+        env.wait_us(140.0);
+        env.plant.set_load(36.0, 10.0);
+      end
+    join_none
+
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] <= t_cmd && $realtime - t_cmd < 300us) env.wait_us(1.0);
+    sb.check(env.lnk[0].type_start[XS_OFFER_FRAME] > t_cmd, "offer_sent", "the owner sent no OFFER");
+    release_at = env.lnk[0].type_start[XS_OFFER_FRAME] + XS_RELEASE_PERIODS * XS_PERIOD;
+    while ($realtime < release_at - 11us) env.wait_cycles(1);
+    for (int i = 0; i < READS; i++) begin
+      realtime next;
+      int difference;
+      next = $realtime + 1us;
+      read_words(difference);
+      differences.push_back(difference);
+      while ($realtime < next) env.wait_cycles(1);
+    end
+    sb.check(env.bif.pad_oe[0] === 1'b1, "reads_before_release", "the owner released before the last read");
+    differences.sort();
+    sb.measure_max("loop_word_difference", real'(differences[READS/2]), 24.0, "duty LSB");
+    sb.info("loop_word_difference_largest", real'(differences[READS-1]), "duty LSB");
+
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, "handover_done", "controller 1 did not take the drive within 300 us");
+    env.wait_us(50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_test(string name, tk_xs_env env);
   case (name)
     "handover": begin
       tk_xs_test_handover t = new(env);
+      return t;
+    end
+    "handover_load_step": begin
+      tk_xs_test_handover_load_step t = new(env);
       return t;
     end
     "death": begin
