@@ -214,7 +214,8 @@ lost ready nor a ready timeout retires a channel or raises an event, because
 the stages are biased by the owner and this controller has no say in them.
 Phase faults from balance and protection still retire.
 
-In the cycle of ``xs_all_ctrl.takeover``, if the sequencer is not in OFF,
+The redundancy unit raises ``xs_all_ctrl.takeover`` one cycle before
+``drive_oe`` rises. In that cycle, if the sequencer is not in OFF,
 every channel takes its role from the table below at the next edge, the ready
 timers, dwell counters and skip count clear, and the mode becomes LINEAR.
 With ``resume_ok`` the spare demand is the mirrored one, so a swap that was
@@ -241,6 +242,15 @@ the roles from before the load cause no retirement.
    * - Without ``resume_ok``
      - The start rule of `Start and stop`_: RETIRED kept, then WAKING, SPARE
        and OFF from the configuration
+
+The loaded roles, their bias and ``N`` are therefore on the outputs from the
+first cycle in which this controller drives. For example, when the image
+shows channel 2 RETIRED and this controller, as standby, still held it
+ACTIVE, ``pm_all_bias_en[2]`` is low from the first cycle of ``drive_oe``,
+in a planned handover as in an unplanned takeover. Masking bias and drive
+in the first drive cycle instead would also keep the retired phase off,
+but it would drop the bias of the running phases of a planned handover for
+that cycle.
 
 After an unplanned takeover the stages have lost their bias, so the woken
 channels go through the normal start, ACTIVE on ready at a period decision

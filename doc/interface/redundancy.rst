@@ -330,12 +330,23 @@ While it is not owner, a controller uses the adopted image as follows.
   ``n_active``, so that every channel's period start is the owner's when the
   drive changes hands.
 
+The takeover strobe (``xs_all_ctrl.takeover``) comes in the cycle in which
+the claimer, in the confirm step, reads its own claim on the line. That is
+one cycle before ``drive_oe`` rises, and every unit loads the image in that
+cycle. The new owner's roles, bias, ``N`` and sequencer state are therefore
+the loaded ones from its first cycle of ``drive_oe``, in a planned handover
+and in an unplanned takeover alike, and a channel that the image shows
+RETIRED is never biased by the new owner. We load early rather than mask
+bias and drive in the first drive cycle, because in a planned handover the
+running phases must keep their bias through that cycle.
+
 At the takeover the balance unit loads the trims and protection the retry
 count. A new owner whose image shows LATCHED enters LATCHED and stays there
 until ``clear_latch``, so a rail that latched off on the owner does not start
 again into the fault. A new owner that resumes in REGULATE with the owner's
-``pgood`` high in the image and its last sample inside the window keeps
-``pgood`` high from the first cycle. The unit parts give the cycle rules.
+``pgood`` high in the image and its last sample inside the window is in
+REGULATE with ``pgood`` high from its first cycle of ``drive_oe``. The unit
+parts give the cycle rules.
 
 The owner keeps the compared fields of the last completely sent set (roles,
 sequencer state, phase faults, spare demand and the SKIP flag). They are
@@ -511,8 +522,7 @@ The gap spans the longest running on-time plus those cycles, so at full load
 one or two channels have their period start inside it. To lose no pulse, the
 armed standby treats the claim as pending (``xs_dpwm_ctrl.pending``) from
 the cycle after its release instant, as the owner's stop, until three cycles
-after the takeover, by when the
-phase manager has loaded the roles and the gates have opened. While the
+after ``drive_oe`` has risen, by when the gates have opened. While the
 claim is pending, a channel whose period starts keeps the start due and
 takes it in the first cycle in which its gate is open, its role switches and
 the sequencer runs. Its first pulse then comes late by the rest of the gap,
@@ -788,7 +798,8 @@ Interfaces between the unit and the others
    * - ``xs_all_ctrl``
      - out
      - ``standby`` (not owner), ``adopt`` (one cycle, an image was adopted),
-       ``takeover`` (one cycle, this controller became owner),
+       ``takeover`` (one cycle, the claim is won and ``drive_oe`` rises in
+       the next cycle),
        ``planned`` (with ``takeover``, from an armed standby),
        ``resume_ok`` (with ``takeover``, a valid image is in use)
    * - ``xs_dpwm_ctrl``

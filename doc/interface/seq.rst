@@ -103,7 +103,8 @@ States
 
 The rail is requested by ``CTRL.sw_en``, or by the enable pin when
 ``CTRL.en_pin_sel`` is set. It is enabled while it is requested and this
-controller owns the drive (``own_all_drive``). A latch pulse from protection
+controller owns the drive (``own_all_drive``) or is in the cycle of
+``xs_all_ctrl.takeover``. A latch pulse from protection
 takes the sequencer to LATCHED from every state. A hiccup pulse takes it to
 HICCUP from every state except LATCHED, and a hiccup pulse in HICCUP starts
 the delay again. A latch pulse wins over a hiccup pulse in the same cycle.
@@ -468,7 +469,10 @@ not pulse.
 
 A takeover is decided in the cycle of ``xs_all_ctrl.takeover`` when the
 sequencer is in OFF or STANDBY, the rail is enabled, no latch or hiccup pulse
-is present, and both ``resume_ok`` and ``set_valid`` are high. Otherwise the
+is present, and both ``resume_ok`` and ``set_valid`` are high. The strobe
+comes one cycle before ``own_all_drive`` rises, and the rail counts as
+enabled in that cycle when it is requested, so the next state is taken in
+the first cycle in which this controller drives. Otherwise the
 normal rows of the state table apply, which is a start through PREBIAS. An
 image in LATCHED is the exception. It takes the sequencer to LATCHED at the
 takeover whether or not the rail is enabled, so a rail that latched off on
@@ -528,7 +532,8 @@ Power-good normally rises ``pg_delay_us`` after the first sample inside the
 window in REGULATE, as after any start. When the owner's ``pgood`` was high
 in the image and the last sample before the resume was inside the window,
 the timer starts full and the in-window flag set, so ``pgood`` is high from
-the first cycle in REGULATE and drops only on a sample outside the window.
+the first cycle in REGULATE, which is the new owner's first drive cycle, and
+drops only on a sample outside the window.
 For a planned takeover this uses the image adopted last, and for an
 unplanned one the image in use at the takeover.
 

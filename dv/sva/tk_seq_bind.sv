@@ -10,6 +10,7 @@ bind tk_seq tk_seq_checker u_checker (
     .seq_all_status(seq_all_status),
     .pgood(pgood),
     .own_all_drive(own_all_drive),
+    .xs_takeover(xs_all_ctrl.takeover),
     .xs_follow(xs_all_ctrl.standby && xs_all_mirror.set_valid),
     .xs_mirror_ref(xs_all_mirror.seq.ref_mv),
     .xs_pending(xs_q.pending)

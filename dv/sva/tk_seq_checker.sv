@@ -12,6 +12,7 @@ module tk_seq_checker
     input seq_status_t seq_all_status,
     input logic pgood,
     input logic own_all_drive,
+    input logic xs_takeover,
     input logic xs_follow,
     input ref_mv_t xs_mirror_ref,
     input logic xs_pending
@@ -142,9 +143,10 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     xs_pending |-> seq_all_ctrl.state == SEQ_STANDBY && seq_all_ctrl.hold);
 
-  // A controller that does not drive cannot ramp
+  // A controller that does not drive cannot ramp. The takeover strobe comes
+  // a cycle before the drive.
   a_drive_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) !own_all_drive |=> !running);
+  assert property (@(posedge clk) disable iff (!rst_n) !own_all_drive && !xs_takeover |=> !running);
 
   a_ramp_slope :
   assert property (@(posedge clk) disable iff (!rst_n) running && $past(

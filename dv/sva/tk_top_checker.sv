@@ -30,7 +30,10 @@ module tk_top_checker
 
     // Cut causes of the DPWM that are not seen at the ports
     input logic [NUM_CH-1:0] bal_dpwm_neg_limit,
-    input logic prot_all_shutdown
+    input logic prot_all_shutdown,
+
+    // The units load the image one cycle before the drive rises
+    input logic xs_takeover
 );
 
   localparam reg_dpwm_t DPWM_RESET = cfg_reset_value(REG_DPWM, NUM_CH);
@@ -52,6 +55,15 @@ module tk_top_checker
 
   logic in_reset;
   assign in_reset = !rst_n || edges_since_reset < 2'd2;
+
+  // Takeover strobe one cycle ahead of the drive
+  a_takeover_then_drive :
+  assert property (@(posedge clk) disable iff (!rst_n) xs_takeover |=> $rose(drive_oe))
+  else $error("drive_oe did not rise in the cycle after the takeover strobe");
+
+  a_drive_after_takeover :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(drive_oe) |-> $past(xs_takeover))
+  else $error("drive_oe rose without the takeover strobe a cycle before");
 
   // Reset state of the outputs
   a_reset_outputs :

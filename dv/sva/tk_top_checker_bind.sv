@@ -24,5 +24,6 @@ bind tk_dpc_top tk_top_checker #(
     .pgood(pgood),
     .irq(irq),
     .bal_dpwm_neg_limit(bal_dpwm_neg_limit),
-    .prot_all_shutdown(prot_all_ctrl.shutdown)
+    .prot_all_shutdown(prot_all_ctrl.shutdown),
+    .xs_takeover(xs_all_ctrl.takeover)
 );

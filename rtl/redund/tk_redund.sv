@@ -55,6 +55,7 @@ module tk_redund
   import tk_xs_pkg::xs_frame_t;
   import tk_xs_pkg::xs_counts_t;
   import tk_xs_pkg::XS_TYPE_STATUS;
+  import tk_xs_pkg::XS_ROLE_CLAIMING;
 
   // The master counter never runs below this period
   localparam count_t PERIOD_MIN = 8'd96;
@@ -314,8 +315,8 @@ module tk_redund
       .align_tmr_err(align_tmr_err)
   );
 
-  // The pending claim is held for three cycles after the takeover, until the
-  // phase manager has loaded the roles and the channel gates have opened.
+  // The pending claim is held for three cycles after the first drive cycle,
+  // until the channel gates have opened.
   localparam logic [1:0] FIRST_HOLD_CYCLES = 2'd3;
 
   logic [1:0] first_hold_q;
@@ -347,12 +348,39 @@ module tk_redund
     xs_dpwm_ctrl.n_active = xs_all_mirror.pm.n_active;
   end
 
+  // Claim won. The units load the image in the cycle in which the claimer
+  // reads its own claim on the line in CONFIRM, one cycle before drive_oe
+  // rises, so the new owner's first drive cycle already shows the loaded roles,
+  // bias and power-good. CONFIRM is told from the pulse by the drain that
+  // came before it (claim low while claiming) or by the pending planned claim.
+  logic claim_drained_q;
+  logic claim_drained_d;
+  logic claim_drained_err;
+  logic claim_won;
+
+  assign claim_drained_d = (own_role == XS_ROLE_CLAIMING) && (claim_drained_q || !drive_claim);
+
+  tk_tmr_reg #(
+      .W(1),
+      .RESET(1'b0)
+  ) u_claim_drained (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(claim_drained_d),
+      .q(claim_drained_q),
+      .err(claim_drained_err)
+  );
+
+  assign claim_won = (own_role == XS_ROLE_CLAIMING) && drive_claim && sync_all_drive_line &&
+      (claim_drained_q || own_dpwm_pending);
+
   assign xs_all_ctrl = '{
           standby: !drive_oe,
           adopt: mirror_adopt,
-          takeover: own_takeover,
-          planned: own_takeover && own_planned,
-          resume_ok: own_takeover && xs_all_mirror.set_valid
+          takeover: claim_won,
+          planned: claim_won && own_planned,
+          resume_ok: claim_won && xs_all_mirror.set_valid
       };
 
   // Fault events, held until their turn so that none is lost
@@ -434,7 +462,7 @@ module tk_redund
 
   assign length_type_sum = 9'(rx_counts.length_err) + 9'(rx_counts.type_err);
   assign tmr_err = own_tmr_err | sched_tmr_err | align_tmr_err | first_hold_tmr_err |
-      mirror_tmr_err | tx_tmr_err | rx_tmr_err;
+      claim_drained_err | mirror_tmr_err | tx_tmr_err | rx_tmr_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -242,8 +242,10 @@ module tk_seq
   logic request;
   logic enable;
 
+  // The takeover strobe comes one cycle before the drive, so a resume is
+  // already in REGULATE in the new owner's first drive cycle
   assign request = cfg_seq_cfg.en_pin_sel ? sync_seq_rail_en : cfg_seq_cfg.sw_en;
-  assign enable  = request & own_all_drive;
+  assign enable  = request & (own_all_drive | xs_all_ctrl.takeover);
 
   // Takeover from the mirror, decided in OFF or STANDBY
   logic waiting;

@@ -334,7 +334,7 @@ module tb_tk_seq;
         bit image;
         seq_state_e expected;
         requested = s_cfg.en_pin_sel ? s_rail_en : s_cfg.sw_en;
-        enabled   = requested && s_own;
+        enabled   = requested && (s_own || s_xs_ctrl.takeover);
         checked   = 1'b1;
         expected  = prev_state;
         pending_next = 1'b0;
@@ -1468,12 +1468,13 @@ module tb_tk_seq;
     xs_adopt = 1'b0;
   endtask
 
+  // The drive follows the takeover strobe by one cycle
   task automatic takeover(bit planned, bit resume_ok);
-    own = 1'b1;
     xs_takeover = 1'b1;
     xs_planned = planned;
     xs_resume_ok = resume_ok;
     @(negedge clk);
+    own = 1'b1;
     xs_takeover = 1'b0;
     xs_planned = 1'b0;
     xs_resume_ok = 1'b0;
