@@ -91,7 +91,7 @@ Ports
      - ``active_count``, ``spare_count``, ``n_max``, ``dwell_periods``,
        ``ready_timeout_us``, ``shed_en``, ``skip_en``, ``i_add``, ``i_shed``,
        ``skip_thr``, ``skip_on``, ``skip_band``, ``skip_exit``,
-       ``join_rate``, ``vin_recip``
+       ``join_rate``, ``vin_recip``, ``retire_mask``
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_retired[k]``
@@ -303,11 +303,12 @@ phases wait for the next load decision.
 
 Every retirement of a powered channel (WAKING, JOINING, ACTIVE or SHED)
 raises the spare demand by one. While the demand is not zero and no channel
-is WAKING or JOINING, the lowest-numbered SPARE becomes WAKING and the demand
-falls by one. So wake-ups run one at a time in channel order, and a spare that
-misses its ready timeout is retired and replaced by the next one. When the
-demand is not zero, no channel is WAKING or JOINING and no SPARE is left,
-SPARE_EXHAUSTED is raised and the demand is cleared.
+is WAKING or JOINING, the lowest-numbered SPARE that is not retired in the
+same cycle becomes WAKING and the demand falls by one. So wake-ups run one
+at a time in channel order, and a spare that misses its ready timeout is
+retired and replaced by the next one. When the demand is not zero, no
+channel is WAKING or JOINING and no such SPARE is left, SPARE_EXHAUSTED is
+raised and the demand is cleared.
 
 Both rules look at the demand and the roles at the start of the cycle, so a
 spare shows WAKING one cycle after the last WAKING or JOINING channel has
@@ -355,8 +356,9 @@ overtemperature retirements are logged by balance and protection, not here.
      - Value
    * - READY
      - the channel
-     - bit 0: 1 for a ready timeout, 0 for ready lost. Bits [6:4]: the role
-       at the fault.
+     - bit 0: 1 for a ready timeout, 0 for ready lost. Bit 1: 1 when the
+       retire mask retired the channel (bit 0 is then 0). Bits [6:4]: the
+       role at the fault.
    * - SPARE_EXHAUSTED
      - 15
      - 0
@@ -366,7 +368,53 @@ Host clear
 
 ``clear_retired[k]`` moves a RETIRED channel to SPARE while the rail is on,
 so it can be woken for a kept demand or the next fault, and to OFF while the
-sequencer is in OFF. A clear of a channel that is not RETIRED does nothing.
+sequencer is in OFF. A clear of a channel that is not RETIRED, or whose
+retire mask bit is set, does nothing.
+
+Host retire mask
+~~~~~~~~~~~~~~~~
+
+A reset clears every role, RETIRED included, and the fault log with it. A
+controller with no twin to take the roles from would then bias and drive a
+phase that had failed, until a detector retired it again. The host keeps
+such a phase out with the retire mask (``RETIRE.mask``, ``retire_mask`` in
+``cfg_pm_cfg``), which it writes from its own record after the reset and
+commits before it enables the rail. The mask is committed and scrubbed like
+every other configuration word, and it is reset to 0.
+
+A channel whose mask bit is set is RETIRED. Its role reads RETIRED from the
+cycle after the bit reaches the unit, whatever the sequencer state, and it
+stays RETIRED while the bit is set, so it is never biased, never switches,
+never counts in ``N`` and never becomes SPARE, WAKING, JOINING, ACTIVE or
+SHED. The start rule, the takeover table, the spare wake-ups and ``N``
+treat it as any other RETIRED channel. For example, in the large build with
+the reset configuration and channel 2 masked before the rail is enabled,
+the start wakes channels 0, 1, 3, 4 and 5, and channels 6 and 7 are spares,
+as in the example of `Start and stop`_.
+
+When a bit is set while the rail runs (the sequencer not in OFF and the
+loop mode not OFF), a channel that is neither OFF nor RETIRED is retired as
+by a phase fault. It drops its bias and leaves ``N`` in the next cycle, a
+powered channel raises the spare demand by one, the SHED rescue applies, and
+a READY event with bit 1 of the value set is raised (see `Fault events`_).
+A channel that the mask retires in the same cycle as a ready fault raises
+one event, with bit 1 set. For example, with six ACTIVE channels and two
+spares, a commit copy of a mask with bit 3 at the end of cycle ``C`` reaches
+the unit in ``C + 2``. Channel 3 shows RETIRED from ``C + 3``, spare 6 shows
+WAKING from ``C + 4`` and the event appears in ``C + 4``. An OFF channel, and
+every channel while the rail is off, becomes RETIRED without an event or
+demand.
+
+Clearing a bit does not bring the channel back. It stays RETIRED until the
+host clears it with ``clear_retired``, which then acts as for any retired
+channel.
+
+The mask is not carried in the mirror image, and the twins need not agree
+on it for the roles to be safe. At a takeover a channel masked on the new
+owner is RETIRED in every row of the takeover table, and one that the old
+owner had masked is RETIRED in the image. Note that the configuration CRC
+covers the mask, so a planned handover between twins with different masks is
+refused, while an unplanned takeover goes ahead.
 
 Period decisions
 ~~~~~~~~~~~~~~~~

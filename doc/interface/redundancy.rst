@@ -849,18 +849,19 @@ RETIRED, and the reset controller adopts the new owner's image as soon as it
 is standby, so a later handover back carries them again. A reset of the
 standby alone loses nothing, because it takes its roles from the image.
 
-Retirements are lost when the controller that is reset has no twin to take
-them from: a controller running alone, both controllers reset together, or
-a new owner that claims without a valid image. It then starts with the
-configured roles and drives the faulted phase until the phase fault
-detectors retire it again, which for a short takes 28 to 43 cycles and for
-an open phase or a stuck sensor up to about 1,850 cycles (see the balance
-part). We keep it this way in this revision. Keeping retirements through a
-reset would need registers outside the reset, which the design rules exclude
-for control state, or a host that writes them back, for which no register
-exists. A production controller should have the second: a write-once
-retirement mask in the configuration, loaded by the host from its fault
-log before the rail is enabled.
+Retirements are lost from the roles when the controller that is reset has
+no twin to take them from: a controller running alone, both controllers
+reset together, or a new owner that claims without a valid image. It then
+starts with the configured roles, so the host must write the failed phases
+into the retire mask (``RETIRE``, see the phase manager part, Host retire
+mask) and commit it before it enables the rail again. A masked channel is
+RETIRED from the cycle after the mask reaches the phase manager and is never
+biased or driven. Without the mask the controller drives the faulted phase
+until the phase fault detectors retire it again, which for a short takes 28
+to 43 cycles and for an open phase or a stuck sensor up to about 1,850
+cycles (see the balance part). The mask is not mirrored. Each controller
+applies its own at a takeover on top of the image, whose RETIRED channels
+are kept.
 
 What the models check
 ~~~~~~~~~~~~~~~~~~~~~

@@ -153,13 +153,13 @@ A transfer ends with ``pslverr`` high, and changes nothing, in these cases:
    * - Access
      - Addresses
    * - Read or write of an unmapped address
-     - 0x0AC to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1AC to
+     - 0x0B0 to 0x0BF, channel status of channels k >= ``NUM_CH``, 0x1B0 to
        0x1FF, 0x220 to 0x23F, 0x260 to 0x2FF, 0x380 to 0x3FF, fault log slots
        i >= ``LOG_DEPTH`` (0x480 to 0x5FF in the small build), and 0x618 to
        0xFFF
    * - Write to a read-only register
      - 0x000 to 0x03C except ``COMMIT``, ``CMD`` and ``FAULT_STATUS``,
-       channel status, the active view 0x140 to 0x1A8, the telemetry window,
+       channel status, the active view 0x140 to 0x1AC, the telemetry window,
        the fault log slots, ``LOG_STATUS``, ``LOST_EVENTS``, ``XS_ERRORS``
        and ``XS_COUNTS``
    * - Write to the active coefficient bank while the rail runs
@@ -197,7 +197,7 @@ Address map
      - Identification, status, commit and commands
    * - 0x040 + 4 i
      - Shadow registers
-     - Configuration register i, i = 0 to 26, read and write
+     - Configuration register i, i = 0 to 27, read and write
    * - 0x0C0 + 4 k
      - Channel status
      - Channel k, k = 0 to ``NUM_CH`` - 1, read only
@@ -439,7 +439,7 @@ access cycle of the transfer). Written zeros do nothing.
      - ``clear_retired``
      - [8 + k]
      - Return retired channel k to service, k < ``NUM_CH`` (bits above are
-       ignored)
+       ignored). A channel whose ``RETIRE.mask`` bit is set stays RETIRED.
    * - ``FAULT_STATUS``
      - ``fault_clear``
      - [20:1]
@@ -858,6 +858,13 @@ specification defines how each field acts.
      - 0x71000804
      - same
      - balance
+   * - 27
+     - ``RETIRE``
+     - 0x0AC
+     - 0x1AC
+     - 0x00000000
+     - same
+     - phase manager
 
 CTRL (shadow 0x040, active 0x140)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1567,6 +1574,28 @@ Phase fault detector enables, counts and duty.
      - 4
      - Consecutive stuck periods that decide a stuck sensor (0 counts as 1)
 
+RETIRE (shadow 0x0AC, active 0x1AC)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Host retire mask. The host keeps a failed phase out of service across a
+reset by writing its bit here from its own fault record and committing it
+before it enables the rail. A set bit makes the phase manager treat the
+channel as RETIRED (see the phase manager part, Host retire mask).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``mask``
+     - [7:0]
+     - 0
+     - Bit k retires channel k. Bits of channels at and above ``NUM_CH``
+       are stored and have no effect.
+
 Commit
 ~~~~~~
 
@@ -1643,9 +1672,9 @@ high in that cycle, and both are low in every cycle without a response.
    * - Scrub address
      - Word
    * - 0x00 + i
-     - Shadow word i, i = 0 to 26
+     - Shadow word i, i = 0 to 27
    * - 0x20 + i
-     - Active word i, i = 0 to 26
+     - Active word i, i = 0 to 27
    * - 0x40 + w
      - Bank 0 word w
    * - 0x48 + w

@@ -50,8 +50,9 @@ log) and a small build (four channels, 16-entry log) from one top,
   so no restart takes a stale word.
 - Phase manager with channel roles, immediate retirement of a faulted phase,
   spare swap (bias, ready, join ramp), shedding and adding with hysteresis,
-  pulse skipping with an exit preload from the pre-bias duty, and a rescue
-  from a shed phase when the last active one is lost.
+  pulse skipping with an exit preload from the pre-bias duty, a rescue
+  from a shed phase when the last active one is lost, and a host retire
+  mask that keeps failed phases out across a reset.
 - Current balance with per-phase averages, trim integrators, per-phase and
   negative current limits, and detectors that retire a phase with a stuck or
   pinned current sensor, an open power train or a shorted switch, while a
@@ -178,18 +179,18 @@ Features not finished:
   but the specification does not say whether a one-cycle claim inside the
   owner's 128-cycle reclaim wait counts, and the two-controller testbench's
   ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
-- At a planned takeover the new owner's first cycle with `drive_oe` high
-  still shows its own standby roles. A phase that the old owner had retired
-  is then biased for that cycle, and `pgood` is low in it although the
-  resuming owner should start with `pgood` high
-  (`top_xs_handover_after_swap`, `top_xs_handover_pgood`). An unplanned
-  takeover biases the retired phases for one cycle in the same way
-  (`top_xs_takeover_during_swap`).
-- RETIRED roles are lost on a reset of a controller that has no twin to take
-  them from (running alone, both reset, or a claim without a valid image).
-  The faulted phase is then driven until its detector retires it again. A
-  host-written retirement mask is proposed in the redundancy part and not
-  built.
+- The takeover strobe, one cycle before `drive_oe` rises, is decoded in the
+  redundancy unit from the ownership machine's link role, its claim pad and
+  the synchronized line (a claim in CONFIRM that reads the line asserted),
+  because the machine itself has no such output. A change to the claim
+  steps must keep that decode in step. The top-level checker asserts that
+  every rise of `drive_oe` follows the strobe by one cycle.
+- RETIRED roles are still lost on a reset of a controller that has no twin
+  to take them from (running alone, both reset, or a claim without a valid
+  image), and the fault log with them. The host must keep its own record
+  and write the failed phases into `RETIRE` before it enables the rail
+  again. Without that the faulted phase is driven until its detector
+  retires it again.
 - Line and branch coverage is not in CI. Its last full run, on an earlier
   revision of this work, measured 92.4 % of the lines and 89.8 % of the
   branches, with 79 cross-strap tests failing in Verilator for testbench
