@@ -13,5 +13,6 @@ bind tk_phase_mgr tk_phase_mgr_checker #(
     .pm_vloop_hold(pm_vloop_hold),
     .pm_prot_event(pm_prot_event),
     .pm_cfg_status(pm_cfg_status),
-    .xs_takeover(xs_all_ctrl.takeover)
+    .xs_takeover(xs_all_ctrl.takeover),
+    .retire_mask(cfg_pm_cfg.retire_mask[NUM_CH-1:0])
 );

@@ -15,7 +15,8 @@ module tk_phase_mgr_checker
     input logic pm_vloop_hold,
     input fault_event_t pm_prot_event,
     input pm_status_t pm_cfg_status,
-    input logic xs_takeover
+    input logic xs_takeover,
+    input logic [NUM_CH-1:0] retire_mask
 );
 
   logic [NUM_CH-1:0] counted;
@@ -50,6 +51,11 @@ module tk_phase_mgr_checker
     a_no_bias_retired :
     assert property (@(posedge clk) disable iff (!rst_n)
       (pm_all_role[ch] == ROLE_RETIRED) |-> !pm_all_bias_en[ch]);
+
+    // A masked channel is RETIRED from the cycle after its bit arrives
+    a_masked_retired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(retire_mask[ch]) |-> (pm_all_role[ch] == ROLE_RETIRED) && !pm_all_bias_en[ch]);
 
     a_bias_follows_role :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -57,6 +57,7 @@ module tk_cfg_unpack
     reg_telem_t telem_reg;
     reg_detect_t detect_reg;
     reg_detect_time_t detect_time_reg;
+    reg_retire_t retire_reg;
     reg_xs_t xs_reg;
     unit_cfg_t unit;
 
@@ -84,6 +85,7 @@ module tk_cfg_unpack
     hiccup_reg = reg_hiccup_t'(words[REG_HICCUP]);
     detect_reg = reg_detect_t'(words[REG_DETECT]);
     detect_time_reg = reg_detect_time_t'(words[REG_DETECT_TIME]);
+    retire_reg = reg_retire_t'(words[REG_RETIRE]);
 
     // Voltage loop
     unit.vloop.bank_sel = ctrl_reg.bank_sel;
@@ -148,6 +150,7 @@ module tk_cfg_unpack
     unit.pm.skip_exit = skip_reg.skip_exit;
     unit.pm.join_rate = join_rate_reg.join_rate;
     unit.pm.vin_recip = vin_reg.vin_recip;
+    unit.pm.retire_mask = retire_reg.mask;
 
     // Sequencer
     unit.seq.sw_en = ctrl_reg.sw_en;

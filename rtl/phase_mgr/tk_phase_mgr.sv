@@ -65,6 +65,7 @@ module tk_phase_mgr
 
   // Event value fields
   localparam int unsigned EVT_CAUSE_BIT = 0;
+  localparam int unsigned EVT_MASK_BIT = 1;
   localparam int unsigned EVT_ROLE_LSB = 4;
 
   typedef logic [NUM_W-1:0] num_t;
@@ -303,6 +304,9 @@ module tk_phase_mgr
   num_t   spare_end;
   num_t   n_limit;
   timer_t ready_timeout_q;
+  logic [NUM_CH-1:0] masked;
+
+  assign masked = cfg_pm_cfg.retire_mask[NUM_CH-1:0];
 
   always_comb begin
     active_count = (cfg_pm_cfg.active_count > num_t'(NUM_CH)) ? num_t'(NUM_CH) :
@@ -432,7 +436,9 @@ module tk_phase_mgr
     xs_count = '0;
     xs_joining = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (xs_fresh) begin
+      if (masked[ch]) begin
+        xs_role[ch] = ROLE_RETIRED;
+      end else if (xs_fresh) begin
         if ((role_q[ch] == ROLE_RETIRED) ||
             (xs_all_ctrl.resume_ok && (xs_all_mirror.pm.role[ch] == ROLE_RETIRED))) begin
           xs_role[ch] = ROLE_RETIRED;
@@ -459,6 +465,7 @@ module tk_phase_mgr
   logic [NUM_CH-1:0] fault;
   logic [NUM_CH-1:0] ready_event;
   logic [NUM_CH-1:0] ready_timeout;
+  logic [NUM_CH-1:0] mask_event;
   logic any_fault;
   num_t demand_added;
 
@@ -470,7 +477,9 @@ module tk_phase_mgr
       ready_event[ch] = (mode_q != LOOP_OFF) && rail_on && !ready_ignored &&
           (ready_timeout[ch] || ((role_q[ch] == ROLE_JOINING) || (role_q[ch] == ROLE_ACTIVE) ||
                                  (role_q[ch] == ROLE_SHED)) && !sync_all_ready[ch]);
-      fault[ch] = ready_event[ch] || ((mode_q != LOOP_OFF) && rail_on &&
+      mask_event[ch] = (mode_q != LOOP_OFF) && rail_on && masked[ch] &&
+          (role_q[ch] != ROLE_OFF) && (role_q[ch] != ROLE_RETIRED);
+      fault[ch] = ready_event[ch] || mask_event[ch] || ((mode_q != LOOP_OFF) && rail_on &&
           (bal_pm_phase_fault[ch] || prot_pm_phase_fault[ch]) &&
           (role_q[ch] != ROLE_OFF) && (role_q[ch] != ROLE_RETIRED));
       demand_added = demand_added + num_t'(fault[ch] && powered_q[ch]);
@@ -783,11 +792,19 @@ module tk_phase_mgr
         end
       end
     end
+
+    // Host retire mask, in every state
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (masked[ch]) begin
+        role_next[ch] = ROLE_RETIRED;
+      end
+    end
   end
 
   // Fault events, one per cycle, channels first
   logic [NUM_CH-1:0] ready_pend_q;
   logic [NUM_CH-1:0] ready_cause_q;
+  logic [NUM_CH-1:0] ready_mask_q;
   role_e [NUM_CH-1:0] ready_role_q;
   logic exhausted_pend_q;
   logic [NUM_CH-1:0] ready_grant;
@@ -811,13 +828,15 @@ module tk_phase_mgr
     if (!rst_n) begin
       ready_pend_q <= '0;
       ready_cause_q <= '0;
+      ready_mask_q <= '0;
       ready_role_q <= '{default: ROLE_OFF};
       exhausted_pend_q <= 1'b0;
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        if (ready_event[ch]) begin
+        if (ready_event[ch] || mask_event[ch]) begin
           ready_pend_q[ch]  <= 1'b1;
-          ready_cause_q[ch] <= ready_timeout[ch];
+          ready_cause_q[ch] <= ready_timeout[ch] && !mask_event[ch];
+          ready_mask_q[ch]  <= mask_event[ch];
           ready_role_q[ch]  <= role_q[ch];
         end else if (ready_grant[ch]) begin
           ready_pend_q[ch] <= 1'b0;
@@ -842,6 +861,7 @@ module tk_phase_mgr
         event_next.code = FLT_READY;
         event_next.channel = 4'(ch);
         event_next.value[EVT_CAUSE_BIT] = ready_cause_q[ch];
+        event_next.value[EVT_MASK_BIT] = ready_mask_q[ch];
         event_next.value[EVT_ROLE_LSB+:ROLE_W] = ready_role_q[ch];
       end
     end

@@ -215,7 +215,7 @@ package tk_pkg;
   localparam apb_addr_t ADDR_XS_COUNTS = 12'h614;
 
   // Configuration registers, word index from ADDR_CFG_BASE
-  localparam int unsigned CFG_REGS = 27;
+  localparam int unsigned CFG_REGS = 28;
   localparam int unsigned CFG_IDX_W = 5;
 
   localparam int unsigned REG_CTRL = 0;
@@ -245,6 +245,7 @@ package tk_pkg;
   localparam int unsigned REG_TELEM = 24;
   localparam int unsigned REG_DETECT = 25;
   localparam int unsigned REG_DETECT_TIME = 26;
+  localparam int unsigned REG_RETIRE = 27;
 
   typedef struct packed {
     logic [19:0] reserved;
@@ -437,6 +438,11 @@ package tk_pkg;
     logic [7:0] stuck_periods;
   } reg_detect_time_t;
 
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [7:0]  mask;
+  } reg_retire_t;
+
   typedef logic [REG_W-1:0] reg_word_t;
   typedef reg_word_t [CFG_REGS-1:0] cfg_regs_t;
 
@@ -475,6 +481,7 @@ package tk_pkg;
       REG_TELEM: return 32'h0000_001f;
       REG_DETECT: return 32'hffff_ffff;
       REG_DETECT_TIME: return 32'h7fff_ffff;
+      REG_RETIRE: return 32'h0000_00ff;
       default: return '0;
     endcase
   endfunction
@@ -604,6 +611,7 @@ package tk_pkg;
     logic [3:0] skip_exit;
     logic [7:0] join_rate;
     logic [15:0] vin_recip;
+    logic [MAX_CH-1:0] retire_mask;
   } cfg_phase_t;
 
   typedef struct packed {
