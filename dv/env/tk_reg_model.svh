@@ -70,10 +70,10 @@ class tk_reg_model;
   // Addresses that answer PSLVERR whatever the access: unmapped, the channel status of missing
   // channels and the log slots past the build's depth
   function bit is_error_window(apb_addr_t addr);
-    if (addr >= 12'h0ac && addr <= 12'h0bf) return 1'b1;
+    if (addr >= 12'h0b0 && addr <= 12'h0bf) return 1'b1;
     if (addr >= ADDR_CHAN_BASE && addr < ADDR_ACTIVE_BASE)
       return (addr - ADDR_CHAN_BASE) / 4 >= num_ch;
-    if (addr >= 12'h1ac && addr <= 12'h1ff) return 1'b1;
+    if (addr >= 12'h1b0 && addr <= 12'h1ff) return 1'b1;
     if (addr >= 12'h220 && addr <= 12'h23f) return 1'b1;
     if (addr >= 12'h260 && addr <= 12'h2ff) return 1'b1;
     if (addr >= 12'h380 && addr <= 12'h3ff) return 1'b1;

@@ -649,8 +649,8 @@ class tk_test_random extends tk_test;
     apb_addr_t addr;
     apb_addr_t unmapped[6][2];
     unmapped = '{
-        '{12'h0ac, 12'h0bf},
-        '{12'h1ac, 12'h1ff},
+        '{12'h0b0, 12'h0bf},
+        '{12'h1b0, 12'h1ff},
         '{12'h220, 12'h23f},
         '{12'h260, 12'h2ff},
         '{12'h380, 12'h3ff},

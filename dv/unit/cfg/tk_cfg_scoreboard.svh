@@ -231,6 +231,7 @@ class cfg_scoreboard;
     pm.skip_exit = w[13][30:27];
     pm.join_rate = w[14][7:0];
     pm.vin_recip = w[4][15:0];
+    pm.retire_mask = w[27][7:0];
 
     seq.sw_en = w[0][0];
     seq.en_pin_sel = w[0][1];

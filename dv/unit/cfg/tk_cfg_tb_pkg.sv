@@ -35,7 +35,7 @@ package tk_cfg_tb_pkg;
   } upset_e;
 
   // Configuration registers in the register description
-  localparam int NUM_REGS = 27;
+  localparam int NUM_REGS = 28;
 
   // Register model, written from the register description
   class cfg_model;
@@ -118,7 +118,8 @@ package tk_cfg_tb_pkg;
           32'hffff_ffff,
           32'h0000_001f,
           32'hffff_ffff,
-          32'h7fff_ffff
+          32'h7fff_ffff,
+          32'h0000_00ff
       };
       return masks[idx];
     endfunction

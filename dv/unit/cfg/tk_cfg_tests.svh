@@ -154,7 +154,7 @@ task automatic test_slverr();
   bit slverr;
   int waits;
 
-  cases.push_back('{1, 12'h0ac});
+  cases.push_back('{1, 12'h0b0});
   cases.push_back('{0, 12'h0bc});
   cases.push_back('{1, 12'h000});
   cases.push_back('{1, 12'h004});
@@ -167,6 +167,7 @@ task automatic test_slverr();
   cases.push_back('{0, 12'h0c0 + 12'(4 * NUM_CH)});
   cases.push_back('{1, 12'h1a8});
   cases.push_back('{1, 12'h1ac});
+  cases.push_back('{0, 12'h1b0});
   cases.push_back('{1, coef_addr(RESET_BANK, 0)});
   cases.push_back('{1, coef_addr(RESET_BANK, 7)});
   cases.push_back('{1, 12'h220});
@@ -414,7 +415,7 @@ task automatic test_scrub_race();
   // Addresses outside the stores
   for (int k = 0; k < 6; k++) begin
     bit [6:0] a;
-    a = (k == 0) ? 7'h1b : (k == 1) ? 7'h1f : (k == 2) ? 7'h3b : (k == 3) ? 7'h3f
+    a = (k == 0) ? 7'h1c : (k == 1) ? 7'h1f : (k == 2) ? 7'h3c : (k == 3) ? 7'h3f
         : (k == 4) ? 7'h50 : 7'h7f;
     scrub_step(a, rsp);
     check(rsp.done && rsp.data == 0 && !rsp.corrected, $sformatf("no action at %h", a));
