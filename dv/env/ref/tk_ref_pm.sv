@@ -171,6 +171,11 @@ class tk_ref_pm #(
     return (value == 0) ? 1 : value;
   endfunction
 
+  // Host retire mask of this build
+  static function logic [NUM_CH-1:0] masked(tk_pkg::cfg_phase_t cfg);
+    return cfg.retire_mask[NUM_CH-1:0];
+  endfunction
+
   // Sequencer leaves OFF
   function void start(tk_pkg::cfg_phase_t cfg);
     int unsigned active_end = (cfg.active_count > NUM_CH) ? NUM_CH : cfg.active_count;
@@ -221,6 +226,16 @@ class tk_ref_pm #(
              "retire %0d: ready %s as %s", k, timeout ? "timeout" : "lost", start_role[k].name()));
         count_stat(timeout ? "ready_timeout" : "ready_lost");
       end
+
+      // The retire mask raises one event of its own, even with a ready fault
+      if (masked(in.cfg)[k] && !(start_role[k] inside {tk_pkg::ROLE_OFF, tk_pkg::ROLE_RETIRED}))
+      begin
+        retire[k] = 1'b1;
+        ready_pending[k] = 1'b1;
+        ready_value[k] = {9'd0, start_role[k], 2'd0, 1'b1, 1'b0};
+        note($sformatf("retire %0d: retire mask as %s", k, start_role[k].name()));
+        count_stat("retire_mask");
+      end
     end
     return retire;
   endfunction
@@ -260,22 +275,20 @@ class tk_ref_pm #(
             start_role, tk_pkg::ROLE_JOINING
         ) != 0)
       return;
-    if (count_of(start_role, tk_pkg::ROLE_SPARE) == 0) begin
-      exhausted_pending = 1'b1;
-      cleared = 1'b1;
-      note("spare exhausted");
-      count_stat("spare_exhausted");
-      return;
-    end
+    // A spare retired in this cycle is passed over
     foreach (start_role[k]) begin
-      if (start_role[k] == tk_pkg::ROLE_SPARE) begin
-        if (!retire[k]) role[k] = tk_pkg::ROLE_WAKING;
+      if (start_role[k] == tk_pkg::ROLE_SPARE && !retire[k]) begin
+        role[k] = tk_pkg::ROLE_WAKING;
         served = 1'b1;
         note($sformatf("wake spare %0d", k));
         count_stat("spare_woken");
         return;
       end
     end
+    exhausted_pending = 1'b1;
+    cleared = 1'b1;
+    note("spare exhausted");
+    count_stat("spare_exhausted");
   endfunction
 
   function void clear_retired(const ref tk_pkg::role_e start_role[NUM_CH],
@@ -486,6 +499,9 @@ class tk_ref_pm #(
       if (start_mode == tk_pkg::LOOP_SKIP && mode == tk_pkg::LOOP_SKIP)
         skip_exits(in, retire != '0);
     end
+
+    // A masked channel is RETIRED whatever else happened in the cycle
+    foreach (role[k]) if (masked(in.cfg)[k]) role[k] = tk_pkg::ROLE_RETIRED;
 
     // Ready timers
     foreach (role[k]) begin

@@ -176,13 +176,20 @@ module tb_pm_ref #(
     value.skip_exit = 4'(between(0, 6));
     value.join_rate = 8'(chance(950_000) ? between(4, 64) : between(0, 3));
     value.vin_recip = 16'(chance(500_000) ? 40265 : between(20000, 65535));
+    value.retire_mask = chance(900_000) ? '0 : MAX_CH'(1) << pick(NUM_CH);
     return value;
+  endfunction
+
+  // Host retire mask: one bit toggled, at most two set
+  function automatic logic [MAX_CH-1:0] toggle_mask(logic [MAX_CH-1:0] mask);
+    logic [MAX_CH-1:0] next = mask ^ (MAX_CH'(1) << pick(NUM_CH));
+    return ($countones(next) > 2) ? '0 : next;
   endfunction
 
   function automatic cfg_phase_t commit_change(cfg_phase_t value);
     cfg_phase_t draw = random_cfg();
     case (pick(
-        8
+        9
     ))
       0: value.n_max = draw.n_max;
       1: begin
@@ -194,6 +201,7 @@ module tb_pm_ref #(
       4: value.dwell_periods = draw.dwell_periods;
       5: value.join_rate = draw.join_rate;
       6: value.ready_timeout_us = draw.ready_timeout_us;
+      7: value.retire_mask = toggle_mask(value.retire_mask);
       default: begin
         value.skip_thr  = draw.skip_thr;
         value.skip_band = draw.skip_band;
@@ -751,6 +759,7 @@ module tb_pm_ref #(
   // host clear while a slow join runs
   task automatic exhaust_then_clear();
     cfg_next = random_cfg();
+    cfg_next.retire_mask = '0;
     cfg_next.active_count = 4'd3;
     cfg_next.spare_count = 2'd0;
     cfg_next.n_max = 4'(NUM_CH);
@@ -823,6 +832,7 @@ module tb_pm_ref #(
     logic added;
 
     cfg_next = random_cfg();
+    cfg_next.retire_mask = '0;
     cfg_next.active_count = 4'd4;
     cfg_next.spare_count = 2'd1;
     cfg_next.n_max = 4'(NUM_CH);
