@@ -321,6 +321,11 @@ module tk_tb_top;
         t = new(env);
         test = t;
       end
+      "retire_mask": begin
+        tk_test_retire_mask t;
+        t = new(env);
+        test = t;
+      end
       "commit": begin
         tk_test_commit t;
         t = new(env);
