@@ -485,9 +485,11 @@ starts joining.
    * - Skip entry
      - If nothing was added or shed and no channel takes a slot, with
        ``skip_en``, in LINEAR mode, with the sequencer in REGULATE and not
-       ramping, nothing WAKING or JOINING, ``N = 1``, the skip comparison
-       true and the skip dwell counter at or above ``dwell_periods``, the mode
-       becomes SKIP.
+       ramping, nothing WAKING or JOINING, no channel retired in the cycle,
+       ``N = 1``, the skip comparison true and the skip dwell counter at or
+       above ``dwell_periods``, the mode becomes SKIP. A retirement would end
+       skip at once, and with the last phase retired it would leave SKIP
+       with ``N`` at 0.
    * - Join done
      - A JOINING channel becomes ACTIVE when join done was registered in the
        tick cycle.

@@ -576,9 +576,11 @@ module tk_phase_mgr
           end
         end
 
-        // Pulse skipping at one phase after the dwell
+        // Pulse skipping at one phase after the dwell. A retirement in the
+        // same cycle would end skip at once, so it keeps the mode LINEAR.
         if (!period_add && !period_shed && (taken == '0) && cfg_pm_cfg.skip_en && light_ok &&
-            skip_load_q && (n_q == num_t'(1)) && (skip_dwell_q >= cfg_pm_cfg.dwell_periods)) begin
+            !any_fault && skip_load_q && (n_q == num_t'(1)) &&
+            (skip_dwell_q >= cfg_pm_cfg.dwell_periods)) begin
           period_skip = 1'b1;
         end
       end
@@ -742,7 +744,7 @@ module tk_phase_mgr
         end
 
         if (period_skip || period_add || period_shed || (taken != '0) || !cfg_pm_cfg.skip_en ||
-            !light_ok || !skip_load_q || (n_q != num_t'(1))) begin
+            !light_ok || any_fault || !skip_load_q || (n_q != num_t'(1))) begin
           skip_dwell_next = '0;
         end else begin
           skip_dwell_next = skip_dwell_q + dwell_t'(1);

@@ -68,6 +68,7 @@ class tk_ref_pm #(
   logic exhausted_pending;
   tk_pkg::fault_event_t event_taken;
   logic preload_armed;
+  logic retire_seen;
 
   outputs_t out;
 
@@ -103,6 +104,7 @@ class tk_ref_pm #(
     exhausted_pending = 1'b0;
     event_taken = '0;
     preload_armed = 1'b0;
+    retire_seen = 1'b0;
     out = reset_outputs();
   endfunction
 
@@ -389,7 +391,8 @@ class tk_ref_pm #(
 
     // Shed and skip entry with their dwell counters
     shed_cond = in.cfg.shed_en && linear && regulating && !busy && n > 1 && shed_light;
-    skip_cond = in.cfg.skip_en && linear && regulating && !busy && n == 1 && skip_light;
+    skip_cond = in.cfg.skip_en && linear && regulating && !busy && n == 1 && skip_light &&
+        !retire_seen;
     if (!over && !takes_slot && !added && shed_cond && shed_dwell >= in.cfg.dwell_periods) begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
         if (start_role[k] == tk_pkg::ROLE_ACTIVE) begin
@@ -490,6 +493,7 @@ class tk_ref_pm #(
       clear_retired(start_role, in.clear_retired, in.seq.state);
     end else begin
       retire = faults(start_role, in);
+      retire_seen = retire != '0;
       if (due) decide(start_role, in);
       serve_demand(start_role, owed, retire, cleared, served);
       retire_and_rescue(start_role, retire, in);
