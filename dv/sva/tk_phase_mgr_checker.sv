@@ -55,7 +55,8 @@ module tk_phase_mgr_checker
     // A masked channel is RETIRED from the cycle after its bit arrives
     a_masked_retired :
     assert property (@(posedge clk) disable iff (!rst_n)
-      $past(retire_mask[ch]) |-> (pm_all_role[ch] == ROLE_RETIRED) && !pm_all_bias_en[ch]);
+      $past(rst_n) && $past(retire_mask[ch]) |-> (pm_all_role[ch] == ROLE_RETIRED) &&
+      !pm_all_bias_en[ch]);
 
     a_bias_follows_role :
     assert property (@(posedge clk) disable iff (!rst_n)

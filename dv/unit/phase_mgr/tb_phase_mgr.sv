@@ -1493,6 +1493,89 @@ module tb_phase_mgr;
     expect_roles("takeover with the rail off", expected);
   endtask
 
+  // Host retire mask
+  task automatic test_retire_mask();
+    role_e expected[NUM_CH];
+    role_e loaded[NUM_CH];
+    int unsigned spare_ch;
+    int unsigned n_before;
+    int unsigned events_before;
+    spare_ch = cfg.active_count;
+
+    // Set with the rail off: RETIRED in the next cycle without an event, kept at the start
+    cfg.retire_mask = '0;
+    cfg.retire_mask[1] = 1'b1;
+    step();
+    expect_role("masked at OFF", 1, ROLE_RETIRED);
+    seq.state = SEQ_PREBIAS;
+    step();
+    initial_roles(expected, cfg.active_count, cfg.spare_count, NUM_CH'(2), ROLE_WAKING);
+    expect_roles("start with a masked channel", expected);
+    wait (phases_ready === 1'b1);
+    #1;
+    run_rail();
+    expect_n("start with a masked channel", cfg.active_count - 1);
+    if (event_log.size() != 0) fail("event for a channel masked at OFF");
+
+    // A host clear of a masked channel does nothing
+    cmd.clear_retired[1] = 1'b1;
+    step();
+    cmd = '0;
+    expect_role("clear of a masked channel", 1, ROLE_RETIRED);
+
+    // Set on an ACTIVE channel: retired in the next cycle, the spare wakes a
+    // cycle later and the event, bit 1 set, comes with it
+    events_before = event_log.size();
+    n_before = n_active;
+    cfg.retire_mask[2] = 1'b1;
+    step();
+    expect_role("masked while running", 2, ROLE_RETIRED);
+    expect_n("masked while running", n_before - 1);
+    step();
+    expect_role("spare woken for the mask", spare_ch, ROLE_WAKING);
+    if (!event_out.valid || event_out.code != FLT_READY || event_out.channel != 4'd2 ||
+        !event_out.value[1] || event_out.value[0] || role_e'(event_out.value[6:4]) != ROLE_ACTIVE)
+    begin
+      fail($sformatf("mask event: valid %b code %0d channel %0d value 0x%04h", event_out.valid,
+                     event_out.code, event_out.channel, event_out.value));
+    end
+    step(4);
+    if (event_log.size() != events_before + 1) fail("not exactly one event for the mask");
+
+    // A cleared bit leaves the channel RETIRED, and the host clear then acts
+    cfg.retire_mask[2] = 1'b0;
+    step(READY_HOLD + 2);
+    expect_role("mask bit cleared", 2, ROLE_RETIRED);
+    cmd.clear_retired[2] = 1'b1;
+    step();
+    cmd = '0;
+    expect_role("host clear after the bit cleared", 2, ROLE_SPARE);
+
+    // A masked spare goes to RETIRED as well
+    cfg.retire_mask[2] = 1'b1;
+    step();
+    expect_role("masked spare", 2, ROLE_RETIRED);
+
+    // Stop and takeover: masked channels stay RETIRED in every row
+    seq = '0;
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+    expect_role("masked after stop", 1, ROLE_RETIRED);
+    enter_standby();
+    set_mirror();
+    cfg.retire_mask = '0;
+    cfg.retire_mask[0] = 1'b1;
+    step();
+    takeover(1'b1, 1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      loaded[ch] = mirror_pattern(ch);
+      if (ch == 0) loaded[ch] = ROLE_RETIRED;
+    end
+    expect_roles("planned takeover with a mask", loaded);
+    if (bias[0]) fail("masked channel biased after the takeover");
+    cfg.retire_mask = '0;
+  endtask
+
   // Main
   initial begin
     fork
@@ -1528,6 +1611,7 @@ module tb_phase_mgr;
       "add_during_join": test_add_during_join();
       "xs_standby": test_xs_standby();
       "xs_takeover": test_xs_takeover();
+      "retire_mask": test_retire_mask();
       default: fail("unknown test");
     endcase
 
