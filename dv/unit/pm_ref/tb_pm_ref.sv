@@ -145,6 +145,18 @@ module tb_pm_ref #(
     return (range == 0) ? 0 : next_random() % range;
   endfunction
 
+  // The retire mask draws from a stream of its own, and only with +mask_draws=1,
+  // so the other traffic of a seed stays as it was without the mask
+  int unsigned mask_rng_state;
+  bit mask_draws = 1'b0;
+
+  function automatic int unsigned mask_pick(int unsigned range);
+    mask_rng_state ^= mask_rng_state << 13;
+    mask_rng_state ^= mask_rng_state >> 17;
+    mask_rng_state ^= mask_rng_state << 5;
+    return mask_rng_state % range;
+  endfunction
+
   function automatic int between(int low, int high);
     return low + int'(pick(int'(high - low + 1)));
   endfunction
@@ -176,20 +188,20 @@ module tb_pm_ref #(
     value.skip_exit = 4'(between(0, 6));
     value.join_rate = 8'(chance(950_000) ? between(4, 64) : between(0, 3));
     value.vin_recip = 16'(chance(500_000) ? 40265 : between(20000, 65535));
-    value.retire_mask = chance(900_000) ? '0 : MAX_CH'(1) << pick(NUM_CH);
+    value.retire_mask = (!mask_draws || mask_pick(10) != 0) ? '0 : MAX_CH'(1) << mask_pick(NUM_CH);
     return value;
   endfunction
 
-  // Host retire mask: one bit toggled, at most two set
+  // Host retire mask: one bit toggled, at most two set in the large build and one in the small
   function automatic logic [MAX_CH-1:0] toggle_mask(logic [MAX_CH-1:0] mask);
-    logic [MAX_CH-1:0] next = mask ^ (MAX_CH'(1) << pick(NUM_CH));
-    return ($countones(next) > 2) ? '0 : next;
+    logic [MAX_CH-1:0] next = mask ^ (MAX_CH'(1) << mask_pick(NUM_CH));
+    return ($countones(next) > ((NUM_CH > SMALL_NUM_CH) ? 2 : 1)) ? '0 : next;
   endfunction
 
   function automatic cfg_phase_t commit_change(cfg_phase_t value);
     cfg_phase_t draw = random_cfg();
     case (pick(
-        9
+        8
     ))
       0: value.n_max = draw.n_max;
       1: begin
@@ -201,7 +213,6 @@ module tb_pm_ref #(
       4: value.dwell_periods = draw.dwell_periods;
       5: value.join_rate = draw.join_rate;
       6: value.ready_timeout_us = draw.ready_timeout_us;
-      7: value.retire_mask = toggle_mask(value.retire_mask);
       default: begin
         value.skip_thr  = draw.skip_thr;
         value.skip_band = draw.skip_band;
@@ -209,6 +220,7 @@ module tb_pm_ref #(
         value.skip_on   = draw.skip_on;
       end
     endcase
+    if (mask_draws && mask_pick(8) == 0) value.retire_mask = toggle_mask(value.retire_mask);
     return value;
   endfunction
 
@@ -1072,6 +1084,7 @@ module tb_pm_ref #(
     string scope = "all";
     string scenario = "random";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("mask_draws=%d", mask_draws));
     void'($value$plusargs("compare=%s", scope));
     void'($value$plusargs("scenario=%s", scenario));
     void'($value$plusargs("trace=%d", trace_depth));
@@ -1081,6 +1094,8 @@ module tb_pm_ref #(
     void'($value$plusargs("shown=%d", shown_per_kind));
     rng_state = 32'h9e37_79b9 ^ (seed * 32'h0101_0101) ^ NUM_CH;
     if (rng_state == 0) rng_state = 1;
+    mask_rng_state = rng_state ^ 32'h5bd1_e995;
+    if (mask_rng_state == 0) mask_rng_state = 1;
     model = new();
     foreach (ready_kind[k]) begin
       ready_kind[k] = READY_NORMAL;
