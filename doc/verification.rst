@@ -421,6 +421,26 @@ overcurrent limit, as it should.
        must stay off for 50 us, every register must read its reset value,
        and a restart must regulate.
      - ±1 %
+   * - ``top_retire_mask_before``, ``top_retire_mask_running``,
+       ``top_retire_mask_cleared`` (each also ``_small``)
+     - The host retire mask (``RETIRE``) written before the enable, set on an
+       ACTIVE channel at 36 A (18 A small), and cleared again. A channel
+       masked before the start reads RETIRED, is never biased or driven, and
+       the spares stay unbiased. A channel masked while it runs loses its
+       bias within 18 cycles of the ``COMMIT`` access, logs one READY entry
+       with value bit 1 and the role ACTIVE, and the first spare covers as
+       for a phase fault. A cleared bit leaves the channel RETIRED until
+       ``clear_retired`` makes it a SPARE.
+     - 18 cycles, 500 us, ±3 %
+   * - ``top_retire_mask_last_spare``, ``top_retire_mask_reset`` (each also
+       ``_small``)
+     - The mask before the enable, then ready faults until the last spare
+       switches and one more, which raises SPARE_EXHAUSTED with the masked
+       channel still unbiased. A lone controller with a failed stage reset
+       while it regulates, a read in the first cycle after the reset, the
+       mask written and committed, and the rail enabled again: the failed
+       stage is never biased after the reset.
+     - 500 us, ±1 %
    * - ``top_commit_atomic``
      - A shadow write right behind ``COMMIT``, with the rail off and eight
        times while it runs. The write waits for the copy, and the active

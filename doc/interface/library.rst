@@ -97,8 +97,8 @@ eight cycles, in this order, and then starts again:
 ================ ================ ================================= ==========
 Scrub address    Words            Store                             Port
 ================ ================ ================================= ==========
-0x00 to 0x1a     27               shadow registers                  cfg
-0x20 to 0x3a     27               active registers                  cfg
+0x00 to 0x1b     28               shadow registers                  cfg
+0x20 to 0x3b     28               active registers                  cfg
 0x40 to 0x47     8                coefficient bank 0                cfg
 0x48 to 0x4f     8                coefficient bank 1                cfg
 0 to 63 (or 15)  ``LOG_DEPTH``    fault log slots                   protect
@@ -111,10 +111,10 @@ reads ``prot_scrub_rsp`` two cycles later, because the log's step holds its
 RAM port for two cycles. A response with ``done`` high moves the walk to the
 next word. A dropped step (``dropped`` high) or a response with neither flag
 leaves the address as it is, so the same word is asked for again eight
-cycles later. A pass of 134 words (86 in the small build) therefore takes
-1,072 cycles (688) when nothing is dropped, and the 4,096-cycle bound of the
-specification leaves room for 378 retries in one pass. The scrub unit test
-(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 1,634
+cycles later. A pass of 136 words (88 in the small build) therefore takes
+1,088 cycles (704) when nothing is dropped, and the 4,096-cycle bound of the
+specification leaves room for 376 retries in one pass. The scrub unit test
+(``make test``, ``scrub_walk``) drops 30 % of the steps and measured 1,650
 cycles for its longest pass.
 
 The walker address, with a flag for the log part of the walk, and the slot
