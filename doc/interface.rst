@@ -261,6 +261,10 @@ After reset every configuration register holds its reset value, both
 coefficient banks hold their reset coefficients, the sequencer is in OFF and
 the rail is off. The host starts the rail by setting ``CTRL.sw_en`` (or, with
 ``CTRL.en_pin_sel`` set, through ``rail_en``) and writing ``COMMIT``.
+A reset also clears every channel role, RETIRED included, and the fault log.
+A controller without a twin to take the roles from therefore needs the host
+to write its failed phases into ``RETIRE`` and commit it before the rail is
+enabled (see the phase manager part, Host retire mask).
 
 Drive ownership
 ---------------
