@@ -304,11 +304,13 @@ fails if any of 23 listed behaviours was never reached.
 The cycle numbers are those of the testbench's trace, each the cycle in which
 the change is decided, so the roles show it one cycle later.
 
-``pm_ref_large_1`` (888,176 cycles), ``pm_ref_small_1`` and
+``pm_ref_large_1`` (790,414 cycles), ``pm_ref_small_1`` and
 ``pm_ref_decisions_small_1`` (853,716 cycles each) and
 ``pm_ref_add_during_join`` also build and pass under Verilator 5
 (``--binary --timing --assert``), with the same cycle counts as in the
-simulator. The other tests were not run in Verilator.
+simulator. Of these, only ``pm_ref_large_1`` was run again in Verilator
+after the retire mask and the skip-entry rule were added, and so was
+``pm_retire_mask_large``. The other tests were not run in Verilator.
 
 The model and the design used to disagree in four ways. The specification
 now settles each of them, and the model follows it.
