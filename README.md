@@ -185,6 +185,12 @@ Features not finished:
   because the machine itself has no such output. A change to the claim
   steps must keep that decode in step. The top-level checker asserts that
   every rise of `drive_oe` follows the strobe by one cycle.
+- The unplanned takeover figures in the redundancy part (Unplanned
+  takeover) no longer match `make test`: `top_xs_death_1a` now dips 7.4 mV
+  (table 6.3 mV), `top_xs_death_12a` recovers in 43.7 us (39.3 us),
+  `top_xs_death_48a` in 139.5 us (149.6 us) and `top_xs_death_small` in
+  55.4 us (105.4 us). The same values come from the revision before the
+  takeover strobe was moved, so an earlier change moved them.
 - RETIRED roles are still lost on a reset of a controller that has no twin
   to take them from (running alone, both reset, or a claim without a valid
   image), and the fault log with them. The host must keep its own record
