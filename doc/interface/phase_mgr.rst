@@ -91,7 +91,7 @@ Ports
      - ``active_count``, ``spare_count``, ``n_max``, ``dwell_periods``,
        ``ready_timeout_us``, ``shed_en``, ``skip_en``, ``i_add``, ``i_shed``,
        ``skip_thr``, ``skip_on``, ``skip_band``, ``skip_exit``,
-       ``join_rate``, ``vin_recip``
+       ``join_rate``, ``vin_recip``, ``retire_mask``
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_retired[k]``
@@ -214,7 +214,8 @@ lost ready nor a ready timeout retires a channel or raises an event, because
 the stages are biased by the owner and this controller has no say in them.
 Phase faults from balance and protection still retire.
 
-In the cycle of ``xs_all_ctrl.takeover``, if the sequencer is not in OFF,
+The redundancy unit raises ``xs_all_ctrl.takeover`` one cycle before
+``drive_oe`` rises. In that cycle, if the sequencer is not in OFF,
 every channel takes its role from the table below at the next edge, the ready
 timers, dwell counters and skip count clear, and the mode becomes LINEAR.
 With ``resume_ok`` the spare demand is the mirrored one, so a swap that was
@@ -241,6 +242,15 @@ the roles from before the load cause no retirement.
    * - Without ``resume_ok``
      - The start rule of `Start and stop`_: RETIRED kept, then WAKING, SPARE
        and OFF from the configuration
+
+The loaded roles, their bias and ``N`` are therefore on the outputs from the
+first cycle in which this controller drives. For example, when the image
+shows channel 2 RETIRED and this controller, as standby, still held it
+ACTIVE, ``pm_all_bias_en[2]`` is low from the first cycle of ``drive_oe``,
+in a planned handover as in an unplanned takeover. Masking bias and drive
+in the first drive cycle instead would also keep the retired phase off,
+but it would drop the bias of the running phases of a planned handover for
+that cycle.
 
 After an unplanned takeover the stages have lost their bias, so the woken
 channels go through the normal start, ACTIVE on ready at a period decision
@@ -293,11 +303,12 @@ phases wait for the next load decision.
 
 Every retirement of a powered channel (WAKING, JOINING, ACTIVE or SHED)
 raises the spare demand by one. While the demand is not zero and no channel
-is WAKING or JOINING, the lowest-numbered SPARE becomes WAKING and the demand
-falls by one. So wake-ups run one at a time in channel order, and a spare that
-misses its ready timeout is retired and replaced by the next one. When the
-demand is not zero, no channel is WAKING or JOINING and no SPARE is left,
-SPARE_EXHAUSTED is raised and the demand is cleared.
+is WAKING or JOINING, the lowest-numbered SPARE that is not retired in the
+same cycle becomes WAKING and the demand falls by one. So wake-ups run one
+at a time in channel order, and a spare that misses its ready timeout is
+retired and replaced by the next one. When the demand is not zero, no
+channel is WAKING or JOINING and no such SPARE is left, SPARE_EXHAUSTED is
+raised and the demand is cleared.
 
 Both rules look at the demand and the roles at the start of the cycle, so a
 spare shows WAKING one cycle after the last WAKING or JOINING channel has
@@ -345,8 +356,9 @@ overtemperature retirements are logged by balance and protection, not here.
      - Value
    * - READY
      - the channel
-     - bit 0: 1 for a ready timeout, 0 for ready lost. Bits [6:4]: the role
-       at the fault.
+     - bit 0: 1 for a ready timeout, 0 for ready lost. Bit 1: 1 when the
+       retire mask retired the channel (bit 0 is then 0). Bits [6:4]: the
+       role at the fault.
    * - SPARE_EXHAUSTED
      - 15
      - 0
@@ -356,7 +368,53 @@ Host clear
 
 ``clear_retired[k]`` moves a RETIRED channel to SPARE while the rail is on,
 so it can be woken for a kept demand or the next fault, and to OFF while the
-sequencer is in OFF. A clear of a channel that is not RETIRED does nothing.
+sequencer is in OFF. A clear of a channel that is not RETIRED, or whose
+retire mask bit is set, does nothing.
+
+Host retire mask
+~~~~~~~~~~~~~~~~
+
+A reset clears every role, RETIRED included, and the fault log with it. A
+controller with no twin to take the roles from would then bias and drive a
+phase that had failed, until a detector retired it again. The host keeps
+such a phase out with the retire mask (``RETIRE.mask``, ``retire_mask`` in
+``cfg_pm_cfg``), which it writes from its own record after the reset and
+commits before it enables the rail. The mask is committed and scrubbed like
+every other configuration word, and it is reset to 0.
+
+A channel whose mask bit is set is RETIRED. Its role reads RETIRED from the
+cycle after the bit reaches the unit, whatever the sequencer state, and it
+stays RETIRED while the bit is set, so it is never biased, never switches,
+never counts in ``N`` and never becomes SPARE, WAKING, JOINING, ACTIVE or
+SHED. The start rule, the takeover table, the spare wake-ups and ``N``
+treat it as any other RETIRED channel. For example, in the large build with
+the reset configuration and channel 2 masked before the rail is enabled,
+the start wakes channels 0, 1, 3, 4 and 5, and channels 6 and 7 are spares,
+as in the example of `Start and stop`_.
+
+When a bit is set while the rail runs (the sequencer not in OFF and the
+loop mode not OFF), a channel that is neither OFF nor RETIRED is retired as
+by a phase fault. It drops its bias and leaves ``N`` in the next cycle, a
+powered channel raises the spare demand by one, the SHED rescue applies, and
+a READY event with bit 1 of the value set is raised (see `Fault events`_).
+A channel that the mask retires in the same cycle as a ready fault raises
+one event, with bit 1 set. For example, with six ACTIVE channels and two
+spares, a commit copy of a mask with bit 3 at the end of cycle ``C`` reaches
+the unit in ``C + 2``. Channel 3 shows RETIRED from ``C + 3``, spare 6 shows
+WAKING from ``C + 4`` and the event appears in ``C + 4``. An OFF channel, and
+every channel while the rail is off, becomes RETIRED without an event or
+demand.
+
+Clearing a bit does not bring the channel back. It stays RETIRED until the
+host clears it with ``clear_retired``, which then acts as for any retired
+channel.
+
+The mask is not carried in the mirror image, and the twins need not agree
+on it for the roles to be safe. At a takeover a channel masked on the new
+owner is RETIRED in every row of the takeover table, and one that the old
+owner had masked is RETIRED in the image. Note that the configuration CRC
+covers the mask, so a planned handover between twins with different masks is
+refused, while an unplanned takeover goes ahead.
 
 Period decisions
 ~~~~~~~~~~~~~~~~
@@ -427,9 +485,11 @@ starts joining.
    * - Skip entry
      - If nothing was added or shed and no channel takes a slot, with
        ``skip_en``, in LINEAR mode, with the sequencer in REGULATE and not
-       ramping, nothing WAKING or JOINING, ``N = 1``, the skip comparison
-       true and the skip dwell counter at or above ``dwell_periods``, the mode
-       becomes SKIP.
+       ramping, nothing WAKING or JOINING, no channel retired in the cycle,
+       ``N = 1``, the skip comparison true and the skip dwell counter at or
+       above ``dwell_periods``, the mode becomes SKIP. A retirement would end
+       skip at once, and with the last phase retired it would leave SKIP
+       with ``N`` at 0.
    * - Join done
      - A JOINING channel becomes ACTIVE when join done was registered in the
        tick cycle.

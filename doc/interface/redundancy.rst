@@ -332,12 +332,23 @@ While it is not owner, a controller uses the adopted image as follows.
   ``n_active``, so that every channel's period start is the owner's when the
   drive changes hands.
 
+The takeover strobe (``xs_all_ctrl.takeover``) comes in the cycle in which
+the claimer, in the confirm step, reads its own claim on the line. That is
+one cycle before ``drive_oe`` rises, and every unit loads the image in that
+cycle. The new owner's roles, bias, ``N`` and sequencer state are therefore
+the loaded ones from its first cycle of ``drive_oe``, in a planned handover
+and in an unplanned takeover alike, and a channel that the image shows
+RETIRED is never biased by the new owner. We load early rather than mask
+bias and drive in the first drive cycle, because in a planned handover the
+running phases must keep their bias through that cycle.
+
 At the takeover the balance unit loads the trims and protection the retry
 count. A new owner whose image shows LATCHED enters LATCHED and stays there
 until ``clear_latch``, so a rail that latched off on the owner does not start
 again into the fault. A new owner that resumes in REGULATE with the owner's
-``pgood`` high in the image and its last sample inside the window keeps
-``pgood`` high from the first cycle. The unit parts give the cycle rules.
+``pgood`` high in the image and its last sample inside the window is in
+REGULATE with ``pgood`` high from its first cycle of ``drive_oe``. The unit
+parts give the cycle rules.
 
 The owner keeps the compared fields of the last completely sent set (roles,
 sequencer state, phase faults, spare demand and the SKIP flag). They are
@@ -518,8 +529,7 @@ The gap spans the longest running on-time plus those cycles, so at full load
 one or two channels have their period start inside it. To lose no pulse, the
 armed standby treats the claim as pending (``xs_dpwm_ctrl.pending``) from
 the cycle after its release instant, as the owner's stop, until three cycles
-after the takeover, by when the
-phase manager has loaded the roles and the gates have opened. While the
+after ``drive_oe`` has risen, by when the gates have opened. While the
 claim is pending, a channel whose period starts keeps the start due and
 takes it in the first cycle in which its gate is open, its role switches and
 the sequencer runs. Its first pulse then comes late by the rest of the gap,
@@ -819,7 +829,8 @@ Interfaces between the unit and the others
        ``peer_frame`` (one cycle, a frame from a sender in OWNER or
        HANDING_OVER arrived while this controller does not send sets),
        ``set_start`` (with ``peer_frame``, the frame was a MIRROR part 0),
-       ``takeover`` (one cycle, this controller became owner),
+       ``takeover`` (one cycle, the claim is won and ``drive_oe`` rises in
+       the next cycle),
        ``planned`` (with ``takeover``, from an armed standby),
        ``resume_ok`` (with ``takeover``, a valid image is in use)
    * - ``xs_dpwm_ctrl``
@@ -869,18 +880,19 @@ RETIRED, and the reset controller adopts the new owner's image as soon as it
 is standby, so a later handover back carries them again. A reset of the
 standby alone loses nothing, because it takes its roles from the image.
 
-Retirements are lost when the controller that is reset has no twin to take
-them from: a controller running alone, both controllers reset together, or
-a new owner that claims without a valid image. It then starts with the
-configured roles and drives the faulted phase until the phase fault
-detectors retire it again, which for a short takes 28 to 43 cycles and for
-an open phase or a stuck sensor up to about 1,850 cycles (see the balance
-part). We keep it this way in this revision. Keeping retirements through a
-reset would need registers outside the reset, which the design rules exclude
-for control state, or a host that writes them back, for which no register
-exists. A production controller should have the second: a write-once
-retirement mask in the configuration, loaded by the host from its fault
-log before the rail is enabled.
+Retirements are lost from the roles when the controller that is reset has
+no twin to take them from: a controller running alone, both controllers
+reset together, or a new owner that claims without a valid image. It then
+starts with the configured roles, so the host must write the failed phases
+into the retire mask (``RETIRE``, see the phase manager part, Host retire
+mask) and commit it before it enables the rail again. A masked channel is
+RETIRED from the cycle after the mask reaches the phase manager and is never
+biased or driven. Without the mask the controller drives the faulted phase
+until the phase fault detectors retire it again, which for a short takes 28
+to 43 cycles and for an open phase or a stuck sensor up to about 1,850
+cycles (see the balance part). The mask is not mirrored. Each controller
+applies its own at a takeover on top of the image, whose RETIRED channels
+are kept.
 
 What the models check
 ~~~~~~~~~~~~~~~~~~~~~

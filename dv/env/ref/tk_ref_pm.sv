@@ -68,6 +68,7 @@ class tk_ref_pm #(
   logic exhausted_pending;
   tk_pkg::fault_event_t event_taken;
   logic preload_armed;
+  logic retire_seen;
 
   outputs_t out;
 
@@ -103,6 +104,7 @@ class tk_ref_pm #(
     exhausted_pending = 1'b0;
     event_taken = '0;
     preload_armed = 1'b0;
+    retire_seen = 1'b0;
     out = reset_outputs();
   endfunction
 
@@ -171,6 +173,11 @@ class tk_ref_pm #(
     return (value == 0) ? 1 : value;
   endfunction
 
+  // Host retire mask of this build
+  static function logic [NUM_CH-1:0] masked(tk_pkg::cfg_phase_t cfg);
+    return cfg.retire_mask[NUM_CH-1:0];
+  endfunction
+
   // Sequencer leaves OFF
   function void start(tk_pkg::cfg_phase_t cfg);
     int unsigned active_end = (cfg.active_count > NUM_CH) ? NUM_CH : cfg.active_count;
@@ -221,6 +228,16 @@ class tk_ref_pm #(
              "retire %0d: ready %s as %s", k, timeout ? "timeout" : "lost", start_role[k].name()));
         count_stat(timeout ? "ready_timeout" : "ready_lost");
       end
+
+      // The retire mask raises one event of its own, even with a ready fault
+      if (masked(in.cfg)[k] && !(start_role[k] inside {tk_pkg::ROLE_OFF, tk_pkg::ROLE_RETIRED}))
+      begin
+        retire[k] = 1'b1;
+        ready_pending[k] = 1'b1;
+        ready_value[k] = {9'd0, start_role[k], 2'd0, 1'b1, 1'b0};
+        note($sformatf("retire %0d: retire mask as %s", k, start_role[k].name()));
+        count_stat("retire_mask");
+      end
     end
     return retire;
   endfunction
@@ -260,22 +277,20 @@ class tk_ref_pm #(
             start_role, tk_pkg::ROLE_JOINING
         ) != 0)
       return;
-    if (count_of(start_role, tk_pkg::ROLE_SPARE) == 0) begin
-      exhausted_pending = 1'b1;
-      cleared = 1'b1;
-      note("spare exhausted");
-      count_stat("spare_exhausted");
-      return;
-    end
+    // A spare retired in this cycle is passed over
     foreach (start_role[k]) begin
-      if (start_role[k] == tk_pkg::ROLE_SPARE) begin
-        if (!retire[k]) role[k] = tk_pkg::ROLE_WAKING;
+      if (start_role[k] == tk_pkg::ROLE_SPARE && !retire[k]) begin
+        role[k] = tk_pkg::ROLE_WAKING;
         served = 1'b1;
         note($sformatf("wake spare %0d", k));
         count_stat("spare_woken");
         return;
       end
     end
+    exhausted_pending = 1'b1;
+    cleared = 1'b1;
+    note("spare exhausted");
+    count_stat("spare_exhausted");
   endfunction
 
   function void clear_retired(const ref tk_pkg::role_e start_role[NUM_CH],
@@ -376,7 +391,8 @@ class tk_ref_pm #(
 
     // Shed and skip entry with their dwell counters
     shed_cond = in.cfg.shed_en && linear && regulating && !busy && n > 1 && shed_light;
-    skip_cond = in.cfg.skip_en && linear && regulating && !busy && n == 1 && skip_light;
+    skip_cond = in.cfg.skip_en && linear && regulating && !busy && n == 1 && skip_light &&
+        !retire_seen;
     if (!over && !takes_slot && !added && shed_cond && shed_dwell >= in.cfg.dwell_periods) begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
         if (start_role[k] == tk_pkg::ROLE_ACTIVE) begin
@@ -477,6 +493,7 @@ class tk_ref_pm #(
       clear_retired(start_role, in.clear_retired, in.seq.state);
     end else begin
       retire = faults(start_role, in);
+      retire_seen = retire != '0;
       if (due) decide(start_role, in);
       serve_demand(start_role, owed, retire, cleared, served);
       retire_and_rescue(start_role, retire, in);
@@ -486,6 +503,9 @@ class tk_ref_pm #(
       if (start_mode == tk_pkg::LOOP_SKIP && mode == tk_pkg::LOOP_SKIP)
         skip_exits(in, retire != '0);
     end
+
+    // A masked channel is RETIRED whatever else happened in the cycle
+    foreach (role[k]) if (masked(in.cfg)[k]) role[k] = tk_pkg::ROLE_RETIRED;
 
     // Ready timers
     foreach (role[k]) begin
