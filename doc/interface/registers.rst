@@ -729,8 +729,8 @@ specification defines how each field acts.
      - ``TRANS``
      - 0x060
      - 0x160
-     - 0x0008140C
-     - 0x0006140C
+     - 0x00480401
+     - 0x00460401
      - transient path
    * - 9
      - ``TRANS_TIME``
@@ -1078,7 +1078,7 @@ Transient detector thresholds and handback.
      - Meaning
    * - ``span_thr``
      - [28:21]
-     - 0
+     - 2
      - Error change over four samples that must also be reached, ADC LSB,
        0 leaves the test out
    * - ``load_shift``
@@ -1088,11 +1088,11 @@ Transient detector thresholds and handback.
        duty
    * - ``level_thr``
      - [16:8]
-     - 20
+     - 4
      - Error level that must also be passed, ADC LSB
    * - ``slope_thr``
      - [7:0]
-     - 12
+     - 1
      - Sample-to-sample slope that starts an override, ADC LSB
 
 TRANS_TIME (shadow 0x064, active 0x164)

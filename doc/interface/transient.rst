@@ -6,8 +6,11 @@ load step. When the output drops fast it turns every channel that may switch
 on at once (all-on), and when it rises fast it blanks them. The compensator
 holds its states during the override, and on the way out the integrator is
 preloaded so the first linear duty is the mean duty before the event plus the
-change in total current. The state, the override timer, the rearm count and
-the sample history are voted. The unit is never clock gated.
+change in total current. The detector is armed only in steady regulation, so
+it stays out of the soft start, a margin slew, a spare's join and the first
+microseconds after power-good or a takeover. The state, the override timer,
+the rearm count and the sample history are voted. The unit is never clock
+gated.
 
 Every output is registered and loaded from the next state, so ``allon``,
 ``blank``, ``hold`` and ``event_pulse`` rise in the cycle after the sample
@@ -35,10 +38,13 @@ Ports
      - Common duty, averaged into the duty before an event
    * - ``seq_all_ctrl``
      - in
-     - Uses ``state``
+     - Uses ``state`` and ``ramping``
+   * - ``seq_all_status``
+     - in
+     - Uses ``pgood``
    * - ``pm_dpwm_ctrl``
      - in
-     - Uses ``skip_mode``
+     - Uses ``skip_mode`` and ``join_valid``
    * - ``bal_all_itotal``
      - in
      - Total current, 50 mA per LSB
@@ -61,7 +67,8 @@ Detection
 ~~~~~~~~~
 
 The detector is armed when ``enable`` is set, the sequencer is in REGULATE
-and the phase manager is not pulse skipping (``skip_mode`` low). The unit
+with ``pgood`` high and ``ramping`` low, and the phase manager is neither
+pulse skipping (``skip_mode``) nor joining a spare (``join_valid``). The unit
 keeps the last four samples ``e[n-1]`` to ``e[n-4]`` and how many of them
 came after the last seed (0 to 4). Every valid sample enters this history, in
 every state and whether armed or not. A sample flagged ``seed`` restarts the
@@ -77,11 +84,13 @@ slope ``e[n] - e[n-1]`` and span ``e[n] - e[n-4]``:
      - Start condition
      - End condition
    * - All-on
-     - ``slope >= slope_thr``, ``e[n] >= level_thr`` and span test
+     - ``slope >= slope_thr``, ``e[n] >= level_thr``,
+       ``e[n-1] < level_thr`` and span test
      - ``allon_max`` cycles, or a valid sample with ``slope <= 0`` or
        ``e[n] < 0``
    * - Blank
-     - ``slope <= -slope_thr``, ``e[n] <= -level_thr`` and span test
+     - ``slope <= -slope_thr``, ``e[n] <= -level_thr``,
+       ``e[n-1] > -level_thr`` and span test
      - ``blank_max`` cycles, or a valid sample with ``slope >= 0`` or
        ``e[n] > 0``
 
@@ -89,9 +98,17 @@ With ``span_thr`` of 0 the span test always passes. Otherwise it needs four
 samples since the last seed and ``span >= span_thr`` for an all-on or
 ``span <= -span_thr`` for a blank. A positive error means the output is
 below the reference, so a drop of the output raises the error and starts
-all-on. With the reset values (``slope_thr`` 12, ``level_thr`` 20,
-``span_thr`` 0) a jump of the error from 2 to 24 LSB (4 mV to 48 mV) starts
-all-on, and a jump from 2 to 20 (slope 18, level exactly 20) also does.
+all-on. Only the sample that crosses the level can start an override. An
+error that is already past the level without an event is a drift that the
+loop is answering, such as the creep of the output after a phase fails at
+full load, and an all-on there only adds current that the loop must take out
+again.
+
+With the reset values (``slope_thr`` 1, ``level_thr`` 4, ``span_thr`` 2) the
+errors 0, 1, 1, 2, 3, 4 start all-on at the 4, with a slope of 1, a span of
+3 and the sample before it at 3. The errors 2, 3, 3, 3, 4 start nothing,
+because the span is only 1, and neither does a 5 that follows, because the
+4 before it is already at the level.
 
 An all-on ends at the first sample in which the error no longer rises,
 because the phase current has then caught up with the load and every further
@@ -105,18 +122,27 @@ next sample of 26 keeps it on and a sample of 26 after that ends it.
 An override lasts at most its limit in cycles (a limit of 0 counts as 1).
 When a sample ends it, the override outputs drop in the cycle after that
 sample. If the detector is disarmed during an override (``enable`` low, the
-sequencer leaves REGULATE or pulse skipping starts), the override ends in the
-next cycle without a handback.
+sequencer leaves REGULATE or raises ``ramping``, pulse skipping starts or a
+spare starts joining), the override ends in the next cycle without a
+handback. A drop of ``pgood`` does not end an override, because a dip deep
+enough to leave the power-good window is exactly what the all-on is for.
 
 Handback and rearm
 ~~~~~~~~~~~~~~~~~~
 
-The unit keeps the last eight ``vloop_dpwm_duty_s6`` duties that arrived
+The unit keeps the last sixteen ``vloop_dpwm_duty_s6`` duties that arrived
 outside an override (in IDLE or REARM, but not in the cycle of the starting
-sample), and ``D0`` is their mean, ``floor(sum / 8)``. After reset the eight
-entries are zero. It also takes ``bal_all_itotal`` in the cycle of the starting
-sample (``I0``). When an override ends normally, ``trans_vloop_preload``
-pulses in the cycle the override outputs drop, with the duty
+sample). The recent mean ``Dr`` is the mean of the newest eight,
+``floor(sum / 8)``, and the earlier mean ``De`` the mean of the eight before
+them, so ``De`` covers 1.6 us to 3.2 us before the event. ``D0`` is ``Dr``
+limited to the range from ``De - 64`` to ``De + 64``, and ``D0`` is ``De``
+while a phase is lost. A phase is lost from the cycle after
+``pm_dpwm_n_active`` falls until the cycle after it rises, or until the
+detector next goes from REARM to IDLE, whichever comes first. After reset
+the sixteen entries are zero and no phase is lost. The unit also takes ``bal_all_itotal`` in the cycle of the
+starting sample (``I0``). When an override ends normally,
+``trans_vloop_preload`` pulses in the cycle the override outputs drop, with
+the duty
 
 ``clamp(D0 + floor((I1 - I0) / 2^load_shift), 0, 4095)``
 
@@ -204,7 +230,7 @@ load term is therefore a compromise. A step that crosses the jump, such as
 as 24 A to 48 A, gets 30 where the table gives 11. Releases are short or long
 by the same amounts.
 
-We take the mean rather than the last duty because the loop has already
+We take a mean rather than the last duty because the loop has already
 started to answer the step by the time the detector fires. The proportional
 and derivative branches push the duty up in the samples before the starting
 one, and the preload clears those branches. A preload from the last duty
@@ -215,6 +241,31 @@ in ``top_transient`` (``level_thr`` 4) with the last duty as ``D0``, the
 12 A to 36 A step in 1 us moved the duty from about 464 to 552 before the
 all-on, the duty settled near 510 at 36 A, and the handback loaded 552. With
 the mean and a shift of 7 the handback loaded 502.
+
+The recent mean still holds the loop's answer, and the limit keeps the part
+of it that stands for the load change, because the load term adds only a few
+LSB (see the results below). The rail's duty rises by about 57 LSB from no
+load to full load in the large build and 54 in the small one (table above),
+so a step can never need more than 64 LSB of the loop's answer. With the
+earlier mean alone the plain 12 A to 36 A step settled in 28.7 us in
+``top_load_step``, against its 25 us limit, and with a limit of 32 the 6 A to
+30 A step settled in 41.5 us in ``top_transient_6_to_30``. Without a limit
+the pinned sensor of ``top_step_pinned_span_small`` overshot (see `Reset
+settings`_).
+
+After a lost phase the loop's answer is its answer to the missing current,
+which the spare takes over when it joins, so the handback keeps none of it.
+In ``top_swap_share_small_ch2`` channel 2 is retired at 24 A on three phases.
+The output then creeps down, and 3.5 us after the retirement the error
+crossed ``level_thr`` with a span of 2 and started an all-on with two phases.
+With ``D0`` from the recent mean the handback loaded 574, and when the spare
+joined the output rose to 827.1 mV (826.8 mV with a limit of 64) against
+824 mV. The same happened 5.7 us after the retirement in
+``top_detect_short_24a_small`` (825.3 mV). When the phase fails in the middle
+of a step the retirement can come before the all-on, as in
+``top_detect_short_step_small``, and a detector disarmed by the retirement
+let that case fall to 765.8 mV. The lost phase therefore bounds the handback
+and not the arming.
 
 After a normal end the unit waits in REARM and ignores steps until
 ``rearm_samples`` valid non-seed samples in a row have had an error inside the
@@ -250,21 +301,31 @@ overvoltage and a hiccup (``top_prebias_high_heavy``), and the skip ripple
 started an all-on every few microseconds, so six phases switched at 1 A
 (``top_light_load_aligned``). With the rule none of these happen.
 
-Settings for the reference rail
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Power-good, ``ramping`` and a joining spare disarm the detector too, and the
+window then starts again when they clear. Power-good rises ``pg_delay_us``
+after the output first enters its window, and a host can change the load as
+soon as it sees ``pgood``. Without ``pgood`` in the rule, the release of the
+20 A pre-bias load to 2 A that ``top_prebias_high_heavy`` applies at
+power-good started a blank 188 cycles after ``pgood`` rose. With it, the
+detector arms 64 samples in the band after ``pgood`` rises. After a takeover
+the new owner's ``pgood`` can be high from its first cycle in REGULATE
+(sequencer part, Standby and takeover), and the window keeps the first
+12.8 us after the takeover free of overrides. During a margin slew or while
+tracking holds the reference the error follows the reference and not the
+load. A joining spare switches in diode emulation with its duty limited by
+the join ramp, and an all-on would turn it on at full duty from its
+pre-biased state while the loop's operating point moves with its share.
 
-The figures in this section up to the results of the load-term change were
-measured with a ``load_shift`` of 7 and have not been measured again.
+Reset settings
+~~~~~~~~~~~~~~
 
-On the reference rail (six phases, 5 V in, 220 nH per phase, 3 mF) a load
-step of 24 A in 1 us moves the error by at most about 1 LSB per sample, and
-the error peaks at about 13 LSB under the linear loop alone. The reset
-thresholds therefore never start an override on this rail. To act on the
-12 A to 36 A step in 1 us, ``TRANS`` is written with ``slope_thr`` 1,
-``level_thr`` 4 (8 mV, the edge of the plus or minus 1 % band at 800 mV) and
-``span_thr`` 2. ``TRANS_TIME`` keeps its reset value. With these settings the
-step starts one all-on and its release one blank, and neither the end of the
-soft start nor steady regulation at a constant load starts one.
+The reset ``TRANS`` holds the settings for the reference rail (six phases,
+5 V in, 220 nH per phase, 3 mF): ``slope_thr`` 1, ``level_thr`` 4 (8 mV, the
+edge of the plus or minus 1 % band at 800 mV) and ``span_thr`` 2, with
+``TRANS_TIME`` at its reset value. A load step of 24 A in 1 us moves the
+error by at most about 1 LSB per sample, and the error peaks at about 13 LSB
+under the linear loop alone, so the earlier reset thresholds (``slope_thr``
+12, ``level_thr`` 20) never started an override on this rail.
 
 The phases fall behind a fast step by a charge that only the capacitor can
 supply, because the plant has no ESR and the linear loop raises the phase
@@ -272,11 +333,7 @@ current by only a few amperes in the first 2 us after the step. Under the
 linear loop alone the 12 A to 36 A step takes the output to 774.8 mV, which
 meets the 35 mV step figure but is already outside the plus or minus 3 %
 band (776 mV) that the spare-swap figure uses, before any phase fails. An
-all-on in the dip closes the gap within a sample. The step alone undershoots
-by 25.2 mV with the reset thresholds (``top_load_step``) and by 15.5 mV with
-``slope_thr`` 1 and ``level_thr`` 4 (``top_transient``). In the small build,
-which steps from 6 A to 18 A on three phases, the figures are 21.4 mV and
-13.5 mV, and 8.3 mV with the span test added.
+all-on in the dip closes the gap within a sample.
 
 The span test is there for the slow drift that follows the loss of a phase.
 The other phases are then a few amperes short until the loop catches up, and
@@ -286,126 +343,57 @@ a single step of the ADC code can start an all-on. The all-on adds about
 missing, and the output overshoots. A ``span_thr`` of 2 asks for 4 mV in
 0.8 us, a shortfall of about 15 A on 3 mF. The 12 A to 36 A step passes it
 easily, because four samples before the error reaches ``level_thr`` it is
-still near zero, and ``top_transient`` gives the same figures in the large
-build with ``span_thr`` 0 and 2. The figures with ``span_thr`` 2 in
-``top_transient`` come from a copy of the design whose reset word held it,
-because the test writes only the other two thresholds.
+still near zero. At full load on the small build's three phases the creep
+after a lost phase still reaches a span of 2 on the ADC's steps, as in the
+errors 2, 3, 3, 3, 3, 4, 4, 5 of ``top_detect_stuck_high_24a_small``, and
+the level crossing keeps that case from starting an all-on at the 5.
 
-The tables give the lowest output for a phase fault half-way through the
-step, from the start of the step to 500 us after the fault, from one run each
-of ``top_detect_*_step`` (reset thresholds), ``top_step_*`` (``slope_thr`` 1
-and ``level_thr`` 4 written before the start) and ``top_step_*_span`` (the
-reference settings written before the start), all run by ``make test``.
+With the earlier inert reset, the reference settings were a host write, and
+as the reset word they failed fifteen of the top tests that involve load
+steps, starts and swaps. We traced them on a copy of the design whose reset
+word held the reference settings, with the arming of the previous revision
+(``enable``, REGULATE and no pulse skipping):
 
-.. list-table:: Large build, 12 A to 36 A
-   :header-rows: 1
-   :widths: 31 23 23 23
+* In every start-up test (``top_startup_*``, ``top_prebias_*``,
+  ``top_detect_quiet_prebias_*``) the all-on starts in REGULATE with
+  ``pgood`` high, 202 us and 402 us after power-good in ``top_startup_large``,
+  on the test's own load steps of 2 A to 24 A and 24 A to 48 A at 10 A/us
+  (2 A to 12 A and 12 A to 24 A in the small build). The errors before the
+  starting sample were 3, 2, 2, 1 (and 3, 3, 2, 2), against 3, 2, 1, 1 for the
+  12 A to 36 A step in 1 us, and the all-on ends after one or two samples.
+  In ``top_prebias_high_heavy`` a blank also started 188 cycles after
+  power-good, on the release of the 20 A pre-bias load. Neither the soft
+  start nor the end of the ramp started an override in these runs.
+* At full load in the small build the all-on started on the creep of a
+  failing phase (``top_detect_short_low_24a_small`` and
+  ``top_detect_stuck_high_24a_small``, errors 2, 3, 3, 3, 3, 4, 4, 5) or on
+  the creep after the retirement (``top_swap_share_small_ch2`` and
+  ``top_detect_short_24a_small``), and the handback then held the loop's
+  answer to the missing phase until the spare joined. The output rose to
+  825.3 to 827.1 mV, and in ``top_detect_stuck_high_24a_small`` the rail
+  collapsed and no spare joined within 500 us, which we did not trace
+  further.
 
-   * - Fault
-     - Reset (mV)
-     - Without span (mV)
-     - Reference (mV)
-   * - Stuck sensor
-     - 774.8
-     - 784.4
-     - 784.4
-   * - Pinned sensor
-     - 768.7
-     - 788.1
-     - 788.1
-   * - Open phase
-     - 768.7
-     - 788.1
-     - 788.1
-   * - Shorted high side
-     - 767.2
-     - 781.2
-     - 781.2
-   * - Shorted low side
-     - 763.9
-     - 789.4
-     - 789.4
+The level crossing and the handback after a lost phase remove the second
+group. The first group cannot be removed in the detector. A step of 22 A at
+10 A/us and one of 24 A at 24 A/us dip to the same depth under the linear
+loop (22 to 25 mV against 25.2 mV) and give the same errors to within one
+ADC step, before and after the level is crossed, and on the small build the
+start-up step (12 A at 10 A/us) is nearly the same event as the 6 A to 18 A
+step. The start-up tests measure the interleave offsets and the loop's
+clock-enable share of linear mode in windows that start with those steps, so
+they turn the transient path off after power-good (``CTRL.transient_en``),
+and they check that no override started before it.
 
-.. list-table:: Small build, 6 A to 18 A
-   :header-rows: 1
-   :widths: 31 23 23 23
-
-   * - Fault
-     - Reset (mV)
-     - Without span (mV)
-     - Reference (mV)
-   * - Stuck sensor
-     - 777.5
-     - 791.3
-     - 791.2
-   * - Pinned sensor
-     - 767.4
-     - 783.9
-     - 786.8
-   * - Open phase
-     - 766.7
-     - 776.3
-     - 787.8
-   * - Shorted high side
-     - 765.1
-     - 774.0
-     - 784.7
-   * - Shorted low side
-     - 763.4
-     - 768.4
-     - 779.6
-
-With the reference settings every case stays inside plus or minus 3 %, with
-at least 5 mV to spare in the large build and 3.6 mV in the small one. The
-highest output in these runs is 821.3 mV (small build, pinned sensor).
-Without the span test the small build recovers from the load applied before
-the step with the error near ``level_thr`` for tens of microseconds, so in
-the run we traced (shorted low side) three all-ons started at a constant
-12 A before the step.
-
-The reset value of ``TRANS`` nevertheless stays inert. We measured the
-reference settings as the reset word on a copy of the design, with the top
-tests that involve load steps, transients, starts and swaps (91 tests).
-Fifteen of them then fail that pass with the inert reset:
-
-* The start-up tests (``top_startup_*``, ``top_prebias_low``,
-  ``top_prebias_high``, ``top_prebias_high_heavy`` and the two
-  ``top_detect_quiet_prebias_*``) step the load by 22 A and 24 A at 10 A/us
-  in the windows where they measure the interleave offsets and the loop's
-  clock-enable share in linear mode. These steps dip by 22 to 25 mV under
-  the linear loop, as deep as the 12 A to 36 A step, and at 2 mV per LSB
-  their errors cannot be told apart from it before the dip passes 8 mV, so
-  an all-on starts in both windows. It gives every channel a rising edge at
-  the same instant and drops the compensator's samples during the hold, so
-  the offsets come out at 0.14 to 1.76 counts against 1/16 and the
-  clock-enable share at 62.3 to 62.4 % against 62.5 %.
-* A phase fault at full load, or a swap in the small build, still starts an
-  all-on whose current the loop must take out again. The output then
-  overshoots to 824.7 to 838.6 mV against 824 mV (``top_detect_short_48a``,
-  ``top_detect_short_24a_small``, ``top_detect_short_low_24a_small``,
-  ``top_detect_stuck_high_24a_small``, ``top_swap_share_small_ch2``), and
-  after an open phase at 6 A the small build's shares spread by 13.0 %
-  (``top_detect_open_6a_small``).
-
-The all-on also lasts one or two samples, depending on where the step falls
-between two samples. With two it ends with the phases about 19 A above the
-load, the output overshoots to 812.5 mV and ``top_load_step`` settles to
-within plus or minus 1 % after 24.9 us against its 25 us limit, where the
-linear loop alone takes 15.4 us. On a further copy we also set ``allon_max``
-to 16, so that an all-on never outlasts one sample. ``top_load_step`` then
-undershoots by 15.9 mV and settles in 9.0 us, ``top_detect_short_48a`` peaks
-at 809.7 mV, and every ``top_detect_*_step`` case of both builds stays
-within 779.6 to 821.3 mV. The overshoots of the small build after a fault or
-a swap at full load and the spread after its open phase at 6 A do not
-change. In the one of them we traced (shorted low side at 24 A) a single
-all-on started as the fault dragged the phase current down, the output then
-stayed near 773 mV for about 10 us after the handback and overshot to
-838.6 mV as the loop recovered, long before the spare joined. Without the
-override the same run stays within 776.5 to 813.1 mV, so the handback
-during a retirement is the next thing to look at. The reference settings therefore
-remain a host write until those are fixed, the all-on is sized to the
-current that is missing and the start-up measurements allow for an
-override.
+In ``top_step_pinned_span_small`` (the same case with the settings written
+by the host) the output rose to 825.4 mV before the limit on the loop's
+answer. The all-on started 1.4 us into the step and lasted one sample, and
+the handback loaded 541 from the recent mean, where the rail needs about 508
+at 18 A. The balance loop then trimmed the pinned channel down, the output
+sank to 776.1 mV, and after the retirement the spare joined and the output
+rose to 825.4 mV about 17 us later, with the integrator still holding the
+excess. With the limit the handback loads the earlier mean plus at most
+64 LSB.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
 only near the bottom of the dip, when even the mean duty before the event
@@ -438,6 +426,10 @@ one run of ``top_transient`` for each ``level_thr`` (``+trans_level``), with
 
 Results with the derived load shift
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures in this section were measured before the arming rules, the level
+crossing and the limit on the loop's answer were added, and they are kept as
+the record of the load-term change.
 
 The transient tests were run only after the reset shifts had been fixed from
 the load runs above, once each, with the test runner that ``make test``
