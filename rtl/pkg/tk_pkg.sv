@@ -502,9 +502,9 @@ package tk_pkg;
       REG_TRANS: begin
         // The handback load shift follows the rail's duty slope, twice as steep on three phases
         if (num_ch == SMALL_NUM_CH) begin
-          word = {3'd0, 8'd0, 4'd3, 9'd20, 8'd12};
+          word = {3'd0, 8'd2, 4'd3, 9'd4, 8'd1};
         end else begin
-          word = {3'd0, 8'd0, 4'd4, 9'd20, 8'd12};
+          word = {3'd0, 8'd2, 4'd4, 9'd4, 8'd1};
         end
       end
       REG_TRANS_TIME: word = {8'd0, 8'd64, 8'd64, 8'd160};

@@ -5,9 +5,10 @@
 // them, and the compensator holds for the override. On the way out the loop is
 // preloaded with the mean duty before the event plus the measured load change.
 // An override ends as soon as the error stops moving its way. After an
-// override, and whenever the detector arms (regulation reached, enable set or
-// pulse skipping ended), no override can start until the error has stayed
-// inside the level band for the rearm count of samples.
+// override, and whenever the detector arms (regulation with power-good reached,
+// enable set, or pulse skipping, a join or a reference slew ended), no override
+// can start until the error has stayed inside the level band for the rearm count
+// of samples.
 module tk_transient
   import tk_pkg::*;
 (
@@ -17,12 +18,16 @@ module tk_transient
     input cfg_transient_t cfg_trans_cfg,
     input err_sample_t vloop_all_err_s2,
     input duty_preload_t vloop_dpwm_duty_s6,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the sequencer state arms the detector
+    /* verilator lint_off UNUSEDSIGNAL */  // only the state and ramping arm the detector
     input seq_ctrl_t seq_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // only skip_mode disarms the detector
+    /* verilator lint_off UNUSEDSIGNAL */  // only pgood arms the detector
+    input seq_status_t seq_all_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only skip_mode and join_valid disarm the detector
     input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [3:0] pm_dpwm_n_active,
     input itot_t bal_all_itotal,
 
     output trans_ctrl_t trans_all_ctrl,
@@ -59,12 +64,16 @@ module tk_transient
   adc_err_t [SPAN-1:0] prev_next;
   logic [DEPTH_W-1:0] depth_q;
   logic [DEPTH_W-1:0] depth_next;
+  logic [3:0] phases_q;
+  logic lost_q;
+  logic lost_next;
 
   logic [1:0] state_vote;
   logic state_err;
   logic timer_err;
   logic rearm_err;
   logic hist_err;
+  logic lost_err;
 
   tk_tmr_reg #(
       .W(2),
@@ -116,8 +125,28 @@ module tk_transient
       .err(hist_err)
   );
 
-  // Slope and level tests
+  tk_tmr_reg #(
+      .W(5),
+      .RESET('0)
+  ) u_lost (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d({pm_dpwm_n_active, lost_next}),
+      .q({phases_q, lost_q}),
+      .err(lost_err)
+  );
+
+  // Arming
   logic active;
+  logic armed;
+
+  // A joining spare or a moving reference ends an override at once, a drop of pgood does not
+  assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE) &&
+      !seq_all_ctrl.ramping && !pm_dpwm_ctrl.skip_mode && !pm_dpwm_ctrl.join_valid;
+  assign armed = active && seq_all_status.pgood;
+
+  // Slope and level tests
   logic sample;
   logic history;
   logic full_span;
@@ -129,14 +158,13 @@ module tk_transient
   logic span_rise;
   slope_t level_thr;
   slope_t err_wide;
+  slope_t last_err;
   logic fast_drop;
   logic fast_rise;
   logic in_band;
   logic [TIMER_W-1:0] override_max;
   logic override_end;
 
-  assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE) &&
-      !pm_dpwm_ctrl.skip_mode;
   assign sample = vloop_all_err_s2.valid && !vloop_all_err_s2.seed;
   assign err_wide = slope_t'(vloop_all_err_s2.err);
   assign history = depth_q != '0;
@@ -150,10 +178,14 @@ module tk_transient
   // The rise over four samples keeps a slow drift, such as a lost phase, from starting an override
   assign span_drop = (cfg_trans_cfg.span_thr == '0) || (full_span && (span >= span_thr));
   assign span_rise = (cfg_trans_cfg.span_thr == '0) || (full_span && (span <= -span_thr));
+
+  // Only the sample that crosses the level starts an override, because an error that is already
+  // past it without an event is a drift that the loop is answering
+  assign last_err = slope_t'(prev_q[0]);
   assign fast_drop = sample && history && (slope >= slope_thr) && (err_wide >= level_thr) &&
-      span_drop;
+      (last_err < level_thr) && span_drop;
   assign fast_rise = sample && history && (slope <= -slope_thr) && (err_wide <= -level_thr) &&
-      span_rise;
+      (last_err > -level_thr) && span_rise;
   assign in_band = (err_wide < level_thr) && (err_wide > -level_thr);
 
   always_comb begin
@@ -202,7 +234,7 @@ module tk_transient
     // A disarmed detector waits in REARM, so it arms only once the error has settled in the band
     case (state_q)
       TR_IDLE: begin
-        if (!active) begin
+        if (!armed) begin
           state_next = TR_REARM;
           rearm_next = '0;
         end else if (fast_drop) begin
@@ -230,7 +262,7 @@ module tk_transient
         end
       end
       TR_REARM: begin
-        if (!active) begin
+        if (!armed) begin
           rearm_next = '0;
         end else if (cfg_trans_cfg.rearm_samples == '0) begin
           state_next = TR_IDLE;
@@ -254,50 +286,90 @@ module tk_transient
     end
   end
 
+  // A phase lost since the detector last armed, until the count rises again
+  always_comb begin
+    lost_next = lost_q;
+    if (pm_dpwm_n_active < phases_q) begin
+      lost_next = 1'b1;
+    end else if ((pm_dpwm_n_active > phases_q) ||
+                 ((state_q == TR_REARM) && (state_next == TR_IDLE))) begin
+      lost_next = 1'b0;
+    end
+  end
+
   // Operating point before the event
   localparam int unsigned MEAN_N = 8;
+  localparam int unsigned HISTORY_N = 2 * MEAN_N;
   localparam int unsigned MEAN_SHIFT = $clog2(MEAN_N);
   localparam int unsigned SUM_W = DUTY_W + MEAN_SHIFT;
+  localparam int unsigned ANSWER_MAX = 64;
 
-  duty_t duty_history_q[MEAN_N];
-  logic [SUM_W-1:0] duty_sum;
+  duty_t duty_history_q[HISTORY_N];
+  logic [SUM_W-1:0] recent_sum;
+  logic [SUM_W-1:0] earlier_sum;
   logic history_load;
   logic mean_load_q;
-  duty_t duty_before_q;
+  duty_t recent_mean_q;
+  duty_t earlier_mean_q;
   itot_t itotal_before_q;
 
   assign history_load = vloop_dpwm_duty_s6.valid &&
       ((state_q == TR_IDLE) || (state_q == TR_REARM)) && !start;
 
   always_comb begin
-    duty_sum = '0;
+    recent_sum  = '0;
+    earlier_sum = '0;
     for (int i = 0; i < MEAN_N; i++) begin
-      duty_sum = duty_sum + SUM_W'(duty_history_q[i]);
+      recent_sum  = recent_sum + SUM_W'(duty_history_q[i]);
+      earlier_sum = earlier_sum + SUM_W'(duty_history_q[MEAN_N+i]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < MEAN_N; i++) begin
+      for (int i = 0; i < HISTORY_N; i++) begin
         duty_history_q[i] <= '0;
       end
       mean_load_q <= 1'b0;
-      duty_before_q <= '0;
+      recent_mean_q <= '0;
+      earlier_mean_q <= '0;
       itotal_before_q <= '0;
     end else begin
       if (history_load) begin
         duty_history_q[0] <= vloop_dpwm_duty_s6.duty;
-        for (int i = 1; i < MEAN_N; i++) begin
+        for (int i = 1; i < HISTORY_N; i++) begin
           duty_history_q[i] <= duty_history_q[i-1];
         end
       end
       mean_load_q <= history_load;
       if (mean_load_q) begin
-        duty_before_q <= duty_t'(duty_sum >> MEAN_SHIFT);
+        recent_mean_q  <= duty_t'(recent_sum >> MEAN_SHIFT);
+        earlier_mean_q <= duty_t'(earlier_sum >> MEAN_SHIFT);
       end
       if (start) begin
         itotal_before_q <= bal_all_itotal;
       end
+    end
+  end
+
+  // The loop's own answer in the recent mean is kept up to ANSWER_MAX from the earlier mean, and
+  // not at all after a lost phase, because a spare will take that answer over
+  preload_t recent_mean;
+  preload_t earlier_mean;
+  preload_t answer_max;
+  preload_t duty_before;
+
+  assign recent_mean  = preload_t'({1'b0, recent_mean_q});
+  assign earlier_mean = preload_t'({1'b0, earlier_mean_q});
+  assign answer_max   = lost_q ? '0 : preload_t'(ANSWER_MAX);
+
+  always_comb begin
+    if (recent_mean > earlier_mean + answer_max) begin
+      duty_before = earlier_mean + answer_max;
+    end else if (recent_mean < earlier_mean - answer_max) begin
+      duty_before = earlier_mean - answer_max;
+    end else begin
+      duty_before = recent_mean;
     end
   end
 
@@ -308,7 +380,7 @@ module tk_transient
 
   assign load_step = (preload_t'(bal_all_itotal) - preload_t'(itotal_before_q)) >>>
       cfg_trans_cfg.load_shift;
-  assign handback_duty = preload_t'({1'b0, duty_before_q}) + load_step;
+  assign handback_duty = duty_before + load_step;
 
   always_comb begin
     if (handback_duty < 0) begin
@@ -339,7 +411,7 @@ module tk_transient
       if (trans_all_ctrl.event_pulse && (trans_cfg_status.event_count != '1)) begin
         trans_cfg_status.event_count <= trans_cfg_status.event_count + COUNT_W'(1);
       end
-      trans_scrub_tmr_err <= state_err || timer_err || rearm_err || hist_err;
+      trans_scrub_tmr_err <= state_err || timer_err || rearm_err || hist_err || lost_err;
     end
   end
 
