@@ -651,6 +651,9 @@ endclass
 // All-on on a load step and blanking on its release, with the handback duty
 class tk_test_transient extends tk_test_feature;
 
+  // Most the loop's answer may lift or lower the duty before the event, duty LSB
+  localparam int TRANS_ANSWER_MAX = 64;
+
   // One override and its handback as the transient path's inputs show them
   int unsigned handbacks;
   int unsigned handback_errors;
@@ -665,7 +668,7 @@ class tk_test_transient extends tk_test_feature;
   // D0 is the mean of the last eight duty updates outside an override, I0 the total current in the
   // cycle of the sample that starts the override, I1 the total current in the last cycle of it
   task watch_handback();
-    int unsigned d0;
+    int d0;
     int unsigned duties[$];
     int i0;
     int i1;
@@ -673,7 +676,11 @@ class tk_test_transient extends tk_test_feature;
     bit in_override;
     bit sample_last;
     bit d0_known;
+    bit lost;
+    int phases;
     watching_trans = 1'b1;
+    lost = 1'b0;
+    phases = int'(env.oif.n_active);
     in_override = 1'b0;
     d0 = 0;
     d0_known = 1'b0;
@@ -690,12 +697,28 @@ class tk_test_transient extends tk_test_feature;
           if (!sample_last) handback_errors++;
         end else if (in_override && !hold_now) begin
           int expected;
+          int recent;
+          int earlier;
+          int answer;
           reg_trans_t trans_now;
           in_override = 1'b0;
           trans_now = env.regs.get(REG_TRANS);
-          d0 = 0;
-          foreach (duties[k]) d0 += duties[k];
-          d0 = d0 >> 3;
+          recent = 0;
+          earlier = 0;
+          foreach (duties[k]) begin
+            if (k < 8) earlier += duties[k];
+            else recent += duties[k];
+          end
+          recent = recent >>> 3;
+          earlier = earlier >>> 3;
+
+          // The recent mean is kept within the loop's answer bound of the earlier one, and at
+          // the earlier one after a lost phase. The model clears the lost phase only when the
+          // count rises, not at the rearm, which the transient tests never reach with a phase lost.
+          answer = lost ? 0 : TRANS_ANSWER_MAX;
+          if (recent > earlier + answer) d0 = earlier + answer;
+          else if (recent < earlier - answer) d0 = earlier - answer;
+          else d0 = recent;
           expected = int'(d0) + ((i1 - i0) >>> trans_now.load_shift);
           if (expected < 0) expected = 0;
           if (expected > 4095) expected = 4095;
@@ -709,11 +732,14 @@ class tk_test_transient extends tk_test_feature;
         if (in_override) i1 = int'(env.oif.itotal);
         if (!in_override && env.oif.duty_s6.valid === 1'b1) begin
           duties.push_back(env.oif.duty_s6.duty);
-          if (duties.size() > 8) void'(duties.pop_front());
-          d0_known = duties.size() == 8;
+          if (duties.size() > 16) void'(duties.pop_front());
+          d0_known = duties.size() == 16;
         end
         sample_last = env.oif.err_s2.valid === 1'b1;
         last_itotal = int'(env.oif.itotal);
+        if (int'(env.oif.n_active) < phases) lost = 1'b1;
+        if (int'(env.oif.n_active) > phases) lost = 1'b0;
+        phases = int'(env.oif.n_active);
       end
     join_none
   endtask
@@ -739,10 +765,10 @@ class tk_test_transient extends tk_test_feature;
     low_a = 2.0 * active_count;
     high_a = 6.0 * active_count;
     start_and_regulate(low_a);
+    watch_handback();
     measure_regulation("before_step", 150.0, 20.0, 0.01);
     before_v = env.vmon.mean_v();
     transient_events(events_before);
-    watch_handback();
 
     // Step: all-on
     env.vmon.start(env.cycle, target_v - band_v(0.01), target_v + band_v(0.01), env.plant.vout_v);

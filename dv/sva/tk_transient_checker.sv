@@ -6,6 +6,7 @@ module tk_transient_checker
     input logic rst_n,
     input cfg_transient_t cfg_trans_cfg,
     input seq_ctrl_t seq_all_ctrl,
+    input seq_status_t seq_all_status,
     input pm_dpwm_t pm_dpwm_ctrl,
     input trans_ctrl_t trans_all_ctrl,
     input duty_preload_t trans_vloop_preload
@@ -63,6 +64,21 @@ module tk_transient_checker
   a_not_while_skipping :
   assert property (@(posedge clk) disable iff (!rst_n) trans_all_ctrl.hold |-> !$past(
       pm_dpwm_ctrl.skip_mode
+  ));
+
+  a_not_while_joining :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_all_ctrl.hold |-> !$past(
+      pm_dpwm_ctrl.join_valid
+  ));
+
+  a_not_while_ramping :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_all_ctrl.hold |-> !$past(
+      seq_all_ctrl.ramping
+  ));
+
+  a_start_with_pgood :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_all_ctrl.event_pulse |-> $past(
+      seq_all_status.pgood
   ));
 
   a_handback_at_exit :

@@ -67,7 +67,7 @@ package tk_cfg_tb_pkg;
         5: return 32'h0003_203c;
         6: return 32'h0000_0600;
         7: return 32'h0000_0000;
-        8: return (num_ch == 4) ? 32'h0006_140c : 32'h0008_140c;
+        8: return (num_ch == 4) ? 32'h0046_0401 : 32'h0048_0401;
         9: return 32'h0040_40a0;
         10: return 32'h0404_02c0;
         11: return (num_ch == 4) ? 32'h0c81_0413 : 32'h0c81_0826;

@@ -7,6 +7,7 @@ module tb_transient;
   localparam int unsigned SAMPLE_GAP = 16;
   localparam int unsigned DUTY_DELAY = 4;
   localparam int unsigned WATCHDOG = 200000;
+  localparam int ANSWER_MAX = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,7 +16,9 @@ module tb_transient;
   err_sample_t err_s2;
   duty_preload_t duty_s6;
   seq_ctrl_t seq;
+  seq_status_t seq_status;
   pm_dpwm_t pm_ctrl;
+  logic [3:0] n_active;
   itot_t itotal;
   trans_ctrl_t ctrl;
   duty_preload_t preload;
@@ -29,7 +32,9 @@ module tb_transient;
       .vloop_all_err_s2(err_s2),
       .vloop_dpwm_duty_s6(duty_s6),
       .seq_all_ctrl(seq),
+      .seq_all_status(seq_status),
       .pm_dpwm_ctrl(pm_ctrl),
+      .pm_dpwm_n_active(n_active),
       .bal_all_itotal(itotal),
       .trans_all_ctrl(ctrl),
       .trans_vloop_preload(preload),
@@ -43,13 +48,29 @@ module tb_transient;
   string test_name;
   int unsigned loop_duty = 600;
 
-  // Duties sent outside an override, for the pre-event mean
-  int duty_log[$] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  // Duties sent outside an override, for the duty before the event
+  int duty_log[$] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+
+  function automatic int log_mean(input int skip);
+    int sum = 0;
+    for (int i = duty_log.size() - 8 - skip; i < duty_log.size() - skip; i++) sum += duty_log[i];
+    return sum >>> 3;
+  endfunction
+
+  // Mean of the last eight, kept within ANSWER_MAX of the mean of the eight before them, or at
+  // that mean after a lost phase
+  bit phase_lost = 1'b0;
 
   function automatic int mean_duty();
-    int sum = 0;
-    for (int i = duty_log.size() - 8; i < duty_log.size(); i++) sum += duty_log[i];
-    return sum >>> 3;
+    int recent;
+    int earlier;
+    int answer;
+    recent  = log_mean(0);
+    earlier = log_mean(8);
+    answer  = phase_lost ? 0 : ANSWER_MAX;
+    if (recent > earlier + answer) return earlier + answer;
+    if (recent < earlier - answer) return earlier - answer;
+    return recent;
   endfunction
 
   task automatic fail(input string msg);
@@ -126,14 +147,18 @@ module tb_transient;
     seq = '0;
     seq.state = SEQ_REGULATE;
     seq.run = 1'b1;
+    seq_status = '0;
+    seq_status.state = SEQ_REGULATE;
+    seq_status.pgood = 1'b1;
     pm_ctrl = '0;
+    n_active = 4'd6;
     itotal = itot_t'(600);
   endtask
 
-  // Seed, then the samples in the band that arm the detector
+  // Seed, then the samples in the band that arm the detector and fill the duty history
   task automatic settle();
     send(0, 1'b1);
-    repeat (cfg.rearm_samples) send(1);
+    repeat (cfg.rearm_samples + 16) send(1);
   endtask
 
   task automatic clear_counts();
@@ -253,6 +278,28 @@ module tb_transient;
     if (event_pulses != 1 || allon_cycles == 0) fail("no event at exactly the thresholds");
     send(-1);
 
+    // Only the sample that crosses the level starts an override, both ways
+    repeat (cfg.rearm_samples + 1) send(0);
+    clear_counts();
+    send(cfg.level_thr - 1);
+    send(cfg.level_thr - 1 + cfg.slope_thr - 1);
+    send(cfg.level_thr - 1 + 2 * cfg.slope_thr - 1);
+    if (event_pulses != 0) fail("all-on on a sample after the crossing");
+    send(cfg.level_thr - 1);
+    send(cfg.level_thr - 1 + cfg.slope_thr);
+    if (event_pulses != 1 || allon_cycles == 0) fail("no all-on on the crossing sample");
+    send(-1);
+    repeat (cfg.rearm_samples + 1) send(0);
+    clear_counts();
+    send(-cfg.level_thr + 1);
+    send(-cfg.level_thr + 1 - cfg.slope_thr + 1);
+    send(-cfg.level_thr + 1 - 2 * cfg.slope_thr + 1);
+    if (event_pulses != 0) fail("blank on a sample after the crossing");
+    send(-cfg.level_thr + 1);
+    send(-cfg.level_thr + 1 - cfg.slope_thr);
+    if (event_pulses != 1 || blank_cycles == 0) fail("no blank on the crossing sample");
+    send(1);
+
     // Blank at exactly its thresholds
     repeat (cfg.rearm_samples + 1) send(0);
     clear_counts();
@@ -329,11 +376,11 @@ module tb_transient;
     clear_counts();
 
     // A seed sample is never tested, and the history restarts from it
-    send(100, 1'b1);
+    send(-100, 1'b1);
     if (event_pulses != 0) fail("event on a seed sample");
-    send(100);
+    send(-100);
     if (event_pulses != 0) fail("event against the seeded history");
-    send(100 + cfg.slope_thr);
+    send(60);
     if (event_pulses != 1) fail("no event after the seed");
   endtask
 
@@ -436,6 +483,111 @@ module tb_transient;
     if (preloads != 0) fail("handback when pulse skipping started");
   endtask
 
+  // Without pgood no override starts, and pgood rising starts the rearm window
+  task automatic test_pgood();
+    settle();
+    clear_counts();
+    seq_status.pgood = 1'b0;
+    send(1);
+    send(60);
+    send(1);
+    send(-60);
+    if (event_pulses != 0) fail("event without pgood");
+    seq_status.pgood = 1'b1;
+    send(1);
+    send(60);
+    if (event_pulses != 0) fail("event right after pgood rose");
+    repeat (cfg.rearm_samples) send(1);
+    send(60);
+    if (!ctrl.allon) fail("all-on not started after the window");
+
+    // A drop of pgood during an override does not end it
+    seq_status.pgood = 1'b0;
+    send(70);
+    if (!ctrl.allon) fail("all-on ended by the drop of pgood");
+    send(70);
+    if (ctrl.allon || preloads != 1) fail("no handback after the all-on with pgood low");
+    seq_status.pgood = 1'b1;
+  endtask
+
+  // A joining spare and a moving reference disarm the detector like leaving REGULATE
+  task automatic test_join();
+    for (int cause = 0; cause < 2; cause++) begin
+      settle();
+      clear_counts();
+      if (cause == 0) pm_ctrl.join_valid = 1'b1;
+      else seq.ramping = 1'b1;
+      send(1);
+      send(60);
+      send(1);
+      send(-60);
+      if (event_pulses != 0) fail($sformatf("event while disarmed by cause %0d", cause));
+      pm_ctrl.join_valid = 1'b0;
+      seq.ramping = 1'b0;
+      send(1);
+      send(60);
+      if (event_pulses != 0) fail($sformatf("event right after cause %0d ended", cause));
+      repeat (cfg.rearm_samples) send(1);
+      send(60);
+      if (!ctrl.allon) fail($sformatf("all-on not started after cause %0d", cause));
+
+      // The cause coming back during an override ends it without a handback
+      if (cause == 0) pm_ctrl.join_valid = 1'b1;
+      else seq.ramping = 1'b1;
+      step();
+      step();
+      if (ctrl.allon || ctrl.hold) fail($sformatf("override kept with cause %0d", cause));
+      if (preloads != 0) fail($sformatf("handback with cause %0d", cause));
+      pm_ctrl.join_valid = 1'b0;
+      seq.ramping = 1'b0;
+    end
+  endtask
+
+  // After a drop of the phase count the handback keeps none of the loop's answer, until the count
+  // rises again or the detector has armed through its window
+  task automatic test_lost();
+    loop_duty = 1000;
+    settle();
+    for (int clear_by = 0; clear_by < 2; clear_by++) begin
+      n_active = 4'd5;
+      phase_lost = 1'b1;
+      send_ramp();
+      check_mean_handback(mean_duty(), "after the drop");
+      if (mean_duty() != log_mean(8)) fail("model keeps an answer after the drop");
+      if (clear_by == 0) begin
+        n_active = 4'd6;
+        step();
+        phase_lost = 1'b0;
+        repeat (cfg.rearm_samples + 8) send(0);
+      end else begin
+        repeat (cfg.rearm_samples + 8) send(0);
+        phase_lost = 1'b0;
+      end
+      send_ramp();
+      check_mean_handback(mean_duty(), clear_by == 0 ? "after the rise" : "after the rearm");
+      repeat (cfg.rearm_samples + 8) send(0);
+    end
+
+    // A rise of the count alone clears it too
+    n_active = 4'd4;
+    step();
+    n_active = 4'd5;
+    step();
+    send_ramp();
+    check_mean_handback(mean_duty(), "after a drop and a rise");
+  endtask
+
+  // Eight duties well above the eight before them, with the error in the band
+  task automatic send_ramp();
+    itotal = itot_t'(600);
+    loop_duty = 1000;
+    repeat (8) send(0);
+    for (int i = 0; i < 8; i++) begin
+      loop_duty = 1000 + 3 * i * i;
+      send(1);
+    end
+  endtask
+
   task automatic test_upset();
     settle();
     clear_counts();
@@ -458,6 +610,7 @@ module tb_transient;
   task automatic test_clamp();
     loop_duty = 4090;
     settle();
+    repeat (8) send(0);
     clear_counts();
     send(60);
     itotal = itot_t'(4000);
@@ -465,7 +618,7 @@ module tb_transient;
     if (last_preload !== 12'd4095) fail($sformatf("handback %0d not clamped high", last_preload));
     repeat (cfg.rearm_samples + 1) send(0);
     loop_duty = 10;
-    repeat (8) send(0);
+    repeat (16) send(0);
     clear_counts();
     send(60);
     itotal = itot_t'(-3000);
@@ -473,27 +626,48 @@ module tb_transient;
     if (last_preload !== 12'd0) fail($sformatf("handback %0d not clamped low", last_preload));
   endtask
 
-  // Handback from the mean of the last eight duties, not the last one
+  // Handback from the mean of the last eight duties, within ANSWER_MAX of the eight before
   task automatic test_mean();
     int mean;
+    int earlier;
     loop_duty = 400;
     settle();
+    repeat (8) send(1);
     for (int i = 0; i < 8; i++) begin
-      loop_duty = 400 + 37 * i * i;
+      loop_duty = 400 + i * i;
       send(1);
     end
     mean = 0;
-    for (int i = 0; i < 8; i++) mean += 400 + 37 * i * i;
+    for (int i = 0; i < 8; i++) mean += 400 + i * i;
     mean = mean >>> 3;
     if (mean != mean_duty()) fail("duty log out of step with the sends");
+    check_mean_handback(mean, "inside the bound");
+
+    // A recent mean far above or below the earlier one is cut to the bound
+    for (int dir = 0; dir < 2; dir++) begin
+      itotal = itot_t'(600);
+      loop_duty = 1000;
+      repeat (cfg.rearm_samples + 8) send(0);
+      for (int i = 0; i < 8; i++) begin
+        loop_duty = (dir == 0) ? 1000 + 37 * i * i : 1000 - 9 * i * i;
+        send(1);
+      end
+      earlier = 1000;
+      check_mean_handback(earlier + ((dir == 0) ? ANSWER_MAX : -ANSWER_MAX),
+                          (dir == 0) ? "cut to the bound above" : "cut to the bound below");
+    end
+  endtask
+
+  task automatic check_mean_handback(input int duty_before, input string label);
+    if (duty_before != mean_duty()) fail({label, ": duty before the event differs from the log"});
     clear_counts();
     send(60);
     itotal = itot_t'(600 + 512);
     step(cfg.allon_max + 2);
-    if (preloads != 1 || last_preload !== duty_t'(mean + (512 >> cfg.load_shift))) begin
+    if (preloads != 1 || last_preload !== duty_t'(duty_before + (512 >> cfg.load_shift))) begin
       fail($sformatf(
-           "handback %0d preloads, duty %0d, expected %0d", preloads, last_preload,
-           mean + (512 >> cfg.load_shift)));
+           "%s: handback %0d preloads, duty %0d, expected %0d", label, preloads, last_preload,
+           duty_before + (512 >> cfg.load_shift)));
     end
   endtask
 
@@ -557,9 +731,9 @@ module tb_transient;
     step(4);
     rst_n = 1'b1;
     step(4);
-    send(100);
+    send(-60);
     if (event_pulses != 0) fail("first sample after reset tested");
-    send(100 + cfg.slope_thr);
+    send(60);
     if (event_pulses != 1) fail("no event on the second sample after reset");
   endtask
 
@@ -588,6 +762,9 @@ module tb_transient;
       "seed": test_seed();
       "inactive": test_inactive();
       "skip": test_skip();
+      "pgood": test_pgood();
+      "join": test_join();
+      "lost": test_lost();
       "span": test_span();
       "upset": test_upset();
       "clamp": test_clamp();
