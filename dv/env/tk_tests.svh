@@ -170,6 +170,8 @@ class tk_test_startup extends tk_test;
     int unsigned prebias_mv;
     real prebias_load_a;
     bit use_ch[MAX_CH];
+    logic [31:0] iout;
+    reg_ctrl_t ctrl;
     loads[0] = 2.0;
     loads[1] = 4.0 * active_count;
     loads[2] = 8.0 * active_count;
@@ -201,6 +203,15 @@ class tk_test_startup extends tk_test;
     end
     sb.info("startup_lowest_vout_mv", env.vmon.window_min_v * 1000.0, "mV");
     check_no_faults("startup");
+
+    // The steps below are as fast as the transient path's design step, so they would start an
+    // override, and the offsets and clock-enable share are figures of the linear loop
+    env.apb.read(ADDR_IOUT_STATUS, iout);
+    sb.measure_max("startup_transient_events", real'(iout[31:16]), 0.0, "count");
+    ctrl = env.regs.get(REG_CTRL);
+    ctrl.transient_en = 1'b0;
+    write_ctrl(ctrl);
+    env.apb.commit();
     foreach (loads[i]) begin
       env.plant.set_load(loads[i], 10.0);
       env.pulses.clear_counts();
