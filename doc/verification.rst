@@ -321,8 +321,13 @@ overcurrent limit, as it should.
        of switching phases, the interleave, idle spares and no fault status
        bits. At 4 A per phase the fraction of cycles with ``vloop_gate_en``
        high must be 10 in 16 plus at most 2 per period, and with
-       ``scrub_gate_en`` high one in eight, as the unit parts state.
-     - ±1 %, start peak 1 % above target, offsets within 1/16 count
+       ``scrub_gate_en`` high one in eight, as the unit parts state. No
+       transient override may start up to power-good, and the test then
+       turns the transient path off, because its load steps would start one
+       in the windows of these linear-mode figures (transient part, Reset
+       settings).
+     - ±1 %, start peak 1 % above target, offsets within 1/16 count, no
+       transient event
    * - ``top_startup_reset_ramp``
      - As ``top_startup_large`` at the reset ``ramp_div`` of 100
        (0.8 mV/us)

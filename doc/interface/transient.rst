@@ -517,6 +517,9 @@ Voted state
    * - ``u_history``
      - 39
      - History depth and ``e[n-1]`` to ``e[n-4]``
+   * - ``u_lost``
+     - 5
+     - ``pm_dpwm_n_active`` of the last cycle and the lost-phase flag
 
-The eight duties, their mean, the latched ``I0`` and the output registers are
-not voted.
+The sixteen duties, their two means, the latched ``I0`` and the output
+registers are not voted.
