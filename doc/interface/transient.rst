@@ -106,7 +106,7 @@ again.
 
 With the reset values (``slope_thr`` 1, ``level_thr`` 4, ``span_thr`` 2) the
 errors 0, 1, 1, 2, 3, 4 start all-on at the 4, with a slope of 1, a span of
-3 and the sample before it at 3. The errors 2, 3, 3, 3, 4 start nothing,
+3 and the sample before it at 3. The errors 3, 3, 3, 3, 4 start nothing,
 because the span is only 1, and neither does a 5 that follows, because the
 4 before it is already at the level.
 
@@ -139,10 +139,10 @@ limited to the range from ``De - 64`` to ``De + 64``, and ``D0`` is ``De``
 while a phase is lost. A phase is lost from the cycle after
 ``pm_dpwm_n_active`` falls until the cycle after it rises, or until the
 detector next goes from REARM to IDLE, whichever comes first. After reset
-the sixteen entries are zero and no phase is lost. The unit also takes ``bal_all_itotal`` in the cycle of the
-starting sample (``I0``). When an override ends normally,
-``trans_vloop_preload`` pulses in the cycle the override outputs drop, with
-the duty
+the sixteen entries are zero and no phase is lost. The unit also takes
+``bal_all_itotal`` in the cycle of the starting sample (``I0``). When an
+override ends normally, ``trans_vloop_preload`` pulses in the cycle the
+override outputs drop, with the duty
 
 ``clamp(D0 + floor((I1 - I0) / 2^load_shift), 0, 4095)``
 
@@ -361,7 +361,10 @@ word held the reference settings, with the arming of the previous revision
   (2 A to 12 A and 12 A to 24 A in the small build). The errors before the
   starting sample were 3, 2, 2, 1 (and 3, 3, 2, 2), against 3, 2, 1, 1 for the
   12 A to 36 A step in 1 us, and the all-on ends after one or two samples.
-  In ``top_prebias_high_heavy`` a blank also started 188 cycles after
+  It gives every channel a rising edge at the same instant and drops the
+  compensator's samples during the hold, so the interleave offsets came out
+  at 0.14 to 1.16 counts against 1/16 and the clock-enable share at 62.4 %
+  against 62.5 %. In ``top_prebias_high_heavy`` a blank also started 188 cycles after
   power-good, on the release of the 20 A pre-bias load. Neither the soft
   start nor the end of the ramp started an override in these runs.
 * At full load in the small build the all-on started on the creep of a
@@ -387,7 +390,7 @@ and they check that no override started before it.
 
 In ``top_step_pinned_span_small`` (the same case with the settings written
 by the host) the output rose to 825.4 mV before the limit on the loop's
-answer. The all-on started 1.4 us into the step and lasted one sample, and
+answer was added. The all-on started in the dip and lasted one sample, and
 the handback loaded 541 from the recent mean, where the rail needs about 508
 at 18 A. The balance loop then trimmed the pinned channel down, the output
 sank to 776.1 mV, and after the retirement the spare joined and the output
@@ -402,7 +405,8 @@ rail overshoots after the all-on. The settling of the step depends strongly on
 the loop state at the event, and a lower threshold is not better either. The
 table gives the settling time of the step to within plus or minus 1 % from
 one run of ``top_transient`` for each ``level_thr`` (``+trans_level``), with
-``D0`` taken as the last duty and as the mean.
+``D0`` taken as the last duty and as the mean of the last eight, measured
+before the arming rules and the limit on the loop's answer were added.
 
 .. list-table::
    :header-rows: 1
