@@ -930,20 +930,17 @@ fail are listed with their cause in ``dv/known_issues.txt``.
        retired.
    * - ``*_step``
      - within bounds
-     - Vout falls to 763.4 to 774.8 mV (777.5 mV for the small build's
-       stuck sensor), where the step alone reaches 774.8 mV (778.6 mV in
-       the small build)
+     - With the reset ``TRANS`` the step starts one all-on, and Vout stays
+       within 777.3 to 806.6 mV in the large build and 779.6 to 814.8 mV in
+       the small build (transient part, Reset settings)
    * - ``top_step_*``: the ``*_step`` cases with ``TRANS.level_thr`` 4 and
        ``slope_thr`` 1 written before the start
      - within bounds
-     - Vout stays at 781.2 mV or above in the large build. The small build
-       passes with the stuck and pinned sensors and the open phase (776.3 mV)
-       and falls to 774.0 mV and 768.4 mV with the shorted high and low sides
-   * - ``top_step_*_span``: the same with ``span_thr`` 2 as well, the
-       reference settings of the transient part
+     - The written values are the reset values, so the figures are those of
+       the ``*_step`` cases
+   * - ``top_step_*_span``: the same with ``span_thr`` 2 as well
      - within bounds
-     - Vout stays within 781.2 to 817.0 mV in the large build and within
-       779.6 to 821.3 mV in the small build, shares within 5.1 %
+     - As ``top_step_*``
    * - ``top_detect_exhaust``, ``top_detect_exhaust_small``
      - within bounds
      - SPARE_EXHAUSTED logged after the last fault, five (two) phases

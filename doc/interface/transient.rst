@@ -135,7 +135,7 @@ outside an override (in IDLE or REARM, but not in the cycle of the starting
 sample). The recent mean ``Dr`` is the mean of the newest eight,
 ``floor(sum / 8)``, and the earlier mean ``De`` the mean of the eight before
 them, so ``De`` covers 1.6 us to 3.2 us before the event. ``D0`` is ``Dr``
-limited to the range from ``De - 64`` to ``De + 64``, and ``D0`` is ``De``
+limited to the range from ``De - 48`` to ``De + 64``, and ``D0`` is ``De``
 while a phase is lost. A phase is lost from the cycle after
 ``pm_dpwm_n_active`` falls until the cycle after it rises, or until the
 detector next goes from REARM to IDLE, whichever comes first. After reset
@@ -242,16 +242,39 @@ in ``top_transient`` (``level_thr`` 4) with the last duty as ``D0``, the
 all-on, the duty settled near 510 at 36 A, and the handback loaded 552. With
 the mean and a shift of 7 the handback loaded 502.
 
-The recent mean still holds the loop's answer, and the limit keeps the part
+The recent mean still holds the loop's answer, and the limits keep the part
 of it that stands for the load change, because the load term adds only a few
 LSB (see the results below). The rail's duty rises by about 57 LSB from no
 load to full load in the large build and 54 in the small one (table above),
-so a step can never need more than 64 LSB of the loop's answer. With the
-earlier mean alone the plain 12 A to 36 A step settled in 28.7 us in
-``top_load_step``, against its 25 us limit, and with a limit of 32 the 6 A to
-30 A step settled in 41.5 us in ``top_transient_6_to_30``. Without a limit
-the pinned sensor of ``top_step_pinned_span_small`` overshot (see `Reset
-settings`_).
+so a step never needs much more of the loop's answer than that. We chose the
+two limits from runs of the transient and phase-fault tests, and the table
+gives the cases that failed with other values. The rows for no limit, 0
+and 32 were run before the handback after a lost phase was added, and the
+row for no limit also before the arming rules and the level crossing.
+``top_detect_open_12a`` fails on its share spread after the fault, 700 us
+after a blank that the test's own release of 24 A to 12 A starts during its
+set-up, and without that blank its spread is 5.1 %.
+
+.. list-table:: Handback limits tried
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Limits
+     - Cases that failed
+   * - None
+     - ``top_step_pinned_span_small``, 825.4 mV (see `Reset settings`_)
+   * - 0
+     - ``top_load_step``, settling 28.7 us against 25 us
+   * - 32
+     - ``top_transient_6_to_30``, settling 41.5 us
+   * - 48
+     - ``top_transient_6_to_30``, settling 28.8 us
+   * - 64
+     - ``top_transient_small_release_18_to_6``, settling 34.8 us, and
+       ``top_detect_open_12a``, share spread 10.3 % against 10 %
+   * - 48 down, 64 up
+     - None of the transient, step and phase-fault tests (see the results
+       below)
 
 After a lost phase the loop's answer is its answer to the missing current,
 which the spare takes over when it joins, so the handback keeps none of it.
@@ -259,8 +282,8 @@ In ``top_swap_share_small_ch2`` channel 2 is retired at 24 A on three phases.
 The output then creeps down, and 3.5 us after the retirement the error
 crossed ``level_thr`` with a span of 2 and started an all-on with two phases.
 With ``D0`` from the recent mean the handback loaded 574, and when the spare
-joined the output rose to 827.1 mV (826.8 mV with a limit of 64) against
-824 mV. The same happened 5.7 us after the retirement in
+joined the output rose to 827.1 mV (826.8 mV with a limit of 64 both ways)
+against 824 mV. The same happened 5.7 us after the retirement in
 ``top_detect_short_24a_small`` (825.3 mV). When the phase fails in the middle
 of a step the retirement can come before the all-on, as in
 ``top_detect_short_step_small``, and a detector disarmed by the retirement
@@ -388,6 +411,60 @@ clock-enable share of linear mode in windows that start with those steps, so
 they turn the transient path off after power-good (``CTRL.transient_en``),
 and they check that no override started before it.
 
+The tables give the lowest and highest output for a phase fault half-way
+through the step, from the start of the step to 500 us after the fault, from
+one run each of ``top_detect_*_step`` with the reset settings, with the
+runner that ``make test`` uses. The ``top_step_*`` and ``top_step_*_span``
+cases now write the reset thresholds and give the same figures. Every case
+stays inside plus or minus 3 %, the shorted high side of the large build with
+the least margin (1.3 mV).
+
+.. list-table:: Large build, 12 A to 36 A
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Lowest (mV)
+     - Highest (mV)
+   * - Stuck sensor
+     - 785.3
+     - 804.5
+   * - Pinned sensor
+     - 788.1
+     - 806.6
+   * - Open phase
+     - 788.0
+     - 806.4
+   * - Shorted high side
+     - 777.3
+     - 801.2
+   * - Shorted low side
+     - 780.0
+     - 803.8
+
+.. list-table:: Small build, 6 A to 18 A
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Lowest (mV)
+     - Highest (mV)
+   * - Stuck sensor
+     - 791.4
+     - 809.6
+   * - Pinned sensor
+     - 787.5
+     - 814.8
+   * - Open phase
+     - 788.4
+     - 812.3
+   * - Shorted high side
+     - 779.6
+     - 801.4
+   * - Shorted low side
+     - 779.8
+     - 811.9
+
 In ``top_step_pinned_span_small`` (the same case with the settings written
 by the host) the output rose to 825.4 mV before the limit on the loop's
 answer was added. The all-on started in the dip and lasted one sample, and
@@ -395,7 +472,7 @@ the handback loaded 541 from the recent mean, where the rail needs about 508
 at 18 A. The balance loop then trimmed the pinned channel down, the output
 sank to 776.1 mV, and after the retirement the spare joined and the output
 rose to 825.4 mV about 17 us later, with the integrator still holding the
-excess. With the limit the handback loads the earlier mean plus at most
+excess. With the limits the handback loads the earlier mean plus at most
 64 LSB.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
@@ -427,6 +504,65 @@ before the arming rules and the limit on the loop's answer were added.
    * - 10
      - 49.8
      - 48.8
+
+Results with the reset settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transient tests write ``slope_thr`` 1 and ``level_thr`` 4 and leave the
+rest at reset, so they run with the reset settings. The table gives, from one
+run each with the runner that ``make test`` uses, the handback of the first
+override (``D0``, ``I1 - I0`` and the preload), the undershoot of a step or
+the overshoot of a release, and the settling time to within plus or minus
+1 %. Every case passes. ``top_load_step`` undershoots by 11.5 mV and settles
+in 5.4 us, where the linear loop alone gave 25.2 mV and 15.4 us.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 22 20 20
+
+   * - Test
+     - D0, I1 - I0, preload
+     - Excursion (mV)
+     - Settling (us)
+   * - ``top_transient``
+     - 500, 75, 504
+     - 10.9
+     - 12.7
+   * - ``top_transient_12_to_36_2us``
+     - 508, 190, 519
+     - 11.1
+     - 12.5
+   * - ``top_transient_6_to_30``
+     - 501, 183, 512
+     - 11.2
+     - 14.2
+   * - ``top_transient_24_to_48``
+     - 533, 66, 537
+     - 10.7
+     - 16.0
+   * - ``top_transient_release_48_to_24``
+     - 483, -42, 480
+     - 14.6
+     - 17.9
+   * - ``top_transient_release_30_to_6``
+     - 484, -16, 483
+     - 16.8
+     - 9.5
+   * - ``top_transient_small``
+     - 518, 5, 518
+     - 13.0
+     - 32.8
+   * - ``top_transient_small_6_to_18``
+     - 520, 14, 521
+     - 8.9
+     - 5.4
+   * - ``top_transient_small_release_18_to_6``
+     - 457, -1, 456
+     - 15.2
+     - 11.9
+
+``top_transient_small`` states no settling limit, so its 32.8 us is reported
+only.
 
 Results with the derived load shift
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
