@@ -302,7 +302,8 @@ module tk_transient
   localparam int unsigned HISTORY_N = 2 * MEAN_N;
   localparam int unsigned MEAN_SHIFT = $clog2(MEAN_N);
   localparam int unsigned SUM_W = DUTY_W + MEAN_SHIFT;
-  localparam int unsigned ANSWER_MAX = 64;
+  localparam int unsigned ANSWER_RISE = 64;
+  localparam int unsigned ANSWER_FALL = 48;
 
   duty_t duty_history_q[HISTORY_N];
   logic [SUM_W-1:0] recent_sum;
@@ -352,22 +353,24 @@ module tk_transient
     end
   end
 
-  // The loop's own answer in the recent mean is kept up to ANSWER_MAX from the earlier mean, and
+  // The loop's own answer in the recent mean is kept up to a limit from the earlier mean, and
   // not at all after a lost phase, because a spare will take that answer over
   preload_t recent_mean;
   preload_t earlier_mean;
-  preload_t answer_max;
+  preload_t answer_rise;
+  preload_t answer_fall;
   preload_t duty_before;
 
   assign recent_mean  = preload_t'({1'b0, recent_mean_q});
   assign earlier_mean = preload_t'({1'b0, earlier_mean_q});
-  assign answer_max   = lost_q ? '0 : preload_t'(ANSWER_MAX);
+  assign answer_rise  = lost_q ? '0 : preload_t'(ANSWER_RISE);
+  assign answer_fall  = lost_q ? '0 : preload_t'(ANSWER_FALL);
 
   always_comb begin
-    if (recent_mean > earlier_mean + answer_max) begin
-      duty_before = earlier_mean + answer_max;
-    end else if (recent_mean < earlier_mean - answer_max) begin
-      duty_before = earlier_mean - answer_max;
+    if (recent_mean > earlier_mean + answer_rise) begin
+      duty_before = earlier_mean + answer_rise;
+    end else if (recent_mean < earlier_mean - answer_fall) begin
+      duty_before = earlier_mean - answer_fall;
     end else begin
       duty_before = recent_mean;
     end
