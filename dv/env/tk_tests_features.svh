@@ -651,8 +651,9 @@ endclass
 // All-on on a load step and blanking on its release, with the handback duty
 class tk_test_transient extends tk_test_feature;
 
-  // Most the loop's answer may lift or lower the duty before the event, duty LSB
-  localparam int TRANS_ANSWER_MAX = 64;
+  // Most the loop's answer may lift and lower the duty before the event, duty LSB
+  localparam int TRANS_ANSWER_RISE = 64;
+  localparam int TRANS_ANSWER_FALL = 48;
 
   // One override and its handback as the transient path's inputs show them
   int unsigned handbacks;
@@ -699,7 +700,8 @@ class tk_test_transient extends tk_test_feature;
           int expected;
           int recent;
           int earlier;
-          int answer;
+          int rise;
+          int fall;
           reg_trans_t trans_now;
           in_override = 1'b0;
           trans_now = env.regs.get(REG_TRANS);
@@ -715,9 +717,10 @@ class tk_test_transient extends tk_test_feature;
           // The recent mean is kept within the loop's answer bound of the earlier one, and at
           // the earlier one after a lost phase. The model clears the lost phase only when the
           // count rises, not at the rearm, which the transient tests never reach with a phase lost.
-          answer = lost ? 0 : TRANS_ANSWER_MAX;
-          if (recent > earlier + answer) d0 = earlier + answer;
-          else if (recent < earlier - answer) d0 = earlier - answer;
+          rise = lost ? 0 : TRANS_ANSWER_RISE;
+          fall = lost ? 0 : TRANS_ANSWER_FALL;
+          if (recent > earlier + rise) d0 = earlier + rise;
+          else if (recent < earlier - fall) d0 = earlier - fall;
           else d0 = recent;
           expected = int'(d0) + ((i1 - i0) >>> trans_now.load_shift);
           if (expected < 0) expected = 0;

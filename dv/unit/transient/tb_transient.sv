@@ -7,7 +7,8 @@ module tb_transient;
   localparam int unsigned SAMPLE_GAP = 16;
   localparam int unsigned DUTY_DELAY = 4;
   localparam int unsigned WATCHDOG = 200000;
-  localparam int ANSWER_MAX = 64;
+  localparam int ANSWER_RISE = 64;
+  localparam int ANSWER_FALL = 48;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -57,19 +58,21 @@ module tb_transient;
     return sum >>> 3;
   endfunction
 
-  // Mean of the last eight, kept within ANSWER_MAX of the mean of the eight before them, or at
-  // that mean after a lost phase
+  // Mean of the last eight, kept within ANSWER_RISE above and ANSWER_FALL below the mean of the
+  // eight before them, or at that mean after a lost phase
   bit phase_lost = 1'b0;
 
   function automatic int mean_duty();
     int recent;
     int earlier;
-    int answer;
+    int rise;
+    int fall;
     recent  = log_mean(0);
     earlier = log_mean(8);
-    answer  = phase_lost ? 0 : ANSWER_MAX;
-    if (recent > earlier + answer) return earlier + answer;
-    if (recent < earlier - answer) return earlier - answer;
+    rise    = phase_lost ? 0 : ANSWER_RISE;
+    fall    = phase_lost ? 0 : ANSWER_FALL;
+    if (recent > earlier + rise) return earlier + rise;
+    if (recent < earlier - fall) return earlier - fall;
     return recent;
   endfunction
 
@@ -626,7 +629,7 @@ module tb_transient;
     if (last_preload !== 12'd0) fail($sformatf("handback %0d not clamped low", last_preload));
   endtask
 
-  // Handback from the mean of the last eight duties, within ANSWER_MAX of the eight before
+  // Handback from the mean of the last eight duties, within its limits of the eight before
   task automatic test_mean();
     int mean;
     int earlier;
@@ -653,8 +656,19 @@ module tb_transient;
         send(1);
       end
       earlier = 1000;
-      check_mean_handback(earlier + ((dir == 0) ? ANSWER_MAX : -ANSWER_MAX),
+      check_mean_handback(earlier + ((dir == 0) ? ANSWER_RISE : -ANSWER_FALL),
                           (dir == 0) ? "cut to the bound above" : "cut to the bound below");
+    end
+
+    // The same answer of 56 LSB is kept when the duty rose and cut when it fell
+    for (int dir = 0; dir < 2; dir++) begin
+      itotal = itot_t'(600);
+      loop_duty = 1000;
+      repeat (cfg.rearm_samples + 8) send(0);
+      loop_duty = (dir == 0) ? 1056 : 944;
+      repeat (8) send(1);
+      check_mean_handback((dir == 0) ? 1056 : 1000 - ANSWER_FALL,
+                          (dir == 0) ? "rise of 56 kept" : "fall of 56 cut");
     end
   endtask
 
