@@ -220,6 +220,12 @@ Failing tests and missed targets:
   runs of the transient and phase-fault tests, and the handback's load term
   still adds only a few LSB, because the total current is taken before the
   phase currents have caught up (transient part of the specification).
+- The share spread after an open phase or a pinned sensor at 2 A per phase
+  (`top_detect_open_12a`, `top_oc_persist_pinned`) depends on a blank that
+  the tests' set-up release starts 700 us earlier. A handback 2 LSB lower
+  (455 against 457) gave 10.3 % and 11.5 % against the 10 % limit, and
+  without the blank the spread is 5.1 %. The cause in the balance loop was
+  not traced.
 - No top-level test steps the load during a spare's join, a margin slew or
   the first 12.8 us after a takeover, where the transient path is disarmed,
   and `span_thr` 2 and the level crossing were chosen on the phase-fault
