@@ -315,7 +315,7 @@ settled operating point, and the output is not settled when the detector
 arms. At the end of a soft start it still trails the reference by the ramp
 lag (about 20 mV at zero load), and in pulse skipping it is held near
 ``skip_band`` below the reference (791.1 mV in ``top_light_load_aligned``),
-right at the level of the reference settings below. We measured the
+right at the level of the reset settings. We measured the
 detector without this rule, on a copy of the design whose ``TRANS`` reset
 word held ``slope_thr`` 1 and ``level_thr`` 4. The end of the soft start then started an
 all-on at zero load in every run we traced, a start into a pre-bias of
