@@ -1,21 +1,28 @@
 -- Claim arbitration on the shared drive-enable line, cycle level
 --
--- Each controller runs on its own clock, which never gets more than one edge
--- ahead of the other. It reads the line through a two-flop synchronizer and
--- drives it directly, so it sees its own claim and the rival's two cycles
--- late. Both controllers are standbys whose heartbeat timeout has expired; the
--- model starts them at every relative offset and checks the arbitration.
+-- Each controller runs on its own clock of the same nominal frequency, so their
+-- edges alternate, and the order may swap SLIP_MAX times as one clock drifts
+-- past the other. Both are standbys whose heartbeat timeout may run out at
+-- any edge, so the model starts their claims at every relative offset. Every
+-- flop takes its value at the edge from the state before it, as in the
+-- ownership unit: the claim is a register, the line passes two flops before the
+-- state machine reads it, and a first flop may resolve to the line's level at
+-- the previous edge instead of the new one (a late sample).
 
 const
-  SYNC: 2;         -- synchronizer depth in cycles
-  HOLDOFF: 3;      -- consecutive released reads before a claim
-  PULSE_ID0: 9;    -- claim pulse of ID 0, cycles
-  PULSE_ID1: 4;    -- claim pulse of ID 1, shorter
-  WINDOW: 2;       -- released reads needed after the synchronizer has drained
+  SYNC: 2;          -- synchronizer depth in cycles
+  HOLDOFF: 1;       -- released reads before a claim, one tick in every cycle
+  PULSE_ID0: 10;    -- claim pulse of ID 0, cycles
+  PULSE_ID1: 4;     -- claim pulse of ID 1, shorter
+  DRAIN: 3;         -- cycles after the pulse whose reads are ignored
+  WINDOW: 2;        -- reads that must all show the line released
+  CONFIRM: 8;       -- cycles a winner waits to read its own claim
+  LATE_MAX: 8;      -- late samples per synchronizer per claim, 8 for any edge
+  SLIP_MAX: 0;      -- swaps of the edge order in a run
 
 type
   id_t: 0..1;
-  state_t: enum {HOLD, PULSE, DRAIN, SAMPLE, RECLAIM, OWNER, STOPPED};
+  state_t: enum {HOLD, PULSE, DRAIN_STEP, WINDOW_STEP, CONFIRM_STEP, OWNER, STOPPED};
   count_t: 0..15;
 
   ctrl_t: record
@@ -23,13 +30,18 @@ type
     claim: boolean;
     drive: boolean;
     sync: array [1..SYNC] of boolean;
-    timer: count_t;
+    prev: boolean;   -- line level at this controller's previous edge
+    step: count_t;
+    holdoff: 0..HOLDOFF;
+    late: 0..LATE_MAX;
     claims: 0..2;
   end;
 
 var
   ctrl: array [id_t] of ctrl_t;
-  lead: -1..1;  -- edges of controller 0 minus edges of controller 1
+  first: id_t;     -- controller whose edge comes first in each cycle
+  ahead: boolean;  -- the first controller has had its edge of this cycle
+  slips: 0..SLIP_MAX;
 
 function line(): boolean;
 begin
@@ -41,85 +53,130 @@ begin
   if i = 0 then return PULSE_ID0; else return PULSE_ID1; endif;
 end;
 
+function can_start(i: id_t): boolean;
+begin
+  return ctrl[i].state = HOLD & ctrl[i].holdoff = HOLDOFF & ctrl[i].claims < 2;
+end;
+
+ruleset leader: id_t do
 startstate
   for i: id_t do
     ctrl[i].state := HOLD;
     ctrl[i].claim := false;
     ctrl[i].drive := false;
     for s: 1..SYNC do ctrl[i].sync[s] := false; endfor;
-    ctrl[i].timer := 0;
+    ctrl[i].prev := false;
+    ctrl[i].step := 0;
+    ctrl[i].holdoff := 0;
+    ctrl[i].late := 0;
     ctrl[i].claims := 0;
   endfor;
-  lead := 0;
+  first := leader;
+  ahead := false;
+  slips := 0;
 endstartstate;
+endruleset;
 
-ruleset i: id_t do
+-- One clock edge of controller i. A standby whose holdoff has run out starts
+-- its claim at this edge when start is chosen, which stands for its heartbeat
+-- timeout running out now. The first flop takes the old level when late is
+-- chosen, and only at a line edge does that differ from an ordinary sample.
+ruleset i: id_t; start: boolean; late: boolean do
   rule "clock edge"
-    (i = 0 & lead < 1) | (i = 1 & lead > -1)
+    ((i = first & !ahead) | (i != first & ahead)) &
+    (start -> can_start(i)) &
+    (late -> (line() != ctrl[i].prev & ctrl[i].late < LATE_MAX))
   ==>
   var read: boolean;
+      level: boolean;
   begin
     read := ctrl[i].sync[SYNC];
+    level := line();
+
+    -- Holdoff runs in every state, as in the unit
+    if read then
+      ctrl[i].holdoff := 0;
+    elsif ctrl[i].holdoff < HOLDOFF then
+      ctrl[i].holdoff := ctrl[i].holdoff + 1;
+    endif;
 
     switch ctrl[i].state
     case HOLD:
-      if read then
-        ctrl[i].timer := 0;
-      elsif ctrl[i].timer < HOLDOFF then
-        ctrl[i].timer := ctrl[i].timer + 1;
+      if start then
+        ctrl[i].state := PULSE;
+        ctrl[i].step := 0;
+        ctrl[i].late := 0;
+        ctrl[i].claims := ctrl[i].claims + 1;
       endif;
     case PULSE:
-      ctrl[i].timer := ctrl[i].timer + 1;
-      if ctrl[i].timer = pulse_len(i) then
-        ctrl[i].state := DRAIN;
-        ctrl[i].claim := false;
-        ctrl[i].timer := 0;
+      if ctrl[i].step = pulse_len(i) - 1 then
+        ctrl[i].state := DRAIN_STEP;
+        ctrl[i].step := 0;
+      else
+        ctrl[i].step := ctrl[i].step + 1;
       endif;
-    case DRAIN:
-      ctrl[i].timer := ctrl[i].timer + 1;
-      if ctrl[i].timer = SYNC then
-        ctrl[i].state := SAMPLE;
-        ctrl[i].timer := 0;
+    case DRAIN_STEP:
+      if ctrl[i].step = DRAIN - 1 then
+        ctrl[i].state := WINDOW_STEP;
+        ctrl[i].step := 0;
+      else
+        ctrl[i].step := ctrl[i].step + 1;
       endif;
-    case SAMPLE:
+    case WINDOW_STEP:
       if read then
         ctrl[i].state := HOLD;
-        ctrl[i].timer := 0;
+        ctrl[i].step := 0;
+      elsif ctrl[i].step = WINDOW - 1 then
+        ctrl[i].state := CONFIRM_STEP;
+        ctrl[i].step := 0;
       else
-        ctrl[i].timer := ctrl[i].timer + 1;
-        if ctrl[i].timer = WINDOW then
-          ctrl[i].state := RECLAIM;
-          ctrl[i].claim := true;
-          undefine ctrl[i].timer;
-        endif;
+        ctrl[i].step := ctrl[i].step + 1;
       endif;
-    case RECLAIM:
+    case CONFIRM_STEP:
       if read then
         ctrl[i].state := OWNER;
-        ctrl[i].drive := true;
+        ctrl[i].step := 0;
+      elsif ctrl[i].step = CONFIRM - 1 then
+        ctrl[i].state := HOLD;
+        ctrl[i].step := 0;
+        ctrl[i].holdoff := 0;
+      else
+        ctrl[i].step := ctrl[i].step + 1;
       endif;
     else
     endswitch;
 
+    -- Pad registers follow the next state
+    ctrl[i].claim := ctrl[i].state = PULSE | ctrl[i].state = CONFIRM_STEP |
+                     ctrl[i].state = OWNER;
+    ctrl[i].drive := ctrl[i].state = OWNER;
+
+    -- Synchronizer, from the line as it was before this edge
     for s := SYNC to 2 by -1 do ctrl[i].sync[s] := ctrl[i].sync[s - 1]; endfor;
-    ctrl[i].sync[1] := line();
+    if late then
+      ctrl[i].sync[1] := ctrl[i].prev;
+      ctrl[i].late := ctrl[i].late + 1;
+    else
+      ctrl[i].sync[1] := level;
+    endif;
+    ctrl[i].prev := level;
 
-    if i = 0 then lead := lead + 1; else lead := lead - 1; endif;
+    ahead := !ahead;
   end;
+endruleset;
 
-  -- A standby whose holdoff is complete may start its claim at any edge,
-  -- which covers every offset between the two controllers' timers.
-  rule "start claim"
-    ctrl[i].state = HOLD & ctrl[i].timer = HOLDOFF & ctrl[i].claims < 2
-  ==>
-  begin
-    ctrl[i].state := PULSE;
-    ctrl[i].claim := true;
-    ctrl[i].timer := 0;
-    ctrl[i].claims := ctrl[i].claims + 1;
-  end;
+-- The clocks drift by up to 1,000 ppm, so the other controller's edge comes
+-- first from some cycle on
+rule "clock drifts"
+  !ahead & slips < SLIP_MAX
+==>
+begin
+  first := 1 - first;
+  slips := slips + 1;
+end;
 
-  -- The owner dies and releases its pins at once
+-- The owner dies and releases its pins at once
+ruleset i: id_t do
   rule "owner dies"
     ctrl[i].state = OWNER
   ==>
@@ -127,7 +184,7 @@ ruleset i: id_t do
     ctrl[i].state := STOPPED;
     ctrl[i].claim := false;
     ctrl[i].drive := false;
-    undefine ctrl[i].timer;
+    ctrl[i].step := 0;
   end;
 endruleset;
 
@@ -135,8 +192,8 @@ invariant "at most one controller drives"
   !(ctrl[0].drive & ctrl[1].drive);
 
 invariant "at most one controller wins"
-  !((ctrl[0].state = RECLAIM | ctrl[0].state = OWNER) &
-    (ctrl[1].state = RECLAIM | ctrl[1].state = OWNER));
+  !((ctrl[0].state = CONFIRM_STEP | ctrl[0].state = OWNER) &
+    (ctrl[1].state = CONFIRM_STEP | ctrl[1].state = OWNER));
 
 liveness "a claim race ends with an owner or with both stopped"
   ctrl[0].drive | ctrl[1].drive | ctrl[0].claims = 2 | ctrl[1].claims = 2 |

@@ -14,10 +14,11 @@ const
   WINDOW: 1;         -- sampling window after the pulse
   OFFER_TIMEOUT: 2;  -- ticks an owner waits for a token accept
   ARM_CONFIRM: 2;    -- released samples an armed standby needs before it claims
+  RECLAIM_WAIT: 3;   -- ticks from a handing owner's drop to its reclaim decision
 
 type
   id_t: 0..1;
-  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, OFFERING, HANDING};
+  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, OFFERING, HANDING, DROPPED};
   frame_kind_t: enum {NO_FRAME, HEARTBEAT, OFFER, ACCEPT, STANDBY_FRAME, HANDING_FRAME};
   count_t: 0..3;
 
@@ -128,7 +129,25 @@ begin
   case HANDING:
     ctrl[i].timer := ctrl[i].timer + 1;
     if ctrl[i].timer = HB_TIMEOUT then
-      go_standby(i);
+      ctrl[i].role := DROPPED;
+      ctrl[i].claim := false;
+      ctrl[i].drive := false;
+      ctrl[i].timer := 0;
+    endif;
+
+  -- Only the line at the end of the wait decides, so a claim of the armed
+  -- standby that has ended by then, as when it is reset, does not stop the
+  -- reclaim. The reclaim arbitrates like any claim but skips the timeouts.
+  case DROPPED:
+    ctrl[i].timer := ctrl[i].timer + 1;
+    if ctrl[i].timer = RECLAIM_WAIT then
+      if line_now then
+        go_standby(i);
+      else
+        ctrl[i].role := PULSE;
+        ctrl[i].claim := true;
+        ctrl[i].timer := 0;
+      endif;
     endif;
   else
   endswitch;
@@ -242,6 +261,7 @@ ruleset i: id_t do
         switch ctrl[r].role
         case LISTEN, STANDBY:
           ctrl[r].hb := 0;
+        case DROPPED:
         case ARMED:
           if link[i] = HEARTBEAT then
             go_standby(r);

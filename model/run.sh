@@ -6,16 +6,54 @@ out=${MODEL_BUILD:-$here/../build/model}
 mkdir -p "$out"
 command -v rumur >/dev/null || { echo "rumur not found (Debian package rumur)"; exit 1; }
 status=0
-for model in "$here"/*.m; do
-  name=$(basename "$model" .m)
+
+# Build and run one model file, leaving its log in $out/NAME.log
+check() {
+  local name=$1 model=$2
   rumur "$model" --output "$out/$name.c"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
-  if timeout 300 "$out/$name" >"$out/$name.log" 2>&1 && grep -q "No error found" "$out/$name.log"; then
-    echo "$name: $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//')"
+  local start=$SECONDS
+  local rc=0
+  timeout 300 "$out/$name" >"$out/$name.log" 2>&1 || rc=$?
+  echo "$((SECONDS - start))" >"$out/$name.time"
+  return $rc
+}
+
+for model in "$here"/*.m; do
+  name=$(basename "$model" .m)
+  if check "$name" "$model" && grep -q "No error found" "$out/$name.log"; then
+    echo "$name: pass, $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//'), $(cat "$out/$name.time") s"
   else
     echo "$name: FAILED"
     tail -n 40 "$out/$name.log"
     status=1
   fi
 done
+
+# Variants that must fail the named property. The old pulse values show that
+# the claim model finds the two-owner race, and the slip variant marks a case
+# the shipped values do not cover (see the redundancy part). Each line gives a
+# name, the model, the property and the constant edits.
+while IFS='|' read -r name model property edits; do
+  [ -z "$name" ] && continue
+  cp "$here/$model.m" "$out/$name.m"
+  for edit in $edits; do
+    sed -i -E "s/^([[:space:]]*${edit%%=*}:)[[:space:]]*[0-9]+;/\1 ${edit#*=};/" "$out/$name.m"
+    grep -qE "^[[:space:]]*${edit%%=*}: ${edit#*=};" "$out/$name.m" ||
+      { echo "$name: FAILED, constant ${edit%%=*} not found"; status=1; continue 2; }
+  done
+  rc=0
+  check "$name" "$out/$name.m" || rc=$?
+  if [ $rc -ne 124 ] && grep -q "\"$property\" failed" "$out/$name.log"; then
+    echo "$name: fails \"$property\" as expected, $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//'), $(cat "$out/$name.time") s"
+  else
+    echo "$name: FAILED, \"$property\" was not found to fail"
+    tail -n 20 "$out/$name.log"
+    status=1
+  fi
+done <<'VARIANTS'
+claim_pulse9_late|claim|at most one controller wins|PULSE_ID0=9 LATE_MAX=1
+claim_pulse8|claim|at most one controller wins|PULSE_ID0=8 LATE_MAX=0
+claim_pulse10_slip|claim|at most one controller wins|SLIP_MAX=1
+VARIANTS
 exit $status
