@@ -52,13 +52,70 @@ reads the line released, then reasserts the line and enables ``drive_oe``
 once it reads the line asserted. A claimer that reads the line asserted in
 its window backs off to standby and starts its holdoff again.
 
-The pulse of ID 0 must be longer than the pulse of ID 1 by at least the
-synchronizer depth plus the window length plus one cycle. The cycle-level model
-fails with the difference one cycle shorter: ID 0 starts its claim and ID 1
-starts its own three edges later, before its synchronizer shows the line
-asserted, ID 0's pulse ends before ID 1's window is over, and both win. With a
-two-flop synchronizer and a two-sample window the checked values are 9 cycles
-for ID 0 and 4 for ID 1.
+A line edge reaches the state machine two cycles after the pad moved, or
+three when the first synchronizer flop goes metastable and resolves to the old
+level (a late sample). We allow one late sample on every edge of the line,
+independently in the two controllers. The drain is the synchronizer depth plus
+one, so that a late sample of the claimer's own falling edge still falls inside
+the drain. The pulse of ID 0 must then be longer than the pulse of ID 1 by at
+least the drain plus the late samples per edge plus two cycles. With a
+two-flop synchronizer, the 3-cycle drain and one late sample that is 6 cycles
+(the synchronizer depth plus twice the late samples plus two), and the
+pulses are 10 cycles for ID 0 and 4 for ID 1. The window length does not
+enter, because the first window sample of ID 1 is the one that must still see
+the pulse of ID 0.
+
+ID 1 can start its claim until a sample that shows the claim of ID 0 resets
+its holdoff, which is at most 4 cycles after ID 0 started (the synchronizer
+depth plus the late sample plus one). Its first window sample reads the line
+5 cycles after its own start, and that sample must fall inside the pulse of
+ID 0. A claim of ID 0 that starts after ID 1 starts at most 4 cycles later,
+and the last window sample of ID 1 reads the line 6 cycles after ID 1's start,
+so ID 1 sees it. The earlier rule of the synchronizer depth plus the window
+plus one (9 and 4 cycles) holds only without late samples. With one late
+sample ID 1 starts 4 cycles after ID 0, its window reads the line in cycle 9
+after ID 0's start, after a 9-cycle pulse has ended, and both controllers win.
+
+The examples below count cycles from the first cycle of ID 0's pulse (cycle
+0) on one clock, as the ownership proof does. The line of cycle t reaches the
+state machine in cycle t + 2, or t + 3 when late. ID 1 starts in cycle d and
+its window reads the line of cycles d + 5 and d + 6. ID 0's window reads
+cycles 11 and 12. A winner asserts the line again after the 5 released cycles
+of drain and window and enables ``drive_oe`` 3 cycles later (cycle 18 for ID
+0, d + 12 for ID 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - ID 1 starts
+     - ID 1
+     - ID 0
+   * - Cycle 0 (same edge)
+     - Window reads cycles 5 and 6 asserted, backs off in cycle 8
+     - Window reads 11 and 12 released, ``drive_oe`` in cycle 18
+   * - Cycles 1 to 3
+     - Window reads cycles 6 to 9 asserted, backs off
+     - Wins as above
+   * - Cycle 4, possible only with a late sample of ID 0's rising edge
+     - Window reads cycle 9, the last cycle of ID 0's pulse, and backs off.
+       With 9 cycles both would win
+     - Wins as above
+   * - Cycle 5 or later
+     - The line of cycle 0 reaches it in cycle 2 (that of cycle 1 in cycle 3
+       when the first sample is late) and resets its holdoff, so it cannot
+       start after cycle 3 (cycle 4)
+     - Wins as above
+   * - Cycles -1 to -3, or -4 with a late sample of ID 1's rising edge
+       at ID 0 (ID 0 starts 1 to 4 cycles after ID 1)
+     - Window reads two of cycles 1 to 5, inside ID 0's pulse, and backs off
+     - Window reads 11 and 12 after ID 1's pulse has ended, ``drive_oe`` in
+       cycle 18
+
+A late sample of a falling edge only makes the line look asserted one cycle
+longer, which can make a claimer back off but never makes it win. Both
+controllers can back off only when both see a pulse of the other in the window,
+and they then retry after the holdoff.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +125,7 @@ for ID 0 and 4 for ID 1.
      - Cycles
      - Line
    * - Pulse
-     - 9 (ID 0), 4 (ID 1)
+     - 10 (ID 0), 4 (ID 1)
      - ``drive_claim`` high for exactly these cycles
    * - Drain
      - 3
@@ -81,6 +138,9 @@ for ID 0 and 4 for ID 1.
      - ``drive_claim`` high, ``drive_oe`` rises in the cycle after the
        synchronized line reads asserted. Not asserted after 8 cycles means
        the pad is faulty, and the claimer backs off as if it had lost.
+
+The pulses, drain, window and confirm are constants of the ownership unit and
+no configuration field holds them.
 
 Link layer
 ~~~~~~~~~~
@@ -476,9 +536,9 @@ one in its last STATUS frame or adopted image.
    reaches the pins up to the dead time plus 2 cycles later, so the owner
    waits 18 cycles in STOP (the longest dead time of 15 plus 3) and then, in
    the first cycle in which no channel is in its high-side interval, drops
-   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When the line does not read asserted within 128 cycles after the
-   drop, it claims again at once by the normal arbitration, without the
-   heartbeat timeout or the holdoff.
+   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. It
+   claims again 128 cycles after the drop when nobody holds the line then
+   (see the reclaim below).
 6. Once armed, and until 64 cycles after the release instant, the standby
    claims as soon as the line reads released in two consecutive
    synchronized samples, normally right after the release instant and
@@ -498,6 +558,37 @@ and when its ``set_valid`` falls. A disarmed standby is STANDBY again and
 follows the ordinary timeout rules. A
 late accept that reaches an owner which has already returned to OWNER is
 ignored. A controller that is still listening ignores an offer.
+
+The old owner counts the cycles from its drop (cycle 0) and decides once, in
+cycle 127. When its synchronized line reads released in cycles 126 and 127,
+it starts the arbitration pulse in cycle 128 without the heartbeat timeout or
+the holdoff. Otherwise it stays STANDBY and follows the ordinary timeout
+rules. Only these two samples decide. A claim of the peer that has ended
+before them, such as the short claim of an armed standby that is reset right
+after it claimed, does not stop the reclaim, while a peer that has become
+owner holds the line through both samples and does.
+
+The reclaim keeps one owner because it is an ordinary arbitration. The armed
+standby, which claims without a pulse, has disarmed by then, because the drop
+comes at least 18 cycles after the release instant and the standby disarms
+64 cycles after it. A peer that was reset listens for the heartbeat timeout
+plus the holdoff. Any other claim of the peer is an arbitration pulse, and
+the claim rule above settles two arbitrations at every offset. Two released
+samples are needed, as for the armed standby, so that a single wrong sample
+never starts a reclaim beside a new owner.
+
+For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
+``drive_claim`` about 3 cycles after the drop and is reset one cycle later.
+The old owner reads that claim once, around cycle 6, then reads the line
+released again, and in cycles 126 and 127 as well. It pulses from cycle 128
+and enables ``drive_oe`` in cycle 146 as ID 0 (140 as ID 1), so the stages
+are undriven for about 1.8 us. Had the short claim stopped the reclaim, the
+old owner would have waited for its heartbeat timeout, 15 us with the reset
+fields, and the reset standby listens for 25 us. When the standby is reset
+after it has become owner and before cycle 124, the line again reads released
+at the decision, and the old owner takes the drive back the same way. When
+the new owner keeps the line, the old owner reads it asserted and stays
+STANDBY.
 
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
@@ -629,7 +720,10 @@ The takeover tests report the time from the death to the first pulse of the
 new owner, the lowest output after the death against the target (the dip),
 and the time from the death until the output stays within +-1 % of the target
 for good (the recovery). The figures below were measured with the reset
-``XS`` fields by ``make test``.
+``XS`` fields by ``make test``, with the earlier 9-cycle pulse of ID 0. The
+10-cycle pulse delays a claim of ID 0 by one cycle (12.5 ns), below the
+resolution of the table, and does not change the time from the death to the
+claim.
 
 .. list-table::
    :header-rows: 1
@@ -864,16 +958,18 @@ What the models check
    * - ``model/ownership.m``
      - Two controllers, a link that drops any frame, heartbeat timeout,
        holdoff, claim arbitration at tick level, planned handover with offer
-       and accept, either controller dying or powering up at any moment. A
-       frame that a state does not expect is an error.
+       and accept, the old owner's reclaim after its drop, either controller
+       dying or powering up at any moment. A frame that a state does not
+       expect is an error.
      - At most one controller drives. Drive only while claiming and owning.
        A dead controller releases its pins. From every state a live
        controller can come to drive. Every handover can complete or fall back.
    * - ``model/claim.m``
-     - Two controllers on independent clocks that never drift more than one
-       edge apart, two-flop synchronizers on the line, the ID-dependent
-       pulse, the drain and the window, a claim started at any edge, and an
-       owner that dies.
+     - Two controllers on clocks of the same frequency, with either edge
+       first in each cycle, the unit's cycle timing (registered claim,
+       two-flop synchronizers, pulse, drain, window and confirm), a first
+       flop that may resolve late at every edge of the line, a claim started
+       at any edge, and an owner that dies.
      - At most one controller drives. At most one controller wins a race.
        Every race ends with an owner.
 
@@ -881,7 +977,50 @@ The models leave out the frame contents (mirror data, CRC, sequence numbers),
 more than one frame in flight per direction, the rail state (hiccup and
 latch-off do not change the protocol), and single upsets, which the voted
 synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
-holdoff and pulse values are the smallest at which the requests collide.
+holdoff and pulse values of the ownership model are the smallest at which the
+requests collide, and its 128-cycle wait is 3 ticks, longer than the armed
+standby's two released samples as in the unit.
+
+The claim model counts the holdoff in cycles and lets it run out after one
+released read, which allows more claim starts than the microsecond holdoff
+does. It keeps the order of the two clocks' edges during a race. At 1,000 ppm
+the phase moves by about 0.03 cycles in the 30 cycles of a race, and an edge
+that comes close to the other clock's edge is what the late sample stands
+for. Allowing one swap of the order inside a race on top of the late samples
+gives two owners with a 10-cycle pulse of ID 0 and none with 11. ``make
+model`` runs that case as a variant that must fail, together with the old
+values (9 cycles with one late sample, and 8 cycles without), which must
+fail as well. The model also leaves out the pad failure and the owner's
+consecutive-sample rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run of ``make model``
+     - ID 0 pulse
+     - Late samples
+     - Result
+   * - ``claim``
+     - 10
+     - every edge
+     - pass, 32,126 states, under 1 s
+   * - ``claim_pulse9_late``
+     - 9
+     - one per claim
+     - two winners
+   * - ``claim_pulse8``
+     - 8
+     - none
+     - two winners
+   * - ``claim_pulse10_slip``
+     - 10, one swap of the edge order
+     - every edge
+     - two winners
+   * - ``ownership``
+     - 2 ticks
+     - not modelled
+     - pass, 3,917 states, under 1 s
 
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
