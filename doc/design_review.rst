@@ -4,8 +4,8 @@ Design review
 The plan was reviewed against the requirements before design work, by
 working concrete cases through it (R1 to R12). A second reading of the plan
 added six more cases (S1 to S6), and the detailed design of the cross-strap
-unit was worked through the same way before its RTL (X1 to X13), and a proof
-added X14. Each row gives the failing case, its
+unit was worked through the same way before its RTL (X1 to X13). A proof
+added X14 and a test X15. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
@@ -360,7 +360,26 @@ eventually, so it cannot show X2.
        ended, and both controllers win and enable drive_oe. Found by the
        bounded ownership proof, not by a review of the plan
      - high
-     - None yet. The claim pulses need a margin for one late sample (a longer
-       ID 0 pulse or a longer window), which changes the protocol and must be
-       reviewed and model-checked before its RTL
-     - ``redund_own_meta`` (``make formal``, listed as a known failure)
+     - Proposed, awaiting review, not yet in the RTL. ID 0's pulse grows from
+       9 to 10 cycles, and the rule becomes a pulse difference of at least
+       the drain plus the late samples per edge plus two cycles. A longer
+       window does not help, because ID 1's first window sample decides
+     - ``make model`` (``claim`` passes with late samples at every edge,
+       ``claim_pulse9_late`` must find two winners), then
+       ``redund_own_meta`` (``make formal``, listed as a known failure until
+       the RTL changes)
+   * - X15
+     - After a planned drop the armed standby claims and is reset a cycle
+       later. The specification does not say whether that short claim inside
+       the old owner's 128-cycle wait stops the reclaim. If it does, the
+       stages are undriven for the 15 us heartbeat timeout. Found by
+       ``top_xs_reset_claim_planned``, whose testbench has no rule for the
+       reclaim
+     - medium
+     - Proposed, awaiting review, not yet in the RTL or the testbench. The old
+       owner decides once at the end of the wait and reclaims by arbitration
+       when the line reads released in its last two samples (cycles 126 and
+       127), whatever it read before
+     - ``make model`` (``ownership`` with the reclaim), then
+       ``top_xs_reset_claim_planned`` (listed as a known issue until the
+       RTL and the testbench follow)

@@ -174,10 +174,16 @@ Features not finished:
   `top_xs_handover_12a` passed on one revision of this work. The sample
   corrections are not mirrored, and the new owner starts them from zero.
 - When the armed standby is reset right after it claimed, the old owner
-  claims again about 1.8 us after its drop and the rail stays inside +-3 %,
-  but the specification does not say whether a one-cycle claim inside the
-  owner's 128-cycle reclaim wait counts, and the two-controller testbench's
+  claims again about 1.8 us after its drop and the rail stays inside +-3 %.
+  The specification now decides the reclaim on the last two samples of the
+  128-cycle wait only, so such a short claim does not stop it, but the RTL
+  still lets any asserted sample stop it and the two-controller testbench's
   ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
+- The claim pulse of ID 0 is specified at 10 cycles for a synchronizer sample
+  that resolves a cycle late, and the RTL still has 9, so the bounded proof
+  finds two owners (`redund_own_meta`). The claim model keeps the order of
+  the twins' clock edges during a race, and with one swap of that order on
+  top of late samples it finds two owners at 10 cycles and none at 11.
 - At a planned takeover the new owner's first cycle with `drive_oe` high
   still shows its own standby roles. A phase that the old owner had retired
   is then biased for that cycle, and `pgood` is low in it although the
