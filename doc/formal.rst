@@ -133,11 +133,11 @@ old level does. It finds two owners at step 23. ID 0 starts its 9-cycle
 pulse, the sample of ID 1 that would show it resolves late, ID 1 starts its
 own claim four edges after ID 0 instead of three, and its window then reads
 the line after ID 0's pulse has ended. Both controllers win and enable
-``drive_oe``. The claim rule of the redundancy part covers a difference of
-up to three edges, and the Murphi model of the claim samples the line
-without this extra cycle. The task is listed in
-``dv/formal/known_failures.txt`` until the pulse difference is fixed in the
-design.
+``drive_oe``. The Murphi model of the claim now lets every sample of a line
+edge resolve late and finds the same race with a 9-cycle pulse. The
+redundancy part therefore specifies a 10-cycle pulse for ID 0, which the
+model passes, but the RTL still has 9 cycles. The task stays listed in
+``dv/formal/known_failures.txt`` until the RTL follows.
 
 Assertions in simulation
 ------------------------
