@@ -5,7 +5,8 @@ The plan was reviewed against the requirements before design work, by
 working concrete cases through it (R1 to R12). A second reading of the plan
 added six more cases (S1 to S6), and the detailed design of the cross-strap
 unit was worked through the same way before its RTL (X1 to X13). A proof
-added X14 and a test X15. Each row gives the failing case, its
+added X14 and a test X15, and a review of their proposed fixes added X16 and
+X17. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
@@ -383,3 +384,170 @@ eventually, so it cannot show X2.
      - ``make model`` (``ownership`` with the reclaim), then
        ``top_xs_reset_claim_planned`` (listed as a known issue until the
        RTL and the testbench follow)
+   * - X16
+     - A planned drop comes after the armed standby's 64-cycle limit. The
+       owner drops only in the first cycle after its 18 cycles of STOP in
+       which no channel is in its high-side interval, and the channel whose
+       period starts at the release instant keeps its latched on-time, up to
+       ``on_max`` (182 counts). With the reset dead time of 4 and an on-time
+       of 60 counts, as a load step can leave it, the drop comes in cycle 65
+       after the release instant and the standby has disarmed in cycle 64.
+       Nobody claims until the old owner's reclaim, so the stages are
+       undriven for 146 cycles (1.8 us) and every channel loses a pulse, and
+       the handover fails after the old owner has reported the release. The
+       standby claims in time only while the dead time plus the on-time stay
+       below about 57 counts (42 counts of on-time at a dead time of 15),
+       against about 31 counts in steady state at 5 V in. See the cycle
+       table below. The ownership model does not have the 64-cycle limit or
+       the drop's wait for the high-side intervals, so it cannot find this
+     - medium
+     - Not fixed. Proposed: the owner cancels the handover, as for a failed
+       condition, when it has not dropped by 48 cycles after the release
+       instant, which leaves the standby's two samples, its claim register
+       and the 2-cycle alignment error inside the 64-cycle limit. The
+       specification then bounds the drop to cycles 18 to 48 after the
+       release instant, and the ownership model gets the limit and a drop
+       at any point of that range
+     - None yet. Needs a handover test with a load step that leaves an
+       on-time above 57 counts at the release instant, and the limit in
+       ``model/ownership.m``
+   * - X17
+     - The claim model lets a first flop take a late sample of any line edge
+       since its own previous edge, even one made a whole cycle earlier by
+       the other controller, and it never lets the edge order change. The
+       variant ``claim_pulse10_slip`` (one swap) finds two winners with the
+       10-cycle pulse only through such a sample, and the specification
+       reads this as a limit of the 10-cycle pulse. A swap inside a race is
+       physical, because at 1,000 ppm the edges pass each other once every
+       1,000 cycles, so about 3 % of 30-cycle races hold one, and at a
+       smaller difference the edges can stay within the flop's aperture for
+       the whole race. See the cycle table below
+     - low
+     - Not changed in the model. Proposed: allow a late sample only at the
+       controller whose edge comes second in its cycle, and only when the
+       other controller's edge just before it moved the line, and let the
+       edge order change in any cycle (``SLIP_MAX`` of 15). Run this way the
+       model passes with a 10-cycle pulse (160,938 states, 3 s) and finds two
+       winners with 9 cycles. The variant should then be replaced by a
+       9-cycle one that must fail, and the specification should say that the
+       10-cycle pulse covers a swap
+     - The review's copies of ``model/claim.m`` under ``make model``'s
+       compiler settings (restricted late sample, ``SLIP_MAX`` of 1 and 15,
+       ``PULSE_ID0`` of 10 and 9)
+
+Review of the proposed claim rule
+---------------------------------
+
+The fixes proposed for X14 and X15 were worked cycle by cycle against the
+redundancy part of the specification and the assumption of the ownership
+proof (one synchronizer sample a cycle late at any line edge, independently
+in the two controllers). The cases worked were both claims on one edge, ID 1
+starting 1 to 8 edges after ID 0 and ID 0 starting 1 to 8 edges after ID 1,
+each without a late sample and with one late sample at either flop of either
+controller, a standby claim meeting the old owner's reclaim at every offset
+around its decision samples (cycles 126 and 127), a standby reset in its
+claim, a power-up during the other's claim, an upset in one copy of a voted
+claim register, and an owner holding the line while the armed standby's
+synchronizer takes a late or a flipped sample. All of them keep one owner
+with a 10-cycle pulse of ID 0, and a start 5 or more edges apart is not
+possible because the later controller's sample has reset its holdoff. The
+two faults found are X16 and X17.
+
+In the X16 case we count from the release instant R, with a dead time of 4
+and an on-time of 60 counts in the channel whose period starts at R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - Cycle
+     - Old owner
+     - Line
+     - Armed standby
+   * - R
+     - Period start of channel 0, on-time 60 latched
+     - asserted
+     - Armed, claim pending
+   * - R + 1 to R + 18
+     - STOP, channel 0 in its leading dead time to R + 4, then high
+     - asserted
+     - Reads asserted
+   * - R + 19 to R + 64
+     - Waits, channel 0 high to R + 64
+     - asserted
+     - Disarms in R + 64, STANDBY, pending ends
+   * - R + 65
+     - Drops ``drive_claim`` and ``drive_oe`` (its cycle 0)
+     - released
+     - STANDBY, holdoff of 10 us starts from R + 67
+   * - R + 191, R + 192
+     - Reads released in its cycles 126 and 127
+     - released
+     - STANDBY
+   * - R + 193
+     - Pulse as ID 0
+     - asserted
+     - Its holdoff restarts
+   * - R + 211
+     - ``drive_oe`` again, 146 cycles after the drop
+     - asserted
+     - STANDBY
+
+In the X17 case the shipped variant's trace is given per cycle, with ID 1's
+edge first in cycles 0 to 10 and ID 0's edge first from cycle 11 on. ID 1's
+first flop takes 8 samples of ID 0's 10-cycle pulse. On the proof's
+assumption or on real clocks the late sample and the swap each remove one
+sample but cannot both, because a first flop goes metastable only on a line
+edge next to its own clock edge, so at least 9 samples remain and ID 1
+loses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 16 22 36
+
+   * - Cycle
+     - ID 0 claim
+     - ID 1 claim
+     - ID 1 first flop
+     - Note
+   * - 1
+     - rises after ID 1's edge
+     - low
+     - low
+     - Holdoffs of both have run out
+   * - 2
+     - high
+     - low
+     - low (late)
+     - The rise is a whole cycle old at this edge
+   * - 3 to 4
+     - high
+     - low
+     - high
+     -
+   * - 5 to 8
+     - high
+     - high
+     - high
+     - ID 1 starts at the edge that reads its first asserted sample
+   * - 9 to 10
+     - high
+     - low
+     - high
+     - ID 1 drains
+   * - 11
+     - falls, now before ID 1's edge
+     - low
+     - low
+     - The swap, ID 1 sees the fall at once
+   * - 13, 14
+     - low
+     - high from 14
+     - low
+     - ID 1's window reads released, it wins
+   * - 15, 16
+     - high from 16
+     - high
+     - high
+     - ID 0's window reads its samples of cycles 13 and 14, released, and
+       both controllers are in CONFIRM

@@ -162,6 +162,16 @@ Features not finished:
   within 40 cycles, and the simulated races never show it because the
   simulator samples without metastability. The fix needs a longer claim
   pulse and a change of the protocol, which must be reviewed before its RTL.
+- A planned handover fails when the owner drops after the armed standby's
+  64-cycle limit, which happens when the dead time plus the on-time of the
+  channel whose period starts at the release instant exceed about 57 counts
+  (after a load step, for example). The standby has disarmed by then, the
+  old owner reclaims 128 cycles after its drop, and the stages are undriven
+  for about 1.8 us. No test or model covers this yet (design review X16).
+- The claim model allows a late sample of a line edge that is a whole cycle
+  old and keeps the edge order fixed, so its one-swap variant reports two
+  winners that real clocks cannot produce, and the shipped run does not
+  cover a change of the edge order (design review X17).
 - The planned handover loses no pulse and keeps the rail inside +-1 %
   (797.0 to 803.9 mV at 1 A to 48 A and in the small build), and the new
   owner's compensator takes over the old owner's states and word. Its first
