@@ -536,9 +536,11 @@ one in its last STATUS frame or adopted image.
    reaches the pins up to the dead time plus 2 cycles later, so the owner
    waits 18 cycles in STOP (the longest dead time of 15 plus 3) and then, in
    the first cycle in which no channel is in its high-side interval, drops
-   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. It
-   claims again 128 cycles after the drop when nobody holds the line then
-   (see the reclaim below).
+   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When a
+   channel is still in its high-side interval in cycle 51 after the release
+   instant, the owner cancels the handover instead (see the drop limit
+   below). It claims again 128 cycles after the drop when nobody holds the
+   line then (see the reclaim below).
 6. Once armed, and until 64 cycles after the release instant, the standby
    claims as soon as the line reads released in two consecutive
    synchronized samples, normally right after the release instant and
@@ -559,6 +561,51 @@ follows the ordinary timeout rules. A
 late accept that reaches an owner which has already returned to OWNER is
 ignored. A controller that is still listening ignores an offer.
 
+The drop must come early enough for the armed standby to claim before it
+disarms. We count the cycles of the old owner from the release instant
+(cycle 0). The owner is in STOP from cycle 1, and the earliest cycle in
+which it can decide to drop is cycle 19, so its pads read released from
+cycle 20 at the earliest. A channel whose period starts in the release
+instant keeps its latched on-time, up to ``on_max`` (182 counts), so after a
+load step its high-side interval can outlast the standby's limit. The owner
+therefore decides to drop in the first of cycles 19 to 51 in which no
+channel is in its high-side interval. When a channel is in its high-side
+interval in every one of them, the owner cancels the handover in cycle 51
+like any failed condition. It clears ``xs_dpwm_ctrl.stop`` from cycle 52,
+stays OWNER, shows result 5 in ``XS_STATUS.handover_result`` and records
+OWNER event 4 in the log. The drop, the first cycle with the pads released,
+therefore lies in cycles 20 to 52. The high-side interval of the channel at
+offset 0 ends about D + t_on + 1 cycles after the release instant, so a
+handover completes while the dead time plus that on-time stay below about
+51 counts (36 counts of on-time at the largest dead time of 15, against
+about 31 in steady state at 5 V in).
+
+The armed standby reads the line released through its synchronizer two
+cycles after a drop in cycle P, and decides to claim on its second released
+sample in cycle P + 3, or up to two cycles later with a late sample and the
+phase of the two clocks. With the alignment error of up to 2 cycles it
+decides no later than its cycle 59, inside its 64-cycle limit. The drive is off from the drop
+to the new owner's ``drive_oe`` for 7 cycles when no sample is late (three
+cycles to the standby's decision, one for its claim register, two for the
+line to read asserted and one for ``drive_oe``). A late sample on each of
+the two edges and the phase of the two clocks add up to a cycle each, so
+the gap is at most 10 cycles.
+
+A cancel in STOP costs a pulse, because a channel whose period starts while
+``stop`` is high takes that period without one. Up to cycle 51 that is the
+channel at the next offset after the release instant (32 counts later with
+six active phases at the reset period), and with eight active phases the
+one after it as well. The load step that makes the on-time this long also
+makes the handover wait, and the host can ask again. The limit is set as
+late as the standby's 64-cycle limit allows with a few cycles of margin. A
+limit of 48 cycles would cancel handovers in steady state at the largest
+dead time, where the offset-0 channel's high-side interval already ends
+around cycle 47. A later disarm of the standby would need a longer reclaim
+wait and a longer stop, in which every channel whose period starts takes
+its first pulse from the new owner later. Dropping while a channel is in
+its high-side interval would cut its pulse and leave its inductor current
+in the body diode.
+
 The old owner counts the cycles from its drop (cycle 0) and decides once, in
 cycle 127. When its synchronized line reads released in cycles 126 and 127,
 it starts the arbitration pulse in cycle 128 without the heartbeat timeout or
@@ -570,7 +617,7 @@ owner holds the line through both samples and does.
 
 The reclaim keeps one owner because it is an ordinary arbitration. The armed
 standby, which claims without a pulse, has disarmed by then, because the drop
-comes at least 18 cycles after the release instant and the standby disarms
+comes at least 20 cycles after the release instant and the standby disarms
 64 cycles after it. A peer that was reset listens for the heartbeat timeout
 plus the holdoff. Any other claim of the peer is an arbitration pulse, and
 the claim rule above settles two arbitrations at every offset. Two released
@@ -596,8 +643,9 @@ least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us, which the owner checks
 before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
 9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
 
-The drive is off from the owner's drop until the new owner's ``drive_oe``,
-about 8 cycles, and no pulse starts from the release instant until then.
+The drive is off from the owner's drop until the new owner's ``drive_oe``
+(the gap given with the drop limit above), and no pulse starts from the
+release instant until then.
 The gap spans the longest running on-time plus those cycles, so at full load
 one or two channels have their period start inside it. To lose no pulse, the
 armed standby treats the claim as pending (``xs_dpwm_ctrl.pending``) from
@@ -958,39 +1006,51 @@ What the models check
    * - ``model/ownership.m``
      - Two controllers, a link that drops any frame, heartbeat timeout,
        holdoff, claim arbitration at tick level, planned handover with offer
-       and accept, the old owner's reclaim after its drop, either controller
-       dying or powering up at any moment. A frame that a state does not
-       expect is an error.
+       and accept, a drop at any tick up to the drop limit or a cancel, the
+       armed standby's disarm, the old owner's reclaim after its drop, either
+       controller dying or powering up at any moment. A frame that a state
+       does not expect is an error, and so is a disarm after the drop.
      - At most one controller drives. Drive only while claiming and owning.
        A dead controller releases its pins. From every state a live
        controller can come to drive. Every handover can complete or fall back.
    * - ``model/claim.m``
-     - Two controllers on clocks of the same frequency, with either edge
-       first in each cycle, the unit's cycle timing (registered claim,
-       two-flop synchronizers, pulse, drain, window and confirm), a first
-       flop that may resolve late at every edge of the line, a claim started
-       at any edge, and an owner that dies.
+     - Two controllers on clocks of the same frequency, with an edge order
+       that may change in any cycle, the unit's cycle timing (registered
+       claim, two-flop synchronizers, pulse, drain, window and confirm), late
+       samples as described below, a claim started at any edge, and an owner
+       that dies.
      - At most one controller drives. At most one controller wins a race.
-       Every race ends with an owner.
+       Every race ends with an owner, and a controller backs off only on
+       the other's claim.
 
 The models leave out the frame contents (mirror data, CRC, sequence numbers),
 more than one frame in flight per direction, the rail state (hiccup and
 latch-off do not change the protocol), and single upsets, which the voted
 synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
 holdoff and pulse values of the ownership model are the smallest at which the
-requests collide, and its 128-cycle wait is 3 ticks, longer than the armed
-standby's two released samples as in the unit.
+requests collide. The drop limit is 1 tick after the release instant, the
+armed standby disarms in the third tick counted from the release instant,
+and the 128-cycle wait is 4 ticks, which keeps the order of the unit's 48,
+64 and 128 cycles.
 
 The claim model counts the holdoff in cycles and lets it run out after one
 released read, which allows more claim starts than the microsecond holdoff
-does. It keeps the order of the two clocks' edges during a race. At 1,000 ppm
-the phase moves by about 0.03 cycles in the 30 cycles of a race, and an edge
-that comes close to the other clock's edge is what the late sample stands
-for. Allowing one swap of the order inside a race on top of the late samples
-gives two owners with a 10-cycle pulse of ID 0 and none with 11. ``make
-model`` runs that case as a variant that must fail, together with the old
-values (9 cycles with one late sample, and 8 cycles without), which must
-fail as well. The model also leaves out the pad failure and the owner's
+does. The order of the two clocks' edges may change in any cycle, up to 15
+times in a run. At 1,000 ppm the edges pass each other once every 1,000
+cycles, so a race of about 30 cycles sometimes holds a change, and at a
+smaller difference the edges can stay close for a whole race. A first flop
+goes metastable only when the line moves next to its own clock edge. The
+model therefore allows a late sample only at the controller whose edge comes
+second in the cycle, right after the other's edge moved the line, and it
+takes the level from before that move. A release of the open-drain line
+rises slowly through the pull-up, so a first flop may also read a release
+as asserted once more at its next edge, its own release included. That
+sample only makes the line look asserted longer. The 10-cycle pulse of ID 0
+covers late samples together with changes of the edge order, and 9 cycles
+do not, with or without a change. A 2-cycle drain lets a lone claimer back
+off on its own release, which the liveness property catches. ``make model``
+runs these cases as variants that must fail, together with the old values.
+The model also leaves out the pad failure and the owner's
 consecutive-sample rule.
 
 .. list-table::
