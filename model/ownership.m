@@ -14,13 +14,16 @@ const
   WINDOW: 1;         -- sampling window after the pulse
   OFFER_TIMEOUT: 2;  -- ticks an owner waits for a token accept
   ARM_CONFIRM: 2;    -- released samples an armed standby needs before it claims
-  RECLAIM_WAIT: 3;   -- ticks from a handing owner's drop to its reclaim decision
+  DROP_LIMIT: 1;     -- ticks after the release instant by which the owner drops
+  DISARM: 3;         -- ticks after the release instant at which the armed standby disarms
+  RECLAIM_WAIT: 4;   -- ticks from a handing owner's drop to its reclaim decision
 
 type
   id_t: 0..1;
-  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, OFFERING, HANDING, DROPPED};
+  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, OFFERING, HANDING, STOPPING,
+                DROPPED};
   frame_kind_t: enum {NO_FRAME, HEARTBEAT, OFFER, ACCEPT, STANDBY_FRAME, HANDING_FRAME};
-  count_t: 0..3;
+  count_t: 0..7;
 
   ctrl_t: record
     role: role_t;
@@ -31,6 +34,8 @@ type
     hb: count_t;
     hold: count_t;
     timer: count_t;
+    disarm: count_t;  -- armed standby, ticks since the release instant
+    reclaim: boolean; -- the claim is the old owner's reclaim
   end;
 
 var
@@ -49,7 +54,7 @@ end;
 
 function owns(r: role_t): boolean;
 begin
-  return r = OWNER | r = OFFERING | r = HANDING;
+  return r = OWNER | r = OFFERING | r = HANDING | r = STOPPING;
 end;
 
 function is_owner_frame(k: frame_kind_t): boolean;
@@ -60,17 +65,20 @@ end;
 procedure go_standby(i: id_t);
 begin
   ctrl[i].role := STANDBY;
+  ctrl[i].reclaim := false;
   ctrl[i].claim := false;
   ctrl[i].drive := false;
   ctrl[i].accept_due := false;
   ctrl[i].hb := 0;
   ctrl[i].hold := 0;
   undefine ctrl[i].timer;
+  undefine ctrl[i].disarm;
 end;
 
 procedure go_owner(i: id_t);
 begin
   ctrl[i].role := OWNER;
+  ctrl[i].reclaim := false;
   ctrl[i].claim := true;
   ctrl[i].accept_due := false;
   undefine ctrl[i].hb;
@@ -96,14 +104,26 @@ begin
       undefine ctrl[i].hb;
       undefine ctrl[i].hold;
     endif;
+  -- A claim on the tick of the disarm still counts, as in the unit. A
+  -- disarm while the old owner has dropped leaves nobody to claim until
+  -- its reclaim.
   case ARMED:
     if line_now then
       ctrl[i].timer := 0;
     else
       ctrl[i].timer := ctrl[i].timer + 1;
-      if ctrl[i].timer = ARM_CONFIRM then
-        go_owner(i);
+    endif;
+    if !isundefined(ctrl[i].disarm) then
+      ctrl[i].disarm := ctrl[i].disarm + 1;
+    endif;
+    if ctrl[i].timer = ARM_CONFIRM then
+      go_owner(i);
+      undefine ctrl[i].disarm;
+    elsif !isundefined(ctrl[i].disarm) & ctrl[i].disarm = DISARM then
+      if ctrl[1 - i].role = DROPPED then
+        error "armed standby disarmed after the owner's drop";
       endif;
+      go_standby(i);
     endif;
   case PULSE:
     ctrl[i].timer := ctrl[i].timer + 1;
@@ -126,13 +146,23 @@ begin
     if ctrl[i].timer = OFFER_TIMEOUT then
       go_owner(i);
     endif;
+  -- The release instant. The owner stops and drops at any tick up to the
+  -- limit, and an armed standby counts towards its disarm from here.
   case HANDING:
     ctrl[i].timer := ctrl[i].timer + 1;
     if ctrl[i].timer = HB_TIMEOUT then
-      ctrl[i].role := DROPPED;
-      ctrl[i].claim := false;
-      ctrl[i].drive := false;
+      ctrl[i].role := STOPPING;
       ctrl[i].timer := 0;
+      if ctrl[1 - i].role = ARMED then
+        ctrl[1 - i].disarm := 0;
+      endif;
+    endif;
+
+  -- A channel still high at the limit cancels the handover
+  case STOPPING:
+    ctrl[i].timer := ctrl[i].timer + 1;
+    if ctrl[i].timer = DROP_LIMIT then
+      go_owner(i);
     endif;
 
   -- Only the line at the end of the wait decides, so a claim of the armed
@@ -147,6 +177,7 @@ begin
         ctrl[i].role := PULSE;
         ctrl[i].claim := true;
         ctrl[i].timer := 0;
+        ctrl[i].reclaim := true;
       endif;
     endif;
   else
@@ -163,6 +194,8 @@ startstate "both powered down"
     undefine ctrl[i].hb;
     undefine ctrl[i].hold;
     undefine ctrl[i].timer;
+    undefine ctrl[i].disarm;
+    ctrl[i].reclaim := false;
     link[i] := NO_FRAME;
   endfor;
 endstartstate;
@@ -178,7 +211,15 @@ var line_now: boolean;
 begin
   line_now := line();
   for i: id_t do
-    if ctrl[i].role != DEAD then
+    if ctrl[i].role != DEAD & ctrl[i].role != ARMED then
+      step(i, line_now);
+      ctrl[i].sent := false;
+    endif;
+  endfor;
+  -- The armed standby steps last, so that it sees the release instant of
+  -- this tick
+  for i: id_t do
+    if ctrl[i].role = ARMED then
       step(i, line_now);
       ctrl[i].sent := false;
     endif;
@@ -209,6 +250,19 @@ ruleset i: id_t do
     undefine ctrl[i].hb;
     undefine ctrl[i].hold;
     undefine ctrl[i].timer;
+    undefine ctrl[i].disarm;
+    ctrl[i].reclaim := false;
+  end;
+
+  -- The first tick after the release instant in which no channel is high
+  rule "drop"
+    ctrl[i].role = STOPPING
+  ==>
+  begin
+    ctrl[i].role := DROPPED;
+    ctrl[i].claim := false;
+    ctrl[i].drive := false;
+    ctrl[i].timer := 0;
   end;
 
   -- Drive follows ownership, the own claim and the line read back
@@ -228,7 +282,7 @@ ruleset i: id_t do
       link[i] := HEARTBEAT;
     case OFFERING:
       link[i] := OFFER;
-    case HANDING:
+    case HANDING, STOPPING:
       link[i] := HANDING_FRAME;
     case ARMED:
       if ctrl[i].accept_due then
@@ -266,9 +320,14 @@ ruleset i: id_t do
           if link[i] = HEARTBEAT then
             go_standby(r);
           endif;
+        -- The reclaim skips the holdoff, so its pulse can start while a
+        -- standby that timed out in the wait is confirming its own claim.
+        -- That standby wins, and the reclaim backs off on its window.
         case PULSE, WAIT:
-          error "owner frame while claiming";
-        case OWNER, OFFERING, HANDING:
+          if !ctrl[r].reclaim then
+            error "owner frame while claiming";
+          endif;
+        case OWNER, OFFERING, HANDING, STOPPING:
           error "owner frame while owning";
         else
         endswitch;
@@ -291,7 +350,7 @@ ruleset i: id_t do
         case OFFERING:
           ctrl[r].role := HANDING;
           ctrl[r].timer := 0;
-        case OWNER, HANDING, LISTEN, STANDBY:
+        case OWNER, HANDING, STOPPING, LISTEN, STANDBY:
         else
           error "token accept not expected";
         endswitch;
@@ -323,4 +382,6 @@ liveness "a live controller eventually drives"
   (ctrl[0].role = DEAD & ctrl[1].role = DEAD) | ctrl[0].drive | ctrl[1].drive;
 
 liveness "a planned handover completes or falls back"
-  forall i: id_t do ctrl[i].role != OFFERING & ctrl[i].role != HANDING endforall;
+  forall i: id_t do
+    ctrl[i].role != OFFERING & ctrl[i].role != HANDING & ctrl[i].role != STOPPING
+  endforall;

@@ -30,10 +30,10 @@ for model in "$here"/*.m; do
   fi
 done
 
-# Variants that must fail the named property. The old pulse values show that
-# the claim model finds the two-owner race, and the slip variant marks a case
-# the shipped values do not cover (see the redundancy part). Each line gives a
-# name, the model, the property and the constant edits.
+# Variants that must fail the named property or error. They show that the
+# models find the two-owner race with the old pulses, a drain one cycle short
+# and a planned drop after the armed standby's limit. Each line gives a name,
+# the model, the property and the constant edits.
 while IFS='|' read -r name model property edits; do
   [ -z "$name" ] && continue
   cp "$here/$model.m" "$out/$name.m"
@@ -44,7 +44,7 @@ while IFS='|' read -r name model property edits; do
   done
   rc=0
   check "$name" "$out/$name.m" || rc=$?
-  if [ $rc -ne 124 ] && grep -q "\"$property\" failed" "$out/$name.log"; then
+  if [ $rc -ne 124 ] && grep -qE "\"$property\" (failed|violated)|^[[:space:]]+$property\$" "$out/$name.log"; then
     echo "$name: fails \"$property\" as expected, $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//'), $(cat "$out/$name.time") s"
   else
     echo "$name: FAILED, \"$property\" was not found to fail"
@@ -54,6 +54,8 @@ while IFS='|' read -r name model property edits; do
 done <<'VARIANTS'
 claim_pulse9_late|claim|at most one controller wins|PULSE_ID0=9 LATE_MAX=1
 claim_pulse8|claim|at most one controller wins|PULSE_ID0=8 LATE_MAX=0
-claim_pulse10_slip|claim|at most one controller wins|SLIP_MAX=1
+claim_pulse9_slip|claim|at most one controller wins|PULSE_ID0=9 SLIP_MAX=1
+claim_drain2|claim|a claim race ends with an owner|DRAIN=2
+ownership_drop_late|ownership|armed standby disarmed after the owner's drop|DROP_LIMIT=2
 VARIANTS
 exit $status

@@ -1055,32 +1055,40 @@ consecutive-sample rule.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 24 38 18 20
 
    * - Run of ``make model``
-     - ID 0 pulse
-     - Late samples
+     - Values
+     - Must
      - Result
    * - ``claim``
-     - 10
-     - every edge
-     - pass, 32,126 states, under 1 s
+     - ID 0 pulse 10, drain 3, up to 15 changes of the edge order
+     - pass
+     - pass, 770,929 states, 15 s
    * - ``claim_pulse9_late``
-     - 9
-     - one per claim
+     - ID 0 pulse 9, one late sample per claim
+     - find two winners
      - two winners
    * - ``claim_pulse8``
-     - 8
-     - none
+     - ID 0 pulse 8, no late sample
+     - find two winners
      - two winners
-   * - ``claim_pulse10_slip``
-     - 10, one swap of the edge order
-     - every edge
+   * - ``claim_pulse9_slip``
+     - ID 0 pulse 9, one change of the edge order
+     - find two winners
      - two winners
+   * - ``claim_drain2``
+     - drain 2
+     - fail the liveness
+     - liveness violated
    * - ``ownership``
-     - 2 ticks
-     - not modelled
-     - pass, 3,917 states, under 1 s
+     - drop limit 1 tick, disarm 3, reclaim wait 4
+     - pass
+     - pass, 5,232 states, under 1 s
+   * - ``ownership_drop_late``
+     - drop limit 2 ticks
+     - find a disarm after the drop
+     - disarm after the drop
 
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
