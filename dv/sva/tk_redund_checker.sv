@@ -11,9 +11,11 @@ module tk_redund_checker (
   // States of tk_redund_own
   localparam logic [3:0] OWN_PULSE = 4'd3;
   localparam logic [3:0] OWN_CONFIRM = 4'd6;
-  localparam int unsigned PULSE_ID0 = 9;
+  localparam logic [3:0] OWN_STOP = 4'd13;
+  localparam int unsigned PULSE_ID0 = 10;
   localparam int unsigned PULSE_ID1 = 4;
   localparam int unsigned CONFIRM_MAX = 8;
+  localparam int unsigned STOP_MAX = 51;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -44,6 +46,12 @@ module tk_redund_checker (
   a_confirm_limit :
   assert property ($rose(state == OWN_CONFIRM) |-> ##[1:CONFIRM_MAX] state != OWN_CONFIRM)
   else $error("tk_redund_own: confirm longer than %0d cycles", CONFIRM_MAX);
+
+  // The planned drop or the cancel is decided by cycle 51 after the release
+  // instant, the 51st cycle in STOP
+  a_stop_limit :
+  assert property ($rose(state == OWN_STOP) |-> ##[1:STOP_MAX] state != OWN_STOP)
+  else $error("tk_redund_own: STOP longer than %0d cycles", STOP_MAX);
 
   c_pulse :
   cover property ($rose(drive_claim) && state == OWN_PULSE);

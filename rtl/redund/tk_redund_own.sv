@@ -81,7 +81,7 @@ module tk_redund_own
   import tk_xs_pkg::XS_ROLE_HANDING_OVER;
 
   // Claim steps in cycles
-  localparam logic [7:0] PULSE_ID0 = 8'd9;
+  localparam logic [7:0] PULSE_ID0 = 8'd10;
   localparam logic [7:0] PULSE_ID1 = 8'd4;
   localparam logic [7:0] DRAIN_CYCLES = 8'd3;
   localparam logic [7:0] WINDOW_CYCLES = 8'd2;
@@ -98,6 +98,10 @@ module tk_redund_own
   // longest dead time (15) plus 2 cycles later, so STOP waits that long
   // before it trusts an all-low stage_own_high.
   localparam logic [7:0] STOP_SETTLE_CYCLES = 8'd18;
+  // A drop after cycle 52 from the release instant could reach the armed
+  // standby after it has disarmed, so the owner cancels in STOP step 50
+  // (cycle 51) when a channel is still high.
+  localparam logic [7:0] STOP_LIMIT_CYCLES = 8'd50;
   localparam logic [3:0] OFFER_BYTES = 4'd9;
   localparam logic [3:0] FRAME_OVERHEAD = 4'd5;
 
@@ -344,10 +348,11 @@ module tk_redund_own
         end
       end
 
+      // After our own drop only the two samples that end the reclaim wait
+      // decide, so a short claim of the peer inside the wait is ignored
       OWN_STANDBY: begin
         ctrl_d.step = ctrl_q.step + 1'b1;
-        // Right after our own drop the synchronizer still shows our claim
-        if (sync_own_line && ctrl_q.step >= DRAIN_CYCLES) begin
+        if (ctrl_q.step == RECLAIM_CYCLES - 1'b1) begin
           ctrl_d.reclaim = 1'b0;
         end
         if (offer_ok) begin
@@ -359,7 +364,8 @@ module tk_redund_own
           ctrl_d.passed = 1'b0;
           ctrl_d.reclaim = 1'b0;
           accept = 1'b1;
-        end else if (ctrl_q.reclaim && !sync_own_line && ctrl_q.step == RECLAIM_CYCLES - 1'b1) begin
+        end else if (ctrl_q.reclaim && line_released_twice &&
+                     ctrl_q.step == RECLAIM_CYCLES - 1'b1) begin
           ctrl_d.state = OWN_PULSE;
           ctrl_d.step = '0;
           ctrl_d.reclaim = 1'b0;
@@ -548,15 +554,14 @@ module tk_redund_own
       end
 
       OWN_STOP: begin
-        if (ctrl_q.step != STOP_SETTLE_CYCLES) begin
-          ctrl_d.step = ctrl_q.step + 1'b1;
-        end
-        if (!mirror_own_same || !same_config) begin
+        ctrl_d.step = ctrl_q.step + 1'b1;
+        if (!mirror_own_same || !same_config ||
+            (ctrl_q.step == STOP_LIMIT_CYCLES && stage_own_high != '0)) begin
           ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_CANCELLED;
           event_owner   = 1'b1;
           event_value   = EVENT_CANCELLED;
-        end else if ((ctrl_q.step == STOP_SETTLE_CYCLES) && (stage_own_high == '0)) begin
+        end else if ((ctrl_q.step >= STOP_SETTLE_CYCLES) && (stage_own_high == '0)) begin
           ctrl_d.state = OWN_STANDBY;
           ctrl_d.step = '0;
           ctrl_d.reclaim = 1'b1;
