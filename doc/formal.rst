@@ -129,15 +129,14 @@ The late synchronizer sample
 
 The ``meta`` task of ``redund_own`` lets either synchronizer see an edge of
 the line one cycle late, which is what a first flop that resolves to the
-old level does. It finds two owners at step 23. ID 0 starts its 9-cycle
-pulse, the sample of ID 1 that would show it resolves late, ID 1 starts its
-own claim four edges after ID 0 instead of three, and its window then reads
-the line after ID 0's pulse has ended. Both controllers win and enable
-``drive_oe``. The Murphi model of the claim now lets every sample of a line
-edge resolve late and finds the same race with a 9-cycle pulse. The
-redundancy part therefore specifies a 10-cycle pulse for ID 0, which the
-model passes, but the RTL still has 9 cycles. The task stays listed in
-``dv/formal/known_failures.txt`` until the RTL follows.
+old level does. With the earlier 9-cycle pulse of ID 0 it found two owners
+at step 23. ID 0 started its pulse, the sample of ID 1 that would show it
+resolved late, ID 1 started its own claim four edges after ID 0 instead of
+three, and its window then read the line after ID 0's pulse had ended. Both
+controllers won and enabled ``drive_oe``. The redundancy part now gives ID 0
+a 10-cycle pulse, and with it the task passes to its depth of 40 cycles.
+The Murphi model of the claim covers the same case on two clocks whose edge
+order may change.
 
 Assertions in simulation
 ------------------------
