@@ -7,6 +7,12 @@ localparam int unsigned XS_HB_TIMEOUT_US = 15;
 localparam int unsigned XS_HOLDOFF_US = 10;
 localparam int unsigned XS_OFFER_TIMEOUT_US = 20;
 localparam int unsigned XS_RELEASE_PERIODS = 32;
+
+// Cycles of the planned drop and the reclaim, from the redundancy part
+localparam int unsigned XS_DROP_FIRST = 20;
+localparam int unsigned XS_DROP_LAST = 52;
+localparam int unsigned XS_DROP_GAP_MAX = 10;
+localparam int unsigned XS_RECLAIM_START = 128;
 localparam logic [31:0] XS_RESET_VALUE = 32'h0a0f_1420;
 localparam int unsigned CMD_HANDOVER = 32'h2;
 localparam int unsigned CMD_CLEAR_COUNTERS = 32'h4;
@@ -130,6 +136,7 @@ class tk_xs_model;
   bit claim[2];
   bit oe[2];
   realtime claim_rise[2];
+  realtime first_claim_rise[2];
   realtime claim_fall[2];
   realtime oe_rise[2];
   realtime oe_fall[2];
@@ -144,6 +151,11 @@ class tk_xs_model;
 
   realtime handover_cmd[2];
   int unsigned releases[2];
+
+  // Old owner's reclaim after a planned drop
+  bit reclaim_due[2];
+  realtime dropped_at[2];
+  int unsigned reclaims[2];
 
   // A released line that nobody claims although a controller has listened long enough
   int unsigned unclaimed_line;
@@ -174,6 +186,7 @@ class tk_xs_model;
       running[c] = run_now;
       if (claim_now[c] && !claim[c]) begin
         claim_rise[c] = now;
+        if (first_claim_rise[c] == 0) first_claim_rise[c] = now;
         check_claim(c, now);
       end
       if (!claim_now[c] && claim[c]) begin
@@ -182,7 +195,7 @@ class tk_xs_model;
           pulse_open[c] = 1'b0;
           first_pulse_cycles[c] = $rtoi((now - claim_rise[c]) / 12.5ns + 0.5);
           sb.measure_band($sformatf("claim_pulse_ctrl%0d_cycles", c), real'(first_pulse_cycles[c]),
-                          c == 0 ? 9.0 : 4.0, c == 0 ? 9.0 : 4.0, "cycles");
+                          c == 0 ? 10.0 : 4.0, c == 0 ? 10.0 : 4.0, "cycles");
         end
       end
       if (oe_now[c] && !oe[c]) begin
@@ -202,6 +215,7 @@ class tk_xs_model;
     if (!line_now && line) line_fall = now;
     line = line_now;
     if (line) unclaimed_reported = 1'b0;
+    for (int c = 0; c < 2; c++) check_reclaim_missed(c, now);
     for (int c = 0; c < 2; c++) begin
       realtime limit;
       limit = (XS_HB_TIMEOUT_US + XS_HOLDOFF_US + 2) * 1us;
@@ -215,6 +229,26 @@ class tk_xs_model;
     end
   endfunction
 
+  // The old owner decides once after its drop, on its synchronized samples in cycles 126 and 127,
+  // which show the line of cycles 124 and 125, or a cycle earlier when late. A line released from
+  // cycle 123 on allows the reclaim pulse in cycle 128, and one asserted from cycle 125 on forbids it.
+  function bit reclaim_allowed(int c, realtime now);
+    realtime since;
+    since = now - dropped_at[c];
+    if (!reclaim_due[c]) return 1'b0;
+    if (since < (XS_RECLAIM_START - 1) * 12.5ns || since > (XS_RECLAIM_START + 1) * 12.5ns) return 1'b0;
+    return !line && line_change <= dropped_at[c] + (XS_RECLAIM_START - 4) * 12.5ns;
+  endfunction
+
+  // A line left released through the decision must see the reclaim
+  function void check_reclaim_missed(int c, realtime now);
+    if (!reclaim_due[c] || now - dropped_at[c] < (XS_RECLAIM_START + 2) * 12.5ns) return;
+    reclaim_due[c] = 1'b0;
+    if (!running[c]) return;
+    sb.check(line || line_change > dropped_at[c] + (XS_RECLAIM_START - 5) * 12.5ns,
+             $sformatf("reclaim_ctrl%0d", c), "the line stayed released and the old owner did not claim again");
+  endfunction
+
   // The confirm phase reasserts the claim shortly after the arbitration pulse, which is not a new claim
   function void check_claim(int c, realtime now);
     realtime listen;
@@ -222,10 +256,19 @@ class tk_xs_model;
     realtime released;
     if (now - claim_fall[c] < 0.5us && claim_fall[c] > claim_rise[c] - 1us) return;
     claims[c]++;
-    // A claimer sees the line through a two-flop synchronizer, so a claim may
-    // start up to three of its cycles after the twin asserted the line
+    if (reclaim_allowed(c, now)) begin
+      reclaim_due[c] = 1'b0;
+      reclaims[c]++;
+      pulse_open[c] = 1'b1;
+      $display("[%0t] MODEL ctrl%0d reclaims %.1f cycles after its drop", now, c, (now - dropped_at[c]) / 12.5ns);
+      return;
+    end
+    reclaim_due[c] = 1'b0;
+    // A claimer sees the line through a two-flop synchronizer whose first flop
+    // may resolve a cycle late, so a claim may start up to four of its cycles
+    // after the twin asserted the line
     released = now - line_fall;
-    if (line && line_change < now) released = (now - line_change <= 40ns) ? line_change - line_fall : 0;
+    if (line && line_change < now) released = (now - line_change <= 52.5ns) ? line_change - line_fall : 0;
     if (tx[c].last_role == XS_ARMED) begin
       armed_claims[c]++;
       sb.check(released >= 20ns, $sformatf("armed_claim_ctrl%0d", c), $sformatf(
@@ -265,7 +308,12 @@ class tk_xs_model;
              "OFFER sent with no CMD.handover before it");
     sb.check(now >= release_at - 1us, $sformatf("release_instant_ctrl%0d", c), $sformatf(
              "drive released %.3f us before the release instant", (release_at - now) / 1us));
+    // The frame start is taken from the decoder, within a few cycles of the owner's count 0
+    sb.check(now <= release_at + (XS_DROP_LAST + 4) * 12.5ns, $sformatf("release_limit_ctrl%0d", c),
+             $sformatf("drive released %.1f cycles after the release instant", (now - release_at) / 12.5ns));
     releases[c]++;
+    reclaim_due[c] = 1'b1;
+    dropped_at[c] = now;
   endfunction
 
   function void host_handover(int c);

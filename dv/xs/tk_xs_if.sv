@@ -78,6 +78,11 @@ interface tk_xs_board_if (
   logic [1:0] pad_claim;
   logic drive_line;
 
+  // Raised by a test, the next edge of the drive line reaches controller 1's
+  // first synchronizer flops a cycle late; the top clears it when done
+  bit late_sample_req;
+  int unsigned late_samples;
+
   // Shared stage pins
   logic [MAX_CH-1:0] pin_pwm;
   logic [MAX_CH-1:0] pin_pwm_en;

@@ -275,6 +275,30 @@ module tk_xs_tb_top;
       .cut_pulses(board.cut_pulses)
   );
 
+  // Late sample of the drive line at controller 1. All three first flops hold
+  // the old level through the next clock edge, as a metastable flop that
+  // resolves to the old level would, and the voter passes it on.
+  initial begin : late_sample
+    logic old_level;
+    board.late_sample_req = 1'b0;
+    board.late_samples = 0;
+    forever begin
+      wait (board.late_sample_req);
+      old_level = board.drive_line;
+      wait (board.drive_line !== old_level);
+      force dut1.u_drive_line_sync.g_copy[0].u_sync.meta_q = old_level;
+      force dut1.u_drive_line_sync.g_copy[1].u_sync.meta_q = old_level;
+      force dut1.u_drive_line_sync.g_copy[2].u_sync.meta_q = old_level;
+      @(posedge clk1);
+      @(negedge clk1);
+      release dut1.u_drive_line_sync.g_copy[0].u_sync.meta_q;
+      release dut1.u_drive_line_sync.g_copy[1].u_sync.meta_q;
+      release dut1.u_drive_line_sync.g_copy[2].u_sync.meta_q;
+      board.late_samples++;
+      board.late_sample_req = 1'b0;
+    end
+  end
+
   // Upsets on the paths named by TK_UPSET_PATH<n>, for example dut1.u_drive_line_sync...
   tk_upset u_upset (.rif(rail0));
 

@@ -300,6 +300,13 @@ class tk_xs_test_race extends tk_xs_test;
     real took_us;
     if (!$value$plusargs("race=%s", kind)) kind = "power_up";
     late = kind == "id1_late" ? 3 : 0;
+
+    // ID 1 four cycles behind, with a late sample of ID 0's claim at ID 1, is the latest start the
+    // claim rule allows, and ID 1's first window sample must still see ID 0's pulse
+    if (kind == "id1_late_sample") begin
+      late = 4;
+      env.bif.late_sample_req = 1'b1;
+    end
     start_pollers();
     fork
       env.power_on(0);
@@ -313,6 +320,12 @@ class tk_xs_test_race extends tk_xs_test;
     for (int c = 0; c < 2; c++) winners += env.model.oe_rise[c] > 0 ? 1 : 0;
     sb.measure_band("race_winners", real'(winners), 1.0, 1.0, "controllers");
     winner = env.bif.pad_oe[0] === 1'b1 ? 0 : 1;
+    if (kind == "id1_late_sample") begin
+      sb.measure_band("late_samples", real'(env.bif.late_samples), 1.0, 1.0, "count");
+      sb.measure_band("id1_claim_after_id0_cycles",
+                      (env.model.first_claim_rise[1] - env.model.first_claim_rise[0]) / 12.5ns, 3.5, 4.5, "cycles");
+      sb.measure_band("late_sample_winner", real'(winner), 0.0, 0.0, "id");
+    end
     sb.info("race_winner", real'(winner), "id");
     check_owner(winner, "race");
     for (int c = 0; c < 2; c++) sb.info($sformatf("claims_ctrl%0d", c), real'(env.model.claims[c]), "count");

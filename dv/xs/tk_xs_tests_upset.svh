@@ -339,6 +339,103 @@ class tk_xs_test_reset_claim extends tk_xs_test;
 
 endclass
 
+// Planned handover at the largest dead time, +drop=steady (12 A) or step (a load step to 48 A just
+// before the release instant). The old owner must drop in cycles 20 to 52 after the release instant
+// or cancel, as the redundancy part's drop limit gives for the on-time at the release instant.
+class tk_xs_test_drop_limit extends tk_xs_test;
+
+  localparam int unsigned DEAD_MAX = 15;
+
+  function new(tk_xs_env env);
+    super.new(env, "drop_limit");
+  endfunction
+
+  // On-time in counts of the old owner's pulse that starts in the release instant
+  function real release_on_time(realtime release_at);
+    for (int k = 0; k < env.num_ch; k++) begin
+      for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
+        realtime since;
+        since = env.pulses.rise[k][i] - release_at;
+        if (env.pulses.driver[k][i] == 0 && since >= -2 * 12.5ns && since <= (DEAD_MAX + 6) * 12.5ns)
+          return real'(env.pulses.duty[k][i]) / real'(1 << DUTY_FRAC_W);
+      end
+    end
+    return -1.0;
+  endfunction
+
+  virtual task run();
+    string kind;
+    bit ok;
+    int unsigned step_lead_ns;
+    realtime t_cmd;
+    realtime offer_start;
+    realtime release_at;
+    reg_dpwm_t dpwm;
+    real on_time;
+    real drop_cycles;
+    bit dropped;
+    if (!$value$plusargs("drop=%s", kind)) kind = "steady";
+    if (!$value$plusargs("step_lead_ns=%d", step_lead_ns)) step_lead_ns = 1500;
+    standard_start(12.0);
+
+    // Both hosts write the same dead time, so the configuration CRCs stay equal
+    for (int c = 0; c < 2; c++) begin
+      dpwm = env.side[c].regs.get(REG_DPWM);
+      dpwm.dead_time = 4'(DEAD_MAX);
+      env.side[c].apb.write_reg(REG_DPWM, dpwm);
+      env.side[c].apb.commit();
+    end
+    env.wait_us(150.0);
+    measure_regulation("before", 50.0);
+
+    t_cmd = $realtime;
+    handover_command(0);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
+    release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
+    if (kind == "step") begin
+      while ($realtime < release_at - step_lead_ns * 1ns) env.wait_cycles(1);
+      env.plant.set_load(48.0, 1000.0);
+    end
+    while ($realtime < release_at + 20us) env.wait_cycles(1);
+
+    on_time = release_on_time(release_at);
+    sb.check(on_time >= 0.0, "release_pulse_found", "no pulse of controller 0 starts at the release instant");
+    sb.info("release_on_time_counts", on_time, "counts");
+    dropped = env.model.oe_fall[0] > t_cmd;
+    sb.info("dropped", real'(dropped), "");
+
+    // The link start of the OFFER lies within 2 cycles of the owner's count 0, so the drop
+    // window and the on-time rule are judged with that margin
+    if (dropped) begin
+      drop_cycles = (env.model.oe_fall[0] - release_at) / 12.5ns;
+      sb.info("drop_after_release_cycles", drop_cycles, "cycles");
+      sb.measure_band("drop_cycle", drop_cycles, real'(XS_DROP_FIRST) - 2.0, real'(XS_DROP_LAST) + 2.0, "cycles");
+      sb.measure_max("drop_gap_cycles", (env.model.oe_rise[1] - env.model.oe_fall[0]) / 12.5ns,
+                     real'(XS_DROP_GAP_MAX) + 1.0, "cycles");
+      sb.check(DEAD_MAX + on_time + 1.0 <= real'(XS_DROP_LAST) + 2.0, "drop_allowed",
+               $sformatf("dropped with an on-time of %.1f counts at the release instant", on_time));
+      env.wait_us(200.0);
+      check_owner(1, "after");
+      check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
+      check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+    end else begin
+      sb.check(DEAD_MAX + on_time + 1.0 >= real'(XS_DROP_LAST) - 2.0, "cancel_allowed",
+               $sformatf("cancelled with an on-time of %.1f counts at the release instant", on_time));
+      sb.measure_max("standby_claims", real'(env.model.claims[1]), 0.0, "count");
+      env.wait_us(200.0);
+      check_owner(0, "after");
+      check_xs(0, "after_ctrl0", 5, 1 << XS_OWNER);
+      check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
+    end
+    if (kind == "steady") sb.check(dropped, "steady_handover", "the handover in steady state did not complete");
+    if (kind == "step") sb.check(!dropped, "step_cancel", "the handover after the load step was not cancelled");
+    measure_regulation("after", 50.0);
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
   case (name)
     "upset_moment": begin
@@ -347,6 +444,10 @@ function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
     end
     "reset_claim": begin
       tk_xs_test_reset_claim t = new(env);
+      return t;
+    end
+    "drop_limit": begin
+      tk_xs_test_drop_limit t = new(env);
       return t;
     end
     default: return null;
