@@ -361,14 +361,15 @@ eventually, so it cannot show X2.
        ended, and both controllers win and enable drive_oe. Found by the
        bounded ownership proof, not by a review of the plan
      - high
-     - Proposed, awaiting review, not yet in the RTL. ID 0's pulse grows from
-       9 to 10 cycles, and the rule becomes a pulse difference of at least
-       the drain plus the late samples per edge plus two cycles. A longer
-       window does not help, because ID 1's first window sample decides
-     - ``make model`` (``claim`` passes with late samples at every edge,
-       ``claim_pulse9_late`` must find two winners), then
-       ``redund_own_meta`` (``make formal``, listed as a known failure until
-       the RTL changes)
+     - ID 0's pulse is 10 cycles, and the rule is a pulse difference of at
+       least the drain plus the late samples per edge plus two cycles. A
+       longer window does not help, because ID 1's first window sample
+       decides
+     - ``redund_own_meta`` passes (``make formal``).
+       ``top_xs_race_id1_late_sample`` forces the late sample on ID 1's first
+       flops, and ID 1 starts 4 cycles after ID 0 and backs off. ``make
+       model`` (``claim`` passes, ``claim_pulse9_late`` and
+       ``claim_pulse9_slip`` find two winners)
    * - X15
      - After a planned drop the armed standby claims and is reset a cycle
        later. The specification does not say whether that short claim inside
@@ -377,13 +378,14 @@ eventually, so it cannot show X2.
        ``top_xs_reset_claim_planned``, whose testbench has no rule for the
        reclaim
      - medium
-     - Proposed, awaiting review, not yet in the RTL or the testbench. The old
-       owner decides once at the end of the wait and reclaims by arbitration
-       when the line reads released in its last two samples (cycles 126 and
-       127), whatever it read before
-     - ``make model`` (``ownership`` with the reclaim), then
-       ``top_xs_reset_claim_planned`` (listed as a known issue until the
-       RTL and the testbench follow)
+     - The old owner decides once at the end of the wait and reclaims by
+       arbitration when the line reads released in its last two samples
+       (cycles 126 and 127), whatever it read before. The two-controller
+       testbench's ownership model has the same rule and also fails a
+       reclaim that is missing
+     - ``top_xs_reset_claim_planned`` (the reclaim pulse starts 128 cycles
+       after the drop, ``drive_oe`` returns after 146), ``xs_core_reclaim``,
+       ``make model`` (``ownership``)
    * - X16
      - A planned drop comes after the armed standby's 64-cycle limit. The
        owner drops only in the first cycle after its 18 cycles of STOP in
@@ -401,16 +403,17 @@ eventually, so it cannot show X2.
        table below. The ownership model does not have the 64-cycle limit or
        the drop's wait for the high-side intervals, so it cannot find this
      - medium
-     - Not fixed. Proposed: the owner cancels the handover, as for a failed
-       condition, when it has not dropped by 48 cycles after the release
-       instant, which leaves the standby's two samples, its claim register
-       and the 2-cycle alignment error inside the 64-cycle limit. The
-       specification then bounds the drop to cycles 18 to 48 after the
-       release instant, and the ownership model gets the limit and a drop
-       at any point of that range
-     - None yet. Needs a handover test with a load step that leaves an
-       on-time above 57 counts at the release instant, and the limit in
-       ``model/ownership.m``
+     - The owner cancels the handover (result 5, OWNER event 4) when a
+       channel is still in its high-side interval in cycle 51 after the
+       release instant, so the drop lies in cycles 20 to 52 and the standby
+       decides to claim by its cycle 59. The proposed limit of 48 was not
+       taken, because at the largest dead time of 15 a steady-state on-time
+       of 31 counts already reaches it. A cancel costs the pulse of the one
+       or two channels whose period starts in the stop
+     - ``top_xs_drop_limit_step`` (on-time 39.9 counts at a dead time of 15,
+       cancelled), ``top_xs_drop_limit_steady`` (dropped in cycle 43, gap 6
+       cycles), ``make model`` (``ownership`` with the limit,
+       ``ownership_drop_late`` finds the disarm after the drop)
    * - X17
      - The claim model lets a first flop take a late sample of any line edge
        since its own previous edge, even one made a whole cycle earlier by
@@ -423,17 +426,15 @@ eventually, so it cannot show X2.
        smaller difference the edges can stay within the flop's aperture for
        the whole race. See the cycle table below
      - low
-     - Not changed in the model. Proposed: allow a late sample only at the
-       controller whose edge comes second in its cycle, and only when the
-       other controller's edge just before it moved the line, and let the
-       edge order change in any cycle (``SLIP_MAX`` of 15). Run this way the
-       model passes with a 10-cycle pulse (160,938 states, 3 s) and finds two
-       winners with 9 cycles. The variant should then be replaced by a
-       9-cycle one that must fail, and the specification should say that the
-       10-cycle pulse covers a swap
-     - The review's copies of ``model/claim.m`` under ``make model``'s
-       compiler settings (restricted late sample, ``SLIP_MAX`` of 1 and 15,
-       ``PULSE_ID0`` of 10 and 9)
+     - The model allows a late sample only at the controller whose edge
+       comes second in its cycle, right after the other's edge moved the
+       line, and a late read of a release at the next edge, and the edge
+       order may change in any cycle (up to 15 times). A controller that
+       backs off without the other's claim fails the liveness property, so
+       a 2-cycle drain is caught. The specification says that the 10-cycle
+       pulse covers a change of the edge order
+     - ``make model`` (``claim`` passes, ``claim_pulse9_slip`` finds two
+       winners, ``claim_drain2`` fails the liveness)
 
 Review of the proposed claim rule
 ---------------------------------

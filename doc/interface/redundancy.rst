@@ -1103,6 +1103,19 @@ Each counterexample found while the models were written is a directed test:
   the next heartbeat.
 * Owner death while the standby is armed: the standby claims after the line
   reads released for the confirm count, with no arbitration pulse.
+* Claim race with ID 1 four edges behind ID 0 and a late sample of ID 0's
+  claim at ID 1's first flops (``top_xs_race_id1_late_sample``). ID 1 must
+  start its claim 4 cycles after ID 0 and back off, and ID 0 must win.
+* Planned handover at the largest dead time of 15, in steady state at 12 A
+  (``top_xs_drop_limit_steady``), which must drop within the drop limit with
+  a drive gap of at most 10 cycles, and with a load step to 48 A 1.5 us
+  before the release instant (``top_xs_drop_limit_step``), which must cancel
+  and keep the old owner. Either test judges the drop or the cancel against
+  the on-time latched at the release instant, with 2 cycles of margin for
+  the frame timing that gives the release instant.
+* The armed standby reset right after its claim
+  (``top_xs_reset_claim_planned``): the old owner must start its reclaim
+  pulse 128 cycles after its drop.
 
 The link layer has a unit testbench with a transmitter and a receiver on
 clocks of their own. Besides clean, corrupted, cut and glitched frames and
