@@ -4,7 +4,7 @@ package tb_xs_core_pkg;
 
   // Numbers of the redundancy part of the specification
   localparam int unsigned CYCLES_US = 80;
-  localparam int unsigned PULSE_ID0 = 9;
+  localparam int unsigned PULSE_ID0 = 10;
   localparam int unsigned PULSE_ID1 = 4;
   localparam int unsigned DRAIN = 3;
   localparam int unsigned WINDOW = 2;
