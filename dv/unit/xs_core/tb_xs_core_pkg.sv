@@ -5,6 +5,7 @@ package tb_xs_core_pkg;
   // Numbers of the redundancy part of the specification
   localparam int unsigned CYCLES_US = 80;
   localparam int unsigned PULSE_ID0 = 10;
+  localparam int unsigned STOP_MAX = 51;
   localparam int unsigned PULSE_ID1 = 4;
   localparam int unsigned DRAIN = 3;
   localparam int unsigned WINDOW = 2;
@@ -644,6 +645,37 @@ package tb_xs_core_pkg;
       expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
     endtask
 
+    // X16: the channel at offset 0 is high from the cycle after the release
+    // instant for on_time cycles. The owner may decide to drop up to cycle 51
+    // after the release instant, the 51st cycle of stop, and cancels in that
+    // cycle when a channel is still high, so 50 cycles drop and 51 cancel.
+    task automatic test_drop_limit(int unsigned on_time);
+      bit seen;
+      realtime t_stop;
+      real stop_cycles;
+      start_pair();
+      vif.on_time[0] = 8'(on_time);
+      vif.on_time[1] = 8'(on_time);
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      @(posedge vif.stop[0]);
+      t_stop = $realtime;
+      @(negedge vif.stop[0]);
+      stop_cycles = cycles_since(t_stop);
+      $display("drop limit: on-time %0d, stop for %0.1f cycles", on_time, stop_cycles);
+      check(stop_cycles <= STOP_MAX + 0.5, $sformatf("stop lasted %0.1f cycles", stop_cycles));
+      if (on_time + 1 <= STOP_MAX) begin
+        wait_oe(1, 1'b1, 40, seen);
+        check(seen, "standby did not take the drive after a drop inside the limit");
+        check(!vif.drive_oe[0], "owner kept the drive");
+      end else begin
+        check(stop_cycles >= STOP_MAX - 0.5, $sformatf("cancelled after %0.1f cycles", stop_cycles));
+        expect_fallback(RESULT_CANCELLED, 10);
+        check(vif.status[0].state.handover_result == RESULT_CANCELLED, "no cancelled result");
+      end
+    endtask
+
     // X8: handover requests that must be refused
     task automatic test_refused();
       start_pair();
@@ -866,6 +898,8 @@ package tb_xs_core_pkg;
         "reset_owner": test_reset(0);
         "reset_standby": test_reset(1);
         "reclaim": test_reclaim();
+        "drop_limit_50": test_drop_limit(50);
+        "drop_limit_51": test_drop_limit(51);
         "upsets": test_upsets();
         "armed_glitch": test_armed_glitch();
         "no_set": test_no_set();

@@ -154,24 +154,17 @@ that fail are in `dv/formal/known_failures.txt`.
 
 Features not finished:
 
-- Two controllers can both win a claim race when one sample of the drive
-  line's synchronizer resolves a cycle late, as a metastable first flop can.
-  ID 1 then starts its claim four edges after ID 0, and the 9-cycle and
-  4-cycle pulses leave no margin for it. The bounded proof finds this at step
-  23 (`redund_own_meta`). With samples on time no two owners were found
-  within 40 cycles, and the simulated races never show it because the
-  simulator samples without metastability. The fix needs a longer claim
-  pulse and a change of the protocol, which must be reviewed before its RTL.
-- A planned handover fails when the owner drops after the armed standby's
-  64-cycle limit, which happens when the dead time plus the on-time of the
-  channel whose period starts at the release instant exceed about 57 counts
-  (after a load step, for example). The standby has disarmed by then, the
-  old owner reclaims 128 cycles after its drop, and the stages are undriven
-  for about 1.8 us. No test or model covers this yet (design review X16).
-- The claim model allows a late sample of a line edge that is a whole cycle
-  old and keeps the edge order fixed, so its one-swap variant reports two
-  winners that real clocks cannot produce, and the shipped run does not
-  cover a change of the edge order (design review X17).
+- A planned handover is cancelled when a channel is still in its high-side
+  interval 51 cycles after the release instant, which happens when the dead
+  time plus the on-time of the channel whose period starts there exceed
+  about 51 counts, after a load step for example (`top_xs_drop_limit_step`).
+  The cancel costs the pulse of the one or two channels whose period starts
+  in the stop, and the host must ask for the handover again.
+- The claim model covers a late sample of the controller's own release only
+  through the pull-up's slow rise, which it assumes, and the bounded proof
+  lets every line edge resolve late but keeps both twins on one clock. The
+  proof's 40 cycles do not reach the 51-cycle limit of STOP, so that limit
+  is checked only by the bound assertion in simulation.
 - The planned handover loses no pulse and keeps the rail inside +-1 %
   (797.0 to 803.9 mV at 1 A to 48 A and in the small build), and the new
   owner's compensator takes over the old owner's states and word. Its first
@@ -183,17 +176,6 @@ Features not finished:
   moves between 5 and 52 LSB from one revision to the next, and
   `top_xs_handover_12a` passed on one revision of this work. The sample
   corrections are not mirrored, and the new owner starts them from zero.
-- When the armed standby is reset right after it claimed, the old owner
-  claims again about 1.8 us after its drop and the rail stays inside +-3 %.
-  The specification now decides the reclaim on the last two samples of the
-  128-cycle wait only, so such a short claim does not stop it, but the RTL
-  still lets any asserted sample stop it and the two-controller testbench's
-  ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
-- The claim pulse of ID 0 is specified at 10 cycles for a synchronizer sample
-  that resolves a cycle late, and the RTL still has 9, so the bounded proof
-  finds two owners (`redund_own_meta`). The claim model keeps the order of
-  the twins' clock edges during a race, and with one swap of that order on
-  top of late samples it finds two owners at 10 cycles and none at 11.
 - At a planned takeover the new owner's first cycle with `drive_oe` high
   still shows its own standby roles. A phase that the old owner had retired
   is then biased for that cycle, and `pgood` is low in it although the
