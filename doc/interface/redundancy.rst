@@ -577,30 +577,31 @@ OWNER event 4 in the log. The drop, the first cycle with the pads released,
 therefore lies in cycles 20 to 52. The high-side interval of the channel at
 offset 0 ends about D + t_on + 1 cycles after the release instant, so a
 handover completes while the dead time plus that on-time stay below about
-51 counts (36 counts of on-time at the largest dead time of 15, against
-about 31 in steady state at 5 V in).
+51 counts (36 counts of on-time at the largest dead time of 15). In
+``top_xs_drop_limit_steady`` (``make test``, 12 A, dead time 15) the
+on-time at the release instant is 25.6 counts and the drop comes in cycle
+43.
 
 The armed standby reads the line released through its synchronizer two
 cycles after a drop in cycle P, and decides to claim on its second released
 sample in cycle P + 3, or up to two cycles later with a late sample and the
 phase of the two clocks. With the alignment error of up to 2 cycles it
-decides no later than its cycle 59, inside its 64-cycle limit. The drive is off from the drop
-to the new owner's ``drive_oe`` for 7 cycles when no sample is late (three
-cycles to the standby's decision, one for its claim register, two for the
-line to read asserted and one for ``drive_oe``). A late sample on each of
-the two edges and the phase of the two clocks add up to a cycle each, so
-the gap is at most 10 cycles.
+decides no later than its cycle 59, inside its 64-cycle limit. The drive is
+off from the drop to the new owner's ``drive_oe`` for 7 cycles when no
+sample is late (three cycles to the standby's decision, one for its claim
+register, two for the line to read asserted and one for ``drive_oe``). A
+late sample on each of the two edges and the phase of the two clocks add up
+to a cycle each, so the gap is at most 10 cycles.
 
 A cancel in STOP costs a pulse, because a channel whose period starts while
 ``stop`` is high takes that period without one. Up to cycle 51 that is the
 channel at the next offset after the release instant (32 counts later with
 six active phases at the reset period), and with eight active phases the
-one after it as well. The load step that makes the on-time this long also
-makes the handover wait, and the host can ask again. The limit is set as
-late as the standby's 64-cycle limit allows with a few cycles of margin. A
-limit of 48 cycles would cancel handovers in steady state at the largest
-dead time, where the offset-0 channel's high-side interval already ends
-around cycle 47. A later disarm of the standby would need a longer reclaim
+one after it as well. After such a load step the host can ask for the
+handover again. The limit is set as late as the standby's 64-cycle limit
+allows with a few cycles of margin. A limit of 48 cycles would leave only
+about 5 counts of on-time above the steady state at the largest dead time,
+so a small change of load would already cancel. A later disarm of the standby would need a longer reclaim
 wait and a longer stop, in which every channel whose period starts takes
 its first pulse from the new owner later. Dropping while a channel is in
 its high-side interval would cut its pulse and leave its inductor current
