@@ -407,12 +407,13 @@ eventually, so it cannot show X2.
        channel is still in its high-side interval in cycle 51 after the
        release instant, so the drop lies in cycles 20 to 52 and the standby
        decides to claim by its cycle 59. The proposed limit of 48 was not
-       taken, because at the largest dead time of 15 a steady-state on-time
-       of 31 counts already reaches it. A cancel costs the pulse of the one
-       or two channels whose period starts in the stop
+       taken, because at the largest dead time of 15 it leaves only about 5
+       counts of on-time above the steady state. A cancel costs the pulse of
+       the one or two channels whose period starts in the stop
      - ``top_xs_drop_limit_step`` (on-time 39.9 counts at a dead time of 15,
        cancelled), ``top_xs_drop_limit_steady`` (dropped in cycle 43, gap 6
-       cycles), ``make model`` (``ownership`` with the limit,
+       cycles), ``xs_core_drop_limit_50`` and ``_51`` (drop and cancel at
+       the limit), ``make model`` (``ownership`` with the limit,
        ``ownership_drop_late`` finds the disarm after the drop)
    * - X17
      - The claim model lets a first flop take a late sample of any line edge
