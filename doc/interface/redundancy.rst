@@ -1065,7 +1065,7 @@ consecutive-sample rule.
    * - ``claim``
      - ID 0 pulse 10, drain 3, up to 15 changes of the edge order
      - pass
-     - pass, 770,929 states, 15 s
+     - pass, 770,929 states, under 20 s
    * - ``claim_pulse9_late``
      - ID 0 pulse 9, one late sample per claim
      - find two winners
