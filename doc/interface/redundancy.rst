@@ -865,8 +865,8 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - ``handover_result`` [12:10]
      - 0 none, 1 completed (this controller released), 2 taken over
        (this controller claimed as armed standby), 3 refused, 4 no
-       acknowledgement or accept, 5 cancelled for a state change,
-       6 taken over unplanned
+       acknowledgement or accept, 5 cancelled for a state change or
+       at the drop limit, 6 taken over unplanned
    * -
      - ``ctrl_id`` [13]
      - The ``ctrl_id`` strap
