@@ -52,13 +52,70 @@ reads the line released, then reasserts the line and enables ``drive_oe``
 once it reads the line asserted. A claimer that reads the line asserted in
 its window backs off to standby and starts its holdoff again.
 
-The pulse of ID 0 must be longer than the pulse of ID 1 by at least the
-synchronizer depth plus the window length plus one cycle. The cycle-level model
-fails with the difference one cycle shorter: ID 0 starts its claim and ID 1
-starts its own three edges later, before its synchronizer shows the line
-asserted, ID 0's pulse ends before ID 1's window is over, and both win. With a
-two-flop synchronizer and a two-sample window the checked values are 9 cycles
-for ID 0 and 4 for ID 1.
+A line edge reaches the state machine two cycles after the pad moved, or
+three when the first synchronizer flop goes metastable and resolves to the old
+level (a late sample). We allow one late sample on every edge of the line,
+independently in the two controllers. The drain is the synchronizer depth plus
+one, so that a late sample of the claimer's own falling edge still falls inside
+the drain. The pulse of ID 0 must then be longer than the pulse of ID 1 by at
+least the drain plus the late samples per edge plus two cycles. With a
+two-flop synchronizer, the 3-cycle drain and one late sample that is 6 cycles
+(the synchronizer depth plus twice the late samples plus two), and the
+pulses are 10 cycles for ID 0 and 4 for ID 1. The window length does not
+enter, because the first window sample of ID 1 is the one that must still see
+the pulse of ID 0.
+
+ID 1 can start its claim until a sample that shows the claim of ID 0 resets
+its holdoff, which is at most 4 cycles after ID 0 started (the synchronizer
+depth plus the late sample plus one). Its first window sample reads the line
+5 cycles after its own start, and that sample must fall inside the pulse of
+ID 0. A claim of ID 0 that starts after ID 1 starts at most 4 cycles later,
+and the last window sample of ID 1 reads the line 6 cycles after ID 1's start,
+so ID 1 sees it. The earlier rule of the synchronizer depth plus the window
+plus one (9 and 4 cycles) holds only without late samples. With one late
+sample ID 1 starts 4 cycles after ID 0, its window reads the line in cycle 9
+after ID 0's start, after a 9-cycle pulse has ended, and both controllers win.
+
+The examples below count cycles from the first cycle of ID 0's pulse (cycle
+0) on one clock, as the ownership proof does. The line of cycle t reaches the
+state machine in cycle t + 2, or t + 3 when late. ID 1 starts in cycle d and
+its window reads the line of cycles d + 5 and d + 6. ID 0's window reads
+cycles 11 and 12. A winner asserts the line again after the 5 released cycles
+of drain and window and enables ``drive_oe`` 3 cycles later (cycle 18 for ID
+0, d + 12 for ID 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - ID 1 starts
+     - ID 1
+     - ID 0
+   * - Cycle 0 (same edge)
+     - Window reads cycles 5 and 6 asserted, backs off in cycle 8
+     - Window reads 11 and 12 released, ``drive_oe`` in cycle 18
+   * - Cycles 1 to 3
+     - Window reads cycles 6 to 9 asserted, backs off
+     - Wins as above
+   * - Cycle 4, possible only with a late sample of ID 0's rising edge
+     - Window reads cycle 9, the last cycle of ID 0's pulse, and backs off.
+       With 9 cycles both would win
+     - Wins as above
+   * - Cycle 5 or later
+     - The line of cycle 0 reaches it in cycle 2 (that of cycle 1 in cycle 3
+       when the first sample is late) and resets its holdoff, so it cannot
+       start after cycle 3 (cycle 4)
+     - Wins as above
+   * - Cycles -1 to -3, or -4 with a late sample of ID 1's rising edge
+       at ID 0 (ID 0 starts 1 to 4 cycles after ID 1)
+     - Window reads two of cycles 1 to 5, inside ID 0's pulse, and backs off
+     - Window reads 11 and 12 after ID 1's pulse has ended, ``drive_oe`` in
+       cycle 18
+
+A late sample of a falling edge only makes the line look asserted one cycle
+longer, which can make a claimer back off but never makes it win. Both
+controllers can back off only when both see a pulse of the other in the window,
+and they then retry after the holdoff.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +125,7 @@ for ID 0 and 4 for ID 1.
      - Cycles
      - Line
    * - Pulse
-     - 9 (ID 0), 4 (ID 1)
+     - 10 (ID 0), 4 (ID 1)
      - ``drive_claim`` high for exactly these cycles
    * - Drain
      - 3
@@ -81,6 +138,9 @@ for ID 0 and 4 for ID 1.
      - ``drive_claim`` high, ``drive_oe`` rises in the cycle after the
        synchronized line reads asserted. Not asserted after 8 cycles means
        the pad is faulty, and the claimer backs off as if it had lost.
+
+The pulses, drain, window and confirm are constants of the ownership unit and
+no configuration field holds them.
 
 Link layer
 ~~~~~~~~~~
@@ -494,9 +554,11 @@ one in its last STATUS frame or adopted image.
    reaches the pins up to the dead time plus 2 cycles later, so the owner
    waits 18 cycles in STOP (the longest dead time of 15 plus 3) and then, in
    the first cycle in which no channel is in its high-side interval, drops
-   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When the line does not read asserted within 128 cycles after the
-   drop, it claims again at once by the normal arbitration, without the
-   heartbeat timeout or the holdoff.
+   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When a
+   channel is still in its high-side interval in cycle 51 after the release
+   instant, the owner cancels the handover instead (see the drop limit
+   below). It claims again 128 cycles after the drop when nobody holds the
+   line then (see the reclaim below).
 6. Once armed, and until 64 cycles after the release instant, the standby
    claims as soon as the line reads released in two consecutive
    synchronized samples, normally right after the release instant and
@@ -517,14 +579,92 @@ follows the ordinary timeout rules. A
 late accept that reaches an owner which has already returned to OWNER is
 ignored. A controller that is still listening ignores an offer.
 
+The drop must come early enough for the armed standby to claim before it
+disarms. We count the cycles of the old owner from the release instant
+(cycle 0). The owner is in STOP from cycle 1, and the earliest cycle in
+which it can decide to drop is cycle 19, so its pads read released from
+cycle 20 at the earliest. A channel whose period starts in the release
+instant keeps its latched on-time, up to ``on_max`` (182 counts), so after a
+load step its high-side interval can outlast the standby's limit. The owner
+therefore decides to drop in the first of cycles 19 to 51 in which no
+channel is in its high-side interval. When a channel is in its high-side
+interval in every one of them, the owner cancels the handover in cycle 51
+like any failed condition. It clears ``xs_dpwm_ctrl.stop`` from cycle 52,
+stays OWNER, shows result 5 in ``XS_STATUS.handover_result`` and records
+OWNER event 4 in the log. The drop, the first cycle with the pads released,
+therefore lies in cycles 20 to 52. The high-side interval of the channel at
+offset 0 ends about D + t_on + 1 cycles after the release instant, so a
+handover completes while the dead time plus that on-time stay below about
+51 counts (36 counts of on-time at the largest dead time of 15). In
+``top_xs_drop_limit_steady`` (``make test``, 12 A, dead time 15) the
+on-time at the release instant is 25.6 counts and the drop comes in cycle
+43.
+
+The armed standby reads the line released through its synchronizer two
+cycles after a drop in cycle P, and decides to claim on its second released
+sample in cycle P + 3, or up to two cycles later with a late sample and the
+phase of the two clocks. With the alignment error of up to 2 cycles it
+decides no later than its cycle 59, inside its 64-cycle limit. The drive is
+off from the drop to the new owner's ``drive_oe`` for 7 cycles when no
+sample is late (three cycles to the standby's decision, one for its claim
+register, two for the line to read asserted and one for ``drive_oe``). A
+late sample on each of the two edges and the phase of the two clocks add up
+to a cycle each, so the gap is at most 10 cycles.
+
+A cancel in STOP costs a pulse, because a channel whose period starts while
+``stop`` is high takes that period without one. Up to cycle 51 that is the
+channel at the next offset after the release instant (32 counts later with
+six active phases at the reset period), and with eight active phases the
+one after it as well. After such a load step the host can ask for the
+handover again. The limit is set as late as the standby's 64-cycle limit
+allows with a few cycles of margin. A limit of 48 cycles would leave only
+about 5 counts of on-time above the steady state at the largest dead time,
+so a small change of load would already cancel. A later disarm of the standby would need a longer reclaim
+wait and a longer stop, in which every channel whose period starts takes
+its first pulse from the new owner later. Dropping while a channel is in
+its high-side interval would cut its pulse and leave its inductor current
+in the body diode.
+
+The old owner counts the cycles from its drop (cycle 0) and decides once, in
+cycle 127. When its synchronized line reads released in cycles 126 and 127,
+it starts the arbitration pulse in cycle 128 without the heartbeat timeout or
+the holdoff. Otherwise it stays STANDBY and follows the ordinary timeout
+rules. Only these two samples decide. A claim of the peer that has ended
+before them, such as the short claim of an armed standby that is reset right
+after it claimed, does not stop the reclaim, while a peer that has become
+owner holds the line through both samples and does.
+
+The reclaim keeps one owner because it is an ordinary arbitration. The armed
+standby, which claims without a pulse, has disarmed by then, because the drop
+comes at least 20 cycles after the release instant and the standby disarms
+64 cycles after it. A peer that was reset listens for the heartbeat timeout
+plus the holdoff. Any other claim of the peer is an arbitration pulse, and
+the claim rule above settles two arbitrations at every offset. Two released
+samples are needed, as for the armed standby, so that a single wrong sample
+never starts a reclaim beside a new owner.
+
+For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
+``drive_claim`` about 3 cycles after the drop and is reset one cycle later.
+The old owner reads that claim once, around cycle 6, then reads the line
+released again, and in cycles 126 and 127 as well. It pulses from cycle 128
+and enables ``drive_oe`` in cycle 146 as ID 0 (140 as ID 1), so the stages
+are undriven for about 1.8 us. Had the short claim stopped the reclaim, the
+old owner would have waited for its heartbeat timeout, 15 us with the reset
+fields, and the reset standby listens for 25 us. When the standby is reset
+after it has become owner and before cycle 124, the line again reads released
+at the decision, and the old owner takes the drive back the same way. When
+the new owner keeps the line, the old owner reads it asserted and stays
+STANDBY.
+
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
 least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us, which the owner checks
 before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
 9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
 
-The drive is off from the owner's drop until the new owner's ``drive_oe``,
-about 8 cycles, and no pulse starts from the release instant until then.
+The drive is off from the owner's drop until the new owner's ``drive_oe``
+(the gap given with the drop limit above), and no pulse starts from the
+release instant until then.
 The gap spans the longest running on-time plus those cycles, so at full load
 one or two channels have their period start inside it. To lose no pulse, the
 armed standby treats the claim as pending (``xs_dpwm_ctrl.pending``) from
@@ -667,7 +807,10 @@ The takeover tests report the time from the death to the first pulse of the
 new owner, the lowest output after the death against the target (the dip),
 and the time from the death until the output stays within +-1 % of the target
 for good (the recovery). The figures below were measured with the reset
-``XS`` fields by ``make test``.
+``XS`` fields by ``make test``, with the earlier 9-cycle pulse of ID 0. The
+10-cycle pulse delays a claim of ID 0 by one cycle (12.5 ns), below the
+resolution of the table, and does not change the time from the death to the
+claim.
 
 .. list-table::
    :header-rows: 1
@@ -760,8 +903,8 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - ``handover_result`` [12:10]
      - 0 none, 1 completed (this controller released), 2 taken over
        (this controller claimed as armed standby), 3 refused, 4 no
-       acknowledgement or accept, 5 cancelled for a state change,
-       6 taken over unplanned
+       acknowledgement or accept, 5 cancelled for a state change or
+       at the drop limit, 6 taken over unplanned
    * -
      - ``ctrl_id`` [13]
      - The ``ctrl_id`` strap
@@ -907,24 +1050,89 @@ What the models check
    * - ``model/ownership.m``
      - Two controllers, a link that drops any frame, heartbeat timeout,
        holdoff, claim arbitration at tick level, planned handover with offer
-       and accept, either controller dying or powering up at any moment. A
-       frame that a state does not expect is an error.
+       and accept, a drop at any tick up to the drop limit or a cancel, the
+       armed standby's disarm, the old owner's reclaim after its drop, either
+       controller dying or powering up at any moment. A frame that a state
+       does not expect is an error, and so is a disarm after the drop.
      - At most one controller drives. Drive only while claiming and owning.
        A dead controller releases its pins. From every state a live
        controller can come to drive. Every handover can complete or fall back.
    * - ``model/claim.m``
-     - Two controllers on independent clocks that never drift more than one
-       edge apart, two-flop synchronizers on the line, the ID-dependent
-       pulse, the drain and the window, a claim started at any edge, and an
-       owner that dies.
+     - Two controllers on clocks of the same frequency, with an edge order
+       that may change in any cycle, the unit's cycle timing (registered
+       claim, two-flop synchronizers, pulse, drain, window and confirm), late
+       samples as described below, a claim started at any edge, and an owner
+       that dies.
      - At most one controller drives. At most one controller wins a race.
-       Every race ends with an owner.
+       Every race ends with an owner, and a controller backs off only on
+       the other's claim.
 
 The models leave out the frame contents (mirror data, CRC, sequence numbers),
 more than one frame in flight per direction, the rail state (hiccup and
 latch-off do not change the protocol), and single upsets, which the voted
 synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
-holdoff and pulse values are the smallest at which the requests collide.
+holdoff and pulse values of the ownership model are the smallest at which the
+requests collide. The drop limit is 1 tick after the release instant, the
+armed standby disarms in the third tick counted from the release instant,
+and the 128-cycle wait is 4 ticks, which keeps the order of the unit's 48,
+64 and 128 cycles.
+
+The claim model counts the holdoff in cycles and lets it run out after one
+released read, which allows more claim starts than the microsecond holdoff
+does. The order of the two clocks' edges may change in any cycle, up to 15
+times in a run. At 1,000 ppm the edges pass each other once every 1,000
+cycles, so a race of about 30 cycles sometimes holds a change, and at a
+smaller difference the edges can stay close for a whole race. A first flop
+goes metastable only when the line moves next to its own clock edge. The
+model therefore allows a late sample only at the controller whose edge comes
+second in the cycle, right after the other's edge moved the line, and it
+takes the level from before that move. A release of the open-drain line
+rises slowly through the pull-up, so a first flop may also read a release
+as asserted once more at its next edge, its own release included. That
+sample only makes the line look asserted longer. The 10-cycle pulse of ID 0
+covers late samples together with changes of the edge order, and 9 cycles
+do not, with or without a change. A 2-cycle drain lets a lone claimer back
+off on its own release, which the liveness property catches. ``make model``
+runs these cases as variants that must fail, together with the old values.
+The model also leaves out the pad failure and the owner's
+consecutive-sample rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 18 20
+
+   * - Run of ``make model``
+     - Values
+     - Must
+     - Result
+   * - ``claim``
+     - ID 0 pulse 10, drain 3, up to 15 changes of the edge order
+     - pass
+     - pass, 770,929 states, under 20 s
+   * - ``claim_pulse9_late``
+     - ID 0 pulse 9, one late sample per claim
+     - find two winners
+     - two winners
+   * - ``claim_pulse8``
+     - ID 0 pulse 8, no late sample
+     - find two winners
+     - two winners
+   * - ``claim_pulse9_slip``
+     - ID 0 pulse 9, one change of the edge order
+     - find two winners
+     - two winners
+   * - ``claim_drain2``
+     - drain 2
+     - fail the liveness
+     - liveness violated
+   * - ``ownership``
+     - drop limit 1 tick, disarm 3, reclaim wait 4
+     - pass
+     - pass, 5,232 states, under 1 s
+   * - ``ownership_drop_late``
+     - drop limit 2 ticks
+     - find a disarm after the drop
+     - disarm after the drop
 
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -939,6 +1147,19 @@ Each counterexample found while the models were written is a directed test:
   the next heartbeat.
 * Owner death while the standby is armed: the standby claims after the line
   reads released for the confirm count, with no arbitration pulse.
+* Claim race with ID 1 four edges behind ID 0 and a late sample of ID 0's
+  claim at ID 1's first flops (``top_xs_race_id1_late_sample``). ID 1 must
+  start its claim 4 cycles after ID 0 and back off, and ID 0 must win.
+* Planned handover at the largest dead time of 15, in steady state at 12 A
+  (``top_xs_drop_limit_steady``), which must drop within the drop limit with
+  a drive gap of at most 10 cycles, and with a load step to 48 A 1.5 us
+  before the release instant (``top_xs_drop_limit_step``), which must cancel
+  and keep the old owner. Either test judges the drop or the cancel against
+  the on-time latched at the release instant, with 2 cycles of margin for
+  the frame timing that gives the release instant.
+* The armed standby reset right after its claim
+  (``top_xs_reset_claim_planned``): the old owner must start its reclaim
+  pulse 128 cycles after its drop.
 
 The link layer has a unit testbench with a transmitter and a receiver on
 clocks of their own. Besides clean, corrupted, cut and glitched frames and

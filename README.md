@@ -155,14 +155,17 @@ that fail are in `dv/formal/known_failures.txt`.
 
 Features not finished:
 
-- Two controllers can both win a claim race when one sample of the drive
-  line's synchronizer resolves a cycle late, as a metastable first flop can.
-  ID 1 then starts its claim four edges after ID 0, and the 9-cycle and
-  4-cycle pulses leave no margin for it. The bounded proof finds this at step
-  23 (`redund_own_meta`). With samples on time no two owners were found
-  within 40 cycles, and the simulated races never show it because the
-  simulator samples without metastability. The fix needs a longer claim
-  pulse and a change of the protocol, which must be reviewed before its RTL.
+- A planned handover is cancelled when a channel is still in its high-side
+  interval 51 cycles after the release instant, which happens when the dead
+  time plus the on-time of the channel whose period starts there exceed
+  about 51 counts, after a load step for example (`top_xs_drop_limit_step`).
+  The cancel costs the pulse of the one or two channels whose period starts
+  in the stop, and the host must ask for the handover again.
+- The claim model covers a late sample of the controller's own release only
+  through the pull-up's slow rise, which it assumes, and the bounded proof
+  lets every line edge resolve late but keeps both twins on one clock. The
+  proof's 40 cycles do not reach the 51-cycle limit of STOP, so that limit
+  is checked only by the bound assertion in simulation.
 - The planned handover loses no pulse and keeps the rail inside +-1 %
   (797.0 to 803.9 mV at 1 A to 48 A and in the small build), but the new
   owner's first duty differs from the old owner's last by 28 to 40 duty LSB
@@ -187,11 +190,6 @@ Features not finished:
   ADCs never show. When that frame was lost, the load falls back to the
   snapshot as it is. `top_xs_handover_load_step` checks the loop words
   after one load step only, and no test loses the frame before part 0.
-- When the armed standby is reset right after it claimed, the old owner
-  claims again about 1.8 us after its drop and the rail stays inside +-3 %,
-  but the specification does not say whether a one-cycle claim inside the
-  owner's 128-cycle reclaim wait counts, and the two-controller testbench's
-  ownership model has no rule for the reclaim (`top_xs_reset_claim_planned`).
 - The redundancy part says that with a live twin no retirement is lost, but
   the twin's image may be up to two set times (132 us) older than a
   retirement, and a takeover in that time starts with the phase as it was in
