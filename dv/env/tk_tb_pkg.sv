@@ -23,4 +23,5 @@ package tk_tb_pkg;
   `include "tk_tests_restart.svh"
   `include "tk_tests_extra.svh"
   `include "tk_tests_mask.svh"
+  `include "tk_tests_verify.svh"
 endpackage

@@ -326,6 +326,11 @@ module tk_tb_top;
         t = new(env);
         test = t;
       end
+      "verify": begin
+        tk_test_verify t;
+        t = new(env);
+        test = t;
+      end
       "commit": begin
         tk_test_commit t;
         t = new(env);
