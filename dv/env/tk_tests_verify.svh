@@ -509,8 +509,21 @@ class tk_test_verify extends tk_test_transient;
   task trans_reset_step();
     real low_a;
     real high_a;
+    logic [31:0] trans_word;
+    logic [31:0] time_word;
+    logic [31:0] trans_reset;
     low_a = 2.0 * active_count;
     high_a = 6.0 * active_count;
+
+    // Reset words from the field table: span 2, load shift 4 (3 small), level 4, slope 1, and
+    // rearm 64, blank 64, all-on 160
+    trans_reset = (32'd2 << 21) | (32'(env.num_ch == 4 ? 3 : 4) << 17) | (32'd4 << 8) | 32'd1;
+    env.apb.read(12'h160, trans_word);
+    env.apb.read(12'h164, time_word);
+    sb.check(trans_word == trans_reset, "trans_reset_word", $sformatf("TRANS 0x%08h, expected 0x%08h",
+                                                                      trans_word, trans_reset));
+    sb.check(time_word == ((32'd64 << 16) | (32'd64 << 8) | 32'd160), "trans_time_reset_word",
+             $sformatf("TRANS_TIME 0x%08h", time_word));
     watch_arming();
     start_and_regulate(low_a);
     watch_handback();

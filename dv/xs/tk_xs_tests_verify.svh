@@ -158,20 +158,55 @@ class tk_xs_test_verify extends tk_xs_test;
     measure_regulation("after", 50.0);
   endtask
 
-  // A cancel at the drop limit, then the same command again once the load has settled
+  // A cancel at the drop limit at full load, then the same command again at half load
   task drop_repeat();
     bit dropped;
-    standard_start(12.0);
+    standard_start(48.0);
     write_dead_time(DEAD_MAX);
     env.wait_us(150.0);
-    attempt("first", 48.0, 1500, dropped);
-    sb.check(!dropped, "first_cancelled", "the handover after the step was not cancelled");
-    env.plant.set_load(12.0, 10.0);
+    attempt("first", -1.0, 0, dropped);
+    sb.check(!dropped, "first_cancelled", "the handover at 48 A and dead time 15 was not cancelled");
+    env.plant.set_load(24.0, 10.0);
     env.wait_us(200.0);
     measure_regulation("between", 50.0);
     attempt("second", -1.0, 0, dropped);
     sb.check(dropped, "second_completed", "the repeated handover did not complete");
     measure_regulation("after", 50.0);
+  endtask
+
+  // The armed standby loses its power just after the release instant, so nobody claims after the
+  // drop and the old owner takes the drive back with a reclaim pulse from cycle 128
+  task reclaim_dead_standby();
+    realtime t_cmd;
+    realtime offer_start;
+    realtime release_at;
+    real reclaim_cycles;
+    bit dropped;
+    standard_start(12.0);
+    env.wait_us(50.0);
+    t_cmd = $realtime;
+    handover_command(0);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
+    release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
+    while ($realtime < release_at + 4 * 12.5ns) env.wait_cycles(1);
+    env.power_off(1);
+    env.wait_us(20.0);
+    dropped = env.model.oe_fall[0] > t_cmd;
+    sb.info("dropped", real'(dropped), "");
+    if (dropped) begin
+      sb.info("drop_after_release_cycles", (env.model.oe_fall[0] - release_at) / 12.5ns, "cycles");
+      reclaim_cycles = (env.model.claim_rise[0] - env.model.oe_fall[0]) / 12.5ns;
+      sb.measure_band("reclaim_pulse_after_drop_cycles", reclaim_cycles, 127.0, 130.0, "cycles");
+      sb.info("undriven_us", (env.model.oe_rise[0] - env.model.oe_fall[0]) / 1us, "us");
+    end else begin
+      sb.info("cancelled_after_standby_loss", 1.0, "");
+    end
+    check_owner(0, "reclaim");
+    band_start(0.03);
+    env.wait_us(100.0);
+    band_check("reclaim", 0.03);
   endtask
 
   // Twins with different retire masks: the configuration CRCs differ and the handover is refused
@@ -215,6 +250,7 @@ class tk_xs_test_verify extends tk_xs_test;
       "drop_step_down": drop_step(48.0, 12.0, 1500);
       "drop_repeat": drop_repeat();
       "mask_differs": mask_differs();
+      "reclaim_dead_standby": reclaim_dead_standby();
       default: drop_48a();
     endcase
   endtask
