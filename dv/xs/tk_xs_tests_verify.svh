@@ -182,6 +182,9 @@ class tk_xs_test_verify extends tk_xs_test;
     realtime release_at;
     real reclaim_cycles;
     bit dropped;
+    bit claim_last;
+    int claim_fall_cycle;
+    int claim_rise_cycle;
     standard_start(12.0);
     env.wait_us(50.0);
     t_cmd = $realtime;
@@ -192,12 +195,25 @@ class tk_xs_test_verify extends tk_xs_test;
     release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
     while ($realtime < release_at + 4 * 12.5ns) env.wait_cycles(1);
     env.power_off(1);
-    env.wait_us(20.0);
+
+    // Claim edges of the old owner at its pad, the drop and the first rise after it
+    claim_last = env.bif.pad_claim[0] === 1'b1;
+    claim_fall_cycle = -1;
+    claim_rise_cycle = -1;
+    for (int i = 0; i < 20 * CLK_PER_US; i++) begin
+      bit claim_now;
+      env.wait_cycles(1);
+      claim_now = env.bif.pad_claim[0] === 1'b1;
+      if (!claim_now && claim_last && claim_fall_cycle < 0) claim_fall_cycle = i;
+      if (claim_now && !claim_last && claim_fall_cycle >= 0 && claim_rise_cycle < 0) claim_rise_cycle = i;
+      claim_last = claim_now;
+    end
     dropped = env.model.oe_fall[0] > t_cmd;
     sb.info("dropped", real'(dropped), "");
     if (dropped) begin
       sb.info("drop_after_release_cycles", (env.model.oe_fall[0] - release_at) / 12.5ns, "cycles");
-      reclaim_cycles = (env.model.claim_rise[0] - env.model.oe_fall[0]) / 12.5ns;
+      reclaim_cycles = real'(claim_rise_cycle - claim_fall_cycle);
+      sb.check(claim_rise_cycle >= 0, "reclaim_seen", "no claim after the drop");
       sb.measure_band("reclaim_pulse_after_drop_cycles", reclaim_cycles, 127.0, 130.0, "cycles");
       sb.info("undriven_us", (env.model.oe_rise[0] - env.model.oe_fall[0]) / 1us, "us");
     end else begin
@@ -207,6 +223,34 @@ class tk_xs_test_verify extends tk_xs_test;
     band_start(0.03);
     env.wait_us(100.0);
     band_check("reclaim", 0.03);
+  endtask
+
+  // The standby masks an ACTIVE channel of the owner, and the owner dies: the new owner never
+  // biases the masked channel
+  task mask_takeover();
+    bit ok;
+    int unsigned masked;
+    int unsigned biased_after;
+    logic [31:0] roles;
+    masked = 1;
+    standard_start(12.0);
+    env.side[1].apb.write_reg(REG_RETIRE, 32'(1) << masked);
+    env.side[1].apb.commit();
+    env.wait_us(100.0);
+    sb.check(env.bif.pin_bias_en[masked] === 1'b1, "owner_still_biases", "the owner dropped the channel");
+    env.power_off(0);
+    wait_drive(1, 200.0, ok);
+    sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
+    biased_after = 0;
+    repeat (400 * CLK_PER_US) begin
+      env.wait_cycles(1);
+      if (env.bif.pad_oe[1] === 1'b1 && env.bif.pin_bias_en[masked] === 1'b1) biased_after++;
+    end
+    sb.measure_max("masked_biased_after_takeover_cycles", real'(biased_after), 0.0, "cycles");
+    env.side[1].apb.read(ADDR_ROLES, roles);
+    sb.check(roles[4*masked+:3] == 3'd6, "masked_role_new_owner", $sformatf("ROLES 0x%08h", roles));
+    measure_regulation("after_takeover", 50.0);
+    check_owner(1, "after");
   endtask
 
   // Twins with different retire masks: the configuration CRCs differ and the handover is refused
@@ -250,6 +294,7 @@ class tk_xs_test_verify extends tk_xs_test;
       "drop_step_down": drop_step(48.0, 12.0, 1500);
       "drop_repeat": drop_repeat();
       "mask_differs": mask_differs();
+      "mask_takeover": mask_takeover();
       "reclaim_dead_standby": reclaim_dead_standby();
       default: drop_48a();
     endcase
