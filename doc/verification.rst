@@ -2076,6 +2076,99 @@ and the shared-pin checker, the ownership model and the per-cycle rules
        drop-to-claim times and the rail during the gap are reported.
      - ±1 % over 50 us after 200 us
 
+Second tests of the retire mask, the transient arming and the drop limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were written from the specification and the testbench models
+alone, beside the tests of the designers. The ``top_verify_trans_*`` tests
+run a start-rule model of the transient detector next to the design. It
+takes the arming conditions (``transient_en``, REGULATE, ``pgood``, no ramp,
+no pulse skipping, no join), counts the rearm window of in-band samples after
+an override or a disarm, and tests every non-seed sample for the level
+crossing, slope and span of the transient part. Every override start of the
+design must match a start of the model, and the reverse. The comparison
+begins after six samples, so that the model's history is full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Stimulus and checks
+     - Window and limits
+   * - ``top_verify_mask_uncommitted``
+     - ``RETIRE`` written at 24 A without ``COMMIT``: shadow reads 0x4, active
+       0, channel 2 stays ACTIVE and switches. Then the commit retires it and
+       the spare covers.
+     - 18 cycles, 500 us, ±1 %
+   * - ``top_verify_mask_readback_small``
+     - All ones written: the shadow reads 0xFF. Bits 7 to 4 committed on the
+       small build: stored, and the rail starts with its three phases and
+       spare.
+     - ±1 %
+   * - ``top_verify_mask_spare_then_fail`` (also ``_small``)
+     - The first spare masked while the rail runs (READY entry with bit 1
+       and the role SPARE, ``irq`` as ``IRQ_MASK`` gives), then a ready
+       fault. The second spare must join and the masked one stay unbiased,
+       and a second fault (the first on the small build) raises
+       SPARE_EXHAUSTED.
+     - 500 us, ±3 %
+   * - ``top_verify_mask_all_but_one``
+     - Every channel but channel 0 masked before the start, a ramp six times
+       slower, 3 A. One phase regulates and the others stay idle.
+     - ±1 %
+   * - ``top_verify_mask_shed``, ``top_verify_mask_last_active``
+     - Shedding on at 2 A. The lowest SHED channel is masked (entry with the
+       role SHED, a spare is woken for the demand), or the last ACTIVE
+       channel is masked and the lowest SHED channel must read ACTIVE at
+       the first ``ROLES`` read after the bias drop.
+     - 18 cycles, ±3 %, ±1 %
+   * - ``top_verify_mask_during_swap``
+     - The first spare masked 40 cycles after its bias rose for a swap. The
+       second spare covers, and the entry has the role WAKING or JOINING.
+     - 500 us, ±3 %
+   * - ``top_verify_trans_reset_step`` (also ``_small``)
+     - Active ``TRANS`` and ``TRANS_TIME`` against their reset words, then
+       2 A to 6 A per phase in 1 us and back, with the reset settings. The
+       handback model of ``top_transient`` checks each preload. The release
+       figures are reported only.
+     - 35 mV, 25 us
+   * - ``top_verify_trans_release_48``
+     - 48 A to 12 A in 1 us, once ``pgood`` is back after the load-on. A
+       blank must start. The figures are reported only.
+     - model
+   * - ``top_verify_trans_ramping``, ``_joining``, ``_skip``
+     - A load step during the soft start, during a margin slew, while a
+       spare joins, and in pulse skipping at 1 A. No override while the
+       condition holds.
+     - model
+   * - ``top_verify_trans_slow_ramp``, ``_double_step``
+     - 2 A to 6 A per phase at 0.05 A/us, and a release 3 us after the end of
+       the step's override. Starts are reported and judged by the model.
+     - model
+   * - ``top_xs_verify_drop_48a``, ``_drop_step_up``, ``_drop_step_down``
+     - Dead time 15 on both controllers, a handover at 48 A, or with 12 A to
+       36 A 0.5 us and 48 A to 12 A 1.5 us before the release instant. A drop
+       must fall in cycles 18 to 54 with no pin high in its cycle, a gap of at
+       most 10 cycles and the OWNER entry 3. A cancel needs a pin high in
+       every cycle from 21 to 49, result 5 and the OWNER entry 4.
+     - 2 cycles for the frame timing
+   * - ``top_xs_verify_drop_repeat``
+     - The handover cancelled at 48 A and dead time 15, then asked again at
+       24 A, where it must complete.
+     - as above
+   * - ``top_xs_verify_reclaim_dead_standby``
+     - The armed standby loses power 4 cycles after the release instant. The
+       old owner drops, and its claim must rise again 128 cycles after the
+       drop at its pad.
+     - 127 to 130 cycles, ±3 %
+   * - ``top_xs_verify_mask_differs``, ``_mask_takeover``
+     - The standby masks a channel. Both read ``cfg_mismatch``, and a
+       handover is refused (result 3, OWNER entry 5, no OFFER). With the
+       owner powered off instead, the new owner never biases the masked
+       channel and reads it RETIRED.
+     - ±1 %
+
 Random event sequences
 ~~~~~~~~~~~~~~~~~~~~~~
 
