@@ -161,6 +161,20 @@ Features not finished:
   about 51 counts, after a load step for example (`top_xs_drop_limit_step`).
   The cancel costs the pulse of the one or two channels whose period starts
   in the stop, and the host must ask for the handover again.
+  At the largest dead time (15) the steady on-time alone reaches that limit:
+  34.3 counts at 24 A, where the drop came in cycle 52, the last allowed,
+  and 35.7 counts at 48 A, where every handover is cancelled
+  (`top_xs_verify_drop_48a`, `top_xs_verify_drop_repeat`). Whether the load
+  step of `top_xs_drop_limit_step` cancels depends on where the release
+  instant falls. The same step 50 us earlier in the run gave an override at
+  the release instant, no pulse there and a drop in cycle 20.
+- The transient detector is disarmed while `pgood` is low, and `pgood` comes
+  back only `pg_delay_us` (100 us) after the output re-enters its window,
+  followed by the 64-sample rearm window. A load-on that leaves the window
+  therefore leaves the next step of the following 113 us or so to the
+  linear loop. A release of 48 A to 12 A about 120 us after a load-on of
+  48 A at power-good started no blank and overshot by 37.7 mV, against
+  24.2 mV with the blank once `pgood` was back (`top_verify_trans_release_48`).
 - The claim model covers a late sample of the controller's own release only
   through the pull-up's slow rise, which it assumes, and the bounded proof
   lets every line edge resolve late but keeps both twins on one clock. The
