@@ -166,8 +166,9 @@ Features not finished:
   and 35.7 counts at 48 A, where every handover is cancelled
   (`top_xs_verify_drop_48a`, `top_xs_verify_drop_repeat`). Whether the load
   step of `top_xs_drop_limit_step` cancels depends on where the release
-  instant falls. The same step 50 us earlier in the run gave an override at
-  the release instant, no pulse there and a drop in cycle 20.
+  instant falls. With the command about 50 us earlier in the run, the same
+  step left no pulse of the owner starting at the release instant, and the
+  owner dropped.
 - The transient detector is disarmed while `pgood` is low, and `pgood` comes
   back only `pg_delay_us` (100 us) after the output re-enters its window,
   followed by the 64-sample rearm window. A load-on that leaves the window
