@@ -55,7 +55,6 @@ module tk_redund
   import tk_xs_pkg::xs_frame_t;
   import tk_xs_pkg::xs_counts_t;
   import tk_xs_pkg::XS_TYPE_STATUS;
-  import tk_xs_pkg::XS_ROLE_CLAIMING;
 
   // The master counter never runs below this period
   localparam count_t PERIOD_MIN = 8'd96;
@@ -150,6 +149,7 @@ module tk_redund
   logic [3:0] own_align_bytes;
   logic own_dpwm_stop;
   logic own_dpwm_pending;
+  logic own_all_takeover;
   logic own_takeover;
   logic own_planned;
   logic [2:0] own_result;
@@ -220,6 +220,7 @@ module tk_redund
       .own_align_bytes(own_align_bytes),
       .own_dpwm_stop(own_dpwm_stop),
       .own_dpwm_pending(own_dpwm_pending),
+      .own_all_takeover(own_all_takeover),
       .own_redund_takeover(own_takeover),
       .own_redund_planned(own_planned),
       .own_redund_result(own_result),
@@ -352,41 +353,14 @@ module tk_redund
     xs_dpwm_ctrl.n_active = xs_all_mirror.pm.n_active;
   end
 
-  // Claim won. The units load the image in the cycle in which the claimer
-  // reads its own claim on the line in CONFIRM, one cycle before drive_oe
-  // rises, so the new owner's first drive cycle already shows the loaded roles,
-  // bias and power-good. CONFIRM is told from the pulse by the drain that
-  // came before it (claim low while claiming) or by the pending planned claim.
-  logic claim_drained_q;
-  logic claim_drained_d;
-  logic claim_drained_err;
-  logic claim_won;
-
-  assign claim_drained_d = (own_role == XS_ROLE_CLAIMING) && (claim_drained_q || !drive_claim);
-
-  tk_tmr_reg #(
-      .W(1),
-      .RESET(1'b0)
-  ) u_claim_drained (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en(1'b1),
-      .d(claim_drained_d),
-      .q(claim_drained_q),
-      .err(claim_drained_err)
-  );
-
-  assign claim_won = (own_role == XS_ROLE_CLAIMING) && drive_claim && sync_all_drive_line &&
-      (claim_drained_q || own_dpwm_pending);
-
   assign xs_all_ctrl = '{
           standby: !drive_oe,
           adopt: mirror_adopt,
           peer_frame: mirror_peer_frame,
           set_start: mirror_set_start,
-          takeover: claim_won,
-          planned: claim_won && own_planned,
-          resume_ok: claim_won && xs_all_mirror.set_valid
+          takeover: own_all_takeover,
+          planned: own_all_takeover && own_planned,
+          resume_ok: own_all_takeover && xs_all_mirror.set_valid
       };
 
   // Fault events, held until their turn so that none is lost
@@ -468,7 +442,7 @@ module tk_redund
 
   assign length_type_sum = 9'(rx_counts.length_err) + 9'(rx_counts.type_err);
   assign tmr_err = own_tmr_err | sched_tmr_err | align_tmr_err | first_hold_tmr_err |
-      claim_drained_err | mirror_tmr_err | tx_tmr_err | rx_tmr_err;
+      mirror_tmr_err | tx_tmr_err | rx_tmr_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,7 +5,8 @@
 // and the owner runs the planned handover steps up to its drop. Every timer
 // that decides a transition sits with the state in one voted register, and
 // drive_claim and drive_oe are voted registers of their own, so the pads
-// carry voter outputs.
+// carry voter outputs. The takeover strobe is the confirm step's own decision
+// to become owner, one cycle ahead of drive_oe.
 module tk_redund_own
   import tk_pkg::*;
 (
@@ -59,6 +60,7 @@ module tk_redund_own
     output logic [3:0] own_align_bytes,
     output logic own_dpwm_stop,
     output logic own_dpwm_pending,
+    output logic own_all_takeover,
     output logic own_redund_takeover,
     output logic own_redund_planned,
     output logic [2:0] own_redund_result,
@@ -681,6 +683,9 @@ module tk_redund_own
   assign own_dpwm_pending = ((ctrl_q.state == OWN_ARMED) && ctrl_q.aligned &&
       (ctrl_q.passed || (ctrl_q.periods_left == '0))) ||
       ((ctrl_q.state == OWN_CONFIRM) && ctrl_q.planned) || (takeover_q && ctrl_q.planned);
+  // The strobe comes straight from the voted state and the voted line, and
+  // its decision also loads u_oe, so drive_oe always rises one cycle later.
+  assign own_all_takeover = takeover;
   assign own_redund_takeover = takeover_q;
   assign own_redund_planned = ctrl_q.planned;
   assign own_redund_result = ctrl_q.result;
