@@ -2052,6 +2052,19 @@ and the shared-pin checker, the ownership model and the per-cycle rules
        ``handover_result`` 6, and the rail must regulate within ±1 % over
        50 us 1.2 ms later.
      - ±1 %
+   * - ``top_xs_upset_strobe``, ``_copy2``
+     - A phase retires on the owner at 24 A and a set carries it to the
+       standby, then the owner loses power. In the standby's claim, one copy
+       of its ownership state (copy 0 with state bit 0, or copy 2 with
+       state bit 1) is flipped in the cycle before its takeover strobe and
+       in the strobe's cycle, by the two-controller top rather than the
+       helper, because the helper cannot hit two cycles in a row. The
+       copies must agree again one cycle after the strobe and
+       ``tmr_count`` must rise by one. The standby must claim once, read
+       OWNER with ``handover_result`` 6 and keep the retired phase RETIRED
+       and without bias, and the checker's one-driver and retired-channel
+       counts must stay 0.
+     - ±1 % over 50 us 1.2 ms later
    * - ``top_xs_upset_claim_race``, ``_small``
      - Both controllers power up together (on the same edge, or 300 ppm
        apart in the small build) and claim at once. Upsets alternate between

@@ -83,6 +83,16 @@ interface tk_xs_board_if (
   bit late_sample_req;
   int unsigned late_samples;
 
+  // Raised by a test, one copy of controller 1's voted ownership state takes
+  // a flipped state bit in the cycle before its takeover strobe and in the
+  // strobe's cycle; the top counts the upsets and the cycles to the repair
+  bit strobe_upset_req;
+  int unsigned strobe_upset_copy;
+  int unsigned strobe_upset_bit;
+  int unsigned strobe_upsets;
+  int unsigned strobe_repair_cycles;
+  bit strobe_upset_done;
+
   // Shared stage pins
   logic [MAX_CH-1:0] pin_pwm;
   logic [MAX_CH-1:0] pin_pwm_en;

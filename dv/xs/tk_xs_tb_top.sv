@@ -299,6 +299,68 @@ module tk_xs_tb_top;
     end
   end
 
+  // Upset of one copy of controller 1's ownership state around its takeover
+  // strobe. The cycle before the strobe is the one in which the state stays
+  // in CONFIRM and the first synchronizer flops already hold the line high.
+  initial begin : strobe_upset
+    logic [1023:0] forced;
+    int unsigned state_bit;
+    bit line_next;
+    bit strobe_next;
+    bit strobe_now;
+    board.strobe_upsets = 0;
+    board.strobe_repair_cycles = 0;
+    board.strobe_upset_done = 1'b0;
+    wait (board.strobe_upset_req);
+    state_bit = $bits(dut1.u_redund.u_own.u_ctrl.copy0_q) - 4 + board.strobe_upset_bit;
+    forever begin
+      @(negedge clk1);
+      line_next = (dut1.u_drive_line_sync.g_copy[0].u_sync.meta_q &
+                   dut1.u_drive_line_sync.g_copy[1].u_sync.meta_q) |
+          (dut1.u_drive_line_sync.g_copy[1].u_sync.meta_q &
+           dut1.u_drive_line_sync.g_copy[2].u_sync.meta_q) |
+          (dut1.u_drive_line_sync.g_copy[0].u_sync.meta_q &
+           dut1.u_drive_line_sync.g_copy[2].u_sync.meta_q);
+      strobe_next = (dut1.u_redund.u_own.ctrl_d.state == 4'd6) && line_next;
+      strobe_now = dut1.u_redund.u_own.own_all_takeover;
+      if (strobe_next || strobe_now) begin
+        case (board.strobe_upset_copy)
+          0: begin
+            forced = 1024'(dut1.u_redund.u_own.u_ctrl.copy0_q) ^ (1024'(1) << state_bit);
+            force dut1.u_redund.u_own.u_ctrl.copy0_q = forced;
+            #3ns;
+            release dut1.u_redund.u_own.u_ctrl.copy0_q;
+          end
+          1: begin
+            forced = 1024'(dut1.u_redund.u_own.u_ctrl.copy1_q) ^ (1024'(1) << state_bit);
+            force dut1.u_redund.u_own.u_ctrl.copy1_q = forced;
+            #3ns;
+            release dut1.u_redund.u_own.u_ctrl.copy1_q;
+          end
+          default: begin
+            forced = 1024'(dut1.u_redund.u_own.u_ctrl.copy2_q) ^ (1024'(1) << state_bit);
+            force dut1.u_redund.u_own.u_ctrl.copy2_q = forced;
+            #3ns;
+            release dut1.u_redund.u_own.u_ctrl.copy2_q;
+          end
+        endcase
+        board.strobe_upsets++;
+      end
+      if (strobe_now) break;
+    end
+
+    // First cycle after the strobe in which the three copies agree again
+    for (int unsigned cycle = 1; cycle <= 4096; cycle++) begin
+      @(negedge clk1);
+      if (dut1.u_redund.u_own.u_ctrl.copy0_q == dut1.u_redund.u_own.u_ctrl.copy1_q &&
+          dut1.u_redund.u_own.u_ctrl.copy1_q == dut1.u_redund.u_own.u_ctrl.copy2_q) begin
+        board.strobe_repair_cycles = cycle;
+        break;
+      end
+    end
+    board.strobe_upset_done = 1'b1;
+  end
+
   // Upsets on the paths named by TK_UPSET_PATH<n>, for example dut1.u_drive_line_sync...
   tk_upset u_upset (.rif(rail0));
 

@@ -436,6 +436,76 @@ class tk_xs_test_drop_limit extends tk_xs_test;
 
 endclass
 
+// Upsets of one copy of the claimer's voted ownership state in the cycle before its takeover
+// strobe and in the strobe's cycle, in an unplanned takeover of an image with a retired phase:
+// +strobe_copy=0, 1 or 2 and +strobe_state_bit=0 to 3
+class tk_xs_test_strobe_upset extends tk_xs_test;
+
+  function new(tk_xs_env env);
+    super.new(env, "strobe_upset");
+  endfunction
+
+  task automatic read_tmr(int c, output int unsigned count);
+    xs_status_t s;
+    logic [31:0] word;
+    env.side[c].read_xs(s, word);
+    count = s.tmr_count;
+  endtask
+
+  virtual task run();
+    bit ok;
+    int unsigned copy;
+    int unsigned state_bit;
+    int unsigned tmr_before;
+    int unsigned tmr_after;
+    int unsigned retired;
+    longint unsigned bias_wait;
+    logic [31:0] roles;
+    realtime t_death;
+    if (!$value$plusargs("strobe_copy=%d", copy)) copy = 0;
+    if (!$value$plusargs("strobe_state_bit=%d", state_bit)) state_bit = 0;
+    standard_start(24.0);
+
+    // Phase 2 retires on the owner, and the next set carries it to the standby
+    env.stages.inject(2, STAGE_FAULT_READY_LOST);
+    bias_wait = 0;
+    while (env.bif.pin_bias_en[2] === 1'b1 && bias_wait < 100) begin
+      env.wait_cycles(1);
+      bias_wait++;
+    end
+    env.retired[2] = 1'b1;
+    env.wait_us(140.0);
+    read_tmr(1, tmr_before);
+
+    env.bif.strobe_upset_copy = copy;
+    env.bif.strobe_upset_bit = state_bit;
+    env.bif.strobe_upset_req = 1'b1;
+    t_death = $realtime;
+    env.power_off(0);
+    wait_drive(1, 200.0, ok);
+    sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
+    while (!env.bif.strobe_upset_done && $realtime - t_death < 300us) env.wait_cycles(1);
+    sb.check(env.bif.strobe_upset_done, "strobe_seen", "no takeover strobe within 300 us of the death");
+    sb.measure_band("strobe_upset_cycles", real'(env.bif.strobe_upsets), 2.0, 2.0, "cycles");
+    sb.measure_max("strobe_upset_repair_cycles",
+                   env.bif.strobe_repair_cycles == 0 ? 1.0e9 : real'(env.bif.strobe_repair_cycles), 1.0,
+                   "cycles");
+    sb.measure_band("claims_ctrl1", real'(env.model.claims[1]), 1.0, 1.0, "count");
+
+    env.wait_us(1200.0);
+    env.side[1].apb.read(ADDR_ROLES, roles);
+    for (int k = 0; k < env.num_ch; k++) if (roles[4*k+:3] == 3'd6) retired++;
+    sb.measure_band("retired_after_takeover", real'(retired), 1.0, 1.0, "channels");
+    sb.check(roles[4*2+:3] == 3'd6, "channel2_retired", $sformatf("ROLES 0x%08h", roles));
+    measure_regulation("after_takeover", 50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+    read_tmr(1, tmr_after);
+    sb.measure_band("tmr_count_ctrl1", real'(tmr_after), real'(tmr_before + 1), real'(tmr_before + 1), "count");
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
   case (name)
     "upset_moment": begin
@@ -448,6 +518,10 @@ function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
     end
     "drop_limit": begin
       tk_xs_test_drop_limit t = new(env);
+      return t;
+    end
+    "strobe_upset": begin
+      tk_xs_test_strobe_upset t = new(env);
       return t;
     end
     default: return null;
