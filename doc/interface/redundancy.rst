@@ -395,8 +395,13 @@ While it is not owner, a controller uses the adopted image as follows.
 The takeover strobe (``xs_all_ctrl.takeover``) comes in the cycle in which
 the claimer, in the confirm step, reads its own claim on the line. That is
 one cycle before ``drive_oe`` rises, and every unit loads the image in that
-cycle. The new owner's roles, bias, ``N`` and sequencer state are therefore
-the loaded ones from its first cycle of ``drive_oe``, in a planned handover
+cycle. The strobe is an output of the ownership state machine. It is the
+confirm step's decision to become owner, taken from the voted state and the
+voted synchronized line, and the same decision loads the voted ``drive_oe``
+register. Only a state compare and an AND lie between the voters and the
+units that read it, and no other unit decodes the claim steps. The new
+owner's roles, bias, ``N`` and sequencer state are therefore the loaded ones
+from its first cycle of ``drive_oe``, in a planned handover
 and in an unplanned takeover alike, and a channel that the image shows
 RETIRED is never biased by the new owner. We load early rather than mask
 bias and drive in the first drive cycle, because in a planned handover the
@@ -806,11 +811,10 @@ the new owner ramps from the measured output.
 The takeover tests report the time from the death to the first pulse of the
 new owner, the lowest output after the death against the target (the dip),
 and the time from the death until the output stays within +-1 % of the target
-for good (the recovery). The figures below were measured with the reset
-``XS`` fields by ``make test``, with the earlier 9-cycle pulse of ID 0. The
-10-cycle pulse delays a claim of ID 0 by one cycle (12.5 ns), below the
-resolution of the table, and does not change the time from the death to the
-claim.
+for good (the recovery). These are measured results and not limits. The
+figures below come from ``make test``, with the reset ``XS`` fields, in the
+test named in each row (``death_to_claim_us``, ``death_to_first_pulse_us``,
+``death_dip_mv`` and ``death_recovery_to_1pct_us`` in the test's log).
 
 .. list-table::
    :header-rows: 1
@@ -824,23 +828,23 @@ claim.
    * - ``top_xs_death_1a``
      - 9.5 us
      - 22.2 us
-     - 6.3 mV
+     - 7.4 mV
      - 32.1 us
    * - ``top_xs_death_12a``
      - 9.3 us
      - 22.0 us
-     - 89.0 mV
-     - 39.3 us
+     - 87.8 mV
+     - 43.4 us
    * - ``top_xs_death_48a``
      - 9.5 us
      - 22.2 us
-     - 344.9 mV
-     - 149.6 us
+     - 344.6 mV
+     - 138.6 us
    * - ``top_xs_death_small`` (12 A)
-     - 9.5 us
+     - 9.4 us
      - 21.8 us
-     - 88.9 mV
-     - 105.4 us
+     - 88.4 mV
+     - 54.8 us
 
 Registers
 ~~~~~~~~~

@@ -139,7 +139,7 @@ this revision. The targets are the customer's figures.
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
 | Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 797.0 to 803.9 mV at 1 to 48 A and in the small build, no pulse lost; first duty 28 to 40 duty LSB from the old owner's last (the tests allow 24), from the rail's move in the drive gap | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
-| Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 44 us at 12 A, 344.6 mV and 139 us at 48 A (small build at 12 A: 88.5 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
+| Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 43 us at 12 A, 344.6 mV and 139 us at 48 A (small build at 12 A: 88.4 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds two owners when a synchronizer sample resolves a cycle late (known issues) | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.352 ns, 166,270 cells, 25,044 flip-flops | `make synth` |
 | Same, small build | no negative slack | +1.085 ns, 113,494 cells, 16,374 flip-flops | `make synth` |
@@ -202,18 +202,6 @@ Features not finished:
   build's steps, or events that come close together, are checked for the
   invariants only. The specification states no bit-error rate for the link,
   so they use the 1,000 flips per million bit times of `top_xs_link_ber`.
-- The takeover strobe, one cycle before `drive_oe` rises, is decoded in the
-  redundancy unit from the ownership machine's link role, its claim pad and
-  the synchronized line (a claim in CONFIRM that reads the line asserted),
-  because the machine itself has no such output. A change to the claim
-  steps must keep that decode in step. The top-level checker asserts that
-  every rise of `drive_oe` follows the strobe by one cycle.
-- The unplanned takeover figures in the redundancy part (Unplanned
-  takeover) no longer match `make test`: `top_xs_death_1a` now dips 7.4 mV
-  (table 6.3 mV), `top_xs_death_12a` recovers in 43.7 us (39.3 us),
-  `top_xs_death_48a` in 139.5 us (149.6 us) and `top_xs_death_small` in
-  55.4 us (105.4 us). The same values come from the revision before the
-  takeover strobe was moved, so an earlier change moved them.
 - RETIRED roles are still lost on a reset of a controller that has no twin
   to take them from (running alone, both reset, or a claim without a valid
   image), and the fault log with them. The host must keep its own record
