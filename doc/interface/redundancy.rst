@@ -815,6 +815,9 @@ for good (the recovery). These are measured results and not limits. The
 figures below come from ``make test``, with the reset ``XS`` fields, in the
 test named in each row (``death_to_claim_us``, ``death_to_first_pulse_us``,
 ``death_dip_mv`` and ``death_recovery_to_1pct_us`` in the test's log).
+They move by a cycle or two of claim time, and the recovery by up to about
+1 us, with the phase between the two clocks that the testbench draws, so a
+change to the testbench alone can move them that much.
 
 .. list-table::
    :header-rows: 1
@@ -834,17 +837,17 @@ test named in each row (``death_to_claim_us``, ``death_to_first_pulse_us``,
      - 9.3 us
      - 22.0 us
      - 87.8 mV
-     - 43.4 us
+     - 43.3 us
    * - ``top_xs_death_48a``
      - 9.5 us
      - 22.2 us
-     - 344.6 mV
-     - 138.6 us
+     - 344.9 mV
+     - 139.6 us
    * - ``top_xs_death_small`` (12 A)
-     - 9.4 us
+     - 9.5 us
      - 21.8 us
-     - 88.4 mV
-     - 54.8 us
+     - 88.5 mV
+     - 54.6 us
 
 Registers
 ~~~~~~~~~
