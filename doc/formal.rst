@@ -68,10 +68,11 @@ Proofs
      - Proved
    * - ``redund_own``
      - Never two controllers in OWNER or HANDING_OVER, never both with
-       ``drive_oe`` high
+       ``drive_oe`` high. Each controller's takeover strobe comes exactly
+       one cycle before every rise of its ``drive_oe``
      - Bounded, 40 cycles
-     - No counterexample with synchronizer samples on time. A
-       counterexample with one late sample (see below)
+     - No counterexample, with synchronizer samples on time and with one
+       late sample (see below)
 
 The results above are those of ``make formal`` on this revision. Its 13
 tasks ran in parallel in 11 minutes on 8 cores that other jobs kept loaded
@@ -168,7 +169,9 @@ under ``dv/sva``, which the unit testbenches run in the simulator.
        of ``tk_apb_checker``
    * - ``redund_own``
      - ``tk_redund_pair_checker``: ``a_one_driver_0``, ``a_one_driver_1``,
-       ``a_one_owning_0``, ``a_one_owning_1``
+       ``a_one_owning_0``, ``a_one_owning_1``, and for the strobe
+       ``a_takeover_then_drive`` and ``a_drive_after_takeover`` of
+       ``tk_top_checker`` in the top-level testbenches
 
 In simulation the timestamp counts microseconds, so ``a_log_order`` allows
 equal times, and the log's own testbench writes through the drain hold on

@@ -66,6 +66,7 @@ module tk_redund_own_formal
   logic [1:0] line_sync;
   logic [1:0] drive_claim;
   logic [1:0] drive_oe;
+  logic [1:0] takeover;
   logic [1:0][3:0] role;
   logic [1:0] owning;
   logic [1:0] offer_due;
@@ -100,6 +101,9 @@ module tk_redund_own_formal
     logic [2:0][7:0] send_payload;
     logic rx_valid;
     logic [3:0] rx_len;
+    logic run_q = 1'b0;
+    logic takeover_q = 1'b0;
+    logic drive_oe_q = 1'b0;
 
     // Ticks at least TICK_GAP cycles apart
     always_ff @(posedge clk) begin
@@ -212,6 +216,7 @@ module tk_redund_own_formal
         .own_align_bytes(),
         .own_dpwm_stop(),
         .own_dpwm_pending(),
+        .own_all_takeover(takeover[twin]),
         .own_redund_takeover(),
         .own_redund_planned(),
         .own_redund_result(),
@@ -225,6 +230,21 @@ module tk_redund_own_formal
 
     assign owning[twin] = (role[twin] == XS_ROLE_OWNER) ||
         (role[twin] == XS_ROLE_HANDING_OVER);
+
+    // Takeover strobe exactly one cycle ahead of every drive_oe rise
+    always_ff @(posedge clk) begin
+      run_q <= rst_n[twin];
+      takeover_q <= takeover[twin];
+      drive_oe_q <= drive_oe[twin];
+    end
+
+    always_comb begin
+      if (started_q && run_q && rst_n[twin]) begin
+        a_strobe_then_drive : assert (!takeover_q || (drive_oe[twin] && !drive_oe_q));
+        a_drive_after_strobe : assert (!(drive_oe[twin] && !drive_oe_q) || takeover_q);
+      end
+      c_takeover : cover (takeover[twin]);
+    end
   end
 
   // At most one owner, at most one driver

@@ -140,7 +140,7 @@ this revision. The targets are the customer's figures.
 | Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 797.0 to 803.9 mV at 1 to 48 A and in the small build, no pulse lost; first duty 28 to 40 duty LSB from the old owner's last (the tests allow 24), from the rail's move in the drive gap | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 43 us at 12 A, 344.9 mV and 140 us at 48 A (small build at 12 A: 88.5 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
-| Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds two owners when a synchronizer sample resolves a cycle late (known issues) | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
+| Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds no second owner in 40 cycles, with synchronizer samples on time and with one late sample | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.352 ns, 166,270 cells, 25,044 flip-flops | `make synth` |
 | Same, small build | no negative slack | +1.085 ns, 113,494 cells, 16,374 flip-flops | `make synth` |
 | Layout unit by unit at the large build's parameters, SG13G2 slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | telemetry unit: every net routed, no DRC violation, setup +3.584 ns (slow) and +6.923 ns (fast), hold +0.253 ns (slow) and +0.188 ns (fast); the other ten units were not laid out on this revision | `make pnr PNR_UNITS=telemetry` |
