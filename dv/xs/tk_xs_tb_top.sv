@@ -299,6 +299,44 @@ module tk_xs_tb_top;
     end
   end
 
+  // Upsets on the paths named by TK_UPSET_PATH<n>, for example dut1.u_drive_line_sync...
+  tk_upset u_upset (.rif(rail0));
+
+  initial begin
+    tk_xs_env env;
+    tk_xs_test test;
+    string test_name;
+    int unsigned max_cycles;
+
+    // Each reset starts high and falls in env.start(), before the first clock edge. Verilator starts the
+    // reset synchronizers at 0 rather than X, so we hold them high until then to give the flops behind
+    // them a falling edge in both simulators.
+    rail0.rst_n = 1'b1;
+    rail1.rst_n = 1'b1;
+    force dut0.u_rst_sync.sync_q = 1'b1;
+    force dut1.u_rst_sync.sync_q = 1'b1;
+    #0.0005;
+    release dut0.u_rst_sync.sync_q;
+    release dut1.u_rst_sync.sync_q;
+    env = new(board, link01, link10, rail0, rail1, apb0, apb1, NUM_CH);
+    if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "handover";
+    test = tk_xs_make_test(test_name, env);
+    if (test == null) test = tk_xs_make_upset_test(test_name, env);
+    if (test == null) test = tk_xs_make_review_test(test_name, env);
+    if (test == null) test = tk_xs_make_random_test(test_name, env);
+    if (test == null) begin
+      $display("TEST FAILED");
+      $fatal(1, "unknown test %s", test_name);
+    end
+    env.start();
+    $display("TEST xs_%s on %0d channels", test_name, NUM_CH);
+    test.run();
+    test.final_checks();
+    env.sb.final_report({"xs_", test_name});
+    $finish;
+  end
+
   // Upset of one copy of controller 1's ownership state around its takeover
   // strobe. The cycle before the strobe is the one in which the state stays
   // in CONFIRM and the first synchronizer flops already hold the line high.
@@ -359,44 +397,6 @@ module tk_xs_tb_top;
       end
     end
     board.strobe_upset_done = 1'b1;
-  end
-
-  // Upsets on the paths named by TK_UPSET_PATH<n>, for example dut1.u_drive_line_sync...
-  tk_upset u_upset (.rif(rail0));
-
-  initial begin
-    tk_xs_env env;
-    tk_xs_test test;
-    string test_name;
-    int unsigned max_cycles;
-
-    // Each reset starts high and falls in env.start(), before the first clock edge. Verilator starts the
-    // reset synchronizers at 0 rather than X, so we hold them high until then to give the flops behind
-    // them a falling edge in both simulators.
-    rail0.rst_n = 1'b1;
-    rail1.rst_n = 1'b1;
-    force dut0.u_rst_sync.sync_q = 1'b1;
-    force dut1.u_rst_sync.sync_q = 1'b1;
-    #0.0005;
-    release dut0.u_rst_sync.sync_q;
-    release dut1.u_rst_sync.sync_q;
-    env = new(board, link01, link10, rail0, rail1, apb0, apb1, NUM_CH);
-    if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "handover";
-    test = tk_xs_make_test(test_name, env);
-    if (test == null) test = tk_xs_make_upset_test(test_name, env);
-    if (test == null) test = tk_xs_make_review_test(test_name, env);
-    if (test == null) test = tk_xs_make_random_test(test_name, env);
-    if (test == null) begin
-      $display("TEST FAILED");
-      $fatal(1, "unknown test %s", test_name);
-    end
-    env.start();
-    $display("TEST xs_%s on %0d channels", test_name, NUM_CH);
-    test.run();
-    test.final_checks();
-    env.sb.final_report({"xs_", test_name});
-    $finish;
   end
 
 endmodule
