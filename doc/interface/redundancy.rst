@@ -837,17 +837,17 @@ change to the testbench alone can move them that much.
      - 9.3 us
      - 22.0 us
      - 87.8 mV
-     - 43.3 us
+     - 43.4 us
    * - ``top_xs_death_48a``
      - 9.5 us
      - 22.2 us
-     - 344.9 mV
-     - 139.6 us
+     - 344.6 mV
+     - 138.6 us
    * - ``top_xs_death_small`` (12 A)
-     - 9.5 us
+     - 9.4 us
      - 21.8 us
-     - 88.5 mV
-     - 54.6 us
+     - 88.4 mV
+     - 54.8 us
 
 Registers
 ~~~~~~~~~

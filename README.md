@@ -139,7 +139,7 @@ this revision. The targets are the customer's figures.
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.025 count | `make test` (`top_interleave_n5`, `top_interleave_n7`) |
 | Planned handover, rail and pulses | not stated (the tests allow +-1 % and one lost pulse) | 797.0 to 803.9 mV at 1 to 48 A and in the small build, no pulse lost; first duty 28 to 40 duty LSB from the old owner's last (the tests allow 24), from the rail's move in the drive gap | `make test` (`top_xs_handover_*`) |
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
-| Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 43 us at 12 A, 344.9 mV and 140 us at 48 A (small build at 12 A: 88.5 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
+| Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 43 us at 12 A, 344.6 mV and 139 us at 48 A (small build at 12 A: 88.4 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds no second owner in 40 cycles, with synchronizer samples on time and with one late sample | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
 | Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.352 ns, 166,270 cells, 25,044 flip-flops | `make synth` |
 | Same, small build | no negative slack | +1.085 ns, 113,494 cells, 16,374 flip-flops | `make synth` |
@@ -161,6 +161,12 @@ Features not finished:
   about 51 counts, after a load step for example (`top_xs_drop_limit_step`).
   The cancel costs the pulse of the one or two channels whose period starts
   in the stop, and the host must ask for the handover again.
+- `top_xs_drop_limit_step` and `top_xs_handover_load_step` fail on the
+  merged revision with and without the move of the takeover strobe. In the
+  first, no pulse of the owner starts at the release instant after the step
+  to 48 A, so the owner drops in cycle 20 instead of cancelling. In the
+  second, the standby's tracked loop word differs from the owner's by 33
+  duty LSB against 24 after the step to 36 A. Neither cause has been traced.
 - The claim model covers a late sample of the controller's own release only
   through the pull-up's slow rise, which it assumes, and the bounded proof
   lets every line edge resolve late but keeps both twins on one clock. The
