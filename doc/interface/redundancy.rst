@@ -685,6 +685,19 @@ so no inductor current runs through the body diodes until the channel's
 first pulse. A phase left tri-stated for up to a period would lose most of
 its current through the diode.
 
+The standby's loop follows the owner's linear loop only, and the transient
+path's all-on or blank with its hold and handback would move the owner's
+loop state away from it. The owner's transient path is therefore disarmed
+from the start of the OFFER until it drops the drive or cancels (transient
+path part, Detection), and an override that is running when the OFFER starts
+ends at once without a handback. A load step in the handover then gets the
+linear loop alone, on the owner as on the standby. When that step leaves a
+channel in its high-side interval past the drop limit, the owner cancels as
+for any long on-time (``top_xs_drop_limit_step``), keeps the drive and arms
+its transient path again through the rearm window. An override that ends
+before the OFFER is not followed by the standby until it adopts a set whose
+snapshot was taken after the handback.
+
 The standby's compensator runs from the loaded states on its own samples of
 the same rail. The two ADCs sample within a cycle or two of each other, so in
 steady regulation both loops see the same codes and run the same arithmetic,

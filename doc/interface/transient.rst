@@ -7,8 +7,8 @@ on at once (all-on), and when it rises fast it blanks them. The compensator
 holds its states during the override, and on the way out the integrator is
 preloaded so the first linear duty is the mean duty before the event plus the
 change in total current. The detector is armed only in steady regulation, so
-it stays out of the soft start, a margin slew, a spare's join and the first
-microseconds after power-good or a takeover. The state, the override timer,
+it stays out of the soft start, a margin slew, a spare's join, a planned
+handover and the first microseconds after power-good or a takeover. The state, the override timer,
 the rearm count and the sample history are voted. The unit is never clock
 gated.
 
@@ -48,6 +48,10 @@ Ports
    * - ``bal_all_itotal``
      - in
      - Total current, 50 mA per LSB
+   * - ``xs_trans_handover``
+     - in
+     - High while this controller hands the drive over (role HANDING_OVER,
+       from the start of the OFFER to the drop or the cancel)
    * - ``trans_all_ctrl``
      - out
      - ``allon``, ``blank``, ``hold`` (either override), ``event_pulse``
@@ -67,8 +71,9 @@ Detection
 ~~~~~~~~~
 
 The detector is armed when ``enable`` is set, the sequencer is in REGULATE
-with ``pgood`` high and ``ramping`` low, and the phase manager is neither
-pulse skipping (``skip_mode``) nor joining a spare (``join_valid``). The unit
+with ``pgood`` high and ``ramping`` low, the phase manager is neither pulse
+skipping (``skip_mode``) nor joining a spare (``join_valid``), and the
+controller is not handing the drive over (``xs_trans_handover``). The unit
 keeps the last four samples ``e[n-1]`` to ``e[n-4]`` and how many of them
 came after the last seed (0 to 4). Every valid sample enters this history, in
 every state and whether armed or not. A sample flagged ``seed`` restarts the
@@ -122,10 +127,11 @@ next sample of 26 keeps it on and a sample of 26 after that ends it.
 An override lasts at most its limit in cycles (a limit of 0 counts as 1).
 When a sample ends it, the override outputs drop in the cycle after that
 sample. If the detector is disarmed during an override (``enable`` low, the
-sequencer leaves REGULATE or raises ``ramping``, pulse skipping starts or a
-spare starts joining), the override ends in the next cycle without a
-handback. A drop of ``pgood`` does not end an override, because a dip deep
-enough to leave the power-good window is exactly what the all-on is for.
+sequencer leaves REGULATE or raises ``ramping``, pulse skipping starts, a
+spare starts joining or a handover starts), the override ends in the next
+cycle without a handback. A drop of ``pgood`` does not end an override,
+because a dip deep enough to leave the power-good window is exactly what the
+all-on is for.
 
 Handback and rearm
 ~~~~~~~~~~~~~~~~~~
@@ -338,6 +344,27 @@ tracking holds the reference the error follows the reference and not the
 load. A joining spare switches in diode emulation with its duty limited by
 the join ramp, and an all-on would turn it on at full duty from its
 pre-biased state while the loop's operating point moves with its share.
+
+A planned handover disarms the detector from the start of the OFFER until
+the owner drops the drive or cancels (redundancy part, Planned handover).
+The standby's tracked loop runs the linear loop only. It sees neither the
+owner's hold nor its handback, and a handback moves the owner's ``x0`` by a
+step that stays between the two integrators until the standby adopts a set
+taken after it. We traced both cases with the detector armed in the
+handover. In ``top_xs_handover_load_step`` the owner's all-on started 45.8 us
+before the release instant and its handback loaded 498 over an ``x0`` of
+464. The last set that the standby adopted before the release had been taken
+before the step, so the two loop words differed by 33 duty LSB at the
+release. In ``top_xs_drop_limit_step`` the step to 48 A started an all-on
+35 cycles before the release instant, which still held every channel on at
+the release instant. No channel started a pulse there, the stop ended the
+all-on in cycle 1 and the owner dropped in cycle 19 while neither loop had
+answered the step. With the detector disarmed a step in the handover gets
+the linear loop alone, which meets the step figure but takes a 12 A to 36 A
+step below the plus or minus 3 % band (see `Reset settings`_). A step that
+leaves a long on-time at the release instant then cancels the handover by
+the drop limit, and after a cancel the owner arms through the rearm window
+as after any disarm.
 
 Reset settings
 ~~~~~~~~~~~~~~

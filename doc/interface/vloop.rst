@@ -567,6 +567,15 @@ the mark, one set time more than without it. With ADCs whose offsets differ
 by one LSB that is about 0.0424 duty LSB per sample, or 14 duty LSB per set
 time, at bank 0.
 
+The tracked loop follows the owner's linear loop only. The owner's
+transient path holds its loop during an all-on or a blank and preloads x0 on
+the way out, and a standby follows neither, because its own transient path
+is not armed outside REGULATE. The marks do not see the handback, so the
+difference stays until the standby adopts a set taken after it. The owner
+therefore disarms its transient path while it hands the drive over
+(transient path part, Detection), and the two loop words agree at the
+release instant as in steady regulation.
+
 ``vloop_xs_state`` carries the three states as the registers hold them, so
 between commits they are the states after the last committed sample. The
 redundancy unit samples them in a cycle in which ``vloop_cfg_idle`` is high.
