@@ -137,6 +137,7 @@ module tk_dpc_top
   trans_ctrl_t trans_all_ctrl;
   duty_preload_t trans_vloop_preload;
   trans_status_t trans_cfg_status;
+  logic xs_trans_handover;
 
   isense_t [NUM_CH-1:0] bal_all_iavg;
   itot_t bal_all_itotal;
@@ -308,6 +309,7 @@ module tk_dpc_top
     .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .pm_dpwm_n_active(pm_dpwm_n_active),
     .bal_all_itotal(bal_all_itotal),
+    .xs_trans_handover(xs_trans_handover),
     .trans_all_ctrl(trans_all_ctrl),
     .trans_vloop_preload(trans_vloop_preload),
     .trans_cfg_status(trans_cfg_status),
@@ -539,6 +541,8 @@ module tk_dpc_top
     .xs_prot_event(xs_prot_event),
     .xs_cfg_status(xs_cfg_status)
   );
+
+  assign xs_trans_handover = xs_cfg_status.state.role == 3'(tk_xs_pkg::XS_ROLE_HANDING_OVER);
 
   // Telemetry
   tk_telemetry #(

@@ -6,9 +6,9 @@
 // preloaded with the mean duty before the event plus the measured load change.
 // An override ends as soon as the error stops moving its way. After an
 // override, and whenever the detector arms (regulation with power-good reached,
-// enable set, or pulse skipping, a join or a reference slew ended), no override
-// can start until the error has stayed inside the level band for the rearm count
-// of samples.
+// enable set, or pulse skipping, a join, a reference slew or a planned handover
+// ended), no override can start until the error has stayed inside the level band
+// for the rearm count of samples.
 module tk_transient
   import tk_pkg::*;
 (
@@ -29,6 +29,7 @@ module tk_transient
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [3:0] pm_dpwm_n_active,
     input itot_t bal_all_itotal,
+    input logic xs_trans_handover,
 
     output trans_ctrl_t trans_all_ctrl,
     output duty_preload_t trans_vloop_preload,
@@ -141,9 +142,11 @@ module tk_transient
   logic active;
   logic armed;
 
-  // A joining spare or a moving reference ends an override at once, a drop of pgood does not
+  // A joining spare, a moving reference or a handover ends an override at once, a drop of pgood
+  // does not. The standby's tracked loop follows no override, so none may run while we hand over.
   assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE) &&
-      !seq_all_ctrl.ramping && !pm_dpwm_ctrl.skip_mode && !pm_dpwm_ctrl.join_valid;
+      !seq_all_ctrl.ramping && !pm_dpwm_ctrl.skip_mode && !pm_dpwm_ctrl.join_valid &&
+      !xs_trans_handover;
   assign armed = active && seq_all_status.pgood;
 
   // Slope and level tests

@@ -21,6 +21,7 @@ module tb_transient;
   pm_dpwm_t pm_ctrl;
   logic [3:0] n_active;
   itot_t itotal;
+  logic handover;
   trans_ctrl_t ctrl;
   duty_preload_t preload;
   trans_status_t status;
@@ -37,6 +38,7 @@ module tb_transient;
       .pm_dpwm_ctrl(pm_ctrl),
       .pm_dpwm_n_active(n_active),
       .bal_all_itotal(itotal),
+      .xs_trans_handover(handover),
       .trans_all_ctrl(ctrl),
       .trans_vloop_preload(preload),
       .trans_cfg_status(status),
@@ -156,6 +158,7 @@ module tb_transient;
     pm_ctrl = '0;
     n_active = 4'd6;
     itotal = itot_t'(600);
+    handover = 1'b0;
   endtask
 
   // Seed, then the samples in the band that arm the detector and fill the duty history
@@ -513,13 +516,14 @@ module tb_transient;
     seq_status.pgood = 1'b1;
   endtask
 
-  // A joining spare and a moving reference disarm the detector like leaving REGULATE
+  // A joining spare, a moving reference and a handover disarm the detector like leaving REGULATE
   task automatic test_join();
-    for (int cause = 0; cause < 2; cause++) begin
+    for (int cause = 0; cause < 3; cause++) begin
       settle();
       clear_counts();
       if (cause == 0) pm_ctrl.join_valid = 1'b1;
-      else seq.ramping = 1'b1;
+      else if (cause == 1) seq.ramping = 1'b1;
+      else handover = 1'b1;
       send(1);
       send(60);
       send(1);
@@ -527,6 +531,7 @@ module tb_transient;
       if (event_pulses != 0) fail($sformatf("event while disarmed by cause %0d", cause));
       pm_ctrl.join_valid = 1'b0;
       seq.ramping = 1'b0;
+      handover = 1'b0;
       send(1);
       send(60);
       if (event_pulses != 0) fail($sformatf("event right after cause %0d ended", cause));
@@ -536,13 +541,15 @@ module tb_transient;
 
       // The cause coming back during an override ends it without a handback
       if (cause == 0) pm_ctrl.join_valid = 1'b1;
-      else seq.ramping = 1'b1;
+      else if (cause == 1) seq.ramping = 1'b1;
+      else handover = 1'b1;
       step();
       step();
       if (ctrl.allon || ctrl.hold) fail($sformatf("override kept with cause %0d", cause));
       if (preloads != 0) fail($sformatf("handback with cause %0d", cause));
       pm_ctrl.join_valid = 1'b0;
       seq.ramping = 1'b0;
+      handover = 1'b0;
     end
   endtask
 
