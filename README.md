@@ -190,6 +190,19 @@ Features not finished:
   ADCs never show. When that frame was lost, the load falls back to the
   snapshot as it is. `top_xs_handover_load_step` checks the loop words
   after one load step only, and no test loses the frame before part 0.
+- The standby's tracked loop follows no override of the owner's transient
+  path. The owner disarms the path from the start of the OFFER until the drop
+  or the cancel, but a handback between the snapshot of the last set that the
+  standby adopts before the release and the OFFER still leaves the two loop
+  words apart by the handback's step (33 duty LSB for the 12 A to 36 A step
+  traced in the transient part) until a later set is adopted, and so does an
+  unplanned takeover after an override. No test places a step there. Disarming
+  from the accepted request would close the first gap but needs an output of
+  the redundancy unit, and a standby detector running in shadow would need
+  marks that survive a handback and an arming that tells a load step from the
+  owner's death. Neither is built.
+- A load step in the up to 77 us of a planned handover gets the linear loop
+  alone, which takes a 12 A to 36 A step to 774.8 mV, outside the +-3 % band.
 - The redundancy part says that with a live twin no retirement is lost, but
   the twin's image may be up to two set times (132 us) older than a
   retirement, and a takeover in that time starts with the phase as it was in
