@@ -379,10 +379,11 @@ While it is not owner, a controller uses the adopted image as follows.
   the image shows REGULATE and not SKIP, the compensator then runs on the
   controller's own ADC samples from the loaded states, in step with the
   owner's, so that its fast branches ``x1`` and ``x2`` are current at a
-  takeover and not as old as the image. ``x0`` is loaded with the loop's
-  own movement since the snapshot added (see the voltage-loop part,
-  Standby and takeover). The sample in flight at a load is dropped.
-  Otherwise the compensator is held.
+  takeover and not as old as the image. A load while it runs keeps its own
+  ``x1`` and ``x2``, and ``x0`` is always loaded with the loop's own
+  movement since the snapshot added (see the voltage-loop part, Standby and
+  takeover). The sample in flight at a load is dropped. Otherwise the
+  compensator is held.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.

@@ -524,8 +524,9 @@ filtered samples still reach the other units.
 An ``xs_all_ctrl.adopt`` pulse in cycle t while ``standby`` is high loads
 the states at the end of cycle t + 1:
 
-* x1 and x2 take the values of ``xs_all_mirror.vloop``, and x0 takes the
-  mirrored x0 brought up to date by the marks described below.
+* x0 takes the mirrored x0 brought up to date by the marks described below.
+* x1 and x2 take the values of ``xs_all_mirror.vloop`` when ``track`` is low
+  in cycle t, and keep their own values when it is high.
 
 The adoption drops the sample in flight in cycle t, and a sample that
 starts in cycle t + 1 reads the loaded states, so a load never meets a
@@ -535,6 +536,15 @@ nothing. The mirrored bank is not loaded, because the bank is part of the
 configuration, whose CRC the redundancy unit compares. When ``standby``
 falls at the takeover, the first admitted sample computes its duty from the
 loaded states exactly as after a commit.
+
+A tracking standby keeps its own fast branches because they are current,
+while the snapshot's are a set time old. In ``top_xs_handover_load_step``,
+with the image's x1 and x2 loaded, the adoption 11 us before the release
+instant came after the load step and brought in the branches of a snapshot
+taken before it. The standby's duty word rose from 513 to 580 and came back
+to within 2 LSB of the owner's about 3 us later, and the largest of the
+test's ten loop word differences was 34 duty LSB. With its own branches kept
+the largest was 19 duty LSB.
 
 The snapshot in an adopted image was taken at least one set time (66 us)
 before the adoption, and after a load step or a reference move the owner's
