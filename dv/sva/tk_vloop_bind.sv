@@ -13,6 +13,7 @@ bind tk_vloop tk_vloop_checker u_checker (
     .preload_apply(sched_comp_preload_q.valid),
     .xs_load_request(xs_all_ctrl.adopt & xs_all_ctrl.standby),
     .xs_load_apply(sched_comp_xs_load_q),
+    .xs_load_track(sched_comp_xs_track_q),
     .xs_load_state(xs_all_mirror.vloop),
     .set_mark(u_comp.set_mark_q),
     .set_mark_valid(sched_comp_set_mark_valid),

@@ -16,6 +16,7 @@ module tk_vloop_checker
     input logic preload_apply,
     input logic xs_load_request,
     input logic xs_load_apply,
+    input logic xs_load_track,
     input vloop_xs_state_t xs_load_state,
     input acc_t set_mark,
     input logic set_mark_valid,
@@ -154,7 +155,8 @@ module tk_vloop_checker
   assert property (@(posedge clk) disable iff (!rst_n) xs_load_apply && !preload_apply |=>
     x0 == marked_x0(
       $past(xs_load_state.x0), $past(x0), $past(set_mark), $past(set_mark_valid)
-  ) && x1 == $past(xs_load_state.x1) && x2 == $past(xs_load_state.x2));
+  ) && x1 == ($past(xs_load_track) ? $past(x1) : $past(xs_load_state.x1)) &&
+    x2 == ($past(xs_load_track) ? $past(x2) : $past(xs_load_state.x2)));
 
   a_idle_means_no_sample :
   assert property (@(posedge clk) disable iff (!rst_n) vloop_cfg_idle |-> step == 4'd0);

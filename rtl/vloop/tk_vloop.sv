@@ -69,6 +69,7 @@ module tk_vloop
   ref_ff_t sched_comp_ff_q;
   logic sched_comp_moving;
   logic sched_comp_xs_load_q;
+  logic sched_comp_xs_track_q;
   xs_mark_t sched_comp_mark_q;
   logic sched_comp_set_mark_valid;
   logic sched_gate_en_q;
@@ -115,6 +116,7 @@ module tk_vloop
       .sched_comp_ff_q(sched_comp_ff_q),
       .sched_comp_moving(sched_comp_moving),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
+      .sched_comp_xs_track_q(sched_comp_xs_track_q),
       .sched_comp_mark_q(sched_comp_mark_q),
       .sched_comp_set_mark_valid(sched_comp_set_mark_valid),
       .sched_gate_en_q(sched_gate_en_q),
@@ -167,6 +169,7 @@ module tk_vloop
       .sched_comp_ff_q(sched_comp_ff_q),
       .sched_comp_moving(sched_comp_moving),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
+      .sched_comp_xs_track_q(sched_comp_xs_track_q),
       .sched_comp_mark_q(sched_comp_mark_q),
       .sched_comp_set_mark_valid(sched_comp_set_mark_valid),
       .xs_comp_state(xs_all_mirror.vloop),

@@ -21,6 +21,7 @@ module tk_vloop_comp
     input ref_ff_t sched_comp_ff_q,
     input logic sched_comp_moving,
     input logic sched_comp_xs_load_q,
+    input logic sched_comp_xs_track_q,
     input xs_mark_t sched_comp_mark_q,
     input logic sched_comp_set_mark_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the bank is the configuration's, not loaded here
@@ -349,9 +350,13 @@ module tk_vloop_comp
       x1_q <= '0;
       x2_q <= '0;
     end else if (sched_comp_xs_load_q) begin
+      // A tracking standby keeps its own fast branches, which are current, where the
+      // snapshot's are a set time old
       x0_q <= x0_load;
-      x1_q <= xs_comp_state.x1;
-      x2_q <= xs_comp_state.x2;
+      if (!sched_comp_xs_track_q) begin
+        x1_q <= xs_comp_state.x1;
+        x2_q <= xs_comp_state.x2;
+      end
     end else if (sched_comp_commit) begin
       x0_q <= x0_commit;
       x1_q <= x1_next_q;

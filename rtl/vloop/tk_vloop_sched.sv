@@ -39,6 +39,7 @@ module tk_vloop_sched
     output ref_ff_t sched_comp_ff_q,
     output logic sched_comp_moving,
     output logic sched_comp_xs_load_q,
+    output logic sched_comp_xs_track_q,
     output xs_mark_t sched_comp_mark_q,
     output logic sched_comp_set_mark_valid,
     output logic sched_gate_en_q,
@@ -247,9 +248,11 @@ module tk_vloop_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_comp_xs_load_q <= 1'b0;
+      sched_comp_xs_track_q <= 1'b0;
       sched_comp_mark_q <= '0;
     end else begin
       sched_comp_xs_load_q <= xs_load;
+      sched_comp_xs_track_q <= xs_track;
       sched_comp_mark_q <= standby_mark;
     end
   end

@@ -860,12 +860,22 @@ module tk_vloop_tb;
     return state;
   endfunction
 
+  // A tracking standby keeps its own x1 and x2
   task automatic check_load(input vloop_xs_state_t image, input longint want_x0, input string where);
     vloop_xs_state_t want;
+    vloop_xs_state_t previous;
+    bit tracking;
+    tracking = xs_ctrl.standby && xs_mirror.set_valid && (xs_mirror.seq.state == SEQ_REGULATE) &&
+        !xs_mirror.pm.skip;
+    previous = xs_state;
     adopt(image);
     @(negedge clk);
     want = image;
     want.x0 = ACC_W'(sat24(want_x0));
+    if (tracking) begin
+      want.x1 = previous.x1;
+      want.x2 = previous.x2;
+    end
     check_states(want, where);
   endtask
 
