@@ -201,8 +201,9 @@ Features not finished:
   the redundancy unit, and a standby detector running in shadow would need
   marks that survive a handback and an arming that tells a load step from the
   owner's death. Neither is built.
-- A load step in the up to 77 us of a planned handover gets the linear loop
-  alone, which takes a 12 A to 36 A step to 774.8 mV, outside the +-3 % band.
+- A load step in a planned handover, from the OFFER to the drop (76.8 us to
+  the release instant with the reset fields), gets the linear loop alone,
+  which takes a 12 A to 36 A step to 774.8 mV, outside the +-3 % band.
 - The redundancy part says that with a live twin no retirement is lost, but
   the twin's image may be up to two set times (132 us) older than a
   retirement, and a takeover in that time starts with the phase as it was in
