@@ -358,8 +358,8 @@ before the step, so the two loop words differed by 33 duty LSB at the
 release. In ``top_xs_drop_limit_step`` the step to 48 A started an all-on
 35 cycles before the release instant, which still held every channel on at
 the release instant. No channel started a pulse there, the stop ended the
-all-on in cycle 1 and the owner dropped in cycle 19 while neither loop had
-answered the step. With the detector disarmed a step in the handover gets
+all-on in cycle 1 and the owner dropped in cycle 19 with its loop still held
+by the all-on, so the handover went ahead in the middle of the step. With the detector disarmed a step in the handover gets
 the linear loop alone, which meets the step figure but takes a 12 A to 36 A
 step below the plus or minus 3 % band (see `Reset settings`_). A step that
 leaves a long on-time at the release instant then cancels the handover by
