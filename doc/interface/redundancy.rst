@@ -379,10 +379,11 @@ While it is not owner, a controller uses the adopted image as follows.
   the image shows REGULATE and not SKIP, the compensator then runs on the
   controller's own ADC samples from the loaded states, in step with the
   owner's, so that its fast branches ``x1`` and ``x2`` are current at a
-  takeover and not as old as the image. ``x0`` is loaded with the loop's
-  own movement since the snapshot added (see the voltage-loop part,
-  Standby and takeover). The sample in flight at a load is dropped.
-  Otherwise the compensator is held.
+  takeover and not as old as the image. A load while it runs keeps its own
+  ``x1`` and ``x2``, and ``x0`` is always loaded with the loop's own
+  movement since the snapshot added (see the voltage-loop part, Standby and
+  takeover). The sample in flight at a load is dropped. Otherwise the
+  compensator is held.
 * The sequencer stays in STANDBY (or OFF when the rail is not requested) and
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
@@ -689,6 +690,19 @@ same cycle every switching channel of the new owner turns its low side on,
 so no inductor current runs through the body diodes until the channel's
 first pulse. A phase left tri-stated for up to a period would lose most of
 its current through the diode.
+
+The standby's loop follows the owner's linear loop only, and the transient
+path's all-on or blank with its hold and handback would move the owner's
+loop state away from it. The owner's transient path is therefore disarmed
+from the start of the OFFER until it drops the drive or cancels (transient
+path part, Detection), and an override that is running when the OFFER starts
+ends at once without a handback. A load step in the handover then gets the
+linear loop alone, on the owner as on the standby. When that step leaves a
+channel in its high-side interval past the drop limit, the owner cancels as
+for any long on-time (``top_xs_drop_limit_step``), keeps the drive and arms
+its transient path again through the rearm window. An override that ends
+before the OFFER is not followed by the standby until it adopts a set whose
+snapshot was taken after the handback.
 
 The standby's compensator runs from the loaded states on its own samples of
 the same rail. The two ADCs sample within a cycle or two of each other, so in
