@@ -176,12 +176,7 @@ Features not finished:
   linear loop. A release of 48 A to 12 A about 120 us after a load-on of
   48 A at power-good started no blank and overshot by 37.7 mV, against
   24.2 mV with the blank once `pgood` was back (`top_verify_trans_release_48`).
-- `top_xs_drop_limit_step` and `top_xs_handover_load_step` fail on the
-  merged revision with and without the move of the takeover strobe. In the
-  first, no pulse of the owner starts at the release instant after the step
-  to 48 A, so the owner drops in cycle 20 instead of cancelling. In the
-  second, the standby's tracked loop word differs from the owner's by 33
-  duty LSB against 24 after the step to 36 A. Neither cause has been traced.
+
 - The claim model covers a late sample of the controller's own release only
   through the pull-up's slow rise, which it assumes, and the bounded proof
   lets every line edge resolve late but keeps both twins on one clock. The
