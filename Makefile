@@ -89,20 +89,23 @@ mutants:
 # simulator must pass in Verilator too, unless dv/known_issues_verilator.txt
 # lists it. COVERAGE_SIM_SUMMARY names the summary of a finished simulator
 # run (make test writes $(BUILD)/tests/summary.json), which is then used in
-# place of a second run.
+# place of a second run. Every Verilator model is built before the first
+# test runs, so the tests do not wait on each other's builds.
 COVERAGE := $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
-# A test's time limit includes its wait for the build that it shares
 COVERAGE_TIMEOUT ?= 1200
 COVERAGE_SIM_SUMMARY ?=
+COVERAGE_MODELS = SIM_VERILATOR_CACHE=$(abspath $(COVERAGE))/models
 
 coverage:
-	rm -f $(COVERAGE)/sim/summary.json $(COVERAGE)/verilator/summary.json
+	rm -rf $(COVERAGE)/verilator $(COVERAGE)/report
+	rm -f $(COVERAGE)/sim/summary.json
 	$(if $(COVERAGE_SIM_SUMMARY),mkdir -p $(COVERAGE)/sim && \
 		cp $(COVERAGE_SIM_SUMMARY) $(COVERAGE)/sim/summary.json,\
 		-python3 scripts/run_tests.py --sim $(SIM) --build $(COVERAGE)/sim --jobs $(JOBS) \
 		--summary $(COVERAGE)/sim/summary.json)
-	-SIM_VERILATOR_CACHE=$(abspath $(COVERAGE))/models python3 scripts/run_tests.py \
+	-$(COVERAGE_MODELS) scripts/sim_verilator --build-all --jobs $(JOBS)
+	-$(COVERAGE_MODELS) python3 scripts/run_tests.py \
 		--sim scripts/sim_verilator --build $(COVERAGE)/verilator --jobs $(JOBS) \
 		--timeout $(COVERAGE_TIMEOUT) --summary $(COVERAGE)/verilator/summary.json
 	python3 scripts/coverage.py --sim-summary $(COVERAGE)/sim/summary.json \

@@ -43,26 +43,71 @@ def read_known(path):
     return known
 
 
+def construct_end(lines, first):
+    """Last line of the construct that opens on line FIRST (1-based).
+
+    A function, task or case runs to its end keyword and a begin to its
+    matching end. Any other line stands alone.
+    """
+    text = re.sub(r"//.*", "", lines[first - 1])
+    for opener, closer in (("function", "endfunction"), ("task", "endtask")):
+        if re.search(rf"\b{opener}\b", text):
+            for number in range(first, len(lines)):
+                if re.match(rf"\s*{closer}\b", lines[number]):
+                    return number + 1
+            return None
+    for opener, closer in ((r"\bbegin\b", r"\bend\b"), (r"\bcase[xz]?\b", r"\bendcase\b")):
+        start = re.search(opener, text)
+        if start:
+            depth = 0
+            for number in range(first - 1, len(lines)):
+                code = re.sub(r"//.*", "", lines[number])
+                if number == first - 1:
+                    code = code[start.start():]
+                depth += len(re.findall(opener, code)) - len(re.findall(closer, code))
+                if depth <= 0:
+                    return number + 1
+            return None
+    return first
+
+
 def read_exclusions(path, root):
-    """Each line: FILE[:FIRST[-LAST]] reason, FILE relative to the repository."""
+    """Each line: FILE "TEXT" reason.
+
+    TEXT must occur on exactly one line of FILE, and the exclusion covers the
+    construct that opens there, so it follows the code through edits around it.
+    """
     rules = []
+    problems = []
     if path is None:
-        return rules
+        return rules, problems
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.match(r"^(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$", text)
+        where = f"{path.name}:{number}"
+        match = re.match(r'^(\S+)\s+"([^"]+)"\s+(\S.*)$', text)
         if not match:
-            raise SystemExit(f"ERROR {path}:{number}: expected 'FILE[:FIRST[-LAST]] reason'")
-        name, first, last, reason = match.groups()
-        if not (root / name).is_file():
-            raise SystemExit(f"ERROR {path}:{number}: {name} does not exist")
-        first = int(first) if first else 1
-        last = int(last) if last else (first if match.group(2) else 10**9)
-        rules.append({"file": name, "first": first, "last": last, "reason": reason,
-                      "where": f"{path.name}:{number}", "points": 0})
-    return rules
+            problems.append(f"{where}: expected 'FILE \"TEXT\" reason'")
+            continue
+        name, fragment, reason = match.groups()
+        source = root / name
+        if not source.is_file():
+            problems.append(f"{where}: {name} does not exist")
+            continue
+        lines = source.read_text(errors="replace").splitlines()
+        found = [index + 1 for index, code in enumerate(lines) if fragment in code]
+        if len(found) != 1:
+            problems.append(f"{where}: '{fragment}' is on {len(found)} lines of {name}, "
+                            f"not on exactly one")
+            continue
+        last = construct_end(lines, found[0])
+        if last is None:
+            problems.append(f"{where}: the construct at {name}:{found[0]} has no end")
+            continue
+        rules.append({"file": name, "first": found[0], "last": last, "reason": reason,
+                      "where": where, "points": 0})
+    return rules, problems
 
 
 def compare_runs(sim, verilator, known):
@@ -200,6 +245,17 @@ def regions(files):
     return found
 
 
+def declared_cover_points(root):
+    """Every labelled cover property of the bound checkers, as (file, label)."""
+    points = []
+    pattern = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
+    for path in sorted((root / "dv" / "sva").glob("*.sv")):
+        text = re.sub(r"//.*", "", path.read_text(errors="replace"))
+        for match in pattern.finditer(text):
+            points.append((os.path.relpath(path, root), match.group(1)))
+    return points
+
+
 def filelist_sources(root):
     """Every RTL source of the shipped file list."""
     sources = set()
@@ -257,13 +313,14 @@ def main():
     subprocess.run(["verilator_coverage", "--write-info", str(args.out / "merged.info"),
                     str(merged)], check=True)
 
-    rules = read_exclusions(args.exclusions, root)
+    rules, problems = read_exclusions(args.exclusions, root)
+    failures += [f"exclusion {problem}" for problem in problems]
     line_points, user_points = read_points(merged, root)
     files = tally(line_points, rules)
     for rule in rules:
         if rule["points"] == 0:
-            failures.append(f"exclusion {rule['where']} ({rule['file']}:{rule['first']}) "
-                            f"matches no coverage point")
+            failures.append(f"exclusion {rule['where']} ({rule['file']}:{rule['first']}-"
+                            f"{rule['last']}) matches no coverage point")
 
     # Per unit
     units = defaultdict(lambda: [0, 0, 0, 0])
@@ -296,14 +353,30 @@ def main():
         report += [f"  {name}" for name in missing]
 
     report.append("")
-    report.append("Cover points")
-    if not user_points:
-        report.append("  none was found in the merged data")
-        failures.append("no cover point was found")
-    for (name, line, label), count in sorted(user_points.items()):
-        report.append(f"  {count:>9}  {name}:{line} {label}")
+    report.append("Cover points of the checkers in dv/sva")
+    declared = declared_cover_points(root)
+    if not declared:
+        failures.append("no cover property was found in dv/sva")
+    hits = defaultdict(int)
+    found = set()
+    for (name, line, label), count in user_points.items():
+        hits[(name, label)] += count
+        found.add((name, label))
+    for name, label in declared:
+        if (name, label) not in found:
+            report.append(f"  {'missing':>9}  {name} {label}")
+            failures.append(f"cover point {label} ({name}) is not in the coverage data")
+        else:
+            count = hits[(name, label)]
+            report.append(f"  {count:>9}  {name} {label} {'hit' if count else 'MISSED'}")
+            if count == 0:
+                failures.append(f"cover point {label} ({name}) was never hit")
+    for name, label in sorted(found - set(declared)):
+        count = hits[(name, label)]
+        report.append(f"  {count:>9}  {name} {label} (outside dv/sva)"
+                      f" {'hit' if count else 'MISSED'}")
         if count == 0:
-            failures.append(f"cover point {label} ({name}:{line}) was never hit")
+            failures.append(f"cover point {label} ({name}) was never hit")
 
     report.append("")
     report.append("Largest uncovered regions")
@@ -337,9 +410,8 @@ def main():
                    for name, unit in units.items()},
          "total": dict(zip(("lines_hit", "lines", "branches_hit", "branches"), total)),
          "tests": len(inputs), "failures": failures}, indent=2))
-    # The per-unit table and the verdict go to the terminal, the rest stays in the report
-    summary_end = report.index("Cover points") if "Cover points" in report else len(report)
-    print("\n".join(report[:summary_end]))
+    # The per-unit table, the cover points and the verdict go to the terminal
+    print("\n".join(report[:report.index("Largest uncovered regions") - 1]))
     print(f"Full report in {args.out / 'report.txt'}, annotated sources in {annotated}")
     for note in notes:
         print(note)
