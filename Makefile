@@ -87,10 +87,11 @@ mutants:
 # Line and branch coverage, measured in Verilator because the simulator
 # measures none. Every test runs in both, and a test that passes in the
 # simulator must pass in Verilator too, unless dv/known_issues_verilator.txt
-# lists it. COVERAGE_SIM_SUMMARY names the summary of a finished simulator
-# run (make test writes $(BUILD)/tests/summary.json), which is then used in
-# place of a second run. Every Verilator model is built before the first
-# test runs, so the tests do not wait on each other's builds.
+# lists it. COVERAGE_SIM_SUMMARY names the summary of a simulator run (make
+# test writes $(BUILD)/tests/summary.json), which is then used in place of a
+# second run. It is read only once the Verilator run is over. Every Verilator
+# model is built before the first test runs, so that no test waits on
+# another's build.
 COVERAGE := $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
 COVERAGE_TIMEOUT ?= 1200
@@ -100,15 +101,14 @@ COVERAGE_MODELS = SIM_VERILATOR_CACHE=$(abspath $(COVERAGE))/models
 coverage:
 	rm -rf $(COVERAGE)/verilator $(COVERAGE)/report
 	rm -f $(COVERAGE)/sim/summary.json
-	$(if $(COVERAGE_SIM_SUMMARY),mkdir -p $(COVERAGE)/sim && \
-		cp $(COVERAGE_SIM_SUMMARY) $(COVERAGE)/sim/summary.json,\
-		-python3 scripts/run_tests.py --sim $(SIM) --build $(COVERAGE)/sim --jobs $(JOBS) \
-		--summary $(COVERAGE)/sim/summary.json)
+	$(if $(COVERAGE_SIM_SUMMARY),,-python3 scripts/run_tests.py --sim $(SIM) \
+		--build $(COVERAGE)/sim --jobs $(JOBS) --summary $(COVERAGE)/sim/summary.json)
 	-$(COVERAGE_MODELS) scripts/sim_verilator --build-all --jobs $(JOBS)
 	-$(COVERAGE_MODELS) python3 scripts/run_tests.py \
 		--sim scripts/sim_verilator --build $(COVERAGE)/verilator --jobs $(JOBS) \
 		--timeout $(COVERAGE_TIMEOUT) --summary $(COVERAGE)/verilator/summary.json
-	python3 scripts/coverage.py --sim-summary $(COVERAGE)/sim/summary.json \
+	python3 scripts/coverage.py \
+		--sim-summary $(or $(COVERAGE_SIM_SUMMARY),$(COVERAGE)/sim/summary.json) \
 		--verilator-summary $(COVERAGE)/verilator/summary.json \
 		--known dv/known_issues_verilator.txt --exclusions dv/coverage_exclusions.txt \
 		--target $(COVERAGE_TARGET) --out $(COVERAGE)/report
