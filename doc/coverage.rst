@@ -3,37 +3,168 @@ Coverage
 
 We measure line and branch coverage of the RTL in Verilator, because the
 simulator measures none. ``make coverage`` runs every test listed in a
-``tests.txt`` under ``dv/`` twice, first in the simulator and then in
-Verilator through ``scripts/sim_verilator``. The coverage files of the tests
-that pass in Verilator are merged with ``verilator_coverage``, and the
-figures are printed per unit folder of ``rtl/``. The target is 90 % of the
+``tests.txt`` under ``dv/`` in Verilator through ``scripts/sim_verilator``,
+merges the coverage files of the tests that pass with ``verilator_coverage``,
+and prints the figures per unit folder of ``rtl/``. The target is 90 % of the
 lines and 90 % of the branches of the RTL, every exclusion with a written
-reason, and every cover point of the test plan hit.
+reason, and every cover property of the bound checkers hit.
 
-``make coverage COVERAGE_SIM_SUMMARY=build/tests/summary.json`` takes the
-results of a finished ``make test`` instead of running the suite in the
-simulator a second time. Without the variable ``make coverage`` runs both
-simulators itself.
+Coverage is not part of CI yet. No full run of ``make coverage`` has
+finished on the current revision, and the last one, on an earlier revision,
+missed the branch target (see Results). CI will run it after ``make test``
+once a full run on the current tree meets the target in the time that CI
+allows.
 
-Coverage is not part of CI yet. Its last full run (below) missed the branch
-target, its Verilator part took 78 minutes on a loaded machine, and it has
-not been run on this revision since the testbench fixes that make every
-test pass in Verilator, so we keep it out of CI until a run on the current
-tree meets the target.
+Running it
+----------
+
+``make coverage`` works in three steps:
+
+#. Every Verilator model that the test lists need is built, the largest
+   first, ``JOBS`` at a time with one compile job each.
+#. Every test runs in Verilator, ``JOBS`` at a time, on the model of its
+   testbench top.
+#. ``scripts/coverage.py`` compares the results with those of the simulator,
+   merges the coverage and writes the report.
+
+A test must pass in both simulators. The results of the simulator come from
+``COVERAGE_SIM_SUMMARY`` when it is given (``make test`` writes
+``build/tests/summary.json``), and otherwise from a run of the whole list in
+the simulator ahead of the first step. CI runs ``make test`` first and passes
+its summary, so the suite runs once in each simulator::
+
+   make test
+   make coverage COVERAGE_SIM_SUMMARY=build/tests/summary.json
+
+The summary is read only when the report is written. A missing or unreadable
+summary fails the target.
+
+One model is built for each testbench top, file list and set of build
+options. The ``-G`` parameters and ``+define+`` macros of a test are build
+options, and every other argument is a plusarg of the run, so the 600 tests
+need 71 models: 25 of the top-level testbench (the two builds and one for
+each set of upset paths), 15 of the two-controller testbench and 31 of the
+unit testbenches. A model is built again only when a file in a folder that
+its file list reads has changed or the build options of the script have. A
+test that finds no model builds it itself, under a lock, so that
+``run_tests.py`` can also run single tests in Verilator::
+
+   python3 scripts/run_tests.py --sim scripts/sim_verilator --build build/ver \
+       --jobs 2 --only top_load_step
+
+Build options
+~~~~~~~~~~~~~
+
+``scripts/sim_verilator`` builds with ``verilator --binary --timing --assert
+--coverage-line --coverage-user``, without toggle coverage. The file list is
+written out with normalized absolute paths first, because Verilator names a
+source by the path it was given and the nested lists would otherwise name
+RTL files as ``dv/tests/../../rtl/...``. With these paths a configuration
+file switches coverage off in every testbench folder, so that only ``rtl/``
+and the checkers of ``dv/sva`` (which hold the cover properties) carry
+counters.
+
+The C++ is compiled at ``-O1``, and the slow (initialization) code at
+``-O0``. Verilator turns every testbench process with a delay or an event
+wait into a C++ coroutine, and the test sequence of a unit testbench becomes
+one coroutine of 36,000 to 47,000 lines, which takes the compiler minutes at
+``-O1``. A file that holds a coroutine of more than 10,000 lines is
+therefore compiled at ``-O0`` as well. The top-level testbenches have no
+such coroutine, so their models are compiled at ``-O1`` throughout. No
+option tunes the code to the build machine.
+
+Run time
+~~~~~~~~
+
+The figures below are CPU seconds of single builds and runs with two compile
+jobs, on the shared machine at a load average between 12 and 80. We give CPU
+time because the other users' load stretched the wall times by two to eight
+times. Verilator's own front end takes about 13 s of a top-level build, and
+the rest is the C++ compiler. The ``-Os`` build still had counters in the
+testbench, which at ``-O1`` cost about 5 s of the build and up to 10 % of a
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Build or run (CPU seconds)
+     - ``-Os``
+     - ``-O1``
+     - ``-O0``
+     - as built
+   * - Top-level model, large build
+     - 245
+     - 205
+     - 113
+     - as ``-O1``
+   * - DPWM and phase manager unit models
+     - 
+     - 330 together
+     - 
+     - 79 and 74
+   * - Transient unit model
+     - 
+     - 
+     - 
+     - 52
+   * - Two-controller model, large build
+     - 
+     - 
+     - 
+     - 265
+   * - ``top_startup_large`` (842 us)
+     - 4.3
+     - 3.1
+     - 22.4
+     - as ``-O1``
+   * - ``top_load_step``
+     - 
+     - 2.7
+     - 17.2
+     - as ``-O1``
+   * - ``top_xs_handover_12a``, ``top_xs_death_12a``
+     - 
+     - 
+     - 
+     - 7.2, 17.4
+   * - ``dpwm_offsets``
+     - 
+     - 2.7
+     - 
+     - 10.3
+   * - ``dpwm_width``
+     - 
+     - 0.4
+     - 
+     - 1.1
+
+``-Os`` is Verilator's default and ``-O0`` makes the top-level tests six to
+seven times slower, so ``-O1`` is the best of the three for the design. The
+long test sequence at ``-O0`` halves the build of a unit model and makes a
+test that spends its time in the testbench slower (``dpwm_offsets``). The 15
+transient unit tests take 0.2 s of CPU together.
+
+The builds dominate. With the figures above, the 71 models take about 11,000
+CPU seconds (25 top-level models at about 205, 15 two-controller models at
+about 265 and 31 unit models at about 60), and the runs about 2,000 (the
+top-level tests at 3 to 5 s, the two-controller tests at 7 to 17 s and most
+unit tests at 1 s or less). On a free machine with 8 cores the Verilator
+part of ``make coverage`` should therefore take about 30 minutes. The
+largest model takes under 5 minutes alone and is started first. This is an
+estimate from the samples above, not a measured run. Before the models were
+built ahead of the tests, every test waited for the build of its model while
+holding its job, so the first eight tests, which share one model, kept seven
+jobs waiting, and the 20 models of the upset tests were each built when
+their test came up.
 
 How it is measured
 ------------------
 
 ``scripts/sim_verilator`` takes the same arguments as the simulator wrapper
 (``TOP FILELIST [ARGS...]``) and gives the same exit status: 0 for a pass, 1
-for a failed run and 3 when the sources did not build. It builds with
-``verilator --binary --timing --assert --coverage-line --coverage-user``,
-without toggle coverage. The ``-G`` parameters and ``+define+`` macros of a
-test are build options, and every other argument is a plusarg of the run.
-One model is built for each testbench top, file list and set of build
-options, and every test that shares them runs the same binary. The model is
-built again only when a file in a folder that the file list reads has
-changed. Each run writes its own ``coverage.dat``.
+for a failed run and 3 when the sources did not build. Each run writes its
+own ``coverage.dat``, and a run that writes none fails.
 
 Verilator models two states and starts every variable at 0 (or at random
 for a random start state), where the simulator starts it at X. An
@@ -50,14 +181,10 @@ first clock edge in both.
 
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``. A random start
 state (``+random_init=N`` with ``+random_init_scope=M``) becomes Verilator's
-random reset with seed N. Every other run of the top-level testbenches
-starts all variables at 1, because the reset synchronizer of the top shows no
-falling edge when it starts at 0, and the flops behind it would then keep
-their start values up to the first clock edge. The simulator starts them at
-X, and X to 0 is a falling edge. The unit testbenches start at 0, because a
-start at 1 gives the clock gate's testbench an edge of its gated clock at
-time 0. Note that Verilator cannot limit it to module M, so
-the testbench also starts from random values.
+random reset with seed N. Verilator cannot limit it to module M, so the
+testbench also starts from random values. The random tests draw different
+numbers in Verilator, since its generator is not the simulator's, and
+measure slightly different figures in the two simulators.
 
 Verilator places a line point on each block of procedural statements and a
 branch point on each arm of an ``if``, a ``case`` or a conditional operator
@@ -68,23 +195,82 @@ Continuous assignments carry no point, so modules made of them alone
 (``tk_dpwm_gate``, ``tk_secded_dec`` and ``tk_sync_voted``) and the packages
 of types and constants are not in the figures.
 
-Verilator also counts no hit on a function arm that ends in ``return``, even
-where the line above it counts every call. This shows in ``reciprocal()`` of
-``tk_dpwm_offset`` and ``walk_next()`` of ``tk_scrub``. We have not excluded
-these lines, so the figures of ``rtl/dpwm`` and ``rtl/scrub`` are slightly
-low.
+Verilator also counts no hit on a function arm that ends in ``return``, and
+counts every call on the function's last ``return`` instead. In
+``walk_next()`` of ``tk_scrub``, for example, the ``else`` branch of the last
+``if`` counts half the calls while every arm above it counts none. This
+shows in ``reciprocal()`` of ``tk_dpwm_offset``, ``walk_next()`` of
+``tk_scrub``, ``sat_err()`` of ``tk_vloop_avp`` and the first sample of an
+average in ``tk_telemetry``. We have not excluded these lines, so the
+figures of those units are slightly low.
 
-Exclusions are listed in ``dv/coverage_exclusions.txt``, one range of lines
-with its reason on each line. The three functions listed there build
-constant reset codewords and parity masks, and run only at elaboration.
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one a line as the
+file, a piece of text in quotes and the reason. The text must be found on
+exactly one line of the file, and the whole function, task, ``case`` or
+``begin`` block that opens on that line is left out. The exclusions therefore
+follow their code when lines are added or removed above it. An exclusion
+whose text is no longer found, or found twice, or that covers no coverage
+point, fails the target. The three exclusions of today are functions that
+build constant reset codewords and parity masks, and run only at
+elaboration:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - File
+     - Function
+     - Reason
+   * - ``rtl/cfg/tk_cfg_regs.sv``
+     - ``reset_codeword()``
+     - reset codewords of the register store
+   * - ``rtl/cfg/tk_cfg_coef.sv``
+     - ``reset_codeword()``
+     - reset codewords of the coefficient store
+   * - ``rtl/lib/tk_secded_enc.sv``
+     - ``row_mask()``
+     - parity masks of the encoder
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the labelled ``cover property`` statements of the
+checkers in ``dv/sva``. The script reads their labels from the sources and
+reports each one as hit or missed, so a cover property that no model binds is
+reported as missing rather than left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Checker
+     - Cover points
+   * - ``tk_apb_checker``
+     - ``c_wait_state``, ``c_error``
+   * - ``tk_cfg_checker``
+     - ``c_commit_waited``, ``c_write_held``
+   * - ``tk_protect_log_checker``
+     - ``c_read_behind_write``, ``c_scrub_dropped``, ``c_overflow``
+   * - ``tk_redund_checker``
+     - ``c_pulse``
+   * - ``tk_telemetry_checker``
+     - ``c_clear``
+
+When it fails
+~~~~~~~~~~~~~
 
 ``make coverage`` fails in any of these cases:
 
 * a test passes in the simulator and fails in Verilator, and
   ``dv/known_issues_verilator.txt`` does not list it
+* a test ran in only one of the two simulators, or either summary is missing
 * a test passes in Verilator but wrote no coverage file
-* an exclusion matches no coverage point
-* a cover point was never hit
+* an exclusion cannot be read, its text is not found on exactly one line, or
+  it matches no coverage point
+* a cover point is missing from the coverage data or was never hit
 * the total line or branch coverage is below the target
 
 It writes the merged data, a report with the uncovered lines and branches,
@@ -93,33 +279,32 @@ and the sources annotated with their counts to ``build/coverage/report/``.
 Results
 -------
 
-A run of the CI script from a fresh clone of an earlier revision, on a tree that
-still started every Verilator testbench at 1, measured 92.4 % of the lines
-(3,216 of 3,480) and 89.8 % of the branches (916 of 1,020), so ``make
-coverage`` failed on the branch target. Every cover point was hit. The
-figures of ``rtl/redund`` (70.2 % and 65.2 %) are low because 79 tests of
-the cross-strap unit failed in Verilator in that run and their coverage is
-missing: every ``xs_core_*`` and two-controller ``top_xs_*`` test failed at
-time 0 on its check of a single ``drive_oe``, and no ``xs_link_*`` test
-built, because its file list did not read ``tk_pkg`` ahead of the
-cross-strap sources. The unit testbenches now start at 0 and the file list
-reads the package, and ``lib_clk_gate``, ``xs_core_holdoff`` and
-``xs_link_crc`` then pass in Verilator. The two-controller top still starts
-at 1 in that run and at 0 now, and has not been run in Verilator since.
-The coverage run was not repeated on this revision, so coverage stays out
-of CI, and the other units' figures of that run are close to the older ones
-below. Since that run the testbench tops give Verilator a real reset edge
-(see How it is measured), and a separate run of the whole list in
-Verilator on an earlier revision of this work passed every test that passed
-in the simulator except ``top_random_s3``; that run wrote no merged report.
+A run of ``make coverage JOBS=3`` was started on this revision, next to
+``make test`` for the simulator's summary, on the shared machine at a load
+average of 60 to 80. After 20 minutes the three largest models (of the
+two-controller testbench) were still compiling, so both runs were stopped
+and no figures of this revision exist. The figures below are those of the
+earlier runs.
 
+The last full run, of the CI script from a fresh clone of an earlier
+revision, measured 92.4 % of the lines (3,216 of 3,480) and 89.8 % of the
+branches (916 of 1,020), so ``make coverage`` failed on the branch target.
+Every cover point was hit. The figures of ``rtl/redund`` (70.2 % and
+65.2 %) are low because 79 tests of the cross-strap unit failed in
+Verilator in that run and their coverage is missing. Those failures came
+from the testbench (the start value of ``drive_oe`` and the order of the
+file list), and were fixed after that run. A later run of the whole list in
+Verilator passed every test that passed in the simulator except
+``top_random_s3`` (listed in ``dv/known_issues_verilator.txt``), but wrote
+no merged report.
 
-The figures below were measured by ``make coverage`` on the whole test list
-of 283 tests, with the three exclusions of ``dv/coverage_exclusions.txt``.
-The run used a copy of the tree taken before the last changes to current
-balance, the DPWM channel start, the voltage-loop operand selects and the
-phase-manager reference test were made. In the older run all 270 tests that passed in Verilator were merged. Both totals meet the
-target, and every cover point was hit.
+An older run of ``make coverage``, on the whole test list of 283 tests with
+the three exclusions of today, gave the figures below. It has no row for
+``rtl/redund``. The run used a copy of the tree taken before the last
+changes to current balance, the DPWM channel start, the voltage-loop operand
+selects and the phase-manager reference test. All 270 tests that passed in
+Verilator were merged, both totals met the target, and every cover point
+was hit.
 
 .. list-table::
    :header-rows: 1
@@ -205,35 +390,30 @@ and ``c_write_held`` of ``tk_cfg_checker``, ``c_read_behind_write``,
 ``c_scrub_dropped`` and ``c_overflow`` of ``tk_protect_log_checker``, and
 ``c_clear`` of ``tk_telemetry_checker``.
 
-What was run
-~~~~~~~~~~~~
+Tests of the older run
+~~~~~~~~~~~~~~~~~~~~~~
 
 Every test ran in both simulators. Of the 283 tests, 270 passed in both.
 Twelve failed in both: ten ``pm_ref_*`` tests of the phase manager against
-its reference model, ``top_prebias_high`` and ``top_swap_share_48a_ch4``. All but ``pm_ref_decisions_large_1`` and
-``pm_ref_decisions_small_2`` were listed in ``dv/known_issues.txt`` when the
-figures were measured. Their coverage is not in the figures.
+its reference model, ``top_prebias_high`` and ``top_swap_share_48a_ch4``.
+All but ``pm_ref_decisions_large_1`` and ``pm_ref_decisions_small_2`` were
+listed in ``dv/known_issues.txt`` at the time. Their coverage is not in the
+figures.
 
-In that run one test passed in the simulator and failed in Verilator.
-In ``top_startup_random_init`` the reset synchronizer of the top started at
-0, so no falling edge of the synchronized reset was seen, the flops behind
-it kept their random values until the first clock edge, and
+One test passed in the simulator and failed in Verilator. In
+``top_startup_random_init`` the reset synchronizer of the top started at 0,
+so no falling edge of the synchronized reset was seen, the flops behind it
+kept their random values until the first clock edge, and
 ``a_reset_outputs`` failed at 6 ns. With ``--x-initial-edge`` the same
 assertion failed at time 0 instead, and ``cfg_random_2`` failed as well, so
 that option is not used. The testbench now gives the synchronized reset its
-falling edge (see above), and the test passes in Verilator.
-
-The random tests draw different numbers in Verilator, since its generator
-is not the simulator's. The top-level random tests and the tests with ADC
-noise therefore measure slightly different figures in the two simulators
-(for example 24.76 mV against 24.79 mV of release overshoot in
-``top_load_step``), and all of them pass in both.
+falling edge (see How it is measured), and the test passes in Verilator.
 
 Uncovered logic
 ~~~~~~~~~~~~~~~
 
-The largest regions left are listed below, with line numbers of the
-measured sources.
+The largest regions that the older run left uncovered are listed below,
+with line numbers of the sources it measured.
 
 .. list-table::
    :header-rows: 1

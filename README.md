@@ -190,10 +190,16 @@ Features not finished:
   The faulted phase is then driven until its detector retires it again. A
   host-written retirement mask is proposed in the redundancy part and not
   built.
-- Line and branch coverage is not in CI. Its last full run, on an earlier
-  revision of this work, measured 92.4 % of the lines and 89.8 % of the
-  branches, with 79 cross-strap tests failing in Verilator for testbench
-  reasons fixed since, and it has not been repeated (doc/coverage.rst).
+- Line and branch coverage is not in CI. Its last full run (`make
+  coverage`), on an earlier revision of this work, measured 92.4 % of the
+  lines and 89.8 % of the branches, with 79 cross-strap tests failing in
+  Verilator for testbench reasons fixed since. A run on the current revision
+  did not finish on the shared machine. Its Verilator part is estimated at
+  about 30 minutes on 8 free cores, most of it spent building the 71 models,
+  which is not yet measured on such a machine (doc/coverage.rst).
+- Verilator counts no hit on a function arm that ends in `return`, so a few
+  lines of the DPWM, scrub, voltage-loop and telemetry units read as
+  uncovered in the coverage figures.
 - Layout runs unit by unit (`make pnr`, outside CI), so the paths between
   units are timed only against the port delays of the unit SDC, and no clock
   tree spans the whole controller. The telemetry unit misses the unit SDC in
