@@ -373,7 +373,7 @@ def main():
                 failures.append(f"cover point {label} ({name}) was never hit")
     for name, label in sorted(found - set(declared)):
         count = hits[(name, label)]
-        report.append(f"  {count:>9}  {name} {label} (outside dv/sva)"
+        report.append(f"  {count:>9}  {name} {label} (no labelled cover property of dv/sva)"
                       f" {'hit' if count else 'MISSED'}")
         if count == 0:
             failures.append(f"cover point {label} ({name}) was never hit")
