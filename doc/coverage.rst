@@ -145,18 +145,24 @@ long test sequence at ``-O0`` halves the build of a unit model and makes a
 test that spends its time in the testbench slower (``dpwm_offsets``). The 15
 transient unit tests take 0.2 s of CPU together.
 
-The builds dominate. With the figures above, the 71 models take about 11,000
-CPU seconds (25 top-level models at about 205, 15 two-controller models at
-about 265 and 31 unit models at about 60), and the runs about 2,000 (the
-top-level tests at 3 to 5 s, the two-controller tests at 7 to 17 s and most
-unit tests at 1 s or less). On a free machine with 8 cores the Verilator
-part of ``make coverage`` should therefore take about 30 minutes. The
-largest model takes under 5 minutes alone and is started first. This is an
-estimate from the samples above, not a measured run. Before the models were
-built ahead of the tests, every test waited for the build of its model while
-holding its job, so the first eight tests, which share one model, kept seven
-jobs waiting, and the 20 models of the upset tests were each built when
-their test came up.
+The builds dominate. A second run of ``make coverage JOBS=3`` on this
+revision, at a load average of 4 to 47, built the 15 two-controller models
+in 161 to 211 CPU seconds each (2,821 together) and 20 of the 25 top-level
+models in 117 to 206 s each (3,416 together), before it was stopped at the
+deadline with 36 models left and no test run. The large top-level model took
+132 s there, against about 205 in the single build above, which ran with two
+compile jobs at a higher load, so the CPU figures of the table are on the
+high side. With these figures the 71 models take about 8,500 CPU seconds (25
+top-level models at about 170, the two-controller models at 2,821 and 31
+unit models at about 50), and the runs about 2,000 (the top-level tests at 3
+to 5 s, the two-controller tests at 7 to 17 s and most unit tests at 1 s or
+less). On a free machine with 8 cores the Verilator part of ``make
+coverage`` should therefore take about 25 minutes. The largest model takes
+under 4 minutes alone and is started first. This is an estimate, not a
+measured run. Before the models were built ahead of the tests, every test
+waited for the build of its model while holding its job, so the first eight
+tests, which share one model, kept seven jobs waiting, and the 20 models of
+the upset tests were each built when their test came up.
 
 How it is measured
 ------------------
@@ -279,12 +285,14 @@ and the sources annotated with their counts to ``build/coverage/report/``.
 Results
 -------
 
-A run of ``make coverage JOBS=3`` was started on this revision, next to
-``make test`` for the simulator's summary, on the shared machine at a load
-average of 60 to 80. After 20 minutes the three largest models (of the
-two-controller testbench) were still compiling, so both runs were stopped
-and no figures of this revision exist. The figures below are those of the
-earlier runs.
+No full run has finished on this revision. A first run of ``make coverage
+JOBS=3``, next to ``make test`` for the simulator's summary, was stopped
+after 20 minutes at a load average of 60 to 80, with the three largest
+models still compiling, so that the build recipe could be improved. A second
+run, with the build options described above, was stopped at the deadline
+while it was still building models (see Run time). No test ran in
+Verilator in either run, so there are no figures of this revision. The
+figures below are those of earlier runs.
 
 The last full run, of the CI script from a fresh clone of an earlier
 revision, measured 92.4 % of the lines (3,216 of 3,480) and 89.8 % of the

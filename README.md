@@ -195,7 +195,7 @@ Features not finished:
   lines and 89.8 % of the branches, with 79 cross-strap tests failing in
   Verilator for testbench reasons fixed since. A run on the current revision
   did not finish on the shared machine. Its Verilator part is estimated at
-  about 30 minutes on 8 free cores, most of it spent building the 71 models,
+  about 25 minutes on 8 free cores, most of it spent building the 71 models,
   which is not yet measured on such a machine (doc/coverage.rst).
 - Verilator counts no hit on a function arm that ends in `return`, so a few
   lines of the DPWM, scrub, voltage-loop and telemetry units read as
