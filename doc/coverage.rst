@@ -99,19 +99,19 @@ run.
      - 113
      - as ``-O1``
    * - DPWM and phase manager unit models
-     - 
+     -
      - 330 together
-     - 
+     -
      - 79 and 74
    * - Transient unit model
-     - 
-     - 
-     - 
+     -
+     -
+     -
      - 52
    * - Two-controller model, large build
-     - 
-     - 
-     - 
+     -
+     -
+     -
      - 265
    * - ``top_startup_large`` (842 us)
      - 4.3
@@ -119,24 +119,24 @@ run.
      - 22.4
      - as ``-O1``
    * - ``top_load_step``
-     - 
+     -
      - 2.7
      - 17.2
      - as ``-O1``
    * - ``top_xs_handover_12a``, ``top_xs_death_12a``
-     - 
-     - 
-     - 
+     -
+     -
+     -
      - 7.2, 17.4
    * - ``dpwm_offsets``
-     - 
+     -
      - 2.7
-     - 
+     -
      - 10.3
    * - ``dpwm_width``
-     - 
+     -
      - 0.4
-     - 
+     -
      - 1.1
 
 ``-Os`` is Verilator's default and ``-O0`` makes the top-level tests six to
