@@ -148,8 +148,8 @@ transient unit tests take 0.2 s of CPU together.
 The builds dominate. A second run of ``make coverage JOBS=3`` on this
 revision, at a load average of 4 to 47, built the 15 two-controller models
 in 161 to 211 CPU seconds each (2,821 together) and 20 of the 25 top-level
-models in 117 to 206 s each (3,416 together), before it was stopped at the
-deadline with 36 models left and no test run. The large top-level model took
+models in 117 to 206 s each (3,416 together), before it was stopped with
+36 models left and no test run. The large top-level model took
 132 s there, against about 205 in the single build above, which ran with two
 compile jobs at a higher load, so the CPU figures of the table are on the
 high side. With these figures the 71 models take about 8,500 CPU seconds (25
@@ -289,7 +289,7 @@ No full run has finished on this revision. A first run of ``make coverage
 JOBS=3``, next to ``make test`` for the simulator's summary, was stopped
 after 20 minutes at a load average of 60 to 80, with the three largest
 models still compiling, so that the build recipe could be improved. A second
-run, with the build options described above, was stopped at the deadline
+run, with the build options described above, was stopped
 while it was still building models (see Run time). No test ran in
 Verilator in either run, so there are no figures of this revision. The
 figures below are those of earlier runs.
