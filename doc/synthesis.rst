@@ -56,32 +56,36 @@ Results
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              166,270           113,494
-Flip-flops                         25,044            16,374
-Worst setup slack                  +0.352 ns         +1.085 ns
-Least slack of the layout estimate +0.280 ns         +0.499 ns
-Failing endpoints                  0 of 45,916       0 of 31,666
-Voted registers                    139               103
-Flip-flops in their copies         10,941            7,068
+Cells                              168,127           115,806
+Flip-flops                         25,322            16,644
+Worst setup slack                  +0.695 ns         +0.735 ns
+Least slack of the layout estimate +0.493 ns         +0.416 ns
+Failing endpoints                  0 of 46,472       0 of 32,203
+Voted registers                    141               105
+Flip-flops in their copies         10,962            7,089
 ================================== ================= =================
 
-These figures come from ``make synth`` on the RTL of this revision. Most of
-the growth in flip-flops since the previous run (165,551 cells and 24,869
-flip-flops in the large build) is the two telemetry stages ahead of the gated
-update, whose bits add up to 175 flip-flops in the large build and 103 in the
-small build.
+These figures come from ``make synth`` on the RTL of this revision. The
+previous run (166,270 cells, 25,044 flip-flops and +0.352 ns in the large
+build) came before the host retire mask, the transient path's arming and
+bounded handback, the standby's x0 marks, the 10-cycle claim pulse with the
+planned-drop limit and the takeover strobe from the ownership machine, which
+together add about 1,900 cells and 280 flip-flops.
 
 The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
 bits, at the limit below which the RAM wrapper keeps flops), which is most of
 the difference in flip-flops between the builds.
 
-The worst path of the large build now runs in the voltage loop, from the
-compensator's shift select ``u_vloop.u_comp.shift_q`` to the branch update
-``u_vloop.u_comp.x0_next_q``. In the small build it runs in telemetry, from
-the registered averaging shift ``avg_shift_q`` to ``iout_avg_q``. The figures
-of a run move by a few tenths of a nanosecond with small changes of the RTL.
+The worst path of the large build now runs from the unpacked sequencer
+configuration ``u_cfg.u_unpack.unit_cfg_q`` to the voted takeover flags
+``u_seq.u_xs_reg``. In the small build it runs in the compensator, from a
+coefficient register ``u_vloop.u_comp.coef_a_q`` to the product register
+``product_a_q``. The transient path's bounded handback, from the total
+current into the preload, came down from +1.218 ns to +0.735 ns. The
+figures of a run move by a few tenths of a nanosecond with small changes of
+the RTL.
 
-In the previous run the worst path of the large build (+0.025 ns) ran in the
+In an earlier run the worst path of the large build (+0.025 ns) ran in the
 sequencer, from the voted pre-bias sample counter ``u_seq.u_sample_cnt_reg``
 through the pre-bias average, the ramp value and the reference step to the
 voted takeover flags ``u_seq.u_xs_reg``. The average loads the ramp register
@@ -91,9 +95,7 @@ the next ramp value. The average now goes straight into the ramp register
 beside that value instead of through it, which changes no cycle of the
 sequencer. A run of the equivalence checker by hand, outside any make target,
 proved the previous sequencer RTL equal to a unit netlist synthesized from the
-new RTL, from a reset and with registers not paired. The counter's paths
-now end at the ramp register with +3.163 ns, and the sequencer's worst path
-runs from the voted state to the takeover flags with +0.767 ns.
+new RTL, from a reset and with registers not paired.
 
 The worst slack under each instance of the top is given below. The rows in
 brackets hold the endpoints that lie in no unit: output ports, and the top's
@@ -102,20 +104,20 @@ own synchronizers, whose reset pins are timed from the reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_vloop``         +0.352 ns   +1.225 ns   ``u_comp.shift_q`` to ``u_comp.x0_next_q``
-``u_dpwm``          +0.606 ns   +1.198 ns   ``u_mixer`` voted correction to the voted common word
-``u_telemetry``     +0.658 ns   +1.085 ns   ``energy_q`` to ``energy_q``, the energy sum
-``u_seq``           +0.767 ns   +1.187 ns   ``u_state_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_balance``       +1.094 ns   +1.646 ns   ``stage_isense_valid`` to ``share_q``
-``u_transient``     +1.218 ns   +1.677 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_cfg``           +1.280 ns   +1.682 ns   ``paddr`` to a shadow codeword, the host write
-``u_timebase``      +1.391 ns   +1.580 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_phase_mgr``     +1.652 ns   +3.138 ns   ``g_chan[1].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_protect``       +2.356 ns   +2.741 ns   the log RAM model's read data to a log word
-``u_redund``        +2.888 ns   +3.080 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +4.074 ns   +4.041 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +5.568 ns   +5.551 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
-(synchronizers)     +9.032 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
+``u_seq``           +0.695 ns   +0.781 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``u_xs_reg`` (voted)
+``u_vloop``         +0.709 ns   +0.735 ns   ``u_comp.shift_q`` to ``u_comp.x0_next_q``
+``u_transient``     +0.735 ns   +1.480 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_dpwm``          +0.920 ns   +1.054 ns   ``u_mixer`` voted correction to the voted common word
+``u_telemetry``     +1.007 ns   +1.069 ns   ``avg_shift_q`` to ``iout_avg_q``
+``u_cfg``           +1.312 ns   +1.408 ns   ``paddr`` to a shadow codeword, the host write
+``u_timebase``      +1.318 ns   +1.600 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_balance``       +1.382 ns   +1.465 ns   ``stage_isense_valid`` to ``share_q``
+``u_phase_mgr``     +1.530 ns   +3.023 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
+``u_protect``       +2.269 ns   +2.370 ns   the log RAM model's read data to a log word
+``u_redund``        +3.158 ns   +3.195 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +4.245 ns   +3.515 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +5.435 ns   +5.546 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
+(synchronizers)     +9.031 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
 
 Without the margin

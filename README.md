@@ -141,8 +141,8 @@ this revision. The targets are the customer's figures.
 | Owner death, claim by the twin | not stated | 9.3 to 9.5 us after the death at 1, 12 and 48 A, first pulse after 21.8 to 22.2 us | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Owner death, dip and recovery to +-1 % | reported | 7.4 mV and 32 us at 1 A, 87.8 mV and 43 us at 12 A, 344.6 mV and 139 us at 48 A (small build at 12 A: 88.4 mV and 55 us) | `make test` (`top_xs_death_1a`, `_12a`, `_48a`, `_small`) |
 | Claim races | exactly one owner | one owner in every simulated race (same edge, ID 1 three edges late, both powering up); the bounded proof finds no second owner in 40 cycles, with synchronizer samples on time and with one late sample | `make test` (`top_xs_race_*`, `xs_core_*`), `make formal` |
-| Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.352 ns, 166,270 cells, 25,044 flip-flops | `make synth` |
-| Same, small build | no negative slack | +1.085 ns, 113,494 cells, 16,374 flip-flops | `make synth` |
+| Synthesis at the SG13G2 slow corner, 80 MHz, large build | no negative slack | +0.695 ns, 168,127 cells, 25,322 flip-flops | `make synth` |
+| Same, small build | no negative slack | +0.735 ns, 115,806 cells, 16,644 flip-flops | `make synth` |
 | Layout unit by unit at the large build's parameters, SG13G2 slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | telemetry unit: every net routed, no DRC violation, setup +3.584 ns (slow) and +6.923 ns (fast), hold +0.253 ns (slow) and +0.188 ns (fast); the other ten units were not laid out on this revision | `make pnr PNR_UNITS=telemetry` |
 | Equivalence of each routed unit netlist with its RTL | proved | proved for the telemetry unit, from a reset; not run for the other ten units on this revision | `make pnr PNR_UNITS=telemetry` |
 
@@ -275,8 +275,9 @@ Weaknesses found by reasoning or probes, with no failing test:
   1,000 flips per million bit times of `top_xs_link_ber`. Their event draws
   depend on the order of the testbench top's processes.
 - The takeover strobe is the voted claim state and the synchronized line
-  combined in one gate and feeds the next-state logic of four units, and
-  `make synth` has not been run since it moved there.
+  combined in one gate and feeds the next-state logic of four units. It
+  meets timing in `make synth`, but an upset test covers only the unplanned
+  claim, not the armed standby's planned one.
 - A mask retirement reuses the READY event code with value bit 1, so it sets
   the READY bit of FAULT_STATUS. Twins with different masks refuse a planned
   handover through the configuration CRC, and a standby retires its own
@@ -320,6 +321,11 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The top-level model checker reads the balance trims and the DPWM sample
   correction from the design; the correction is predicted only in the DPWM
   testbench (`dpwm_equalize`).
+- The netlist is built under a 20 % late derate on data paths that is
+  cleared before timing (doc/synthesis.rst), because without it the static
+  timing of the same netlist misses by 1.3 to 1.8 ns; the margin's value was
+  chosen from results. The large build's worst path (+0.695 ns) runs from
+  the unpacked sequencer configuration to the voted takeover flags.
 - Verilator counts no hit on a function arm that ends in `return`, so a few
   lines of the DPWM, scrub, voltage-loop and telemetry units read as
   uncovered.
