@@ -174,6 +174,12 @@ Failing tests and missed targets:
   `top_xs_handover_36a` worse (48 LSB), because the correction itself moves
   from one period to the next. Meeting the figure needs a drive gap that
   leaves the phase currents alone, which is a property of the stages.
+- `top_xs_random_1` fails in Verilator only, whose generator draws another
+  event sequence: the lone owner is reset after a retirement, and the test's
+  host enables the rail again without first writing the failed phase into
+  `RETIRE`, as the specification asks, so the phase is driven again. The
+  random test lacks that host step. `top_ov_skip` fails in Verilator only
+  because its output parks above the OV threshold at zero load (see below).
 - `top_random_s3` fails in Verilator only: Verilator's generator draws
   another configuration from the seed (3 active phases, a 751 mV target, a
   first step to 19 A), and the rail reaches 719 mV, under the 720 mV UV
@@ -182,9 +188,12 @@ Failing tests and missed targets:
 
 Features not finished:
 
-- Line and branch coverage (`make coverage`) is not in CI, because no full run on this
-  revision had met its target before this landing (doc/coverage.rst gives
-  the last figures).
+- Line and branch coverage (`make coverage`) is not in CI. Its run on this
+  revision measured 98.9 % of the lines and 97.7 % of the branches with every
+  cover point hit, but failed because `top_ov_skip` and `top_xs_random_1`
+  fail in Verilator's random draws (now listed in
+  `dv/known_issues_verilator.txt`), and CI with coverage, about an hour, was
+  not run before this landing (doc/coverage.rst).
 - Layout runs unit by unit (`make pnr`, outside CI), so the paths between
   units are timed only against the port delays of the unit SDC, and no clock
   tree spans the whole controller. Only the telemetry unit was laid out on
