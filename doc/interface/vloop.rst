@@ -226,7 +226,10 @@ follows it, so nothing ever wraps.
 
 * ``rnd(v, s)`` is the arithmetic right shift by s with round half up:
   ``floor((v + 2^(s-1)) / 2^s)`` for s > 0, and v for s = 0. Note that a
-  negative half rounds toward plus infinity (``rnd(-3, 1) = -1``).
+  negative half rounds toward plus infinity (``rnd(-3, 1) = -1``). The
+  shifts are 4-bit fields, so s is 0 to 15 and the rounding reads at most
+  bit 14 of the 37-bit product. The fixed shifts (11 for the pole, 6 for
+  the operands and 15 for the AVP load line) are within the same limit.
 * ``satN(v)`` clips v to [-2^(N-1), 2^(N-1) - 1].
 * ``add(a, b) = sat24(a + b)``. Every adder of the compensator is this
   saturating add.
