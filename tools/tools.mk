@@ -7,8 +7,11 @@ SYNTH_LIBERTY ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdce
 SIM := $(CURDIR)/tools/sim
 
 # Elaboration check: latches, combinational loops, undriven and multiply
-# driven nets are errors. The clock gate stays a black box.
-ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox tk_clk_gate
+# driven nets are errors. The clock gate stays a black box. Any warning that
+# elab_waivers.txt does not name fails the check.
+ELAB_WAIVERS ?= tools/elab_waivers.txt
+ELAB_CMD = python3 tools/elab_check.py --waivers $(ELAB_WAIVERS) -- \
+	gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox tk_clk_gate
 
 # Technology and cell LEF, so that synthesis estimates wires from the
 # process rather than from the library's wire load model
