@@ -6,6 +6,7 @@ package tk_vloop_pkg;
   localparam int unsigned PROD_W = 2 * COEF_W;
   localparam int unsigned WIDE_W = PROD_W + 1;
   localparam int unsigned SHIFT_W = VLOOP_SHIFT_FIELD_W;
+  localparam int unsigned WIDE_INDEX_W = $clog2(WIDE_W);
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [VLOOP_OPERAND_W-1:0] operand_t;
@@ -96,14 +97,14 @@ package tk_vloop_pkg;
   // so no wide rounding adder sits ahead of the saturation compare.
   function automatic rounded_t round_sat(input wide_t value, input shift_t shift);
     wide_t floor_value;
-    shift_t round_index;
+    logic [WIDE_INDEX_W-1:0] round_index;
     logic round_bit;
     logic above;
     logic below;
     rounded_t result;
     floor_value = value >>> shift;
-    // The index stays in the 4-bit field, at most bit 14 of the product
-    round_index = shift - 1'b1;
+    // The index is taken in the 4-bit field, so it is at most 14
+    round_index = WIDE_INDEX_W'(shift_t'(shift - 1'b1));
     round_bit = (shift == '0) ? 1'b0 : value[round_index];
     above = (floor_value > wide_t'(ACC_MAX)) || (round_bit && (floor_value == wide_t'(ACC_MAX)));
     below = (floor_value < wide_t'(ACC_MIN))
