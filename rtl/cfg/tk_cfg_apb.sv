@@ -178,12 +178,19 @@ module tk_cfg_apb
       .err(apb_tmr_err)
   );
 
-  // Read data
+  // Response flops, loaded from the next state so that every APB output is a flop
+  logic pready_q;
+  logic pslverr_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q <= '0;
+      prdata_q  <= '0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
     end else begin
-      prdata_q <= (complete && !pwrite && !access_error) ? read_data : '0;
+      prdata_q  <= (complete && !pwrite && !access_error) ? read_data : '0;
+      pready_q  <= fsm_d.state == APB_DONE;
+      pslverr_q <= (fsm_d.state == APB_DONE) && fsm_d.slverr;
     end
   end
 
@@ -208,8 +215,8 @@ module tk_cfg_apb
   assign cfg_prot_log_rd = log_rd_q;
 
   assign prdata = prdata_q;
-  assign pready = fsm_q.state == APB_DONE;
-  assign pslverr = pready && fsm_q.slverr;
+  assign pready = pready_q;
+  assign pslverr = pslverr_q;
 
   // Write strobes
   logic write_ok;
