@@ -6,7 +6,8 @@
 // up at the next turn-on by stretching or shortening the off-time only, and a
 // start that would shorten the gap below min_off waits until the gap is long
 // enough. Changes that begin or end switching are sampled at the period start,
-// and only the cut causes tri-state the channel at once.
+// and only the cut causes tri-state the channel at once. The pins are voted
+// flops behind the guard and the drive gate.
 module tk_dpwm_channel
   import tk_pkg::*;
 (
@@ -26,9 +27,13 @@ module tk_dpwm_channel
 
     // Role and drive
     input role_e pm_dpwm_role,
+    input role_e pm_dpwm_role_next,
     input logic  pm_dpwm_bias_en,
+    input logic  pm_dpwm_bias_next,
     input logic  sync_dpwm_ready,
+    input logic  sync_dpwm_ready_next,
     input logic  own_dpwm_drive,
+    input logic  own_dpwm_drive_next,
     input logic  xs_dpwm_stop,
     input logic  xs_dpwm_pending,
     input logic  seq_dpwm_run,
@@ -148,6 +153,7 @@ module tk_dpwm_channel
   logic diode_mode;
   logic block;
   logic [1:0] guard_level;
+  logic [1:0] guard_level_next;
   logic [1:0] request;
   logic mod_fire;
   logic [COUNT_W-1:0] mod_on_end;
@@ -265,6 +271,7 @@ module tk_dpwm_channel
       .master_all_min_on(master_all_min_on),
       .master_all_min_off(master_all_min_off),
       .guard_gate_level(guard_level),
+      .guard_gate_level_next(guard_level_next),
       .guard_tmr_err(guard_err)
   );
 
@@ -273,10 +280,14 @@ module tk_dpwm_channel
       .clk(clk),
       .rst_n(rst_n),
       .pm_dpwm_role(pm_dpwm_role),
+      .pm_dpwm_role_next(pm_dpwm_role_next),
       .pm_dpwm_bias_en(pm_dpwm_bias_en),
+      .pm_dpwm_bias_next(pm_dpwm_bias_next),
       .sync_dpwm_ready(sync_dpwm_ready),
+      .sync_dpwm_ready_next(sync_dpwm_ready_next),
       .own_dpwm_drive(own_dpwm_drive),
-      .guard_gate_level(guard_level),
+      .own_dpwm_drive_next(own_dpwm_drive_next),
+      .guard_gate_level_next(guard_level_next),
       .gate_chan_open(gate_open),
       .stage_pwm(stage_pwm),
       .stage_pwm_en(stage_pwm_en),

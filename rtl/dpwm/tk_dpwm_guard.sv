@@ -14,6 +14,7 @@ module tk_dpwm_guard (
     input logic [5:0] master_all_min_on,
     input logic [5:0] master_all_min_off,
     output logic [1:0] guard_gate_level,
+    output logic [1:0] guard_gate_level_next,
     output logic guard_tmr_err
 );
 
@@ -111,5 +112,6 @@ module tk_dpwm_guard (
   );
 
   assign guard_gate_level = {state_q.level[1], state_q.level[1] & state_q.level[0]};
+  assign guard_gate_level_next = {state_d.level[1], state_d.level[1] & state_d.level[0]};
 
 endmodule

@@ -5,7 +5,8 @@ module tk_sync #(
     input  logic clk,
     input  logic rst_n,
     input  logic async_in,
-    output logic sync_out
+    output logic sync_out,
+    output logic sync_next
 );
 
   // Kept so that synthesis neither merges parallel synchronizers nor moves logic between the flops
@@ -22,6 +23,7 @@ module tk_sync #(
     end
   end
 
-  assign sync_out = sync_q;
+  assign sync_out  = sync_q;
+  assign sync_next = meta_q;
 
 endmodule

@@ -5,8 +5,10 @@
 // and skip dwell, skip exit count, spare demand, join ramp, period decision).
 // Faults retire a channel in the cycle they are seen. Everything that depends
 // on load is decided once per switching period, in the cycle after
-// dpwm_all_period_tick, from load comparisons registered at the tick. Roles,
-// bias and N are registered copies of the next state.
+// dpwm_all_period_tick, from load comparisons registered at the tick. Roles
+// and N are registered copies of the next state, and the bias enables, which
+// leave the chip, are a voted copy. The DPWM reads the next roles and bias
+// too, to decide its pin flops in the same cycle as its own gate.
 module tk_phase_mgr
   import tk_pkg::*;
 #(
@@ -45,6 +47,8 @@ module tk_phase_mgr
 
     output role_e [NUM_CH-1:0] pm_all_role,
     output logic [NUM_CH-1:0] pm_all_bias_en,
+    output role_e [NUM_CH-1:0] pm_dpwm_role_next,
+    output logic [NUM_CH-1:0] pm_dpwm_bias_next,
     output logic [3:0] pm_dpwm_n_active,
     output pm_dpwm_t pm_dpwm_ctrl,
     output logic pm_vloop_hold,
@@ -899,10 +903,32 @@ module tk_phase_mgr
     end
   end
 
+  // Bias enables
+  logic bias_err;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      pm_dpwm_bias_next[ch] = is_powered(role_next[ch]);
+    end
+  end
+
+  assign pm_dpwm_role_next = role_next;
+
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_bias (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(pm_dpwm_bias_next),
+      .q(pm_all_bias_en),
+      .err(bias_err)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pm_all_role <= '{default: ROLE_OFF};
-      pm_all_bias_en <= '0;
       pm_dpwm_n_active <= '0;
       pm_dpwm_ctrl <= '0;
       pm_vloop_hold <= 1'b0;
@@ -912,9 +938,6 @@ module tk_phase_mgr
       pm_scrub_tmr_err <= 1'b0;
     end else begin
       pm_all_role <= role_next;
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        pm_all_bias_en[ch] <= is_powered(role_next[ch]);
-      end
       pm_dpwm_n_active <= n_out;
       pm_dpwm_ctrl.skip_mode <= mode_next == LOOP_SKIP;
       pm_dpwm_ctrl.skip_fire <= skip_fire_q;
@@ -929,7 +952,7 @@ module tk_phase_mgr
       pm_vloop_preload.duty <= prebias_duty_q;
       pm_prot_event <= event_next;
       pm_scrub_tmr_err <= (|role_err) || (|timer_err) || mode_err || shed_dwell_err ||
-          skip_dwell_err || skip_run_err || demand_err || join_err || count_err || flags_err;
+          skip_dwell_err || skip_run_err || demand_err || join_err || count_err || flags_err || bias_err;
     end
   end
 

@@ -45,6 +45,7 @@ module tk_redund
     input logic [15:0] scrub_xs_crc,
 
     output logic own_all_drive,
+    output logic own_all_drive_next,
     output xs_ctrl_t xs_all_ctrl,
     output xs_mirror_t xs_all_mirror,
     output xs_dpwm_ctrl_t xs_dpwm_ctrl,
@@ -209,6 +210,7 @@ module tk_redund
       .sched_own_status_valid(sched_own_status_valid),
       .drive_claim(drive_claim),
       .drive_oe(drive_oe),
+      .own_drive_next(own_all_drive_next),
       .own_all_role(own_role),
       .own_mirror_send(own_mirror_send),
       .own_mirror_keep(own_mirror_keep),

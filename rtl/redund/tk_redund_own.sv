@@ -6,7 +6,8 @@
 // that decides a transition sits with the state in one voted register, and
 // drive_claim and drive_oe are voted registers of their own, so the pads
 // carry voter outputs. The takeover strobe is the confirm step's own decision
-// to become owner, one cycle ahead of drive_oe.
+// to become owner, one cycle ahead of drive_oe. own_drive_next is the value
+// drive_oe takes at the next edge, for the DPWM's pin flops.
 module tk_redund_own
   import tk_pkg::*;
 (
@@ -49,6 +50,7 @@ module tk_redund_own
 
     output logic drive_claim,
     output logic drive_oe,
+    output logic own_drive_next,
     output logic [3:0] own_all_role,
     output logic own_mirror_send,
     output logic own_mirror_keep,
@@ -600,6 +602,7 @@ module tk_redund_own
   assign owner_next = (ctrl_d.state >= OWN_OWNER);
   assign claim_d = owner_next || (ctrl_d.state == OWN_PULSE) || (ctrl_d.state == OWN_CONFIRM);
   assign oe_d = owner_next;
+  assign own_drive_next = oe_d;
 
   tk_tmr_reg #(
       .W(1),

@@ -42,14 +42,17 @@ module tk_xs_phy_rx
   // Synchronized line, idle high
   logic line;
 
+  /* verilator lint_off PINCONNECTEMPTY */  // the next value is for the pin flops only
   tk_sync_voted #(
       .RESET(1'b1)
   ) u_sync (
       .clk(clk),
       .rst_n(rst_n),
       .async_in(xs_rx),
-      .sync_out(line)
+      .sync_out(line),
+      .sync_next()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Sampling control
   rx_ctrl_t ctrl_q;

@@ -62,6 +62,7 @@ module tk_dpc_top
   logic rst_sync_n;
 
   logic [NUM_CH-1:0] sync_all_ready;
+  logic [NUM_CH-1:0] sync_dpwm_ready_next;
   logic sync_all_drive_line;
   logic sync_seq_rail_en;
 
@@ -76,23 +77,28 @@ module tk_dpc_top
       .clk(clk),
       .rst_n(rst_sync_n),
       .async_in(stage_ready[ch]),
-      .sync_out(sync_all_ready[ch])
+      .sync_out(sync_all_ready[ch]),
+      .sync_next(sync_dpwm_ready_next[ch])
     );
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */  // only the ready synchronizers feed the pin flops
   tk_sync_voted u_drive_line_sync (
     .clk(clk),
     .rst_n(rst_sync_n),
     .async_in(drive_line),
-    .sync_out(sync_all_drive_line)
+    .sync_out(sync_all_drive_line),
+    .sync_next()
   );
 
   tk_sync u_rail_en_sync (
     .clk(clk),
     .rst_n(rst_sync_n),
     .async_in(rail_en),
-    .sync_out(sync_seq_rail_en)
+    .sync_out(sync_seq_rail_en),
+    .sync_next()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Timebase
   logic tb_all_tick_us;
@@ -106,6 +112,7 @@ module tk_dpc_top
   );
 
   logic own_all_drive;
+  logic own_all_drive_next;
 
   // Inter-unit signals
   cfg_vloop_t cfg_vloop_cfg;
@@ -160,6 +167,8 @@ module tk_dpc_top
 
   role_e [NUM_CH-1:0] pm_all_role;
   logic [NUM_CH-1:0] pm_all_bias_en;
+  role_e [NUM_CH-1:0] pm_dpwm_role_next;
+  logic [NUM_CH-1:0] pm_dpwm_bias_next;
   logic [3:0] pm_dpwm_n_active;
   pm_dpwm_t pm_dpwm_ctrl;
   logic pm_vloop_hold;
@@ -360,7 +369,9 @@ module tk_dpc_top
     .cfg_dpwm_cfg(cfg_dpwm_cfg),
     .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
     .pm_all_role(pm_all_role),
+    .pm_dpwm_role_next(pm_dpwm_role_next),
     .pm_all_bias_en(pm_all_bias_en),
+    .pm_dpwm_bias_next(pm_dpwm_bias_next),
     .pm_dpwm_n_active(pm_dpwm_n_active),
     .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .bal_dpwm_trim(bal_dpwm_trim),
@@ -371,7 +382,9 @@ module tk_dpc_top
     .prot_all_ctrl(prot_all_ctrl),
     .seq_all_ctrl(seq_all_ctrl),
     .sync_all_ready(sync_all_ready),
+    .sync_dpwm_ready_next(sync_dpwm_ready_next),
     .own_all_drive(own_all_drive),
+    .own_all_drive_next(own_all_drive_next),
     .xs_dpwm_ctrl(xs_dpwm_ctrl),
     .stage_pwm(stage_pwm),
     .stage_pwm_en(stage_pwm_en),
@@ -405,6 +418,8 @@ module tk_dpc_top
     .xs_all_mirror(xs_all_mirror),
     .pm_all_role(pm_all_role),
     .pm_all_bias_en(pm_all_bias_en),
+    .pm_dpwm_role_next(pm_dpwm_role_next),
+    .pm_dpwm_bias_next(pm_dpwm_bias_next),
     .pm_dpwm_n_active(pm_dpwm_n_active),
     .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .pm_vloop_hold(pm_vloop_hold),
@@ -535,6 +550,7 @@ module tk_dpc_top
     .dpwm_xs_count(dpwm_xs_count),
     .scrub_xs_crc(scrub_xs_crc),
     .own_all_drive(own_all_drive),
+    .own_all_drive_next(own_all_drive_next),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),
     .xs_dpwm_ctrl(xs_dpwm_ctrl),
