@@ -1,7 +1,9 @@
 // Proof harness of one DPWM channel with every input free
 //
 // The timing settings are held from reset on and kept small. Every other
-// input, the master count included, may take any value in any cycle.
+// input, the master count included, may take any value in any cycle. The
+// role, bias, ready and ownership inputs are the next values of their source
+// flops, which the harness holds as the top does.
 module tk_dpwm_channel_formal
   import tk_pkg::*;
 #(
@@ -21,10 +23,10 @@ module tk_dpwm_channel_formal
     input count_t on_max,
     input logic [CNT_W+DUTY_FRAC_W-1:0] offset_q4,
     input duty_t duty,
-    input role_e role,
-    input logic bias_en,
-    input logic ready,
-    input logic own_drive,
+    input role_e role_next,
+    input logic bias_next,
+    input logic ready_next,
+    input logic own_next,
     input logic xs_stop,
     input logic xs_pending,
     input logic seq_run,
@@ -51,6 +53,12 @@ module tk_dpwm_channel_formal
   logic stage_pwm;
   logic stage_pwm_en;
   logic allowed;
+  logic allowed_next;
+  logic allowed_next_q;
+  role_e role;
+  logic bias_en;
+  logic ready;
+  logic own_drive;
   logic is_high;
   logic is_tri;
   logic bias_q;
@@ -83,6 +91,21 @@ module tk_dpwm_channel_formal
     a_min_off_small : assume (min_off <= 6'(MAX_SETTING));
   end
 
+  // Source flops of the gate inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      role <= ROLE_OFF;
+      bias_en <= 1'b0;
+      ready <= 1'b0;
+      own_drive <= 1'b0;
+    end else begin
+      role <= role_next;
+      bias_en <= bias_next;
+      ready <= ready_next;
+      own_drive <= own_next;
+    end
+  end
+
   tk_dpwm_channel u_channel (
       .clk(clk),
       .rst_n(rst_n),
@@ -96,9 +119,13 @@ module tk_dpwm_channel_formal
       .offset_chan_q4(offset_q4),
       .mixer_chan_duty(duty),
       .pm_dpwm_role(role),
+      .pm_dpwm_role_next(role_next),
       .pm_dpwm_bias_en(bias_en),
+      .pm_dpwm_bias_next(bias_next),
       .sync_dpwm_ready(ready),
+      .sync_dpwm_ready_next(ready_next),
       .own_dpwm_drive(own_drive),
+      .own_dpwm_drive_next(own_next),
       .xs_dpwm_stop(xs_stop),
       .xs_dpwm_pending(xs_pending),
       .seq_dpwm_run(seq_run),
@@ -126,9 +153,14 @@ module tk_dpwm_channel_formal
   assign allowed = (role == ROLE_ACTIVE || role == ROLE_JOINING || role == ROLE_SHED) &&
       ready && bias_en && bias_q && own_drive;
 
+  // What the gate's inputs allow for the pin flops' next value
+  assign allowed_next = (role_next == ROLE_ACTIVE || role_next == ROLE_JOINING ||
+                         role_next == ROLE_SHED) && ready_next && bias_next && bias_en && own_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bias_q <= 1'b0;
+      allowed_next_q <= 1'b0;
       cut_q <= 1'b0;
       was_high_q <= 1'b0;
       was_tri_q <= 1'b1;
@@ -138,6 +170,7 @@ module tk_dpwm_channel_formal
       tri_run_q <= '0;
     end else begin
       bias_q <= bias_en;
+      allowed_next_q <= allowed_next;
       cut_q <= shutdown || neg_limit || !allowed;
       was_high_q <= is_high;
       was_tri_q <= is_tri;
@@ -156,6 +189,7 @@ module tk_dpwm_channel_formal
   always_comb begin
     if (rst_n) begin
       a_gate : assert (!stage_pwm_en || allowed);
+      a_pin_flop : assert (!stage_pwm_en || allowed_next_q);
       a_pwm_needs_en : assert (!stage_pwm || stage_pwm_en);
       a_min_on : assert (!(was_high_q && !is_high && !cut_q && allowed) ||
                          high_run_q >= RUN_W'(min_on_q));
@@ -168,6 +202,9 @@ module tk_dpwm_channel_formal
                            min_on_q == 6'(MAX_SETTING));
       c_pulse_start : cover (is_high && !was_high_q && dead_q == 4'(MAX_SETTING) &&
                              min_off_q == 6'(MAX_SETTING));
+
+      // A closed gate tri-states a high pin in its own cycle
+      c_gate_cut : cover (was_high_q && is_tri && !allowed && !cut_q);
       a_dead_after : assert (!(stage_pwm_en && !stage_pwm && dead_q != '0 &&
                                (was_high_q || (was_tri_q && after_high_q))) ||
                              (was_tri_q && tri_run_q >= RUN_W'(dead_q)));

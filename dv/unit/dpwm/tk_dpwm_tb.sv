@@ -39,6 +39,11 @@ module tk_dpwm_tb;
   logic [NUM_CH-1:0] ready;
   logic own;
   logic [NUM_CH-1:0] stage_pwm;
+  role_e [NUM_CH-1:0] role_q;
+  logic [NUM_CH-1:0] bias_q;
+  logic [3:0] n_active_q;
+  logic [NUM_CH-1:0] ready_q;
+  logic own_q;
   logic [NUM_CH-1:0] stage_pwm_en;
   logic period_tick;
   duty_t [NUM_CH-1:0] chan_duty;
@@ -47,6 +52,24 @@ module tk_dpwm_tb;
   xs_dpwm_ctrl_t xs_ctrl;
   logic [CNT_W-1:0] xs_count;
 
+  // The tests write the next values of the role, bias, N, ready and ownership,
+  // and these registers stand for the source flops of the top
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      role_q <= '{default: ROLE_OFF};
+      bias_q <= '0;
+      n_active_q <= '0;
+      ready_q <= '0;
+      own_q <= 1'b0;
+    end else begin
+      role_q <= role;
+      bias_q <= bias_en;
+      n_active_q <= n_active;
+      ready_q <= ready;
+      own_q <= own;
+    end
+  end
+
   tk_dpwm #(
       .NUM_CH(NUM_CH)
   ) u_dut (
@@ -54,9 +77,11 @@ module tk_dpwm_tb;
       .rst_n(rst_n),
       .cfg_dpwm_cfg(cfg),
       .vloop_dpwm_duty_s6(duty_s6),
-      .pm_all_role(role),
-      .pm_all_bias_en(bias_en),
-      .pm_dpwm_n_active(n_active),
+      .pm_all_role(role_q),
+      .pm_dpwm_role_next(role),
+      .pm_all_bias_en(bias_q),
+      .pm_dpwm_bias_next(bias_en),
+      .pm_dpwm_n_active(n_active_q),
       .pm_dpwm_ctrl(pm_ctrl),
       .bal_dpwm_trim(trim),
       .bal_dpwm_oc_fast(oc_fast),
@@ -65,8 +90,10 @@ module tk_dpwm_tb;
       .trans_all_ctrl(trans),
       .prot_all_ctrl(prot),
       .seq_all_ctrl(seq),
-      .sync_all_ready(ready),
-      .own_all_drive(own),
+      .sync_all_ready(ready_q),
+      .sync_dpwm_ready_next(ready),
+      .own_all_drive(own_q),
+      .own_all_drive_next(own),
       .xs_dpwm_ctrl(xs_ctrl),
       .stage_pwm(stage_pwm),
       .stage_pwm_en(stage_pwm_en),
@@ -188,7 +215,7 @@ module tk_dpwm_tb;
     int sum;
     int count;
     bit active[NUM_CH];
-    for (int ch = 0; ch < NUM_CH; ch++) active[ch] = role[ch] == ROLE_ACTIVE;
+    for (int ch = 0; ch < NUM_CH; ch++) active[ch] = role_q[ch] == ROLE_ACTIVE;
 
     // Output, integrator, step and error, each from the stage before
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -265,8 +292,8 @@ module tk_dpwm_tb;
   endfunction
 
   function automatic bit allowed_now(int ch);
-    return (role[ch] == ROLE_ACTIVE || role[ch] == ROLE_JOINING || role[ch] == ROLE_SHED) &&
-        ready[ch] && bias_en[ch] && bias_prev[ch] && own;
+    return (role_q[ch] == ROLE_ACTIVE || role_q[ch] == ROLE_JOINING ||
+            role_q[ch] == ROLE_SHED) && ready_q[ch] && bias_q[ch] && bias_prev[ch] && own_q;
   endfunction
 
   // Width of a finished pulse against the duty that was in force
@@ -364,7 +391,7 @@ module tk_dpwm_tb;
           model_next[ch] = mix(
             int'(duty_s6.duty),
             int'(trim[ch]) + eq_corr[ch],
-            role[ch],
+            role_q[ch],
             pm_ctrl.join_valid,
             int'(pm_ctrl.join_duty)
           );
@@ -395,7 +422,7 @@ module tk_dpwm_tb;
         end
         cut_prev[ch] = prot.shutdown || neg_limit[ch] || !allowed;
       end
-      bias_prev = bias_en;
+      bias_prev = bias_q;
       cycle++;
     end
   end
@@ -599,6 +626,7 @@ module tk_dpwm_tb;
       "roles": test_roles();
       "overrides": test_overrides();
       "cuts": test_cuts();
+      "gate_edges": test_gate_edges();
       "example": test_example();
       "first_start": test_first_start();
       "reset": test_reset();

@@ -130,11 +130,12 @@
   // of k * P / N, polled from the cycle in which the new inputs are seen
   int table_worst;
 
-  task automatic time_table(logic [NUM_CH-1:0] mask);
+  task automatic time_table(logic [NUM_CH-1:0] mask, int lag = 0);
     int n;
     int settled_after;
     n = $countones(mask);
     settled_after = -1;
+    repeat (lag) @(negedge clk);
     for (int t = 0; t < 64 && settled_after < 0; t++) begin
       int position;
       bit ok;
@@ -192,7 +193,7 @@
       wait_cycles(rng.range(20, 700));
       mask = random_mask(rng.range(1, NUM_CH));
       run_with(mask);
-      time_table(mask);
+      time_table(mask, 1);
       changes++;
     end
     loop_random = 0;
@@ -325,6 +326,7 @@
     bias_en[1] = 1'b0;
     count_roles();
     mark = cycle;
+    @(posedge clk);
     #1;
     if (stage_pwm_en[1]) fail("retired channel still driven");
     wait_cycles(6 * 192);
@@ -335,6 +337,7 @@
     wait_rise(0);
     wait_cycles(2);
     ready[0] = 1'b0;
+    @(posedge clk);
     #1;
     if (stage_pwm_en[0]) fail("channel driven with ready low");
     wait_cycles(rng.range(50, 300));
@@ -353,6 +356,7 @@
     set_checks(CHECK_RANGE);
     wait_cycles(rng.range(1, 191));
     own = 1'b0;
+    @(posedge clk);
     #1;
     if (stage_pwm_en != '0) fail("driven without ownership");
     wait_cycles(rng.range(20, 100));
@@ -397,7 +401,8 @@
         if (!allowed_now(
                 ch
             ) || !seq.run ||
-                !(role[ch] == ROLE_ACTIVE || role[ch] == ROLE_JOINING || role[ch] == ROLE_SHED)) begin
+                !(role_q[ch] == ROLE_ACTIVE || role_q[ch] == ROLE_JOINING ||
+                  role_q[ch] == ROLE_SHED)) begin
           allowed_since[ch] = cycle;
         end
         if (trans.allon && cycle - allon_since > spec_dead + spec_min_off + 3 &&
@@ -1351,11 +1356,111 @@
     bias_en[0] = 1'b0;
     wait_cycles(190 - 40 - 1);
     do @(negedge clk); while (!(u_dut.master_count == 8'd191));
-    @(negedge clk);
-    t = cycle;
+    t = cycle + 1;
     bias_en[0] = 1'b1;
+    @(negedge clk);
     expect_levels(t, t + 192, LEVEL_TRI, "bias back at the period start");
     expect_pulse(t + 192 + rise, on, "after bias at the period start");
+  endtask
+
+  // Level of channel 0 in a cycle, from the pin sequence of the specification,
+  // for a period start in cycle start
+  function automatic int scheduled_level(longint at, longint start, int on);
+    int k;
+    k = int'((at - start) % spec_period);
+    if (k < 0) k += spec_period;
+    if (k >= 1 && k <= spec_dead) return LEVEL_TRI;
+    if (k > spec_dead && k <= spec_dead + on) return LEVEL_HIGH;
+    if (k > spec_dead + on && k <= 2 * spec_dead + on) return LEVEL_TRI;
+    return LEVEL_LOW;
+  endfunction
+
+  // Gate causes, written as the next values of their source flops
+  localparam int CAUSE_RETIRE = 0;
+  localparam int CAUSE_READY = 1;
+  localparam int CAUSE_OWN = 2;
+  localparam int CAUSE_ALL = 3;
+
+  function automatic void apply_cause(int cause, bit closed);
+    if (cause == CAUSE_RETIRE || cause == CAUSE_ALL) begin
+      role[0] = closed ? ROLE_RETIRED : ROLE_ACTIVE;
+      bias_en[0] = !closed;
+    end
+    if (cause == CAUSE_READY || cause == CAUSE_ALL) ready[0] = !closed;
+    if (cause == CAUSE_OWN || cause == CAUSE_ALL) own = !closed;
+  endfunction
+
+  // Retirement, ready loss and ownership loss of channel 0 on the edge of every
+  // level change of its pins, and one edge before and after it. The pins must
+  // keep the scheduled level up to that edge and be tri-stated from it on.
+  task automatic test_gate_edges();
+    string cause_names[4] = '{"retire", "ready", "ownership", "all three"};
+    int deads[2] = '{3, 0};
+    int cases;
+    reset_dut();
+    cases = 0;
+    foreach (deads[d]) begin
+      int on;
+      int rise;
+      int edges[$];
+      string edge_names[$];
+      set_config(192, deads[d], 6, 8, 1'b0);
+      run_with('0 | 1);
+      on = 26;
+      loop_duty = on * 16;
+      loop_auto = 1;
+      rise = spec_dead + 2;
+      wait_cycles(6 * 192);
+
+      // Cycles of the new level, counted from the negedge after the tick
+      edges.delete();
+      edge_names.delete();
+      if (spec_dead != 0) begin
+        edges = '{rise, rise + on, rise + on + spec_dead, 192 + rise - spec_dead};
+        edge_names = '{"tri to high", "high to tri", "tri to low", "low to tri"};
+      end else begin
+        edges = '{rise, rise + on};
+        edge_names = '{"low to high", "high to low"};
+      end
+
+      foreach (edges[e]) begin
+        for (int cause = CAUSE_RETIRE; cause <= CAUSE_ALL; cause++) begin
+          for (int shift = -1; shift <= 1; shift++) begin
+            longint t;
+            longint cut_at;
+            string label;
+            label = $sformatf("dead %0d, %s on %s %+0d", spec_dead, cause_names[cause],
+                              edge_names[e], shift);
+            wait_tick();
+            t = cycle;
+            expect_pulse(t + rise, on, {label, ", undisturbed"});
+            wait_tick();
+            t = cycle;
+            cut_at = t + edges[e] + shift;
+            while (cycle < cut_at - 1) @(negedge clk);
+            apply_cause(cause, 1'b1);
+            wait_cycles(12);
+            apply_cause(cause, 1'b0);
+            while (cycle <= cut_at + 10) @(negedge clk);
+            for (longint at = cut_at - 4; at <= cut_at + 8; at++) begin
+              int want;
+              int seen;
+              want = (at < cut_at) ? scheduled_level(at, t + 1, on) : LEVEL_TRI;
+              seen = level_hist[int'(at % HIST)][0];
+              if (seen != want) begin
+                fail($sformatf("%s: ch0 %s at cycle %0d (cut edge %0d), expected %s", label,
+                               level_name(seen), at, cut_at, level_name(want)));
+                break;
+              end
+            end
+            cases++;
+            wait_cycles(3 * 192);
+          end
+        end
+      end
+    end
+    $display("%0d gate cases, every pin level as specified", cases);
+    if (failures == 0 && cases != 72) fail("wrong number of gate cases");
   endtask
 
   // The worked example of the specification: six phases at 192 counts, then
@@ -1594,9 +1699,11 @@
       int gap;
       bit held;
       held = (k == 4);
+      // Ownership is written a cycle ahead, as the next value of its flop
       xs_ctrl.stop = 1'b1;
-      wait_cycles(2 * 192);
+      wait_cycles(2 * 192 - 1);
       own = 1'b0;
+      @(negedge clk);
       seq.run = 1'b0;
       xs_ctrl.stop = 1'b0;
       wait_cycles(2 * 192 + rng.range(0, 191));
@@ -1612,8 +1719,8 @@
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (i >= 2 && i < gap - 2 && int'(xs_count) == ch * 192 / NUM_CH) due[ch] = 1'b1;
         end
+        if (i == gap - 2) own = 1'b1;
       end
-      own = 1'b1;
       @(negedge clk);
       seq.run = 1'b1;
       run_at = cycle;
