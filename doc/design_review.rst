@@ -6,7 +6,7 @@ working concrete cases through it (R1 to R12). A second reading of the plan
 added six more cases (S1 to S6), and the detailed design of the cross-strap
 unit was worked through the same way before its RTL (X1 to X13). A proof
 added X14 and a test X15, and a review of their proposed fixes added X16 and
-X17. Each row gives the failing case, its
+X17. A review of the RTL added R15. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
@@ -436,6 +436,34 @@ eventually, so it cannot show X2.
        pulse covers a change of the edge order
      - ``make model`` (``claim`` passes, ``claim_pulse9_slip`` finds two
        winners, ``claim_drain2`` fails the liveness)
+
+Findings of the RTL review
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R15
+     - A channel is retired on the same edge on which its guard level goes
+       from low to high. The pins were the AND of the guard level and the
+       drive gate, whose inputs all move on that edge, so a pin could carry
+       a glitch that no zero-delay simulation shows, a runt pulse at the
+       stage
+     - high
+     - Every output port is driven from a flop. The pins are a voted
+       register per channel, loaded with the guard's next level and the
+       drive gate decided on the next values of the role, ready, bias and
+       ownership, so a cut keeps its cycle. ``stage_bias_en`` is voted as
+       well, and ``pready`` and ``pslverr`` are flops
+     - ``dpwm_channel`` proof at the pin flops (``make formal``),
+       ``dpwm_gate_edges`` and ``dpwm_gate_edges_small`` (every level change
+       with each gate input), ``dpwm_cuts``, ``dpwm_roles``, ``top_latency``
 
 Review of the proposed claim rule
 ---------------------------------

@@ -42,9 +42,10 @@ and ``PHASE.spare_count``), so every channel can run active.
 Ports
 -----
 
-``N`` is ``NUM_CH``. Every output is driven from a flop unless the table says
-otherwise. "Reset" is the value while ``rst_n`` is low and until the first
-clock edge after the internal reset is released.
+``N`` is ``NUM_CH``. Every output is driven straight from a flop, with no
+logic between the flop and the port other than the majority voter of a
+voted register (see `Output flops`_). "Reset" is the value while ``rst_n``
+is low and until the first clock edge after the internal reset is released.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +205,53 @@ clock edge after the internal reset is released.
      - 1
      - 0
      - Level interrupt, high while any unmasked fault status bit is set
+
+Output flops
+~~~~~~~~~~~~
+
+The outputs that decide whether a stage is driven come from voted registers
+(three flops and a majority voter, ``tk_tmr_reg``). The three flops load the
+same value, so the voted output changes at most once per edge, and it
+carries no glitch. The others come from single flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 10 28
+
+   * - Port
+     - Register
+     - Voted
+     - Loaded from
+   * - ``stage_pwm``, ``stage_pwm_en``
+     - ``u_pins_tmr`` of each DPWM channel's drive gate
+     - yes
+     - The guard's next level and the next cycle's drive gate (DPWM part,
+       Pin flops)
+   * - ``stage_bias_en``
+     - ``u_bias`` of the phase manager
+     - yes
+     - The next roles
+   * - ``drive_oe``, ``drive_claim``
+     - ``u_oe`` and ``u_claim`` of the ownership state machine
+     - yes
+     - Its next state
+   * - ``xs_tx``
+     - The line flop of the cross-strap transmitter
+     - no
+     - The bit being sent
+   * - ``pgood``, ``adc_ref_code``
+     - Sequencer flops
+     - no
+     - The power-good decision and the next reference
+   * - ``irq``
+     - Protection flop
+     - no
+     - The next fault status and the mask
+   * - ``prdata``, ``pready``, ``pslverr``
+     - Flops of the APB slave
+     - no
+     - The read data, and the next state of its voted handshake state
+       machine
 
 Number formats
 --------------

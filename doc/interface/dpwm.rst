@@ -40,9 +40,15 @@ Ports
    * - ``pm_all_role``
      - in
      - Role of every channel
+   * - ``pm_dpwm_role_next``
+     - in
+     - The roles that ``pm_all_role`` takes at the next edge
    * - ``pm_all_bias_en``
      - in
      - Bias enable of every channel, as driven to the stages
+   * - ``pm_dpwm_bias_next``
+     - in
+     - The bias enables that ``pm_all_bias_en`` takes at the next edge
    * - ``pm_dpwm_n_active``
      - in
      - N, the number of ACTIVE and JOINING channels
@@ -68,17 +74,24 @@ Ports
    * - ``sync_all_ready``
      - in
      - Synchronized ready of every stage
+   * - ``sync_dpwm_ready_next``
+     - in
+     - The value that ``sync_all_ready`` takes at the next edge, the vote
+       of the synchronizers' first flops
    * - ``own_all_drive``
      - in
      - High while this controller owns the drive
+   * - ``own_all_drive_next``
+     - in
+     - The value that ``own_all_drive`` takes at the next edge
    * - ``xs_dpwm_ctrl``
      - in
      - ``stop`` and ``pending`` levels, ``align`` pulse with ``count``,
        ``layout`` with ``role`` and ``n_active`` (see `Handover controls`_)
    * - ``stage_pwm``, ``stage_pwm_en``
      - out
-     - Channel pins, the guard's registered level gated by the drive gate
-       in the same cycle
+     - Channel pins, a voted register per channel that holds the guard's
+       level gated by the drive gate of the same cycle (see `Pin flops`_)
    * - ``dpwm_all_period_tick``
      - out
      - High in every cycle in which the master count is 0
@@ -96,7 +109,7 @@ Ports
      - OR of the disagreement flags of the unit's voted registers,
        registered
 
-Every output except ``stage_pwm`` and ``stage_pwm_en`` is a flop output.
+Every output is a flop output, and the pins are voted.
 
 Configuration limits
 ~~~~~~~~~~~~~~~~~~~~
@@ -392,6 +405,39 @@ hold in the same cycle:
 A closed gate also counts as a cut, so the channel stops switching and
 starts again only at a period start.
 
+Pin flops
+~~~~~~~~~
+
+The pins are not built from the guard and the gate in their own cycle,
+because their inputs all move on the same edge and a pin made of them could
+carry a glitch where one rises while another falls. Each channel instead
+holds its two pins in a voted register (``u_pins_tmr`` of the gate, three
+flops and a majority voter), and at every edge the register loads the
+guard's next level gated by the gate of the next cycle. That gate is decided
+on the values its inputs take at the same edge:
+
+- the role from ``pm_dpwm_role_next``, the next state of the phase
+  manager's voted role
+- ready from ``sync_dpwm_ready_next``
+- bias from ``pm_dpwm_bias_next``, with ``pm_all_bias_en`` as the history,
+  since that is what the bias history loads
+- ownership from ``own_all_drive_next``, the next value of ``drive_oe``
+
+So the pins in every cycle are exactly the guard's level gated by that
+cycle's gate, and a retirement, a shutdown, a lost ready or a lost
+ownership still tri-states them in the cycle in which the cause is seen.
+Every cycle number in this part holds unchanged. The three flops of the
+register load the same value, and a majority of inputs that all move the
+same way moves once, so the voted pin changes at most once per edge. The
+same holds with one flop upset, because the voter then follows the two
+others.
+
+Note that the ready term comes from the first flops of the voted ready
+synchronizers, so the path from those flops through the gate to the pin
+flops is a synchronizer path. It leaves a metastable first flop one cycle
+less that path's delay to resolve, where the second synchronizer flop has
+the whole cycle, and layout must keep it short.
+
 Role and mode changes
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -417,7 +463,8 @@ period start and never cut or start a pulse in the middle of a period.
      - Switching resumes at the next period start
    * - RETIRED (or any role but ACTIVE, JOINING and SHED), ready low, bias
        low, ownership lost
-     - Tri-stated in the same cycle by the drive gate
+     - Tri-stated in the same cycle by the drive gate, that is in the first
+       cycle in which the role, ready, bias or ownership input shows it
    * - ``shutdown``
      - Tri-stated from the next cycle, switching resumes at the first
        period start after it falls
@@ -649,7 +696,8 @@ computes the expected values from the rules above. Its tests run in the
        P from 192 to 200, every pulse width exact, table rewrite time,
        then offsets
      - No shortened pulse, table rewritten within 11 cycles, offsets
-       within 0.027 count
+       within 0.027 count. ``dpwm_n_change_randcfg_small`` fails (see
+       `Known limitations`_)
    * - ``dpwm_duty_phase``
      - Duty updates at all 192 phases of the channel counter, every
        width exact
@@ -657,6 +705,14 @@ computes the expected values from the rules above. Its tests run in the
    * - ``dpwm_roles``, ``dpwm_roles_small``
      - Join, shed, add, retire, ready loss and ownership loss
      - Join and add give full first pulses, retirement cuts at once
+   * - ``dpwm_gate_edges``, ``dpwm_gate_edges_small``
+     - Channel 0 retired, its ready dropped, ownership closed, and all three
+       at once, on the edge of every level change of its pins (tri-state to
+       high, high to tri-state, tri-state to low and low to tri-state at
+       D = 3, low to high and high to low at D = 0) and one edge before and
+       after it. Every pin level from four cycles before the edge to eight
+       after it against the pin sequence
+     - 72 cases, every level as specified
    * - ``dpwm_cuts``
      - Exact pin timing of ``neg_limit``, ``oc_fast``, ``blank``,
        ``shutdown``, ``ov_hold``, ``allon``, ``run``, ready and bias,
@@ -725,10 +781,21 @@ computes the expected values from the rules above. Its tests run in the
      - No rise later than D + 2 cycles after ``stop``, pulses resume, the
        count loaded, offsets within 1/16 count after an alignment
 
+The testbench holds the role, bias, N, ready and ownership in registers of
+its own, as the top's source flops, and the tests write their next values.
+A change written in a cycle therefore reaches the DPWM at the next edge.
+
 The bound checker ``tk_dpwm_checker`` is bound to every instance and asserts
 the drive gate, ``min_on``, ``min_off``, the dead time on both sides of every
 high interval, the duty register writes and their clearing while ``run`` is
 low.
+
+The channel proof (``dv/formal/dpwm_channel.sby``, ``make formal``) holds
+the gate's inputs in flops loaded from free next values, as the top does,
+and proves at the pins that a driven pin had the gate's inputs of the
+previous cycle allowing it, that the pins obey the gate of their own cycle,
+and the ``min_on``, ``min_off`` and dead time bounds. Its cover task
+reaches a high pin cut by a closed gate.
 
 Known limitations
 ~~~~~~~~~~~~~~~~~
@@ -736,3 +803,10 @@ Known limitations
 - The offsets are measured after N has settled. The phase error of a
   channel during the two periods in which it adopts a new offset is not
   measured.
+- ``dpwm_n_change_randcfg_small`` fails. With the role changes a cycle
+  later than the test first gave them, channel 3's dither accumulator moves
+  at a period start just after the channel turns from SHED to ACTIVE at
+  which the testbench sees no pulse, so the model runs one step behind and
+  later widths differ by one count. The DPWM gives the same pins for that
+  input sequence without the pin flops, and whether the DPWM or the model
+  is wrong there is open.
