@@ -463,7 +463,8 @@ Findings of the RTL review
        well, and ``pready`` and ``pslverr`` are flops
      - ``dpwm_channel`` proof at the pin flops (``make formal``),
        ``dpwm_gate_edges`` and ``dpwm_gate_edges_small`` (every level change
-       with each gate input), ``dpwm_cuts``, ``dpwm_roles``, ``top_latency``
+       with each gate input), ``dpwm_cuts``, ``dpwm_roles``, ``top_latency``,
+       and ``top_upset_voted_pins`` for upsets in the pin and bias registers
 
 Review of the proposed claim rule
 ---------------------------------
