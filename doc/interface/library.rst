@@ -17,8 +17,9 @@ Module            Ports                                         Behaviour
 ``tk_tmr_reg``    ``clk rst_n en d q err``, ``#(W, RESET)``     Three copies and a majority voter, see below
 ``tk_secded_enc`` ``data code``, ``#(DATA_W)``                  ``code = {check, data}``
 ``tk_secded_dec`` ``code data corrected uncorrectable``         Combinational, see the table of outcomes
-``tk_sync``       ``clk rst_n async_in sync_out``, ``#(RESET)`` Two flops, ``sync_out`` follows the input two edges later
-``tk_sync_voted`` as ``tk_sync``                                Three ``tk_sync`` and a majority voter
+``tk_sync``       ``clk rst_n async_in sync_out sync_next``,    Two flops, ``sync_out`` follows the input two edges later
+                  ``#(RESET)``                                  and ``sync_next`` is the first flop
+``tk_sync_voted`` as ``tk_sync``                                Three ``tk_sync`` and a majority voter on each output
 ``tk_rst_sync``   ``clk rst_async_n rst_sync_n``                Asserts at once, releases at the second rising edge
 ``tk_clk_gate``   ``clk en test_en gclk``                       Latch open while ``clk`` is low, ``gclk = clk & latch``
 ``tk_ram_1p``     ``clk en we addr wdata rdata``                One access a cycle, read data in the next cycle

@@ -139,7 +139,11 @@ Ports
      - Role, ``role_e``
    * - ``pm_all_bias_en[k]``
      - out
-     - Stage bias enable
+     - Stage bias enable, a voted register
+   * - ``pm_dpwm_role_next[k]``, ``pm_dpwm_bias_next[k]``
+     - out
+     - The role and bias enable that the two ports above take at the next
+       edge, for the DPWM's pin flops
    * - ``pm_dpwm_n_active``
      - out
      - ``N``, ACTIVE plus JOINING channels

@@ -1007,6 +1007,10 @@ Interfaces between the unit and the others
    * - ``own_all_drive``
      - out
      - Owner, claiming and line read asserted, which is ``drive_oe``
+   * - ``own_all_drive_next``
+     - out
+     - The value that ``drive_oe`` takes at the next edge, for the DPWM's
+       pin flops
    * - ``xs_prot_event``
      - out
      - Fault events
