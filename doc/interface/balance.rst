@@ -419,6 +419,11 @@ The following terms are used for channel k.
 * A period is a *rail overcurrent* when at least one channel was ACTIVE in
   every cycle of the period, and every such channel had at least one extreme
   sample in the period or in the period before it.
+* A period is *overridden* for the channel when ``trans_all_ctrl.allon``
+  or ``trans_all_ctrl.blank`` is high in at least one cycle of it, and in
+  every cycle of it the channel is ACTIVE, ``seq_all_ctrl.run`` is high, and
+  ``seq_all_ctrl.diode_emul`` and ``pm_dpwm_ctrl.skip_mode`` are low. It is
+  the period that would have been regular but for the transient path.
 * A period is *left to protection* when ``seq_all_ctrl.run`` was low or
   ``seq_all_ctrl.diode_emul`` high in at least one cycle of it, or when it is
   a rail overcurrent.
@@ -510,9 +515,18 @@ output voltage. We require the pulse because a phase without one, for example
 at zero duty near the end of a soft stop, can decay by less than
 ``stuck_band`` per sample.
 
-The stuck count rises at every tick that ends a stuck period and clears at
-every other tick. At the tick that brings it to ``stuck_periods`` (0 counts
-as 1) it clears and the fault becomes pending (see Release below).
+The stuck count rises at every tick that ends a stuck period, holds its
+value at a tick that ends an overridden period that is not stuck, and clears
+at every other tick. At the tick that brings it to ``stuck_periods`` (0
+counts as 1) it clears and the fault becomes pending (see Release below).
+
+An override of the transient path therefore delays a retirement by the
+periods it touches and never restarts a count. For example, a stuck sensor
+whose count stands at 5 when a 3-period
+all-on starts resumes at 5 in the first regular period after it, and the
+fault becomes pending no later than ``stuck_periods`` + 1 + 3 periods after
+the sensor stuck (the first period is partial). The same holds for the open
+count below.
 
 Open phase
 ^^^^^^^^^^
@@ -560,7 +574,8 @@ the loop. Because the margins are summed over the others, the 0.5 A left
 before the fault also covers an open phase that carried more than its share,
 up to 1 A more in the small build and 2.5 A more in the large one. Below ``open_current`` per remaining phase an open phase is not
 found, and such a light load needs none of its current anyway. The open count rises at every tick that ends an open
-period and clears at every other tick. At the tick that brings it to
+period, holds its value at a tick that ends an overridden period that is not
+open, and clears at every other tick. At the tick that brings it to
 ``open_periods`` (0 counts as 1) it clears and the fault becomes pending.
 
 The detector fields, ``oc_phase_limit`` and ``neg_limit`` are copied into
@@ -874,9 +889,9 @@ means the two sample conditions and the period condition together.
      - yes
      - pinned
      - no
-     - A period with ``allon`` or ``blank`` is not regular. During all-on
-       the pins are high, so no sample is off, and during blanking every
-       current falls
+     - A period with ``allon`` or ``blank`` is not regular, and the stuck
+       and open counts hold through it. During all-on the pins are high, so
+       no sample is off, and during blanking every current falls
    * - Shedding and adding
      - yes
      - yes

@@ -76,6 +76,8 @@ module tk_balance_detect
     logic all_over;
     logic high_seen;
     logic regular;
+    logic overridden;
+    logic override_seen;
     logic powered;
     logic duty_ok;
     logic active_all;
@@ -93,6 +95,8 @@ module tk_balance_detect
       all_over: 1'b1,
       high_seen: 1'b0,
       regular: 1'b1,
+      overridden: 1'b1,
+      override_seen: 1'b0,
       powered: 1'b1,
       duty_ok: 1'b1,
       active_all: 1'b1,
@@ -197,6 +201,8 @@ module tk_balance_detect
   logic tick_q;
   logic steady_q;
   logic mode_ok_q;
+  logic base_ok_q;
+  logic overriding_q;
   logic [NUM_CH-1:0] sample_q;
   isense_t [NUM_CH-1:0] sample_value_q;
   isense_t [NUM_CH-1:0] previous_value_q;
@@ -279,6 +285,8 @@ module tk_balance_detect
     logic tick;
     logic steady;
     logic mode_ok;
+    logic base_ok;
+    logic overriding;
     logic [NUM_CH-1:0] sample;
     logic [NUM_CH-1:0] active;
     logic [NUM_CH-1:0] powered;
@@ -294,6 +302,8 @@ module tk_balance_detect
           steady: seq_all_ctrl.run && !seq_all_ctrl.diode_emul,
           mode_ok: seq_all_ctrl.run && !seq_all_ctrl.diode_emul && !pm_dpwm_ctrl.skip_mode &&
               !trans_all_ctrl.allon && !trans_all_ctrl.blank,
+          base_ok: seq_all_ctrl.run && !seq_all_ctrl.diode_emul && !pm_dpwm_ctrl.skip_mode,
+          overriding: trans_all_ctrl.allon || trans_all_ctrl.blank,
           sample: stage_isense_valid,
           active: active,
           powered: powered_now,
@@ -315,6 +325,8 @@ module tk_balance_detect
   assign tick_q = strobe_q.tick;
   assign steady_q = strobe_q.steady;
   assign mode_ok_q = strobe_q.mode_ok;
+  assign base_ok_q = strobe_q.base_ok;
+  assign overriding_q = strobe_q.overriding;
   assign sample_q = strobe_q.sample;
   assign active_q = strobe_q.active;
   assign powered_q = strobe_q.powered;
@@ -369,6 +381,8 @@ module tk_balance_detect
       end
       flags.high_seen = flags.high_seen || high_q[ch];
       flags.regular = flags.regular && active_q[ch] && mode_ok_q;
+      flags.overridden = flags.overridden && active_q[ch] && base_ok_q;
+      flags.override_seen = flags.override_seen || overriding_q;
       flags.powered = flags.powered && powered_q[ch];
       flags.duty_ok = flags.duty_ok && duty_ok_q[ch];
       flags.active_all = flags.active_all && active_q[ch];
@@ -380,6 +394,7 @@ module tk_balance_detect
   // Period verdicts in the cycle after the tick
   logic [NUM_CH-1:0] others_moved;
   logic [NUM_CH-1:0] frozen_period;
+  logic [NUM_CH-1:0] held_period;
   logic [NUM_CH-1:0] pinned_period;
   logic [NUM_CH-1:0] open_period;
   logic [NUM_CH-1:0] min_duty_period;
@@ -403,6 +418,7 @@ module tk_balance_detect
       flags = flags_next[ch];
       frozen_period[ch] = flags.regular && flags.high_seen && flags.seen && !flags.moved &&
           flags.away && others_moved[ch];
+      held_period[ch] = flags.overridden && flags.override_seen;
       pinned_period[ch] = flags.powered && flags.seen && flags.all_pinned;
       open_period[ch] = flags.regular && flags.high_seen && flags.duty_ok && flags.seen &&
           flags.all_near && others_loaded_q[ch];
@@ -485,8 +501,16 @@ module tk_balance_detect
           code  = FLT_SHORT;
           value = event_value(CAUSE_MIN_DUTY, sample_value_q[ch]);
         end
-        if (state_q[ch].pending || !stuck_en_q || !(frozen_period[ch] || pinned_counts)) begin
+        // An overridden period holds both counts, so an all-on or a blank
+        // delays a retirement and never restarts it
+        if (state_q[ch].pending || !stuck_en_q) begin
           next.stuck_count = '0;
+        end else if (!(frozen_period[ch] || pinned_counts)) begin
+          if (held_period[ch]) begin
+            next.pinned_run = state_q[ch].pinned_run;
+          end else begin
+            next.stuck_count = '0;
+          end
         end else if (state_q[ch].stuck_count >= stuck_last_q) begin
           next.stuck_count = '0;
           stuck_now = 1'b1;
@@ -494,8 +518,10 @@ module tk_balance_detect
           next.stuck_count = state_q[ch].stuck_count + 1'b1;
           next.pinned_run = pinned_counts;
         end
-        if (state_q[ch].pending || !open_en_q || !open_period[ch]) begin
+        if (state_q[ch].pending || !open_en_q || (!open_period[ch] && !held_period[ch])) begin
           next.open_count = '0;
+        end else if (!open_period[ch]) begin
+          next.open_count = state_q[ch].open_count;
         end else if (state_q[ch].open_count >= open_last_q) begin
           next.open_count = '0;
           open_now = 1'b1;

@@ -1124,6 +1124,7 @@ module tb_balance;
       "detect_modes": test_detect_modes();
       "detect_faults": test_detect_faults();
       "detect_open_light": test_detect_open_light();
+      "detect_override": test_detect_override();
       "detect_pinned": test_detect_pinned();
       "detect_rail": test_detect_rail();
       "detect_upset": test_detect_upset();

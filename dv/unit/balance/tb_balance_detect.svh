@@ -178,6 +178,8 @@
     bit all_over;
     bit high_seen;
     bit regular;
+    bit overridden;
+    bit override_seen;
     bit powered;
     bit duty_ok;
     bit active_all;
@@ -211,6 +213,8 @@
   bit prev_duty_ok[NUM_CH];
   bit prev_loaded[NUM_CH];
   bit prev_mode_ok;
+  bit prev_base_ok;
+  bit prev_override;
   bit prev_steady;
   bit prev_tick;
 
@@ -232,6 +236,7 @@
     flags.all_pinned = 1'b1;
     flags.all_over = 1'b1;
     flags.regular = 1'b1;
+    flags.overridden = 1'b1;
     flags.powered = 1'b1;
     flags.duty_ok = 1'b1;
     flags.active_all = 1'b1;
@@ -273,6 +278,8 @@
       expect_fire[ch] = 1'b0;
     end
     prev_mode_ok = 1'b0;
+    prev_base_ok = 1'b0;
+    prev_override = 1'b0;
     prev_steady = 1'b0;
     prev_tick = 1'b0;
   endtask
@@ -351,6 +358,8 @@
         end
         next_flags[ch].high_seen |= prev_high[ch];
         next_flags[ch].regular &= prev_active[ch] && prev_mode_ok;
+        next_flags[ch].overridden &= prev_active[ch] && prev_base_ok;
+        next_flags[ch].override_seen |= prev_override;
         next_flags[ch].powered &= prev_powered[ch];
         next_flags[ch].duty_ok &= prev_duty_ok[ch];
         next_flags[ch].active_all &= prev_active[ch];
@@ -402,6 +411,8 @@
         bit release_now;
         bit powered;
         bit protection;
+        bit held;
+        bit pinned_run_before;
 
         powered = powered_role(role[ch]);
         stuck_now = 1'b0;
@@ -425,9 +436,15 @@
               flags.all_near && prev_loaded[ch];
           min_duty = flags.powered && flags.seen && flags.all_over && !flags.high_seen;
           duty_fire[ch] = cfg.short_en && min_duty && !protection;
+          // Overridden: regular but for the transient path, which holds both counts
+          held = flags.overridden && flags.override_seen;
+          pinned_run_before = model_pinned_run[ch];
           model_pinned_run[ch] = 1'b0;
-          if (model_pending[ch] || !cfg.stuck_en || !(frozen || pinned)) begin
+          if (model_pending[ch] || !cfg.stuck_en) begin
             model_stuck[ch] = 0;
+          end else if (!(frozen || pinned)) begin
+            if (held) model_pinned_run[ch] = pinned_run_before;
+            else model_stuck[ch] = 0;
           end else if (int'(model_stuck[ch]) >= last_of(cfg.stuck_periods)) begin
             model_stuck[ch] = 0;
             stuck_now = 1'b1;
@@ -435,8 +452,10 @@
             model_stuck[ch]++;
             model_pinned_run[ch] = pinned;
           end
-          if (model_pending[ch] || !cfg.open_en || !open) begin
+          if (model_pending[ch] || !cfg.open_en) begin
             model_open[ch] = 0;
+          end else if (!open) begin
+            if (!held) model_open[ch] = 0;
           end else if (int'(model_open[ch]) >= last_of(cfg.open_periods)) begin
             model_open[ch] = 0;
             open_now = 1'b1;
@@ -504,6 +523,8 @@
       prev_steady = seq_ctrl.run && !seq_ctrl.diode_emul;
       prev_mode_ok = seq_ctrl.run && !seq_ctrl.diode_emul && !pm_ctrl.skip_mode &&
           !trans_ctrl.allon && !trans_ctrl.blank;
+      prev_base_ok = seq_ctrl.run && !seq_ctrl.diode_emul && !pm_ctrl.skip_mode;
+      prev_override = trans_ctrl.allon || trans_ctrl.blank;
       prev_tick = period_tick;
       for (int ch = 0; ch < NUM_CH; ch++) prev_loaded[ch] = loaded_now[ch];
     end
@@ -783,6 +804,11 @@
 
   // One fault: the detector must fire with its code within the bound, the
   // model having checked the exact cycle and value
+  // An all-on and then a blank during a detection, from det_override_at
+  // cycles after the fault's start for det_override_len cycles; 0 is none
+  int unsigned det_override_at = 0;
+  int unsigned det_override_len = 0;
+
   task automatic expect_detection(input int unsigned ch, input string kind,
                                   input fault_code_e code, input int unsigned bound_cycles);
     int unsigned start;
@@ -802,6 +828,14 @@
       if (isense_valid[ch]) begin
         trace.push_back($sformatf("cycle %0d sample %0d quiet %0d", cycle - 1,
                                   $signed(isense[ch]), det_quiet[ch]));
+      end
+      if (det_override_len != 0) begin
+        if (waited == det_override_at) trans_ctrl.allon = 1'b1;
+        if (waited == det_override_at + det_override_len / 2) begin
+          trans_ctrl.allon = 1'b0;
+          trans_ctrl.blank = 1'b1;
+        end
+        if (waited == det_override_at + det_override_len) trans_ctrl.blank = 1'b0;
       end
       step();
       waited++;
@@ -897,6 +931,27 @@
     expect_quiet("detectors disabled");
     det_open[1] = 1'b0;
     force_en[0] = 1'b0;
+  endtask
+
+  // A stuck sensor and an open phase whose counts an all-on and a blank
+  // interrupt. The override touches at most two periods, which the counts
+  // hold through, so the retirement comes no later than the plain bound plus
+  // two periods. A count that restarted would miss that bound.
+  task automatic test_detect_override();
+    int unsigned stuck_bound;
+    int unsigned open_bound;
+    det_setup();
+    set_load(6.0);
+    for (int k = 0; k < NUM_CH; k++) if (role[k] == ROLE_ACTIVE) det_amps[k] = 6.0;
+    wait_tick(20);
+    det_override_len = 80;
+    stuck_bound = (int'(SPEC_STUCK_PERIODS) + 2 + 2) * PERIOD + 4;
+    det_override_at = 3 * PERIOD;
+    expect_detection(1, "stuck", FLT_STUCK, stuck_bound);
+    open_bound = (int'(SPEC_OPEN_PERIODS) + 2 + 2) * PERIOD + 4;
+    det_override_at = 6 * PERIOD;
+    expect_detection(2, "open", FLT_OPEN, open_bound);
+    det_override_len = 0;
   endtask
 
   // An open phase at the lightest specified load, 12 A in the large build,
