@@ -553,3 +553,30 @@ loses.
      - high
      - ID 0's window reads its samples of cycles 13 and 14, released, and
        both controllers are in CONFIRM
+
+Fault-event registers
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R16
+     - An upset in the value field of a waiting event, in the log write port
+       register or in a unit's event output register changes, drops or adds
+       one log entry
+     - medium
+     - Every event output register and every register in which an event
+       waits (slots, held values, the log port, the phase manager's READY
+       slots, the detectors' stored values) is voted
+     - ``protect_upset_events`` (a burst from every source with the held
+       value and the log port upset, the log compared with an undisturbed
+       run), ``top_upset_voted_event_path_swap`` and
+       ``_hiccup`` (each register upset in lockstep with an undisturbed
+       controller during a spare swap or a hiccup, in which two or three
+       events are logged, and the whole log read back and compared)

@@ -744,8 +744,11 @@ twice, and a false loaded flag would count an open period. A dropped ACTIVE
 bit would take a lone phase out of the rail overcurrent of an output short,
 so its minimum-duty verdict would retire the last phase.
 
-The other detector registers are plain flops, and one upset in them cannot
-retire a healthy phase, for these reasons.
+The stored value of a pending fault (``u_balance.u_detect.u_pending_value``)
+and the event output (``u_balance.u_event``) are voted too, so one upset
+cannot change or invent a log entry. The other detector registers are plain
+flops, and one upset in them cannot retire a healthy phase, for these
+reasons.
 
 * The latest and previous samples (``sample_value_q``, ``previous_value_q``).
   A changed sample is judged once as ``x`` and once as ``x'``. A short needs
@@ -770,8 +773,6 @@ retire a healthy phase, for these reasons.
   frozen period against ``stuck_periods`` (4). An upset of ``high_q`` can
   also move a pending release to another cycle in which the channel is not
   high, or to the next pulse end.
-* The stored event value (``pending_value_q``). It changes the value of one
-  event only.
 
 Because the sample registers are plain flops, a short still needs
 ``short_count`` of 2 or more to be safe from a single upset. The test ``bal_detect_upset`` flips each

@@ -346,6 +346,9 @@ one cycle after the role change. For example, a ready timeout seen in cycle
 cycle ``c``, the lower one's event appears in ``c + 2`` and the other's in
 ``c + 3``. Overcurrent, stuck-sensor, open-phase, shorted-phase and
 overtemperature retirements are logged by balance and protection, not here.
+The pending flags, the fields of the waiting READY events and the event
+output are voted together (``u_phase_mgr.u_events``), so one upset can
+neither drop, add nor change an event.
 
 .. list-table::
    :header-rows: 1

@@ -431,19 +431,22 @@ voted register too (``u_phase_fault_reg``), because a false pulse would
 retire a healthy stage. During reset every output is low and
 every slot is empty.
 
-The 16-bit value held in each slot is a plain register. The drain takes the
-event's presence from the voted pending flag and its code and channel from
-the voted copies, so an upset in a held value changes only the value field
-of the one entry that the slot drains next. The event is still logged in
-its place with its code, channel and timestamp, it still sets its sticky
-bit, and no retirement or fault response reads the value.
-
-The registered outputs (``irq``, the status and the log write port
-``log_wr_valid_q`` and ``log_wr_entry_q``) are loaded again in every cycle
-and are not voted, so an upset there lasts one cycle. In the cycle of a log
-write that is still enough to drop, add or change the one entry being
-written, as an upset in the event output register of another unit can drop
-or add the event it carries.
+The 16-bit value held in each slot is voted as well (``u_held_reg``), and
+so is the log write port (``log_wr_valid_q`` and ``log_wr_entry_q``, in
+``u_log_port_reg``). The same holds on the other side of the event inputs.
+Every unit's event output register and every register in which an event
+waits for its turn are voted: the balance events and the stored detector
+value (``u_balance.u_event``, ``u_balance.u_detect.u_pending_value``), the
+phase manager's READY and SPARE_EXHAUSTED slots and its output
+(``u_phase_mgr.u_events``), the configuration port's held events
+(``u_cfg.u_scrub_port.u_events``), the scrub engine's event
+(``u_scrub.u_event``), the cross-strap unit's held events
+(``u_redund.u_events``) and the log's own double-error event
+(``u_log.u_event_reg``). One upset can therefore neither drop, add nor
+change a log entry, and it is reported in the unit's nibble of
+``TMR_STATUS`` like any other voted register. The interrupt output and the
+status word are loaded again in every cycle and are not voted, so an upset
+there lasts one cycle and changes no entry.
 
 Verification
 ~~~~~~~~~~~~
@@ -563,6 +566,4 @@ Limitations
 An event is not stored when its source raises a second event before the
 first has drained, which can happen when a source raises events in
 consecutive cycles while slots ahead of it are pending. Such an event is only
-counted, so its code, value and time are not kept. The value field of a
-waiting event is not voted, so an upset there changes the value of that one
-entry (see `Voted state and reset`_).
+counted, so its code, value and time are not kept.

@@ -1101,7 +1101,16 @@ class tk_test_upset extends tk_test;
       sb.measure_band("upset_vout_max_mv", env.vmon.window_max_v * 1000.0, (target_v - band_v(band
                       )) * 1000.0, (target_v + band_v(band)) * 1000.0, "mV");
     end
+    // The whole log through the port, which the lockstep reference compares
+    // word by word, so an entry dropped, added or changed by an upset shows
     if (env.rif.lockstep_on === 1'b1) begin
+      env.apb.read(ADDR_LOG_STATUS, data);
+      sb.info("upset_log_entries", real'(data[15:8]), "entries");
+      sb.check(data[15:8] != 8'd0, "upset_log_compared", "the log is empty, so nothing was compared");
+      for (int slot = 0; slot < int'(env.regs.log_depth()); slot++) begin
+        env.apb.read(ADDR_LOG_BASE + apb_addr_t'(8 * slot), data);
+        env.apb.read(ADDR_LOG_BASE + apb_addr_t'(8 * slot + 4), data);
+      end
       sb.measure_max("lockstep_output_mismatch_cycles", real'(env.rif.lockstep_mismatches), 0.0,
                      "cycles");
     end

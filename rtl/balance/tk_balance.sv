@@ -666,33 +666,51 @@ module tk_balance
       .err(phase_fault_err)
   );
 
-  // Events. A sample is either over the overcurrent limit or under the
-  // negative one, so those two never meet in a cycle, and a detector fault
-  // takes the port before either.
+  // Events, voted so that one upset cannot drop, change or invent an entry.
+  // A sample is either over the overcurrent limit or under the negative one,
+  // so those two never meet in a cycle, and a detector fault takes the port
+  // before either.
+  fault_event_t [NUM_CH-1:0] event_d;
+  logic event_err;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      event_d[ch].valid = detect_judged[ch] || oc_judged[ch] || neg_judged[ch];
+      event_d[ch].channel = 4'(ch);
+      if (detect_fire[ch]) begin
+        event_d[ch].code  = detect_code[ch];
+        event_d[ch].value = detect_value[ch];
+      end else if (oc_fire[ch]) begin
+        event_d[ch].code  = FLT_OC_PHASE;
+        event_d[ch].value = 16'($signed(oc_sample_next[ch]));
+      end else if (neg_fire[ch]) begin
+        event_d[ch].code  = FLT_NEG_CURRENT;
+        event_d[ch].value = 16'($signed(stage_isense[ch]));
+      end else begin
+        event_d[ch].code  = FLT_NONE;
+        event_d[ch].value = 16'($signed(oc_sample_next[ch]));
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(NUM_CH * FAULT_EVENT_W),
+      .RESET('0)
+  ) u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(event_d),
+      .q(bal_prot_event),
+      .err(event_err)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bal_prot_event <= '0;
       bal_scrub_tmr_err <= 1'b0;
     end else begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        bal_prot_event[ch].valid   <= detect_judged[ch] || oc_judged[ch] || neg_judged[ch];
-        bal_prot_event[ch].channel <= 4'(ch);
-        if (detect_fire[ch]) begin
-          bal_prot_event[ch].code  <= detect_code[ch];
-          bal_prot_event[ch].value <= detect_value[ch];
-        end else if (oc_fire[ch]) begin
-          bal_prot_event[ch].code  <= FLT_OC_PHASE;
-          bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
-        end else if (neg_fire[ch]) begin
-          bal_prot_event[ch].code  <= FLT_NEG_CURRENT;
-          bal_prot_event[ch].value <= 16'($signed(stage_isense[ch]));
-        end else begin
-          bal_prot_event[ch].code  <= FLT_NONE;
-          bal_prot_event[ch].value <= 16'($signed(oc_sample_next[ch]));
-        end
-      end
       bal_scrub_tmr_err <= (|persist_err) || detect_tmr_err || settle_err || neg_raised_err ||
-          phase_fault_err;
+          phase_fault_err || event_err;
     end
   end
 

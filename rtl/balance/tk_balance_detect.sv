@@ -420,6 +420,7 @@ module tk_balance_detect
   // Counts, pending faults and the fire of each channel
   logic [NUM_CH-1:0] chan_err;
   isense_t [NUM_CH-1:0] pending_value_q;
+  isense_t [NUM_CH-1:0] pending_value_d;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
     chan_state_t next;
@@ -561,16 +562,24 @@ module tk_balance_detect
         .err(chan_err[ch])
     );
 
-    // The event value is a copy of a sample, kept apart from the voted state
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_value_q[ch] <= '0;
-      end else if (store_value) begin
-        pending_value_q[ch] <= sample_value_q[ch];
-      end
-    end
+    assign pending_value_d[ch] = store_value ? sample_value_q[ch] : pending_value_q[ch];
   end
 
-  assign detect_tmr_err = (|chan_err) || strobe_err;
+  // The waiting event's value is voted like its pending flag
+  logic value_err;
+
+  tk_tmr_reg #(
+      .W(NUM_CH * ISENSE_W),
+      .RESET('0)
+  ) u_pending_value (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(pending_value_d),
+      .q(pending_value_q),
+      .err(value_err)
+  );
+
+  assign detect_tmr_err = (|chan_err) || value_err || strobe_err;
 
 endmodule

@@ -125,6 +125,7 @@ module tk_cfg
   logic host_fault_clear_we;
   logic apb_tmr_err;
   logic commit_tmr_err;
+  logic port_tmr_err;
 
   tk_cfg_apb #(
       .NUM_CH(NUM_CH),
@@ -283,7 +284,8 @@ module tk_cfg
       .scrub_idx(scrub_idx),
       .scrub_coef_idx(scrub_coef_idx),
       .cfg_scrub_rsp(cfg_scrub_rsp),
-      .cfg_prot_event(cfg_prot_event)
+      .cfg_prot_event(cfg_prot_event),
+      .events_tmr_err(port_tmr_err)
   );
 
   // Unit configs
@@ -339,7 +341,7 @@ module tk_cfg
     if (!rst_n) begin
       tmr_err_q <= 1'b0;
     end else begin
-      tmr_err_q <= apb_tmr_err || commit_tmr_err;
+      tmr_err_q <= apb_tmr_err || commit_tmr_err || port_tmr_err;
     end
   end
 

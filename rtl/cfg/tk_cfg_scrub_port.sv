@@ -48,7 +48,8 @@ module tk_cfg_scrub_port
     output logic [COEF_ADDR_W:0] scrub_coef_idx,
 
     output scrub_rsp_t   cfg_scrub_rsp,
-    output fault_event_t cfg_prot_event
+    output fault_event_t cfg_prot_event,
+    output logic events_tmr_err
 );
 
   // Address decode
@@ -168,31 +169,45 @@ module tk_cfg_scrub_port
 
   // Scrub events leave first, and a read-port event waits one cycle behind
   // one. Each source holds one event, and a newer one from the same source
-  // replaces a held one that has not left yet.
-  fault_event_t scrub_held_q;
-  fault_event_t read_held_q;
-  fault_event_t event_q;
+  // replaces a held one that has not left yet. The held events and the port
+  // are voted, so one upset cannot drop, change or invent a log entry.
+  typedef struct packed {
+    fault_event_t scrub_held;
+    fault_event_t read_held;
+    fault_event_t port;
+  } event_regs_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_held_q <= '0;
-      read_held_q <= '0;
-      event_q <= '0;
+  event_regs_t events_q;
+  event_regs_t events_d;
+
+  always_comb begin
+    events_d.scrub_held = scrub_event;
+    if (read_event.valid) begin
+      events_d.read_held = read_event;
+    end else if (!events_q.scrub_held.valid) begin
+      events_d.read_held = '0;
     end else begin
-      scrub_held_q <= scrub_event;
-      if (read_event.valid) begin
-        read_held_q <= read_event;
-      end else if (!scrub_held_q.valid) begin
-        read_held_q <= '0;
-      end
-      if (scrub_held_q.valid) begin
-        event_q <= scrub_held_q;
-      end else begin
-        event_q <= read_held_q;
-      end
+      events_d.read_held = events_q.read_held;
+    end
+    if (events_q.scrub_held.valid) begin
+      events_d.port = events_q.scrub_held;
+    end else begin
+      events_d.port = events_q.read_held;
     end
   end
 
-  assign cfg_prot_event = event_q;
+  tk_tmr_reg #(
+      .W($bits(event_regs_t)),
+      .RESET('0)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(events_d),
+      .q(events_q),
+      .err(events_tmr_err)
+  );
+
+  assign cfg_prot_event = events_q.port;
 
 endmodule

@@ -1,1 +1,2 @@
+tk_pm_events.sv
 tk_phase_mgr.sv

@@ -63,10 +63,6 @@ module tk_phase_mgr
   localparam int unsigned NUM_W = 4;
   localparam int unsigned LOAD_W = ITOT_W + 2;
 
-  // Event value fields
-  localparam int unsigned EVT_CAUSE_BIT = 0;
-  localparam int unsigned EVT_MASK_BIT = 1;
-  localparam int unsigned EVT_ROLE_LSB = 4;
 
   typedef logic [NUM_W-1:0] num_t;
   typedef logic [TIMER_W-1:0] timer_t;
@@ -803,75 +799,22 @@ module tk_phase_mgr
     end
   end
 
-  // Fault events, one per cycle, channels first
-  logic [NUM_CH-1:0] ready_pend_q;
-  logic [NUM_CH-1:0] ready_cause_q;
-  logic [NUM_CH-1:0] ready_mask_q;
-  role_e [NUM_CH-1:0] ready_role_q;
-  logic exhausted_pend_q;
-  logic [NUM_CH-1:0] ready_grant;
-  logic exhausted_grant;
+  // Fault events
+  logic events_err;
 
-  always_comb begin
-    ready_grant = '0;
-    exhausted_grant = 1'b0;
-    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
-      if (ready_pend_q[ch]) begin
-        ready_grant = '0;
-        ready_grant[ch] = 1'b1;
-      end
-    end
-    if (ready_pend_q == '0) begin
-      exhausted_grant = exhausted_pend_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_pend_q <= '0;
-      ready_cause_q <= '0;
-      ready_mask_q <= '0;
-      ready_role_q <= '{default: ROLE_OFF};
-      exhausted_pend_q <= 1'b0;
-    end else begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        if (ready_event[ch] || mask_event[ch]) begin
-          ready_pend_q[ch]  <= 1'b1;
-          ready_cause_q[ch] <= ready_timeout[ch] && !mask_event[ch];
-          ready_mask_q[ch]  <= mask_event[ch];
-          ready_role_q[ch]  <= role_q[ch];
-        end else if (ready_grant[ch]) begin
-          ready_pend_q[ch] <= 1'b0;
-        end
-      end
-      if (exhausted_event) begin
-        exhausted_pend_q <= 1'b1;
-      end else if (exhausted_grant) begin
-        exhausted_pend_q <= 1'b0;
-      end
-    end
-  end
-
-  fault_event_t event_next;
-
-  always_comb begin
-    event_next = '0;
-    event_next.channel = FAULT_CH_NONE;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (ready_grant[ch]) begin
-        event_next.valid = 1'b1;
-        event_next.code = FLT_READY;
-        event_next.channel = 4'(ch);
-        event_next.value[EVT_CAUSE_BIT] = ready_cause_q[ch];
-        event_next.value[EVT_MASK_BIT] = ready_mask_q[ch];
-        event_next.value[EVT_ROLE_LSB+:ROLE_W] = ready_role_q[ch];
-      end
-    end
-    if (exhausted_grant) begin
-      event_next.valid = 1'b1;
-      event_next.code  = FLT_SPARE_EXHAUSTED;
-    end
-  end
+  tk_pm_events #(
+      .NUM_CH(NUM_CH)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pm_ready_event(ready_event),
+      .pm_ready_timeout(ready_timeout),
+      .pm_mask_event(mask_event),
+      .pm_role(role_q),
+      .pm_exhausted_event(exhausted_event),
+      .pm_prot_event(pm_prot_event),
+      .events_tmr_err(events_err)
+  );
 
   // Registered outputs. N is counted on the merged roles and corrected for
   // the rescue, which only ever turns zero into one.
@@ -908,7 +851,6 @@ module tk_phase_mgr
       pm_vloop_hold <= 1'b0;
       skip_preload_q <= 1'b0;
       pm_vloop_preload <= '0;
-      pm_prot_event <= '0;
       pm_scrub_tmr_err <= 1'b0;
     end else begin
       pm_all_role <= role_next;
@@ -927,9 +869,9 @@ module tk_phase_mgr
       skip_preload_q <= skip_preload;
       pm_vloop_preload.valid <= skip_preload_q;
       pm_vloop_preload.duty <= prebias_duty_q;
-      pm_prot_event <= event_next;
       pm_scrub_tmr_err <= (|role_err) || (|timer_err) || mode_err || shed_dwell_err ||
-          skip_dwell_err || skip_run_err || demand_err || join_err || count_err || flags_err;
+          skip_dwell_err || skip_run_err || demand_err || join_err || count_err || flags_err ||
+          events_err;
     end
   end
 

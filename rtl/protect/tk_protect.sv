@@ -113,7 +113,7 @@ module tk_protect
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_q;
   logic [NUM_CH-1:0][COUNT_W-1:0] ot_count_d;
 
-  logic [7:0] tmr_err;
+  logic [9:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(ctrl_state_t)),
@@ -482,10 +482,9 @@ module tk_protect
 
   // Pending slots and the fixed-order drain
   //
-  // An upset in a pending flag, a code or a channel would lose, invent or
-  // misfile an event, so those are voted. An upset in a held value changes
-  // only the value of the entry it belongs to, so the held events are plain
-  // flops, of which the drain reads only the value.
+  // The pending flags, codes and channels are voted with the slots, and the
+  // held values in a voted register of their own, so one upset can neither
+  // lose, invent, misfile nor change an entry.
   typedef struct packed {
     logic pending;
     fault_code_e code;
@@ -494,9 +493,8 @@ module tk_protect
 
   slot_tag_t [NUM_SRC-1:0] slot_q;
   slot_tag_t [NUM_SRC-1:0] slot_d;
-  /* verilator lint_off UNUSEDSIGNAL */  // valid, code and channel come from the voted copies
-  fault_event_t [NUM_SRC-1:0] held_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_SRC-1:0][15:0] held_value_q;
+  logic [NUM_SRC-1:0][15:0] held_value_d;
   logic [NUM_SRC-1:0] pending_q;
   logic [NUM_SRC-1:0] grant;
   logic [NUM_SRC-1:0] slot_full;
@@ -527,7 +525,7 @@ module tk_protect
             valid: 1'b1,
             code: slot_q[src].code,
             channel: slot_q[src].channel,
-            value: held_q[src].value
+            value: held_value_q[src]
         };
       end
     end
@@ -593,38 +591,64 @@ module tk_protect
       .err(tmr_err[5])
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= '0;
-    end else begin
-      for (int src = 0; src < NUM_SRC; src++) begin
-        if (raise[src] && !slot_full[src]) begin
-          held_q[src] <= raise_event[src];
-        end
-      end
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      held_value_d[src] = (raise[src] && !slot_full[src]) ? raise_event[src].value :
+          held_value_q[src];
     end
   end
 
-  // Log write port
+  tk_tmr_reg #(
+      .W(NUM_SRC * 16),
+      .RESET('0)
+  ) u_held_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(held_value_d),
+      .q(held_value_q),
+      .err(tmr_err[8])
+  );
+
+  // Log write port, voted with the slots that feed it
+  typedef struct packed {
+    logic valid;
+    log_entry_t entry;
+  } log_port_t;
+
+  log_port_t log_port_q;
+  log_port_t log_port_d;
   logic log_wr_valid_q;
   log_entry_t log_wr_entry_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_wr_valid_q <= 1'b0;
-      log_wr_entry_q <= '0;
+  always_comb begin
+    log_port_d.valid = drain_event.valid;
+    if (drain_event.valid) begin
+      log_port_d.entry = '{
+          timestamp: tb_all_timestamp,
+          code: drain_event.code,
+          channel: drain_event.channel,
+          value: drain_event.value
+      };
     end else begin
-      log_wr_valid_q <= drain_event.valid;
-      if (drain_event.valid) begin
-        log_wr_entry_q <= '{
-            timestamp: tb_all_timestamp,
-            code: drain_event.code,
-            channel: drain_event.channel,
-            value: drain_event.value
-        };
-      end
+      log_port_d.entry = log_port_q.entry;
     end
   end
+
+  tk_tmr_reg #(
+      .W($bits(log_port_t)),
+      .RESET('0)
+  ) u_log_port_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(log_port_d),
+      .q(log_port_q),
+      .err(tmr_err[9])
+  );
+
+  assign log_wr_valid_q = log_port_q.valid;
+  assign log_wr_entry_q = log_port_q.entry;
 
   // Fault log
   log_status_t log_status;

@@ -83,6 +83,9 @@ module tk_protect_log
     end
   end
 
+  logic ptr_err;
+  logic event_err;
+
   tk_tmr_reg #(
       .W($bits(pointers_t)),
       .RESET('0)
@@ -92,7 +95,7 @@ module tk_protect_log
       .en(1'b1),
       .d(ptr_d),
       .q(ptr_q),
-      .err(log_tmr_err)
+      .err(ptr_err)
   );
 
   assign log_overflow = log_wr_valid && full;
@@ -295,26 +298,37 @@ module tk_protect_log
   logic scrub_ded;
   logic [LOG_SLOT_W-1:0] ded_slot;
   fault_event_t event_q;
+  fault_event_t event_d;
+
+  always_comb begin
+    event_d = '0;
+    if (host_ded || scrub_ded) begin
+      event_d.valid = 1'b1;
+      event_d.code = FLT_STORE_DED;
+      event_d.channel = FAULT_CH_NONE;
+      event_d.value = {STORE_LOG, 8'd0, ded_slot};
+    end
+  end
 
   assign host_ded  = host_busy_q && !host_empty_q && read_uncorrectable;
   assign scrub_ded = scrub_done && read_uncorrectable && !scrub_empty_q;
   assign ded_slot  = host_busy_q ? host_slot_q : LOG_SLOT_W'(scrub_slot_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_q <= '0;
-    end else begin
-      event_q <= '0;
-      if (host_ded || scrub_ded) begin
-        event_q.valid <= 1'b1;
-        event_q.code <= FLT_STORE_DED;
-        event_q.channel <= FAULT_CH_NONE;
-        event_q.value <= {STORE_LOG, 8'd0, ded_slot};
-      end
-    end
-  end
+  // Voted, so that one upset cannot drop or invent a log entry
+  tk_tmr_reg #(
+      .W(FAULT_EVENT_W),
+      .RESET('0)
+  ) u_event_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(event_d),
+      .q(event_q),
+      .err(event_err)
+  );
 
   assign log_event = event_q;
+  assign log_tmr_err = ptr_err || event_err;
 
   assign log_status.overflow = ptr_q.overflow;
   assign log_status.count = 8'(ptr_q.count);

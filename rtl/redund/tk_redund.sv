@@ -373,61 +373,79 @@ module tk_redund
     logic [15:0] mismatch_crc;
   } event_pend_t;
 
-  event_pend_t pend_q;
-  logic cfg_mismatch_prev_q;
+  // The held events and the port are voted, so one upset cannot drop,
+  // change or invent a log entry
+  typedef struct packed {
+    event_pend_t pend;
+    logic mismatch_prev;
+    fault_event_t port;
+  } event_regs_t;
+
+  event_regs_t events_q;
+  event_regs_t events_d;
   logic mismatch_rise;
+  logic events_tmr_err;
 
-  assign mismatch_rise = cfg_report_q && !cfg_mismatch_prev_q;
+  assign mismatch_rise = cfg_report_q && !events_q.mismatch_prev;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_q <= '0;
-      cfg_mismatch_prev_q <= 1'b0;
-      xs_prot_event <= '0;
-    end else begin
-      cfg_mismatch_prev_q <= cfg_report_q;
-      xs_prot_event <= '0;
+  always_comb begin
+    events_d = events_q;
+    events_d.mismatch_prev = cfg_report_q;
+    events_d.port = '0;
 
-      if (pend_q.owner) begin
-        xs_prot_event <= '{
-            valid: 1'b1,
-            code: FLT_OWNER,
-            channel: FAULT_CH_NONE,
-            value: 16'(pend_q.owner_value)
-        };
-        pend_q.owner <= 1'b0;
-      end else if (pend_q.link) begin
-        xs_prot_event <= '{
-            valid: 1'b1,
-            code: FLT_XS_LINK,
-            channel: FAULT_CH_NONE,
-            value: 16'(pend_q.link_role)
-        };
-        pend_q.link <= 1'b0;
-      end else if (pend_q.mismatch) begin
-        xs_prot_event <= '{
-            valid: 1'b1,
-            code: FLT_CFG_MISMATCH,
-            channel: FAULT_CH_NONE,
-            value: pend_q.mismatch_crc
-        };
-        pend_q.mismatch <= 1'b0;
-      end
+    if (events_q.pend.owner) begin
+      events_d.port = '{
+          valid: 1'b1,
+          code: FLT_OWNER,
+          channel: FAULT_CH_NONE,
+          value: 16'(events_q.pend.owner_value)
+      };
+      events_d.pend.owner = 1'b0;
+    end else if (events_q.pend.link) begin
+      events_d.port = '{
+          valid: 1'b1,
+          code: FLT_XS_LINK,
+          channel: FAULT_CH_NONE,
+          value: 16'(events_q.pend.link_role)
+      };
+      events_d.pend.link = 1'b0;
+    end else if (events_q.pend.mismatch) begin
+      events_d.port = '{
+          valid: 1'b1,
+          code: FLT_CFG_MISMATCH,
+          channel: FAULT_CH_NONE,
+          value: events_q.pend.mismatch_crc
+      };
+      events_d.pend.mismatch = 1'b0;
+    end
 
-      if (own_event_owner) begin
-        pend_q.owner <= 1'b1;
-        pend_q.owner_value <= own_event_owner_value;
-      end
-      if (own_event_link) begin
-        pend_q.link <= 1'b1;
-        pend_q.link_role <= own_peer_role;
-      end
-      if (mismatch_rise) begin
-        pend_q.mismatch <= 1'b1;
-        pend_q.mismatch_crc <= peer_crc_q;
-      end
+    if (own_event_owner) begin
+      events_d.pend.owner = 1'b1;
+      events_d.pend.owner_value = own_event_owner_value;
+    end
+    if (own_event_link) begin
+      events_d.pend.link = 1'b1;
+      events_d.pend.link_role = own_peer_role;
+    end
+    if (mismatch_rise) begin
+      events_d.pend.mismatch = 1'b1;
+      events_d.pend.mismatch_crc = peer_crc_q;
     end
   end
+
+  tk_tmr_reg #(
+      .W($bits(event_regs_t)),
+      .RESET('0)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(events_d),
+      .q(events_q),
+      .err(events_tmr_err)
+  );
+
+  assign xs_prot_event = events_q.port;
 
   // Counters, saturating
   function automatic logic [7:0] count_up(input logic [7:0] count, input logic hit);
@@ -442,7 +460,7 @@ module tk_redund
 
   assign length_type_sum = 9'(rx_counts.length_err) + 9'(rx_counts.type_err);
   assign tmr_err = own_tmr_err | sched_tmr_err | align_tmr_err | first_hold_tmr_err |
-      mirror_tmr_err | tx_tmr_err | rx_tmr_err;
+      mirror_tmr_err | tx_tmr_err | rx_tmr_err | events_tmr_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -235,25 +235,37 @@ module tk_scrub
     end
   end
 
-  // Double-error event, on the free clock so that it lasts one cycle
+  // Double-error event, on the free clock so that it lasts one cycle, and
+  // voted so that one upset cannot drop, change or invent a log entry
+  fault_event_t event_d;
   fault_event_t event_q;
   store_e event_store;
 
   assign event_store = walk_q.in_log ? STORE_LOG :
       (walk_q.addr >= COEF_FIRST) ? STORE_COEF : STORE_CFG;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_q <= '0;
-    end else begin
-      event_q.valid <= word_uncorrectable;
-      event_q.code <= word_uncorrectable ? FLT_STORE_DED : FLT_NONE;
-      event_q.channel <= FAULT_CH_NONE;
-      // The engine cannot tell which coefficient bank is active, so bit 13
-      // stays 0 here and the store's own event carries it.
-      event_q.value <= word_uncorrectable ? {event_store, 1'b0, 6'd0, walk_q.addr} : '0;
-    end
+  always_comb begin
+    event_d.valid = word_uncorrectable;
+    event_d.code = word_uncorrectable ? FLT_STORE_DED : FLT_NONE;
+    event_d.channel = FAULT_CH_NONE;
+    // The engine cannot tell which coefficient bank is active, so bit 13
+    // stays 0 here and the store's own event carries it.
+    event_d.value = word_uncorrectable ? {event_store, 1'b0, 6'd0, walk_q.addr} : '0;
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // no status nibble for the engine's own registers
+  tk_tmr_reg #(
+      .W(FAULT_EVENT_W),
+      .RESET('0)
+  ) u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(event_d),
+      .q(event_q),
+      .err()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // TMR disagreement pulses per unit, 4-bit saturating
   logic [TMR_UNITS-1:0] tmr_err_prev_q;

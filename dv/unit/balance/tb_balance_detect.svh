@@ -1039,7 +1039,7 @@
         step($urandom_range(40, 1));
         `DET_FLIP(dut.u_detect.previous_value_q, ch * ISENSE_W + bit_index)
         step($urandom_range(40, 1));
-        `DET_FLIP(dut.u_detect.pending_value_q, ch * ISENSE_W + bit_index)
+        `DET_FLIP(dut.u_detect.u_pending_value.copy0_q, ch * ISENSE_W + bit_index)
       end
       wait_cycle_in_period($urandom_range(PERIOD - 1, 0));
       `DET_FLIP(dut.u_detect.margin_step_q, ch * (ISENSE_W + 1) + bit_index)
@@ -1048,7 +1048,7 @@
       step($urandom_range(40, 1));
       `DET_FLIP(dut.u_detect.duty_ok_q, ch)
       step($urandom_range(40, 1));
-      `DET_FLIP(dut.u_detect.pending_value_q, ch * ISENSE_W + (bit_index % ISENSE_W))
+      `DET_FLIP(dut.u_detect.u_pending_value.copy2_q, ch * ISENSE_W + (bit_index % ISENSE_W))
     end
     wait_tick(4);
     expect_quiet("plain register upsets");

@@ -1150,10 +1150,13 @@ module tb_tk_protect;
       @(negedge clk);
       if (!tmr_err) fail("event register upset not reported");
     end else if (mode == 2) begin
-      `PROT_FLIP(dut.held_q, src_pm * $bits(fault_event_t) + 3)
+      `PROT_FLIP(dut.u_held_reg.copy1_q, src_pm * 16 + 3)
+      `PROT_FLIP(dut.u_log_port_reg.copy2_q, 5)
       #3;
-      release dut.held_q;
+      release dut.u_held_reg.copy1_q;
+      release dut.u_log_port_reg.copy2_q;
       @(negedge clk);
+      if (!tmr_err) fail("held value or log port upset not reported");
     end else begin
       @(negedge clk);
     end
@@ -1190,7 +1193,6 @@ module tb_tk_protect;
     int golden_trace[$];
     lost_count_t [LOST_FIELDS-1:0] golden_lost;
     int src_pm;
-    int changed;
     src_pm = 2 * NUM_CH + 6;
     events_upset_run(0);
     golden_log = log_seen;
@@ -1206,32 +1208,12 @@ module tb_tk_protect;
     if (!same_trace(event_trace, golden_trace)) fail("sticky bits or irq differ after voted upsets");
     if (status.lost != golden_lost) fail("lost counts differ after voted upsets");
 
-    // A held value: the same entries, one value changed by the flipped bit
+    // A held value and the log port are voted too: nothing may differ
     reset_dut();
     events_upset_run(2);
-    if (!same_trace(event_trace, golden_trace)) fail("sticky bits or irq differ after a value upset");
-    if (status.lost != golden_lost) fail("lost counts differ after a value upset");
-    if (log_seen.size() != golden_log.size()) begin
-      fail($sformatf("%0d entries after a value upset, %0d undisturbed", log_seen.size(),
-                     golden_log.size()));
-    end else begin
-      changed = 0;
-      foreach (log_seen[i]) begin
-        if (log_seen[i].code != golden_log[i].code ||
-            log_seen[i].channel != golden_log[i].channel) begin
-          fail($sformatf("entry %0d misfiled after a value upset", i));
-        end
-        if (log_seen[i].value != golden_log[i].value) begin
-          changed++;
-          if (log_seen[i].value != (golden_log[i].value ^ 16'h0008) ||
-              log_seen[i].code != FLT_READY) begin
-            fail($sformatf("entry %0d value %h, undisturbed %h", i, log_seen[i].value,
-                           golden_log[i].value));
-          end
-        end
-      end
-      if (changed != 1) fail($sformatf("%0d values changed by one upset", changed));
-    end
+    if (!same_entries(log_seen, golden_log)) fail("logged entries differ after value upsets");
+    if (!same_trace(event_trace, golden_trace)) fail("sticky bits or irq differ after value upsets");
+    if (status.lost != golden_lost) fail("lost counts differ after value upsets");
   endtask
 
   // Host read of one log word, held until the answer
