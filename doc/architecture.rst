@@ -45,11 +45,13 @@ Units
        gate
    * - Phase manager
      - ``tk_phase_mgr``
-     - Channel roles, retirement, phase count
+     - Channel roles, retirement, phase count, with the fault-event queue
+       (``tk_pm_events``) and the pre-bias duty product (``tk_pm_prebias``)
    * - Sequencer
      - ``tk_seq``
      - Reference, pre-bias start, ramp, tracking, margining, power-good, soft
-       stop, hiccup and latch-off states
+       stop, hiccup and latch-off states, with the margined target
+       (``tk_seq_goal``) and the pre-bias average (``tk_seq_prebias_avg``)
    * - Protection
      - ``tk_protect``
      - OV, UV, total overcurrent, overtemperature, hiccup retries, fault

@@ -47,7 +47,6 @@ module tk_seq
   localparam int unsigned AVG_SAMPLES = 16;
   localparam int unsigned SAMPLE_CNT_W = 5;
   localparam int unsigned TIMER_W = 16;
-  localparam int unsigned SUM_W = ADC_W + 4;
   localparam adc_err_t ERR_FULL = {1'b0, {(ADC_W - 1) {1'b1}}};
 
   // Sample counter: 0 waits for the seed, 1..16 fill the window, 17 means the
@@ -56,10 +55,6 @@ module tk_seq
   localparam logic [SAMPLE_CNT_W-1:0] CNT_LAST = SAMPLE_CNT_W'(AVG_SAMPLES);
   localparam logic [SAMPLE_CNT_W-1:0] CNT_DONE = SAMPLE_CNT_W'(AVG_SAMPLES + 1);
 
-  // Round(target / 20) as floor((target + 10) * 1639 / 2^15), exact below 2730
-  localparam int unsigned MARGIN_MUL = 1639;
-  localparam int unsigned MARGIN_SHIFT = 15;
-  localparam int unsigned MARGIN_PROD_W = 22;
 
   typedef struct packed {
     logic in_window;
@@ -296,44 +291,20 @@ module tk_seq
   end
 
   // Margined target
-  logic [MARGIN_PROD_W-1:0] margin_prod;
-  logic [6:0] margin_mv;
-  logic [REF_W:0] goal_up;
-  ref_mv_t goal_comb;
   ref_mv_t goal_q;
 
-  assign margin_prod = (MARGIN_PROD_W'(cfg_seq_cfg.target_mv) + MARGIN_PROD_W'(10)) *
-      MARGIN_PROD_W'(MARGIN_MUL);
-  assign margin_mv = 7'(margin_prod >> MARGIN_SHIFT);
-  assign goal_up = (REF_W + 1)'(cfg_seq_cfg.target_mv) + (REF_W + 1)'(margin_mv);
-
-  always_comb begin
-    case (cfg_seq_cfg.margin)
-      MARGIN_UP: goal_comb = goal_up[REF_W] ? '1 : goal_up[REF_W-1:0];
-      MARGIN_DOWN: goal_comb = cfg_seq_cfg.target_mv - REF_W'(margin_mv);
-      default: goal_comb = cfg_seq_cfg.target_mv;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      goal_q <= '0;
-    end else begin
-      goal_q <= goal_comb;
-    end
-  end
+  tk_seq_goal u_goal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_seq_target_mv(cfg_seq_cfg.target_mv),
+      .cfg_seq_margin(cfg_seq_cfg.margin),
+      .goal_seq_goal(goal_q)
+  );
 
   // Sample arithmetic
   logic sample_valid;
   logic signed [ADC_W:0] err_x2;
   logic inside_window;
-  logic signed [SUM_W-1:0] sum_q;
-  logic signed [SUM_W-1:0] sum_d;
-  /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall away in the divide by 8
-  logic signed [SUM_W-1:0] sum_biased;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [SUM_W-4:0] sum_round;
-  logic signed [REF_W+1:0] prebias_vout;
   ref_mv_t prebias_vout_mv;
 
   assign sample_valid = vloop_all_err_s2.valid;
@@ -351,49 +322,22 @@ module tk_seq
   assign below_window = (err_x2 > $signed({2'b00, cfg_seq_cfg.pg_window_mv})) &&
       (vloop_all_err_s2.err != ERR_FULL);
 
-  // Sliding window of the 16 latest samples, newest in entry 0
+  // Average of the 16 latest samples
   logic prebias_done;
-  adc_err_t [AVG_SAMPLES-1:0] window_q;
   logic window_shift;
-  logic signed [SUM_W-1:0] sum_oldest;
 
   assign window_shift = state_q == SEQ_PREBIAS && sample_valid && sample_cnt_q != CNT_SEED &&
       !prebias_done;
-  assign sum_oldest = (sample_cnt_q == CNT_DONE) ? SUM_W'(window_q[AVG_SAMPLES-1]) : '0;
-  assign sum_d = sum_q + SUM_W'(vloop_all_err_s2.err) - sum_oldest;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_q <= '0;
-    end else if (window_shift) begin
-      window_q <= {window_q[AVG_SAMPLES-2:0], vloop_all_err_s2.err};
-    end
-  end
-
-  // Vout = 512 - 2 * sum / 16, rounded half up on the millivolt
-  assign sum_biased = sum_d + SUM_W'(4);
-  assign sum_round = sum_biased[SUM_W-1:3];
-  assign prebias_vout = $signed((REF_W + 2)'(PREBIAS_REF_MV)) - (REF_W + 2)'(sum_round);
-
-  always_comb begin
-    if (prebias_vout < 0) begin
-      prebias_vout_mv = '0;
-    end else if (prebias_vout > $signed((REF_W + 2)'(1023))) begin
-      prebias_vout_mv = '1;
-    end else begin
-      prebias_vout_mv = prebias_vout[REF_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else if (state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED) begin
-      sum_q <= '0;
-    end else if (window_shift) begin
-      sum_q <= sum_d;
-    end
-  end
+  tk_seq_prebias_avg u_prebias_avg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vloop_seq_err(vloop_all_err_s2.err),
+      .seq_avg_clear(state_q != SEQ_PREBIAS || sample_cnt_q == CNT_SEED),
+      .seq_avg_shift(window_shift),
+      .seq_avg_full(sample_cnt_q == CNT_DONE),
+      .avg_seq_vout_mv(prebias_vout_mv)
+  );
 
   // A takeover ramp holds its value while the last sample is below the
   // power-good window, and steps back down while the phases carry more than
