@@ -1,2 +1,3 @@
 tk_pm_events.sv
+tk_pm_prebias.sv
 tk_phase_mgr.sv

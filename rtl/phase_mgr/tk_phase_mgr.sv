@@ -241,56 +241,16 @@ module tk_phase_mgr
   end
 
   // Pre-bias duty of the latest sample
-  //
-  // The sensed output voltage times vin_recip, shifted down by 16, is formed
-  // by shift and add, one bit of the voltage per cycle from the LSB up. Only
-  // the upper 16 bits of the partial sum are kept, and the bits that drop out
-  // cannot change the floor of the final product. A sample arrives every 16
-  // cycles and its product is ready 12 cycles after it, so a new sample
-  // never cuts one short.
-  localparam int unsigned VOUT_W = REF_W + 1;
-  localparam int unsigned RECIP_W = 16;
-  localparam int unsigned STEP_W = 4;
-
-  logic signed [VOUT_W:0] sensed_vout;
-  logic [VOUT_W-1:0] prebias_vout_q;
-  logic [RECIP_W-1:0] prebias_recip_q;
-  logic [RECIP_W-1:0] prebias_sum_q;
-  logic [RECIP_W-1:0] prebias_sum_next;
-  logic [STEP_W-1:0] prebias_step_q;
   duty_t prebias_duty_q;
 
-  assign sensed_vout = $signed(
-      {2'b00, seq_all_status.ref_mv}
-  ) - $signed(
-      {vloop_all_err_s2.err[ADC_W-1], vloop_all_err_s2.err, 1'b0}
+  tk_pm_prebias u_prebias (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_pm_ref_mv(seq_all_status.ref_mv),
+      .vloop_pm_err_s2(vloop_all_err_s2),
+      .cfg_pm_vin_recip(cfg_pm_cfg.vin_recip),
+      .prebias_pm_duty(prebias_duty_q)
   );
-
-  assign prebias_sum_next = RECIP_W'(({1'b0, prebias_sum_q} +
-                                      ({1'b0, prebias_recip_q} & {(RECIP_W + 1){prebias_vout_q[0]}}))
-                                     >> 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prebias_vout_q  <= '0;
-      prebias_recip_q <= '0;
-      prebias_sum_q   <= '0;
-      prebias_step_q  <= '0;
-      prebias_duty_q  <= '0;
-    end else if (vloop_all_err_s2.valid) begin
-      prebias_vout_q  <= sensed_vout[VOUT_W] ? '0 : sensed_vout[VOUT_W-1:0];
-      prebias_recip_q <= cfg_pm_cfg.vin_recip;
-      prebias_sum_q   <= '0;
-      prebias_step_q  <= STEP_W'(VOUT_W);
-    end else if (prebias_step_q != '0) begin
-      prebias_vout_q <= prebias_vout_q >> 1;
-      prebias_sum_q  <= prebias_sum_next;
-      prebias_step_q <= prebias_step_q - STEP_W'(1);
-      if (prebias_step_q == STEP_W'(1)) begin
-        prebias_duty_q <= DUTY_W'(prebias_sum_next >> (RECIP_W - VOUT_W));
-      end
-    end
-  end
 
   // Configuration limits. The phase limit is registered to keep the
   // configuration wiring out of the decision path, and it only changes with a
