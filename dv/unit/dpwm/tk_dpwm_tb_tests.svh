@@ -1395,6 +1395,7 @@
   // keep the scheduled level up to that edge and be tri-stated from it on.
   task automatic test_gate_edges();
     string cause_names[4] = '{"retire", "ready", "ownership", "all three"};
+    string shift_names[3] = '{"an edge before", "on the edge of", "an edge after"};
     int deads[2] = '{3, 0};
     int cases;
     reset_dut();
@@ -1429,8 +1430,8 @@
             longint t;
             longint cut_at;
             string label;
-            label = $sformatf("dead %0d, %s on %s %+0d", spec_dead, cause_names[cause],
-                              edge_names[e], shift);
+            label = $sformatf("dead %0d, %s %s %s", spec_dead, cause_names[cause],
+                              shift_names[shift+1], edge_names[e]);
             wait_tick();
             t = cycle;
             expect_pulse(t + rise, on, {label, ", undisturbed"});
