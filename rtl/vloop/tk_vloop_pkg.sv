@@ -97,12 +97,15 @@ package tk_vloop_pkg;
   // so no wide rounding adder sits ahead of the saturation compare.
   function automatic rounded_t round_sat(input wide_t value, input shift_t shift);
     wide_t floor_value;
+    logic [WIDE_INDEX_W-1:0] round_index;
     logic round_bit;
     logic above;
     logic below;
     rounded_t result;
     floor_value = value >>> shift;
-    round_bit = (shift == '0) ? 1'b0 : value[WIDE_INDEX_W'(shift-1'b1)];
+    // The index is taken in the 4-bit field, so it is at most 14
+    round_index = WIDE_INDEX_W'(shift_t'(shift - 1'b1));
+    round_bit = (shift == '0) ? 1'b0 : value[round_index];
     above = (floor_value > wide_t'(ACC_MAX)) || (round_bit && (floor_value == wide_t'(ACC_MAX)));
     below = (floor_value < wide_t'(ACC_MIN))
         && !(round_bit && (floor_value == wide_t'(ACC_MIN) - wide_t'(1)));
