@@ -528,6 +528,12 @@ fault becomes pending no later than ``stuck_periods`` + 1 + 3 periods after
 the sensor stuck (the first period is partial). The same holds for the open
 count below.
 
+The top-level tests ``top_detect_stuck_override_24a``,
+``top_detect_open_override_24a`` and ``top_detect_stuck_override_small``
+start an all-on with a load step two (open: four) periods into the count and
+require the retirement within the count, the partial period, the periods the
+override touches and one period for the release, plus the longest pulse.
+
 Open phase
 ^^^^^^^^^^
 

@@ -163,6 +163,13 @@ class tk_test_detect extends tk_test_rail;
   logic [31:0] fault_us;
   logic [31:0] retired_us;
 
+  // Transient override met by a running stuck or open count
+  int unsigned override_periods;
+  longint unsigned override_cycles;
+  longint unsigned allon_cycles;
+  bit override_in_period;
+  bit watching_override;
+
   function new(tk_env env);
     super.new(env, "detect");
     probe = new(env);
@@ -233,6 +240,56 @@ class tk_test_detect extends tk_test_rail;
     end
   endfunction
 
+  function int unsigned touched_periods();
+    return override_periods + (override_in_period ? 1 : 0);
+  endfunction
+
+  // A stuck or open count needs its field's number of counted periods after the partial period
+  // of the fault. Every period that the override touches holds the count and adds one more. The
+  // decision tick is then at most stuck_periods (open_periods) + 1 + touched periods after the
+  // fault, and the release waits for the end of the next pulse, at most one more period and the
+  // longest pulse. The pads are tri-stated and unbiased three cycles after the release.
+  function real override_bound(string form);
+    reg_detect_time_t detect;
+    int unsigned count;
+    detect = env.regs.active[REG_DETECT_TIME];
+    count = form == "open_override" ? detect.open_periods : detect.stuck_periods;
+    if (count == 0) count = 1;
+    return real'(count + 1 + touched_periods() + 1);
+  endfunction
+
+  // Counts the periods in which the transient path overrode the duty in at least one cycle
+  task watch_override();
+    watching_override = 1'b1;
+    override_periods = 0;
+    override_cycles = 0;
+    allon_cycles = 0;
+    override_in_period = 1'b0;
+    fork
+      while (watching_override) begin
+        env.wait_cycles(1);
+        if (env.oif.trans_ctrl.allon === 1'b1 || env.oif.trans_ctrl.blank === 1'b1) begin
+          override_cycles++;
+          if (env.oif.trans_ctrl.allon === 1'b1) allon_cycles++;
+          override_in_period = 1'b1;
+        end
+        if (env.oif.period_tick === 1'b1) begin
+          if (override_in_period) override_periods++;
+          override_in_period = 1'b0;
+        end
+      end
+    join_none
+  endtask
+
+  task wait_ticks(int unsigned count);
+    int unsigned seen;
+    seen = 0;
+    while (seen < count) begin
+      env.wait_cycles(1);
+      if (env.oif.period_tick === 1'b1) seen++;
+    end
+  endtask
+
   // Waits until the channel's bias and drive are both low at the pads and checks the time against
   // the form's bound
   task watch_retire(int unsigned channel, string form, longint unsigned fault_cycle, string label);
@@ -264,6 +321,11 @@ class tk_test_detect extends tk_test_rail;
     case (form)
       "stuck", "pinned": bound = 6.0 * period + width + 3.0;
       "open", "stuck_zero": bound = 10.0 * period + width + 3.0;
+      "stuck_override", "open_override": begin
+        bound = override_bound(form) * period + width + 3.0;
+        sb.info({label, "_override_periods"}, real'(touched_periods()), "periods");
+        sb.info({label, "_bound_periods"}, override_bound(form), "periods");
+      end
       "stuck_high": bound = 2.0 * period + width + 3.0;
       "short": bound = width + 75.0;
       default: begin
@@ -334,9 +396,15 @@ class tk_test_detect extends tk_test_rail;
     int unsigned trans_level;
     int unsigned trans_slope;
     int unsigned trans_span;
+    bit override;
+    real override_to_a;
+    int unsigned override_after;
+    real override_from_a;
     if (!$value$plusargs("fault_ch=%d", channel)) channel = 1;
     if (!$value$plusargs("detect_fault=%s", form)) form = "open";
     if (!$value$plusargs("detect_load=%s", load)) load = "low";
+    override = $value$plusargs("override_to_a=%f", override_to_a);
+    if (!$value$plusargs("override_after=%d", override_after)) override_after = 2;
 
     // Transient thresholds written before the start, when level and slope are given
     if ($value$plusargs("trans_level=%d", trans_level) &&
@@ -349,6 +417,7 @@ class tk_test_detect extends tk_test_rail;
     end
     spare = active_count;
     load_a = load == "full" ? 8.0 * active_count : 2.0 * active_count;
+    if ($value$plusargs("detect_load_a=%f", override_from_a)) load_a = override_from_a;
     regulate_at(load_a);
     share_a = load_a / real'(active_count);
 
@@ -364,7 +433,30 @@ class tk_test_detect extends tk_test_rail;
     end
     make_fault(channel, form, share_a);
     fault_cycle = env.cycle;
-    watch_retire(channel, form, fault_cycle, "fault");
+    if (override) begin
+      // Load step a few periods into the count, so that the all-on falls inside it
+      watch_override();
+      fork
+        begin
+          wait_ticks(override_after);
+          $display("[%0t] load step %0.1f A to %0.1f A", $time, load_a, override_to_a);
+          env.plant.set_load(override_to_a, override_to_a - load_a);
+          env.wait_us(50.0);
+          env.vmon.start(env.cycle, target_v - band_v(0.03), target_v + band_v(0.03),
+                         env.plant.vout_v);
+        end
+      join_none
+      watch_retire(channel, {form, "_override"}, fault_cycle, "fault");
+      sb.measure_min("override_periods_before_retire", real'(touched_periods()), 1.0, "periods");
+      sb.info("retire_us", real'(env.cycle - fault_cycle) / real'(CLK_PER_US), "us");
+      env.wait_us(100.0);
+      watching_override = 1'b0;
+      sb.info("override_periods_total", real'(touched_periods()), "periods");
+      sb.info("override_cycles_total", real'(override_cycles), "cycles");
+      sb.measure_min("override_allon_cycles", real'(allon_cycles), 1.0, "cycles");
+    end else begin
+      watch_retire(channel, form, fault_cycle, "fault");
+    end
 
     joined = 1'b0;
     while (env.cycle - fault_cycle < 500 * CLK_PER_US) begin
