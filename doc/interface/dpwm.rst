@@ -803,10 +803,12 @@ Known limitations
 - The offsets are measured after N has settled. The phase error of a
   channel during the two periods in which it adopts a new offset is not
   measured.
-- ``dpwm_n_change_randcfg_small`` fails. With the role changes a cycle
-  later than the test first gave them, channel 3's dither accumulator moves
-  at a period start just after the channel turns from SHED to ACTIVE at
-  which the testbench sees no pulse, so the model runs one step behind and
-  later widths differ by one count. The DPWM gives the same pins for that
-  input sequence without the pin flops, and whether the DPWM or the model
-  is wrong there is open.
+- ``dpwm_n_change_randcfg_small`` fails because the DPWM's dither
+  accumulator departs from `On-time and dither`_. Channel 3 (P = 225,
+  D = 12, ``on_max`` 187) is shed for less than a period and comes back
+  ACTIVE. Its first period start after that (cycle 14551) fires a pulse
+  from the duty word 0xEFF, so the accumulator must go from 7 to 6. The
+  pulse is cut to ``on_max`` and hides the carry, but every later width of
+  the run fits only an accumulator of 7 after that start, one step ahead of
+  the specification. The first wrong width follows at the next start
+  (0x409 gives 65 counts against 64).

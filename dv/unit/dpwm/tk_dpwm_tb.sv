@@ -124,6 +124,18 @@ module tk_dpwm_tb;
   int loop_updates;
   int word_hist[HIST];
 
+  // Cycle trace of one channel
+  bit trace_on;
+  int trace_ch;
+  longint trace_from;
+  longint trace_to;
+
+  initial begin
+    trace_on = $value$plusargs("trace_ch=%d", trace_ch);
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = WATCHDOG_CYCLES;
+  end
+
   // Spec values of the current configuration
   int spec_period;
   int spec_dead;
@@ -421,6 +433,13 @@ module tk_dpwm_tb;
           check_pulse(ch, monitor[ch].pulses[$]);
         end
         cut_prev[ch] = prot.shutdown || neg_limit[ch] || !allowed;
+      end
+      if (trace_on && cycle >= trace_from && cycle <= trace_to) begin
+        $display(
+            "TRACE %0d ch%0d role %s role_q %s tick %0d pwm %0d en %0d duty 0x%03h model 0x%03h switching %0d acc %0d latched %0d",
+            cycle, trace_ch, role[trace_ch].name(), role_q[trace_ch].name(), period_tick,
+            stage_pwm[trace_ch], stage_pwm_en[trace_ch], chan_duty[trace_ch], model_duty[trace_ch],
+            switching[trace_ch], sd_acc[trace_ch], u_dut.chan_latched[trace_ch]);
       end
       bias_prev = bias_q;
       cycle++;
