@@ -174,7 +174,7 @@ few hundred ppm.
      - Frame type in [7:4], sender's frame sequence number in [3:0]
    * - 2
      - ``len``, ``role``
-     - Payload length 0 to 8 in [7:4], sender's role in [3:0]
+     - Payload length 0 to 9 in [7:4], sender's role in [3:0]
    * - 3 to 2 + ``len``
      - payload
      - See the frame types
@@ -183,16 +183,16 @@ few hundred ppm.
      - CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, no reflection,
        no final XOR) over bytes 1 to 2 + ``len``, high byte first
 
-A frame is 5 to 13 bytes long. The receiver hunts for the SOF byte and
+A frame is 5 to 14 bytes long. The receiver hunts for the SOF byte and
 ignores other bytes while it hunts. Inside a frame the next start edge must
 come within 12 cycles of the previous stop-bit decision, otherwise the frame
 was cut. A frame is dropped and counted when it was cut, a byte had a framing
-error, ``len`` is above 8, the type or role is unknown, or the CRC does not
+error, ``len`` is above 9, the type or role is unknown, or the CRC does not
 match. Only a complete frame with a good CRC is delivered, so nothing acts on
 part of a frame.
 
 The receiver stores each header and payload byte after the CRC has taken it,
-and a frame waits up to 11 us in these registers before its strobe. They are
+and a frame waits up to 12 us in these registers before its strobe. They are
 voted like the receiver's state, because an upset in a plain register there
 would be delivered with a good CRC.
 
@@ -206,7 +206,7 @@ before the next SOF. A framing error can leave it sampling from an edge inside
 a byte, and its last byte of the frame then ends late in the gap, so the next
 frame is discarded as well and one bit error costs two frames. Two lost
 frames discard at most two sets, which spaces two adoptions by three set times
-(198 us, 211 us with an OFFER), still inside the 250 us image age. Only bytes
+(213 us, 223 us with an OFFER), still inside the 250 us image age. Only bytes
 other than the SOF that arrive while the receiver hunts are counted as stray
 bytes.
 
@@ -221,22 +221,39 @@ bytes.
    * - 1
      - STATUS
      - 3
-     - Byte 0: adopted set number in [3:0], ``set_valid`` in [4]. Bytes 1
-       and 2: the sender's configuration CRC, low byte first
+     - Byte 0: adopted set number in [3:0], ``set_valid`` in [4], ``crc_valid``
+       in [5]. Bytes 1 and 2: the sender's configuration CRC, low byte first
    * - 2
      - MIRROR
-     - 8
+     - 9
      - Byte 0: set number in [7:4], part 0 to 4 in [3:0]. Bytes 1 to 7:
-       bytes 7p to 7p + 6 of the mirror image for part p
+       bytes 7p to 7p + 6 of the mirror image for part p. Byte 8: retired
+       mask
    * - 3
      - OFFER
-     - 4
+     - 5
      - Byte 0: the set number the standby acknowledged. Byte 1: the owner's
-       DPWM period. Byte 2: ``release_periods``. Byte 3: zero
+       DPWM period. Byte 2: ``release_periods``. Byte 3: zero. Byte 4:
+       retired mask
    * - 4
      - ACCEPT
      - 1
      - Byte 0: the set number of the offer
+   * - 5
+     - RETIRE
+     - 7
+     - Bytes 0 to 2: channel roles, as image bytes 12 to 14. Byte 3:
+       ``n_active`` in [3:0], spare demand in [7:4]. Byte 4: phase faults.
+       Byte 5: retirement number in [3:0], [7:4] zero. Byte 6: retired mask
+
+Every frame that a controller sends in the role OWNER or HANDING_OVER ends
+with its retired mask, one payload byte after the payload of its type, and
+its ``len`` counts that byte. Bit k of the mask is high while channel k is
+RETIRED in the sender's phase manager. A STATUS frame that an owner sends
+while it has no part ready therefore has ``len`` 4, and the table gives the
+lengths of MIRROR, OFFER and RETIRE with the mask included. The receiver
+takes the mask from payload byte ``len`` - 1 of any frame from such a
+sender.
 
 .. list-table::
    :header-rows: 1
@@ -269,19 +286,19 @@ Transmit schedule
 
 Both controllers transmit without pause, one frame after the other with the
 16-cycle gap between them. The owner (OWNER or HANDING_OVER) sends the five
-MIRROR parts of a set in order and then the next set. An OFFER goes out as
-the next frame when it is due, between two parts if need be, and the set
-continues after it, because frames of other types between two parts do not
-break a set. Every other role sends STATUS
-frames, with an ACCEPT sent as the next frame after an accepted offer. The
-``seq`` field counts every frame a controller sends, modulo 16.
+MIRROR parts of a set in order and then the next set. A RETIRE goes out as
+the next frame when it is due, then an OFFER when one is due, both between
+two parts if need be, and the set continues after them, because frames of
+other types between two parts do not break a set. Every other role sends
+STATUS frames, with an ACCEPT sent as the next frame after an accepted
+offer. The ``seq`` field counts every frame a controller sends, modulo 16.
 
-The longest frame is 13 bytes, so the end of one OWNER frame follows the end
-of the previous one within 13 * 80 + 16 = 1,056 cycles (13.2 us). At the
-receiver this gap grows by at most 2 cycles of synchronizer and clock
-difference. The heartbeat timer counts ``tb_all_tick_us`` pulses, and at most
-14 of them fall into 13.2 us, so ``hb_timeout_us`` = 15 is the smallest safe
-value and is its reset value. A single lost OWNER frame can therefore start
+The longest frame is a MIRROR part of 14 bytes, so the end of one OWNER
+frame follows the end of the previous one within 14 * 80 + 16 = 1,136 cycles
+(14.2 us). At the receiver this gap grows by at most 2 cycles of synchronizer
+and clock difference. The heartbeat timer counts ``tb_all_tick_us`` pulses,
+and up to 15 of them fall into 1,138 cycles, so ``hb_timeout_us`` = 16 is the
+smallest safe value and is its reset value. A single lost OWNER frame can therefore start
 the timeout, but a lost heartbeat alone never causes a claim, because the
 owner holds the line and the holdoff never runs out.
 
@@ -294,10 +311,13 @@ part 0 of a set. It refreshes the snapshot in every idle cycle until the
 scheduler takes part 0, except in the cycle of that take, so the set carries
 the state of the last idle cycle before part 0 left. It sends the snapshot
 as the mirror image of 35 bytes in the five MIRROR parts of the set, and
-numbers the set (modulo 16). A full set takes 5 * 13.2 = 66 us. An adopted
-image is normally at most two set times (132 us) old. One lost frame discards
+numbers the set (modulo 16). A full set takes 5 * 14.2 = 71 us. An adopted
+image is normally at most two set times (142 us) old. One lost frame discards
 its set and ages the image to three set times, and an OFFER between two sets
-adds up to 13 us, so the bound with one lost frame is about 210 us.
+adds up to 10.2 us, so the bound with one lost frame is about 223 us. The
+RETIRE frames of a retirement add 12.2 us each, and a retirement can discard
+the set in flight at the standby as a lost frame does (see Retirements
+below).
 
 .. list-table::
    :header-rows: 1
@@ -321,9 +341,9 @@ adds up to 13 us, so the bound with one lost frame is about 210 us.
      - [0] active coefficient bank, [3:1] sequencer state, [5:4] margin
        state, [6] tracking enabled, [7] loop mode SKIP
    * - 10, 11
-     - ``ref_mv``, ``pgood``
+     - ``ref_mv``, ``pgood``, ``crc_valid``
      - Reference in [9:0] of the 16-bit field, low byte first, the owner's
-       ``pgood`` in [15], [14:10] zero
+       ``pgood`` in [15], ``crc_valid`` of ``cfg_crc`` in [14], [13:10] zero
    * - 12 to 14
      - roles
      - Channel k role in bits [3k+2:3k] of the 24-bit field, low byte first.
@@ -343,7 +363,8 @@ adds up to 13 us, so the bound with one lost frame is about 210 us.
      - The owner's DPWM master count in the snapshot cycle
    * - 31, 32
      - ``cfg_crc``
-     - The owner's configuration CRC from its scrub engine
+     - The owner's configuration CRC from its scrub engine, meaningful only
+       with ``crc_valid``
    * - 33, 34
      - ``demand``, ``join_duty``
      - The phase manager's spare demand in [3:0] and its join ramp duty in
@@ -388,7 +409,8 @@ While it is not owner, a controller uses the adopted image as follows.
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
 * The phase manager ignores ready faults and keeps its roles. It takes the
-  mirrored roles, spare demand and join ramp only at a takeover.
+  mirrored roles, spare demand and join ramp only at a takeover, together
+  with the sticky retired mask (see Retirements on the link).
 * The DPWM's offset table is laid out from the mirrored roles and
   ``n_active``, so that every channel's period start is the owner's when the
   drive changes hands.
@@ -403,8 +425,8 @@ register. Only a state compare and an AND lie between the voters and the
 units that read it, and no other unit decodes the claim steps. The new
 owner's roles, bias, ``N`` and sequencer state are therefore the loaded ones
 from its first cycle of ``drive_oe``, in a planned handover
-and in an unplanned takeover alike, and a channel that the image shows
-RETIRED is never biased by the new owner. We load early rather than mask
+and in an unplanned takeover alike, and a channel that the image or the
+sticky retired mask shows RETIRED is never biased by the new owner. We load early rather than mask
 bias and drive in the first drive cycle, because in a planned handover the
 running phases must keep their bias through that cycle.
 
@@ -429,13 +451,15 @@ refuses a planned handover, but it never blocks an unplanned takeover,
 because a rail with a differently configured controller is better than no
 rail at all.
 
-The scrub engine's CRC is 0 from reset until its first pass is done, about
-51 us, and a controller that has just powered up sends that 0 in its STATUS
-frames. So ``XS_STATUS.cfg_mismatch`` and the CFG_MISMATCH event only count a
-difference when neither CRC is 0. A configuration whose CRC happens to be 0
-therefore never reports a mismatch. The handover check compares the CRCs as
-they are, so it still refuses a handover against a controller that has no
-CRC yet.
+The scrub engine has no CRC from reset until its first pass is done, about
+51 us, and it marks its CRC valid (``scrub_xs_crc_valid``) from the end of
+that pass. Each controller sends the flag with its CRC, as ``crc_valid`` in
+its STATUS frames and in the image. ``XS_STATUS.cfg_mismatch`` and the
+CFG_MISMATCH event count a difference only when both CRCs are valid, so a
+controller that has just powered up reports no mismatch, while a
+configuration whose CRC happens to be 0 is compared like any other. The
+handover check refuses a handover when either CRC is not valid or they
+differ.
 
 The mirror (``tk_redund_mirror``) connects to the rest of the unit as below.
 Outputs are registered unless the table says otherwise.
@@ -452,7 +476,7 @@ Outputs are registered unless the table says otherwise.
      - Loop idle, the snapshot is taken in such a cycle
    * - ``vloop_xs_state``, ``seq_xs_state``, ``pm_xs_state``,
        ``bal_xs_trim``, ``prot_xs_retry``, ``dpwm_xs_count``,
-       ``scrub_xs_crc``
+       ``scrub_xs_crc``, ``scrub_xs_crc_valid``
      - in
      - Live state of the owner
    * - ``own_mirror_send``
@@ -479,13 +503,25 @@ Outputs are registered unless the table says otherwise.
    * - ``mirror_own_same``
      - out
      - Combinational, the live compared fields equal the kept ones
+   * - ``sched_mirror_frame_take``
+     - in
+     - One cycle, the scheduler took a frame of any type
+   * - ``mirror_sched_retire``
+     - out
+     - Combinational. Valid while a RETIRE is due, with its payload bytes 0
+       to 5 as the frame table gives them
+   * - ``mirror_sched_mask``
+     - out
+     - Combinational, the live retired mask for the last payload byte of
+       every OWNER and HANDING_OVER frame
    * - ``rx_frame_valid``, ``rx_frame_type``, ``rx_frame_role``,
-       ``rx_frame_payload``
+       ``rx_frame_len``, ``rx_frame_payload``
      - in
      - A good frame from the receiver, one cycle
    * - ``xs_all_mirror``
      - out
-     - The adopted image with ``set_valid`` and ``set_id``
+     - The adopted image with ``set_valid`` and ``set_id``, the sticky
+       retired mask applied, and the mask as ``retired``
    * - ``mirror_adopt``
      - out
      - One cycle, two cycles after the frame that completed the set, in the
@@ -504,8 +540,144 @@ Outputs are registered unless the table says otherwise.
 
 The mirror's send position and set number, the last sent set number with the
 compared fields, the staging position with its set number, ``set_valid``
-with the adopted set number, and the age timer are voted. The three images
+with the adopted set number, the age timer, the retirement number with the
+RETIRE copies due, the standby's sticky mask, its mask collected from part
+0 on and its last retirement number are voted. The three images
 are plain registers with their parity bits.
+
+Retirements on the link
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The image alone reaches the standby up to two set times after the state it
+holds, which is far too late for a retirement. A new owner that took its
+roles from such an image would bias and drive a phase that the old owner had
+retired a moment before it died. So the owner tells the standby about every
+retirement at once and in every frame, and the standby keeps what it was told
+until an image catches up.
+
+The owner's retired mask has bit k high while channel k is RETIRED in its
+phase manager. A retirement is a bit of that mask rising while the
+controller sends sets, whatever its cause (a phase fault, a ready timeout or
+the host retire mask). At a retirement the owner
+
+* advances its retirement number (modulo 16),
+* makes a RETIRE frame due, which the scheduler sends as its next frame,
+  ahead of an OFFER and of the next part,
+* sends a second RETIRE, the repeat, as the frame after the next one, so
+  that one other frame lies between the two copies,
+* drops its held snapshot when no set is in flight and the snapshot was not
+  taken in the retirement cycle itself, so that the next part 0 waits for a
+  snapshot of an idle cycle after the retirement.
+
+Each copy carries the retirement number and the owner's roles, phase faults,
+``n_active``, spare demand and retired mask as they are in the cycle in which
+the scheduler takes it. A second retirement before the repeat has gone
+advances the number again and starts both copies afresh. A set in flight at
+the retirement is sent to its end, and the standby discards it (see below).
+When the controller stops sending sets, a pending RETIRE is dropped.
+
+The standby keeps a sticky retired mask, voted, and updates it from every
+valid frame of a sender in OWNER or HANDING_OVER while it does not send sets
+itself:
+
+* Any such frame ORs its retired mask into the sticky mask.
+* A RETIRE whose number differs from the last one taken, or the first one
+  after reset, discards a partial set. The number is then remembered.
+* Every RETIRE, repeat or not, replaces in the adopted image, when
+  ``set_valid`` is high, the roles, ``n_active``, phase faults and spare
+  demand together in one cycle. The age timer and every other field stay.
+* An adoption sets the sticky mask to the RETIRED channels of the adopted
+  image OR the masks of every frame taken from that set's part 0 on.
+
+The adopted image is read with the sticky mask applied. Every channel in the
+mask reads RETIRED in ``xs_all_mirror.pm.role`` and as a phase fault, and the
+mask itself is ``xs_all_mirror.retired``, which is valid with or without
+``set_valid``. In the takeover cycle the phase manager makes every channel in
+the mask RETIRED, whether the rail is on or off, the image is valid or not,
+and the takeover is planned or not, as for the host retire mask. A new owner
+therefore never biases or drives a channel in the sticky mask, not even in
+its first cycle of ``drive_oe``. While a controller sends sets, its sticky
+mask, the channels it collects from a part 0 on and its last retirement
+number are cleared, because its own phase manager holds the roles.
+
+A partial set at the standby is always older than a RETIRE it is followed
+by, because the owner takes a RETIRE before any part once it is due. Every
+part 0 taken after the first copy carries a snapshot of an idle cycle after
+the retirement, because a set in flight keeps its parts and the snapshot
+between sets is dropped at the retirement. Hence no image that the standby
+adopts after a RETIRE predates its retirement, and a stale set can never
+return the roles and demand that a RETIRE replaced. The mask is protected
+even where the RETIRE is lost: the remaining parts of a stale set carry the
+retired mask, which the adoption ORs in from part 0 on.
+
+A sticky bit clears only at an adoption, and only when neither the set's
+snapshot nor any frame from its part 0 on shows the channel RETIRED. Because
+the snapshot is taken before part 0 leaves, this is exactly a set whose
+snapshot was taken after the owner cleared the channel (host
+``clear_retired``), and the frames from part 0 on show that the owner has not
+retired it again since. A channel cleared on the owner thus stays in the
+standby's mask for up to about two set times. A new owner that claims in that
+time keeps the channel RETIRED, and the host clears it again.
+
+For example, the owner retires channel 2 for a short while part 2 of set 7 is
+on the line. Part 2 goes out without the bit. The first RETIRE (number 3)
+follows part 2, and the standby sets bit 2, discards set 7 and replaces the
+roles and the demand of its image, so the spare that the owner woke shows
+WAKING. Parts 3 and 4 of set 7 find no partial set and are ignored. The
+repeat follows part 3. Set 8 has a snapshot with channel 2 RETIRED and the
+spare awake. If the first RETIRE is lost instead, part 3 sets bit 2, the
+repeat (a new number for the standby) discards set 7 and replaces the roles
+and demand, and part 4 is ignored. Had part 4 of set 7 come before the
+repeat, set 7 would be adopted with bit 2 ORed in, and the repeat would
+replace its roles and demand after it.
+
+The bounds below count from the cycle in which the retirement shows in the
+owner's roles to the first cycle in which the standby's ``xs_all_mirror``
+holds it. The worst case is a retirement right after the take of a 14-byte
+part. A frame lost means one frame corrupted or cut on the link. Each frame
+that the owner sends while it is HANDING_OVER or has an OFFER due waits for
+its period end, which adds up to one DPWM period per frame to the bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Reaches the standby
+     - No frame lost
+     - One frame lost
+     - Carried by
+   * - Sticky retired mask
+     - 2,110 cycles (26.4 us)
+     - 3,250 cycles (40.6 us)
+     - First RETIRE, else the next frame
+   * - Roles, phase faults, ``n_active`` and spare demand
+     - 2,110 cycles (26.4 us)
+     - 4,230 cycles (52.9 us)
+     - First RETIRE, else the repeat
+
+An owner that dies later than these bounds after a retirement leaves a new
+owner that neither biases nor drives the retired channel and, when its image
+is valid, wakes the spare that the old owner woke. One that dies earlier may
+leave the retirement unknown to the standby, and the new owner then drives
+the phase until its own detectors retire it again (28 to 43 cycles for a
+short, up to about 1,850 cycles for an open phase or a stuck sensor).
+
+Resets can come at any moment.
+
+* A reset of the owner before a RETIRE has left loses that retirement as a
+  death does. A reset of the owner otherwise changes nothing for the
+  standby's mask, which it keeps until it adopts a set from a new owner.
+* A reset of the standby clears its sticky mask, its last retirement number
+  and its image. The first complete frame from the owner after the release
+  gives the mask again, within 2,290 cycles (28.6 us) of the release because
+  a frame already on the line is missed. It listens for ``hb_timeout_us`` +
+  ``holdoff_us`` (26 us with the reset fields) before it may claim, and it
+  becomes standby at that first frame, so with a live owner it never claims
+  without the mask. When the owner dies before that frame, the standby has
+  no mask and no image and starts as in the Reset section below.
+* A standby that becomes owner loads its sticky mask in the takeover cycle
+  and clears it in the next, when it starts to send sets and its own roles
+  go into every frame.
 
 Planned handover
 ~~~~~~~~~~~~~~~~
@@ -513,7 +685,7 @@ Planned handover
 The host asks the owner for a handover by writing ``CMD.handover``. The
 owner starts it only when it is OWNER, the sequencer is in REGULATE, it has
 received a STATUS frame from a STANDBY peer within the heartbeat timeout,
-the peer's configuration CRC equals its own, and ``release_periods`` times
+both configuration CRCs are valid and the peer's equals its own, and ``release_periods`` times
 the period is at least (``hb_timeout_us`` + ``offer_timeout_us`` + 9) * 80
 cycles (an 8 by 8 bit product against a count, no divide). Otherwise the
 request is refused and ``XS_STATUS.handover_result`` shows it. A request that
@@ -655,8 +827,8 @@ The old owner reads that claim once, around cycle 6, then reads the line
 released again, and in cycles 126 and 127 as well. It pulses from cycle 128
 and enables ``drive_oe`` in cycle 146 as ID 0 (140 as ID 1), so the stages
 are undriven for about 1.8 us. Had the short claim stopped the reclaim, the
-old owner would have waited for its heartbeat timeout, 15 us with the reset
-fields, and the reset standby listens for 25 us. When the standby is reset
+old owner would have waited for its heartbeat timeout, 16 us with the reset
+fields, and the reset standby listens for 26 us. When the standby is reset
 after it has become owner and before cycle 124, the line again reads released
 at the decision, and the old owner takes the drive back the same way. When
 the new owner keeps the line, the old owner reads it asserted and stays
@@ -665,8 +837,8 @@ STANDBY.
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
 least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us, which the owner checks
-before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
-9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
+before it starts. The reset values (32 periods of 2.4 us against 16 + 20 +
+9 us) meet it, and at the shortest period (96 counts) it takes 38 periods.
 
 The drive is off from the owner's drop until the new owner's ``drive_oe``
 (the gap given with the drop limit above), and no pulse starts from the
@@ -750,12 +922,12 @@ two cycles of synchronizer, the stop-bit decision at sample 5 of bit 9 of the
 last byte, and one register. The standby requests the alignment one cycle
 later and starts with the remainder 80 n + 3, the owner's count in that
 cycle before it is reduced to one period. It subtracts the period once per
-cycle while the remainder also runs on by one, which takes at most 11
+cycle while the remainder also runs on by one, which takes at most 12
 cycles at the shortest period, and then raises ``xs_dpwm_ctrl.align`` with
 the owner's count of the next cycle, which the master counter holds in that
-cycle. For example, an OFFER (9 bytes) at the reset period of 192 counts
-starts at 723 and is done after three subtractions, in the cycle where the
-owner's count is 150, so ``count`` is 151. The sampling of the twin's line
+cycle. For example, an OFFER (10 bytes) at the reset period of 192 counts
+starts at 803 and is done after four subtractions, in the cycle where the
+owner's count is 39, so ``count`` is 40. The sampling of the twin's line
 leaves the standby up to one cycle behind, and the clock difference adds at
 most one cycle between two frames.
 
@@ -814,7 +986,7 @@ power-good high and its first sample inside the window starts with ``pgood``
 high, so a handover does not drop power-good for the power-good delay.
 
 With the reset configuration the new owner claims between about 9 us (the
-holdoff of 10 microsecond ticks after the line was released) and 15.2 us
+holdoff of 10 microsecond ticks after the line was released) and 16.2 us
 (heartbeat timeout after the last heartbeat) after the owner died. Its first
 pulse comes after the stages' ready delay (10 us in the testbench model), the
 phase manager's period decision for the woken phases and the sequencer's
@@ -887,7 +1059,7 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - Time the owner waits for an acknowledgement or an ACCEPT
    * - ``hb_timeout_us``
      - [23:16]
-     - 15
+     - 16
      - Heartbeat timeout
    * - ``holdoff_us``
      - [31:24]
@@ -918,8 +1090,8 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - An adopted image is valid
    * -
      - ``cfg_mismatch`` [9]
-     - The peer's configuration CRC differs from this controller's, and
-       neither is 0
+     - Both configuration CRCs are valid and the peer's differs from this
+       controller's
    * -
      - ``handover_result`` [12:10]
      - 0 none, 1 completed (this controller released), 2 taken over
@@ -981,12 +1153,13 @@ Interfaces between the unit and the others
      - Meaning
    * - ``vloop_xs_state``, ``seq_xs_state``, ``pm_xs_state``,
        ``bal_xs_trim``, ``prot_xs_retry``, ``dpwm_xs_count``,
-       ``scrub_xs_crc``
+       ``scrub_xs_crc``, ``scrub_xs_crc_valid``
      - in
      - The owner's snapshot sources, taken in one idle cycle of the loop
    * - ``xs_all_mirror``
      - out
-     - The adopted image (``xs_mirror_t``) with ``set_valid``
+     - The adopted image (``xs_mirror_t``) with ``set_valid``, and the
+       sticky retired mask (``retired``), valid with or without an image
    * - ``xs_all_ctrl``
      - out
      - ``standby`` (not owner), ``adopt`` (one cycle, an image was adopted),
@@ -1039,8 +1212,8 @@ frames stop until it listens again.
 
 A reset clears the channel roles with every other control state, RETIRED
 included. With a live twin no retirement is lost. When the owner is reset,
-the twin takes over with the mirrored roles, which keep RETIRED channels
-RETIRED, and the reset controller adopts the new owner's image as soon as it
+the twin takes over with the mirrored roles and its sticky retired mask,
+which keep RETIRED channels RETIRED, and the reset controller adopts the new owner's image as soon as it
 is standby, so a later handover back carries them again. A reset of the
 standby alone loses nothing, because it takes its roles from the image.
 
