@@ -1814,7 +1814,7 @@ turn-on, less one.
    * - ``top_xs_cfg_power_up``, ``_small``
      - Both controllers power up 60 us apart with the same configuration.
        Neither may read ``cfg_mismatch`` or have a CFG_MISMATCH event, also
-       not from the CRC of 0 that a scrub engine has before its first pass.
+       not while a scrub engine has no valid CRC before its first pass.
      - 200 us after the twin's first adopted set
    * - ``top_xs_cold_twin_hiccup``
      - A hiccup (ten ADC samples at 690 mV, 200 us delay), and controller 1

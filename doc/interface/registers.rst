@@ -558,8 +558,8 @@ Status registers
    * - ``XS_STATUS``
      - ``cfg_mismatch``
      - [9]
-     - The peer's configuration CRC differs from this controller's, and
-       neither is 0 (a scrub engine before its first pass)
+     - Both configuration CRCs are valid (a scrub engine has none before
+       its first pass) and the peer's differs from this controller's
    * - ``XS_STATUS``
      - ``handover_result``
      - [12:10]

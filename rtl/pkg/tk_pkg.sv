@@ -885,6 +885,7 @@ package tk_pkg;
     trim_t [MAX_CH-1:0] trim;
     logic [CNT_W-1:0] dpwm_count;
     logic [15:0] cfg_crc;
+    logic cfg_crc_valid;
   } xs_mirror_t;
 
   typedef struct packed {

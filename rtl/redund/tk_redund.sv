@@ -43,6 +43,7 @@ module tk_redund
     input logic [3:0] prot_xs_retry,
     input count_t dpwm_xs_count,
     input logic [15:0] scrub_xs_crc,
+    input logic scrub_xs_crc_valid,
 
     output logic own_all_drive,
     output xs_ctrl_t xs_all_ctrl,
@@ -55,6 +56,7 @@ module tk_redund
   import tk_xs_pkg::xs_frame_t;
   import tk_xs_pkg::xs_counts_t;
   import tk_xs_pkg::XS_TYPE_STATUS;
+  import tk_xs_pkg::STATUS_CRC_VALID_BIT;
 
   // The master counter never runs below this period
   localparam count_t PERIOD_MIN = 8'd96;
@@ -106,32 +108,38 @@ module tk_redund
 
   // Peer configuration CRC, from its STATUS frames and adopted images
   logic [15:0] peer_crc_q;
+  logic peer_crc_valid_q;
   logic peer_crc_known_q;
+  logic crc_differ;
   logic cfg_mismatch_q;
   logic cfg_report_q;
   logic mirror_adopt;
   logic mirror_peer_frame;
   logic mirror_set_start;
 
+  assign crc_differ = peer_crc_q != scrub_xs_crc;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peer_crc_q <= '0;
+      peer_crc_valid_q <= 1'b0;
       peer_crc_known_q <= 1'b0;
       cfg_mismatch_q <= 1'b0;
       cfg_report_q <= 1'b0;
     end else begin
       if (rx_valid && rx_frame.header.frame_type == XS_TYPE_STATUS) begin
         peer_crc_q <= {rx_frame.payload[2], rx_frame.payload[1]};
+        peer_crc_valid_q <= rx_frame.payload[0][STATUS_CRC_VALID_BIT];
         peer_crc_known_q <= 1'b1;
       end else if (mirror_adopt) begin
         peer_crc_q <= xs_all_mirror.cfg_crc;
+        peer_crc_valid_q <= xs_all_mirror.cfg_crc_valid;
         peer_crc_known_q <= 1'b1;
       end
-      cfg_mismatch_q <= peer_crc_known_q && (peer_crc_q != scrub_xs_crc);
-      // A CRC of 0 is a scrub engine's value before its first pass, so a
-      // controller that has just powered up reports no mismatch with it
-      cfg_report_q <= peer_crc_known_q && (peer_crc_q != scrub_xs_crc) && (peer_crc_q != '0) &&
-          (scrub_xs_crc != '0);
+
+      // A handover needs both CRCs, while a report needs both to be valid
+      cfg_mismatch_q <= peer_crc_known_q && (crc_differ || !peer_crc_valid_q || !scrub_xs_crc_valid);
+      cfg_report_q <= peer_crc_known_q && crc_differ && peer_crc_valid_q && scrub_xs_crc_valid;
     end
   end
 
@@ -252,6 +260,7 @@ module tk_redund
       .cfg_sched_release_periods(cfg_xs_cfg.release_periods),
       .dpwm_xs_count(dpwm_xs_count),
       .scrub_xs_crc(scrub_xs_crc),
+      .scrub_xs_crc_valid(scrub_xs_crc_valid),
       .mirror_sched_set_valid(xs_all_mirror.set_valid),
       .mirror_sched_set_id(xs_all_mirror.set_id),
       .mirror_sched_part(mirror_sched_part),
@@ -287,6 +296,7 @@ module tk_redund
       .prot_xs_retry(prot_xs_retry),
       .dpwm_xs_count(dpwm_xs_count),
       .scrub_xs_crc(scrub_xs_crc),
+      .scrub_xs_crc_valid(scrub_xs_crc_valid),
       .own_mirror_send(own_mirror_send),
       .own_mirror_keep(own_mirror_keep),
       .sched_mirror_take(sched_mirror_take),

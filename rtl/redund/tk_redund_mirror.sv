@@ -20,6 +20,7 @@ module tk_redund_mirror
     input logic [3:0] prot_xs_retry,
     input logic [CNT_W-1:0] dpwm_xs_count,
     input logic [15:0] scrub_xs_crc,
+    input logic scrub_xs_crc_valid,
     input logic own_mirror_send,
     input logic own_mirror_keep,
     input logic sched_mirror_take,
@@ -81,7 +82,7 @@ module tk_redund_mirror
   function automatic image_t pack_image(input vloop_xs_state_t vloop, input seq_xs_state_t seq,
                                         input pm_xs_state_t pm, input trim_t [MAX_CH-1:0] trim,
                                         input logic [3:0] retry, input logic [CNT_W-1:0] count,
-                                        input logic [15:0] crc);
+                                        input logic [15:0] crc, input logic crc_valid);
     image_t image;
     logic [MAX_CH*ROLE_W-1:0] roles;
     logic [MAX_CH*TRIM_W-1:0] trims;
@@ -94,7 +95,7 @@ module tk_redund_mirror
     {image[5], image[4], image[3]} = vloop.x1;
     {image[8], image[7], image[6]} = vloop.x2;
     image[9] = {pm.skip, seq.trk_en, seq.margin, seq.state, vloop.bank};
-    {image[11], image[10]} = {seq.pgood, 5'd0, seq.ref_mv};
+    {image[11], image[10]} = {seq.pgood, crc_valid, 4'd0, seq.ref_mv};
     {image[14], image[13], image[12]} = roles;
     image[15] = {retry, pm.n_active};
     image[16] = pm.phase_fault;
@@ -186,7 +187,8 @@ module tk_redund_mirror
       bal_xs_trim,
       prot_xs_retry,
       dpwm_xs_count,
-      scrub_xs_crc
+      scrub_xs_crc,
+      scrub_xs_crc_valid
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -495,6 +497,7 @@ module tk_redund_mirror
     xs_all_mirror.retry = image_q[15][7:4];
     xs_all_mirror.dpwm_count = image_q[30];
     xs_all_mirror.cfg_crc = {image_q[32], image_q[31]};
+    xs_all_mirror.cfg_crc_valid = image_q[11][6];
   end
 
 endmodule

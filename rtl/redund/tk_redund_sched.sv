@@ -21,6 +21,7 @@ module tk_redund_sched
     input logic [7:0] cfg_sched_release_periods,
     input count_t dpwm_xs_count,
     input logic [15:0] scrub_xs_crc,
+    input logic scrub_xs_crc_valid,
     input logic mirror_sched_set_valid,
     input logic [3:0] mirror_sched_set_id,
     input xs_part_t mirror_sched_part,
@@ -118,7 +119,7 @@ module tk_redund_sched
     end else begin
       sched_tx_frame.header.frame_type = XS_TYPE_STATUS;
       sched_tx_frame.header.len = LEN_STATUS;
-      sched_tx_frame.payload[0] = {3'd0, mirror_sched_set_valid, mirror_sched_set_id};
+      sched_tx_frame.payload[0] = {2'd0, scrub_xs_crc_valid, mirror_sched_set_valid, mirror_sched_set_id};
       sched_tx_frame.payload[1] = scrub_xs_crc[7:0];
       sched_tx_frame.payload[2] = scrub_xs_crc[15:8];
     end

@@ -15,6 +15,9 @@ package tk_xs_pkg;
   localparam int unsigned XS_MAX_LEN = 8;
   localparam int unsigned XS_LEN_W = 4;
 
+  // STATUS byte 0
+  localparam int unsigned STATUS_CRC_VALID_BIT = 5;
+
   localparam logic [15:0] XS_CRC_POLY = 16'h1021;
   localparam logic [15:0] XS_CRC_INIT = 16'hffff;
 

@@ -30,6 +30,7 @@ module tk_scrub
     /* verilator lint_on UNUSEDSIGNAL */
     output scrub_status_t scrub_cfg_status,
     output logic [15:0] scrub_xs_crc,
+    output logic scrub_xs_crc_valid,
     output fault_event_t scrub_prot_event,
     output logic scrub_gate_en
 );
@@ -215,6 +216,7 @@ module tk_scrub
   // CRC over the active words, published at the last one
   logic [15:0] crc_acc_q;
   logic [15:0] cfg_crc_q;
+  logic cfg_crc_valid_q;
   logic [15:0] crc_in;
   logic [15:0] crc_out;
   logic crc_step;
@@ -227,10 +229,12 @@ module tk_scrub
     if (!rst_n) begin
       crc_acc_q <= CRC_INIT;
       cfg_crc_q <= '0;
+      cfg_crc_valid_q <= 1'b0;
     end else if (crc_step) begin
       crc_acc_q <= crc_out;
       if (walk_q.addr == ACTIVE_LAST) begin
         cfg_crc_q <= crc_out;
+        cfg_crc_valid_q <= 1'b1;
       end
     end
   end
@@ -292,6 +296,7 @@ module tk_scrub
   assign scrub_cfg_status.tmr_counts = tmr_count_q;
   assign scrub_cfg_status.cfg_crc = cfg_crc_q;
   assign scrub_xs_crc = cfg_crc_q;
+  assign scrub_xs_crc_valid = cfg_crc_valid_q;
   assign scrub_cfg_status.pass_count = pass_q;
 
 endmodule

@@ -205,6 +205,7 @@ module tk_dpc_top
   logic [3:0] prot_xs_retry;
   logic [CNT_W-1:0] dpwm_xs_count;
   logic [15:0] scrub_xs_crc;
+  logic scrub_xs_crc_valid;
   xs_ctrl_t xs_all_ctrl;
   xs_mirror_t xs_all_mirror;
   xs_dpwm_ctrl_t xs_dpwm_ctrl;
@@ -502,6 +503,7 @@ module tk_dpc_top
     .prot_scrub_rsp(prot_scrub_rsp),
     .scrub_cfg_status(scrub_cfg_status),
     .scrub_xs_crc(scrub_xs_crc),
+    .scrub_xs_crc_valid(scrub_xs_crc_valid),
     .scrub_prot_event(scrub_prot_event),
     .scrub_gate_en(scrub_gate_en)
   );
@@ -534,6 +536,7 @@ module tk_dpc_top
     .prot_xs_retry(prot_xs_retry),
     .dpwm_xs_count(dpwm_xs_count),
     .scrub_xs_crc(scrub_xs_crc),
+    .scrub_xs_crc_valid(scrub_xs_crc_valid),
     .own_all_drive(own_all_drive),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),

@@ -25,6 +25,7 @@ module tb_tk_scrub;
   fault_event_t scrub_prot_event;
   logic scrub_gate_en;
   logic [15:0] scrub_xs_crc;
+  logic scrub_xs_crc_valid;
 
   always #5 clk = ~clk;
 
@@ -43,6 +44,7 @@ module tb_tk_scrub;
       .prot_scrub_rsp(prot_scrub_rsp),
       .scrub_cfg_status(scrub_cfg_status),
       .scrub_xs_crc(scrub_xs_crc),
+      .scrub_xs_crc_valid(scrub_xs_crc_valid),
       .scrub_prot_event(scrub_prot_event),
       .scrub_gate_en(scrub_gate_en)
   );
@@ -318,14 +320,16 @@ module tb_tk_scrub;
 
     repeat (4) @(posedge clk);
     if (scrub_cfg_req || scrub_prot_req || scrub_gate_en || scrub_cfg_status != '0 ||
-        scrub_prot_event != '0) begin
+        scrub_prot_event != '0 || scrub_xs_crc_valid) begin
       fail("outputs not idle in reset");
     end
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Clean walk
-    wait_passes(2);
+    // Clean walk. The CRC is valid from the end of the first pass on.
+    wait_passes(1);
+    if (!scrub_xs_crc_valid) fail("CRC not valid after the first pass");
+    wait_passes(1);
     if (scrub_cfg_status.pass_count != 2) fail("pass count after two passes");
     if (scrub_cfg_status.cfg_crc != active_crc()) begin
       fail($sformatf("CRC %h, expected %h", scrub_cfg_status.cfg_crc, active_crc()));

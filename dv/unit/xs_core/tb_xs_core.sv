@@ -188,6 +188,7 @@ module tb_xs_core;
         .prot_xs_retry(4'd0),
         .dpwm_xs_count(count),
         .scrub_xs_crc(tif.crc[i]),
+        .scrub_xs_crc_valid(tif.crc_valid[i]),
         .own_all_drive(own_all_drive),
         .xs_all_ctrl(xs_all_ctrl),
         .xs_all_mirror(xs_all_mirror),

@@ -11,6 +11,7 @@ interface tb_xs_core_if;
   logic clear_counters[2];
   count_t period[2];
   logic [15:0] crc[2];
+  logic crc_valid[2];
   seq_state_e seq_state[2];
   logic [MAX_CH-1:0] phase_fault[2];
   count_t on_time[2];

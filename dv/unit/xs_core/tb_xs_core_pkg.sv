@@ -158,6 +158,7 @@ package tb_xs_core_pkg;
         vif.clear_counters[i] = 1'b0;
         vif.period[i] = 8'(PERIOD);
         vif.crc[i] = CRC_DEFAULT;
+        vif.crc_valid[i] = 1'b1;
         vif.seq_state[i] = SEQ_REGULATE;
         vif.phase_fault[i] = '0;
         vif.on_time[i] = 8'd40;
@@ -699,12 +700,19 @@ package tb_xs_core_pkg;
       check(vif.status[0].state.handover_result == RESULT_REFUSED,
             "request outside REGULATE taken");
       vif.seq_state[0] = SEQ_REGULATE;
-      // A CRC of 0 (a scrub engine before its first pass) reports no mismatch on either side
+      // A scrub engine before its first pass has no CRC, and no mismatch is
+      // reported on either side, but a handover is refused
       vif.crc[1] = 16'h0000;
+      vif.crc_valid[1] = 1'b0;
       us(20);
       check(!vif.status[1].state.cfg_mismatch && !vif.status[0].state.cfg_mismatch,
-            "mismatch reported against a CRC of 0");
-      check(!has_event(0, FLT_CFG_MISMATCH, 16'h0000), "CFG_MISMATCH event for a CRC of 0");
+            "mismatch reported against a CRC not yet valid");
+      check(!has_event(0, FLT_CFG_MISMATCH, 16'h0000), "CFG_MISMATCH event for a CRC not yet valid");
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.status[0].state.handover_result == RESULT_REFUSED,
+            "request taken against a CRC not yet valid");
+      vif.crc_valid[1] = 1'b1;
       vif.crc[1] = 16'h1111;
       us(20);
       check(vif.status[1].state.cfg_mismatch && vif.status[0].state.cfg_mismatch, "no mismatch");
@@ -719,6 +727,29 @@ package tb_xs_core_pkg;
       check(vif.status[1].state.handover_result == RESULT_REFUSED, "standby took a request");
       check(has_event(0, FLT_OWNER, EVENT_REFUSED) && has_event(1, FLT_OWNER, EVENT_REFUSED),
             "no refusal events");
+      check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
+    endtask
+
+    // A configuration whose CRC is 0 is compared like any other
+    task automatic test_crc_zero();
+      start_pair();
+      us(20);
+      check(!vif.status[0].state.cfg_mismatch && !vif.status[1].state.cfg_mismatch,
+            "mismatch between equal CRCs");
+      vif.crc[1] = 16'h0000;
+      us(20);
+      check(vif.status[0].state.cfg_mismatch && vif.status[1].state.cfg_mismatch,
+            "no mismatch against a valid CRC of 0");
+      check(has_event(0, FLT_CFG_MISMATCH, 16'h0000), "no CFG_MISMATCH event with the peer's 0");
+      check(has_event(1, FLT_CFG_MISMATCH, CRC_DEFAULT), "no CFG_MISMATCH event at the standby");
+      command(0, "handover");
+      cycles(0, 4);
+      check(vif.status[0].state.handover_result == RESULT_REFUSED,
+            "handover taken against a CRC of 0");
+      vif.crc[0] = 16'h0000;
+      us(160);
+      check(!vif.status[0].state.cfg_mismatch && !vif.status[1].state.cfg_mismatch,
+            "mismatch between two valid CRCs of 0");
       check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
     endtask
 
@@ -894,6 +925,7 @@ package tb_xs_core_pkg;
         "cancel_at_release": test_cancel_state_change(1'b0);
         "cancel_after_release": test_cancel_state_change(1'b1);
         "refused": test_refused();
+        "crc_zero": test_crc_zero();
         "stale_ack": test_stale_ack();
         "reset_owner": test_reset(0);
         "reset_standby": test_reset(1);

@@ -15,6 +15,7 @@ package tb_xs_mirror_pkg;
     logic [3:0] retry;
     logic [CNT_W-1:0] count;
     logic [15:0] crc;
+    logic crc_valid;
   } live_t;
 
   // A frame on the link, with the serial number of the set it came from
@@ -54,6 +55,7 @@ package tb_xs_mirror_pkg;
       state.retry = 4'(word());
       state.count = 8'(word());
       state.crc = 16'(word());
+      state.crc_valid = 1'(word());
     endfunction
 
     // Byte layout of the image, written from the table of the specification
@@ -74,6 +76,7 @@ package tb_xs_mirror_pkg;
       image[9][7] = s.pm.skip;
       image[10] = s.seq.ref_mv[7:0];
       image[11][1:0] = s.seq.ref_mv[9:8];
+      image[11][6] = s.crc_valid;
       image[11][7] = s.seq.pgood;
       for (int ch = 0; ch < 8; ch++) begin
         roles[3*ch+:3]   = s.pm.role[ch];
@@ -213,6 +216,7 @@ package tb_xs_mirror_pkg;
       image.trim = s.trim;
       image.dpwm_count = s.count;
       image.cfg_crc = s.crc;
+      image.cfg_crc_valid = s.crc_valid;
       return image;
     endfunction
   endclass
@@ -275,6 +279,7 @@ module tb_xs_mirror;
       .prot_xs_retry(live.retry),
       .dpwm_xs_count(live.count),
       .scrub_xs_crc(live.crc),
+      .scrub_xs_crc_valid(live.crc_valid),
       .own_mirror_send(owner_send),
       .own_mirror_keep(owner_keep),
       .sched_mirror_take(take),
@@ -305,6 +310,7 @@ module tb_xs_mirror;
       .prot_xs_retry(live.retry),
       .dpwm_xs_count(live.count),
       .scrub_xs_crc(live.crc),
+      .scrub_xs_crc_valid(live.crc_valid),
       .own_mirror_send(standby_send),
       .own_mirror_keep(1'b0),
       .sched_mirror_take(1'b0),
