@@ -553,3 +553,84 @@ loses.
      - high
      - ID 0's window reads its samples of cycles 13 and 14, released, and
        both controllers are in CONFIRM
+
+Cases of the retirement review
+------------------------------
+
+A takeover soon after a retirement was found to leave the retired phase
+driven by the new owner (R13). The change to the link that answers it (the
+retired mask on every owner frame, the RETIRE frame and the standby's sticky
+mask, redundancy part, Retirements on the link) was worked through before its
+RTL: a retirement while each part of a set is on the line and right after
+the take of parts 0 and 4, each frame lost in turn, the owner dying before,
+during and after the first RETIRE, a standby reset between the copies and
+before a retirement, a host clear followed by a new retirement, and a second
+retirement before the repeat. That gave T1 to T4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R13
+     - At 48 A the owner retires a shorted phase and dies 20 us later. The
+       standby's image is up to two set times old, so the new owner wakes the
+       phase and drives it until its own detector retires it again
+     - high
+     - Every owner frame carries the retired mask, a retirement sends a
+       RETIRE frame with the roles, phase faults, ``n_active`` and demand
+       at once and again after one frame, the standby discards a partial
+       set at a new RETIRE and ORs a sticky mask into its image and the
+       takeover load, and the owner's next set takes a fresh snapshot
+     - ``xs_core_retire``, ``xs_core_retire_m300``,
+       ``xs_core_retire_lost_retire``, ``xs_core_retire_lost_part``,
+       ``xs_core_retire_death``, ``xs_core_retire_death_lost``,
+       ``xs_core_retire_owner_reset``,
+       ``xs_core_retire_standby_reset_death``,
+       ``xs_core_retire_standby_reset``, ``pm_xs_retired_large`` and
+       ``_small``
+   * - T1
+     - Two retirements a set apart each discard a set at the standby, so
+       with no frame lost the next adoption comes 262 us after the last and
+       the 250 us image age drops ``set_valid``. A death in that gap leaves
+       a new owner with no image, which starts from its configured roles
+     - medium
+     - The image age is 350 us. Two discarded sets with the RETIRE, OFFER
+       and period waits stay below about 340 us, and the set number still
+       needs 1.14 ms to wrap
+     - ``xs_core_retire_twice``, ``xs_mirror_age``
+   * - T2
+     - A retired channel on controller A, a planned handover to B, and B
+       dies before its first frame reaches A. A stopped sending sets at its
+       drop, so its sticky mask is empty and it has adopted no set of B
+     - medium
+     - While a controller sends sets its sticky mask follows its own
+       retired mask, so a controller that stops sending keeps its retired
+       channels until a set of the new owner shows them cleared
+     - ``xs_core_retire_handover_death``
+   * - T3
+     - The phase manager decides a retirement in the cycle in which the
+       owner decides its drop. The drop compare reads the roles of that
+       cycle, which do not yet show it, and the pending RETIRE is dropped
+       with the drop
+     - low
+     - None. The window is one cycle per planned handover, closing it needs
+       the phase manager's decision of the previous cycle in the drop rule,
+       and the new owner's detectors retire the phase again. It is listed
+       in the redundancy part
+     - none
+   * - T4
+     - A framing error costs two frames, so the lost RETIRE can take the
+       part after it with it. The wrap of the set number was given for the
+       old set time, and the reset standby's mask was not tied to the frame
+       that ends its LISTEN
+     - low
+     - The bound with a two-frame loss is the repeat's 4,230 cycles, the
+       wrap is 1.14 ms, and every OWNER frame gives the mask whatever the
+       receiver's role
+     - ``xs_core_retire_standby_reset`` (the mask within 2,290 cycles of
+       the release)

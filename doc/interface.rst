@@ -638,6 +638,9 @@ a 16-bit value. The code is also the bit position in ``FAULT_STATUS`` and
    * - 20
      - START_FAIL
      - protection
+   * - 21
+     - RETIRE_MASK
+     - phase manager
 
 Units
 -----

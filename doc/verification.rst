@@ -432,8 +432,8 @@ overcurrent limit, as it should.
        ACTIVE channel at 36 A (18 A small), and cleared again. A channel
        masked before the start reads RETIRED, is never biased or driven, and
        the spares stay unbiased. A channel masked while it runs loses its
-       bias within 18 cycles of the ``COMMIT`` access, logs one READY entry
-       with value bit 1 and the role ACTIVE, and the first spare covers as
+       bias within 18 cycles of the ``COMMIT`` access, logs one RETIRE_MASK
+       entry with the role ACTIVE and no READY entry, and the first spare covers as
        for a phase fault. A cleared bit leaves the channel RETIRED until
        ``clear_retired`` makes it a SPARE.
      - 18 cycles, 500 us, ±3 %
@@ -2120,8 +2120,9 @@ begins after six samples, so that the model's history is full.
        spare.
      - ±1 %
    * - ``top_verify_mask_spare_then_fail`` (also ``_small``)
-     - The first spare masked while the rail runs (READY entry with bit 1
-       and the role SPARE, ``irq`` as ``IRQ_MASK`` gives), then a ready
+     - The first spare masked while the rail runs (RETIRE_MASK entry with
+       the role SPARE, its own ``FAULT_STATUS`` bit and not READY, ``irq``
+       as ``IRQ_MASK`` gives), then a ready
        fault. The second spare must join and the masked one stay unbiased,
        and a second fault (the first on the small build) raises
        SPARE_EXHAUSTED.

@@ -334,8 +334,8 @@ Fault events
 ~~~~~~~~~~~~
 
 Events are held in a pending flag per source and sent one per cycle on
-``pm_prot_event``, READY events first (lowest channel first), then
-SPARE_EXHAUSTED. A flag is set in the cycle in which the retirement or the
+``pm_prot_event``, READY and RETIRE_MASK events first (lowest channel
+first), then SPARE_EXHAUSTED. A flag is set in the cycle in which the retirement or the
 exhaustion is decided, which is the cycle before the role reads RETIRED (or
 the demand reads 0). In every cycle the unit takes the first flag in this
 order, among those already pending and those set in that cycle, and clears
@@ -356,9 +356,12 @@ overtemperature retirements are logged by balance and protection, not here.
      - Value
    * - READY
      - the channel
-     - bit 0: 1 for a ready timeout, 0 for ready lost. Bit 1: 1 when the
-       retire mask retired the channel (bit 0 is then 0). Bits [6:4]: the
+     - bit 0: 1 for a ready timeout, 0 for ready lost. Bits [6:4]: the
        role at the fault.
+   * - RETIRE_MASK
+     - the channel
+     - Bits [6:4]: the role when the retire mask retired the channel. Bits
+       [1:0] are 0.
    * - SPARE_EXHAUSTED
      - 15
      - 0
@@ -396,9 +399,9 @@ When a bit is set while the rail runs (the sequencer not in OFF and the
 loop mode not OFF), a channel that is neither OFF nor RETIRED is retired as
 by a phase fault. It drops its bias and leaves ``N`` in the next cycle, a
 powered channel raises the spare demand by one, the SHED rescue applies, and
-a READY event with bit 1 of the value set is raised (see `Fault events`_).
-A channel that the mask retires in the same cycle as a ready fault raises
-one event, with bit 1 set. For example, with six ACTIVE channels and two
+a RETIRE_MASK event is raised (see `Fault events`_). It sets its own bit in
+``FAULT_STATUS`` and leaves READY alone. A channel that the mask retires in
+the same cycle as a ready fault raises one event, RETIRE_MASK. For example, with six ACTIVE channels and two
 spares, a commit copy of a mask with bit 3 at the end of cycle ``C`` reaches
 the unit in ``C + 2``. Channel 3 shows RETIRED from ``C + 3``, spare 6 shows
 WAKING from ``C + 4`` and the event appears in ``C + 4``. An OFF channel, and

@@ -206,7 +206,7 @@ before the next SOF. A framing error can leave it sampling from an edge inside
 a byte, and its last byte of the frame then ends late in the gap, so the next
 frame is discarded as well and one bit error costs two frames. Two lost
 frames discard at most two sets, which spaces two adoptions by three set times
-(213 us, 223 us with an OFFER), still inside the 250 us image age. Only bytes
+(213 us, 223 us with an OFFER), still inside the 350 us image age. Only bytes
 other than the SOF that arrive while the receiver hunts are counted as stray
 bytes.
 
@@ -385,10 +385,14 @@ OFFER. The adopted image replaces the previous one in one cycle, and
 carry one parity bit per byte. A parity error in the owner's snapshot skips
 that set, one in the standby's staging image skips the set being completed,
 and one in the adopted image clears ``set_valid`` until the next set is
-adopted. An image that no new set has replaced for 250 us is dropped the
+adopted. An image that no new set has replaced for 350 us is dropped the
 same way, so an acknowledgement of an old image cannot match again when the
-set number has wrapped, which needs 16 sets (1.06 ms), while a single lost
-frame does not drop it. The standby acknowledges the set in every STATUS
+set number has wrapped, which needs 16 sets (1.14 ms). Two discarded sets
+between adoptions, for lost frames or retirements, do not drop it. They
+space two adoptions by three set times (213 us), the four RETIRE frames of
+two retirements add 49 us and an OFFER 10 us, and each frame that waits for
+the owner's period end adds up to a period, so the gap stays below about
+340 us even at the longest period. The standby acknowledges the set in every STATUS
 frame. The owner takes an acknowledgement only from a STATUS frame with
 ``set_valid`` high whose receive strobe came at least 656 cycles (8.2 us)
 after the last stop bit of the set's part 4. A STATUS frame takes 640 cycles,
@@ -597,8 +601,12 @@ the mask RETIRED, whether the rail is on or off, the image is valid or not,
 and the takeover is planned or not, as for the host retire mask. A new owner
 therefore never biases or drives a channel in the sticky mask, not even in
 its first cycle of ``drive_oe``. While a controller sends sets, its sticky
-mask, the channels it collects from a part 0 on and its last retirement
-number are cleared, because its own phase manager holds the roles.
+mask follows its own retired mask, and the channels it collects from a part
+0 on and its last retirement number are cleared. A controller that stops
+sending sets (after its drop in a planned handover, or when it steps down on
+a failed pad) thus keeps its own retired channels until it adopts a set of
+the new owner that shows them cleared. Should the new owner die before its
+first frame has arrived, the old owner takes the drive back with them.
 
 A partial set at the standby is always older than a RETIRE it is followed
 by, because the owner takes a RETIRE before any part once it is due. Every
@@ -634,7 +642,9 @@ replace its roles and demand after it.
 The bounds below count from the cycle in which the retirement shows in the
 owner's roles to the first cycle in which the standby's ``xs_all_mirror``
 holds it. The worst case is a retirement right after the take of a 14-byte
-part. A frame lost means one frame corrupted or cut on the link. Each frame
+part. A frame lost means one frame corrupted or cut on the link. A bit
+error that also costs the next frame (see Link layer) delays the mask to
+the repeat, the third column's 4,230 cycles. Each frame
 that the owner sends while it is HANDING_OVER or has an OFFER due waits for
 its period end, which adds up to one DPWM period per frame to the bounds.
 
@@ -670,14 +680,24 @@ Resets can come at any moment.
 * A reset of the standby clears its sticky mask, its last retirement number
   and its image. The first complete frame from the owner after the release
   gives the mask again, within 2,290 cycles (28.6 us) of the release because
-  a frame already on the line is missed. It listens for ``hb_timeout_us`` +
+  a frame already on the line is missed. That is the frame that ends its
+  LISTEN, because the mask is taken from every OWNER frame whatever the
+  receiver's role. It listens for ``hb_timeout_us`` +
   ``holdoff_us`` (26 us with the reset fields) before it may claim, and it
   becomes standby at that first frame, so with a live owner it never claims
   without the mask. When the owner dies before that frame, the standby has
   no mask and no image and starts as in the Reset section below.
-* A standby that becomes owner loads its sticky mask in the takeover cycle
-  and clears it in the next, when it starts to send sets and its own roles
-  go into every frame.
+* A standby that becomes owner loads its sticky mask in the takeover cycle.
+  From the next cycle it sends sets, its own roles go into every frame and
+  its sticky mask follows them.
+
+The drop in a planned handover is cancelled by any difference of the roles
+or phase faults from the acknowledged set (see Planned handover), and that
+compare reads the roles of the drop cycle itself. The phase manager decides
+a retirement one cycle before its role reads RETIRED, so a retirement decided
+in the cycle in which the owner decides to drop is neither cancelled nor
+sent. The new owner then drives that channel until its own detectors retire
+it. The window is one cycle per handover.
 
 Planned handover
 ~~~~~~~~~~~~~~~~
@@ -1393,7 +1413,7 @@ The x0 marks themselves are tested in the voltage-loop testbench
      - Kept fields frozen while ``own_mirror_keep`` is high, a change of
        demand, mode and role seen by ``mirror_own_same``
    * - ``xs_mirror_age``
-     - ``set_valid`` drops 250 us after the last adoption and returns with
+     - ``set_valid`` drops 350 us after the last adoption and returns with
        the next set
    * - ``xs_mirror_upset``
      - One-bit upsets in one copy of each voted register, all flagged, no

@@ -442,10 +442,10 @@ access cycle of the transfer). Written zeros do nothing.
        ignored). A channel whose ``RETIRE.mask`` bit is set stays RETIRED.
    * - ``FAULT_STATUS``
      - ``fault_clear``
-     - [20:1]
+     - [21:1]
      - Clear sticky fault bit c (fault code c)
 
-``FAULT_STATUS`` reads the sticky fault bits [20:1] that protection keeps
+``FAULT_STATUS`` reads the sticky fault bits [21:1] that protection keeps
 (bit c for fault code c), and ``FAULT_RAW`` the raw conditions in the same
 positions. Bit 0 reads zero in both.
 
@@ -1443,9 +1443,9 @@ Interrupt mask.
      - Reset
      - Meaning
    * - ``mask``
-     - [20:1]
+     - [21:1]
      - 0x7E7E
-     - Bit c enables the interrupt for fault code c (bits [20:1])
+     - Bit c enables the interrupt for fault code c (bits [21:1])
 
 XS (shadow 0x09C, active 0x19C)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
