@@ -116,8 +116,8 @@ class tk_test_retire_mask extends tk_test;
       else if (k < active_count + spare_count) expect_role(k, ROLE_SPARE, "spare_role");
     end
     check_idle_from(active_count, "masked_start_spares");
-    find_log(FLT_READY, masked, found, value);
-    sb.check(found == 0, "no_event_rail_off", $sformatf("%0d READY entries", found));
+    find_log(FLT_RETIRE_MASK, masked, found, value);
+    sb.check(found == 0, "no_event_rail_off", $sformatf("%0d RETIRE_MASK entries", found));
     check_no_faults("masked_start");
   endtask
 
@@ -139,10 +139,12 @@ class tk_test_retire_mask extends tk_test;
     sb.measure_band("running_mask_vout_max_mv", env.vmon.window_max_v * 1000.0,
                     (target_v - band_v(0.03)) * 1000.0, (target_v + band_v(0.03)) * 1000.0, "mV");
     expect_role(masked, ROLE_RETIRED, "running_masked_role");
-    find_log(FLT_READY, masked, found, value);
-    sb.check(found == 1, "mask_event_logged", $sformatf("%0d READY entries", found));
-    sb.check(value[1] && !value[0] && role_e'(value[6:4]) == ROLE_ACTIVE, "mask_event_value",
+    find_log(FLT_RETIRE_MASK, masked, found, value);
+    sb.check(found == 1, "mask_event_logged", $sformatf("%0d RETIRE_MASK entries", found));
+    sb.check(value[1:0] == 2'b00 && role_e'(value[6:4]) == ROLE_ACTIVE, "mask_event_value",
              $sformatf("value 0x%04h", value));
+    find_log(FLT_READY, masked, found, value);
+    sb.check(found == 0, "mask_no_ready_event", $sformatf("%0d READY entries", found));
     check_no_faults("running_mask");
   endtask
 

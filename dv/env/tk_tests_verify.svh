@@ -105,15 +105,19 @@ class tk_test_verify extends tk_test_transient;
     logic [15:0] value;
     logic [31:0] faults;
     reg_word_t irq_mask;
-    find_log(FLT_READY, channel, found, value);
-    sb.check(found == 1, {label, "_logged"}, $sformatf("%0d READY entries for channel %0d", found,
-                                                       channel));
-    sb.check(value[1] && !value[0] && role_e'(value[6:4]) == was, {label, "_value"}, $sformatf(
-             "value 0x%04h, expected bit 1 set, bit 0 clear and role %s", value, was.name()));
+    find_log(FLT_RETIRE_MASK, channel, found, value);
+    sb.check(found == 1, {label, "_logged"}, $sformatf("%0d RETIRE_MASK entries for channel %0d",
+                                                       found, channel));
+    sb.check(value[1:0] == 2'b00 && role_e'(value[6:4]) == was, {label, "_value"}, $sformatf(
+             "value 0x%04h, expected bits 1 and 0 clear and role %s", value, was.name()));
     env.apb.read(ADDR_FAULT_STATUS, faults);
-    sb.check(faults[FLT_READY], {label, "_fault_status"}, $sformatf("FAULT_STATUS 0x%08h", faults));
+    sb.check(faults[FLT_RETIRE_MASK], {label, "_fault_status"}, $sformatf("FAULT_STATUS 0x%08h",
+                                                                     faults));
+    find_log(FLT_READY, channel, found, value);
+    sb.check(found == 0, {label, "_no_ready"}, $sformatf("%0d READY entries for channel %0d", found,
+                                                         channel));
     irq_mask = env.regs.active[REG_IRQ_MASK];
-    sb.check((env.rif.irq === 1'b1) == bit'(irq_mask[FLT_READY]), {label, "_irq"}, $sformatf(
+    sb.check((env.rif.irq === 1'b1) == |(faults & irq_mask), {label, "_irq"}, $sformatf(
              "irq %b with IRQ_MASK 0x%08h", env.rif.irq, irq_mask));
   endtask
 

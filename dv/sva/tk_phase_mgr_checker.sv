@@ -100,7 +100,8 @@ module tk_phase_mgr_checker
   a_event_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     pm_prot_event.valid |->
-      ((pm_prot_event.code == FLT_READY) || (pm_prot_event.code == FLT_SPARE_EXHAUSTED)));
+      ((pm_prot_event.code == FLT_READY) || (pm_prot_event.code == FLT_RETIRE_MASK) ||
+       (pm_prot_event.code == FLT_SPARE_EXHAUSTED)));
 
   // Nothing runs with the sequencer at OFF
   a_off_no_bias :

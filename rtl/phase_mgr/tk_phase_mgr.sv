@@ -65,7 +65,6 @@ module tk_phase_mgr
 
   // Event value fields
   localparam int unsigned EVT_CAUSE_BIT = 0;
-  localparam int unsigned EVT_MASK_BIT = 1;
   localparam int unsigned EVT_ROLE_LSB = 4;
 
   typedef logic [NUM_W-1:0] num_t;
@@ -860,10 +859,9 @@ module tk_phase_mgr
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (ready_grant[ch]) begin
         event_next.valid = 1'b1;
-        event_next.code = FLT_READY;
+        event_next.code = ready_mask_q[ch] ? FLT_RETIRE_MASK : FLT_READY;
         event_next.channel = 4'(ch);
         event_next.value[EVT_CAUSE_BIT] = ready_cause_q[ch];
-        event_next.value[EVT_MASK_BIT] = ready_mask_q[ch];
         event_next.value[EVT_ROLE_LSB+:ROLE_W] = ready_role_q[ch];
       end
     end

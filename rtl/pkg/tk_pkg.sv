@@ -136,10 +136,11 @@ package tk_pkg;
     FLT_OWNER = 5'd17,
     FLT_CFG_MISMATCH = 5'd18,
     FLT_LOG_OVERFLOW = 5'd19,
-    FLT_START_FAIL = 5'd20
+    FLT_START_FAIL = 5'd20,
+    FLT_RETIRE_MASK = 5'd21
   } fault_code_e;
 
-  localparam int unsigned FAULT_CODES = 21;
+  localparam int unsigned FAULT_CODES = 22;
   localparam logic [3:0] FAULT_CH_NONE = 4'hf;
 
   typedef struct packed {
@@ -476,7 +477,7 @@ package tk_pkg;
       REG_PROT_TIME: return 32'hffff_00ff;
       REG_OT: return 32'h0000_ffff;
       REG_HICCUP: return 32'hffff_ffff;
-      REG_IRQ_MASK: return 32'h001f_fffe;
+      REG_IRQ_MASK: return 32'h003f_fffe;
       REG_XS: return 32'hffff_ffff;
       REG_TELEM: return 32'h0000_001f;
       REG_DETECT: return 32'hffff_ffff;

@@ -65,6 +65,7 @@ class tk_ref_pm #(
   int unsigned product_value;
   logic ready_pending[NUM_CH];
   logic [15:0] ready_value[NUM_CH];
+  logic ready_masked[NUM_CH];
   logic exhausted_pending;
   tk_pkg::fault_event_t event_taken;
   logic preload_armed;
@@ -85,6 +86,7 @@ class tk_ref_pm #(
       role[k] = tk_pkg::ROLE_OFF;
       ready_pending[k] = 1'b0;
       ready_value[k] = '0;
+      ready_masked[k] = 1'b0;
     end
     mode = tk_pkg::LOOP_OFF;
     clear_counters();
@@ -224,6 +226,7 @@ class tk_ref_pm #(
         retire[k] = 1'b1;
         ready_pending[k] = 1'b1;
         ready_value[k] = {9'd0, start_role[k], 3'd0, timeout};
+        ready_masked[k] = 1'b0;
         note($sformatf(
              "retire %0d: ready %s as %s", k, timeout ? "timeout" : "lost", start_role[k].name()));
         count_stat(timeout ? "ready_timeout" : "ready_lost");
@@ -234,7 +237,8 @@ class tk_ref_pm #(
       begin
         retire[k] = 1'b1;
         ready_pending[k] = 1'b1;
-        ready_value[k] = {9'd0, start_role[k], 2'd0, 1'b1, 1'b0};
+        ready_value[k] = {9'd0, start_role[k], 4'd0};
+        ready_masked[k] = 1'b1;
         note($sformatf("retire %0d: retire mask as %s", k, start_role[k].name()));
         count_stat("retire_mask");
       end
@@ -548,7 +552,7 @@ class tk_ref_pm #(
     foreach (ready_pending[k]) begin
       if (ready_pending[k] && !event_taken.valid) begin
         event_taken.valid = 1'b1;
-        event_taken.code = tk_pkg::FLT_READY;
+        event_taken.code = ready_masked[k] ? tk_pkg::FLT_RETIRE_MASK : tk_pkg::FLT_READY;
         event_taken.channel = 4'(k);
         event_taken.value = ready_value[k];
         ready_pending[k] = 1'b0;

@@ -119,8 +119,8 @@ class cfg_scoreboard;
         v[23] = s.trans.blank_active;
         v[24] = s.prot.ov_hold;
       end
-      4: v[20:1] = s.prot.fault_sticky[20:1];
-      5: v[20:1] = s.prot.fault_raw[20:1];
+      4: v[21:1] = s.prot.fault_sticky[21:1];
+      5: v[21:1] = s.prot.fault_raw[21:1];
       6: v = {s.scrub.uncorrectable, s.scrub.corrected};
       7: v = s.scrub.tmr_counts;
       8: for (int k = 0; k < model.num_ch; k++) v[4*k+:3] = s.role[k];
@@ -591,7 +591,7 @@ class cfg_scoreboard;
             exp_cmd.clear_telem = d[3];
             for (int k = 0; k < model.num_ch; k++) exp_cmd.clear_retired[k] = d[8+k];
           end
-          if (idx == 4) exp_cmd.fault_clear = {d[20:1], 1'b0};
+          if (idx == 4) exp_cmd.fault_clear = {d[21:1], 1'b0};
         end
         default: ;
       endcase

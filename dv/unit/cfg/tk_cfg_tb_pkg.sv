@@ -114,7 +114,7 @@ package tk_cfg_tb_pkg;
           32'hffff_00ff,
           32'h0000_ffff,
           32'hffff_ffff,
-          32'h001f_fffe,
+          32'h003f_fffe,
           32'hffff_ffff,
           32'h0000_001f,
           32'hffff_ffff,

@@ -1524,7 +1524,7 @@ module tb_phase_mgr;
     expect_role("clear of a masked channel", 1, ROLE_RETIRED);
 
     // Set on an ACTIVE channel: retired in the next cycle, the spare wakes a
-    // cycle later and the event, bit 1 set, comes with it
+    // cycle later and the RETIRE_MASK event comes with it
     events_before = event_log.size();
     n_before = n_active;
     cfg.retire_mask[2] = 1'b1;
@@ -1533,8 +1533,8 @@ module tb_phase_mgr;
     expect_n("masked while running", n_before - 1);
     step();
     expect_role("spare woken for the mask", spare_ch, ROLE_WAKING);
-    if (!event_out.valid || event_out.code != FLT_READY || event_out.channel != 4'd2 ||
-        !event_out.value[1] || event_out.value[0] || role_e'(event_out.value[6:4]) != ROLE_ACTIVE)
+    if (!event_out.valid || event_out.code != FLT_RETIRE_MASK || event_out.channel != 4'd2 ||
+        event_out.value[1:0] != 2'b00 || role_e'(event_out.value[6:4]) != ROLE_ACTIVE)
     begin
       fail($sformatf("mask event: valid %b code %0d channel %0d value 0x%04h", event_out.valid,
                      event_out.code, event_out.channel, event_out.value));
