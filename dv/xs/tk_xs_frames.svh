@@ -13,13 +13,15 @@ typedef enum int {
   XS_STATUS_FRAME = 1,
   XS_MIRROR_FRAME = 2,
   XS_OFFER_FRAME = 3,
-  XS_ACCEPT_FRAME = 4
+  XS_ACCEPT_FRAME = 4,
+  XS_RETIRE_FRAME = 5
 } xs_frame_type_e;
 
 localparam int unsigned XS_SOF = 8'h7e;
 localparam int unsigned XS_IMAGE_BYTES = 35;
 localparam int unsigned XS_PARTS = 5;
-localparam realtime XS_IMAGE_AGE = 250us;
+localparam realtime XS_IMAGE_AGE = 350us;
+localparam int unsigned XS_MAX_LEN = 9;
 
 // CRC-16-CCITT, polynomial 0x1021, initial 0xFFFF, no reflection and no final XOR
 function automatic logic [15:0] tk_xs_crc(logic [7:0] bytes[$]);
@@ -93,6 +95,13 @@ class tk_xs_decoder;
   logic [7:0] stage_image[XS_IMAGE_BYTES];
   logic [7:0] image[XS_IMAGE_BYTES];
   bit set_valid;
+
+  // Retirements: the sticky mask, the masks since the staged part 0, and
+  // the last retirement number
+  logic [7:0] sticky;
+  logic [7:0] since;
+  bit number_valid;
+  int unsigned retire_number;
   bit set_valid_known;
   int unsigned adopted_set;
   int unsigned sets_adopted;
@@ -120,6 +129,9 @@ class tk_xs_decoder;
     set_valid = 1'b0;
     set_valid_known = 1'b1;
     last_adopt_time = -1.0e12;
+    sticky = '0;
+    since = '0;
+    number_valid = 1'b0;
   endfunction
 
   function void clear_counts();
@@ -210,7 +222,7 @@ class tk_xs_decoder;
     end
     bytes.push_back(data);
     if (bytes.size() == 2) begin
-      if (bytes[1][7:4] > 8 || bytes[0][7:4] < 1 || bytes[0][7:4] > 4) begin
+      if (bytes[1][7:4] > XS_MAX_LEN || bytes[0][7:4] < 1 || bytes[0][7:4] > 5) begin
         header_errors++;
         drop();
         return;
@@ -274,7 +286,30 @@ class tk_xs_decoder;
     end
     if (f.frame_type == XS_OFFER_FRAME) last_offer = f;
     if (f.frame_type == XS_ACCEPT_FRAME) last_accept = f;
+    if (!receiver_owner && (f.role == XS_OWNER || f.role == XS_HANDING_OVER) && f.len > 0) begin
+      sticky |= f.payload[f.len-1];
+      if (f.frame_type == XS_MIRROR_FRAME && f.payload[0][3:0] == 0) since = f.payload[f.len-1];
+      else since |= f.payload[f.len-1];
+    end
     if (f.frame_type == XS_MIRROR_FRAME) mirror_part(f);
+    if (f.frame_type == XS_RETIRE_FRAME) retire(f);
+  endfunction
+
+  // A RETIRE with a new number discards a partial set, and every RETIRE
+  // replaces the roles, N, demand and phase faults of a valid image
+  function void retire(tk_xs_frame f);
+    if (receiver_owner || !(f.role == XS_OWNER || f.role == XS_HANDING_OVER)) return;
+    if (!number_valid || f.payload[5][3:0] != retire_number) staging = 1'b0;
+    number_valid = 1'b1;
+    retire_number = f.payload[5][3:0];
+    if (set_valid) begin
+      image[12] = f.payload[0];
+      image[13] = f.payload[1];
+      image[14] = f.payload[2];
+      image[15][3:0] = f.payload[3][3:0];
+      image[16] = f.payload[4];
+      image[33][3:0] = f.payload[3][7:4];
+    end
   endfunction
 
   // Five parts in order, one set number, from an OWNER or HANDING_OVER sender
@@ -304,6 +339,10 @@ class tk_xs_decoder;
     expected_part++;
     if (expected_part == XS_PARTS) begin
       image = stage_image;
+      sticky = since;
+      for (int ch = 0; ch < 8; ch++) begin
+        if ({image[14], image[13], image[12]}[3*ch+:3] == 3'd6) sticky[ch] = 1'b1;
+      end
       set_valid = 1'b1;
       set_valid_known = 1'b1;
       adopted_set = set_number;
@@ -316,6 +355,10 @@ class tk_xs_decoder;
   // While this end owns, the specification does not say what happens to its adopted image
   function void set_receiver_owner(bit owner);
     if (owner && !receiver_owner) set_valid_known = 1'b0;
+    if (owner) begin
+      since = '0;
+      number_valid = 1'b0;
+    end
     receiver_owner = owner;
   endfunction
 
@@ -334,10 +377,11 @@ class tk_xs_decoder;
     return image[9][3:1];
   endfunction
 
+  // The adopted role with the sticky retired mask applied
   function int unsigned image_role(int unsigned ch);
     logic [23:0] roles;
     roles = {image[14], image[13], image[12]};
-    return roles[3*ch+:3];
+    return sticky[ch] ? 6 : roles[3*ch+:3];
   endfunction
 
   function int unsigned dropped_in_frame();

@@ -278,8 +278,8 @@ class tk_xs_test_xreview extends tk_xs_test;
     check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
   endtask
 
-  // X12: one MIRROR frame is lost. The adoptions around it may be at most 211 us minus one set time
-  // (66 us) apart, so the image is never older than the stated bound. A second loss follows, and the
+  // X12: one MIRROR frame is lost. The adoptions around it may be at most 223 us minus one set time
+  // (71 us) apart, so the image is never older than the stated bound. A second loss follows, and the
   // owner dies just before the next adoption is due, when the image must still be valid.
   task automatic lose_mirror_frame(output realtime before_loss);
     realtime start;
@@ -299,8 +299,8 @@ class tk_xs_test_xreview extends tk_xs_test;
     standard_start(12.0);
     lose_mirror_frame(before_loss);
     while (env.rx[1].last_adopt_time == before_loss && $realtime - before_loss < 300us) env.wait_cycles(4);
-    sb.measure_max("adoption_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 211.0 - 66.0, "us");
-    sb.measure_band("sets_lost_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 66.0 * 1.5, 211.0 - 66.0,
+    sb.measure_max("adoption_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 223.0 - 71.0, "us");
+    sb.measure_band("sets_lost_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 71.0 * 1.5, 223.0 - 71.0,
                     "us");
 
     lose_mirror_frame(before_loss);

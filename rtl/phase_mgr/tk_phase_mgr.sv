@@ -435,7 +435,7 @@ module tk_phase_mgr
     xs_count = '0;
     xs_joining = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (masked[ch]) begin
+      if (masked[ch] || xs_all_mirror.retired[ch]) begin
         xs_role[ch] = ROLE_RETIRED;
       end else if (xs_fresh) begin
         if ((role_q[ch] == ROLE_RETIRED) ||
@@ -794,9 +794,9 @@ module tk_phase_mgr
       end
     end
 
-    // Host retire mask, in every state
+    // Host retire mask in every state, and at a takeover the standby's sticky mask
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (masked[ch]) begin
+      if (masked[ch] || (xs_all_ctrl.takeover && xs_all_mirror.retired[ch])) begin
         role_next[ch] = ROLE_RETIRED;
       end
     end

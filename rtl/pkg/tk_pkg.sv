@@ -887,6 +887,7 @@ package tk_pkg;
     logic [CNT_W-1:0] dpwm_count;
     logic [15:0] cfg_crc;
     logic cfg_crc_valid;
+    logic [MAX_CH-1:0] retired;
   } xs_mirror_t;
 
   typedef struct packed {

@@ -244,7 +244,10 @@ module tk_redund
 
   // Transmit schedule
   xs_part_t mirror_sched_part;
+  xs_part_t mirror_sched_retire;
+  logic [MAX_CH-1:0] mirror_sched_mask;
   logic sched_mirror_take;
+  logic sched_mirror_frame_take;
   logic sched_tmr_err;
 
   tk_redund_sched u_sched (
@@ -264,7 +267,10 @@ module tk_redund
       .mirror_sched_set_valid(xs_all_mirror.set_valid),
       .mirror_sched_set_id(xs_all_mirror.set_id),
       .mirror_sched_part(mirror_sched_part),
+      .mirror_sched_retire(mirror_sched_retire),
+      .mirror_sched_mask(mirror_sched_mask),
       .sched_mirror_take(sched_mirror_take),
+      .sched_mirror_frame_take(sched_mirror_frame_take),
       .tx_sched_ready(tx_sched_ready),
       .tx_sched_start(tx_sched_start),
       .tx_sched_sent(tx_sched_sent),
@@ -300,13 +306,17 @@ module tk_redund
       .own_mirror_send(own_mirror_send),
       .own_mirror_keep(own_mirror_keep),
       .sched_mirror_take(sched_mirror_take),
+      .sched_mirror_frame_take(sched_mirror_frame_take),
       .mirror_sched_part(mirror_sched_part),
+      .mirror_sched_retire(mirror_sched_retire),
+      .mirror_sched_mask(mirror_sched_mask),
       .mirror_own_set_id(mirror_own_set_id),
       .mirror_own_set_done(mirror_own_set_done),
       .mirror_own_same(mirror_own_same),
       .rx_frame_valid(rx_valid),
       .rx_frame_type(rx_frame.header.frame_type),
       .rx_frame_role(rx_frame.header.role),
+      .rx_frame_len(rx_frame.header.len),
       .rx_frame_payload(rx_frame.payload),
       .xs_all_mirror(xs_all_mirror),
       .mirror_adopt(mirror_adopt),

@@ -5,6 +5,9 @@
 // frozen 35-byte image in five MIRROR parts under one set number. On the
 // standby we stage the parts of one set in order and adopt the image in one
 // cycle when part 4 completes it. All three images carry even parity per byte.
+// Retirements travel faster than sets: the owner sends two RETIRE copies, and
+// the standby keeps a sticky retired mask from every owner frame, which it
+// applies to the image it shows.
 module tk_redund_mirror
   import tk_pkg::*;
 (
@@ -24,7 +27,10 @@ module tk_redund_mirror
     input logic own_mirror_send,
     input logic own_mirror_keep,
     input logic sched_mirror_take,
+    input logic sched_mirror_frame_take,
     output xs_part_t mirror_sched_part,
+    output xs_part_t mirror_sched_retire,
+    output logic [MAX_CH-1:0] mirror_sched_mask,
     output logic [3:0] mirror_own_set_id,
     output logic mirror_own_set_done,
     output logic mirror_own_same,
@@ -33,7 +39,8 @@ module tk_redund_mirror
     input logic rx_frame_valid,
     input logic [3:0] rx_frame_type,
     input logic [3:0] rx_frame_role,
-    input logic [7:0][7:0] rx_frame_payload,
+    input logic [3:0] rx_frame_len,
+    input tk_xs_pkg::xs_payload_t rx_frame_payload,
     output xs_mirror_t xs_all_mirror,
     output logic mirror_adopt,
     output logic mirror_peer_frame,
@@ -48,15 +55,16 @@ module tk_redund_mirror
   localparam int unsigned ROLE_W = $bits(role_e);
   localparam int unsigned TRIM_W = $bits(trim_t);
   localparam logic [3:0] TYPE_MIRROR = 4'd2;
+  localparam logic [3:0] TYPE_RETIRE = 4'd5;
   localparam logic [3:0] ROLE_OWNER = 4'd4;
   localparam logic [3:0] ROLE_HANDING_OVER = 4'd5;
   localparam logic [2:0] PART_LAST = 3'(PARTS - 1);
 
-  // An adopted image older than this is dropped. One lost frame ages it to
-  // about three set times (210 us), and a stale set number can match again
-  // only after 16 sets (1.06 ms), so 250 us lies between the two.
+  // An adopted image older than this is dropped. Two discarded sets with
+  // their RETIRE and OFFER frames age it to about 340 us, and a stale set
+  // number can match again only after 16 sets (1.14 ms).
   localparam int unsigned AGE_W = 15;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(250 * CLK_PER_US);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(350 * CLK_PER_US);
 
   typedef logic [IMAGE_BYTES-1:0][7:0] image_t;
   typedef logic [IMAGE_BYTES-1:0] parity_t;
@@ -125,7 +133,8 @@ module tk_redund_mirror
   logic part_taken;
   logic set_done;
   logic snap_skip;
-  logic [4:0] tmr_err;
+  logic retire_rise;
+  logic [6:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(send_state_t)),
@@ -175,6 +184,9 @@ module tk_redund_mirror
       send_d.part   = send_q.part + 3'd1;
     end else if (snap_take) begin
       send_d.snap_ok = 1'b1;
+    end else if (retire_rise && !send_q.active) begin
+      // The next part 0 waits for a snapshot that shows the retirement
+      send_d.snap_ok = 1'b0;
     end
   end
 
@@ -214,6 +226,77 @@ module tk_redund_mirror
       end
     end
   end
+
+  // Owner: retirements. A retirement makes a RETIRE due at once and a repeat
+  // after one frame of another type, both with the live roles at their take.
+  typedef struct packed {
+    logic [MAX_CH-1:0] seen;
+    logic [3:0] number;
+    logic [1:0] copies;
+    logic spacer;
+  } retire_state_t;
+
+  localparam logic [1:0] RETIRE_COPIES = 2'd2;
+
+  retire_state_t retire_q;
+  retire_state_t retire_d;
+  logic [MAX_CH-1:0] live_retired;
+  logic [MAX_CH*ROLE_W-1:0] live_roles;
+  logic retire_due;
+  logic retire_taken;
+
+  always_comb begin
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      live_retired[ch] = pm_xs_state.role[ch] == ROLE_RETIRED;
+      live_roles[ROLE_W*ch+:ROLE_W] = pm_xs_state.role[ch];
+    end
+  end
+
+  assign retire_rise  = own_mirror_send && ((live_retired & ~retire_q.seen) != '0);
+  assign retire_due   = own_mirror_send && (retire_q.copies != '0) && !retire_q.spacer;
+  assign retire_taken = sched_mirror_frame_take && retire_due;
+
+  always_comb begin
+    retire_d = retire_q;
+    retire_d.seen = live_retired;
+    if (!own_mirror_send) begin
+      retire_d.copies = '0;
+      retire_d.spacer = 1'b0;
+    end else if (retire_rise) begin
+      retire_d.number = retire_q.number + 4'd1;
+      retire_d.copies = RETIRE_COPIES;
+      retire_d.spacer = 1'b0;
+    end else if (retire_taken) begin
+      retire_d.copies = retire_q.copies - 2'd1;
+      retire_d.spacer = 1'b1;
+    end else if (sched_mirror_frame_take) begin
+      retire_d.spacer = 1'b0;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(retire_state_t)),
+      .RESET('0)
+  ) u_retire_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(retire_d),
+      .q(retire_q),
+      .err(tmr_err[5])
+  );
+
+  always_comb begin
+    mirror_sched_retire = '0;
+    mirror_sched_retire.valid = retire_due;
+    {mirror_sched_retire.payload[2], mirror_sched_retire.payload[1],
+     mirror_sched_retire.payload[0]} = live_roles;
+    mirror_sched_retire.payload[3] = {pm_xs_state.demand, pm_xs_state.n_active};
+    mirror_sched_retire.payload[4] = pm_xs_state.phase_fault;
+    mirror_sched_retire.payload[5] = {4'd0, retire_q.number};
+  end
+
+  assign mirror_sched_mask = live_retired;
 
   // Last sent set and its compared fields, frozen while the core keeps them
   typedef struct packed {
@@ -298,12 +381,40 @@ module tk_redund_mirror
   logic stage_bad;
 
   logic rx_peer;
+  logic rx_retire;
+  logic retire_new;
+  logic [MAX_CH-1:0] rx_mask;
+
+  // Standby: sticky retired mask, the masks collected from the staged set's
+  // part 0 on, and the last retirement number taken
+  typedef struct packed {
+    logic [MAX_CH-1:0] sticky;
+    logic [MAX_CH-1:0] since;
+    logic number_valid;
+    logic [3:0] number;
+  } hold_t;
+
+  hold_t hold_q;
+  hold_t hold_d;
 
   assign rx_peer = rx_frame_valid && !own_mirror_send &&
       ((rx_frame_role == ROLE_OWNER) || (rx_frame_role == ROLE_HANDING_OVER));
   assign rx_mirror = rx_peer && (rx_frame_type == TYPE_MIRROR);
+  assign rx_retire = rx_peer && (rx_frame_type == TYPE_RETIRE);
   assign rx_set = rx_frame_payload[0][7:4];
   assign rx_part = rx_frame_payload[0][3:0];
+  assign retire_new = rx_retire &&
+      (!hold_q.number_valid || (rx_frame_payload[5][3:0] != hold_q.number));
+
+  // An owner's frame ends with its retired mask
+  always_comb begin
+    rx_mask = '0;
+    for (int i = 0; i < tk_xs_pkg::XS_MAX_LEN; i++) begin
+      if (rx_frame_len == 4'(i + 1)) begin
+        rx_mask = rx_frame_payload[i];
+      end
+    end
+  end
 
   always_comb begin
     rx_d = rx_q;
@@ -328,6 +439,9 @@ module tk_redund_mirror
         // A missing part, a part out of order or a new set number
         rx_d.active = 1'b0;
       end
+    end else if (retire_new) begin
+      // A partial set is older than the retirement
+      rx_d.active = 1'b0;
     end
   end
 
@@ -424,10 +538,92 @@ module tk_redund_mirror
       .err(tmr_err[4])
   );
 
+  // Sticky mask. While we send sets it follows our own roles. Otherwise every
+  // owner frame adds its mask, and an adoption keeps only the channels that
+  // the set's snapshot or a frame from its part 0 on shows retired.
+  logic [MAX_CH*ROLE_W-1:0] stage_roles;
+  logic [MAX_CH-1:0] stage_retired;
+
+  assign stage_roles = {stage_q[14], stage_q[13], stage_q[12]};
+
+  always_comb begin
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      stage_retired[ch] = role_e'(stage_roles[ROLE_W*ch+:ROLE_W]) == ROLE_RETIRED;
+    end
+  end
+
+  always_comb begin
+    hold_d = hold_q;
+    if (own_mirror_send) begin
+      hold_d.sticky = live_retired;
+      hold_d.since = '0;
+      hold_d.number_valid = 1'b0;
+    end else begin
+      if (adopt) begin
+        hold_d.sticky = stage_retired | hold_q.since;
+      end
+      if (rx_peer) begin
+        hold_d.sticky = hold_d.sticky | rx_mask;
+        hold_d.since  = (rx_mirror && rx_part == 4'd0) ? rx_mask : (hold_q.since | rx_mask);
+      end
+      if (retire_new) begin
+        hold_d.number_valid = 1'b1;
+        hold_d.number = rx_frame_payload[5][3:0];
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(hold_t)),
+      .RESET('0)
+  ) u_hold_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(hold_d),
+      .q(hold_q),
+      .err(tmr_err[6])
+  );
+
+  // A RETIRE replaces the roles, N, demand and phase faults of a valid image
+  // in one cycle. The parity bits follow the bytes' change, so that an
+  // earlier upset in a replaced byte stays visible.
+  localparam int unsigned BYTE_ROLES = 12;
+  localparam int unsigned BYTE_COUNTS = 15;
+  localparam int unsigned BYTE_FAULTS = 16;
+  localparam int unsigned BYTE_DEMAND = 33;
+
+  logic patch;
+  image_t patch_base;
+  parity_t patch_base_parity;
+  image_t patched;
+  parity_t patched_parity;
+
+  // A RETIRE in the adoption cycle itself applies to the image adopted
+  assign patch = rx_retire && (adopted_q.valid || adopt);
+  assign patch_base = adopt ? stage_q : image_q;
+  assign patch_base_parity = adopt ? stage_parity_q : image_parity_q;
+
+  always_comb begin
+    patched = patch_base;
+    patched[BYTE_ROLES] = rx_frame_payload[0];
+    patched[BYTE_ROLES+1] = rx_frame_payload[1];
+    patched[BYTE_ROLES+2] = rx_frame_payload[2];
+    patched[BYTE_COUNTS][3:0] = rx_frame_payload[3][3:0];
+    patched[BYTE_FAULTS] = rx_frame_payload[4];
+    patched[BYTE_DEMAND][3:0] = rx_frame_payload[3][7:4];
+    for (int i = 0; i < IMAGE_BYTES; i++) begin
+      patched_parity[i] = patch_base_parity[i] ^ (^(patch_base[i] ^ patched[i]));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_q <= '0;
       image_parity_q <= '0;
+    end else if (patch) begin
+      image_q <= patched;
+      image_parity_q <= patched_parity;
     end else if (adopt) begin
       image_q <= stage_q;
       image_parity_q <= stage_parity_q;
@@ -486,11 +682,13 @@ module tk_redund_mirror
     xs_all_mirror.seq.ref_mv = {image_q[11][1:0], image_q[10]};
     xs_all_mirror.seq.pgood = image_q[11][7];
     for (int ch = 0; ch < MAX_CH; ch++) begin
-      xs_all_mirror.pm.role[ch] = role_e'(image_roles[ROLE_W*ch+:ROLE_W]);
+      xs_all_mirror.pm.role[ch] = hold_q.sticky[ch] ? ROLE_RETIRED :
+          role_e'(image_roles[ROLE_W*ch+:ROLE_W]);
       xs_all_mirror.trim[ch] = image_trims[TRIM_W*ch+:TRIM_W];
     end
     xs_all_mirror.pm.n_active = image_q[15][3:0];
-    xs_all_mirror.pm.phase_fault = image_q[16];
+    xs_all_mirror.pm.phase_fault = image_q[16] | hold_q.sticky;
+    xs_all_mirror.retired = hold_q.sticky;
     xs_all_mirror.pm.skip = image_q[9][7];
     xs_all_mirror.pm.demand = image_q[33][3:0];
     xs_all_mirror.pm.join_duty = {image_q[34], image_q[33][7:4]};

@@ -104,7 +104,7 @@ module tk_redund_own
   // standby after it has disarmed, so the owner cancels in STOP step 50
   // (cycle 51) when a channel is still high.
   localparam logic [7:0] STOP_LIMIT_CYCLES = 8'd50;
-  localparam logic [3:0] OFFER_BYTES = 4'd9;
+  localparam logic [3:0] OFFER_BYTES = 4'd10;
   localparam logic [3:0] FRAME_OVERHEAD = 4'd5;
 
   // Results of XS_STATUS.handover_result

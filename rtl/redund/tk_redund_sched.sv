@@ -1,9 +1,10 @@
 // Transmit scheduler of the cross-strap unit
 //
 // We keep the frame transmitter busy with one frame after the other. The
-// owner sends MIRROR parts, an OFFER goes out as the next frame when it is due
-// and every other role sends STATUS frames, with an ACCEPT next after an
-// accepted offer. An OFFER, and every frame while handing over, is requested
+// owner sends MIRROR parts, a RETIRE and then an OFFER go out as the next
+// frame when they are due, and every other role sends STATUS frames, with an
+// ACCEPT next after an accepted offer. An owner's frame ends with its retired
+// mask. An OFFER, and every frame while handing over, is requested
 // two cycles before the master count wraps, so its start bit leaves at count 0.
 module tk_redund_sched
   import tk_pkg::*;
@@ -25,7 +26,10 @@ module tk_redund_sched
     input logic mirror_sched_set_valid,
     input logic [3:0] mirror_sched_set_id,
     input xs_part_t mirror_sched_part,
+    input xs_part_t mirror_sched_retire,
+    input logic [MAX_CH-1:0] mirror_sched_mask,
     output logic sched_mirror_take,
+    output logic sched_mirror_frame_take,
 
     // Frame transmitter
     input logic tx_sched_ready,
@@ -48,12 +52,15 @@ module tk_redund_sched
   import tk_xs_pkg::XS_TYPE_MIRROR;
   import tk_xs_pkg::XS_TYPE_OFFER;
   import tk_xs_pkg::XS_TYPE_ACCEPT;
+  import tk_xs_pkg::XS_TYPE_RETIRE;
+  import tk_xs_pkg::XS_ROLE_OWNER;
   import tk_xs_pkg::XS_ROLE_HANDING_OVER;
 
   localparam logic [3:0] LEN_STATUS = 4'd3;
   localparam logic [3:0] LEN_MIRROR = 4'd8;
   localparam logic [3:0] LEN_OFFER = 4'd4;
   localparam logic [3:0] LEN_ACCEPT = 4'd1;
+  localparam logic [3:0] LEN_RETIRE = 4'd6;
   localparam logic [3:0] LAST_PART = 4'd4;
 
   typedef struct packed {
@@ -87,14 +94,19 @@ module tk_redund_sched
   logic send_offer;
   logic send_accept;
   logic send_mirror;
+  logic send_retire;
+  logic owner_frame;
   logic aligned_only;
   logic take;
 
   assign at_period_end = (dpwm_xs_count == own_period - 8'd2);
   assign aligned_only = own_sched_offer_due || (own_all_role == XS_ROLE_HANDING_OVER);
-  assign send_offer = own_mirror_send && own_sched_offer_due;
+  assign send_retire = own_mirror_send && mirror_sched_retire.valid;
+  assign send_offer = own_mirror_send && own_sched_offer_due && !send_retire;
   assign send_accept = !own_mirror_send && ctrl_q.accept_due;
-  assign send_mirror = own_mirror_send && !own_sched_offer_due && mirror_sched_part.valid;
+  assign send_mirror = own_mirror_send && !own_sched_offer_due && !send_retire &&
+      mirror_sched_part.valid;
+  assign owner_frame = (own_all_role == XS_ROLE_OWNER) || (own_all_role == XS_ROLE_HANDING_OVER);
   assign sched_tx_valid = tx_sched_ready && (!aligned_only || at_period_end);
   assign take = sched_tx_valid;
 
@@ -102,7 +114,11 @@ module tk_redund_sched
     sched_tx_frame = '0;
     sched_tx_frame.header.seq = ctrl_q.seq;
     sched_tx_frame.header.role = own_all_role;
-    if (send_offer) begin
+    if (send_retire) begin
+      sched_tx_frame.header.frame_type = XS_TYPE_RETIRE;
+      sched_tx_frame.header.len = LEN_RETIRE;
+      sched_tx_frame.payload[7:0] = mirror_sched_retire.payload;
+    end else if (send_offer) begin
       sched_tx_frame.header.frame_type = XS_TYPE_OFFER;
       sched_tx_frame.header.len = LEN_OFFER;
       sched_tx_frame.payload[0] = {4'd0, own_sched_offer_set};
@@ -111,7 +127,7 @@ module tk_redund_sched
     end else if (send_mirror) begin
       sched_tx_frame.header.frame_type = XS_TYPE_MIRROR;
       sched_tx_frame.header.len = LEN_MIRROR;
-      sched_tx_frame.payload = mirror_sched_part.payload;
+      sched_tx_frame.payload[7:0] = mirror_sched_part.payload;
     end else if (send_accept) begin
       sched_tx_frame.header.frame_type = XS_TYPE_ACCEPT;
       sched_tx_frame.header.len = LEN_ACCEPT;
@@ -119,9 +135,17 @@ module tk_redund_sched
     end else begin
       sched_tx_frame.header.frame_type = XS_TYPE_STATUS;
       sched_tx_frame.header.len = LEN_STATUS;
-      sched_tx_frame.payload[0] = {2'd0, scrub_xs_crc_valid, mirror_sched_set_valid, mirror_sched_set_id};
+      sched_tx_frame.payload[0] = {
+        2'd0, scrub_xs_crc_valid, mirror_sched_set_valid, mirror_sched_set_id
+      };
       sched_tx_frame.payload[1] = scrub_xs_crc[7:0];
       sched_tx_frame.payload[2] = scrub_xs_crc[15:8];
+    end
+
+    // Every frame of an owner ends with its retired mask
+    if (owner_frame) begin
+      sched_tx_frame.payload[sched_tx_frame.header.len] = 8'(mirror_sched_mask);
+      sched_tx_frame.header.len = sched_tx_frame.header.len + 4'd1;
     end
   end
 
@@ -130,7 +154,7 @@ module tk_redund_sched
   logic take_part0;
   logic take_last_part;
 
-  assign take_status = take && !send_offer && !send_mirror && !send_accept;
+  assign take_status = take && !send_offer && !send_mirror && !send_accept && !send_retire;
   assign take_part0 = take && send_mirror && (mirror_sched_part.payload[0][3:0] == '0);
   assign take_last_part = take && send_mirror && (mirror_sched_part.payload[0][3:0] == LAST_PART);
 
@@ -165,6 +189,7 @@ module tk_redund_sched
   end
 
   assign sched_mirror_take = take && send_mirror;
+  assign sched_mirror_frame_take = take;
   assign sched_own_part0 = take_part0;
   assign sched_own_set_end = tx_sched_sent && ctrl_q.set_in_flight;
   assign sched_own_offer_start = tx_sched_start && ctrl_q.offer_in_flight;

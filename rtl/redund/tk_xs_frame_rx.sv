@@ -82,7 +82,7 @@ module tk_xs_frame_rx
 
   // Byte decode
   logic [INDEX_W-1:0] index_crc_low;
-  logic [2:0] payload_index;
+  logic [XS_PAYLOAD_INDEX_W-1:0] payload_index;
   logic [XS_LEN_W-1:0] byte_len;
   logic [3:0] byte_role;
   logic [15:0] crc_q;
@@ -98,7 +98,7 @@ module tk_xs_frame_rx
   logic crc_good;
 
   assign index_crc_low = INDEX_PAYLOAD + INDEX_W'(ctrl_q.len) + 1'b1;
-  assign payload_index = 3'(ctrl_q.index - INDEX_PAYLOAD);
+  assign payload_index = XS_PAYLOAD_INDEX_W'(ctrl_q.index - INDEX_PAYLOAD);
   assign byte_len = phy_byte[7:4];
   assign byte_role = phy_byte[3:0];
 

@@ -5,7 +5,7 @@
 // sends them back to back, and the CRC is updated as each covered byte leaves.
 // After the last stop bit we keep the line idle for the frame gap before we
 // are ready again. Leaving reset we wait a byte and a gap, because a reset can
-// cut a byte that the receiver is still sampling. A request with len above 8 is sent as it stands, with the
+// cut a byte that the receiver is still sampling. A request with len above 9 is sent as it stands, with the
 // payload bytes repeating, so that the receiver drops it as a length error.
 module tk_xs_frame_tx
   import tk_xs_pkg::*;
@@ -105,14 +105,14 @@ module tk_xs_frame_tx
   // Byte select
   logic [INDEX_W-1:0] index_crc_high;
   logic [INDEX_W-1:0] index_crc_low;
-  logic [2:0] payload_index;
+  logic [XS_PAYLOAD_INDEX_W-1:0] payload_index;
   logic [15:0] crc_q;
   logic [15:0] crc_next;
   logic byte_taken;
 
   assign index_crc_high = INDEX_PAYLOAD + INDEX_W'(ctrl_q.len);
   assign index_crc_low = index_crc_high + 1'b1;
-  assign payload_index = 3'(ctrl_q.index - INDEX_PAYLOAD);
+  assign payload_index = XS_PAYLOAD_INDEX_W'(ctrl_q.index - INDEX_PAYLOAD);
   assign phy_byte_valid = (ctrl_q.state == TX_SEND);
   assign byte_taken = phy_byte_valid && phy_byte_ready;
 
@@ -128,7 +128,8 @@ module tk_xs_frame_tx
     end else if (ctrl_q.index == index_crc_low) begin
       phy_byte_data = crc_q[7:0];
     end else begin
-      phy_byte_data = frame_q.payload[payload_index];
+      phy_byte_data = (payload_index < XS_PAYLOAD_INDEX_W'(XS_MAX_LEN)) ?
+          frame_q.payload[payload_index] : frame_q.payload[payload_index-XS_PAYLOAD_INDEX_W'(XS_MAX_LEN)];
     end
   end
 

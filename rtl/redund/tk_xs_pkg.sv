@@ -12,8 +12,9 @@ package tk_xs_pkg;
   localparam int unsigned XS_SAMPLE_LAST = 5;
 
   localparam logic [7:0] XS_SOF = 8'h7e;
-  localparam int unsigned XS_MAX_LEN = 8;
+  localparam int unsigned XS_MAX_LEN = 9;
   localparam int unsigned XS_LEN_W = 4;
+  localparam int unsigned XS_PAYLOAD_INDEX_W = 4;
 
   // STATUS byte 0
   localparam int unsigned STATUS_CRC_VALID_BIT = 5;
@@ -25,7 +26,8 @@ package tk_xs_pkg;
     XS_TYPE_STATUS = 4'd1,
     XS_TYPE_MIRROR = 4'd2,
     XS_TYPE_OFFER  = 4'd3,
-    XS_TYPE_ACCEPT = 4'd4
+    XS_TYPE_ACCEPT = 4'd4,
+    XS_TYPE_RETIRE = 4'd5
   } xs_type_e;
 
   typedef enum logic [3:0] {
@@ -66,7 +68,9 @@ package tk_xs_pkg;
   } xs_counts_t;
 
   function automatic logic xs_type_known(input logic [3:0] frame_type);
-    return frame_type inside {XS_TYPE_STATUS, XS_TYPE_MIRROR, XS_TYPE_OFFER, XS_TYPE_ACCEPT};
+    return frame_type inside {
+      XS_TYPE_STATUS, XS_TYPE_MIRROR, XS_TYPE_OFFER, XS_TYPE_ACCEPT, XS_TYPE_RETIRE
+    };
   endfunction
 
   function automatic logic xs_role_valid(input logic [3:0] role);

@@ -1493,6 +1493,57 @@ module tb_phase_mgr;
     expect_roles("takeover with the rail off", expected);
   endtask
 
+  // The standby's sticky retired mask at a takeover, with and without an
+  // image and with the rail off
+  task automatic test_xs_retired();
+    role_e expected[NUM_CH];
+    logic [NUM_CH-1:0] retired;
+
+    // No valid image: the configured start without the channel in the mask
+    enter_standby();
+    set_mirror();
+    xs_mirror.set_valid = 1'b0;
+    xs_mirror.retired = '0;
+    xs_mirror.retired[0] = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) retired[ch] = (role[ch] == ROLE_RETIRED) || (ch == 0);
+    takeover(1'b0, 1'b0);
+    initial_roles(expected, cfg.active_count, cfg.spare_count, retired, ROLE_WAKING);
+    expect_roles("takeover without an image", expected);
+    xs_mirror.retired = '0;
+    step(4);
+    expect_role("kept after the takeover", 0, ROLE_RETIRED);
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+    cmd.clear_retired[0] = 1'b1;
+    step();
+    cmd = '0;
+    step();
+
+    // Planned, with an image that still shows the channel ACTIVE
+    enter_standby();
+    set_mirror();
+    xs_mirror.retired[4] = 1'b1;
+    takeover(1'b1, 1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++) expected[ch] = mirror_pattern(ch);
+    expected[4] = ROLE_RETIRED;
+    expect_roles("planned takeover with the mask", expected);
+    xs_mirror.retired = '0;
+    seq.state = SEQ_OFF;
+    step(READY_HOLD + 2);
+
+    // Rail off: nothing is loaded but the mask
+    set_mirror();
+    xs_mirror.retired[NUM_CH-2] = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expected[ch] = (role[ch] == ROLE_RETIRED || ch == NUM_CH - 2) ? ROLE_RETIRED : ROLE_OFF;
+    end
+    takeover(1'b0, 1'b1);
+    expect_roles("takeover with the rail off", expected);
+    xs_mirror.retired = '0;
+    step(4);
+    expect_role("kept with the rail off", NUM_CH - 2, ROLE_RETIRED);
+  endtask
+
   // Host retire mask
   task automatic test_retire_mask();
     role_e expected[NUM_CH];
@@ -1610,6 +1661,7 @@ module tb_phase_mgr;
       "skip_after_shed": test_skip_after_shed();
       "add_during_join": test_add_during_join();
       "xs_standby": test_xs_standby();
+      "xs_retired": test_xs_retired();
       "xs_takeover": test_xs_takeover();
       "retire_mask": test_retire_mask();
       default: fail("unknown test");

@@ -154,11 +154,13 @@ module tb_xs_core;
       seq_state.state = tif.seq_state[i];
       seq_state.ref_mv = 10'd800;
       pm_state = '0;
-      for (int ch = 0; ch < MAX_CH; ch++) begin
-        pm_state.role[ch] = (ch < 6) ? ROLE_ACTIVE : ROLE_SPARE;
-      end
-      pm_state.n_active = 4'd6;
+      pm_state.role = tif.role[i];
+      pm_state.n_active = tif.n_active[i];
+      pm_state.demand = tif.demand[i];
       pm_state.phase_fault = tif.phase_fault[i];
+      for (int ch = 0; ch < MAX_CH; ch++) begin
+        if (tif.role[i][ch] == ROLE_RETIRED) pm_state.phase_fault[ch] = 1'b1;
+      end
       trims = '0;
     end
 
@@ -221,6 +223,7 @@ module tb_xs_core;
     assign tif.own_release[i] = u_redund.u_own.ctrl_q.periods_left;
     assign tif.own_aligned[i] = u_redund.u_own.ctrl_q.aligned;
     assign tif.mirror_valid[i] = xs_all_mirror.set_valid;
+    assign tif.mirror[i] = xs_all_mirror;
     assign tif.high[i] = high;
   end
 

@@ -14,6 +14,9 @@ interface tb_xs_core_if;
   logic crc_valid[2];
   seq_state_e seq_state[2];
   logic [MAX_CH-1:0] phase_fault[2];
+  role_e [MAX_CH-1:0] role[2];
+  logic [3:0] n_active[2];
+  logic [3:0] demand[2];
   count_t on_time[2];
   cfg_redund_t cfg[2];
   logic [3:0] drop_type[2];
@@ -48,6 +51,7 @@ interface tb_xs_core_if;
   logic [7:0] own_release[2];
   logic own_aligned[2];
   logic mirror_valid[2];
+  xs_mirror_t mirror[2];
   logic [MAX_CH-1:0] high[2];
 
 endinterface

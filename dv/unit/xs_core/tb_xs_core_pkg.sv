@@ -11,7 +11,7 @@ package tb_xs_core_pkg;
   localparam int unsigned WINDOW = 2;
   localparam int unsigned CONFIRM_MAX = 8;
   localparam int unsigned SYNC_DEPTH = 2;
-  localparam int unsigned HB_TIMEOUT_US = 15;
+  localparam int unsigned HB_TIMEOUT_US = 16;
   localparam int unsigned HOLDOFF_US = 10;
   localparam int unsigned OFFER_TIMEOUT_US = 20;
   localparam int unsigned RELEASE_PERIODS = 32;
@@ -19,7 +19,15 @@ package tb_xs_core_pkg;
   localparam int unsigned RECLAIM_CYCLES = 128;
   localparam int unsigned ACK_AGE_MIN = 656;
   localparam int unsigned ALIGN_TOLERANCE = 2;
-  localparam int unsigned FRAME_MAX_CYCLES = 13 * 80 + 16;
+  localparam int unsigned FRAME_MAX_CYCLES = 14 * 80 + 16;
+
+  // Retirement bounds, from the cycle the owner's roles show a retirement
+  // to the first cycle the standby's image holds it
+  localparam int unsigned RETIRE_MASK_BOUND = 2110;
+  localparam int unsigned RETIRE_MASK_BOUND_LOST = 3250;
+  localparam int unsigned RETIRE_ROLES_BOUND_LOST = 4230;
+  localparam int unsigned RESET_MASK_BOUND = 3400;
+  localparam int unsigned SET_CYCLES = 5 * FRAME_MAX_CYCLES;
   localparam logic [15:0] CRC_DEFAULT = 16'h5a3c;
 
   // Link roles and frame types
@@ -32,6 +40,7 @@ package tb_xs_core_pkg;
   localparam logic [3:0] TYPE_MIRROR = 4'd2;
   localparam logic [3:0] TYPE_OFFER = 4'd3;
   localparam logic [3:0] TYPE_ACCEPT = 4'd4;
+  localparam logic [3:0] TYPE_RETIRE = 4'd5;
 
   // Handover results and OWNER event values
   localparam logic [2:0] RESULT_RELEASED = 3'd1;
@@ -161,6 +170,11 @@ package tb_xs_core_pkg;
         vif.crc_valid[i] = 1'b1;
         vif.seq_state[i] = SEQ_REGULATE;
         vif.phase_fault[i] = '0;
+        for (int ch = 0; ch < MAX_CH; ch++) begin
+          vif.role[i][ch] = (ch < 6) ? ROLE_ACTIVE : ROLE_SPARE;
+        end
+        vif.n_active[i] = 4'd6;
+        vif.demand[i] = 4'd0;
         vif.on_time[i] = 8'd40;
         vif.cfg[i] = '{
             holdoff_us: 8'(HOLDOFF_US),
@@ -373,7 +387,9 @@ package tb_xs_core_pkg;
         vif.cut[0] = 1'b1;
         us(8);
       end
+      // A controller that loses power is held in reset with its pads released
       vif.dead[0] = 1'b1;
+      vif.rst_n[0] = 1'b0;
       t_dead = $realtime;
       wait_oe(1, 1'b1, 40 * CYCLES_US, seen);
       check(seen, "standby never took over");
@@ -682,17 +698,17 @@ package tb_xs_core_pkg;
       start_pair();
       vif.period[0] = 8'd96;
       vif.period[1] = 8'd96;
-      vif.cfg[0].release_periods = 8'd36;
-      vif.cfg[1].release_periods = 8'd37;
+      vif.cfg[0].release_periods = 8'd37;
+      vif.cfg[1].release_periods = 8'd38;
       us(5);
       command(0, "handover");
       cycles(0, 4);
-      check(vif.status[0].state.handover_result == RESULT_REFUSED, "36 periods of 96 taken");
+      check(vif.status[0].state.handover_result == RESULT_REFUSED, "37 periods of 96 taken");
       check(vif.own_state[0] == 4'd7, "owner left OWNER on a refused request");
-      vif.cfg[0].release_periods = 8'd37;
+      vif.cfg[0].release_periods = 8'd38;
       command(0, "handover");
       cycles(0, 4);
-      check(vif.own_state[0] != 4'd7, "37 periods of 96 refused");
+      check(vif.own_state[0] != 4'd7, "38 periods of 96 refused");
       expect_fallback_quiet();
       vif.seq_state[0] = SEQ_RAMP;
       command(0, "handover");
@@ -751,6 +767,299 @@ package tb_xs_core_pkg;
       check(!vif.status[0].state.cfg_mismatch && !vif.status[1].state.cfg_mismatch,
             "mismatch between two valid CRCs of 0");
       check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
+    endtask
+
+    // Retirements on the link. The testbench plays the owner's phase manager:
+    // a channel retires, a spare wakes, N falls by one and the demand rises,
+    // all in one cycle.
+    int unsigned retire_channel;
+    int unsigned retire_spare;
+
+    task automatic retire_on(int who, int unsigned ch, int unsigned spare);
+      @(negedge vif.clk[who]);
+      vif.role[who][ch] = ROLE_RETIRED;
+      vif.role[who][spare] = ROLE_WAKING;
+      vif.n_active[who] = vif.n_active[who] - 4'd1;
+      vif.demand[who] = 4'd1;
+      retire_channel = ch;
+      retire_spare = spare;
+    endtask
+
+    // The host clears the channel after the spare has joined
+    task automatic clear_on(int who, int unsigned ch, int unsigned spare);
+      @(negedge vif.clk[who]);
+      vif.role[who][ch] = ROLE_SPARE;
+      vif.role[who][spare] = ROLE_ACTIVE;
+      vif.n_active[who] = 4'd6;
+      vif.demand[who] = 4'd0;
+    endtask
+
+    function bit standby_has_mask(int who, int unsigned ch);
+      return vif.mirror[who].retired[ch] === 1'b1 && vif.mirror[who].pm.role[ch] == ROLE_RETIRED &&
+          vif.mirror[who].pm.phase_fault[ch] === 1'b1;
+    endfunction
+
+    function bit standby_has_roles(int who, int unsigned ch, int unsigned spare);
+      return vif.mirror[who].set_valid && vif.mirror[who].pm.role[ch] == ROLE_RETIRED &&
+          vif.mirror[who].pm.role[spare] == ROLE_WAKING && vif.mirror[who].pm.n_active == 4'd5 &&
+          vif.mirror[who].pm.demand == 4'd1;
+    endfunction
+
+    // Waits for the owner to take a MIRROR part
+    task automatic wait_part(int unsigned part);
+      do @(posedge vif.clk[0]);
+      while (!(vif.tx_take[0] && vif.tx_type[0] == TYPE_MIRROR && vif.tx_byte0[0][3:0] == 4'(part)));
+    endtask
+
+    // Measures how long after the retirement the standby holds the mask and
+    // the roles, and fails when either bound is missed
+    task automatic measure_retirement(realtime t0, int unsigned mask_bound,
+                                      int unsigned roles_bound, string label);
+      real mask_cycles;
+      real roles_cycles;
+      mask_cycles  = -1.0;
+      roles_cycles = -1.0;
+      while (cycles_since(t0) <= real'(roles_bound + mask_bound)) begin
+        @(negedge vif.clk[1]);
+        if (mask_cycles < 0.0 && standby_has_mask(1, retire_channel)) mask_cycles = cycles_since(t0);
+        if (roles_cycles < 0.0 && standby_has_roles(1, retire_channel, retire_spare)) begin
+          roles_cycles = cycles_since(t0);
+        end
+        if (mask_cycles >= 0.0 && roles_cycles >= 0.0) break;
+      end
+      $display("%s: mask after %0.1f cycles (bound %0d), roles after %0.1f cycles (bound %0d)",
+               label, mask_cycles, mask_bound, roles_cycles, roles_bound);
+      check(mask_cycles >= 0.0 && mask_cycles <= real'(mask_bound),
+            $sformatf("%s: mask after %0.1f cycles", label, mask_cycles));
+      check(roles_cycles >= 0.0 && roles_cycles <= real'(roles_bound),
+            $sformatf("%s: roles after %0.1f cycles", label, roles_cycles));
+    endtask
+
+    // Once held, the retirement stays through later sets until the clear
+    task automatic hold_retirement(int unsigned us_count, string label);
+      int unsigned adoptions;
+      bit ok;
+      ok = 1'b1;
+      adoptions = 0;
+      repeat (us_count * CYCLES_US) begin
+        @(negedge vif.clk[1]);
+        if (vif.ctrl[1].adopt) adoptions++;
+        if (!standby_has_mask(1, retire_channel) ||
+            !standby_has_roles(1, retire_channel, retire_spare)) ok = 1'b0;
+      end
+      check(ok, $sformatf("%s: a later set undid the retirement", label));
+      check(adoptions >= 2, $sformatf("%s: only %0d sets adopted while held", label, adoptions));
+    endtask
+
+    // After the host clear the bit stays until an adoption and is gone
+    // within two set times and a frame
+    task automatic expect_clear(realtime t_clear, string label);
+      bit seen;
+      bit adopt_before;
+      adopt_before = 1'b0;
+      seen = 1'b0;
+      while (cycles_since(t_clear) <= real'(2 * SET_CYCLES + FRAME_MAX_CYCLES)) begin
+        @(negedge vif.clk[1]);
+        if (!vif.mirror[1].retired[retire_channel]) begin
+          seen = 1'b1;
+          adopt_before = vif.ctrl[1].adopt;
+          break;
+        end
+      end
+      check(seen, $sformatf("%s: sticky bit not cleared %0.1f cycles after the clear", label,
+                            cycles_since(t_clear)));
+      check(!seen || adopt_before, $sformatf("%s: sticky bit cleared outside an adoption", label));
+      check(vif.mirror[1].pm.role[retire_channel] == ROLE_SPARE,
+            $sformatf("%s: channel reads %s after the clear", label,
+                      vif.mirror[1].pm.role[retire_channel].name()));
+    endtask
+
+    // Retirements at spread moments of the mirror sets, each with the given
+    // frame lost, held and cleared again
+    task automatic test_retire(string variant);
+      realtime t0;
+      int unsigned mask_bound;
+      int unsigned roles_bound;
+      string label;
+      start_pair();
+      us(30);
+      for (int n = 0; n < 8; n++) begin
+        label = $sformatf("%s %0d", variant, n);
+        wait_part(n % 5);
+        cycles(0, $urandom_range(FRAME_MAX_CYCLES, 0));
+        mask_bound  = RETIRE_MASK_BOUND;
+        roles_bound = RETIRE_MASK_BOUND;
+        case (variant)
+          "lost_retire": begin
+            vif.drop_type[0]  = TYPE_RETIRE;
+            vif.drop_count[0] = 1;
+            mask_bound = RETIRE_MASK_BOUND_LOST;
+            roles_bound = RETIRE_ROLES_BOUND_LOST;
+          end
+          "lost_part": begin
+            vif.drop_type[0]  = TYPE_MIRROR;
+            vif.drop_count[0] = 1;
+          end
+          default: ;
+        endcase
+        retire_on(0, n % 6, 6 + (n % 2));
+        t0 = $realtime;
+        measure_retirement(t0, mask_bound, roles_bound, label);
+        vif.drop_count[0] = 0;
+        hold_retirement(240, label);
+        clear_on(0, n % 6, 6 + (n % 2));
+        expect_clear($realtime, label);
+        us(20);
+      end
+      check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
+    endtask
+
+    // The owner dies or is reset after a retirement. The new owner must hold
+    // the channel in its mask in the takeover cycle, also when it has just
+    // left reset itself.
+    task automatic test_retire_takeover(string variant);
+      bit seen;
+      realtime t0;
+      start_pair();
+      us(30);
+      if (variant == "standby_reset") begin
+        reset_pulse(1);
+        us(5);
+      end else begin
+        wait_part(2);
+        cycles(0, 300);
+      end
+      if (variant == "lost_retire") begin
+        vif.drop_type[0]  = TYPE_RETIRE;
+        vif.drop_count[0] = 1;
+      end
+      retire_on(0, 3, 6);
+      t0 = $realtime;
+      if (variant == "standby_reset") begin
+        // A standby out of reset has no image, so only the mask is due
+        while (cycles_since(t0) <= real'(RETIRE_MASK_BOUND)) begin
+          @(negedge vif.clk[1]);
+          if (standby_has_mask(1, 3)) break;
+        end
+        check(standby_has_mask(1, 3), $sformatf("mask not held %0.1f cycles after the retirement",
+                                                cycles_since(t0)));
+      end else begin
+        measure_retirement(t0, variant == "lost_retire" ? RETIRE_MASK_BOUND_LOST : RETIRE_MASK_BOUND,
+                           variant == "lost_retire" ? RETIRE_ROLES_BOUND_LOST : RETIRE_MASK_BOUND,
+                           variant);
+      end
+      // A controller that loses power is held in reset with its pads released
+      @(negedge vif.clk[0]);
+      vif.rst_n[0] = 1'b0;
+      if (variant != "owner_reset") vif.dead[0] = 1'b1;
+      seen = 1'b0;
+      for (int c = 0; c < 40 * CYCLES_US; c++) begin
+        @(posedge vif.clk[1]);
+        #1ps;
+        if (vif.ctrl[1].takeover) begin
+          seen = 1'b1;
+          check(standby_has_mask(1, 3), "channel not in the mask in the takeover cycle");
+          if (variant != "standby_reset") begin
+            check(standby_has_roles(1, 3, 6), "woken spare not in the image at the takeover");
+          end
+          break;
+        end
+      end
+      check(seen, "no takeover");
+      cycles(1, 4);
+      check(vif.mirror[1].retired == '0, "sticky mask of the new owner does not follow its roles");
+      if (variant == "owner_reset") vif.rst_n[0] = 1'b1;
+      us(30);
+      check(vif.drive_oe[1] && !vif.drive_oe[0], "new owner lost the drive");
+    endtask
+
+    // The standby is reset while the owner holds a retired channel; the first
+    // frame after the release gives it the mask again
+    task automatic test_retire_standby_reset();
+      realtime t0;
+      bit seen;
+      start_pair();
+      retire_on(0, 1, 6);
+      us(40);
+      for (int n = 0; n < 12; n++) begin
+        cycles(1, $urandom_range(FRAME_MAX_CYCLES, 0));
+        @(negedge vif.clk[1]);
+        vif.rst_n[1] = 1'b0;
+        repeat (4) @(negedge vif.clk[1]);
+        check(vif.mirror[1].retired == '0, "sticky mask kept in reset");
+        vif.rst_n[1] = 1'b1;
+        t0 = $realtime;
+        seen = 1'b0;
+        while (cycles_since(t0) <= real'(RESET_MASK_BOUND)) begin
+          @(negedge vif.clk[1]);
+          if (standby_has_mask(1, 1)) begin
+            seen = 1'b1;
+            break;
+          end
+        end
+        $display("reset %0d: mask after %0.1f cycles (bound %0d)", n, cycles_since(t0),
+                 RESET_MASK_BOUND);
+        check(seen, $sformatf("mask not held %0.1f cycles after the release", cycles_since(t0)));
+        us(30);
+      end
+      check(vif.drive_oe[0] && !vif.drive_oe[1], "ownership changed");
+    endtask
+
+    // Two retirements a set apart each discard a set at the standby, and the
+    // image must stay valid through both
+    task automatic test_retire_twice();
+      bit valid_ok;
+      start_pair();
+      us(30);
+      fork
+        begin
+          wait_part(3);
+          cycles(0, 200);
+          retire_on(0, 1, 6);
+          wait_part(3);
+          cycles(0, 200);
+          retire_on(0, 4, 7);
+        end
+        begin
+          valid_ok = 1'b1;
+          repeat (600 * CYCLES_US) begin
+            @(negedge vif.clk[1]);
+            if (!vif.mirror_valid[1]) valid_ok = 1'b0;
+          end
+        end
+      join
+      check(valid_ok, "set_valid fell between the two retirements");
+      check(standby_has_mask(1, 1) && standby_has_mask(1, 4), "retired channels not in the mask");
+      check(vif.mirror[1].pm.role[7] == ROLE_WAKING, "second spare not woken in the image");
+    endtask
+
+    // A retired channel on the owner, a planned handover, and the new owner
+    // dies before its sets arrive. The old owner takes the drive back with
+    // the channel still in its mask.
+    task automatic test_retire_handover_death();
+      bit seen;
+      start_pair();
+      retire_on(0, 2, 6);
+      us(200);
+      command(0, "handover");
+      wait_oe(1, 1'b1, 400 * CYCLES_US, seen);
+      check(seen, "handover did not complete");
+      check(standby_has_mask(0, 2), "old owner lost its retired channel at the drop");
+      us(5);
+      @(negedge vif.clk[1]);
+      vif.rst_n[1] = 1'b0;
+      vif.dead[1] = 1'b1;
+      seen = 1'b0;
+      for (int c = 0; c < 40 * CYCLES_US; c++) begin
+        @(posedge vif.clk[0]);
+        #1ps;
+        if (vif.ctrl[0].takeover) begin
+          seen = 1'b1;
+          check(standby_has_mask(0, 2), "channel not in the mask at the takeover back");
+          break;
+        end
+      end
+      check(seen, "old owner did not take the drive back");
     endtask
 
     // Lets a handover started by the refusal test run out before going on
@@ -926,6 +1235,16 @@ package tb_xs_core_pkg;
         "cancel_after_release": test_cancel_state_change(1'b1);
         "refused": test_refused();
         "crc_zero": test_crc_zero();
+        "retire": test_retire("clean");
+        "retire_lost_retire": test_retire("lost_retire");
+        "retire_lost_part": test_retire("lost_part");
+        "retire_death": test_retire_takeover("death");
+        "retire_death_lost": test_retire_takeover("lost_retire");
+        "retire_owner_reset": test_retire_takeover("owner_reset");
+        "retire_standby_reset_death": test_retire_takeover("standby_reset");
+        "retire_standby_reset": test_retire_standby_reset();
+        "retire_twice": test_retire_twice();
+        "retire_handover_death": test_retire_handover_death();
         "stale_ack": test_stale_ack();
         "reset_owner": test_reset(0);
         "reset_standby": test_reset(1);

@@ -436,10 +436,10 @@ module tb_xs_link;
     item = new();
     item.make_good();
     case ($urandom_range(0, 2))
-      0: item.frame_type = ($urandom_range(0, 1) == 0) ? 4'd0 : 4'($urandom_range(5, 15));
+      0: item.frame_type = ($urandom_range(0, 1) == 0) ? 4'd0 : 4'($urandom_range(6, 15));
       1: item.role = 4'($urandom_range(6, 15));
       default: begin
-        item.len = 4'($urandom_range(9, 15));
+        item.len = 4'($urandom_range(10, 15));
         if ($urandom_range(0, 1) == 0) item.frame_type = 4'd0;
       end
     endcase

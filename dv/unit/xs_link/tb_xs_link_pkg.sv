@@ -57,7 +57,7 @@ package tb_xs_link_pkg;
     rand bit [3:0] seq;
     rand bit [3:0] len;
     rand bit [3:0] role;
-    rand byte unsigned payload[8];
+    rand byte unsigned payload[9];
     // Channel action and where it lands: byte, bit (0 start, 1 to 8 data,
     // 9 stop) and for a stuck line the number of further frames it spans
     action_e action;
@@ -72,13 +72,13 @@ package tb_xs_link_pkg;
 
     // A frame the receiver must deliver
     function void make_good();
-      frame_type = 4'($urandom_range(1, 4));
+      frame_type = 4'($urandom_range(1, 5));
       seq = 4'($urandom);
-      len = 4'($urandom_range(0, 8));
+      len = 4'($urandom_range(0, 9));
       role = 4'($urandom_range(0, 5));
       foreach (payload[index]) payload[index] = 8'($urandom);
       // Some payloads carry the SOF value
-      if ($urandom_range(0, 3) == 0) payload[$urandom_range(0, 7)] = 8'h7e;
+      if ($urandom_range(0, 3) == 0) payload[$urandom_range(0, 8)] = 8'h7e;
     endfunction
 
     function int unsigned byte_count();
@@ -91,7 +91,7 @@ package tb_xs_link_pkg;
       bit [15:0] crc;
       covered.push_back({frame_type, seq});
       covered.push_back({len, role});
-      for (int index = 0; index < len; index++) covered.push_back(payload[index%8]);
+      for (int index = 0; index < len; index++) covered.push_back(payload[index%9]);
       crc = xs_crc_model::over(covered);
       data.delete();
       data.push_back(8'h7e);
@@ -188,10 +188,10 @@ package tb_xs_link_pkg;
       body.push_back(value);
       if (body.size() == 2) begin
         len = body[1] >> 4;
-        if (len > 8) begin
+        if (len > 9) begin
           length_err++;
           state = DISCARD;
-        end else if (!((body[0] >> 4) inside {[1 : 4]}) || (body[1] & 8'h0f) > 5) begin
+        end else if (!((body[0] >> 4) inside {[1 : 5]}) || (body[1] & 8'h0f) > 5) begin
           type_err++;
           state = DISCARD;
         end

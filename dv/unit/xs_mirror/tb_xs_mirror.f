@@ -1,4 +1,5 @@
 ../../../rtl/pkg/tk_pkg.sv
+../../../rtl/redund/tk_xs_pkg.sv
 ../../../rtl/lib/tk_tmr_reg.sv
 ../../../rtl/redund/tk_redund_mirror.sv
 ../../sva/tk_tmr_reg_checker.sv

@@ -22,12 +22,32 @@ package tb_xs_mirror_pkg;
   typedef struct {
     logic [3:0] kind;
     logic [3:0] role;
-    logic [7:0][7:0] payload;
+    logic [3:0] len;
+    logic [8:0][7:0] payload;
     int serial;
   } frame_t;
 
+  function automatic logic [MAX_CH-1:0] retired_of(pm_xs_state_t pm);
+    logic [MAX_CH-1:0] mask;
+    for (int ch = 0; ch < MAX_CH; ch++) mask[ch] = pm.role[ch] == ROLE_RETIRED;
+    return mask;
+  endfunction
+
+  // The mask that an owner's frame ends with
+  function automatic logic [MAX_CH-1:0] mask_of(frame_t frame);
+    if (!(frame.role inside {4'd4, 4'd5}) || frame.len == 0) return '0;
+    return frame.payload[frame.len-1];
+  endfunction
+
   class xs_state_gen;
     live_t state;
+    logic [MAX_CH-1:0] retired;
+    int retire_permille;
+
+    function new();
+      retired = '0;
+      retire_permille = 1;
+    endfunction
 
     function automatic logic [31:0] word();
       return $urandom();
@@ -43,8 +63,10 @@ package tb_xs_mirror_pkg;
       state.seq.margin = margin_e'($urandom_range(2, 0));
       state.seq.trk_en = 1'(word());
       state.seq.pgood  = 1'(word());
+      // Retirements come and go rarely, so that sets still complete
+      if ($urandom_range(999, 0) < retire_permille) retired[$urandom_range(MAX_CH - 1, 0)] ^= 1'b1;
       for (int ch = 0; ch < MAX_CH; ch++) begin
-        state.pm.role[ch] = role_e'($urandom_range(6, 0));
+        state.pm.role[ch] = retired[ch] ? ROLE_RETIRED : role_e'($urandom_range(5, 0));
         state.trim[ch] = 13'(word());
       end
       state.pm.n_active = 4'($urandom_range(8, 0));
@@ -171,6 +193,8 @@ package tb_xs_mirror_pkg;
     int next_part;
     int set_id;
     int serials[5];
+    bit number_valid;
+    logic [3:0] number;
 
     function void start();
       active = 1'b0;
@@ -181,6 +205,12 @@ package tb_xs_mirror_pkg;
       int part;
       int set;
       mixed = 1'b0;
+      if (frame.kind == 4'd5 && frame.role inside {4'd4, 4'd5}) begin
+        if (!number_valid || frame.payload[5][3:0] != number) active = 1'b0;
+        number_valid = 1'b1;
+        number = frame.payload[5][3:0];
+        return -1;
+      end
       if (frame.kind != 4'd2 || !(frame.role inside {4'd4, 4'd5})) return -1;
       part = int'(frame.payload[0][3:0]);
       set  = int'(frame.payload[0][7:4]);
@@ -229,7 +259,7 @@ module tb_xs_mirror;
 
   localparam longint WATCHDOG = 400_000;
   localparam int FRAME_CYCLES = 40;
-  localparam int AGE_LIMIT = 250 * CLK_PER_US;
+  localparam int AGE_LIMIT = 350 * CLK_PER_US;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -242,7 +272,10 @@ module tb_xs_mirror;
   logic owner_send;
   logic owner_keep;
   logic take;
+  logic take_retire;
   xs_part_t part;
+  xs_part_t owner_retire;
+  logic [MAX_CH-1:0] owner_mask;
   logic [3:0] owner_set_id;
   logic owner_set_done;
   logic owner_same;
@@ -256,8 +289,11 @@ module tb_xs_mirror;
   logic rx_valid;
   logic [3:0] rx_type;
   logic [3:0] rx_role;
-  logic [7:0][7:0] rx_payload;
+  logic [3:0] rx_len;
+  logic [8:0][7:0] rx_payload;
   xs_part_t standby_part;
+  xs_part_t standby_retire;
+  logic [MAX_CH-1:0] standby_mask;
   logic [3:0] standby_set_id;
   logic standby_set_done;
   logic standby_same;
@@ -283,13 +319,17 @@ module tb_xs_mirror;
       .own_mirror_send(owner_send),
       .own_mirror_keep(owner_keep),
       .sched_mirror_take(take),
+      .sched_mirror_frame_take(take || take_retire),
       .mirror_sched_part(part),
+      .mirror_sched_retire(owner_retire),
+      .mirror_sched_mask(owner_mask),
       .mirror_own_set_id(owner_set_id),
       .mirror_own_set_done(owner_set_done),
       .mirror_own_same(owner_same),
       .rx_frame_valid(rx_valid),
       .rx_frame_type(rx_type),
       .rx_frame_role(rx_role),
+      .rx_frame_len(rx_len),
       .rx_frame_payload(rx_payload),
       .xs_all_mirror(owner_mirror),
       .mirror_adopt(owner_adopt),
@@ -314,13 +354,17 @@ module tb_xs_mirror;
       .own_mirror_send(standby_send),
       .own_mirror_keep(1'b0),
       .sched_mirror_take(1'b0),
+      .sched_mirror_frame_take(1'b0),
       .mirror_sched_part(standby_part),
+      .mirror_sched_retire(standby_retire),
+      .mirror_sched_mask(standby_mask),
       .mirror_own_set_id(standby_set_id),
       .mirror_own_set_done(standby_set_done),
       .mirror_own_same(standby_same),
       .rx_frame_valid(rx_valid),
       .rx_frame_type(rx_type),
       .rx_frame_role(rx_role),
+      .rx_frame_len(rx_len),
       .rx_frame_payload(rx_payload),
       .xs_all_mirror(mirror),
       .mirror_adopt(adopt),
@@ -373,6 +417,21 @@ module tb_xs_mirror;
   seq_state_e kept_state;
   bit owner_send_prev;
 
+  // Model of the retirement rules: the owner's RETIRE copies, and the
+  // standby's sticky mask, its masks since part 0 and the replaced fields
+  logic [MAX_CH-1:0] owner_seen;
+  logic [3:0] model_number;
+  int model_copies;
+  bit model_spacer;
+  logic [MAX_CH-1:0] model_sticky;
+  logic [MAX_CH-1:0] model_since;
+  logic [MAX_CH-1:0] since_after;
+  logic [MAX_CH-1:0] complete_since[int];
+  bit patched;
+  pm_xs_state_t patch_pm;
+  int retires_sent;
+  int retires_taken;
+
   // Stimulus that must line up with the scheduler is applied by the
   // per-cycle process, so no two processes race on one edge
   typedef enum int {
@@ -417,6 +476,42 @@ module tb_xs_mirror;
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
 
+      // Owner: RETIRE copies after the edge just passed
+      begin
+        logic [MAX_CH-1:0] now_retired;
+        bit due_before;
+        bit any_take;
+        now_retired = retired_of(live.pm);
+        due_before = owner_send && model_copies != 0 && !model_spacer;
+        any_take = take || take_retire;
+        if (!owner_send) begin
+          model_copies = 0;
+          model_spacer = 1'b0;
+        end else if ((now_retired & ~owner_seen) != '0) begin
+          model_number = model_number + 4'd1;
+          model_copies = 2;
+          model_spacer = 1'b0;
+        end else if (any_take && due_before) begin
+          model_copies--;
+          model_spacer = 1'b1;
+        end else if (any_take) begin
+          model_spacer = 1'b0;
+        end
+        owner_seen = now_retired;
+        if (owner_retire.valid !== (owner_send && model_copies != 0 && !model_spacer)) begin
+          fail($sformatf("RETIRE due %b, expected %0d copies with spacer %b", owner_retire.valid,
+                         model_copies, model_spacer));
+        end
+        if (owner_mask !== now_retired) fail("owner's retired mask differs from its roles");
+      end
+
+      // Standby that sends sets itself: the mask follows its own roles
+      if (standby_send) begin
+        model_sticky = retired_of(live.pm);
+        model_since = '0;
+        board.number_valid = 1'b0;
+      end
+
       // Owner: set done and number, compared fields
       if (owner_set_done) begin
         sets_done++;
@@ -447,6 +542,8 @@ module tb_xs_mirror;
           if (!parity_err) fail("no parity error for a bad staged set");
         end else begin
           if (!adopt) fail($sformatf("set of serial %0d not adopted", s));
+          model_sticky = retired_of(board.snapshots[s].pm) | complete_since[s] | since_after;
+          patched = 1'b0;
           adopted_serial   = s;
           expect_invalid   = 1'b0;
           last_adopt_cycle = cycle;
@@ -470,6 +567,17 @@ module tb_xs_mirror;
           fail("set_valid without a good adopted set");
         end else begin
           want = board.expected(adopted_serial);
+          if (patched) begin
+            want.pm.role = patch_pm.role;
+            want.pm.n_active = patch_pm.n_active;
+            want.pm.demand = patch_pm.demand;
+            want.pm.phase_fault = patch_pm.phase_fault;
+          end
+          for (int ch = 0; ch < MAX_CH; ch++) begin
+            if (model_sticky[ch]) want.pm.role[ch] = ROLE_RETIRED;
+          end
+          want.pm.phase_fault = want.pm.phase_fault | model_sticky;
+          want.retired = model_sticky;
           if (mirror != want) begin
             fail($sformatf("adopted image differs from the snapshot of serial %0d", adopted_serial
                  ));
@@ -479,6 +587,10 @@ module tb_xs_mirror;
       end else if (adopted_serial >= 0 && !expect_invalid &&
                    cycle - last_adopt_cycle < AGE_LIMIT - 1) begin
         fail("set_valid low with a fresh adopted set");
+      end
+
+      if (mirror.retired !== model_sticky) begin
+        fail($sformatf("sticky mask %02h, expected %02h", mirror.retired, model_sticky));
       end
 
       // Requested stimulus
@@ -536,14 +648,41 @@ module tb_xs_mirror;
         rx_valid = 1'b1;
         rx_type = frame.kind;
         rx_role = frame.role;
+        rx_len = frame.len;
         rx_payload = frame.payload;
         if (!standby_send) begin
+          logic [MAX_CH-1:0] mask;
           done = board.receive(frame, mixed);
           if (mixed) fail("the frames of two sets completed one set");
           if (done >= 0) begin
             adopt_due.push_back(cycle + 2);
             adopt_serial.push_back(done);
             expected_adoptions++;
+          end
+          if (frame.role inside {4'd4, 4'd5}) begin
+            mask = mask_of(frame);
+            model_sticky = model_sticky | mask;
+            if (frame.kind == 4'd2 && frame.payload[0][3:0] == 4'd0) model_since = mask;
+            else model_since = model_since | mask;
+            if (done >= 0) begin
+              complete_since[done] = model_since;
+              since_after = '0;
+            end else begin
+              since_after = since_after | mask;
+            end
+            if (frame.kind == 4'd5) begin
+              retires_taken++;
+              if (mirror.set_valid) begin
+                patched = 1'b1;
+                for (int ch = 0; ch < MAX_CH; ch++) begin
+                  patch_pm.role[ch] = role_e'({frame.payload[2], frame.payload[1],
+                                               frame.payload[0]}[3*ch+:3]);
+                end
+                patch_pm.n_active = frame.payload[3][3:0];
+                patch_pm.demand = frame.payload[3][7:4];
+                patch_pm.phase_fault = frame.payload[4];
+              end
+            end
           end
         end else begin
           board.start();
@@ -552,9 +691,33 @@ module tb_xs_mirror;
       peer_due = rx_valid && !standby_send && (rx_role == 4'd4 || rx_role == 4'd5);
       start_due = peer_due && rx_type == 4'd2 && rx_payload[0][3:0] == 4'd0;
 
-      // Scheduler: take the next part once the previous frame has gone
+      // Scheduler: a RETIRE first, else the next part, once the previous
+      // frame has gone
       take = 1'b0;
-      if (taking && owner_send && !suppress_take && cycle >= next_take && part.valid) begin
+      take_retire = 1'b0;
+      if (taking && owner_send && !suppress_take && cycle >= next_take && owner_retire.valid) begin
+        logic [23:0] roles;
+        take_retire = 1'b1;
+        next_take = cycle + FRAME_CYCLES;
+        for (int ch = 0; ch < MAX_CH; ch++) roles[3*ch+:3] = live.pm.role[ch];
+        if ({owner_retire.payload[2], owner_retire.payload[1], owner_retire.payload[0]} != roles ||
+            owner_retire.payload[3] != {live.pm.demand, live.pm.n_active} ||
+            owner_retire.payload[4] != live.pm.phase_fault ||
+            owner_retire.payload[5] != {4'd0, model_number}) begin
+          fail($sformatf("RETIRE payload %h, expected roles %h, counts %02h, faults %02h, number %0d",
+                         owner_retire.payload, roles, {live.pm.demand, live.pm.n_active},
+                         live.pm.phase_fault, model_number));
+        end
+        frame.kind = 4'd5;
+        frame.role = ($urandom_range(3, 0) == 0) ? 4'd5 : 4'd4;
+        frame.len = 4'd7;
+        frame.payload = '0;
+        for (int i = 0; i < 6; i++) frame.payload[i] = owner_retire.payload[i];
+        frame.payload[6] = owner_mask;
+        frame.serial = -1;
+        link.push(frame, cycle);
+        retires_sent++;
+      end else if (taking && owner_send && !suppress_take && cycle >= next_take && part.valid) begin
         image_t want;
         take = 1'b1;
         next_take = cycle + FRAME_CYCLES;
@@ -588,7 +751,9 @@ module tb_xs_mirror;
         end
         frame.kind = 4'd2;
         frame.role = ($urandom_range(3, 0) == 0) ? 4'd5 : 4'd4;
-        frame.payload = part.payload;
+        frame.len = 4'd9;
+        frame.payload[7:0] = part.payload;
+        frame.payload[8] = owner_mask;
         frame.serial = serial;
         link.push(frame, cycle);
         if (take_part == 4) begin
@@ -607,7 +772,9 @@ module tb_xs_mirror;
       // Live state and loop idle for the next edge. The owner refreshes its
       // snapshot in every idle cycle until part 0 leaves, except in the take
       // cycle.
-      if ($urandom_range(99, 0) < change_pct) gen.randomize_all();
+      // The state stays put across a take, so that a frame's mask and RETIRE
+      // payload are those seen when the take was decided
+      if ($urandom_range(99, 0) < change_pct && !take && !take_retire) gen.randomize_all();
       live = gen.state;
       idle = $urandom_range(99, 0) < idle_pct;
       if (owner_send && take_part == 0 && idle && !take) begin
@@ -630,10 +797,22 @@ module tb_xs_mirror;
     owner_keep = 1'b0;
     standby_send = 1'b0;
     take = 1'b0;
+    take_retire = 1'b0;
     rx_valid = 1'b0;
     rx_type = '0;
     rx_role = '0;
+    rx_len = '0;
     rx_payload = '0;
+    owner_seen = '0;
+    model_number = '0;
+    model_copies = 0;
+    model_spacer = 1'b0;
+    model_sticky = '0;
+    model_since = '0;
+    since_after = '0;
+    patched = 1'b0;
+    board.number_valid = 1'b0;
+    gen.retired = '0;
     gen.randomize_all();
     live = gen.state;
     board.start();
@@ -670,6 +849,8 @@ module tb_xs_mirror;
         standby_parity);
     $display("link: %0d frames, %0d dropped, %0d swapped, %0d duplicated, %0d foreign", link.sent,
              link.dropped, link.swapped, link.duplicated, link.foreign);
+    $display("retirements: %0d RETIRE frames sent, %0d taken by the standby", retires_sent,
+             retires_taken);
   endtask
 
   // Scenarios
@@ -821,11 +1002,13 @@ module tb_xs_mirror;
     flagged = 0;
     for (int k = 0; k < 40; k++) begin
       wait_cycles($urandom_range(300, 20));
-      case (k % 5)
+      case (k % 7)
         0: `XS_MIRROR_FLIP(u_owner.u_send_reg.copy1_q)
         1: `XS_MIRROR_FLIP(u_owner.u_sent_reg.copy0_q)
         2: `XS_MIRROR_FLIP(u_standby.u_rx_reg.copy2_q)
         3: `XS_MIRROR_FLIP(u_standby.u_adopted_reg.copy1_q)
+        4: `XS_MIRROR_FLIP(u_owner.u_retire_reg.copy2_q)
+        5: `XS_MIRROR_FLIP(u_standby.u_hold_reg.copy0_q)
         default: `XS_MIRROR_FLIP(u_standby.u_age_reg.copy0_q)
       endcase
       @(negedge clk);
@@ -871,6 +1054,25 @@ module tb_xs_mirror;
     if (adoptions < 20) fail($sformatf("only %0d sets adopted", adoptions));
   endtask
 
+  // Frequent retirements on a lossy link: the sticky mask, the replaced
+  // fields and the discarded sets against the model in every cycle
+  task automatic test_retire();
+    link.drop_pct = 8;
+    link.swap_pct = 4;
+    link.dup_pct = 4;
+    link.foreign_pct = 8;
+    gen.retire_permille = 12;
+    start_sending();
+    for (int k = 0; k < 6; k++) begin
+      wait_cycles(30 * 5 * FRAME_CYCLES);
+      request(ACT_STANDBY_SEND_ON);
+      wait_cycles($urandom_range(400, 20));
+      request(ACT_STANDBY_SEND_OFF);
+    end
+    if (adoptions < 20) fail($sformatf("only %0d sets adopted", adoptions));
+    if (retires_taken < 40) fail($sformatf("only %0d RETIRE frames taken", retires_taken));
+  endtask
+
   initial begin
     int seed;
     gen = new();
@@ -892,6 +1094,7 @@ module tb_xs_mirror;
       "age": test_age();
       "upset": test_upset();
       "random": test_random();
+      "retire": test_retire();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
