@@ -310,7 +310,7 @@ eventually, so it cannot show X2.
        release rule, 32 periods at P = 96 give 38.4 us against 44 us, and the
        owner may release before an ACCEPT
      - medium
-     - One XS table with all four fields and reset 0x0A0F1420, a handover
+     - One XS table with all four fields and reset 0x0A101420, a handover
        refused when the rule fails (a product and a compare), and a release
        only after an ACCEPT
      - ``cfg_reset_values``, ``xs_core_handover_rule_refused``,
@@ -632,5 +632,6 @@ retirement before the repeat. That gave T1 to T4.
      - The bound with a two-frame loss is the repeat's 4,230 cycles, the
        wrap is 1.14 ms, and every OWNER frame gives the mask whatever the
        receiver's role
-     - ``xs_core_retire_standby_reset`` (the mask within 2,290 cycles of
-       the release)
+     - ``xs_core_retire_standby_reset`` (the mask within 3,400 cycles of
+       the release, because the frame after the one on the line at the
+       release can be lost as well)

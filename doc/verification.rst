@@ -1719,7 +1719,7 @@ model has taken a frame, so that no frame ends while the controller, a few
 synchronizer cycles behind, may not have taken it yet. Addresses and fields
 that the register header lacks (``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at
 0x614, the new ``XS_STATUS`` fields and the ``XS`` timing fields with their
-reset value 0x0A0F1420) are taken from the redundancy part.
+reset value 0x0A101420) are taken from the redundancy part.
 
 Shared-pin checker
 ~~~~~~~~~~~~~~~~~~

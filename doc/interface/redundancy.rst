@@ -679,8 +679,10 @@ Resets can come at any moment.
   standby's mask, which it keeps until it adopts a set from a new owner.
 * A reset of the standby clears its sticky mask, its last retirement number
   and its image. The first complete frame from the owner after the release
-  gives the mask again, within 2,290 cycles (28.6 us) of the release because
-  a frame already on the line is missed. That is the frame that ends its
+  gives the mask again, within 3,400 cycles (42.5 us) of the release. A
+  frame already on the line is missed, and a receiver that leaves reset
+  inside a byte can lose the frame after it as well while it falls into
+  step (see Link layer). The frame that gives the mask is the one that ends its
   LISTEN, because the mask is taken from every OWNER frame whatever the
   receiver's role. It listens for ``hb_timeout_us`` +
   ``holdoff_us`` (26 us with the reset fields) before it may claim, and it

@@ -834,7 +834,7 @@ specification defines how each field acts.
      - ``XS``
      - 0x09C
      - 0x19C
-     - 0x0A0F1420
+     - 0x0A101420
      - same
      - redundancy
    * - 24
@@ -1466,7 +1466,7 @@ Cross-strap timing.
      - Line released time before a claim, us
    * - ``hb_timeout_us``
      - [23:16]
-     - 15
+     - 16
      - Heartbeat timeout, us
    * - ``offer_timeout_us``
      - [15:8]
