@@ -13,7 +13,7 @@ localparam int unsigned XS_DROP_FIRST = 20;
 localparam int unsigned XS_DROP_LAST = 52;
 localparam int unsigned XS_DROP_GAP_MAX = 10;
 localparam int unsigned XS_RECLAIM_START = 128;
-localparam logic [31:0] XS_RESET_VALUE = 32'h0a0f_1420;
+localparam logic [31:0] XS_RESET_VALUE = 32'h0a10_1420;
 localparam int unsigned CMD_HANDOVER = 32'h2;
 localparam int unsigned CMD_CLEAR_COUNTERS = 32'h4;
 
