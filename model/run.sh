@@ -31,8 +31,9 @@ for model in "$here"/*.m; do
 done
 
 # Variants that must fail the named property or error. They show that the
-# models find the two-owner race with the old pulses, a drain one cycle short
-# and a planned drop after the armed standby's limit. Each line gives a name,
+# models find the two-owner race with the old pulses, a drain one cycle short,
+# a planned drop after the armed standby's limit, and each retirement rule
+# left out. Each line gives a name,
 # the model, the property and the constant edits.
 while IFS='|' read -r name model property edits; do
   [ -z "$name" ] && continue
@@ -57,5 +58,8 @@ claim_pulse8|claim|at most one controller wins|PULSE_ID0=8 LATE_MAX=0
 claim_pulse9_slip|claim|at most one controller wins|PULSE_ID0=9 SLIP_MAX=1
 claim_drain2|claim|a claim race ends with an owner|DRAIN=2
 ownership_drop_late|ownership|armed standby disarmed after the owner's drop|DROP_LIMIT=2
+retire_no_discard|retire|a set older than a retirement the standby was told of is adopted|DISCARD_AT_RETIRE=0
+retire_no_since|retire|a channel the standby was told of stays in its sticky mask|SINCE_AT_ADOPT=0
+retire_keep_snapshot|retire|a set older than a retirement the standby was told of is adopted|DROP_SNAP=0
 VARIANTS
 exit $status

@@ -1282,8 +1282,22 @@ What the models check
      - At most one controller drives. At most one controller wins a race.
        Every race ends with an owner, and a controller backs off only on
        the other's claim.
+   * - ``model/retire.m``
+     - One owner sending RETIRE copies, MIRROR parts of three-part sets and
+       STATUS frames, each with its retired mask, over a link that loses up
+       to three frames, two channels that retire (three times in a run) and
+       are cleared by the host (twice) at any moment, loop-idle cycles at
+       any moment, and a standby that stages parts, adopts sets, takes
+       RETIRE copies by number and is reset at any moment.
+     - A channel that the owner has kept retired since a frame showing it
+       reached the standby is in the standby's sticky mask. No set whose
+       snapshot predates a retirement that a RETIRE told the standby of is
+       adopted.
 
-The models leave out the frame contents (mirror data, CRC, sequence numbers),
+The retirement model leaves out time (each rule fires one frame or one
+event), the roles other than the retired mask, the image's other fields and
+the owner's death, which ends its frames without changing the standby's
+state. The models leave out the frame contents (mirror data, CRC, sequence numbers),
 more than one frame in flight per direction, the rail state (hiccup and
 latch-off do not change the protocol), and single upsets, which the voted
 synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
@@ -1349,6 +1363,22 @@ consecutive-sample rule.
      - drop limit 2 ticks
      - find a disarm after the drop
      - disarm after the drop
+   * - ``retire``
+     - the rules of Retirements on the link
+     - pass
+     - pass, 1,877,921 states, under 1 min
+   * - ``retire_no_discard``
+     - a new RETIRE leaves a partial set
+     - find a stale set adopted
+     - stale set adopted
+   * - ``retire_no_since``
+     - an adoption keeps only the set's own retired channels
+     - find a told channel missing from the mask
+     - channel missing
+   * - ``retire_keep_snapshot``
+     - a retirement between sets keeps the held snapshot
+     - find a stale set adopted
+     - stale set adopted
 
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1422,3 +1452,58 @@ The x0 marks themselves are tested in the voltage-loop testbench
        change
    * - ``xs_mirror_random_1``, ``_2``
      - Random link faults, upsets, pauses of the owner and idle rates
+   * - ``xs_mirror_retire_1``, ``_2``
+     - Frequent retirements and clears on a lossy link, with the standby
+       sending sets now and then
+
+The mirror testbench also models the retirement rules. It predicts, in every
+cycle, when a RETIRE is due and checks its payload against the live state,
+appends the owner's mask to every frame it passes on, and keeps its own
+sticky mask, masks since part 0 and retirement number, so that the adopted
+image it expects carries the RETIRE's replaced fields and the sticky mask.
+Retirements come and go rarely in the other tests, so that sets still
+complete.
+
+The two-controller testbench of the unit (dv/unit/xs_core) checks the bounds
+of Retirements on the link with the real link between two units. Its
+testbench stands in for the owner's phase manager: a channel retires, a spare
+wakes, ``n_active`` falls and the demand rises in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``xs_core_retire``, ``_m300``
+     - Eight retirements spread over the parts of a set and the frame
+       timing. The mask and the roles must reach the standby within 2,110
+       cycles, hold through at least two adoptions, and leave the sticky
+       mask only at an adoption within two set times and a frame of the
+       host clear
+   * - ``xs_core_retire_lost_retire``
+     - The same with the first RETIRE lost: the mask within 3,250 cycles,
+       the roles within 4,230
+   * - ``xs_core_retire_lost_part``
+     - The same with the part after the first RETIRE lost
+   * - ``xs_core_retire_death``, ``_death_lost``, ``_owner_reset``
+     - The owner dies (or is reset) after the bound, with and without the
+       first RETIRE lost. In the takeover cycle the new owner's image shows
+       the channel RETIRED and the spare WAKING
+   * - ``xs_core_retire_standby_reset_death``
+     - The standby is reset, the owner retires a channel 5 us after the
+       release and dies after the bound. The new owner has no image and
+       holds the channel in its mask
+   * - ``xs_core_retire_standby_reset``
+     - Twelve resets of the standby at spread moments with a retired channel
+       on the owner. The mask is back within 3,400 cycles of each release
+   * - ``xs_core_retire_twice``
+     - Two retirements a set apart. ``set_valid`` stays high
+   * - ``xs_core_retire_handover_death``
+     - A planned handover with a retired channel on the old owner, and the
+       new owner dies 5 us later. The old owner takes the drive back with
+       the channel in its mask
+   * - ``pm_xs_retired_large``, ``_small``
+     - The phase manager makes every channel in ``xs_all_mirror.retired``
+       RETIRED at a takeover without an image, at a planned takeover whose
+       image shows it ACTIVE, and with the rail off
