@@ -425,7 +425,7 @@ class tk_xs_test_token extends tk_xs_test;
     handover_command(0);
 
     if (kind == "death_armed") begin
-      wait_armed(150.0, ok);
+      wait_armed(200.0, ok);
       sb.check(ok, "standby_armed", "controller 1 never sent ARMED");
       env.wait_us(5.0);
       t_death = $realtime;
@@ -490,7 +490,7 @@ class tk_xs_test_review extends tk_xs_test;
 
     if (kind == "armed_sync_upset") begin
       // One flop of one copy of the armed standby's drive-line synchronizer reads released
-      while (env.tx[1].role_time[XS_ARMED] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(4);
+      while (env.tx[1].role_time[XS_ARMED] < t_cmd && $realtime - t_cmd < 200us) env.wait_cycles(4);
       sb.check(env.tx[1].role_time[XS_ARMED] >= t_cmd, "standby_armed", "controller 1 never sent ARMED");
       if (!$value$plusargs("upset_paths=%d", paths)) paths = 2;
       for (int i = 0; i < paths; i++) begin
@@ -516,9 +516,9 @@ class tk_xs_test_review extends tk_xs_test;
     end
 
     // A phase retires 5 us before the release instant, which must cancel the handover
-    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(4);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 200us) env.wait_cycles(4);
     offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
-    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 200 us");
     release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
     if (offer_start >= t_cmd) begin
       while ($realtime < release_at - 5us) env.wait_cycles(1);

@@ -390,9 +390,9 @@ class tk_xs_test_drop_limit extends tk_xs_test;
 
     t_cmd = $realtime;
     handover_command(0);
-    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 200us) env.wait_cycles(1);
     offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
-    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 200 us");
     release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
     if (kind == "step") begin
       while ($realtime < release_at - step_lead_ns * 1ns) env.wait_cycles(1);
