@@ -591,7 +591,8 @@ retirement before the repeat. That gave T1 to T4.
        ``xs_core_retire_death``, ``xs_core_retire_death_lost``,
        ``xs_core_retire_owner_reset``,
        ``xs_core_retire_standby_reset_death``,
-       ``xs_core_retire_standby_reset``, ``pm_xs_retired_large`` and
+       ``xs_core_retire_standby_reset``,
+       ``xs_core_retire_death_mask_only``, ``pm_xs_retired_large`` and
        ``_small``
    * - T1
      - Two retirements a set apart each discard a set at the standby, so

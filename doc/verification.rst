@@ -1796,7 +1796,7 @@ turn-on, less one.
    * - ``top_xs_death_1a``, ``_12a``, ``_48a``, ``top_xs_death_bias_lost``
        (24 A), ``top_xs_death_small`` (12 A)
      - The owner loses power. Time from the death to the standby's claim,
-       which must fall within 10 to 15.2 us of the part plus 1 us of tick
+       which must fall within 10 to 16.2 us of the part plus 1 us of tick
        each side, to ``drive_oe`` and to the first pulse. The lowest Vout,
        the time until Vout stays inside ±1 %, and from the first pulse to
        ``pgood`` are reported. ``pgood`` must rise within 1.5 ms and not
@@ -1982,8 +1982,8 @@ turn-on, less one.
      - from the command to 300 us after the takeover, ±3 %
    * - ``xs_image_age``
      - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
-       around it must lie 99 to 145 us apart (the 211 us bound less one set
-       time of 66 us). After a second corrupted frame the owner dies 125 us
+       around it must lie 107 to 152 us apart (the 223 us bound less one set
+       time of 71 us). After a second corrupted frame the owner dies 125 us
        after the last adoption, when the standby must still read
        ``set_valid``. It must take over with ``handover_result`` 6.
      - ±1 % over 50 us, 1.2 ms after the takeover

@@ -665,12 +665,22 @@ its period end, which adds up to one DPWM period per frame to the bounds.
      - 4,230 cycles (52.9 us)
      - First RETIRE, else the repeat
 
-An owner that dies later than these bounds after a retirement leaves a new
-owner that neither biases nor drives the retired channel and, when its image
-is valid, wakes the spare that the old owner woke. One that dies earlier may
-leave the retirement unknown to the standby, and the new owner then drives
-the phase until its own detectors retire it again (28 to 43 cycles for a
-short, up to about 1,850 cycles for an open phase or a stuck sensor).
+An owner that dies later than the mask bound after a retirement leaves a
+new owner that neither biases nor drives the retired channel. When its image
+is valid, it also wakes a spare for the channel: after the roles bound the
+image shows the spare that the old owner woke and its demand, and before it
+the channel owes its spare through the demand rule below. One that dies
+earlier may leave the retirement unknown to the standby. The new owner then
+wakes the phase with the others, and only the rules for a waking phase
+retire it again (phase manager and balance parts). These are far slower than
+the detection of a phase that switches, so the phase stays biased for tens
+of microseconds, and a shorted phase can pull the rail down in that time.
+
+A channel that the sticky mask retires while the image still shows it
+WAKING, JOINING, ACTIVE or SHED adds one to the spare demand that
+``xs_all_mirror`` shows (saturating at 15), as its retirement did on the
+owner. A RETIRE or a later set shows the channel RETIRED with the owner's own
+demand, and it then adds nothing, so no spare is woken twice.
 
 Resets can come at any moment.
 
@@ -1037,25 +1047,25 @@ change to the testbench alone can move them that much.
      - Dip
      - Recovery to +-1 %
    * - ``top_xs_death_1a``
-     - 9.5 us
-     - 22.2 us
-     - 7.4 mV
-     - 32.1 us
+     - 11.5 us
+     - 22.6 us
+     - 7.1 mV
+     - 32.6 us
    * - ``top_xs_death_12a``
-     - 9.3 us
-     - 22.0 us
-     - 87.8 mV
-     - 43.4 us
+     - 11.3 us
+     - 22.4 us
+     - 89.1 mV
+     - 43.9 us
    * - ``top_xs_death_48a``
+     - 11.5 us
+     - 22.6 us
+     - 349.9 mV
+     - 141.3 us
+   * - ``top_xs_death_small`` (12 A)
      - 9.5 us
      - 22.2 us
-     - 344.6 mV
-     - 138.6 us
-   * - ``top_xs_death_small`` (12 A)
-     - 9.4 us
-     - 21.8 us
-     - 88.4 mV
-     - 54.8 us
+     - 90.7 mV
+     - 56.0 us
 
 Registers
 ~~~~~~~~~
@@ -1246,10 +1256,10 @@ starts with the configured roles, so the host must write the failed phases
 into the retire mask (``RETIRE``, see the phase manager part, Host retire
 mask) and commit it before it enables the rail again. A masked channel is
 RETIRED from the cycle after the mask reaches the phase manager and is never
-biased or driven. Without the mask the controller drives the faulted phase
-until the phase fault detectors retire it again, which for a short takes 28
-to 43 cycles and for an open phase or a stuck sensor up to about 1,850
-cycles (see the balance part). The mask is not mirrored. Each controller
+biased or driven. Without the mask the controller wakes the faulted phase
+with the others, and only the rules for a waking phase retire it again (see
+the phase manager and balance parts). The phase stays biased for tens of
+microseconds in that time, and a shorted phase can pull the rail down. The mask is not mirrored. Each controller
 applies its own at a takeover on top of the image, whose RETIRED channels
 are kept.
 
@@ -1460,7 +1470,8 @@ The mirror testbench also models the retirement rules. It predicts, in every
 cycle, when a RETIRE is due and checks its payload against the live state,
 appends the owner's mask to every frame it passes on, and keeps its own
 sticky mask, masks since part 0 and retirement number, so that the adopted
-image it expects carries the RETIRE's replaced fields and the sticky mask.
+image it expects carries the RETIRE's replaced fields, the sticky mask and
+the demand that the mask adds.
 Retirements come and go rarely in the other tests, so that sets still
 complete.
 
@@ -1490,6 +1501,10 @@ wakes, ``n_active`` falls and the demand rises in one cycle.
      - The owner dies (or is reset) after the bound, with and without the
        first RETIRE lost. In the takeover cycle the new owner's image shows
        the channel RETIRED and the spare WAKING
+   * - ``xs_core_retire_death_mask_only``
+     - Both RETIRE copies lost, and the owner dies once the mask has come
+       with a later frame. In the takeover cycle the channel is in the mask
+       and the demand shown is 1 for its spare
    * - ``xs_core_retire_standby_reset_death``
      - The standby is reset, the owner retires a channel 5 us after the
        release and dies after the bound. The new owner has no image and

@@ -516,7 +516,7 @@ REGULATE and the mirrored loop mode is not SKIP. Then neither ``standby``
 nor the sequencer's hold holds the loop, and the states move from the
 controller's own samples against the adopted reference, in step with the
 owner's. The fast branches x1 and x2 settle within microseconds, so a
-snapshot of them up to 132 us old would be wrong at a takeover, while the
+snapshot of them up to 142 us old would be wrong at a takeover, while the
 tracked ones are current. Without ``track``, ``xs_all_ctrl.standby`` is one
 of the hold sources, so the states never move from a sample, although the
 filtered samples still reach the other units.
@@ -546,7 +546,7 @@ to within 2 LSB of the owner's about 3 us later, and the largest of the
 test's ten loop word differences was 34 duty LSB. With its own branches kept
 the largest was 19 duty LSB.
 
-The snapshot in an adopted image was taken at least one set time (66 us)
+The snapshot in an adopted image was taken at least one set time (71 us)
 before the adoption, and after a load step or a reference move the owner's
 integrator may have moved by tens of duty LSB in that time. A tracking
 standby has integrated the same ADC codes over the same time, so the load

@@ -660,8 +660,24 @@ module tk_redund_mirror
   // Adopted image
   logic [MAX_CH*ROLE_W-1:0] image_roles;
   logic [MAX_CH*TRIM_W-1:0] image_trims;
+  logic [4:0] demand_sum;
+  logic [3:0] demand_shown;
 
   assign image_roles = {image_q[14], image_q[13], image_q[12]};
+
+  // A channel that the sticky mask retires while the image still shows it
+  // powered owes the spare that its retirement woke on the owner
+  always_comb begin
+    role_e role;
+    demand_sum = 5'(image_q[33][3:0]);
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      role = role_e'(image_roles[ROLE_W*ch+:ROLE_W]);
+      if (hold_q.sticky[ch] && (role inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED})) begin
+        demand_sum = demand_sum + 5'd1;
+      end
+    end
+    demand_shown = demand_sum[4] ? 4'hf : demand_sum[3:0];
+  end
 
   always_comb begin
     for (int i = 0; i < 13; i++) begin
@@ -690,7 +706,7 @@ module tk_redund_mirror
     xs_all_mirror.pm.phase_fault = image_q[16] | hold_q.sticky;
     xs_all_mirror.retired = hold_q.sticky;
     xs_all_mirror.pm.skip = image_q[9][7];
-    xs_all_mirror.pm.demand = image_q[33][3:0];
+    xs_all_mirror.pm.demand = demand_shown;
     xs_all_mirror.pm.join_duty = {image_q[34], image_q[33][7:4]};
     xs_all_mirror.retry = image_q[15][7:4];
     xs_all_mirror.dpwm_count = image_q[30];

@@ -929,13 +929,21 @@ package tb_xs_core_pkg;
         wait_part(2);
         cycles(0, 300);
       end
-      if (variant == "lost_retire") begin
+      if (variant == "lost_retire" || variant == "mask_only") begin
         vif.drop_type[0]  = TYPE_RETIRE;
-        vif.drop_count[0] = 1;
+        vif.drop_count[0] = (variant == "mask_only") ? 2 : 1;
       end
       retire_on(0, 3, 6);
       t0 = $realtime;
-      if (variant == "standby_reset") begin
+      if (variant == "mask_only") begin
+        // Both copies lost: the owner dies once the mask has come with a
+        // later frame, before a set with the retirement is adopted
+        while (cycles_since(t0) <= real'(RETIRE_MASK_BOUND_LOST)) begin
+          @(negedge vif.clk[1]);
+          if (standby_has_mask(1, 3)) break;
+        end
+        check(standby_has_mask(1, 3), "mask not held with both RETIRE copies lost");
+      end else if (variant == "standby_reset") begin
         // A standby out of reset has no image, so only the mask is due
         while (cycles_since(t0) <= real'(RETIRE_MASK_BOUND)) begin
           @(negedge vif.clk[1]);
@@ -959,7 +967,10 @@ package tb_xs_core_pkg;
         if (vif.ctrl[1].takeover) begin
           seen = 1'b1;
           check(standby_has_mask(1, 3), "channel not in the mask in the takeover cycle");
-          if (variant != "standby_reset") begin
+          check(variant == "standby_reset" || vif.mirror[1].pm.demand == 4'd1,
+                $sformatf("demand %0d at the takeover, expected 1 for the retirement",
+                          vif.mirror[1].pm.demand));
+          if (variant != "standby_reset" && variant != "mask_only") begin
             check(standby_has_roles(1, 3, 6), "woken spare not in the image at the takeover");
           end
           break;
@@ -1241,6 +1252,7 @@ package tb_xs_core_pkg;
         "retire_death": test_retire_takeover("death");
         "retire_death_lost": test_retire_takeover("lost_retire");
         "retire_owner_reset": test_retire_takeover("owner_reset");
+        "retire_death_mask_only": test_retire_takeover("mask_only");
         "retire_standby_reset_death": test_retire_takeover("standby_reset");
         "retire_standby_reset": test_retire_standby_reset();
         "retire_twice": test_retire_twice();

@@ -573,8 +573,17 @@ module tb_xs_mirror;
             want.pm.demand = patch_pm.demand;
             want.pm.phase_fault = patch_pm.phase_fault;
           end
-          for (int ch = 0; ch < MAX_CH; ch++) begin
-            if (model_sticky[ch]) want.pm.role[ch] = ROLE_RETIRED;
+          begin
+            int demand;
+            demand = int'(want.pm.demand);
+            for (int ch = 0; ch < MAX_CH; ch++) begin
+              if (model_sticky[ch] && want.pm.role[ch] inside {ROLE_WAKING, ROLE_JOINING,
+                                                                ROLE_ACTIVE, ROLE_SHED}) begin
+                demand++;
+              end
+              if (model_sticky[ch]) want.pm.role[ch] = ROLE_RETIRED;
+            end
+            want.pm.demand = (demand > 15) ? 4'hf : 4'(demand);
           end
           want.pm.phase_fault = want.pm.phase_fault | model_sticky;
           want.retired = model_sticky;
