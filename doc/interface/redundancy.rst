@@ -644,9 +644,9 @@ owner's roles to the first cycle in which the standby's ``xs_all_mirror``
 holds it. The worst case is a retirement right after the take of a 14-byte
 part. A frame lost means one frame corrupted or cut on the link. A bit
 error that also costs the next frame (see Link layer) delays the mask to
-the repeat, the third column's 4,230 cycles. Each frame
-that the owner sends while it is HANDING_OVER or has an OFFER due waits for
-its period end, which adds up to one DPWM period per frame to the bounds.
+the repeat, within the 4,230 cycles of the second row. Each frame that the
+owner sends while it is HANDING_OVER or has an OFFER due waits for its period
+end, which adds up to one DPWM period per frame to the bounds.
 
 .. list-table::
    :header-rows: 1
@@ -692,10 +692,10 @@ Resets can come at any moment.
   gives the mask again, within 3,400 cycles (42.5 us) of the release. A
   frame already on the line is missed, and a receiver that leaves reset
   inside a byte can lose the frame after it as well while it falls into
-  step (see Link layer). The frame that gives the mask is the one that ends its
-  LISTEN, because the mask is taken from every OWNER frame whatever the
-  receiver's role. It listens for ``hb_timeout_us`` +
-  ``holdoff_us`` (26 us with the reset fields) before it may claim, and it
+  step (see Link layer). The frame that gives the mask is the one that ends
+  its LISTEN, because the mask is taken from every OWNER frame whatever the
+  receiver's role. It listens for ``hb_timeout_us`` + ``holdoff_us`` (26 us
+  with the reset fields) before it may claim, and it
   becomes standby at that first frame, so with a live owner it never claims
   without the mask. When the owner dies before that frame, the standby has
   no mask and no image and starts as in the Reset section below.
