@@ -341,7 +341,7 @@ class tk_xs_decoder;
       image = stage_image;
       sticky = since;
       for (int ch = 0; ch < 8; ch++) begin
-        if ({image[14], image[13], image[12]}[3*ch+:3] == 3'd6) sticky[ch] = 1'b1;
+        if (image_role_bits(ch) == 3'd6) sticky[ch] = 1'b1;
       end
       set_valid = 1'b1;
       set_valid_known = 1'b1;
@@ -375,6 +375,12 @@ class tk_xs_decoder;
 
   function int unsigned image_seq_state();
     return image[9][3:1];
+  endfunction
+
+  function logic [2:0] image_role_bits(int unsigned ch);
+    logic [23:0] roles;
+    roles = {image[14], image[13], image[12]};
+    return roles[3*ch+:3];
   endfunction
 
   // The adopted role with the sticky retired mask applied

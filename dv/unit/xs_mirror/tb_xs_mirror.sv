@@ -682,11 +682,10 @@ module tb_xs_mirror;
             if (frame.kind == 4'd5) begin
               retires_taken++;
               if (mirror.set_valid) begin
+                logic [23:0] roles;
                 patched = 1'b1;
-                for (int ch = 0; ch < MAX_CH; ch++) begin
-                  patch_pm.role[ch] = role_e'({frame.payload[2], frame.payload[1],
-                                               frame.payload[0]}[3*ch+:3]);
-                end
+                roles = {frame.payload[2], frame.payload[1], frame.payload[0]};
+                for (int ch = 0; ch < MAX_CH; ch++) patch_pm.role[ch] = role_e'(roles[3*ch+:3]);
                 patch_pm.n_active = frame.payload[3][3:0];
                 patch_pm.demand = frame.payload[3][7:4];
                 patch_pm.phase_fault = frame.payload[4];
