@@ -565,7 +565,8 @@ RTL: a retirement while each part of a set is on the line and right after
 the take of parts 0 and 4, each frame lost in turn, the owner dying before,
 during and after the first RETIRE, a standby reset between the copies and
 before a retirement, a host clear followed by a new retirement, and a second
-retirement before the repeat. That gave T1 to T4.
+retirement before the repeat. That gave T1 to T4. The top-level tests
+written from the specification then gave T5 and T6.
 
 .. list-table::
    :header-rows: 1
@@ -636,3 +637,23 @@ retirement before the repeat. That gave T1 to T4.
      - ``xs_core_retire_standby_reset`` (the mask within 3,400 cycles of
        the release, because the frame after the one on the line at the
        release can be lost as well)
+   * - T5
+     - At 48 A the first RETIRE is lost and the owner dies 50 us after a
+       short, after the mask bound and before the roles bound. The new owner
+       keeps the channel RETIRED but loads the stale roles and demand, so no
+       spare is woken and the rail runs on one phase less
+     - medium
+     - A channel that the sticky mask retires while the image shows it
+       powered adds one to the demand that the image shows
+     - ``xs_core_retire_death_mask_only``
+   * - T6
+     - A retirement lost with the owner is found again only by the rules
+       for a waking phase, which took about 1,700 cycles for a short and
+       3,500 to 5,000 cycles for an open phase or a stuck sensor, against
+       the 28 to 43 and 1,850 cycles that the text gave for a switching
+       phase. A shorted phase pulled the rail down meanwhile
+     - high
+     - None in the retirement change, which cannot know a retirement that
+       died with the owner. The text now states the waking-phase rules
+       without a figure, and the collapse of the rail is an open weakness
+     - none in this revision
