@@ -648,10 +648,10 @@ written from the specification then gave T5 and T6.
      - ``xs_core_retire_death_mask_only``
    * - T6
      - A retirement lost with the owner is found again only by the rules
-       for a waking phase, which took about 1,700 cycles for a short and
-       3,500 to 5,000 cycles for an open phase or a stuck sensor, against
-       the 28 to 43 and 1,850 cycles that the text gave for a switching
-       phase. A shorted phase pulled the rail down meanwhile
+       for a waking phase, which took far longer in the top-level
+       retirement tests than the 28 to 43 cycles (short) and 1,850 cycles
+       (open phase, stuck sensor) that the text gave from the balance part
+       for a switching phase. A shorted phase pulled the rail down meanwhile
      - high
      - None in the retirement change, which cannot know a retirement that
        died with the owner. The text now states the waking-phase rules
