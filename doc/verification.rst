@@ -432,8 +432,8 @@ overcurrent limit, as it should.
        ACTIVE channel at 36 A (18 A small), and cleared again. A channel
        masked before the start reads RETIRED, is never biased or driven, and
        the spares stay unbiased. A channel masked while it runs loses its
-       bias within 18 cycles of the ``COMMIT`` access, logs one READY entry
-       with value bit 1 and the role ACTIVE, and the first spare covers as
+       bias within 18 cycles of the ``COMMIT`` access, logs one RETIRE_MASK
+       entry with the role ACTIVE and no READY entry, and the first spare covers as
        for a phase fault. A cleared bit leaves the channel RETIRED until
        ``clear_retired`` makes it a SPARE.
      - 18 cycles, 500 us, ±3 %
@@ -1719,7 +1719,7 @@ model has taken a frame, so that no frame ends while the controller, a few
 synchronizer cycles behind, may not have taken it yet. Addresses and fields
 that the register header lacks (``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at
 0x614, the new ``XS_STATUS`` fields and the ``XS`` timing fields with their
-reset value 0x0A0F1420) are taken from the redundancy part.
+reset value 0x0A101420) are taken from the redundancy part.
 
 Shared-pin checker
 ~~~~~~~~~~~~~~~~~~
@@ -1796,7 +1796,7 @@ turn-on, less one.
    * - ``top_xs_death_1a``, ``_12a``, ``_48a``, ``top_xs_death_bias_lost``
        (24 A), ``top_xs_death_small`` (12 A)
      - The owner loses power. Time from the death to the standby's claim,
-       which must fall within 10 to 15.2 us of the part plus 1 us of tick
+       which must fall within 10 to 16.2 us of the part plus 1 us of tick
        each side, to ``drive_oe`` and to the first pulse. The lowest Vout,
        the time until Vout stays inside ±1 %, and from the first pulse to
        ``pgood`` are reported. ``pgood`` must rise within 1.5 ms and not
@@ -1814,7 +1814,7 @@ turn-on, less one.
    * - ``top_xs_cfg_power_up``, ``_small``
      - Both controllers power up 60 us apart with the same configuration.
        Neither may read ``cfg_mismatch`` or have a CFG_MISMATCH event, also
-       not from the CRC of 0 that a scrub engine has before its first pass.
+       not while a scrub engine has no valid CRC before its first pass.
      - 200 us after the twin's first adopted set
    * - ``top_xs_cold_twin_hiccup``
      - A hiccup (ten ADC samples at 690 mV, 200 us delay), and controller 1
@@ -1982,8 +1982,8 @@ turn-on, less one.
      - from the command to 300 us after the takeover, ±3 %
    * - ``xs_image_age``
      - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
-       around it must lie 99 to 145 us apart (the 211 us bound less one set
-       time of 66 us). After a second corrupted frame the owner dies 125 us
+       around it must lie 107 to 152 us apart (the 223 us bound less one set
+       time of 71 us). After a second corrupted frame the owner dies 125 us
        after the last adoption, when the standby must still read
        ``set_valid``. It must take over with ``handover_result`` 6.
      - ±1 % over 50 us, 1.2 ms after the takeover
@@ -2120,8 +2120,9 @@ begins after six samples, so that the model's history is full.
        spare.
      - ±1 %
    * - ``top_verify_mask_spare_then_fail`` (also ``_small``)
-     - The first spare masked while the rail runs (READY entry with bit 1
-       and the role SPARE, ``irq`` as ``IRQ_MASK`` gives), then a ready
+     - The first spare masked while the rail runs (RETIRE_MASK entry with
+       the role SPARE, its own ``FAULT_STATUS`` bit and not READY, ``irq``
+       as ``IRQ_MASK`` gives), then a ready
        fault. The second spare must join and the masked one stay unbiased,
        and a second fault (the first on the small build) raises
        SPARE_EXHAUSTED.

@@ -174,7 +174,7 @@ few hundred ppm.
      - Frame type in [7:4], sender's frame sequence number in [3:0]
    * - 2
      - ``len``, ``role``
-     - Payload length 0 to 8 in [7:4], sender's role in [3:0]
+     - Payload length 0 to 9 in [7:4], sender's role in [3:0]
    * - 3 to 2 + ``len``
      - payload
      - See the frame types
@@ -183,16 +183,16 @@ few hundred ppm.
      - CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, no reflection,
        no final XOR) over bytes 1 to 2 + ``len``, high byte first
 
-A frame is 5 to 13 bytes long. The receiver hunts for the SOF byte and
+A frame is 5 to 14 bytes long. The receiver hunts for the SOF byte and
 ignores other bytes while it hunts. Inside a frame the next start edge must
 come within 12 cycles of the previous stop-bit decision, otherwise the frame
 was cut. A frame is dropped and counted when it was cut, a byte had a framing
-error, ``len`` is above 8, the type or role is unknown, or the CRC does not
+error, ``len`` is above 9, the type or role is unknown, or the CRC does not
 match. Only a complete frame with a good CRC is delivered, so nothing acts on
 part of a frame.
 
 The receiver stores each header and payload byte after the CRC has taken it,
-and a frame waits up to 11 us in these registers before its strobe. They are
+and a frame waits up to 12 us in these registers before its strobe. They are
 voted like the receiver's state, because an upset in a plain register there
 would be delivered with a good CRC.
 
@@ -206,7 +206,7 @@ before the next SOF. A framing error can leave it sampling from an edge inside
 a byte, and its last byte of the frame then ends late in the gap, so the next
 frame is discarded as well and one bit error costs two frames. Two lost
 frames discard at most two sets, which spaces two adoptions by three set times
-(198 us, 211 us with an OFFER), still inside the 250 us image age. Only bytes
+(213 us, 223 us with an OFFER), still inside the 350 us image age. Only bytes
 other than the SOF that arrive while the receiver hunts are counted as stray
 bytes.
 
@@ -221,22 +221,39 @@ bytes.
    * - 1
      - STATUS
      - 3
-     - Byte 0: adopted set number in [3:0], ``set_valid`` in [4]. Bytes 1
-       and 2: the sender's configuration CRC, low byte first
+     - Byte 0: adopted set number in [3:0], ``set_valid`` in [4], ``crc_valid``
+       in [5]. Bytes 1 and 2: the sender's configuration CRC, low byte first
    * - 2
      - MIRROR
-     - 8
+     - 9
      - Byte 0: set number in [7:4], part 0 to 4 in [3:0]. Bytes 1 to 7:
-       bytes 7p to 7p + 6 of the mirror image for part p
+       bytes 7p to 7p + 6 of the mirror image for part p. Byte 8: retired
+       mask
    * - 3
      - OFFER
-     - 4
+     - 5
      - Byte 0: the set number the standby acknowledged. Byte 1: the owner's
-       DPWM period. Byte 2: ``release_periods``. Byte 3: zero
+       DPWM period. Byte 2: ``release_periods``. Byte 3: zero. Byte 4:
+       retired mask
    * - 4
      - ACCEPT
      - 1
      - Byte 0: the set number of the offer
+   * - 5
+     - RETIRE
+     - 7
+     - Bytes 0 to 2: channel roles, as image bytes 12 to 14. Byte 3:
+       ``n_active`` in [3:0], spare demand in [7:4]. Byte 4: phase faults.
+       Byte 5: retirement number in [3:0], [7:4] zero. Byte 6: retired mask
+
+Every frame that a controller sends in the role OWNER or HANDING_OVER ends
+with its retired mask, one payload byte after the payload of its type, and
+its ``len`` counts that byte. Bit k of the mask is high while channel k is
+RETIRED in the sender's phase manager. A STATUS frame that an owner sends
+while it has no part ready therefore has ``len`` 4, and the table gives the
+lengths of MIRROR, OFFER and RETIRE with the mask included. The receiver
+takes the mask from payload byte ``len`` - 1 of any frame from such a
+sender.
 
 .. list-table::
    :header-rows: 1
@@ -269,19 +286,19 @@ Transmit schedule
 
 Both controllers transmit without pause, one frame after the other with the
 16-cycle gap between them. The owner (OWNER or HANDING_OVER) sends the five
-MIRROR parts of a set in order and then the next set. An OFFER goes out as
-the next frame when it is due, between two parts if need be, and the set
-continues after it, because frames of other types between two parts do not
-break a set. Every other role sends STATUS
-frames, with an ACCEPT sent as the next frame after an accepted offer. The
-``seq`` field counts every frame a controller sends, modulo 16.
+MIRROR parts of a set in order and then the next set. A RETIRE goes out as
+the next frame when it is due, then an OFFER when one is due, both between
+two parts if need be, and the set continues after them, because frames of
+other types between two parts do not break a set. Every other role sends
+STATUS frames, with an ACCEPT sent as the next frame after an accepted
+offer. The ``seq`` field counts every frame a controller sends, modulo 16.
 
-The longest frame is 13 bytes, so the end of one OWNER frame follows the end
-of the previous one within 13 * 80 + 16 = 1,056 cycles (13.2 us). At the
-receiver this gap grows by at most 2 cycles of synchronizer and clock
-difference. The heartbeat timer counts ``tb_all_tick_us`` pulses, and at most
-14 of them fall into 13.2 us, so ``hb_timeout_us`` = 15 is the smallest safe
-value and is its reset value. A single lost OWNER frame can therefore start
+The longest frame is a MIRROR part of 14 bytes, so the end of one OWNER
+frame follows the end of the previous one within 14 * 80 + 16 = 1,136 cycles
+(14.2 us). At the receiver this gap grows by at most 2 cycles of synchronizer
+and clock difference. The heartbeat timer counts ``tb_all_tick_us`` pulses,
+and up to 15 of them fall into 1,138 cycles, so ``hb_timeout_us`` = 16 is the
+smallest safe value and is its reset value. A single lost OWNER frame can therefore start
 the timeout, but a lost heartbeat alone never causes a claim, because the
 owner holds the line and the holdoff never runs out.
 
@@ -294,10 +311,13 @@ part 0 of a set. It refreshes the snapshot in every idle cycle until the
 scheduler takes part 0, except in the cycle of that take, so the set carries
 the state of the last idle cycle before part 0 left. It sends the snapshot
 as the mirror image of 35 bytes in the five MIRROR parts of the set, and
-numbers the set (modulo 16). A full set takes 5 * 13.2 = 66 us. An adopted
-image is normally at most two set times (132 us) old. One lost frame discards
+numbers the set (modulo 16). A full set takes 5 * 14.2 = 71 us. An adopted
+image is normally at most two set times (142 us) old. One lost frame discards
 its set and ages the image to three set times, and an OFFER between two sets
-adds up to 13 us, so the bound with one lost frame is about 210 us.
+adds up to 10.2 us, so the bound with one lost frame is about 223 us. The
+RETIRE frames of a retirement add 12.2 us each, and a retirement can discard
+the set in flight at the standby as a lost frame does (see Retirements
+below).
 
 .. list-table::
    :header-rows: 1
@@ -321,9 +341,9 @@ adds up to 13 us, so the bound with one lost frame is about 210 us.
      - [0] active coefficient bank, [3:1] sequencer state, [5:4] margin
        state, [6] tracking enabled, [7] loop mode SKIP
    * - 10, 11
-     - ``ref_mv``, ``pgood``
+     - ``ref_mv``, ``pgood``, ``crc_valid``
      - Reference in [9:0] of the 16-bit field, low byte first, the owner's
-       ``pgood`` in [15], [14:10] zero
+       ``pgood`` in [15], ``crc_valid`` of ``cfg_crc`` in [14], [13:10] zero
    * - 12 to 14
      - roles
      - Channel k role in bits [3k+2:3k] of the 24-bit field, low byte first.
@@ -343,7 +363,8 @@ adds up to 13 us, so the bound with one lost frame is about 210 us.
      - The owner's DPWM master count in the snapshot cycle
    * - 31, 32
      - ``cfg_crc``
-     - The owner's configuration CRC from its scrub engine
+     - The owner's configuration CRC from its scrub engine, meaningful only
+       with ``crc_valid``
    * - 33, 34
      - ``demand``, ``join_duty``
      - The phase manager's spare demand in [3:0] and its join ramp duty in
@@ -364,10 +385,14 @@ OFFER. The adopted image replaces the previous one in one cycle, and
 carry one parity bit per byte. A parity error in the owner's snapshot skips
 that set, one in the standby's staging image skips the set being completed,
 and one in the adopted image clears ``set_valid`` until the next set is
-adopted. An image that no new set has replaced for 250 us is dropped the
+adopted. An image that no new set has replaced for 350 us is dropped the
 same way, so an acknowledgement of an old image cannot match again when the
-set number has wrapped, which needs 16 sets (1.06 ms), while a single lost
-frame does not drop it. The standby acknowledges the set in every STATUS
+set number has wrapped, which needs 16 sets (1.14 ms). Two discarded sets
+between adoptions, for lost frames or retirements, do not drop it. They
+space two adoptions by three set times (213 us), the four RETIRE frames of
+two retirements add 49 us and an OFFER 10 us, and each frame that waits for
+the owner's period end adds up to a period, so the gap stays below about
+340 us even at the longest period. The standby acknowledges the set in every STATUS
 frame. The owner takes an acknowledgement only from a STATUS frame with
 ``set_valid`` high whose receive strobe came at least 656 cycles (8.2 us)
 after the last stop bit of the set's part 4. A STATUS frame takes 640 cycles,
@@ -388,7 +413,8 @@ While it is not owner, a controller uses the adopted image as follows.
   drives ``adc_ref_code`` from the adopted ``ref_mv`` while ``set_valid`` is
   high, and 512 mV otherwise.
 * The phase manager ignores ready faults and keeps its roles. It takes the
-  mirrored roles, spare demand and join ramp only at a takeover.
+  mirrored roles, spare demand and join ramp only at a takeover, together
+  with the sticky retired mask (see Retirements on the link).
 * The DPWM's offset table is laid out from the mirrored roles and
   ``n_active``, so that every channel's period start is the owner's when the
   drive changes hands.
@@ -403,8 +429,8 @@ register. Only a state compare and an AND lie between the voters and the
 units that read it, and no other unit decodes the claim steps. The new
 owner's roles, bias, ``N`` and sequencer state are therefore the loaded ones
 from its first cycle of ``drive_oe``, in a planned handover
-and in an unplanned takeover alike, and a channel that the image shows
-RETIRED is never biased by the new owner. We load early rather than mask
+and in an unplanned takeover alike, and a channel that the image or the
+sticky retired mask shows RETIRED is never biased by the new owner. We load early rather than mask
 bias and drive in the first drive cycle, because in a planned handover the
 running phases must keep their bias through that cycle.
 
@@ -429,13 +455,15 @@ refuses a planned handover, but it never blocks an unplanned takeover,
 because a rail with a differently configured controller is better than no
 rail at all.
 
-The scrub engine's CRC is 0 from reset until its first pass is done, about
-51 us, and a controller that has just powered up sends that 0 in its STATUS
-frames. So ``XS_STATUS.cfg_mismatch`` and the CFG_MISMATCH event only count a
-difference when neither CRC is 0. A configuration whose CRC happens to be 0
-therefore never reports a mismatch. The handover check compares the CRCs as
-they are, so it still refuses a handover against a controller that has no
-CRC yet.
+The scrub engine has no CRC from reset until its first pass is done, about
+51 us, and it marks its CRC valid (``scrub_xs_crc_valid``) from the end of
+that pass. Each controller sends the flag with its CRC, as ``crc_valid`` in
+its STATUS frames and in the image. ``XS_STATUS.cfg_mismatch`` and the
+CFG_MISMATCH event count a difference only when both CRCs are valid, so a
+controller that has just powered up reports no mismatch, while a
+configuration whose CRC happens to be 0 is compared like any other. The
+handover check refuses a handover when either CRC is not valid or they
+differ.
 
 The mirror (``tk_redund_mirror``) connects to the rest of the unit as below.
 Outputs are registered unless the table says otherwise.
@@ -452,7 +480,7 @@ Outputs are registered unless the table says otherwise.
      - Loop idle, the snapshot is taken in such a cycle
    * - ``vloop_xs_state``, ``seq_xs_state``, ``pm_xs_state``,
        ``bal_xs_trim``, ``prot_xs_retry``, ``dpwm_xs_count``,
-       ``scrub_xs_crc``
+       ``scrub_xs_crc``, ``scrub_xs_crc_valid``
      - in
      - Live state of the owner
    * - ``own_mirror_send``
@@ -479,13 +507,25 @@ Outputs are registered unless the table says otherwise.
    * - ``mirror_own_same``
      - out
      - Combinational, the live compared fields equal the kept ones
+   * - ``sched_mirror_frame_take``
+     - in
+     - One cycle, the scheduler took a frame of any type
+   * - ``mirror_sched_retire``
+     - out
+     - Combinational. Valid while a RETIRE is due, with its payload bytes 0
+       to 5 as the frame table gives them
+   * - ``mirror_sched_mask``
+     - out
+     - Combinational, the live retired mask for the last payload byte of
+       every OWNER and HANDING_OVER frame
    * - ``rx_frame_valid``, ``rx_frame_type``, ``rx_frame_role``,
-       ``rx_frame_payload``
+       ``rx_frame_len``, ``rx_frame_payload``
      - in
      - A good frame from the receiver, one cycle
    * - ``xs_all_mirror``
      - out
-     - The adopted image with ``set_valid`` and ``set_id``
+     - The adopted image with ``set_valid`` and ``set_id``, the sticky
+       retired mask applied, and the mask as ``retired``
    * - ``mirror_adopt``
      - out
      - One cycle, two cycles after the frame that completed the set, in the
@@ -504,8 +544,172 @@ Outputs are registered unless the table says otherwise.
 
 The mirror's send position and set number, the last sent set number with the
 compared fields, the staging position with its set number, ``set_valid``
-with the adopted set number, and the age timer are voted. The three images
+with the adopted set number, the age timer, the retirement number with the
+RETIRE copies due, the standby's sticky mask, its mask collected from part
+0 on and its last retirement number are voted. The three images
 are plain registers with their parity bits.
+
+Retirements on the link
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The image alone reaches the standby up to two set times after the state it
+holds, which is far too late for a retirement. A new owner that took its
+roles from such an image would bias and drive a phase that the old owner had
+retired a moment before it died. So the owner tells the standby about every
+retirement at once and in every frame, and the standby keeps what it was told
+until an image catches up.
+
+The owner's retired mask has bit k high while channel k is RETIRED in its
+phase manager. A retirement is a bit of that mask rising while the
+controller sends sets, whatever its cause (a phase fault, a ready timeout or
+the host retire mask). At a retirement the owner
+
+* advances its retirement number (modulo 16),
+* makes a RETIRE frame due, which the scheduler sends as its next frame,
+  ahead of an OFFER and of the next part,
+* sends a second RETIRE, the repeat, as the frame after the next one, so
+  that one other frame lies between the two copies,
+* drops its held snapshot when no set is in flight and the snapshot was not
+  taken in the retirement cycle itself, so that the next part 0 waits for a
+  snapshot of an idle cycle after the retirement.
+
+Each copy carries the retirement number and the owner's roles, phase faults,
+``n_active``, spare demand and retired mask as they are in the cycle in which
+the scheduler takes it. A second retirement before the repeat has gone
+advances the number again and starts both copies afresh. A set in flight at
+the retirement is sent to its end, and the standby discards it (see below).
+When the controller stops sending sets, a pending RETIRE is dropped.
+
+The standby keeps a sticky retired mask, voted, and updates it from every
+valid frame of a sender in OWNER or HANDING_OVER while it does not send sets
+itself:
+
+* Any such frame ORs its retired mask into the sticky mask.
+* A RETIRE whose number differs from the last one taken, or the first one
+  after reset, discards a partial set. The number is then remembered.
+* Every RETIRE, repeat or not, replaces in the adopted image, when
+  ``set_valid`` is high, the roles, ``n_active``, phase faults and spare
+  demand together in one cycle. The age timer and every other field stay.
+* An adoption sets the sticky mask to the RETIRED channels of the adopted
+  image OR the masks of every frame taken from that set's part 0 on.
+
+The adopted image is read with the sticky mask applied. Every channel in the
+mask reads RETIRED in ``xs_all_mirror.pm.role`` and as a phase fault, and the
+mask itself is ``xs_all_mirror.retired``, which is valid with or without
+``set_valid``. In the takeover cycle the phase manager makes every channel in
+the mask RETIRED, whether the rail is on or off, the image is valid or not,
+and the takeover is planned or not, as for the host retire mask. A new owner
+therefore never biases or drives a channel in the sticky mask, not even in
+its first cycle of ``drive_oe``. While a controller sends sets, its sticky
+mask follows its own retired mask, and the channels it collects from a part
+0 on and its last retirement number are cleared. A controller that stops
+sending sets (after its drop in a planned handover, or when it steps down on
+a failed pad) thus keeps its own retired channels until it adopts a set of
+the new owner that shows them cleared. Should the new owner die before its
+first frame has arrived, the old owner takes the drive back with them.
+
+A partial set at the standby is always older than a RETIRE it is followed
+by, because the owner takes a RETIRE before any part once it is due. Every
+part 0 taken after the first copy carries a snapshot of an idle cycle after
+the retirement, because a set in flight keeps its parts and the snapshot
+between sets is dropped at the retirement. Hence no image that the standby
+adopts after a RETIRE predates its retirement, and a stale set can never
+return the roles and demand that a RETIRE replaced. The mask is protected
+even where the RETIRE is lost: the remaining parts of a stale set carry the
+retired mask, which the adoption ORs in from part 0 on.
+
+A sticky bit clears only at an adoption, and only when neither the set's
+snapshot nor any frame from its part 0 on shows the channel RETIRED. Because
+the snapshot is taken before part 0 leaves, this is exactly a set whose
+snapshot was taken after the owner cleared the channel (host
+``clear_retired``), and the frames from part 0 on show that the owner has not
+retired it again since. A channel cleared on the owner thus stays in the
+standby's mask for up to about two set times. A new owner that claims in that
+time keeps the channel RETIRED, and the host clears it again.
+
+For example, the owner retires channel 2 for a short while part 2 of set 7 is
+on the line. Part 2 goes out without the bit. The first RETIRE (number 3)
+follows part 2, and the standby sets bit 2, discards set 7 and replaces the
+roles and the demand of its image, so the spare that the owner woke shows
+WAKING. Parts 3 and 4 of set 7 find no partial set and are ignored. The
+repeat follows part 3. Set 8 has a snapshot with channel 2 RETIRED and the
+spare awake. If the first RETIRE is lost instead, part 3 sets bit 2, the
+repeat (a new number for the standby) discards set 7 and replaces the roles
+and demand, and part 4 is ignored. Had part 4 of set 7 come before the
+repeat, set 7 would be adopted with bit 2 ORed in, and the repeat would
+replace its roles and demand after it.
+
+The bounds below count from the cycle in which the retirement shows in the
+owner's roles to the first cycle in which the standby's ``xs_all_mirror``
+holds it. The worst case is a retirement right after the take of a 14-byte
+part. A frame lost means one frame corrupted or cut on the link. A bit
+error that also costs the next frame (see Link layer) delays the mask to
+the repeat, within the 4,230 cycles of the second row. Each frame that the
+owner sends while it is HANDING_OVER or has an OFFER due waits for its period
+end, which adds up to one DPWM period per frame to the bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Reaches the standby
+     - No frame lost
+     - One frame lost
+     - Carried by
+   * - Sticky retired mask
+     - 2,110 cycles (26.4 us)
+     - 3,250 cycles (40.6 us)
+     - First RETIRE, else the next frame
+   * - Roles, phase faults, ``n_active`` and spare demand
+     - 2,110 cycles (26.4 us)
+     - 4,230 cycles (52.9 us)
+     - First RETIRE, else the repeat
+
+An owner that dies later than the mask bound after a retirement leaves a
+new owner that neither biases nor drives the retired channel. When its image
+is valid, it also wakes a spare for the channel: after the roles bound the
+image shows the spare that the old owner woke and its demand, and before it
+the channel owes its spare through the demand rule below. One that dies
+earlier may leave the retirement unknown to the standby. The new owner then
+wakes the phase with the others, and only the rules for a waking phase
+retire it again (phase manager and balance parts). These are far slower than
+the detection of a phase that switches, so the phase stays biased for tens
+of microseconds, and a shorted phase can pull the rail down in that time.
+
+A channel that the sticky mask retires while the image still shows it
+WAKING, JOINING, ACTIVE or SHED adds one to the spare demand that
+``xs_all_mirror`` shows (saturating at 15), as its retirement did on the
+owner. A RETIRE or a later set shows the channel RETIRED with the owner's own
+demand, and it then adds nothing, so no spare is woken twice.
+
+Resets can come at any moment.
+
+* A reset of the owner before a RETIRE has left loses that retirement as a
+  death does. A reset of the owner otherwise changes nothing for the
+  standby's mask, which it keeps until it adopts a set from a new owner.
+* A reset of the standby clears its sticky mask, its last retirement number
+  and its image. The first complete frame from the owner after the release
+  gives the mask again, within 3,400 cycles (42.5 us) of the release. A
+  frame already on the line is missed, and a receiver that leaves reset
+  inside a byte can lose the frame after it as well while it falls into
+  step (see Link layer). The frame that gives the mask is the one that ends
+  its LISTEN, because the mask is taken from every OWNER frame whatever the
+  receiver's role. It listens for ``hb_timeout_us`` + ``holdoff_us`` (26 us
+  with the reset fields) before it may claim, and it
+  becomes standby at that first frame, so with a live owner it never claims
+  without the mask. When the owner dies before that frame, the standby has
+  no mask and no image and starts as in the Reset section below.
+* A standby that becomes owner loads its sticky mask in the takeover cycle.
+  From the next cycle it sends sets, its own roles go into every frame and
+  its sticky mask follows them.
+
+The drop in a planned handover is cancelled by any difference of the roles
+or phase faults from the acknowledged set (see Planned handover), and that
+compare reads the roles of the drop cycle itself. The phase manager decides
+a retirement one cycle before its role reads RETIRED, so a retirement decided
+in the cycle in which the owner decides to drop is neither cancelled nor
+sent. The new owner then drives that channel until its own detectors retire
+it. The window is one cycle per handover.
 
 Planned handover
 ~~~~~~~~~~~~~~~~
@@ -513,7 +717,7 @@ Planned handover
 The host asks the owner for a handover by writing ``CMD.handover``. The
 owner starts it only when it is OWNER, the sequencer is in REGULATE, it has
 received a STATUS frame from a STANDBY peer within the heartbeat timeout,
-the peer's configuration CRC equals its own, and ``release_periods`` times
+both configuration CRCs are valid and the peer's equals its own, and ``release_periods`` times
 the period is at least (``hb_timeout_us`` + ``offer_timeout_us`` + 9) * 80
 cycles (an 8 by 8 bit product against a count, no divide). Otherwise the
 request is refused and ``XS_STATUS.handover_result`` shows it. A request that
@@ -655,8 +859,8 @@ The old owner reads that claim once, around cycle 6, then reads the line
 released again, and in cycles 126 and 127 as well. It pulses from cycle 128
 and enables ``drive_oe`` in cycle 146 as ID 0 (140 as ID 1), so the stages
 are undriven for about 1.8 us. Had the short claim stopped the reclaim, the
-old owner would have waited for its heartbeat timeout, 15 us with the reset
-fields, and the reset standby listens for 25 us. When the standby is reset
+old owner would have waited for its heartbeat timeout, 16 us with the reset
+fields, and the reset standby listens for 26 us. When the standby is reset
 after it has become owner and before cycle 124, the line again reads released
 at the decision, and the old owner takes the drive back the same way. When
 the new owner keeps the line, the old owner reads it asserted and stays
@@ -665,8 +869,8 @@ STANDBY.
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
 least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us, which the owner checks
-before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
-9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
+before it starts. The reset values (32 periods of 2.4 us against 16 + 20 +
+9 us) meet it, and at the shortest period (96 counts) it takes 38 periods.
 
 The drive is off from the owner's drop until the new owner's ``drive_oe``
 (the gap given with the drop limit above), and no pulse starts from the
@@ -750,12 +954,12 @@ two cycles of synchronizer, the stop-bit decision at sample 5 of bit 9 of the
 last byte, and one register. The standby requests the alignment one cycle
 later and starts with the remainder 80 n + 3, the owner's count in that
 cycle before it is reduced to one period. It subtracts the period once per
-cycle while the remainder also runs on by one, which takes at most 11
+cycle while the remainder also runs on by one, which takes at most 12
 cycles at the shortest period, and then raises ``xs_dpwm_ctrl.align`` with
 the owner's count of the next cycle, which the master counter holds in that
-cycle. For example, an OFFER (9 bytes) at the reset period of 192 counts
-starts at 723 and is done after three subtractions, in the cycle where the
-owner's count is 150, so ``count`` is 151. The sampling of the twin's line
+cycle. For example, an OFFER (10 bytes) at the reset period of 192 counts
+starts at 803 and is done after four subtractions, in the cycle where the
+owner's count is 39, so ``count`` is 40. The sampling of the twin's line
 leaves the standby up to one cycle behind, and the clock difference adds at
 most one cycle between two frames.
 
@@ -814,7 +1018,7 @@ power-good high and its first sample inside the window starts with ``pgood``
 high, so a handover does not drop power-good for the power-good delay.
 
 With the reset configuration the new owner claims between about 9 us (the
-holdoff of 10 microsecond ticks after the line was released) and 15.2 us
+holdoff of 10 microsecond ticks after the line was released) and 16.2 us
 (heartbeat timeout after the last heartbeat) after the owner died. Its first
 pulse comes after the stages' ready delay (10 us in the testbench model), the
 phase manager's period decision for the woken phases and the sequencer's
@@ -843,25 +1047,25 @@ change to the testbench alone can move them that much.
      - Dip
      - Recovery to +-1 %
    * - ``top_xs_death_1a``
-     - 9.5 us
-     - 22.2 us
-     - 7.4 mV
-     - 32.1 us
+     - 11.5 us
+     - 22.6 us
+     - 7.1 mV
+     - 32.6 us
    * - ``top_xs_death_12a``
-     - 9.3 us
-     - 22.0 us
-     - 87.8 mV
-     - 43.4 us
+     - 11.3 us
+     - 22.4 us
+     - 89.1 mV
+     - 43.9 us
    * - ``top_xs_death_48a``
+     - 11.5 us
+     - 22.6 us
+     - 349.9 mV
+     - 141.3 us
+   * - ``top_xs_death_small`` (12 A)
      - 9.5 us
      - 22.2 us
-     - 344.6 mV
-     - 138.6 us
-   * - ``top_xs_death_small`` (12 A)
-     - 9.4 us
-     - 21.8 us
-     - 88.4 mV
-     - 54.8 us
+     - 90.7 mV
+     - 56.0 us
 
 Registers
 ~~~~~~~~~
@@ -887,7 +1091,7 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - Time the owner waits for an acknowledgement or an ACCEPT
    * - ``hb_timeout_us``
      - [23:16]
-     - 15
+     - 16
      - Heartbeat timeout
    * - ``holdoff_us``
      - [31:24]
@@ -918,8 +1122,8 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - An adopted image is valid
    * -
      - ``cfg_mismatch`` [9]
-     - The peer's configuration CRC differs from this controller's, and
-       neither is 0
+     - Both configuration CRCs are valid and the peer's differs from this
+       controller's
    * -
      - ``handover_result`` [12:10]
      - 0 none, 1 completed (this controller released), 2 taken over
@@ -981,12 +1185,13 @@ Interfaces between the unit and the others
      - Meaning
    * - ``vloop_xs_state``, ``seq_xs_state``, ``pm_xs_state``,
        ``bal_xs_trim``, ``prot_xs_retry``, ``dpwm_xs_count``,
-       ``scrub_xs_crc``
+       ``scrub_xs_crc``, ``scrub_xs_crc_valid``
      - in
      - The owner's snapshot sources, taken in one idle cycle of the loop
    * - ``xs_all_mirror``
      - out
-     - The adopted image (``xs_mirror_t``) with ``set_valid``
+     - The adopted image (``xs_mirror_t``) with ``set_valid``, and the
+       sticky retired mask (``retired``), valid with or without an image
    * - ``xs_all_ctrl``
      - out
      - ``standby`` (not owner), ``adopt`` (one cycle, an image was adopted),
@@ -1043,8 +1248,8 @@ frames stop until it listens again.
 
 A reset clears the channel roles with every other control state, RETIRED
 included. With a live twin no retirement is lost. When the owner is reset,
-the twin takes over with the mirrored roles, which keep RETIRED channels
-RETIRED, and the reset controller adopts the new owner's image as soon as it
+the twin takes over with the mirrored roles and its sticky retired mask,
+which keep RETIRED channels RETIRED, and the reset controller adopts the new owner's image as soon as it
 is standby, so a later handover back carries them again. A reset of the
 standby alone loses nothing, because it takes its roles from the image.
 
@@ -1055,10 +1260,10 @@ starts with the configured roles, so the host must write the failed phases
 into the retire mask (``RETIRE``, see the phase manager part, Host retire
 mask) and commit it before it enables the rail again. A masked channel is
 RETIRED from the cycle after the mask reaches the phase manager and is never
-biased or driven. Without the mask the controller drives the faulted phase
-until the phase fault detectors retire it again, which for a short takes 28
-to 43 cycles and for an open phase or a stuck sensor up to about 1,850
-cycles (see the balance part). The mask is not mirrored. Each controller
+biased or driven. Without the mask the controller wakes the faulted phase
+with the others, and only the rules for a waking phase retire it again (see
+the phase manager and balance parts). The phase stays biased for tens of
+microseconds in that time, and a shorted phase can pull the rail down. The mask is not mirrored. Each controller
 applies its own at a takeover on top of the image, whose RETIRED channels
 are kept.
 
@@ -1091,8 +1296,22 @@ What the models check
      - At most one controller drives. At most one controller wins a race.
        Every race ends with an owner, and a controller backs off only on
        the other's claim.
+   * - ``model/retire.m``
+     - One owner sending RETIRE copies, MIRROR parts of three-part sets and
+       STATUS frames, each with its retired mask, over a link that loses up
+       to three frames, two channels that retire (three times in a run) and
+       are cleared by the host (twice) at any moment, loop-idle cycles at
+       any moment, and a standby that stages parts, adopts sets, takes
+       RETIRE copies by number and is reset at any moment.
+     - A channel that the owner has kept retired since a frame showing it
+       reached the standby is in the standby's sticky mask. No set whose
+       snapshot predates a retirement that a RETIRE told the standby of is
+       adopted.
 
-The models leave out the frame contents (mirror data, CRC, sequence numbers),
+The retirement model leaves out time (each rule fires one frame or one
+event), the roles other than the retired mask, the image's other fields and
+the owner's death, which ends its frames without changing the standby's
+state. The models leave out the frame contents (mirror data, CRC, sequence numbers),
 more than one frame in flight per direction, the rail state (hiccup and
 latch-off do not change the protocol), and single upsets, which the voted
 synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
@@ -1158,6 +1377,22 @@ consecutive-sample rule.
      - drop limit 2 ticks
      - find a disarm after the drop
      - disarm after the drop
+   * - ``retire``
+     - the rules of Retirements on the link
+     - pass
+     - pass, 1,877,921 states, under 1 min
+   * - ``retire_no_discard``
+     - a new RETIRE leaves a partial set
+     - find a stale set adopted
+     - stale set adopted
+   * - ``retire_no_since``
+     - an adoption keeps only the set's own retired channels
+     - find a told channel missing from the mask
+     - channel missing
+   * - ``retire_keep_snapshot``
+     - a retirement between sets keeps the held snapshot
+     - find a stale set adopted
+     - stale set adopted
 
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1224,10 +1459,70 @@ The x0 marks themselves are tested in the voltage-loop testbench
      - Kept fields frozen while ``own_mirror_keep`` is high, a change of
        demand, mode and role seen by ``mirror_own_same``
    * - ``xs_mirror_age``
-     - ``set_valid`` drops 250 us after the last adoption and returns with
+     - ``set_valid`` drops 350 us after the last adoption and returns with
        the next set
    * - ``xs_mirror_upset``
      - One-bit upsets in one copy of each voted register, all flagged, no
        change
    * - ``xs_mirror_random_1``, ``_2``
      - Random link faults, upsets, pauses of the owner and idle rates
+   * - ``xs_mirror_retire_1``, ``_2``
+     - Frequent retirements and clears on a lossy link, with the standby
+       sending sets now and then
+
+The mirror testbench also models the retirement rules. It predicts, in every
+cycle, when a RETIRE is due and checks its payload against the live state,
+appends the owner's mask to every frame it passes on, and keeps its own
+sticky mask, masks since part 0 and retirement number, so that the adopted
+image it expects carries the RETIRE's replaced fields, the sticky mask and
+the demand that the mask adds.
+Retirements come and go rarely in the other tests, so that sets still
+complete.
+
+The two-controller testbench of the unit (dv/unit/xs_core) checks the bounds
+of Retirements on the link with the real link between two units. Its
+testbench stands in for the owner's phase manager: a channel retires, a spare
+wakes, ``n_active`` falls and the demand rises in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``xs_core_retire``, ``_m300``
+     - Eight retirements spread over the parts of a set and the frame
+       timing. The mask and the roles must reach the standby within 2,110
+       cycles, hold through at least two adoptions, and leave the sticky
+       mask only at an adoption within two set times and a frame of the
+       host clear
+   * - ``xs_core_retire_lost_retire``
+     - The same with the first RETIRE lost: the mask within 3,250 cycles,
+       the roles within 4,230
+   * - ``xs_core_retire_lost_part``
+     - The same with the part after the first RETIRE lost
+   * - ``xs_core_retire_death``, ``_death_lost``, ``_owner_reset``
+     - The owner dies (or is reset) after the bound, with and without the
+       first RETIRE lost. In the takeover cycle the new owner's image shows
+       the channel RETIRED and the spare WAKING
+   * - ``xs_core_retire_death_mask_only``
+     - Both RETIRE copies lost, and the owner dies once the mask has come
+       with a later frame. In the takeover cycle the channel is in the mask
+       and the demand shown is 1 for its spare
+   * - ``xs_core_retire_standby_reset_death``
+     - The standby is reset, the owner retires a channel 5 us after the
+       release and dies after the bound. The new owner has no image and
+       holds the channel in its mask
+   * - ``xs_core_retire_standby_reset``
+     - Twelve resets of the standby at spread moments with a retired channel
+       on the owner. The mask is back within 3,400 cycles of each release
+   * - ``xs_core_retire_twice``
+     - Two retirements a set apart. ``set_valid`` stays high
+   * - ``xs_core_retire_handover_death``
+     - A planned handover with a retired channel on the old owner, and the
+       new owner dies 5 us later. The old owner takes the drive back with
+       the channel in its mask
+   * - ``pm_xs_retired_large``, ``_small``
+     - The phase manager makes every channel in ``xs_all_mirror.retired``
+       RETIRED at a takeover without an image, at a planned takeover whose
+       image shows it ACTIVE, and with the rail off

@@ -442,10 +442,10 @@ access cycle of the transfer). Written zeros do nothing.
        ignored). A channel whose ``RETIRE.mask`` bit is set stays RETIRED.
    * - ``FAULT_STATUS``
      - ``fault_clear``
-     - [20:1]
+     - [21:1]
      - Clear sticky fault bit c (fault code c)
 
-``FAULT_STATUS`` reads the sticky fault bits [20:1] that protection keeps
+``FAULT_STATUS`` reads the sticky fault bits [21:1] that protection keeps
 (bit c for fault code c), and ``FAULT_RAW`` the raw conditions in the same
 positions. Bit 0 reads zero in both.
 
@@ -558,8 +558,8 @@ Status registers
    * - ``XS_STATUS``
      - ``cfg_mismatch``
      - [9]
-     - The peer's configuration CRC differs from this controller's, and
-       neither is 0 (a scrub engine before its first pass)
+     - Both configuration CRCs are valid (a scrub engine has none before
+       its first pass) and the peer's differs from this controller's
    * - ``XS_STATUS``
      - ``handover_result``
      - [12:10]
@@ -834,7 +834,7 @@ specification defines how each field acts.
      - ``XS``
      - 0x09C
      - 0x19C
-     - 0x0A0F1420
+     - 0x0A101420
      - same
      - redundancy
    * - 24
@@ -1443,9 +1443,9 @@ Interrupt mask.
      - Reset
      - Meaning
    * - ``mask``
-     - [20:1]
+     - [21:1]
      - 0x7E7E
-     - Bit c enables the interrupt for fault code c (bits [20:1])
+     - Bit c enables the interrupt for fault code c (bits [21:1])
 
 XS (shadow 0x09C, active 0x19C)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1466,7 +1466,7 @@ Cross-strap timing.
      - Line released time before a claim, us
    * - ``hb_timeout_us``
      - [23:16]
-     - 15
+     - 16
      - Heartbeat timeout, us
    * - ``offer_timeout_us``
      - [15:8]

@@ -46,7 +46,7 @@ class tk_xs_test_xreview extends tk_xs_test;
     band_start(0.01);
     t_cmd = $realtime;
     handover_command(0);
-    wait_armed(t_cmd, 150.0, ok);
+    wait_armed(t_cmd, 200.0, ok);
     sb.check(env.tx[1].last_accept != null && env.tx[1].last_accept.end_time > t_cmd, "accept_sent",
              "the standby sent no ACCEPT");
     env.wait_us(5.0);
@@ -66,7 +66,7 @@ class tk_xs_test_xreview extends tk_xs_test;
     band_start(0.03);
     t_cmd = $realtime;
     handover_command(0);
-    wait_armed(t_cmd, 150.0, ok);
+    wait_armed(t_cmd, 200.0, ok);
     env.wait_us(3.0);
     for (int c = 0; c < 2; c++) begin
       dpwm = env.side[c].regs.get(REG_DPWM);
@@ -156,10 +156,10 @@ class tk_xs_test_xreview extends tk_xs_test;
     standard_start(48.0);
     t_cmd = $realtime;
     handover_command(0);
-    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 200us) env.wait_cycles(1);
     offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
-    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
-    wait_armed(t_cmd, 150.0, ok);
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 200 us");
+    wait_armed(t_cmd, 200.0, ok);
     release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
     while ($realtime < release_at) env.wait_cycles(1);
     band_start(0.03);
@@ -187,7 +187,7 @@ class tk_xs_test_xreview extends tk_xs_test;
     band_start(0.01);
     t_cmd = $realtime;
     handover_command(0);
-    wait_armed(t_cmd, 150.0, ok);
+    wait_armed(t_cmd, 200.0, ok);
     env.wait_us(5.0);
     wait (env.rif[0].upset_done === 1'b0);
     #1ns;
@@ -278,8 +278,8 @@ class tk_xs_test_xreview extends tk_xs_test;
     check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
   endtask
 
-  // X12: one MIRROR frame is lost. The adoptions around it may be at most 211 us minus one set time
-  // (66 us) apart, so the image is never older than the stated bound. A second loss follows, and the
+  // X12: one MIRROR frame is lost. The adoptions around it may be at most 223 us minus one set time
+  // (71 us) apart, so the image is never older than the stated bound. A second loss follows, and the
   // owner dies just before the next adoption is due, when the image must still be valid.
   task automatic lose_mirror_frame(output realtime before_loss);
     realtime start;
@@ -299,8 +299,8 @@ class tk_xs_test_xreview extends tk_xs_test;
     standard_start(12.0);
     lose_mirror_frame(before_loss);
     while (env.rx[1].last_adopt_time == before_loss && $realtime - before_loss < 300us) env.wait_cycles(4);
-    sb.measure_max("adoption_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 211.0 - 66.0, "us");
-    sb.measure_band("sets_lost_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 66.0 * 1.5, 211.0 - 66.0,
+    sb.measure_max("adoption_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 223.0 - 71.0, "us");
+    sb.measure_band("sets_lost_gap_us", (env.rx[1].last_adopt_time - before_loss) / 1us, 71.0 * 1.5, 223.0 - 71.0,
                     "us");
 
     lose_mirror_frame(before_loss);

@@ -67,7 +67,6 @@ module tk_phase_mgr
   localparam int unsigned NUM_W = 4;
   localparam int unsigned LOAD_W = ITOT_W + 2;
 
-
   typedef logic [NUM_W-1:0] num_t;
   typedef logic [TIMER_W-1:0] timer_t;
   typedef logic [DWELL_W-1:0] dwell_t;
@@ -396,7 +395,7 @@ module tk_phase_mgr
     xs_count = '0;
     xs_joining = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (masked[ch]) begin
+      if (masked[ch] || xs_all_mirror.retired[ch]) begin
         xs_role[ch] = ROLE_RETIRED;
       end else if (xs_fresh) begin
         if ((role_q[ch] == ROLE_RETIRED) ||
@@ -755,9 +754,9 @@ module tk_phase_mgr
       end
     end
 
-    // Host retire mask, in every state
+    // Host retire mask in every state, and at a takeover the standby's sticky mask
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (masked[ch]) begin
+      if (masked[ch] || (xs_all_ctrl.takeover && xs_all_mirror.retired[ch])) begin
         role_next[ch] = ROLE_RETIRED;
       end
     end

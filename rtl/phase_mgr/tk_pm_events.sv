@@ -1,8 +1,9 @@
 // Fault-event queue of the phase manager
 //
-// A lost ready or a host mask raises a READY event for its channel, and a
-// spare demand with no spare left raises SPARE_EXHAUSTED. Each waits in its
-// own slot and the slots drain one a cycle, channels first in channel order.
+// A lost ready raises a READY event for its channel, a host mask a
+// RETIRE_MASK event, and a spare demand with no spare left raises
+// SPARE_EXHAUSTED. Each waits in its own slot and the slots drain one a
+// cycle, channels first in channel order.
 // The slots and the event output are voted, so one upset can neither drop,
 // change nor invent a log entry.
 module tk_pm_events
@@ -27,7 +28,6 @@ module tk_pm_events
 
   // Event value fields
   localparam int unsigned EVT_CAUSE_BIT = 0;
-  localparam int unsigned EVT_MASK_BIT = 1;
   localparam int unsigned EVT_ROLE_LSB = 4;
 
   typedef struct packed {
@@ -109,10 +109,9 @@ module tk_pm_events
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (ready_grant[ch]) begin
         event_next.valid = 1'b1;
-        event_next.code = FLT_READY;
+        event_next.code = queue_q.ready_mask[ch] ? FLT_RETIRE_MASK : FLT_READY;
         event_next.channel = 4'(ch);
         event_next.value[EVT_CAUSE_BIT] = queue_q.ready_cause[ch];
-        event_next.value[EVT_MASK_BIT] = queue_q.ready_mask[ch];
         event_next.value[EVT_ROLE_LSB+:ROLE_W] = queue_q.ready_role[ch];
       end
     end

@@ -136,10 +136,11 @@ package tk_pkg;
     FLT_OWNER = 5'd17,
     FLT_CFG_MISMATCH = 5'd18,
     FLT_LOG_OVERFLOW = 5'd19,
-    FLT_START_FAIL = 5'd20
+    FLT_START_FAIL = 5'd20,
+    FLT_RETIRE_MASK = 5'd21
   } fault_code_e;
 
-  localparam int unsigned FAULT_CODES = 21;
+  localparam int unsigned FAULT_CODES = 22;
   localparam logic [3:0] FAULT_CH_NONE = 4'hf;
 
   typedef struct packed {
@@ -476,7 +477,7 @@ package tk_pkg;
       REG_PROT_TIME: return 32'hffff_00ff;
       REG_OT: return 32'h0000_ffff;
       REG_HICCUP: return 32'hffff_ffff;
-      REG_IRQ_MASK: return 32'h001f_fffe;
+      REG_IRQ_MASK: return 32'h003f_fffe;
       REG_XS: return 32'hffff_ffff;
       REG_TELEM: return 32'h0000_001f;
       REG_DETECT: return 32'hffff_ffff;
@@ -534,7 +535,7 @@ package tk_pkg;
       REG_OT: word = {16'd0, 8'd8, 8'd125};
       REG_HICCUP: word = {12'd2, 4'd3, 16'd1000};
       REG_IRQ_MASK: word = 32'h0000_7e7e;
-      REG_XS: word = {8'd10, 8'd15, 8'd20, 8'd32};
+      REG_XS: word = {8'd10, 8'd16, 8'd20, 8'd32};
       REG_TELEM: word = {27'd0, 1'b1, 4'd4};
       REG_DETECT: word = {8'd30, 8'd10, 4'd2, 4'd2, 8'd16};
       REG_DETECT_TIME: word = {1'b0, 1'b1, 1'b1, 1'b1, 12'd256, 8'd8, 8'd4};
@@ -885,6 +886,8 @@ package tk_pkg;
     trim_t [MAX_CH-1:0] trim;
     logic [CNT_W-1:0] dpwm_count;
     logic [15:0] cfg_crc;
+    logic cfg_crc_valid;
+    logic [MAX_CH-1:0] retired;
   } xs_mirror_t;
 
   typedef struct packed {
