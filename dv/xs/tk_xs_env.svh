@@ -152,6 +152,10 @@ class tk_xs_model;
   realtime handover_cmd[2];
   int unsigned releases[2];
 
+  // Period and release periods that the hosts committed, for the release instant
+  int unsigned period_counts = 192;
+  int unsigned release_periods = XS_RELEASE_PERIODS;
+
   // Old owner's reclaim after a planned drop
   bit reclaim_due[2];
   realtime dropped_at[2];
@@ -303,7 +307,7 @@ class tk_xs_model;
       return;
     end
     offer_start = offer.end_time - (5 + offer.len) * 80 * 12.5ns;
-    release_at = offer_start + XS_RELEASE_PERIODS * 192 * 12.5ns;
+    release_at = offer_start + release_periods * period_counts * 12.5ns;
     sb.check(handover_cmd[c] < offer_start, $sformatf("release_command_ctrl%0d", c),
              "OFFER sent with no CMD.handover before it");
     sb.check(now >= release_at - 1us, $sformatf("release_instant_ctrl%0d", c), $sformatf(
@@ -391,6 +395,7 @@ class tk_xs_env;
   tk_xs_model model;
   tk_vout_monitor vmon;
   tk_xs_pulse_log pulses;
+  tk_share_monitor share;
 
   longint unsigned cycle;
   longint unsigned watchdog_cycles = 400000;
@@ -433,6 +438,7 @@ class tk_xs_env;
     model = new(sb, rx, tx);
     vmon = new();
     pulses = new();
+    share = new();
   endfunction
 
   task start();
@@ -591,6 +597,7 @@ class tk_xs_env;
     end
 
     vmon.sample(cycle, plant.vout_v);
+    share.sample(plant);
     cycle++;
   endfunction
 

@@ -9,6 +9,10 @@ class tk_xs_test_handover extends tk_xs_test;
   realtime rail_time[$];
   real rail_mv[$];
 
+  // Switching period of the run, and whether the duty step is judged or only reported
+  realtime period = XS_PERIOD;
+  bit judge_duty_step = 1'b1;
+
   function new(tk_xs_env env);
     super.new(env, "handover");
   endfunction
@@ -36,7 +40,7 @@ class tk_xs_test_handover extends tk_xs_test;
       if (rail_time[i] <= released) begin
         start_mv = rail_mv[i];
         found = 1'b1;
-      end else if (found && rail_time[i] <= released + XS_PERIOD) begin
+      end else if (found && rail_time[i] <= released + period) begin
         real move;
         move = rail_mv[i] - start_mv;
         if (move < 0.0) move = -move;
@@ -88,7 +92,7 @@ class tk_xs_test_handover extends tk_xs_test;
         total += 100;
         continue;
       end
-      gap = $rtoi((first_new - last_old) / XS_PERIOD + 0.5) - 1;
+      gap = $rtoi((first_new - last_old) / period + 0.5) - 1;
       if (gap > 0) begin
         total += gap;
         channels++;
@@ -103,7 +107,8 @@ class tk_xs_test_handover extends tk_xs_test;
              "no channel switched under the old owner in the 20 us before the release");
     sb.measure_max({label, "_lost_pulses"}, real'(total), 1.0, "pulses");
     sb.measure_max({label, "_channels_with_lost_pulse"}, real'(channels), 1.0, "channels");
-    sb.measure_max({label, "_duty_step"}, worst_duty, 24.0, "duty LSB");
+    if (judge_duty_step) sb.measure_max({label, "_duty_step"}, worst_duty, 24.0, "duty LSB");
+    else sb.info({label, "_duty_step"}, worst_duty, "duty LSB");
     sb.info({label, "_old_owner_duty_step"}, worst_old_step, "duty LSB");
   endtask
 
