@@ -14,4 +14,5 @@ package tk_xs_tb_pkg;
   `include "tk_xs_tests_review.svh"
   `include "tk_xs_tests_random.svh"
   `include "tk_xs_tests_verify.svh"
+  `include "tk_xs_tests_twin.svh"
 endpackage

@@ -326,6 +326,7 @@ module tk_xs_tb_top;
     if (test == null) test = tk_xs_make_review_test(test_name, env);
     if (test == null) test = tk_xs_make_random_test(test_name, env);
     if (test == null) test = tk_xs_make_verify_test(test_name, env);
+    if (test == null) test = tk_xs_make_twin_test(test_name, env);
     if (test == null) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test %s", test_name);

@@ -1,0 +1,621 @@
+// Two-controller tests: retirement carried to the twin, and planned handovers at the timing limits
+
+// A phase fails on the owner, and the owner loses its power a little later. The spare must cover
+// on the new owner and the failed phase must stay unbiased once the standby can know of it.
+class tk_xs_test_retire_twin extends tk_xs_test;
+
+  localparam real COVER_US = 500.0;
+  localparam int unsigned SHARE_PERIODS = 20;
+  localparam int unsigned JOIN_PULSES = 16;
+
+  // Detector counts of the balance part, from the channel's first pulse
+  localparam int unsigned SHORT_DETECT_CYCLES = 43;
+  localparam int unsigned SLOW_DETECT_CYCLES = 1850;
+
+  // RETIRE frame type and the bounds from a retirement to the standby's sticky mask, without and
+  // with one frame lost (redundancy part, Retirements on the link)
+  localparam int RETIRE_FRAME_TYPE = 5;
+  localparam real MASK_BOUND_US = 26.4;
+  localparam real MASK_BOUND_LOST_US = 40.6;
+
+  int retire_frame_type;
+  real retire_bound_us;
+
+  string fault;
+  real load_a;
+  real death_us;
+  int part;
+  bit lose_frame;
+  bit fresh_standby;
+
+  int channel;
+  int spare;
+  realtime fault_at;
+  realtime retired_at;
+  realtime death_at;
+
+  function new(tk_xs_env env);
+    super.new(env, "retire_twin");
+    if (!$value$plusargs("retire_fault=%s", fault)) fault = "short";
+    if (!$value$plusargs("load_a=%f", load_a)) load_a = 48.0;
+    if (!$value$plusargs("death_us=%f", death_us)) death_us = 10.0;
+    if (!$value$plusargs("retire_part=%d", part)) part = 1;
+    if (!$value$plusargs("lose_frame=%d", lose_frame)) lose_frame = 1'b0;
+    if (!$value$plusargs("fresh_standby=%d", fresh_standby)) fresh_standby = 1'b0;
+    retire_frame_type = RETIRE_FRAME_TYPE;
+    retire_bound_us   = lose_frame ? MASK_BOUND_LOST_US : MASK_BOUND_US;
+  endfunction
+
+  // Ends with a MIRROR part of the owner's set decoded at the owner's transmitter
+  task automatic wait_part(int unsigned p);
+    int unsigned seen;
+    realtime start;
+    seen  = env.tx[0].good;
+    start = $realtime;
+    forever begin
+      env.wait_cycles(1);
+      if (env.tx[0].good != seen) begin
+        tk_xs_frame f;
+        seen = env.tx[0].good;
+        f = env.tx[0].frames[$];
+        if (f.frame_type == XS_MIRROR_FRAME && f.payload[0][3:0] == p) return;
+      end
+      if ($realtime - start > 200us) begin
+        sb.check(1'b0, "mirror_part_seen", $sformatf("no MIRROR part %0d from the owner within 200 us", p));
+        return;
+      end
+    end
+  endtask
+
+  task automatic pick_channels();
+    logic [31:0] roles;
+    channel = -1;
+    spare   = -1;
+    env.side[0].apb.read(ADDR_ROLES, roles);
+    for (int k = 0; k < env.num_ch; k++) begin
+      if (roles[4*k+:3] == 3'(ROLE_ACTIVE) && channel < 0 && k > 0) channel = k;
+      if (roles[4*k+:3] == 3'(ROLE_SPARE) && spare < 0) spare = k;
+    end
+    $display("ROLES ctrl0 0x%08h, fault on channel %0d, spare %0d", roles, channel, spare);
+    sb.check(channel >= 0 && spare >= 0, "channels_found", "no ACTIVE or no SPARE channel on the owner");
+  endtask
+
+  function void make_fault(real share_a);
+    case (fault)
+      "open":  env.stages.inject(channel, STAGE_FAULT_OPEN);
+      "stuck": begin
+        for (int c = 0; c < 2; c++) begin
+          env.side[c].sense.inject(channel, STAGE_FAULT_STUCK_SENSOR);
+          env.side[c].sense.stuck_value[channel] = tk_stage_model::current_code(share_a);
+        end
+      end
+      default: env.stages.inject(channel, STAGE_FAULT_SHORT);
+    endcase
+  endfunction
+
+  function int unsigned detect_cycles();
+    return fault == "short" ? SHORT_DETECT_CYCLES : SLOW_DETECT_CYCLES;
+  endfunction
+
+  // First rise of the channel from the given driver after a time
+  function realtime first_pulse_by(int unsigned k, int drv, realtime after);
+    for (int i = 0; i < env.pulses.rise[k].size(); i++)
+    if (env.pulses.rise[k][i] > after && env.pulses.driver[k][i] == drv) return env.pulses.rise[k][i];
+    return -1.0;
+  endfunction
+
+  function int unsigned pulses_since(int unsigned k, realtime after);
+    int unsigned n;
+    for (int i = 0; i < env.pulses.rise[k].size(); i++) if (env.pulses.rise[k][i] > after) n++;
+    return n;
+  endfunction
+
+  virtual task run();
+    bit ok;
+    bit strict;
+    bit use_ch[MAX_CH];
+    realtime joined_at;
+    realtime rebias_start;
+    realtime rebias_end;
+    realtime new_first;
+    real low_mv;
+    real high_mv;
+    logic [31:0] roles;
+    int unsigned rebiased_cycles;
+    int unsigned spare_pulses;
+    logic [31:0] status;
+    standard_start(load_a);
+    pick_channels();
+    if (channel < 0 || spare < 0) return;
+
+    // A standby that has just left reset has heard the owner and adopted nothing yet
+    if (fresh_standby) begin
+      realtime t_reset;
+      env.reset(1, 10);
+      t_reset = $realtime;
+      while (env.tx[1].role_time[XS_STANDBY] < t_reset && $realtime - t_reset < 100us) env.wait_cycles(1);
+      sb.check(env.tx[1].role_time[XS_STANDBY] >= t_reset, "fresh_standby", "controller 1 sent no STANDBY frame");
+      sb.check(!env.rx[1].set_valid, "fresh_standby_no_image", "controller 1 had adopted a set already");
+    end else begin
+      wait_part(part);
+    end
+
+    if (lose_frame) begin
+      env.lnk[0].corrupt_type  = retire_frame_type;
+      env.lnk[0].corrupt_count = 1;
+    end
+
+    // Fault, and the owner's retirement seen as the channel's bias falling
+    fault_at = $realtime;
+    env.vmon.start(env.cycle, target_v - band_mv(0.03) / 1000.0, target_v + band_mv(0.03) / 1000.0, env.plant.vout_v);
+    make_fault(load_a / real'(active_count));
+    retired_at = -1.0;
+    while ($realtime - fault_at < 100us) begin
+      env.wait_cycles(1);
+      if (env.bif.pin_bias_en[channel] !== 1'b1) begin
+        retired_at = $realtime;
+        break;
+      end
+    end
+    sb.check(retired_at > 0.0, "owner_retires", $sformatf("channel %0d still biased 100 us after the fault", channel));
+    if (retired_at < 0.0) return;
+    env.retired[channel] = 1'b1;
+    sb.info("fault_to_retire_us", (retired_at - fault_at) / 1us, "us");
+    sb.info("owner_vout_min_mv", env.vmon.window_min_v * 1000.0, "mV");
+
+    // Owner loss
+    while ($realtime < retired_at + death_us * 1us) env.wait_cycles(1);
+    sb.measure_band("swap_before_loss_vout_min_mv", env.vmon.window_min_v * 1000.0, (target_v * 1000.0 - band_mv(0.03)),
+                    (target_v * 1000.0 + band_mv(0.03)), "mV");
+    sb.measure_band("swap_before_loss_vout_max_mv", env.vmon.window_max_v * 1000.0, (target_v * 1000.0 - band_mv(0.03)),
+                    (target_v * 1000.0 + band_mv(0.03)), "mV");
+    death_at = $realtime;
+    env.power_off(0);
+
+    // Once the standby can know of the retirement, the retired-channel rule holds throughout. A loss
+    // before that leaves the channel to the new owner's detectors.
+    strict = death_us >= retire_bound_us;
+    sb.info("loss_after_retire_us", death_us, "us");
+    sb.info("retire_bound_us", retire_bound_us, "us");
+    if (!strict) env.retired[channel] = 1'b0;
+    wait_drive(1, 200.0, ok);
+    sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
+    if (!ok) return;
+    takeover_at  = $realtime;
+
+    // A channel the new owner drives again must be retired by its detectors within their count
+    rebias_start = -1.0;
+    rebias_end   = -1.0;
+    while ($realtime - fault_at < COVER_US * 1us) begin
+      env.wait_cycles(1);
+      if (env.bif.pin_bias_en[channel] === 1'b1) begin
+        rebiased_cycles++;
+        if (rebias_start < 0.0) rebias_start = $realtime;
+        rebias_end = $realtime;
+      end
+    end
+    sb.info("new_owner_biased_failed_channel_cycles", real'(rebiased_cycles), "cycles");
+    if (!strict && rebias_start > 0.0) begin
+      new_first = first_pulse_by(channel, 1, rebias_start);
+      if (new_first > 0.0)
+        sb.measure_max("redetect_cycles", (rebias_end - new_first) / 12.5ns, real'(detect_cycles()), "cycles");
+      else sb.info("failed_channel_biased_without_pulse", 1.0, "");
+    end
+    env.retired[channel] = 1'b1;
+
+    // Spare cover, counted from the fault to the spare's first pulses
+    joined_at = -1.0;
+    spare_pulses = 0;
+    for (int i = 0; i < env.pulses.rise[spare].size(); i++) begin
+      if (env.pulses.rise[spare][i] > fault_at) spare_pulses++;
+      if (spare_pulses == JOIN_PULSES) begin
+        joined_at = env.pulses.rise[spare][i];
+        break;
+      end
+    end
+    sb.check(joined_at > 0.0, "spare_joined", $sformatf("spare %0d not switching within %.0f us", spare, COVER_US));
+    if (joined_at > 0.0) sb.measure_max("spare_cover_us", (joined_at - fault_at) / 1us, COVER_US, "us");
+    env.side[1].apb.read(ADDR_ROLES, roles);
+    $display("ROLES ctrl1 0x%08h", roles);
+    sb.check(roles[4*channel+:3] == 3'(ROLE_RETIRED), "new_owner_retired", $sformatf(
+             "channel %0d reads role %0d on the new owner", channel, roles[4*channel+:3]));
+    sb.check(roles[4*spare+:3] == 3'(ROLE_ACTIVE), "new_owner_spare_active", $sformatf(
+             "spare %0d reads role %0d on the new owner", spare, roles[4*spare+:3]));
+
+    // Rail and shares once the takeover has recovered, which the death tests report separately
+    env.wait_us(300.0);
+    band_start(0.03);
+    env.share.start();
+    env.wait_cycles(SHARE_PERIODS * 192);
+    band_check("after_cover", 0.03);
+    for (int k = 0; k < MAX_CH; k++) begin
+      use_ch[k] = k < env.num_ch && !env.retired[k] && pulses_since(k, $realtime - SHARE_PERIODS * XS_PERIOD) > 0;
+      if (use_ch[k]) sb.info($sformatf("share_ch%0d_a", k), env.share.mean_a(k), "A");
+    end
+    sb.measure_max("share_spread_pct", env.share.spread(use_ch) * 100.0, 10.0, "%");
+    measure_regulation("after_takeover", 50.0);
+    check_owner(1, "after");
+    check_xs(1, "after_ctrl1", 6, 1 << XS_OWNER);
+    env.side[1].apb.read(ADDR_STATUS, status);
+    $display("STATUS ctrl1 0x%08h", status);
+    if (lose_frame) sb.measure_band("retire_frames_lost", real'(env.lnk[0].corrupted), 1.0, 1.0, "frames");
+  endtask
+
+endclass
+
+
+// Planned handovers at the timing limits: +limit=dead15_48a, period_long, period_short, clamp, step,
+// min_off_standby or fault_in_stop
+class tk_xs_test_handover_limits extends tk_xs_test_handover;
+
+  localparam int unsigned DEAD_MAX = 15;
+  localparam int unsigned PERIOD_LONG = 255;
+  localparam int unsigned PERIOD_SHORT = 96;
+  localparam real STEP_EXCURSION_MV = 35.0;
+  localparam real STEP_SETTLE_US = 25.0;
+  localparam real CLAMP_VIN_V = 1.9;
+
+  // Release periods that meet the handover's timing rule at the shortest period with either
+  // heartbeat timeout the specification has given (15 or 16 us)
+  localparam int unsigned RELEASE_PERIODS_SHORT = 40;
+
+  string limit;
+  int unsigned period_counts = 192;
+  int unsigned release_periods = XS_RELEASE_PERIODS;
+  realtime offer_start;
+  realtime release_at;
+  realtime t_cmd;
+
+  function new(tk_xs_env env);
+    super.new(env);
+    name = "handover_limits";
+    judge_duty_step = 1'b0;
+    if (!$value$plusargs("limit=%s", limit)) limit = "dead15_48a";
+  endfunction
+
+  task automatic write_dpwm(int c, int dead, int period_new, int min_off);
+    reg_dpwm_t dpwm;
+    dpwm = env.side[c].regs.get(REG_DPWM);
+    if (dead >= 0) dpwm.dead_time = 4'(dead);
+    if (period_new >= 0) dpwm.period = 8'(period_new);
+    if (min_off >= 0) dpwm.min_off = 6'(min_off);
+    env.side[c].apb.write_reg(REG_DPWM, dpwm);
+    env.side[c].apb.commit();
+  endtask
+
+  task automatic write_release_periods(int c, int unsigned periods);
+    reg_xs_t xs;
+    xs = env.side[c].regs.get(REG_XS);
+    xs.release_periods = 8'(periods);
+    env.side[c].apb.write_reg(REG_XS, xs);
+    env.side[c].apb.commit();
+  endtask
+
+  task automatic set_period(int unsigned counts);
+    for (int c = 0; c < 2; c++) begin
+      if (counts < 120) write_release_periods(c, RELEASE_PERIODS_SHORT);
+      write_dpwm(c, -1, counts, -1);
+    end
+    period_counts = counts;
+    if (counts < 120) release_periods = RELEASE_PERIODS_SHORT;
+    period = counts * 12.5ns;
+    env.model.period_counts = counts;
+    env.model.release_periods = release_periods;
+  endtask
+
+  task automatic command_and_offer();
+    t_cmd = $realtime;
+    watch_rail(500.0);
+    handover_command(0);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
+    release_at = offer_start + release_periods * period_counts * 12.5ns;
+  endtask
+
+  // Pulses missing on every channel that switches, from whole periods between consecutive rises
+  function int unsigned missing_pulses(realtime from, realtime to, string label);
+    int unsigned total;
+    int unsigned switching;
+    for (int k = 0; k < env.num_ch; k++) begin
+      realtime previous;
+      int unsigned seen;
+      if (env.retired[k]) continue;
+      previous = -1.0;
+      seen = 0;
+      for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
+        realtime t;
+        t = env.pulses.rise[k][i];
+        if (t < from || t > to) continue;
+        if (previous >= 0.0) begin
+          int gap;
+          gap = $rtoi((t - previous) / period + 0.5) - 1;
+          if (gap > 0) begin
+            total += gap;
+            $display("%s ch%0d %0d pulse(s) missing between %0t and %0t", label, k, gap, previous, t);
+          end
+        end
+        previous = t;
+        seen++;
+      end
+      if (seen > 0) switching++;
+    end
+    sb.check(switching > 0, {label, "_switching"}, "no channel switched in the window");
+    return total;
+  endfunction
+
+  // The handover completes with no pulse lost and the rail inside +-1 %
+  task automatic expect_complete(string label);
+    bit ok;
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, {label, "_done"}, "controller 1 did not take the drive within 300 us");
+    if (ok) sb.info({label, "_drop_after_release_cycles"}, (env.model.oe_fall[0] - release_at) / 12.5ns, "cycles");
+    if (ok) sb.info({label, "_drive_gap_cycles"}, (env.model.oe_rise[1] - env.model.oe_fall[0]) / 12.5ns, "cycles");
+    env.wait_us(200.0);
+    band_check(label, 0.01);
+    if (!ok) return;
+    lost_pulses(env.model.oe_fall[0], label);
+    gap_move(env.model.oe_fall[0], label);
+    check_owner(1, {label, "_after"});
+    check_xs(0, {label, "_ctrl0"}, 1, 1 << XS_STANDBY);
+    check_xs(1, {label, "_ctrl1"}, 2, 1 << XS_OWNER);
+    sb.measure_max({label, "_unplanned_claims"}, real'(env.model.unplanned_claims[1]), 0.0, "count");
+  endtask
+
+  // The owner keeps the drive through a cancel, with no gap in drive_oe and no pulse lost
+  task automatic expect_cancel(string label);
+    env.wait_us(250.0);
+    sb.check(env.model.oe_fall[0] < t_cmd, {label, "_owner_kept_drive"}, "controller 0 released the drive");
+    sb.measure_max({label, "_standby_claims"}, real'(env.model.claims[1]), 0.0, "count");
+    sb.measure_max({label, "_lost_pulses"}, real'(missing_pulses(release_at - 20us, release_at + 40us, label)), 0.0,
+                   "pulses");
+    check_owner(0, {label, "_after"});
+    check_xs(0, {label, "_ctrl0"}, 5, 1 << XS_OWNER);
+    check_xs(1, {label, "_ctrl1"}, -1, 1 << XS_STANDBY);
+  endtask
+
+  task automatic wait_release(real lead_us);
+    while ($realtime < release_at - lead_us * 1us) env.wait_cycles(1);
+  endtask
+
+  // On-time at the release instant, from the pulse log
+  function void report_release_on_time(string label);
+    for (int k = 0; k < env.num_ch; k++) begin
+      for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
+        realtime since;
+        since = env.pulses.rise[k][i] - release_at;
+        if (env.pulses.driver[k][i] == 0 && since >= -2 * 12.5ns && since <= (DEAD_MAX + 6) * 12.5ns) begin
+          sb.info({label, "_release_on_time_counts"}, real'(env.pulses.duty[k][i]) / real'(1 << DUTY_FRAC_W), "counts");
+          return;
+        end
+      end
+    end
+  endfunction
+
+  task automatic dead15_48a();
+    standard_start(48.0);
+    for (int c = 0; c < 2; c++) write_dpwm(c, DEAD_MAX, -1, -1);
+    env.wait_us(150.0);
+    measure_regulation("before", 50.0);
+    band_start(0.01);
+    command_and_offer();
+    expect_complete("dead15_48a");
+    report_release_on_time("dead15_48a");
+  endtask
+
+  task automatic period_limit(int unsigned counts, string label);
+    standard_start(24.0);
+    set_period(counts);
+    env.wait_us(300.0);
+    measure_regulation("before", 50.0);
+    band_start(0.01);
+    command_and_offer();
+    expect_complete(label);
+  endtask
+
+  // A low input voltage puts the duty word just under the duty clamp (duty_max, 96 counts at reset)
+  task automatic clamp();
+    standard_start(12.0);
+    while (env.plant.vin_v > CLAMP_VIN_V + 0.05) begin
+      env.plant.vin_v -= 0.05;
+      env.wait_us(5.0);
+    end
+    env.plant.vin_v = CLAMP_VIN_V;
+    env.wait_us(300.0);
+    measure_regulation("before", 50.0);
+    band_start(0.01);
+    command_and_offer();
+    expect_complete("clamp");
+    report_release_on_time("clamp");
+  endtask
+
+  // 12 A to 36 A 2 us before the release instant: the load-step figures and no pulse lost
+  task automatic step();
+    bit ok;
+    real low_mv;
+    realtime step_at;
+    realtime settled_at;
+    standard_start(12.0);
+    measure_regulation("before", 50.0);
+    command_and_offer();
+    wait_release(2.0);
+    step_at = $realtime;
+    env.plant.set_load(36.0, 24.0);
+    env.vmon.start(env.cycle, target_v - band_mv(0.01) / 1000.0, target_v + band_mv(0.01) / 1000.0, env.plant.vout_v);
+    wait_drive(1, 300.0, ok);
+    sb.check(ok, "step_done", "controller 1 did not take the drive within 300 us");
+    while ($realtime - step_at < 100us) env.wait_cycles(1);
+    low_mv = env.vmon.window_min_v * 1000.0;
+    sb.measure_min("step_undershoot_low_mv", low_mv, target_v * 1000.0 - STEP_EXCURSION_MV, "mV");
+    settled_at = real'(env.vmon.settle_cycles()) / real'(CLK_PER_US);
+    sb.measure_max("step_settle_to_1pct_us", settled_at, STEP_SETTLE_US, "us");
+    if (ok) begin
+      sb.info("step_drop_after_release_cycles", (env.model.oe_fall[0] - release_at) / 12.5ns, "cycles");
+      lost_pulses(env.model.oe_fall[0], "step");
+    end
+    check_owner(1, "step_after");
+    check_xs(1, "step_ctrl1", 2, 1 << XS_OWNER);
+    measure_regulation("after", 50.0);
+  endtask
+
+  // min_off committed on the armed standby alone: the handover is cancelled
+  task automatic min_off_standby();
+    realtime start;
+    standard_start(24.0);
+    band_start(0.01);
+    command_and_offer();
+    start = $realtime;
+    while ((env.tx[1].last_accept == null || env.tx[1].last_accept.end_time < t_cmd) && $realtime - start < 60us)
+      env.wait_cycles(1);
+    sb.check(env.tx[1].last_accept != null && env.tx[1].last_accept.end_time >= t_cmd, "accept_sent",
+             "controller 1 sent no ACCEPT");
+    sb.info("commit_before_release_us", (release_at - $realtime) / 1us, "us");
+    write_dpwm(1, -1, -1, 10);
+    expect_cancel("min_off_standby");
+    band_check("min_off_standby", 0.01);
+  endtask
+
+  // A phase fails in a stop made long by a load step: cancelled, no pulse lost, the phase retired
+  task automatic fault_in_stop();
+    logic [31:0] roles;
+    int channel;
+    channel = 2;
+    standard_start(12.0);
+    for (int c = 0; c < 2; c++) write_dpwm(c, DEAD_MAX, -1, -1);
+    env.wait_us(150.0);
+    command_and_offer();
+    wait_release(1.5);
+    env.plant.set_load(48.0, 36.0);
+    wait_release(-36.0 * 0.0125);
+    sb.check(env.bif.pad_oe[0] === 1'b1, "owner_in_stop", "controller 0 dropped before cycle 36");
+    env.stages.inject(channel, STAGE_FAULT_READY_LOST);
+    while (env.bif.pin_bias_en[channel] === 1'b1 && $realtime - release_at < 2us) env.wait_cycles(1);
+    env.retired[channel] = 1'b1;
+    sb.info("fault_retired_after_release_cycles", ($realtime - release_at) / 12.5ns, "cycles");
+    expect_cancel("fault_in_stop");
+    env.side[0].apb.read(ADDR_ROLES, roles);
+    sb.check(roles[4*channel+:3] == 3'(ROLE_RETIRED), "fault_in_stop_retired", $sformatf(
+             "channel %0d reads role %0d", channel, roles[4*channel+:3]));
+  endtask
+
+  virtual task run();
+    case (limit)
+      "period_long": period_limit(PERIOD_LONG, "period_long");
+      "period_short": period_limit(PERIOD_SHORT, "period_short");
+      "clamp": clamp();
+      "step": step();
+      "min_off_standby": min_off_standby();
+      "fault_in_stop": fault_in_stop();
+      default: dead15_48a();
+    endcase
+  endtask
+
+endclass
+
+// A lone owner with a retired phase is reset. The host writes the failed phase into RETIRE before
+// it enables the rail again (+forget=0), or forgets it and the detectors must retire it again.
+class tk_xs_test_lone_reset extends tk_xs_test_retire_twin;
+
+  bit forget;
+
+  function new(tk_xs_env env);
+    super.new(env);
+    name = "lone_reset";
+    if (!$value$plusargs("forget=%d", forget)) forget = 1'b0;
+  endfunction
+
+  virtual task run();
+    bit ok;
+    real took_us;
+    realtime first_pulse;
+    realtime restart_at;
+    realtime pgood_at;
+    logic [31:0] roles;
+    int unsigned biased;
+    standard_start(load_a);
+    pick_channels();
+    if (channel < 0 || spare < 0) return;
+    env.power_off(1);
+    env.wait_us(50.0);
+
+    fault_at = $realtime;
+    make_fault(load_a / real'(active_count));
+    while (env.bif.pin_bias_en[channel] === 1'b1 && $realtime - fault_at < 100us) env.wait_cycles(1);
+    sb.check(env.bif.pin_bias_en[channel] !== 1'b1, "owner_retires", $sformatf(
+             "channel %0d still biased 100 us after the fault", channel));
+    env.retired[channel] = 1'b1;
+    env.wait_us(400.0);
+    measure_regulation("before_reset", 50.0);
+
+    // Lone reset and the host's restart
+    polling = 1'b0;
+    env.reset(0, 10);
+    restart_at = $realtime;
+    polling = 1'b1;
+    if (!forget) begin
+      env.side[0].apb.write_reg(REG_RETIRE, 32'(1) << channel);
+      env.side[0].apb.commit();
+    end else begin
+      env.retired[channel] = 1'b0;
+    end
+    configure(0);
+    wait_drive(0, 60.0, ok);
+    sb.check(ok, "reclaimed", "controller 0 did not take the drive within 60 us of its reset");
+
+    first_pulse = -1.0;
+    biased = 0;
+    pgood_at = -1.0;
+    while ($realtime - restart_at < 1500us) begin
+      if (pgood_at < 0.0 && env.rif[0].pgood === 1'b1) pgood_at = $realtime;
+      env.wait_cycles(1);
+      if (env.bif.pin_bias_en[channel] === 1'b1) biased++;
+      if (first_pulse < 0.0 && env.bif.pin_pwm_en[channel] === 1'b1 && env.bif.pin_pwm[channel] === 1'b1)
+        first_pulse = $realtime;
+      if (forget && first_pulse >= 0.0 && env.bif.pin_bias_en[channel] !== 1'b1) break;
+    end
+    sb.info("failed_channel_biased_cycles", real'(biased), "cycles");
+    if (forget) begin
+      sb.check(first_pulse >= 0.0, "failed_channel_driven", "the forgotten phase was never driven");
+      if (first_pulse >= 0.0)
+        sb.measure_max("redetect_cycles", ($realtime - first_pulse) / 12.5ns, real'(detect_cycles()), "cycles");
+      env.retired[channel] = 1'b1;
+    end else begin
+      sb.measure_max("masked_channel_biased_cycles", real'(biased), 0.0, "cycles");
+    end
+
+    if (pgood_at < 0.0) wait_pgood(0, 1500.0, took_us);
+    else sb.info("restart_to_pgood_us", (pgood_at - restart_at) / 1us, "us");
+    env.wait_us(100.0);
+    env.side[0].apb.read(ADDR_ROLES, roles);
+    $display("ROLES ctrl0 0x%08h", roles);
+    sb.check(roles[4*channel+:3] == 3'(ROLE_RETIRED), "retired_after_restart", $sformatf(
+             "channel %0d reads role %0d", channel, roles[4*channel+:3]));
+
+    // A channel masked before the start leaves its place empty (phase manager, Host retire mask),
+    // one retired while the rail runs wakes a spare
+    if (forget)
+      sb.check(roles[4*spare+:3] == 3'(ROLE_ACTIVE), "spare_active_after_restart", $sformatf(
+               "spare %0d reads role %0d", spare, roles[4*spare+:3]));
+    else
+      sb.check(roles[4*spare+:3] == 3'(ROLE_SPARE), "spare_kept_after_restart", $sformatf(
+               "spare %0d reads role %0d", spare, roles[4*spare+:3]));
+    measure_regulation("after_restart", 50.0);
+  endtask
+
+endclass
+
+function automatic tk_xs_test tk_xs_make_twin_test(string name, tk_xs_env env);
+  if (name == "retire_twin") begin
+    tk_xs_test_retire_twin t = new(env);
+    return t;
+  end
+  if (name == "lone_reset") begin
+    tk_xs_test_lone_reset t = new(env);
+    return t;
+  end
+  if (name == "handover_limits") begin
+    tk_xs_test_handover_limits t = new(env);
+    return t;
+  end
+  return null;
+endfunction
