@@ -90,6 +90,12 @@ class tk_xs_test_random extends tk_xs_test;
   int unsigned pgood_outside_events;
   int unsigned longest_pgood_outside;
 
+  // Failed phases the host writes into RETIRE after a lone reset, and the case where it forgets
+  logic [31:0] host_retire_mask;
+  int unsigned seed;
+  int unsigned forget_every;
+  int unsigned forgotten_resets;
+
   // Phase faults
   int fault_channel[$];
   stage_fault_e fault_kind[$];
@@ -104,6 +110,8 @@ class tk_xs_test_random extends tk_xs_test;
     full_load_a = env.num_ch >= 8 ? 48.0 : 24.0;
     command_time[0] = -1.0e12;
     command_time[1] = -1.0e12;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("forget_every=%d", forget_every)) forget_every = 3;
     last_release = -1.0e12;
     last_releaser = -1;
   endfunction
@@ -571,6 +579,10 @@ class tk_xs_test_random extends tk_xs_test;
       first_cycle_read(c, 9, $sformatf("event%0d_power_up", n));
     join
     polling = 1'b1;
+    if (host_retire_mask != 0) begin
+      env.side[c].apb.write_reg(REG_RETIRE, host_retire_mask);
+      env.side[c].apb.commit();
+    end
     configure(c);
   endtask
 
@@ -589,8 +601,67 @@ class tk_xs_test_random extends tk_xs_test;
       first_cycle_read(c, e.count, $sformatf("event%0d_reset", n));
     join
     polling = 1'b1;
-    configure(c);
+    if (!running(1 - c)) lone_restart(c, n);
+    else configure(c);
     if (was_owner && running(1 - c)) after_loss(c, n, t_reset, next_at);
+  endtask
+
+  // A controller reset with no twin running has lost its RETIRED roles, so the host writes the
+  // phases it has seen retired into RETIRE and commits it before it enables the rail. In a drawn
+  // share of these restarts the host forgets, and the detectors must retire each phase again.
+  // The draw hashes the seed and the event number, so that the other draws keep their sequence.
+  task automatic lone_restart(int c, int n);
+    bit forget;
+    logic [31:0] mask;
+    mask = '0;
+    foreach (fault_channel[i]) if (fault_retired_at[i] >= 0.0) mask[fault_channel[i]] = 1'b1;
+    forget = forget_every != 0 && ((seed * 7 + n) % forget_every) == 0;
+    $display("EVENT %0d lone restart of ctrl%0d, failed phases 0x%02h, host %s RETIRE", n, c, mask,
+             forget ? "forgets" : "writes");
+    if (mask != 0 && !forget) begin
+      host_retire_mask |= mask;
+      env.side[c].apb.write_reg(REG_RETIRE, host_retire_mask);
+      env.side[c].apb.commit();
+    end
+    if (mask != 0 && forget) begin
+      forgotten_resets++;
+      foreach (fault_channel[i]) begin
+        if (fault_retired_at[i] < 0.0) continue;
+        env.retired[fault_channel[i]] = 1'b0;
+        fork
+          automatic int k = fault_channel[i];
+          automatic stage_fault_e kind = fault_kind[i];
+          redetect(c, k, kind, n);
+        join_none
+      end
+    end
+    configure(c);
+  endtask
+
+  // Cycles from the channel's first pulse after the restart until its bias falls, against the
+  // detector counts of the balance part (a short within 43 cycles, an open phase or a stuck
+  // sensor within about 1,850)
+  task automatic redetect(int c, int k, stage_fault_e kind, int n);
+    realtime start;
+    realtime first_pulse;
+    int unsigned limit;
+    limit = kind == STAGE_FAULT_SHORT ? 43 : 1850;
+    start = $realtime;
+    first_pulse = -1.0;
+    while ($realtime - start < XS_SWAP_US * 1us && running(c)) begin
+      env.wait_cycles(1);
+      if (first_pulse < 0.0 && env.bif.pad_oe[c] === 1'b1 && env.bif.pin_pwm_en[k] === 1'b1 &&
+          env.bif.pin_pwm[k] === 1'b1)
+        first_pulse = $realtime;
+      if (first_pulse >= 0.0 && env.bif.pin_bias_en[k] !== 1'b1) break;
+    end
+    if (!running(c)) return;
+    if (first_pulse < 0.0) begin
+      $display("EVENT %0d channel %0d not driven after the restart, no re-detection judged", n, k);
+      return;
+    end
+    sb.measure_max($sformatf("event%0d_redetect_ch%0d_cycles", n, k), ($realtime - first_pulse) / 12.5ns,
+                   real'(limit), "cycles");
   endtask
 
   task automatic do_link(tk_xs_event e, realtime next_at);
@@ -743,6 +814,7 @@ class tk_xs_test_random extends tk_xs_test;
                $sformatf("channel %0d reads role %0d on the owner", fault_channel[i], roles[4*fault_channel[i]+:3]));
     end
 
+    sb.info("lone_restarts_without_retire", real'(forgotten_resets), "count");
     sb.measure_max("ownership_gap_violations", real'(gap_violations), 0.0, "count");
     sb.info("planned_gaps", real'(gaps_planned), "count");
     sb.info("worst_planned_gap_cycles", worst_planned_gap_cycles, "cycles");
