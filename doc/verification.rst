@@ -2182,6 +2182,86 @@ begins after six samples, so that the model's history is full.
        channel and reads it RETIRED.
      - ±1 %
 
+
+Retirements carried to the twin and handovers at the timing limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were also written from the specification and the testbench
+models alone. The ``top_xs_retire_twin_*`` tests make a phase fail on the
+owner (``+retire_fault`` short, open or stuck, at ``+load_a`` 12 or 48 A,
+after the MIRROR part ``+retire_part`` has been decoded), take the fall of
+the channel's bias as the owner's retirement, and power the owner off
+``+death_us`` 2, 10 or 50 us later. ``+lose_frame`` corrupts the first RETIRE
+frame, and ``+fresh_standby`` resets the standby and makes the fault once it
+has sent its first STANDBY frame, before it has an image. The retirement
+bounds are those of the redundancy part, Retirements on the link: 26.4 us
+from a retirement to the standby's sticky mask, 40.6 us with one frame lost.
+
+* When the loss comes at or after the bound, the failed channel is in the
+  retired-channel rule from the owner's retirement on, so the new owner must
+  never bias or drive it.
+* When it comes before, the new owner may drive the channel, and the cycles
+  from its first pulse to the fall of its bias must stay within the detector
+  count of the redundancy part (43 cycles for a short, 1,850 for an open
+  phase or a stuck sensor).
+* The spare must switch (16 pulses from either controller) within 500 us of
+  the fault, and the new owner must read the failed channel RETIRED and the
+  spare ACTIVE. A new owner that had no valid image at the takeover starts by
+  the start rule and must keep the spare asleep instead.
+* The rail must stay within ±3 % from the fault to the owner's loss. The
+  takeover dip itself is what the ``top_xs_death_*`` tests report, so the
+  ±3 % band and the phase shares (within 10 % of their average over 20
+  periods, as ``top_spare_swap``) are judged from 300 us after the takeover,
+  followed by ±1 % over 50 us.
+
+The ``top_xs_lone_reset_*`` tests retire a phase on a lone owner (the standby
+powered off), reset it, and restart it with the failed phase written into
+``RETIRE`` before the rail is enabled (``_retire_``), where the channel must
+never be biased and the spare stays asleep, or without it (``_forget_``),
+where the detectors must retire it again within their count and the spare
+must then be ACTIVE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Stimulus and checks
+     - Window and limits
+   * - ``top_xs_handover_dead15_48a``
+     - Dead time 15 on both controllers and a handover at 48 A. It must
+       complete with no pulse lost.
+     - ±1 %, at most 1 lost pulse as ``top_xs_handover_*``
+   * - ``top_xs_handover_period_long``, ``_period_short``
+     - Period 255 and 96 on both controllers at 24 A (``release_periods`` 40
+       at 96 counts). The checker's release instant and the lost-pulse count
+       use the period of the run.
+     - ±1 %
+   * - ``top_xs_handover_clamp``
+     - The plant's input lowered to 1.9 V in 50 mV steps, so the duty word
+       sits just under the reset duty clamp (96 counts), then a handover at
+       12 A. The latched on-time at the release instant is reported.
+     - ±1 %
+   * - ``top_xs_handover_step_release``
+     - 12 A to 36 A in 1 us, 2 us before the release instant. The undershoot,
+       the settling to ±1 % counted from the step, and the lost pulses.
+     - 35 mV, 25 us
+   * - ``top_xs_handover_min_off_standby``
+     - ``min_off`` 10 committed on the standby alone once its ACCEPT has been
+       sent. The owner must keep the drive (no fall of its ``drive_oe``), show
+       result 5, and no channel may miss a pulse from 20 us before to 40 us
+       after the release instant.
+     - ±1 %
+   * - ``top_xs_handover_fault_in_stop``
+     - Dead time 15, 12 A to 48 A 1.5 us before the release instant, and a
+       ready loss on channel 2 in cycle 36 after it. The owner must cancel
+       (result 5), keep the drive and miss no pulse on the other channels,
+       and channel 2 must read RETIRED.
+     - 20 us before to 40 us after
+
+The duty step between the owners is reported by these tests and not judged,
+because it is the known issue of ``top_xs_handover_*``.
+
 Random event sequences
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2210,7 +2290,14 @@ simulator's, so in Verilator a seed draws another sequence.
        controller powered again and configured by its host
    * - Reset
      - ``rst_n`` of one controller alone for 1 to 16 cycles, and the host
-       configures it again
+       configures it again. When no twin runs, the host first writes the
+       phases it has seen retired into ``RETIRE`` and commits it, and it
+       writes the same mask to a controller it powers up later. In one of
+       three such restarts (by the seed and the event number, so the other
+       draws keep their sequence, ``+forget_every``) the host forgets the
+       mask, and each failed phase must be retired again within the
+       detector count (43 cycles for a short, 1,850 otherwise) from its first
+       pulse
    * - Bit errors
      - 1,000 flips per million bit times in both directions (the rate of
        ``top_xs_link_ber``) for 100 to 1,000 us

@@ -123,6 +123,7 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     logic [31:0] roles;
     int unsigned rebiased_cycles;
     int unsigned spare_pulses;
+    bit image_at_takeover;
     logic [31:0] status;
     standard_start(load_a);
     pick_channels();
@@ -181,11 +182,12 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     wait_drive(1, 200.0, ok);
     sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
     if (!ok) return;
-    takeover_at  = $realtime;
+    takeover_at = $realtime;
+    image_at_takeover = env.rx[1].set_valid;
 
     // A channel the new owner drives again must be retired by its detectors within their count
     rebias_start = -1.0;
-    rebias_end   = -1.0;
+    rebias_end = -1.0;
     while ($realtime - fault_at < COVER_US * 1us) begin
       env.wait_cycles(1);
       if (env.bif.pin_bias_en[channel] === 1'b1) begin
@@ -203,7 +205,23 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     end
     env.retired[channel] = 1'b1;
 
-    // Spare cover, counted from the fault to the spare's first pulses
+    // Spare cover, counted from the fault to the spare's first pulses. A new owner without a valid
+    // image starts by the start rule, which leaves the retired channel's place empty and the
+    // spares asleep (phase manager, Host retire mask).
+    sb.info("new_owner_had_image", real'(image_at_takeover), "");
+    if (!image_at_takeover && !strict) begin
+      $display("no image at the takeover and the retirement not yet known: spare cover not judged");
+    end else if (!image_at_takeover) begin
+      env.side[1].apb.read(ADDR_ROLES, roles);
+      $display("ROLES ctrl1 0x%08h", roles);
+      sb.check(roles[4*channel+:3] == 3'(ROLE_RETIRED), "new_owner_retired", $sformatf(
+               "channel %0d reads role %0d on the new owner", channel, roles[4*channel+:3]));
+      sb.check(roles[4*spare+:3] == 3'(ROLE_SPARE), "new_owner_spare_kept", $sformatf(
+               "spare %0d reads role %0d on the new owner", spare, roles[4*spare+:3]));
+      measure_regulation("after_takeover", 50.0);
+      check_owner(1, "after");
+      return;
+    end
     joined_at = -1.0;
     spare_pulses = 0;
     for (int i = 0; i < env.pulses.rise[spare].size(); i++) begin
