@@ -134,6 +134,7 @@ class tk_xs_test_retire_twin extends tk_xs_test;
       realtime t_reset;
       env.reset(1, 10);
       t_reset = $realtime;
+      configure(1);
       while (env.tx[1].role_time[XS_STANDBY] < t_reset && $realtime - t_reset < 100us) env.wait_cycles(1);
       sb.check(env.tx[1].role_time[XS_STANDBY] >= t_reset, "fresh_standby", "controller 1 sent no STANDBY frame");
       sb.check(!env.rx[1].set_valid, "fresh_standby_no_image", "controller 1 had adopted a set already");
