@@ -56,6 +56,7 @@ class tk_xs_test_handover extends tk_xs_test;
     int unsigned total;
     int unsigned channels;
     int unsigned compared;
+    int unsigned extra;
     real worst_duty;
     real worst_old_step;
     for (int k = 0; k < env.num_ch; k++) begin
@@ -97,6 +98,10 @@ class tk_xs_test_handover extends tk_xs_test;
         total += gap;
         channels++;
       end
+
+      // A first pulse of the new owner within half a period of the old owner's last one is a
+      // second pulse in that period
+      if (gap < 0) extra++;
       diff = real'(int'(new_word) - int'(old_word));
       if (diff < 0.0) diff = -diff;
       if (diff > worst_duty) worst_duty = diff;
@@ -106,6 +111,7 @@ class tk_xs_test_handover extends tk_xs_test;
     sb.check(released > 0 && compared > 0, {label, "_channels_compared"},
              "no channel switched under the old owner in the 20 us before the release");
     sb.measure_max({label, "_lost_pulses"}, real'(total), 1.0, "pulses");
+    sb.measure_max({label, "_extra_pulses"}, real'(extra), 0.0, "pulses");
     sb.measure_max({label, "_channels_with_lost_pulse"}, real'(channels), 1.0, "channels");
     if (judge_duty_step) sb.measure_max({label, "_duty_step"}, worst_duty, 24.0, "duty LSB");
     else sb.info({label, "_duty_step"}, worst_duty, "duty LSB");
