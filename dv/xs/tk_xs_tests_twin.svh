@@ -80,6 +80,14 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     sb.check(channel >= 0 && spare >= 0, "channels_found", "no ACTIVE or no SPARE channel on the owner");
   endtask
 
+  // Part of the owner's last MIRROR frame that had ended before the given time, -1 when none
+  function int last_part_before(realtime t);
+    for (int i = env.tx[0].frames.size() - 1; i >= 0; i--)
+    if (env.tx[0].frames[i].end_time < t && env.tx[0].frames[i].frame_type == XS_MIRROR_FRAME)
+      return int'(env.tx[0].frames[i].payload[0][3:0]);
+    return -1;
+  endfunction
+
   function void make_fault(real share_a);
     case (fault)
       "open":  env.stages.inject(channel, STAGE_FAULT_OPEN);
@@ -163,6 +171,7 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     if (retired_at < 0.0) return;
     env.retired[channel] = 1'b1;
     sb.info("fault_to_retire_us", (retired_at - fault_at) / 1us, "us");
+    sb.info("retire_after_mirror_part", real'(last_part_before(retired_at)), "part");
     sb.info("owner_vout_min_mv", env.vmon.window_min_v * 1000.0, "mV");
 
     // Owner loss
