@@ -15,4 +15,5 @@ package tk_xs_tb_pkg;
   `include "tk_xs_tests_random.svh"
   `include "tk_xs_tests_verify.svh"
   `include "tk_xs_tests_twin.svh"
+  `include "tk_xs_tests_limits.svh"
 endpackage
