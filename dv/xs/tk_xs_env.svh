@@ -395,6 +395,7 @@ class tk_xs_env;
   tk_xs_model model;
   tk_vout_monitor vmon;
   tk_xs_pulse_log pulses;
+  // Built by the tests that use it, so that the other tests keep their random draws
   tk_share_monitor share;
 
   longint unsigned cycle;
@@ -438,7 +439,6 @@ class tk_xs_env;
     model = new(sb, rx, tx);
     vmon = new();
     pulses = new();
-    share = new();
   endfunction
 
   task start();
@@ -597,7 +597,7 @@ class tk_xs_env;
     end
 
     vmon.sample(cycle, plant.vout_v);
-    share.sample(plant);
+    if (share != null) share.sample(plant);
     cycle++;
   endfunction
 

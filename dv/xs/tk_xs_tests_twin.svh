@@ -253,6 +253,7 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     // Rail and shares once the takeover has recovered, which the death tests report separately
     env.wait_us(300.0);
     band_start(0.03);
+    env.share = new();
     env.share.start();
     env.wait_cycles(SHARE_PERIODS * 192);
     band_check("after_cover", 0.03);
