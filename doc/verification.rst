@@ -2260,7 +2260,10 @@ must then be ACTIVE.
      - 20 us before to 40 us after
 
 The duty step between the owners is reported by these tests and not judged,
-because it is the known issue of ``top_xs_handover_*``.
+because it is the known issue of ``top_xs_handover_*``. Every handover test
+that counts lost pulses also counts a first pulse of the new owner that comes
+within half a period of the old owner's last one on the same channel as an
+extra pulse (``*_extra_pulses``, limit 0).
 
 Random event sequences
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2297,7 +2300,9 @@ simulator's, so in Verilator a seed draws another sequence.
        draws keep their sequence, ``+forget_every``) the host forgets the
        mask, and each failed phase must be retired again within the
        detector count (43 cycles for a short, 1,850 otherwise) from its first
-       pulse
+       pulse. Seeds 112 and 117 (``top_xs_random_7`` and ``_8``) restart a
+       lone owner after phase faults, and ``top_xs_random_forget_1`` runs seed
+       112 with the host forgetting the mask
    * - Bit errors
      - 1,000 flips per million bit times in both directions (the rate of
        ``top_xs_link_ber``) for 100 to 1,000 us
