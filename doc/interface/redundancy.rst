@@ -232,7 +232,8 @@ bytes.
      - OFFER
      - 4
      - Byte 0: the set number the standby acknowledged. Byte 1: the owner's
-       DPWM period. Byte 2: ``release_periods``. Byte 3: zero
+       DPWM period. Byte 2: ``release_periods``. Byte 3: the stop span
+       (``on_max`` plus the dead time, 0 to 253, see Drop limit)
    * - 4
      - ACCEPT
      - 1
@@ -548,119 +549,40 @@ one in its last STATUS frame or adopted image.
    owner returns to OWNER.
 5. The owner releases only when it has received the ACCEPT, a STATUS frame
    with role ARMED and ``set_valid`` high has arrived within the last 10 us,
-   and its period and configuration CRC are those it had at the OFFER. From
-   the release instant it compares, in every cycle until the drop, its
-   channel roles, sequencer state, phase faults, spare wake-ups and loop
-   mode with the acknowledged set. Any failed condition or difference
-   cancels the handover: it clears ``xs_dpwm_ctrl.stop`` if set and returns
-   to OWNER, and each channel starts again at its next period start.
-   Otherwise it stops starting pulses (``xs_dpwm_ctrl.stop``) from the cycle
-   after the release instant. The channel whose period starts in the release
-   instant itself (offset 0) still takes its pulse from the owner. That pulse
-   reaches the pins up to the dead time plus 2 cycles later, so the owner
-   waits 18 cycles in STOP (the longest dead time of 15 plus 3) and then, in
-   the first cycle in which no channel is in its high-side interval, drops
-   ``drive_claim`` and ``drive_oe`` together and becomes STANDBY. When a
-   channel is still in its high-side interval in cycle 51 after the release
-   instant, the owner cancels the handover instead (see the drop limit
-   below). It claims again 128 cycles after the drop when nobody holds the
-   line then (see the reclaim below).
-6. Once armed, and until 64 cycles after the release instant, the standby
-   claims as soon as the line reads released in two consecutive
-   synchronized samples, normally right after the release instant and
-   earlier only if the owner dies. The 64-cycle limit keeps it clear of the
-   old owner's reclaim, which starts 128 cycles after the drop. It asserts ``drive_claim``
-   with no arbitration pulse, enables ``drive_oe`` once it reads the line
-   asserted, and becomes OWNER. Its roles, trims, retry
-   count, compensator and reference come from the adopted image, and each
-   channel resumes on the owner's schedule at its own next period start, or
-   late within the gap when the claim was pending at it (see below).
+   no STATUS frame with another role has arrived since the ACCEPT, and its
+   period and configuration CRC are those it had at the OFFER. From the
+   release instant it compares, in every cycle until the drop, its channel
+   roles, sequencer state, phase faults, spare wake-ups and loop mode with
+   the acknowledged set. Any failed condition or difference cancels the
+   handover (see Cancel below). Otherwise it stops starting pulses
+   (``xs_dpwm_ctrl.stop``) from the cycle after the release instant. The
+   channel whose period starts in the release instant itself (offset 0)
+   still takes its pulse from the owner. That pulse reaches the pins up to
+   the dead time plus 2 cycles later, so the owner waits 18 cycles in STOP
+   (the longest dead time of 15 plus 3) and then, in the first cycle in
+   which no channel is in its high-side interval, drops ``drive_claim`` and
+   ``drive_oe`` together and becomes STANDBY. When a channel is still in its
+   high-side interval at the drop limit, the owner cancels instead (see
+   Drop limit below). It claims again after the reclaim wait when nobody
+   holds the line then (see the reclaim below).
+6. Once armed, and until its disarm, the standby claims as soon as the line
+   reads released in two consecutive synchronized samples, normally right
+   after the release instant and earlier only if the owner dies. The disarm
+   comes at the drop limit of the OFFER plus 13 cycles after the standby's
+   release instant, which keeps it clear of the old owner's reclaim. It
+   asserts ``drive_claim`` with no arbitration pulse, enables ``drive_oe``
+   once it reads the line asserted, and becomes OWNER. Its roles, trims,
+   retry count, compensator and reference come from the adopted image, and
+   each channel resumes on the owner's schedule at its own next period
+   start, or late within the gap when the claim was pending at it (see
+   below).
 
 An OWNER frame disarms an armed standby. So when the offer or the accept is
 lost, or the owner cancels, the owner's next frame disarms the standby and
 the old owner stays owner. An armed standby also disarms when it has not
-claimed by 64 cycles after the release instant, when its own period changes
-and when its ``set_valid`` falls. A disarmed standby is STANDBY again and
-follows the ordinary timeout rules. A
-late accept that reaches an owner which has already returned to OWNER is
-ignored. A controller that is still listening ignores an offer.
-
-The drop must come early enough for the armed standby to claim before it
-disarms. We count the cycles of the old owner from the release instant
-(cycle 0). The owner is in STOP from cycle 1, and the earliest cycle in
-which it can decide to drop is cycle 19, so its pads read released from
-cycle 20 at the earliest. A channel whose period starts in the release
-instant keeps its latched on-time, up to ``on_max`` (182 counts), so after a
-load step its high-side interval can outlast the standby's limit. The owner
-therefore decides to drop in the first of cycles 19 to 51 in which no
-channel is in its high-side interval. When a channel is in its high-side
-interval in every one of them, the owner cancels the handover in cycle 51
-like any failed condition. It clears ``xs_dpwm_ctrl.stop`` from cycle 52,
-stays OWNER, shows result 5 in ``XS_STATUS.handover_result`` and records
-OWNER event 4 in the log. The drop, the first cycle with the pads released,
-therefore lies in cycles 20 to 52. The high-side interval of the channel at
-offset 0 ends about D + t_on + 1 cycles after the release instant, so a
-handover completes while the dead time plus that on-time stay below about
-51 counts (36 counts of on-time at the largest dead time of 15). In
-``top_xs_drop_limit_steady`` (``make test``, 12 A, dead time 15) the
-on-time at the release instant is 25.6 counts and the drop comes in cycle
-43.
-
-The armed standby reads the line released through its synchronizer two
-cycles after a drop in cycle P, and decides to claim on its second released
-sample in cycle P + 3, or up to two cycles later with a late sample and the
-phase of the two clocks. With the alignment error of up to 2 cycles it
-decides no later than its cycle 59, inside its 64-cycle limit. The drive is
-off from the drop to the new owner's ``drive_oe`` for 7 cycles when no
-sample is late (three cycles to the standby's decision, one for its claim
-register, two for the line to read asserted and one for ``drive_oe``). A
-late sample on each of the two edges and the phase of the two clocks add up
-to a cycle each, so the gap is at most 10 cycles.
-
-A cancel in STOP costs a pulse, because a channel whose period starts while
-``stop`` is high takes that period without one. Up to cycle 51 that is the
-channel at the next offset after the release instant (32 counts later with
-six active phases at the reset period), and with eight active phases the
-one after it as well. After such a load step the host can ask for the
-handover again. The limit is set as late as the standby's 64-cycle limit
-allows with a few cycles of margin. A limit of 48 cycles would leave only
-about 5 counts of on-time above the steady state at the largest dead time,
-so a small change of load would already cancel. A later disarm of the standby would need a longer reclaim
-wait and a longer stop, in which every channel whose period starts takes
-its first pulse from the new owner later. Dropping while a channel is in
-its high-side interval would cut its pulse and leave its inductor current
-in the body diode.
-
-The old owner counts the cycles from its drop (cycle 0) and decides once, in
-cycle 127. When its synchronized line reads released in cycles 126 and 127,
-it starts the arbitration pulse in cycle 128 without the heartbeat timeout or
-the holdoff. Otherwise it stays STANDBY and follows the ordinary timeout
-rules. Only these two samples decide. A claim of the peer that has ended
-before them, such as the short claim of an armed standby that is reset right
-after it claimed, does not stop the reclaim, while a peer that has become
-owner holds the line through both samples and does.
-
-The reclaim keeps one owner because it is an ordinary arbitration. The armed
-standby, which claims without a pulse, has disarmed by then, because the drop
-comes at least 20 cycles after the release instant and the standby disarms
-64 cycles after it. A peer that was reset listens for the heartbeat timeout
-plus the holdoff. Any other claim of the peer is an arbitration pulse, and
-the claim rule above settles two arbitrations at every offset. Two released
-samples are needed, as for the armed standby, so that a single wrong sample
-never starts a reclaim beside a new owner.
-
-For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
-``drive_claim`` about 3 cycles after the drop and is reset one cycle later.
-The old owner reads that claim once, around cycle 6, then reads the line
-released again, and in cycles 126 and 127 as well. It pulses from cycle 128
-and enables ``drive_oe`` in cycle 146 as ID 0 (140 as ID 1), so the stages
-are undriven for about 1.8 us. Had the short claim stopped the reclaim, the
-old owner would have waited for its heartbeat timeout, 15 us with the reset
-fields, and the reset standby listens for 25 us. When the standby is reset
-after it has become owner and before cycle 124, the line again reads released
-at the decision, and the old owner takes the drive back the same way. When
-the new owner keeps the line, the old owner reads it asserted and stays
-STANDBY.
+claimed by its disarm and when its ``set_valid`` falls. A disarmed standby
+is STANDBY again and follows the ordinary timeout rules. A late accept that
+reaches an owner which has already returned to OWNER is ignored. A controller that is still listening ignores an offer.
 
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
@@ -669,12 +591,13 @@ before it starts. The reset values (32 periods of 2.4 us against 15 + 20 +
 9 us) meet it, and at the shortest period (96 counts) it takes 37 periods.
 
 The drive is off from the owner's drop until the new owner's ``drive_oe``
-(the gap given with the drop limit above), and no pulse starts from the
+(see Drop limit below), and no pulse starts from the
 release instant until then.
 The gap spans the longest running on-time plus those cycles, so at full load
 one or two channels have their period start inside it. To lose no pulse, the
 armed standby treats the claim as pending (``xs_dpwm_ctrl.pending``) from
-the cycle after its release instant, as the owner's stop, until three cycles
+the cycle after its release instant, as the owner's stop, until its disarm
+or three cycles
 after ``drive_oe`` has risen, by when the gates have opened. While the
 claim is pending, a channel whose period starts keeps the start due and
 takes it in the first cycle in which its gate is open, its role switches and
@@ -699,7 +622,7 @@ path part, Detection), and an override that is running when the OFFER starts
 ends at once without a handback. A load step in the handover then gets the
 linear loop alone, on the owner as on the standby. When that step leaves a
 channel in its high-side interval past the drop limit, the owner cancels as
-for any long on-time (``top_xs_drop_limit_step``), keeps the drive and arms
+for any long on-time, keeps the drive and arms
 its transient path again through the rearm window. An override that ends
 before the OFFER is not followed by the standby until it adopts a set whose
 snapshot was taken after the handback.
@@ -739,6 +662,167 @@ owner's last one, for three reasons that lie outside the compensator.
   code. Its own step between two turn-ons of a channel is reported as
   ``handover_old_owner_duty_step``.
 
+Drop limit
+~~~~~~~~~~
+
+The drop must come early enough for the armed standby to claim before it
+disarms, and the standby must not disarm before the longest pulse the owner
+can still be running has ended. Both follow from one number that the owner
+computes and sends, because a limit derived on each side from its own
+configuration moves apart when only one side commits a new one.
+
+When the owner takes the acknowledgement (step 2) it latches its DPWM
+timing fields (``period``, ``dead_time``, ``min_on``, ``min_off``) and the
+duty clamp (``duty_min``, ``duty_max``), and from them the stop span
+
+.. code-block:: text
+
+   on_max    = max(0, P - 2 D - max(min_off, D) - 2)
+   span      = on_max + D                  (0 to 253)
+   L         = max(19, span + 4)           (19 to 257 cycles)
+
+with P the period (96 when set lower) and D the dead time. ``on_max`` is the
+DPWM's own on-time limit, the longest on-time any channel can latch, with
+trims and mixer corrections included. ``duty_max`` does not bound it,
+because trims and corrections are added after the loop's clamp. The span
+goes out in byte 3 of the OFFER, and both sides use the same L.
+
+We count the cycles of the old owner from the release instant (cycle 0).
+The owner is in STOP from cycle 1, and the earliest cycle in which it can
+decide to drop is cycle 19, so its pads read released from cycle 20 at the
+earliest. A channel whose period starts in the release instant keeps its
+latched on-time t_on (at most ``on_max``), and its high-side interval ends
+by cycle D + t_on + 2. The owner therefore decides to drop in the first of
+cycles 19 to L in which no channel is in its high-side interval, which is
+always there when the latched on-time is at most ``on_max``. When a channel
+is still in its high-side interval in cycle L, the owner cancels the
+handover in cycle L. The drop, the first cycle with the pads released, lies
+in cycles 20 to L + 1.
+
+The armed standby reads the line released through its synchronizer two
+cycles after a drop in cycle Q, and decides to claim on its second released
+sample in cycle Q + 3, or up to two cycles later with a late sample and the
+phase of the two clocks. With the alignment error of up to 2 cycles it
+decides no later than its cycle L + 8. It disarms in cycle L + 13 of its own
+count, which leaves 5 cycles of margin.
+
+For example, at the reset period of 192 counts with dead time 15 and
+``min_off`` 15, ``on_max`` is 145, the span 160 and L 164, so a handover at
+48 A completes. At the shortest period of 96 with dead time 15, ``on_max``
+is 49 and L 68. At 96 counts with dead time 0 and ``min_off`` 0, ``on_max``
+is 94 and L 98, which is past the next period start of the channel at
+offset 0. That start is held like every other start in the stop (see
+Cancel), and only that channel can have a second period start in cycles 1
+to L, because every other channel's offset is at least P / 8.
+
+The values and their ranges are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Value
+     - Range
+     - Counted
+   * - Stop span (OFFER byte 3)
+     - 0 to 253 counts
+     - ``on_max`` + D of the owner at the acknowledgement
+   * - Drop limit L
+     - 19 to 257 cycles
+     - From the release instant, owner and standby
+   * - Standby disarm
+     - L + 13, 32 to 270 cycles
+     - From the standby's release instant
+   * - Reclaim wait W
+     - L + 77, 96 to 334 cycles
+     - From the old owner's drop
+
+The drive gap from the drop to the new owner's ``drive_oe`` does not depend
+on L. It is 7 cycles when no sample is late (three cycles to the standby's decision, one for its claim
+register, two for the line to read asserted and one for ``drive_oe``). A
+late sample on each of the two edges and the phase of the two clocks add up
+to a cycle each, so the gap is at most 10 cycles.
+
+Cancel
+~~~~~~
+
+A cancel returns the owner to OWNER, clears ``xs_dpwm_ctrl.stop`` if set,
+shows result 5 in ``XS_STATUS.handover_result`` (4 when no ACCEPT came) and
+records OWNER event 4. Its next frame is a heartbeat and disarms the
+standby. The owner cancels, from the OFFER state to its drop, when
+
+* one of its latched timing fields or its duty clamp differs from the live
+  value, because a commit changed it (checked in every cycle),
+* a STATUS frame with a role other than ARMED arrives after the ACCEPT,
+* its configuration CRC changes, or the offer and release conditions of
+  steps 4 and 5 fail,
+* from the release instant, a compared field differs from the acknowledged
+  set,
+* a channel is still in its high-side interval in cycle L.
+
+The armed standby latches its own timing fields and duty clamp at the
+ACCEPT. A commit that changes one of them, its period included, while it is
+armed makes it withdraw: its STATUS frames carry the role STANDBY from the
+next one on, so the owner cancels when it receives one before its drop.
+The withdrawn standby keeps its claim duty until its disarm, because a
+commit less than about 17 us (two STATUS frames) before the release instant
+can reach the owner only after the drop, and a standby that stepped back
+then would leave the stages undriven until the old owner's reclaim. In that
+case the handover completes and the new owner runs with its new fields. The
+release instant is counted on the period and alignment of the ACCEPT, not on
+the changed period. An OWNER frame disarms a withdrawn standby like an armed
+one.
+
+Pulses at a cancel
+~~~~~~~~~~~~~~~~~~
+
+In the stop, a channel whose period starts keeps the start due and takes no
+pulse, as while a planned claim is pending. When the owner cancels, every
+channel with a start due takes it in the first cycle after the cancel, in
+which ``stop`` is low, with its full on-time from the current duty word, and
+after the off-time rule (``min_off``) of its previous pulse. A cancel
+therefore loses no pulse however long the stop was, and each late pulse
+comes at most L - (the channel's offset) + 1 cycles late. Several channels
+can then start in the same cycle. A late start arms the channel's next
+period start at its own offset at once, without the half-period rule, so
+the next pulse comes on its own schedule when the off-time rule allows and
+otherwise as soon as it does. When the owner drops instead, the held starts
+are taken in the cycle after the drop, with the gate closed and no pulse.
+
+Reclaim
+~~~~~~~
+
+The old owner counts the cycles from its drop (cycle 0) and decides once, in
+cycle W - 1 of the reclaim wait W = L + 77 (96 to 334 cycles). When its
+synchronized line reads released in cycles W - 2 and W - 1, it starts the
+arbitration pulse in cycle W without the heartbeat timeout or the holdoff. Otherwise it stays STANDBY and follows the ordinary timeout
+rules. Only these two samples decide. A claim of the peer that has ended
+before them, such as the short claim of an armed standby that is reset right
+after it claimed, does not stop the reclaim, while a peer that has become
+owner holds the line through both samples and does.
+
+The reclaim keeps one owner because it is an ordinary arbitration. The armed
+standby, which claims without a pulse, has disarmed by then, because the drop
+comes at least 20 cycles after the release instant, the standby disarms L +
+13 cycles after it, and 20 + W exceeds L + 13 by 84 cycles. A peer that was reset listens for the heartbeat timeout
+plus the holdoff. Any other claim of the peer is an arbitration pulse, and
+the claim rule above settles two arbitrations at every offset. Two released
+samples are needed, as for the armed standby, so that a single wrong sample
+never starts a reclaim beside a new owner.
+
+For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
+``drive_claim`` about 3 cycles after the drop and is reset one cycle later.
+The old owner reads that claim once, around cycle 6, then reads the line
+released again, and in cycles W - 2 and W - 1 as well. It pulses from cycle
+W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
+stages are undriven for W + 18 cycles. Had the short claim stopped the reclaim, the
+old owner would have waited for its heartbeat timeout, 15 us with the reset
+fields, and the reset standby listens for 25 us. When the standby is reset
+after it has become owner and before cycle 124, the line again reads released
+at the decision, and the old owner takes the drive back the same way. When
+the new owner keeps the line, the old owner reads it asserted and stays
+STANDBY.
+
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -766,16 +850,17 @@ release instant. It counts them on its own master count. A re-alignment
 moves the count by a cycle or two, so only a jump of more than half a period
 across the end of the period counts as a period start, forward or back. The
 release instant is the standby's period start at which none remain, and it
-disarms 64 cycles after it. ``dpwm_xs_count`` is the master count of the
+disarms L + 13 cycles after it. The armed standby counts these period starts
+and runs the alignment on the period it had at the ACCEPT, so a period that
+it commits while armed moves neither. ``dpwm_xs_count`` is the master count of the
 same cycle.
 
-``xs_dpwm_ctrl.stop`` acts like a role that does not switch: it only keeps a
-channel from starting a high-side interval, never cuts one, and retirement,
-protection and the negative current limit keep their priority over it.
+``xs_dpwm_ctrl.stop`` holds every period start due (see Pulses at a
+cancel). It never cuts a high-side interval, and retirement, protection and
+the negative current limit keep their priority over it.
 ``xs_dpwm_ctrl.pending`` only delays a period start and never starts a pulse
-at a closed gate. When the claim fails, the pending claim ends 64 cycles
-after the release instant at the latest, and the delayed starts are taken
-without a pulse.
+at a closed gate. When the claim fails, the pending claim ends at the
+disarm at the latest, and the delayed starts are taken without a pulse.
 ``xs_dpwm_ctrl.align`` loads the master counter, and the channels follow it at
 their next period starts as for an offset change. It comes only while the
 controller is not owner.
