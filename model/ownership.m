@@ -4,7 +4,8 @@
 -- that may drop any frame. Time advances in ticks of one heartbeat period;
 -- every frame sent in a tick is delivered or lost before the next tick. Either
 -- controller may die (pins released at once) or power up at any moment, and
--- the host may ask the owner for a planned handover at any moment.
+-- the host may ask the owner for a planned handover or commit a new timing
+-- configuration on either controller at any moment.
 
 const
   HB_TIMEOUT: 3;     -- ticks without an owner frame before a standby may claim
@@ -14,16 +15,21 @@ const
   WINDOW: 1;         -- sampling window after the pulse
   OFFER_TIMEOUT: 2;  -- ticks an owner waits for a token accept
   ARM_CONFIRM: 2;    -- released samples an armed standby needs before it claims
-  DROP_LIMIT: 1;     -- ticks after the release instant by which the owner drops
-  DISARM: 3;         -- ticks after the release instant at which the armed standby disarms
-  RECLAIM_WAIT: 4;   -- ticks from a handing owner's drop to its reclaim decision
+  LIMIT_MIN: 1;      -- shortest drop limit a configuration gives, in ticks
+  LIMIT_MAX: 3;      -- longest drop limit
+  CLAIM_STEPS: 2;    -- ticks from the drop limit to the armed standby's disarm
+  RECLAIM_EXTRA: 3;  -- ticks from the drop limit to the old owner's reclaim decision
+  OWN_LIMIT: 0;      -- 1: the standby disarms on its own live limit, not the OFFER's
+  WITHDRAW_KEEPS: 1; -- 0: a standby commit disarms at once instead of withdrawing
 
 type
   id_t: 0..1;
-  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, OFFERING, HANDING, STOPPING,
-                DROPPED};
-  frame_kind_t: enum {NO_FRAME, HEARTBEAT, OFFER, ACCEPT, STANDBY_FRAME, HANDING_FRAME};
+  role_t: enum {DEAD, LISTEN, STANDBY, ARMED, PULSE, WAIT, OWNER, SETTING, ACKWAIT, OFFERING,
+                HANDING, STOPPING, DROPPED};
+  frame_kind_t: enum {NO_FRAME, HEARTBEAT, SET_FRAME, OFFER, ACCEPT, STANDBY_FRAME, ARMED_FRAME,
+                      HANDING_FRAME};
   count_t: 0..7;
+  limit_t: LIMIT_MIN..LIMIT_MAX;
 
   ctrl_t: record
     role: role_t;
@@ -36,11 +42,19 @@ type
     timer: count_t;
     disarm: count_t;  -- armed standby, ticks since the release instant
     reclaim: boolean; -- the claim is the old owner's reclaim
+    cfg: limit_t;     -- drop limit of the live configuration
+    limit: limit_t;   -- drop limit latched for the OFFER or taken from it
+    withdrawn: boolean;
+    tag: boolean;     -- offer number, the set number of the unit
+    acked: boolean;   -- standby holds the set of a handover request
   end;
 
 var
   ctrl: array [id_t] of ctrl_t;
   link: array [id_t] of frame_kind_t;  -- frame in flight from the indexed sender
+  link_limit: array [id_t] of limit_t; -- drop limit carried by an OFFER in flight
+  link_tag: array [id_t] of boolean;   -- offer number carried by an OFFER or ACCEPT
+  link_ack: array [id_t] of boolean;   -- a STANDBY frame acknowledges the set
 
 function line(): boolean;
 begin
@@ -54,12 +68,12 @@ end;
 
 function owns(r: role_t): boolean;
 begin
-  return r = OWNER | r = OFFERING | r = HANDING | r = STOPPING;
+  return r = OWNER | r = SETTING | r = ACKWAIT | r = OFFERING | r = HANDING | r = STOPPING;
 end;
 
 function is_owner_frame(k: frame_kind_t): boolean;
 begin
-  return k = HEARTBEAT | k = OFFER;
+  return k = HEARTBEAT | k = SET_FRAME | k = OFFER;
 end;
 
 procedure go_standby(i: id_t);
@@ -69,10 +83,22 @@ begin
   ctrl[i].claim := false;
   ctrl[i].drive := false;
   ctrl[i].accept_due := false;
+  ctrl[i].withdrawn := false;
+  ctrl[i].acked := false;
   ctrl[i].hb := 0;
   ctrl[i].hold := 0;
   undefine ctrl[i].timer;
   undefine ctrl[i].disarm;
+  undefine ctrl[i].limit;
+end;
+
+function disarm_at(i: id_t): count_t;
+begin
+  if OWN_LIMIT = 1 then
+    return ctrl[i].cfg + CLAIM_STEPS;
+  else
+    return ctrl[i].limit + CLAIM_STEPS;
+  endif;
 end;
 
 procedure go_owner(i: id_t);
@@ -81,9 +107,11 @@ begin
   ctrl[i].reclaim := false;
   ctrl[i].claim := true;
   ctrl[i].accept_due := false;
+  ctrl[i].withdrawn := false;
   undefine ctrl[i].hb;
   undefine ctrl[i].hold;
   undefine ctrl[i].timer;
+  undefine ctrl[i].limit;
 end;
 
 -- Timer step of one controller, with the line as read at the tick
@@ -119,7 +147,7 @@ begin
     if ctrl[i].timer = ARM_CONFIRM then
       go_owner(i);
       undefine ctrl[i].disarm;
-    elsif !isundefined(ctrl[i].disarm) & ctrl[i].disarm = DISARM then
+    elsif !isundefined(ctrl[i].disarm) & ctrl[i].disarm >= disarm_at(i) then
       if ctrl[1 - i].role = DROPPED then
         error "armed standby disarmed after the owner's drop";
       endif;
@@ -141,7 +169,7 @@ begin
         go_owner(i);
       endif;
     endif;
-  case OFFERING:
+  case ACKWAIT, OFFERING:
     ctrl[i].timer := ctrl[i].timer + 1;
     if ctrl[i].timer = OFFER_TIMEOUT then
       go_owner(i);
@@ -161,7 +189,7 @@ begin
   -- A channel still high at the limit cancels the handover
   case STOPPING:
     ctrl[i].timer := ctrl[i].timer + 1;
-    if ctrl[i].timer = DROP_LIMIT then
+    if ctrl[i].timer = ctrl[i].limit then
       go_owner(i);
     endif;
 
@@ -170,7 +198,8 @@ begin
   -- reclaim. The reclaim arbitrates like any claim but skips the timeouts.
   case DROPPED:
     ctrl[i].timer := ctrl[i].timer + 1;
-    if ctrl[i].timer = RECLAIM_WAIT then
+    if ctrl[i].timer = ctrl[i].limit + RECLAIM_EXTRA then
+      undefine ctrl[i].limit;
       if line_now then
         go_standby(i);
       else
@@ -196,7 +225,15 @@ startstate "both powered down"
     undefine ctrl[i].timer;
     undefine ctrl[i].disarm;
     ctrl[i].reclaim := false;
+    ctrl[i].cfg := LIMIT_MIN;
+    undefine ctrl[i].limit;
+    ctrl[i].withdrawn := false;
     link[i] := NO_FRAME;
+    undefine link_limit[i];
+    ctrl[i].tag := false;
+    ctrl[i].acked := false;
+    link_tag[i] := false;
+    link_ack[i] := false;
   endfor;
 endstartstate;
 
@@ -251,6 +288,9 @@ ruleset i: id_t do
     undefine ctrl[i].hold;
     undefine ctrl[i].timer;
     undefine ctrl[i].disarm;
+    undefine ctrl[i].limit;
+    ctrl[i].withdrawn := false;
+    ctrl[i].acked := false;
     ctrl[i].reclaim := false;
   end;
 
@@ -280,17 +320,31 @@ ruleset i: id_t do
     switch ctrl[i].role
     case OWNER:
       link[i] := HEARTBEAT;
+    case SETTING:
+      link[i] := SET_FRAME;
+      ctrl[i].role := ACKWAIT;
+      ctrl[i].timer := 0;
+    case ACKWAIT:
+      link[i] := HEARTBEAT;
     case OFFERING:
       link[i] := OFFER;
+      link_limit[i] := ctrl[i].limit;
+      link_tag[i] := ctrl[i].tag;
     case HANDING, STOPPING:
       link[i] := HANDING_FRAME;
     case ARMED:
       if ctrl[i].accept_due then
         link[i] := ACCEPT;
+        link_tag[i] := ctrl[i].tag;
         ctrl[i].accept_due := false;
-      else
+      elsif ctrl[i].withdrawn then
         link[i] := STANDBY_FRAME;
+      else
+        link[i] := ARMED_FRAME;
       endif;
+    case STANDBY:
+      link[i] := STANDBY_FRAME;
+      link_ack[i] := ctrl[i].acked;
     else
       link[i] := STANDBY_FRAME;
     endswitch;
@@ -302,6 +356,9 @@ ruleset i: id_t do
   ==>
   begin
     link[i] := NO_FRAME;
+    undefine link_limit[i];
+    link_tag[i] := false;
+    link_ack[i] := false;
   end;
 
   rule "deliver frame"
@@ -317,9 +374,7 @@ ruleset i: id_t do
           ctrl[r].hb := 0;
         case DROPPED:
         case ARMED:
-          if link[i] = HEARTBEAT then
-            go_standby(r);
-          endif;
+          go_standby(r);
         -- The reclaim skips the holdoff, so its pulse can start while a
         -- standby that timed out in the wait is confirming its own claim.
         -- That standby wins, and the reclaim backs off on its window.
@@ -327,45 +382,89 @@ ruleset i: id_t do
           if !ctrl[r].reclaim then
             error "owner frame while claiming";
           endif;
-        case OWNER, OFFERING, HANDING, STOPPING:
+        case OWNER, SETTING, ACKWAIT, OFFERING, HANDING, STOPPING:
           error "owner frame while owning";
         else
         endswitch;
+        if link[i] = SET_FRAME & ctrl[r].role = STANDBY then
+          ctrl[r].acked := true;
+        endif;
       endif;
       if link[i] = OFFER then
         switch ctrl[r].role
         case STANDBY:
+          ctrl[r].acked := false;
           ctrl[r].role := ARMED;
           ctrl[r].accept_due := true;
+          ctrl[r].withdrawn := false;
+          ctrl[r].limit := link_limit[i];
+          ctrl[r].tag := link_tag[i];
           ctrl[r].timer := 0;
           undefine ctrl[r].hb;
           undefine ctrl[r].hold;
-        case ARMED:
-          ctrl[r].accept_due := true;
         else
         endswitch;
       endif;
       if link[i] = ACCEPT then
         switch ctrl[r].role
         case OFFERING:
-          ctrl[r].role := HANDING;
-          ctrl[r].timer := 0;
-        case OWNER, HANDING, STOPPING, LISTEN, STANDBY:
+          if link_tag[i] = ctrl[r].tag then
+            ctrl[r].role := HANDING;
+            ctrl[r].timer := 0;
+          endif;
+        case OWNER, SETTING, ACKWAIT, HANDING, STOPPING, LISTEN, STANDBY:
         else
           error "token accept not expected";
         endswitch;
       endif;
+      -- A STATUS frame other than ARMED after the ACCEPT cancels
+      if link[i] = STANDBY_FRAME & (ctrl[r].role = HANDING | ctrl[r].role = STOPPING) then
+        go_owner(r);
+      endif;
+      if link[i] = STANDBY_FRAME & link_ack[i] & ctrl[r].role = ACKWAIT then
+        ctrl[r].role := OFFERING;
+        ctrl[r].timer := 0;
+        ctrl[r].limit := ctrl[r].cfg;
+        ctrl[r].tag := !ctrl[r].tag;
+      endif;
     endif;
     link[i] := NO_FRAME;
+    undefine link_limit[i];
+    link_tag[i] := false;
+    link_ack[i] := false;
   end;
 
   rule "host asks for handover"
     ctrl[i].role = OWNER & ctrl[i].drive
   ==>
   begin
-    ctrl[i].role := OFFERING;
-    ctrl[i].timer := 0;
+    ctrl[i].role := SETTING;
   end;
+
+  -- A commit of the timing fields cancels a handover on the owner and makes
+  -- an armed standby withdraw. A withdrawn standby still claims a released
+  -- line until its disarm.
+  ruleset v: limit_t do
+    rule "commit timing"
+      ctrl[i].role != DEAD & ctrl[i].cfg != v
+    ==>
+    begin
+      ctrl[i].cfg := v;
+      switch ctrl[i].role
+      case OFFERING, HANDING, STOPPING:
+        go_owner(i);
+      case ARMED:
+        if WITHDRAW_KEEPS = 1 then
+          ctrl[i].withdrawn := true;
+        elsif ctrl[1 - i].role = DROPPED then
+          error "armed standby disarmed after the owner's drop";
+        else
+          go_standby(i);
+        endif;
+      else
+      endswitch;
+    end;
+  endruleset;
 
 endruleset;
 

@@ -56,6 +56,8 @@ claim_pulse9_late|claim|at most one controller wins|PULSE_ID0=9 LATE_MAX=1
 claim_pulse8|claim|at most one controller wins|PULSE_ID0=8 LATE_MAX=0
 claim_pulse9_slip|claim|at most one controller wins|PULSE_ID0=9 SLIP_MAX=1
 claim_drain2|claim|a claim race ends with an owner|DRAIN=2
-ownership_drop_late|ownership|armed standby disarmed after the owner's drop|DROP_LIMIT=2
+ownership_drop_late|ownership|armed standby disarmed after the owner's drop|CLAIM_STEPS=0
+ownership_own_limit|ownership|armed standby disarmed after the owner's drop|OWN_LIMIT=1
+ownership_withdraw_disarm|ownership|armed standby disarmed after the owner's drop|WITHDRAW_KEEPS=0
 VARIANTS
 exit $status

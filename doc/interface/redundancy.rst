@@ -1155,11 +1155,15 @@ What the models check
      - Properties
    * - ``model/ownership.m``
      - Two controllers, a link that drops any frame, heartbeat timeout,
-       holdoff, claim arbitration at tick level, planned handover with offer
-       and accept, a drop at any tick up to the drop limit or a cancel, the
-       armed standby's disarm, the old owner's reclaim after its drop, either
-       controller dying or powering up at any moment. A frame that a state
-       does not expect is an error, and so is a disarm after the drop.
+       holdoff, claim arbitration at tick level, planned handover with the
+       set and its acknowledgement, offer and accept, a drop at any tick up
+       to the drop limit or a cancel, the armed standby's disarm, the old
+       owner's reclaim after its drop, either controller dying or powering
+       up at any moment. The drop limit is taken from the owner's
+       configuration at the acknowledgement and carried in the OFFER, and a
+       commit that changes it can come on either controller at any moment.
+       A frame that a state does not expect is an error, and so is a disarm
+       after the drop.
      - At most one controller drives. Drive only while claiming and owning.
        A dead controller releases its pins. From every state a live
        controller can come to drive. Every handover can complete or fall back.
@@ -1178,10 +1182,13 @@ more than one frame in flight per direction, the rail state (hiccup and
 latch-off do not change the protocol), and single upsets, which the voted
 synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
 holdoff and pulse values of the ownership model are the smallest at which the
-requests collide. The drop limit is 1 tick after the release instant, the
-armed standby disarms in the third tick counted from the release instant,
-and the 128-cycle wait is 4 ticks, which keeps the order of the unit's 48,
-64 and 128 cycles.
+requests collide. The drop limit L is 1 to 3 ticks after the release
+instant, the armed standby disarms L + 2 ticks after it and the reclaim wait
+is L + 3 ticks, which keeps the order of the unit's L, L + 13 and L + 77
+cycles. The set number is one bit, which is enough because a new request
+needs a set acknowledged by a STANDBY controller. A commit is one event that
+changes the limit, and the model leaves out the pulses at a cancel, which
+the DPWM testbench checks.
 
 The claim model counts the holdoff in cycles and lets it run out after one
 released read, which allows more claim starts than the microsecond holdoff
@@ -1232,11 +1239,19 @@ consecutive-sample rule.
      - fail the liveness
      - liveness violated
    * - ``ownership``
-     - drop limit 1 tick, disarm 3, reclaim wait 4
+     - drop limit 1 to 3 ticks, disarm L + 2, reclaim wait L + 3
      - pass
-     - pass, 5,232 states, under 1 s
+     - pass, 483,750 states, 18 s
    * - ``ownership_drop_late``
-     - drop limit 2 ticks
+     - disarm at L
+     - find a disarm after the drop
+     - disarm after the drop
+   * - ``ownership_own_limit``
+     - the standby disarms on its own live limit
+     - find a disarm after the drop
+     - disarm after the drop
+   * - ``ownership_withdraw_disarm``
+     - a commit on the armed standby disarms it at once
      - find a disarm after the drop
      - disarm after the drop
 
