@@ -553,3 +553,73 @@ loses.
      - high
      - ID 0's window reads its samples of cycles 13 and 14, released, and
        both controllers are in CONFIRM
+
+Review of the drop limit
+------------------------
+
+R14 was found at the largest dead time, where a handover at 48 A always
+ran into the fixed drop limit. Its fix (the drop limit sent in the OFFER,
+the cancel rules and the pulses at a cancel) was written into the
+redundancy part and then worked through by hand before its RTL, with
+commits on either controller at each step, a cancel at the first cycle of
+the stop, inside the pulse at offset 0 and at the limit, the longest and
+shortest period, and resets. The cases D1 to D4 came out of that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R14
+     - At dead time 15 and 48 A every planned handover is cancelled by the
+       fixed 51-cycle drop limit. A limit derived on each side from its own
+       fields comes apart when only the standby commits ``min_off``, and a
+       longer stop loses up to N - 1 pulses at a cancel
+     - high
+     - The owner sends the stop span in the OFFER and both sides use its
+       drop limit L, the standby disarms at L + 13 and the reclaim waits
+       L + 77. A commit of the timing fields or the duty clamp cancels on
+       the owner and makes an armed standby withdraw, and held starts take
+       their pulses at a cancel
+     - ``make model`` (``ownership``, ``ownership_own_limit``,
+       ``ownership_withdraw_disarm``), ``top_xs_verify_drop_48a``,
+       ``top_xs_verify_drop_repeat``, ``top_xs_drop_limit_step``,
+       ``dpwm_stop_cancel``
+   * - D1
+     - The standby commits period 96 about 10 us before the release instant
+       at the reset fields. Its master counter wraps at 96, the release
+       instant comes about 5 us early and it disarms before the owner drops,
+       so nobody claims and the stages are undriven for 283 cycles
+     - medium
+     - The armed standby counts the release instant on a count of its own
+       at the period of the ACCEPT, loaded by alignments computed at that
+       period
+     - ``xs_core_standby_period_commit``
+   * - D2
+     - The DPWM part still said that a period start in the stop takes its
+       period without a pulse, against the pulses at a cancel
+     - medium
+     - The held-start rule, the drop case and the next-start rule are in the
+       DPWM part (Handover controls), and the redundancy part points to it
+     - ``dpwm_stop_cancel``
+   * - D3
+     - At P 96 and D 15 with the duty at ``on_max``, a channel that took a
+       late pulse after a cancel stays late by the same delay, because a
+       pulse of ``on_max`` fills the period
+     - low
+     - None in the design, the late start loses no pulse. The DPWM part
+       states the behaviour and when the channel is back on its offset
+     - ``dpwm_stop_cancel``
+   * - D4
+     - Stale figures of the fixed limits: the reclaim example (cycle 124),
+       the model note (48, 64 and 128 cycles) and the expected cancel of
+       ``top_xs_drop_limit_step`` and the 128-cycle reclaim of
+       ``top_xs_reset_claim_planned``
+     - low
+     - Figures given in L and W, the two tests expect a drop and a reclaim
+       after W
+     - ``top_xs_drop_limit_step``, ``top_xs_reset_claim_planned``

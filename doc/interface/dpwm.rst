@@ -428,15 +428,30 @@ Handover controls
 ~~~~~~~~~~~~~~~~~
 
 The redundancy unit uses four controls when the drive passes to the twin.
-While ``xs_dpwm_ctrl.stop`` is high, no channel starts a new high-side
-pulse. A channel whose period starts while ``stop`` is high takes the
-period without a pulse (as a period of zero on-time, so the low side stays
-on while the channel switches), and ``allon`` raises no pulse either. A pulse
-whose period started before ``stop`` rose runs to its normal end, and the
-guard's ``min_on`` and dead time apply as always. So no new rising edge
-appears at the pins later than D + 2 cycles after the cycle in which ``stop``
-is first high, and pulses resume at each channel's first period start after
-``stop`` falls.
+While ``xs_dpwm_ctrl.stop`` is high, no channel starts a new period. A
+channel whose start value comes up while ``stop`` is high keeps the start
+due, as while a claim is pending, and stays in the low-side interval of its
+previous period. ``allon`` raises no pulse either. A pulse whose period
+started before ``stop`` rose runs to its normal end, and the guard's
+``min_on`` and dead time apply as always. So no new rising edge appears at
+the pins later than D + 2 cycles after the cycle in which ``stop`` is first
+high.
+
+When ``stop`` falls while the controller still drives (the owner cancelled
+the handover), every channel with a start due takes it in that cycle as an
+ordinary period start, with its full on-time from its current duty
+register, or as soon as the off-time since its previous pulse has reached
+``min_off_eff``. Several channels can start in the same cycle. When ``stop``
+falls because the owner dropped the drive, its gate is closed in that cycle
+and the due starts are taken without a pulse.
+
+A start taken from a due flag (late) arms the channel's next start value at
+once, without the half-period rule, so the next period starts at the
+channel's own offset when the off-time rule allows it and otherwise as soon
+as it does. A late pulse of ``on_max`` fills the whole period (``on_max`` +
+2 D + ``min_off_eff`` + 2 = P), so while the duty stays at ``on_max`` the
+channel stays late by the same delay. It is back on its offset in the first
+period in which its on-time is below ``on_max`` by at least the delay.
 
 An ``xs_dpwm_ctrl.align`` pulse in cycle t loads the master counter with
 ``xs_dpwm_ctrl.count`` at the end of cycle t, so the count is ``count`` in

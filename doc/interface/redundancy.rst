@@ -620,10 +620,10 @@ loop state away from it. The owner's transient path is therefore disarmed
 from the start of the OFFER until it drops the drive or cancels (transient
 path part, Detection), and an override that is running when the OFFER starts
 ends at once without a handback. A load step in the handover then gets the
-linear loop alone, on the owner as on the standby. When that step leaves a
-channel in its high-side interval past the drop limit, the owner cancels as
-for any long on-time, keeps the drive and arms
-its transient path again through the rearm window. An override that ends
+linear loop alone, on the owner as on the standby. The drop limit covers
+the longest on-time, so such a step no longer cancels the handover. After
+any cancel the owner keeps the drive and arms its transient path again
+through the rearm window. An override that ends
 before the OFFER is not followed by the standby until it adopts a set whose
 snapshot was taken after the handback.
 
@@ -694,9 +694,10 @@ earliest. A channel whose period starts in the release instant keeps its
 latched on-time t_on (at most ``on_max``), and its high-side interval ends
 by cycle D + t_on + 2. The owner therefore decides to drop in the first of
 cycles 19 to L in which no channel is in its high-side interval, which is
-always there when the latched on-time is at most ``on_max``. When a channel
-is still in its high-side interval in cycle L, the owner cancels the
-handover in cycle L. The drop, the first cycle with the pads released, lies
+always there, because the latched on-time is at most ``on_max``. When a
+channel is still in its high-side interval in cycle L, the owner cancels
+the handover in cycle L. That cancel is kept as a guard against a fault
+that stretches a pulse and is not reached otherwise. The drop, the first cycle with the pads released, lies
 in cycles 20 to L + 1.
 
 The armed standby reads the line released through its synchronizer two
@@ -769,25 +770,27 @@ commit less than about 17 us (two STATUS frames) before the release instant
 can reach the owner only after the drop, and a standby that stepped back
 then would leave the stages undriven until the old owner's reclaim. In that
 case the handover completes and the new owner runs with its new fields. The
-release instant is counted on the period and alignment of the ACCEPT, not on
-the changed period. An OWNER frame disarms a withdrawn standby like an armed
-one.
+release instant is counted on a count of the ownership unit that runs at
+the period of the ACCEPT and is loaded by the alignments, which are also
+computed at that period, so a changed period moves neither the release
+instant nor the disarm. The DPWM master counter takes the new period at
+once, so after such a commit the new owner's channels start on its own
+count at the new period, off the old owner's schedule, and a pending start
+is still taken when the gate opens. An OWNER frame disarms a withdrawn
+standby like an armed one.
 
 Pulses at a cancel
 ~~~~~~~~~~~~~~~~~~
 
 In the stop, a channel whose period starts keeps the start due and takes no
-pulse, as while a planned claim is pending. When the owner cancels, every
-channel with a start due takes it in the first cycle after the cancel, in
-which ``stop`` is low, with its full on-time from the current duty word, and
-after the off-time rule (``min_off``) of its previous pulse. A cancel
-therefore loses no pulse however long the stop was, and each late pulse
-comes at most L - (the channel's offset) + 1 cycles late. Several channels
-can then start in the same cycle. A late start arms the channel's next
-period start at its own offset at once, without the half-period rule, so
-the next pulse comes on its own schedule when the off-time rule allows and
-otherwise as soon as it does. When the owner drops instead, the held starts
-are taken in the cycle after the drop, with the gate closed and no pulse.
+pulse. When the owner cancels, every channel with a start due takes it in
+the first cycle after the cancel, in which ``stop`` is low, with its full
+on-time (the DPWM part gives the rule, Handover controls). A cancel
+therefore loses no pulse however long the stop was, and the first late
+pulse of a channel comes at most L - (its offset) + 1 cycles late. A channel
+whose duty stays at ``on_max`` stays late by that delay until its on-time
+falls. When the owner drops instead, the held starts are taken in the cycle
+after the drop, with the gate closed and no pulse.
 
 Reclaim
 ~~~~~~~
@@ -818,7 +821,7 @@ W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
 stages are undriven for W + 18 cycles. Had the short claim stopped the reclaim, the
 old owner would have waited for its heartbeat timeout, 15 us with the reset
 fields, and the reset standby listens for 25 us. When the standby is reset
-after it has become owner and before cycle 124, the line again reads released
+after it has become owner and before cycle W - 4, the line again reads released
 at the decision, and the old owner takes the drive back the same way. When
 the new owner keeps the line, the old owner reads it asserted and stays
 STANDBY.
@@ -846,14 +849,13 @@ most one cycle between two frames.
 The number of subtractions at the OFFER's alignment is the number of the
 owner's period starts since the OFFER started (plus one when the loaded
 count is 0), so the standby knows how many period starts remain to the
-release instant. It counts them on its own master count. A re-alignment
-moves the count by a cycle or two, so only a jump of more than half a period
-across the end of the period counts as a period start, forward or back. The
-release instant is the standby's period start at which none remain, and it
-disarms L + 13 cycles after it. The armed standby counts these period starts
-and runs the alignment on the period it had at the ACCEPT, so a period that
-it commits while armed moves neither. ``dpwm_xs_count`` is the master count of the
-same cycle.
+release instant. It counts them on its release count, a count of the
+ownership unit that runs from 0 to the period of the ACCEPT minus one and
+takes the alignment's ``count`` with every alignment, as the master counter
+does. A re-alignment moves the count by a cycle or two, so only a jump of
+more than half a period across the end of the period counts as a period
+start, forward or back. The release instant is the standby's period start
+at which none remain, and it disarms L + 13 cycles after it.
 
 ``xs_dpwm_ctrl.stop`` holds every period start due (see Pulses at a
 cancel). It never cuts a high-side interval, and retirement, protection and
@@ -1272,15 +1274,15 @@ Each counterexample found while the models were written is a directed test:
   claim at ID 1's first flops (``top_xs_race_id1_late_sample``). ID 1 must
   start its claim 4 cycles after ID 0 and back off, and ID 0 must win.
 * Planned handover at the largest dead time of 15, in steady state at 12 A
-  (``top_xs_drop_limit_steady``), which must drop within the drop limit with
-  a drive gap of at most 10 cycles, and with a load step to 48 A 1.5 us
-  before the release instant (``top_xs_drop_limit_step``), which must cancel
-  and keep the old owner. Either test judges the drop or the cancel against
-  the on-time latched at the release instant, with 2 cycles of margin for
-  the frame timing that gives the release instant.
+  (``top_xs_drop_limit_steady``) and with a load step to 48 A 1.5 us before
+  the release instant (``top_xs_drop_limit_step``). Both must drop within
+  the drop limit L of the owner's fields with a drive gap of at most 10
+  cycles, because a latched on-time never exceeds ``on_max``. Either test
+  judges the drop against the on-time latched at the release instant, with
+  2 cycles of margin for the frame timing that gives the release instant.
 * The armed standby reset right after its claim
   (``top_xs_reset_claim_planned``): the old owner must start its reclaim
-  pulse 128 cycles after its drop.
+  pulse W cycles after its drop.
 
 The link layer has a unit testbench with a transmitter and a receiver on
 clocks of their own. Besides clean, corrupted, cut and glitched frames and
