@@ -1283,6 +1283,18 @@ Each counterexample found while the models were written is a directed test:
 * The armed standby reset right after its claim
   (``top_xs_reset_claim_planned``): the old owner must start its reclaim
   pulse W cycles after its drop.
+* Upsets on the armed standby's planned-claim path at a planned handover
+  at 12 A (``top_xs_upset_planned_strobe``, ``_takeover``, ``_hold``,
+  ``_due`` and ``_align``): one copy of the ownership state in the cycle
+  before the takeover strobe and in its cycle, the registered strobe
+  itself, one copy of the first-drive hold in each of its cycles, one copy
+  of a channel's due start while the claim is pending, and one copy of the
+  alignment count at every alignment and of the master count when the
+  claim turns pending and at the strobe. One controller drives throughout,
+  the old owner does not reclaim, every high-side width lies between
+  ``min_on`` and ``on_max`` and every off-time between ``min_off_eff`` and
+  1.5 periods, with one count of margin, over the 30 us around the drop.
+  A lost pulse would leave an off-time of about two periods.
 
 The link layer has a unit testbench with a transmitter and a receiver on
 clocks of their own. Besides clean, corrupted, cut and glitched frames and

@@ -340,6 +340,7 @@ class tk_xs_pulse_log;
   realtime rise[MAX_CH][$];
   int driver[MAX_CH][$];
   duty_t duty[MAX_CH][$];
+  realtime width[MAX_CH][$];  // high-side width, negative while the pulse runs
   bit high[MAX_CH];
 
   function void sample(int unsigned ch, bit now_high, int drv, duty_t word, realtime now);
@@ -347,12 +348,15 @@ class tk_xs_pulse_log;
       rise[ch].push_back(now);
       driver[ch].push_back(drv);
       duty[ch].push_back(word);
+      width[ch].push_back(-1.0);
       if (rise[ch].size() > 4096) begin
         void'(rise[ch].pop_front());
         void'(driver[ch].pop_front());
         void'(duty[ch].pop_front());
+        void'(width[ch].pop_front());
       end
     end
+    if (!now_high && high[ch] && width[ch].size() > 0) width[ch][$] = now - rise[ch][$];
     high[ch] = now_high;
   endfunction
 

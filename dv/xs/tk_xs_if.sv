@@ -93,6 +93,18 @@ interface tk_xs_board_if (
   int unsigned strobe_repair_cycles;
   bit strobe_upset_done;
 
+  // Raised by a test, one register on controller 1's planned-claim path takes
+  // an upset at the claim (kind 1: the registered takeover strobe, 2: one copy
+  // of the first-drive hold, 3: one copy of a channel's due start, 4: one copy
+  // of the alignment and master counts); the top counts the upsets and those
+  // that the unit's tmr_count must show
+  bit claim_upset_req;
+  int unsigned claim_upset_kind;
+  int unsigned claim_upset_copy;
+  int unsigned claim_upsets;
+  int unsigned claim_upsets_voted;
+  bit claim_upset_done;
+
   // Shared stage pins
   logic [MAX_CH-1:0] pin_pwm;
   logic [MAX_CH-1:0] pin_pwm_en;

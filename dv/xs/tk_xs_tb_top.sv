@@ -400,4 +400,105 @@ module tk_xs_tb_top;
     board.strobe_upset_done = 1'b1;
   end
 
+  // Upsets on controller 1's planned-claim path, at the claim. A voted
+  // register takes the flip in one copy, the plain takeover register in
+  // itself; each upset lasts until the register is next written.
+`define TK_FLIP_COPY(REG, COPY, BIT) \
+  case (COPY) \
+    0: begin \
+      forced = 1024'(REG.copy0_q) ^ (1024'(1) << (BIT)); \
+      force REG.copy0_q = forced; \
+      #3ns; \
+      release REG.copy0_q; \
+    end \
+    1: begin \
+      forced = 1024'(REG.copy1_q) ^ (1024'(1) << (BIT)); \
+      force REG.copy1_q = forced; \
+      #3ns; \
+      release REG.copy1_q; \
+    end \
+    default: begin \
+      forced = 1024'(REG.copy2_q) ^ (1024'(1) << (BIT)); \
+      force REG.copy2_q = forced; \
+      #3ns; \
+      release REG.copy2_q; \
+    end \
+  endcase
+
+  localparam int unsigned DUE_BIT = 7;
+
+  initial begin : claim_upset
+    logic [1023:0] forced;
+    bit pending_seen;
+    bit due_flipped;
+    bit busy_before;
+    board.claim_upsets = 0;
+    board.claim_upsets_voted = 0;
+    board.claim_upset_done = 1'b0;
+    pending_seen = 1'b0;
+    due_flipped = 1'b0;
+    busy_before = 1'b0;
+    wait (board.claim_upset_req);
+    forever begin
+      @(negedge clk1);
+      case (board.claim_upset_kind)
+        // The registered strobe of the planned claim reads low in its cycle
+        1: begin
+          if (dut1.u_redund.u_own.takeover_q === 1'b1 && dut1.u_redund.u_own.ctrl_q.planned) begin
+            force dut1.u_redund.u_own.takeover_q = 1'b0;
+            #3ns;
+            release dut1.u_redund.u_own.takeover_q;
+            board.claim_upsets++;
+            break;
+          end
+        end
+        // One copy of the first-drive hold, in each cycle of its count
+        2: begin
+          if (dut1.u_redund.first_hold_q != '0) begin
+            `TK_FLIP_COPY(dut1.u_redund.u_first_hold, board.claim_upset_copy, dut1.u_redund.first_hold_q == 2'd2)
+            // The unit counts one disagreement for the three consecutive cycles
+            if (board.claim_upsets == 0) board.claim_upsets_voted++;
+            board.claim_upsets++;
+            if (dut1.u_redund.first_hold_q == 2'd1) break;
+          end
+        end
+        // One copy of channel 1's due start, set while the claim is pending
+        // and cleared once a start is due
+        3: begin
+          if (dut1.u_redund.own_dpwm_pending && !dut1.drive_oe) begin
+            if (dut1.u_dpwm.g_chan[1].u_channel.state_bits_q[DUE_BIT] !==
+                dut1.u_dpwm.g_chan[1].u_channel.state_q.due)
+              $fatal(1, "due flag is not bit %0d of the channel state", DUE_BIT);
+            if (!pending_seen || (dut1.u_dpwm.g_chan[1].u_channel.state_q.due && !due_flipped)) begin
+              `TK_FLIP_COPY(dut1.u_dpwm.g_chan[1].u_channel.u_state_tmr, board.claim_upset_copy, DUE_BIT)
+              board.claim_upsets++;
+              due_flipped = pending_seen;
+              pending_seen = 1'b1;
+            end
+          end
+          if (dut1.u_redund.u_own.takeover_q === 1'b1) break;
+        end
+        // One copy of the alignment count at the start of every alignment
+        // of the armed standby, and one copy of the master count when the
+        // claim turns pending and at the strobe
+        4: begin
+          if (dut1.u_redund.u_align.ctrl_q.busy && !busy_before) begin
+            `TK_FLIP_COPY(dut1.u_redund.u_align.u_ctrl, board.claim_upset_copy, 5)
+            board.claim_upsets++;
+            board.claim_upsets_voted++;
+          end
+          busy_before = dut1.u_redund.u_align.ctrl_q.busy;
+          if ((dut1.u_redund.own_dpwm_pending && !pending_seen) || dut1.u_redund.u_own.takeover === 1'b1) begin
+            `TK_FLIP_COPY(dut1.u_dpwm.u_master.u_count_tmr, board.claim_upset_copy, 1)
+            board.claim_upsets++;
+            pending_seen = 1'b1;
+          end
+          if (dut1.u_redund.u_own.takeover_q === 1'b1) break;
+        end
+        default: break;
+      endcase
+    end
+    board.claim_upset_done = 1'b1;
+  end
+
 endmodule

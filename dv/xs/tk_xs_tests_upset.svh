@@ -506,6 +506,149 @@ class tk_xs_test_strobe_upset extends tk_xs_test;
 
 endclass
 
+// Upsets on the armed standby's planned-claim path at the claim, in a planned handover at 12 A:
+// +claim_upset=strobe (one copy of the ownership state around the takeover strobe), takeover (the
+// registered strobe), hold (one copy of the first-drive hold), due (one copy of a channel's due
+// start while the claim is pending) or align (one copy of the alignment and master counts), and
+// +upset_copy=0 to 2. One controller drives throughout and every pulse keeps the on and off bounds.
+class tk_xs_test_planned_claim_upset extends tk_xs_test;
+
+  int unsigned both_drive_cycles;
+  bit watching;
+
+  function new(tk_xs_env env);
+    super.new(env, "planned_claim_upset");
+  endfunction
+
+  task automatic read_tmr(int c, output int unsigned count);
+    xs_status_t s;
+    logic [31:0] word;
+    env.side[c].read_xs(s, word);
+    count = s.tmr_count;
+  endtask
+
+  task automatic watch_owners();
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        env.wait_cycles(1);
+        if (env.bif.pad_oe[0] === 1'b1 && env.bif.pad_oe[1] === 1'b1) both_drive_cycles++;
+      end
+    join_none
+  endtask
+
+  // High-side widths within the minimum on-time and on_max, off-times at least min_off and
+  // below one and a half periods, over the pulses that start in the window. A lost pulse leaves
+  // an off-time of about two periods, a pulse that comes late within the drive gap much less.
+  function void check_pulses(realtime from, realtime till, reg_dpwm_t dpwm);
+    int unsigned period;
+    int unsigned min_off;
+    int on_max;
+    real width_min;
+    real width_max;
+    real off_min;
+    real off_max;
+    int unsigned counted;
+    period = dpwm.period < 96 ? 96 : dpwm.period;
+    min_off = dpwm.min_off < dpwm.dead_time ? dpwm.dead_time : dpwm.min_off;
+    on_max = int'(period) - 2 * int'(dpwm.dead_time) - int'(min_off) - 2;
+    width_min = 1.0e9;
+    width_max = 0.0;
+    off_min = 1.0e9;
+    off_max = 0.0;
+    for (int k = 0; k < env.num_ch; k++) begin
+      for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
+        real w;
+        if (env.pulses.rise[k][i] < from || env.pulses.rise[k][i] > till) continue;
+        if (env.pulses.width[k][i] < 0.0) continue;
+        w = env.pulses.width[k][i] / 12.5ns;
+        counted++;
+        if (w < width_min) width_min = w;
+        if (w > width_max) width_max = w;
+        if (i + 1 < env.pulses.rise[k].size()) begin
+          real off;
+          off = (env.pulses.rise[k][i+1] - env.pulses.rise[k][i] - env.pulses.width[k][i]) / 12.5ns;
+          if (off < off_min) off_min = off;
+          if (off > off_max) off_max = off;
+        end
+      end
+    end
+    sb.check(counted > 0, "pulses_seen", "no pulse in the window around the claim");
+    sb.measure_band("pulse_width_counts", width_min, real'(dpwm.min_on) - 1.0, real'(on_max) + 1.0, "counts");
+    sb.measure_band("pulse_width_max_counts", width_max, real'(dpwm.min_on) - 1.0, real'(on_max) + 1.0, "counts");
+    sb.measure_band("pulse_off_min_counts", off_min, real'(min_off) - 1.0, 1.5 * real'(period), "counts");
+    sb.measure_band("pulse_off_max_counts", off_max, real'(min_off) - 1.0, 1.5 * real'(period), "counts");
+  endfunction
+
+  virtual task run();
+    string kind;
+    int unsigned copy;
+    bit ok;
+    int unsigned tmr_before;
+    int unsigned tmr_after;
+    realtime t_cmd;
+    realtime release_at;
+    reg_dpwm_t dpwm;
+    if (!$value$plusargs("claim_upset=%s", kind)) kind = "strobe";
+    if (!$value$plusargs("upset_copy=%d", copy)) copy = 0;
+    standard_start(12.0);
+    watch_owners();
+    dpwm = env.side[1].regs.get(REG_DPWM);
+    read_tmr(1, tmr_before);
+
+    case (kind)
+      "strobe": begin
+        env.bif.strobe_upset_copy = copy;
+        env.bif.strobe_upset_bit = 0;
+        env.bif.strobe_upset_req = 1'b1;
+      end
+      "takeover": env.bif.claim_upset_kind = 1;
+      "hold": env.bif.claim_upset_kind = 2;
+      "due": env.bif.claim_upset_kind = 3;
+      "align": env.bif.claim_upset_kind = 4;
+      default: sb.check(1'b0, "claim_upset_kind", {"unknown kind ", kind});
+    endcase
+    if (kind != "strobe") begin
+      env.bif.claim_upset_copy = copy;
+      env.bif.claim_upset_req = 1'b1;
+    end
+
+    t_cmd = $realtime;
+    handover_command(0);
+    wait_drive(1, 400.0, ok);
+    sb.check(ok, "handover_done", "controller 1 did not take the drive");
+    release_at = env.model.oe_fall[0];
+    env.wait_us(30.0);
+    if (kind == "strobe") begin
+      sb.check(env.bif.strobe_upset_done, "upset_done", "no takeover strobe seen");
+      sb.measure_band("claim_upsets", real'(env.bif.strobe_upsets), 2.0, 2.0, "upsets");
+    end else begin
+      sb.check(env.bif.claim_upset_done, "upset_done", "the claim passed without the upsets");
+      sb.measure_min("claim_upsets", real'(env.bif.claim_upsets), 1.0, "upsets");
+    end
+    sb.check(env.model.claim_rise[1] >= env.model.oe_fall[0], "claim_after_release",
+             "controller 1 claimed before controller 0 released");
+    sb.measure_max("both_drive_cycles", real'(both_drive_cycles), 0.0, "cycles");
+    sb.measure_max("unplanned_claims", real'(env.model.unplanned_claims[1]), 0.0, "count");
+    sb.measure_max("reclaims_ctrl0", real'(env.model.reclaims[0]), 0.0, "count");
+    check_pulses(release_at - 10us, release_at + 20us, dpwm);
+
+    env.wait_us(150.0);
+    watching = 1'b0;
+    check_owner(1, "after");
+    check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
+    check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
+    measure_regulation("after_claim", 50.0);
+    read_tmr(1, tmr_after);
+    if (kind == "strobe")
+      sb.measure_band("tmr_count_ctrl1", real'(tmr_after), real'(tmr_before + 1), real'(tmr_before + 1), "count");
+    else
+      sb.measure_band("tmr_count_ctrl1", real'(tmr_after), real'(tmr_before + env.bif.claim_upsets_voted),
+                      real'(tmr_before + env.bif.claim_upsets_voted), "count");
+  endtask
+
+endclass
+
 function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
   case (name)
     "upset_moment": begin
@@ -522,6 +665,10 @@ function automatic tk_xs_test tk_xs_make_upset_test(string name, tk_xs_env env);
     end
     "strobe_upset": begin
       tk_xs_test_strobe_upset t = new(env);
+      return t;
+    end
+    "planned_claim_upset": begin
+      tk_xs_test_planned_claim_upset t = new(env);
       return t;
     end
     default: return null;
