@@ -5,5 +5,7 @@ bind tk_redund_own tk_redund_checker u_checker (
     .ctrl_id(ctrl_id),
     .drive_claim(drive_claim),
     .drive_oe(drive_oe),
-    .state(ctrl_q.state)
+    .state(ctrl_q.state),
+    .step(ctrl_q.step),
+    .drop_limit(drop_limit)
 );

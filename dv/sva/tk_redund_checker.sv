@@ -5,7 +5,9 @@ module tk_redund_checker (
     input logic ctrl_id,
     input logic drive_claim,
     input logic drive_oe,
-    input logic [3:0] state
+    input logic [3:0] state,
+    input logic [8:0] step,
+    input logic [8:0] drop_limit
 );
 
   // States of tk_redund_own
@@ -15,7 +17,7 @@ module tk_redund_checker (
   localparam int unsigned PULSE_ID0 = 10;
   localparam int unsigned PULSE_ID1 = 4;
   localparam int unsigned CONFIRM_MAX = 8;
-  localparam int unsigned STOP_MAX = 51;
+  localparam int unsigned LIMIT_MAX = 257;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -47,11 +49,19 @@ module tk_redund_checker (
   assert property ($rose(state == OWN_CONFIRM) |-> ##[1:CONFIRM_MAX] state != OWN_CONFIRM)
   else $error("tk_redund_own: confirm longer than %0d cycles", CONFIRM_MAX);
 
-  // The planned drop or the cancel is decided by cycle 51 after the release
-  // instant, the 51st cycle in STOP
+  // The planned drop or the cancel is decided by cycle L after the release
+  // instant, the L-th cycle in STOP, and L never exceeds 257
   a_stop_limit :
-  assert property ($rose(state == OWN_STOP) |-> ##[1:STOP_MAX] state != OWN_STOP)
-  else $error("tk_redund_own: STOP longer than %0d cycles", STOP_MAX);
+  assert property (state == OWN_STOP && step == drop_limit - 1'b1 |=> state != OWN_STOP)
+  else $error("tk_redund_own: STOP past the drop limit of %0d cycles", drop_limit);
+
+  a_stop_max :
+  assert property ($rose(state == OWN_STOP) |-> ##[1:LIMIT_MAX] state != OWN_STOP)
+  else $error("tk_redund_own: STOP longer than %0d cycles", LIMIT_MAX);
+
+  a_limit_range :
+  assert property (drop_limit >= 9'd19 && drop_limit <= 9'(LIMIT_MAX))
+  else $error("tk_redund_own: drop limit %0d out of range", drop_limit);
 
   c_pulse :
   cover property ($rose(drive_claim) && state == OWN_PULSE);

@@ -63,6 +63,7 @@ module tk_dpwm_channel
     count_t start_at;
     logic fire;
     logic switching;
+    logic late;
     logic due;
     logic neg_cut;
     logic oc_cut;
@@ -108,7 +109,9 @@ module tk_dpwm_channel
   // While a planned claim is pending, a channel whose period starts before
   // its gate has opened keeps the start due and takes it in the cycle the
   // gate opens, so the new owner's first pulse comes late instead of a
-  // period late.
+  // period late. The owner's stop holds a start due the same way, and a
+  // cancel lets it go with its full on-time. A start taken late arms the
+  // next match at once, so the channel returns to its own offset.
   logic armed;
   logic match;
   logic gap_ready;
@@ -126,10 +129,10 @@ module tk_dpwm_channel
 
   assign ramp_exempt = state_q.ramp_first && seq_dpwm_run && !state_q.switching &&
       !state_q.fire && !xs_dpwm_pending;
-  assign armed = (state_q.count >= COUNT_W'(master_all_half)) || ramp_exempt;
+  assign armed = (state_q.count >= COUNT_W'(master_all_half)) || ramp_exempt || state_q.late;
   assign match = armed && (master_all_count == state_q.start_at);
   assign gap_ready = (state_q.count >= state_q.earliest);
-  assign first_hold = xs_dpwm_pending && !(gate_open && seq_dpwm_run && role_runs);
+  assign first_hold = (xs_dpwm_pending && !(gate_open && seq_dpwm_run && role_runs)) || xs_dpwm_stop;
   assign start = ((match || state_q.due) && gap_ready && !first_hold) || (&state_q.count);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,6 +180,7 @@ module tk_dpwm_channel
       state_d.start_at = place_start_q;
       state_d.fire = start_fire;
       state_d.switching = enable_next;
+      state_d.late = state_q.due && !match;
       state_d.due = 1'b0;
       state_d.neg_cut = bal_dpwm_neg_limit;
       state_d.oc_cut = bal_dpwm_oc_fast;

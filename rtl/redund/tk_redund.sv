@@ -24,6 +24,11 @@ module tk_redund
     // Configuration and host
     input cfg_redund_t cfg_xs_cfg,
     input count_t cfg_xs_period,
+    /* verilator lint_off UNUSEDSIGNAL */  // dead time and minimum times only
+    input cfg_dpwm_t cfg_xs_dpwm,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input duty_t cfg_xs_duty_min,
+    input duty_t cfg_xs_duty_max,
     /* verilator lint_off UNUSEDSIGNAL */  // handover and clear_counters only
     input host_cmd_t cfg_all_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -143,6 +148,8 @@ module tk_redund
   logic own_mirror_keep;
   logic own_sched_offer_due;
   logic [3:0] own_sched_offer_set;
+  logic [7:0] own_sched_offer_span;
+  count_t own_align_period;
   logic own_sched_accept;
   logic [3:0] own_sched_accept_set;
   logic own_align_req;
@@ -184,8 +191,12 @@ module tk_redund
       .sync_own_line(sync_all_drive_line),
       .seq_own_regulate(seq_all_status.state == SEQ_REGULATE),
       .own_period(period),
+      .own_dead(cfg_xs_dpwm.dead_time),
+      .own_min_on(cfg_xs_dpwm.min_on),
+      .own_min_off(cfg_xs_dpwm.min_off),
+      .own_duty_min(cfg_xs_duty_min),
+      .own_duty_max(cfg_xs_duty_max),
       .dpwm_own_tick(dpwm_all_period_tick),
-      .dpwm_own_count(dpwm_xs_count),
       .scrub_own_crc(scrub_xs_crc),
       .own_cfg_mismatch(cfg_mismatch_q),
       .stage_own_high(stage_high),
@@ -193,7 +204,7 @@ module tk_redund
       .rx_own_type(rx_frame.header.frame_type),
       .rx_own_role(rx_frame.header.role),
       .rx_own_len(rx_frame.header.len),
-      .rx_own_payload(rx_frame.payload[2:0]),
+      .rx_own_payload(rx_frame.payload[3:0]),
       .align_own_pulse(align_dpwm_ctrl.align),
       .align_own_periods(align_own_periods),
       .align_own_count(align_dpwm_ctrl.count),
@@ -214,10 +225,12 @@ module tk_redund
       .own_mirror_keep(own_mirror_keep),
       .own_sched_offer_due(own_sched_offer_due),
       .own_sched_offer_set(own_sched_offer_set),
+      .own_sched_offer_span(own_sched_offer_span),
       .own_sched_accept(own_sched_accept),
       .own_sched_accept_set(own_sched_accept_set),
       .own_align_req(own_align_req),
       .own_align_bytes(own_align_bytes),
+      .own_align_period(own_align_period),
       .own_dpwm_stop(own_dpwm_stop),
       .own_dpwm_pending(own_dpwm_pending),
       .own_all_takeover(own_all_takeover),
@@ -246,6 +259,7 @@ module tk_redund
       .own_mirror_send(own_mirror_send),
       .own_sched_offer_due(own_sched_offer_due),
       .own_sched_offer_set(own_sched_offer_set),
+      .own_sched_offer_span(own_sched_offer_span),
       .own_sched_accept(own_sched_accept),
       .own_sched_accept_set(own_sched_accept_set),
       .own_period(period),
@@ -314,7 +328,7 @@ module tk_redund
       .rst_n(rst_n),
       .own_align_req(own_align_req),
       .own_align_bytes(own_align_bytes),
-      .own_period(period),
+      .own_period(own_align_period),
       .align_dpwm_ctrl(align_dpwm_ctrl),
       .align_own_periods(align_own_periods),
       .align_tmr_err(align_tmr_err)

@@ -2,7 +2,9 @@
 //
 // A standby claims the shared line by the timeout rules and an arbitration
 // pulse, an armed standby claims as soon as the line reads released twice,
-// and the owner runs the planned handover steps up to its drop. Every timer
+// and the owner runs the planned handover steps up to its drop. The owner
+// sends the stop span of its timing fields in the OFFER, and both sides time
+// the drop limit, the standby's disarm and the reclaim from it. Every timer
 // that decides a transition sits with the state in one voted register, and
 // drive_claim and drive_oe are voted registers of their own, so the pads
 // carry voter outputs. The takeover strobe is the confirm step's own decision
@@ -19,8 +21,12 @@ module tk_redund_own
     input logic sync_own_line,
     input logic seq_own_regulate,
     input count_t own_period,
+    input logic [3:0] own_dead,
+    input logic [5:0] own_min_on,
+    input logic [5:0] own_min_off,
+    input duty_t own_duty_min,
+    input duty_t own_duty_max,
     input logic dpwm_own_tick,
-    input count_t dpwm_own_count,
     input logic [15:0] scrub_own_crc,
     input logic own_cfg_mismatch,
     input logic [MAX_CH-1:0] stage_own_high,
@@ -30,7 +36,7 @@ module tk_redund_own
     input logic [3:0] rx_own_type,
     input logic [3:0] rx_own_role,
     input logic [3:0] rx_own_len,
-    input logic [2:0][7:0] rx_own_payload,
+    input logic [3:0][7:0] rx_own_payload,
 
     // Mirror and schedule
     input logic align_own_pulse,
@@ -54,10 +60,12 @@ module tk_redund_own
     output logic own_mirror_keep,
     output logic own_sched_offer_due,
     output logic [3:0] own_sched_offer_set,
+    output logic [7:0] own_sched_offer_span,
     output logic own_sched_accept,
     output logic [3:0] own_sched_accept_set,
     output logic own_align_req,
     output logic [3:0] own_align_bytes,
+    output count_t own_align_period,
     output logic own_dpwm_stop,
     output logic own_dpwm_pending,
     output logic own_all_takeover,
@@ -83,27 +91,29 @@ module tk_redund_own
   import tk_xs_pkg::XS_ROLE_HANDING_OVER;
 
   // Claim steps in cycles
-  localparam logic [7:0] PULSE_ID0 = 8'd10;
-  localparam logic [7:0] PULSE_ID1 = 8'd4;
-  localparam logic [7:0] DRAIN_CYCLES = 8'd3;
-  localparam logic [7:0] WINDOW_CYCLES = 8'd2;
-  localparam logic [7:0] CONFIRM_CYCLES = 8'd8;
-  localparam logic [7:0] RECLAIM_CYCLES = 8'd128;
+  localparam logic [8:0] PULSE_ID0 = 9'd10;
+  localparam logic [8:0] PULSE_ID1 = 9'd4;
+  localparam logic [8:0] DRAIN_CYCLES = 9'd3;
+  localparam logic [8:0] WINDOW_CYCLES = 9'd2;
+  localparam logic [8:0] CONFIRM_CYCLES = 9'd8;
 
   // Acknowledgement no earlier than 656 cycles after the set ended, so the
   // STATUS frame was started after the standby adopted the set.
   localparam logic [9:0] ACK_AGE_MIN = 10'd656;
   localparam logic [9:0] ARMED_AGE_MAX = 10'd800;
 
-  localparam logic [7:0] DISARM_CYCLES = 8'd64;
   // A pulse that started in the release instant reaches the pins up to the
   // longest dead time (15) plus 2 cycles later, so STOP waits that long
   // before it trusts an all-low stage_own_high.
-  localparam logic [7:0] STOP_SETTLE_CYCLES = 8'd18;
-  // A drop after cycle 52 from the release instant could reach the armed
-  // standby after it has disarmed, so the owner cancels in STOP step 50
-  // (cycle 51) when a channel is still high.
-  localparam logic [7:0] STOP_LIMIT_CYCLES = 8'd50;
+  localparam logic [8:0] STOP_SETTLE_CYCLES = 9'd18;
+
+  // Drop limit L in cycles from the release instant, from the stop span.
+  // The standby decides to claim by cycle L + 8 and disarms in L + 13, and
+  // the old owner's reclaim wait of L + 77 keeps 84 cycles clear of that.
+  localparam logic [8:0] LIMIT_MIN = 9'd19;
+  localparam logic [8:0] LIMIT_MARGIN = 9'd4;
+  localparam logic [8:0] DISARM_EXTRA = 9'd13;
+  localparam logic [8:0] RECLAIM_EXTRA = 9'd77;
   localparam logic [3:0] OFFER_BYTES = 4'd9;
   localparam logic [3:0] FRAME_OVERHEAD = 4'd5;
 
@@ -139,9 +149,19 @@ module tk_redund_own
     OWN_STOP = 4'd13
   } own_state_e;
 
+  // Fields whose commit cancels a handover
+  typedef struct packed {
+    count_t period;
+    logic [3:0] dead;
+    logic [5:0] min_on;
+    logic [5:0] min_off;
+    duty_t duty_min;
+    duty_t duty_max;
+  } timing_t;
+
   typedef struct packed {
     own_state_e state;
-    logic [7:0] step;
+    logic [8:0] step;
     logic [7:0] heartbeat;
     logic [7:0] holdoff;
     logic [8:0] listen;
@@ -152,7 +172,7 @@ module tk_redund_own
     logic [9:0] armed_age;
     logic [7:0] periods_left;
     logic [7:0] offer_periods;
-    count_t count_prev;
+    count_t release_count;
     logic aligned;
     logic passed;
     logic [3:0] offer_set;
@@ -162,7 +182,10 @@ module tk_redund_own
     logic accepted;
     logic reclaim;
     logic planned;
+    logic withdrawn;
     logic line_prev;
+    timing_t timing;
+    logic [7:0] span;
     count_t offer_period;
     logic [15:0] offer_crc;
     logic [2:0] result;
@@ -205,6 +228,31 @@ module tk_redund_own
     end
   end
 
+  // Stop span of the live fields, the longest on-time plus the dead time
+  timing_t timing_now;
+  logic [5:0] min_off_eff;
+  logic signed [9:0] on_max;
+  logic [7:0] span_now;
+  logic [8:0] span_limit;
+  logic [8:0] drop_limit;
+  logic timing_changed;
+
+  assign timing_now = '{
+          period: own_period,
+          dead: own_dead,
+          min_on: own_min_on,
+          min_off: own_min_off,
+          duty_min: own_duty_min,
+          duty_max: own_duty_max
+      };
+  assign min_off_eff = (own_min_off < 6'(own_dead)) ? 6'(own_dead) : own_min_off;
+  assign on_max = signed'({2'b00, own_period}) - signed'({5'd0, own_dead, 1'b0}) -
+      signed'({4'd0, min_off_eff}) - 10'sd2;
+  assign span_now = (on_max < 0) ? 8'(own_dead) : 8'(on_max) + 8'(own_dead);
+  assign span_limit = 9'(ctrl_q.span) + LIMIT_MARGIN;
+  assign drop_limit = (span_limit < LIMIT_MIN) ? LIMIT_MIN : span_limit;
+  assign timing_changed = (timing_now != ctrl_q.timing);
+
   // Frame classes
   logic rx_heartbeat;
   logic rx_status_standby;
@@ -212,6 +260,7 @@ module tk_redund_own
   logic rx_offer;
   logic rx_accept;
   logic rx_handing;
+  logic rx_status_other;
 
   assign rx_heartbeat = rx_own_valid && (rx_own_role == XS_ROLE_OWNER);
   assign rx_status_standby = rx_own_valid && (rx_own_type == XS_TYPE_STATUS) &&
@@ -222,6 +271,8 @@ module tk_redund_own
   assign rx_accept = rx_own_valid && (rx_own_type == XS_TYPE_ACCEPT) &&
       (rx_own_payload[0][3:0] == ctrl_q.offer_set);
   assign rx_handing = rx_own_valid && (rx_own_role == XS_ROLE_HANDING_OVER);
+  assign rx_status_other = rx_own_valid && (rx_own_type == XS_TYPE_STATUS) &&
+      (rx_own_role != XS_ROLE_ARMED);
 
   // Timeout rules
   logic heartbeat_out;
@@ -234,7 +285,8 @@ module tk_redund_own
   logic handover_ok;
   logic release_ok;
   logic same_config;
-  logic [7:0] pulse_cycles;
+  logic [8:0] pulse_cycles;
+  count_t release_next;
   logic wrap_forward;
   logic wrap_backward;
   logic [7:0] first_periods;
@@ -258,13 +310,25 @@ module tk_redund_own
   assign release_ok = ctrl_q.accepted && (ctrl_q.armed_age < ARMED_AGE_MAX) && same_config &&
       mirror_own_same;
 
-  // Period starts of the armed standby, counted on its master counter. A
-  // re-alignment moves the count by a cycle or two, so only a jump of more
-  // than half a period across the end is a period start, forward or undone.
-  assign wrap_forward = (dpwm_own_count < ctrl_q.count_prev) &&
-      (ctrl_q.count_prev - dpwm_own_count > (own_period >> 1));
-  assign wrap_backward = (dpwm_own_count > ctrl_q.count_prev) &&
-      (dpwm_own_count - ctrl_q.count_prev > (own_period >> 1));
+  // Period starts of the armed standby, counted on its release count, which
+  // runs at the period of the ACCEPT and follows every alignment, so a period
+  // committed while armed moves neither. A re-alignment moves the count by a
+  // cycle or two, so only a jump of more than half a period across the end
+  // is a period start, forward or undone.
+  always_comb begin
+    if (align_own_pulse) begin
+      release_next = (align_own_count >= ctrl_q.offer_period) ? '0 : align_own_count;
+    end else if (ctrl_q.release_count >= ctrl_q.offer_period - 1'b1) begin
+      release_next = '0;
+    end else begin
+      release_next = ctrl_q.release_count + 1'b1;
+    end
+  end
+
+  assign wrap_forward = (release_next < ctrl_q.release_count) &&
+      (ctrl_q.release_count - release_next > (ctrl_q.offer_period >> 1));
+  assign wrap_backward = (release_next > ctrl_q.release_count) &&
+      (release_next - ctrl_q.release_count > (ctrl_q.offer_period >> 1));
   assign first_periods = ctrl_q.offer_periods - 8'(align_own_periods) - 8'(align_own_count == '0);
 
   // Owner event, one per transition
@@ -354,7 +418,7 @@ module tk_redund_own
       // decide, so a short claim of the peer inside the wait is ignored
       OWN_STANDBY: begin
         ctrl_d.step = ctrl_q.step + 1'b1;
-        if (ctrl_q.step == RECLAIM_CYCLES - 1'b1) begin
+        if (ctrl_q.step == drop_limit + RECLAIM_EXTRA - 1'b1) begin
           ctrl_d.reclaim = 1'b0;
         end
         if (offer_ok) begin
@@ -362,12 +426,15 @@ module tk_redund_own
           ctrl_d.offer_set = rx_own_payload[0][3:0];
           ctrl_d.offer_period = own_period;
           ctrl_d.offer_periods = rx_own_payload[2];
+          ctrl_d.span = rx_own_payload[3];
+          ctrl_d.timing = timing_now;
+          ctrl_d.withdrawn = 1'b0;
           ctrl_d.aligned = 1'b0;
           ctrl_d.passed = 1'b0;
           ctrl_d.reclaim = 1'b0;
           accept = 1'b1;
         end else if (ctrl_q.reclaim && line_released_twice &&
-                     ctrl_q.step == RECLAIM_CYCLES - 1'b1) begin
+                     ctrl_q.step == drop_limit + RECLAIM_EXTRA - 1'b1) begin
           ctrl_d.state = OWN_PULSE;
           ctrl_d.step = '0;
           ctrl_d.reclaim = 1'b0;
@@ -379,13 +446,17 @@ module tk_redund_own
       end
 
       // The release instant is the period start at which periods_left reaches
-      // zero, and we disarm 64 cycles after it
+      // zero, and we disarm L + 13 cycles after it. A commit of our own timing
+      // fields only withdraws the acceptance, because the owner may already be
+      // past its last look at our frames.
       OWN_ARMED: begin
-        ctrl_d.count_prev = dpwm_own_count;
+        ctrl_d.release_count = release_next;
+        if (timing_changed) begin
+          ctrl_d.withdrawn = 1'b1;
+        end
         if (align_own_pulse && !ctrl_q.aligned) begin
           ctrl_d.aligned = 1'b1;
           ctrl_d.periods_left = first_periods;
-          ctrl_d.count_prev = align_own_count;
         end else if (ctrl_q.aligned && !ctrl_q.passed) begin
           if (wrap_forward) begin
             ctrl_d.periods_left = ctrl_q.periods_left - 1'b1;
@@ -404,8 +475,8 @@ module tk_redund_own
           ctrl_d.state = OWN_CONFIRM;
           ctrl_d.step = '0;
           ctrl_d.planned = 1'b1;
-        end else if (rx_heartbeat || (ctrl_q.passed && ctrl_q.step == DISARM_CYCLES - 1'b1) ||
-                     own_period != ctrl_q.offer_period || !mirror_own_set_valid) begin
+        end else if (rx_heartbeat || !mirror_own_set_valid ||
+                     (ctrl_q.passed && ctrl_q.step == drop_limit + DISARM_EXTRA - 1'b1)) begin
           ctrl_d.state = OWN_STANDBY;
           ctrl_d.step  = '0;
         end
@@ -499,7 +570,9 @@ module tk_redund_own
 
       OWN_WAIT_ACK: begin
         if (ack_ok) begin
-          ctrl_d.state = OWN_OFFER;
+          ctrl_d.state  = OWN_OFFER;
+          ctrl_d.timing = timing_now;
+          ctrl_d.span   = span_now;
         end else if (ctrl_q.wait_us >= cfg_xs_cfg.offer_timeout_us) begin
           ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_NO_ACCEPT;
@@ -509,7 +582,12 @@ module tk_redund_own
       end
 
       OWN_OFFER: begin
-        if (sched_own_offer_start) begin
+        if (timing_changed) begin
+          ctrl_d.state  = OWN_OWNER;
+          ctrl_d.result = RESULT_CANCELLED;
+          event_owner   = 1'b1;
+          event_value   = EVENT_CANCELLED;
+        end else if (sched_own_offer_start) begin
           ctrl_d.state = OWN_HANDING;
           ctrl_d.periods_left = cfg_xs_cfg.release_periods;
           ctrl_d.offer_period = own_period;
@@ -531,7 +609,7 @@ module tk_redund_own
           ctrl_d.periods_left = ctrl_q.periods_left - 1'b1;
         end
 
-        if (!same_config) begin
+        if (!same_config || timing_changed || (ctrl_q.accepted && rx_status_other)) begin
           ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_CANCELLED;
           event_owner   = 1'b1;
@@ -557,8 +635,8 @@ module tk_redund_own
 
       OWN_STOP: begin
         ctrl_d.step = ctrl_q.step + 1'b1;
-        if (!mirror_own_same || !same_config ||
-            (ctrl_q.step == STOP_LIMIT_CYCLES && stage_own_high != '0)) begin
+        if (!mirror_own_same || !same_config || timing_changed || rx_status_other ||
+            (ctrl_q.step == drop_limit - 1'b1 && stage_own_high != '0)) begin
           ctrl_d.state  = OWN_OWNER;
           ctrl_d.result = RESULT_CANCELLED;
           event_owner   = 1'b1;
@@ -630,7 +708,7 @@ module tk_redund_own
     case (ctrl_q.state)
       OWN_LISTEN: own_all_role = XS_ROLE_LISTEN;
       OWN_STANDBY: own_all_role = XS_ROLE_STANDBY;
-      OWN_ARMED: own_all_role = XS_ROLE_ARMED;
+      OWN_ARMED: own_all_role = ctrl_q.withdrawn ? XS_ROLE_STANDBY : XS_ROLE_ARMED;
       OWN_PULSE, OWN_DRAIN, OWN_WINDOW, OWN_CONFIRM: own_all_role = XS_ROLE_CLAIMING;
       OWN_HANDING, OWN_STOP: own_all_role = XS_ROLE_HANDING_OVER;
       default: own_all_role = XS_ROLE_OWNER;
@@ -670,10 +748,12 @@ module tk_redund_own
   assign own_mirror_keep = (ctrl_q.state >= OWN_OFFER);
   assign own_sched_offer_due = (ctrl_q.state == OWN_OFFER);
   assign own_sched_offer_set = ctrl_q.offer_set;
+  assign own_sched_offer_span = ctrl_q.span;
   assign own_sched_accept = accept_q;
   assign own_sched_accept_set = ctrl_q.offer_set;
   assign own_align_req = align_q;
   assign own_align_bytes = align_bytes_q;
+  assign own_align_period = (ctrl_q.state == OWN_ARMED) ? ctrl_q.offer_period : own_period;
   assign own_dpwm_stop = (ctrl_q.state == OWN_STOP);
 
   // Planned claim pending, from the cycle after the armed standby's release

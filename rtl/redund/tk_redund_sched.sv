@@ -15,6 +15,7 @@ module tk_redund_sched
     input logic own_mirror_send,
     input logic own_sched_offer_due,
     input logic [3:0] own_sched_offer_set,
+    input logic [7:0] own_sched_offer_span,
     input logic own_sched_accept,
     input logic [3:0] own_sched_accept_set,
     input count_t own_period,
@@ -107,6 +108,7 @@ module tk_redund_sched
       sched_tx_frame.payload[0] = {4'd0, own_sched_offer_set};
       sched_tx_frame.payload[1] = own_period;
       sched_tx_frame.payload[2] = cfg_sched_release_periods;
+      sched_tx_frame.payload[3] = own_sched_offer_span;
     end else if (send_mirror) begin
       sched_tx_frame.header.frame_type = XS_TYPE_MIRROR;
       sched_tx_frame.header.len = LEN_MIRROR;
