@@ -613,6 +613,7 @@ module tk_dpwm_tb;
       "upset_place": test_upset_place();
       "equalize": test_equalize();
       "xs": test_xs();
+      "stop_cancel": test_stop_cancel();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

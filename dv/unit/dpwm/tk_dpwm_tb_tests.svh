@@ -1515,6 +1515,94 @@
     if (checked == 0) fail("no pulse after any restart");
   endtask
 
+  // A cancel in the stop: every channel whose start came up while stop was
+  // high takes its pulse when stop falls, with the on-time of its duty, and
+  // its next pulse comes on its own offset unless the off-time rule delays it
+  task automatic test_stop_cancel();
+    int on_time;
+    int dead;
+    int min_off;
+    reset_dut();
+    dead = 15;
+    min_off = 15;
+    on_time = 60;
+    set_config(192, dead, 4, min_off, 1'b0);
+    loop_duty = on_time * 16;
+    loop_auto = 1;
+    set_checks(CHECK_RANGE);
+    run_with('1);
+    wait_cycles(10 * 192);
+
+    // The stop is high in the cycles whose master count is 1 to stop_len, as
+    // the owner's, so it is written at the falling edge of count 1 and cleared
+    // at that of count stop_len + 1. A channel's start comes up when the count
+    // meets its offset. Its rising edge follows the start by the dead time
+    // plus the latency of the channel pipeline, which the pulse of channel 0
+    // in the release instant (count 0) gives.
+    for (int k = 0; k < 10; k++) begin
+      logic [NUM_CH-1:0] due;
+      longint release_at;
+      longint cancel_at;
+      int stop_len;
+      int latency;
+      @(negedge clk iff xs_count == 1);
+      release_at = cycle - 1;
+      xs_ctrl.stop = 1'b1;
+      stop_len = (k == 0) ? 19 : (k == 1) ? 164 : rng.range(19, 164);
+      due = '0;
+      for (int ch = 1; ch < NUM_CH; ch++) due[ch] = (ch * 192 / NUM_CH) <= stop_len;
+      wait_cycles(stop_len);
+      xs_ctrl.stop = 1'b0;
+      cancel_at = release_at + stop_len + 1;
+      wait_cycles(3 * 192 + 100);
+      latency = -1;
+      foreach (monitor[0].pulses[i]) begin
+        if (monitor[0].pulses[i].rise >= release_at && monitor[0].pulses[i].rise <= release_at + dead + 8)
+          latency = int'(monitor[0].pulses[i].rise - release_at) - dead;
+      end
+      if (latency < 0) begin
+        fail("no pulse of channel 0 in the release instant");
+        continue;
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        longint rises[$];
+        int offset;
+        offset = ch * 192 / NUM_CH;
+        foreach (monitor[ch].pulses[i]) begin
+          if (monitor[ch].pulses[i].rise > release_at + dead + latency)
+            rises.push_back(monitor[ch].pulses[i].rise);
+        end
+        if (rises.size() < 2) begin
+          fail($sformatf("ch%0d has %0d pulses in the three periods after a cancel at %0d", ch, rises.size(),
+                         cancel_at - release_at));
+          continue;
+        end
+        if (rises[0] < cancel_at) fail($sformatf("ch%0d started a pulse in the stop", ch));
+        if (due[ch]) begin
+          longint late_start;
+          longint next_due;
+          if (rises[0] - dead - latency != cancel_at) begin
+            fail($sformatf("ch%0d due in a stop of %0d cycles started %0d cycles after the cancel", ch,
+                           stop_len, rises[0] - dead - latency - cancel_at));
+          end
+          // The next start is its own offset, or the cycle after the counter
+          // reaches the on-time plus min_off if that is later
+          late_start = rises[0] - dead - latency;
+          next_due = release_at + offset + 192;
+          if (late_start + on_time + min_off + 1 > next_due) next_due = late_start + on_time + min_off + 1;
+          if (rises[1] - dead - latency != next_due) begin
+            fail($sformatf("ch%0d next start %0d cycles after the release, expected %0d", ch,
+                           rises[1] - dead - latency - release_at, next_due - release_at));
+          end
+        end else if (ch != 0 && (rises[0] - dead - latency - release_at) % 192 != offset) begin
+          fail($sformatf("ch%0d not due in the stop started at phase %0d", ch,
+                         (rises[0] - dead - latency - release_at) % 192));
+        end
+      end
+      wait_cycles(rng.range(1, 191));
+    end
+  endtask
+
   // Cross-strap: exported count, stop for a handover and alignment to the twin
   function automatic int rises_after(int ch, longint from_cycle);
     int count;

@@ -89,6 +89,7 @@ module tb_xs_core;
     fault_event_t xs_prot_event;
     xs_status_t xs_cfg_status;
     host_cmd_t cmd;
+    cfg_dpwm_t dpwm_cfg;
     seq_status_t seq_status;
     vloop_xs_state_t vloop_state;
     seq_xs_state_t seq_state;
@@ -142,6 +143,14 @@ module tb_xs_core;
       assign high[ch] = (high_left[ch] != '0);
     end
 
+    assign dpwm_cfg = '{
+            period: tif.period[i],
+            dead_time: tif.dead_time[i],
+            min_on: 6'd4,
+            min_off: tif.min_off[i],
+            dither_en: 1'b0
+        };
+
     always_comb begin
       cmd = '0;
       cmd.handover = tif.handover[i];
@@ -175,6 +184,9 @@ module tb_xs_core;
         .sync_all_drive_line(sync_line),
         .cfg_xs_cfg(tif.cfg[i]),
         .cfg_xs_period(tif.period[i]),
+        .cfg_xs_dpwm(dpwm_cfg),
+        .cfg_xs_duty_min(12'd0),
+        .cfg_xs_duty_max(12'd4000),
         .cfg_all_cmd(cmd),
         .tb_all_tick_us(tick_us),
         .seq_all_status(seq_status),

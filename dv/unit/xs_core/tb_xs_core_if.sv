@@ -10,6 +10,8 @@ interface tb_xs_core_if;
   logic handover[2];
   logic clear_counters[2];
   count_t period[2];
+  logic [3:0] dead_time[2];
+  logic [5:0] min_off[2];
   logic [15:0] crc[2];
   seq_state_e seq_state[2];
   logic [MAX_CH-1:0] phase_fault[2];

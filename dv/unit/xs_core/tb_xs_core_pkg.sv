@@ -5,7 +5,6 @@ package tb_xs_core_pkg;
   // Numbers of the redundancy part of the specification
   localparam int unsigned CYCLES_US = 80;
   localparam int unsigned PULSE_ID0 = 10;
-  localparam int unsigned STOP_MAX = 51;
   localparam int unsigned PULSE_ID1 = 4;
   localparam int unsigned DRAIN = 3;
   localparam int unsigned WINDOW = 2;
@@ -16,7 +15,8 @@ package tb_xs_core_pkg;
   localparam int unsigned OFFER_TIMEOUT_US = 20;
   localparam int unsigned RELEASE_PERIODS = 32;
   localparam int unsigned PERIOD = 192;
-  localparam int unsigned RECLAIM_CYCLES = 128;
+  localparam int unsigned DISARM_EXTRA = 13;
+  localparam int unsigned RECLAIM_EXTRA = 77;
   localparam int unsigned ACK_AGE_MIN = 656;
   localparam int unsigned ALIGN_TOLERANCE = 2;
   localparam int unsigned FRAME_MAX_CYCLES = 13 * 80 + 16;
@@ -149,6 +149,21 @@ package tb_xs_core_pkg;
       return 1'b0;
     endfunction
 
+    // Drop limit of the owner's fields: the longest on-time plus the dead
+    // time plus 4, at least 19 cycles
+    function automatic int unsigned drop_limit(int who);
+      int period;
+      int dead;
+      int min_off;
+      int on_max;
+      period = vif.period[who] < 96 ? 96 : int'(vif.period[who]);
+      dead = int'(vif.dead_time[who]);
+      min_off = int'(vif.min_off[who]) < dead ? dead : int'(vif.min_off[who]);
+      on_max = period - 2 * dead - min_off - 2;
+      if (on_max < 0) on_max = 0;
+      return (on_max + dead + 4 < 19) ? 19 : on_max + dead + 4;
+    endfunction
+
     // Reset values of the controls
     task automatic init();
       for (int i = 0; i < 2; i++) begin
@@ -157,6 +172,8 @@ package tb_xs_core_pkg;
         vif.handover[i] = 1'b0;
         vif.clear_counters[i] = 1'b0;
         vif.period[i] = 8'(PERIOD);
+        vif.dead_time[i] = 4'd2;
+        vif.min_off[i] = 6'd4;
         vif.crc[i] = CRC_DEFAULT;
         vif.seq_state[i] = SEQ_REGULATE;
         vif.phase_fault[i] = '0;
@@ -619,8 +636,10 @@ package tb_xs_core_pkg;
       us(5);
       vif.period[who] = 8'd200;
       if (who == 1) begin
+        // The standby withdraws and its next STATUS makes the owner cancel
         cycles(1, 4);
-        check(vif.own_state[1] == 4'd1, "standby stayed armed after its period changed");
+        check(vif.own_state[1] == 4'd2, "standby left its claim duty on its own commit");
+        check(vif.status[1].state.role == 3'(ROLE_STANDBY), "withdrawn standby still reports ARMED");
       end
       expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
     endtask
@@ -645,15 +664,26 @@ package tb_xs_core_pkg;
       expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
     endtask
 
-    // X16: the channel at offset 0 is high from the cycle after the release
-    // instant for on_time cycles. The owner may decide to drop up to cycle 51
-    // after the release instant, the 51st cycle of stop, and cancels in that
-    // cycle when a channel is still high, so 50 cycles drop and 51 cancel.
-    task automatic test_drop_limit(int unsigned on_time);
+    // X16, R14: the channel at offset 0 is high from the cycle after the
+    // release instant for on_time cycles, on_time relative to the drop limit
+    // L of dead time 15 and min_off 15 (L 164). The owner may decide to drop
+    // up to cycle L and cancels in that cycle when a channel is still high,
+    // so L - 1 cycles drop and L cancel. The testbench's pulse is not bound by
+    // on_max, as a stretched pulse would not be.
+    task automatic test_drop_limit(int offset);
       bit seen;
       realtime t_stop;
       real stop_cycles;
+      int unsigned on_time;
+      int unsigned stop_max;
       start_pair();
+      for (int i = 0; i < 2; i++) begin
+        vif.dead_time[i] = 4'd15;
+        vif.min_off[i] = 6'd15;
+      end
+      stop_max = drop_limit(0);
+      on_time = stop_max + offset;
+      us(2);
       vif.on_time[0] = 8'(on_time);
       vif.on_time[1] = 8'(on_time);
       command(0, "handover");
@@ -664,16 +694,69 @@ package tb_xs_core_pkg;
       @(negedge vif.stop[0]);
       stop_cycles = cycles_since(t_stop);
       $display("drop limit: on-time %0d, stop for %0.1f cycles", on_time, stop_cycles);
-      check(stop_cycles <= STOP_MAX + 0.5, $sformatf("stop lasted %0.1f cycles", stop_cycles));
-      if (on_time + 1 <= STOP_MAX) begin
+      check(stop_cycles <= stop_max + 0.5, $sformatf("stop lasted %0.1f cycles", stop_cycles));
+      if (on_time + 1 <= stop_max) begin
         wait_oe(1, 1'b1, 40, seen);
         check(seen, "standby did not take the drive after a drop inside the limit");
         check(!vif.drive_oe[0], "owner kept the drive");
       end else begin
-        check(stop_cycles >= STOP_MAX - 0.5, $sformatf("cancelled after %0.1f cycles", stop_cycles));
+        check(stop_cycles >= stop_max - 0.5, $sformatf("cancelled after %0.1f cycles", stop_cycles));
         expect_fallback(RESULT_CANCELLED, 10);
         check(vif.status[0].state.handover_result == RESULT_CANCELLED, "no cancelled result");
       end
+    endtask
+
+    // R14, D1: a commit on the armed standby. With many periods left its
+    // STATUS reaches the owner, which cancels. With three or fewer left (576
+    // cycles, less than one STATUS frame) the owner drops first, and the
+    // withdrawn standby must still claim within the gap, counting its release
+    // instant on the period of the ACCEPT.
+    task automatic test_standby_commit(string field, int unsigned periods_before);
+      bit seen;
+      realtime t_drop;
+      real gap;
+      start_pair();
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      for (int c = 0; c < 200 * CYCLES_US && !(vif.own_aligned[1] && vif.own_release[1] == 8'(periods_before));
+           c++)
+        @(posedge vif.clk[1]);
+      check(vif.own_aligned[1] && vif.own_release[1] == 8'(periods_before), "release count never seen");
+      @(negedge vif.clk[1]);
+      if (field == "period") vif.period[1] = 8'd96;
+      else vif.min_off[1] = 6'd20;
+      cycles(1, 4);
+      check(vif.status[1].state.role == 3'(ROLE_STANDBY), "withdrawn standby still reports ARMED");
+      if (periods_before > 6) begin
+        expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
+      end else begin
+        wait_oe(0, 1'b0, (periods_before + 2) * PERIOD + drop_limit(0), seen);
+        check(seen, "owner did not drop");
+        t_drop = $realtime;
+        wait_oe(1, 1'b1, 40, seen);
+        check(seen, "withdrawn standby did not claim after the drop");
+        gap = cycles_since(t_drop);
+        $display("standby commit: drive gap %0.1f cycles", gap);
+        check(gap <= 11.0, $sformatf("drive gap of %0.1f cycles", gap));
+        us(40);
+        check(vif.drive_oe[1] && !vif.drive_oe[0], "not one owner after the handover");
+      end
+    endtask
+
+    // R14: a commit on the owner in its stop cancels the handover
+    task automatic test_owner_commit_stop();
+      bit seen;
+      start_pair();
+      vif.on_time[0] = 8'd150;
+      command(0, "handover");
+      wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+      check(seen, "standby never armed");
+      @(posedge vif.stop[0]);
+      cycles(0, 5);
+      check(vif.drive_oe[0], "owner dropped before the commit");
+      vif.min_off[0] = 6'd20;
+      expect_fallback(RESULT_CANCELLED, RELEASE_PERIODS * 3);
     endtask
 
     // X8: handover requests that must be refused
@@ -809,7 +892,7 @@ package tb_xs_core_pkg;
     endtask
 
     // The armed standby dies just before the release, so the old owner
-    // reclaims 128 cycles after its drop
+    // reclaims L + 77 cycles after its drop
     task automatic test_reclaim();
       bit seen;
       realtime t_drop;
@@ -831,8 +914,8 @@ package tb_xs_core_pkg;
       took = cycles_since(t_drop);
       $display("reclaim: drive_oe back %0.1f cycles after the drop", took);
       check(
-          took >= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + SYNC_DEPTH &&
-            took <= RECLAIM_CYCLES + PULSE_ID0 + DRAIN + WINDOW + CONFIRM_MAX + 4,
+          took >= drop_limit(0) + RECLAIM_EXTRA + PULSE_ID0 + DRAIN + WINDOW + SYNC_DEPTH &&
+            took <= drop_limit(0) + RECLAIM_EXTRA + PULSE_ID0 + DRAIN + WINDOW + CONFIRM_MAX + 4,
           "reclaim time");
     endtask
 
@@ -898,8 +981,12 @@ package tb_xs_core_pkg;
         "reset_owner": test_reset(0);
         "reset_standby": test_reset(1);
         "reclaim": test_reclaim();
-        "drop_limit_50": test_drop_limit(50);
-        "drop_limit_51": test_drop_limit(51);
+        "drop_limit_inside": test_drop_limit(-1);
+        "drop_limit_at": test_drop_limit(0);
+        "standby_commit_early": test_standby_commit("min_off", 12);
+        "standby_min_off_late": test_standby_commit("min_off", 2);
+        "standby_period_commit": test_standby_commit("period", 3);
+        "owner_commit_stop": test_owner_commit_stop();
         "upsets": test_upsets();
         "armed_glitch": test_armed_glitch();
         "no_set": test_no_set();
