@@ -748,8 +748,8 @@ Cancel
 ~~~~~~
 
 A cancel returns the owner to OWNER, clears ``xs_dpwm_ctrl.stop`` if set,
-shows result 5 in ``XS_STATUS.handover_result`` (4 when no ACCEPT came) and
-records OWNER event 4. Its next frame is a heartbeat and disarms the
+shows result 5 in ``XS_STATUS.handover_result`` (4 when it gives up for a
+missing ACCEPT) and records OWNER event 4. Its next frame is a heartbeat and disarms the
 standby. The owner cancels, from the OFFER state to its drop, when
 
 * one of its latched timing fields or its duty clamp differs from the live

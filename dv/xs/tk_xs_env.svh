@@ -8,11 +8,31 @@ localparam int unsigned XS_HOLDOFF_US = 10;
 localparam int unsigned XS_OFFER_TIMEOUT_US = 20;
 localparam int unsigned XS_RELEASE_PERIODS = 32;
 
-// Cycles of the planned drop and the reclaim, from the redundancy part
+// Cycles of the planned drop and the reclaim, from the redundancy part. The
+// drop lies in cycles 20 to L + 1 after the release instant and the reclaim
+// pulse starts W = L + 77 cycles after the drop, with L the drop limit of the
+// owner's DPWM fields.
 localparam int unsigned XS_DROP_FIRST = 20;
-localparam int unsigned XS_DROP_LAST = 52;
 localparam int unsigned XS_DROP_GAP_MAX = 10;
-localparam int unsigned XS_RECLAIM_START = 128;
+localparam int unsigned XS_RECLAIM_EXTRA = 77;
+
+// Stop span of the OFFER, the longest on-time plus the dead time
+function automatic int unsigned xs_stop_span(reg_dpwm_t dpwm);
+  int period;
+  int dead;
+  int min_off;
+  int on_max;
+  period = dpwm.period < 96 ? 96 : int'(dpwm.period);
+  dead = int'(dpwm.dead_time);
+  min_off = int'(dpwm.min_off) < dead ? dead : int'(dpwm.min_off);
+  on_max = period - 2 * dead - min_off - 2;
+  if (on_max < 0) on_max = 0;
+  return on_max + dead;
+endfunction
+
+function automatic int unsigned xs_drop_limit(reg_dpwm_t dpwm);
+  return (xs_stop_span(dpwm) + 4 < 19) ? 19 : xs_stop_span(dpwm) + 4;
+endfunction
 localparam logic [31:0] XS_RESET_VALUE = 32'h0a0f_1420;
 localparam int unsigned CMD_HANDOVER = 32'h2;
 localparam int unsigned CMD_CLEAR_COUNTERS = 32'h4;
@@ -150,6 +170,7 @@ class tk_xs_model;
   bit pulse_open[2];
 
   realtime handover_cmd[2];
+  int unsigned drop_limit[2];
   int unsigned releases[2];
 
   // Old owner's reclaim after a planned drop
@@ -229,23 +250,28 @@ class tk_xs_model;
     end
   endfunction
 
-  // The old owner decides once after its drop, on its synchronized samples in cycles 126 and 127,
-  // which show the line of cycles 124 and 125, or a cycle earlier when late. A line released from
-  // cycle 123 on allows the reclaim pulse in cycle 128, and one asserted from cycle 125 on forbids it.
+  function int unsigned reclaim_start(int c);
+    return drop_limit[c] + XS_RECLAIM_EXTRA;
+  endfunction
+
+  // The old owner decides once after its drop, on its synchronized samples in cycles W - 2 and
+  // W - 1, which show the line of cycles W - 4 and W - 3, or a cycle earlier when late. A line
+  // released from cycle W - 5 on allows the reclaim pulse in cycle W, and one asserted from cycle
+  // W - 3 on forbids it.
   function bit reclaim_allowed(int c, realtime now);
     realtime since;
     since = now - dropped_at[c];
     if (!reclaim_due[c]) return 1'b0;
-    if (since < (XS_RECLAIM_START - 1) * 12.5ns || since > (XS_RECLAIM_START + 1) * 12.5ns) return 1'b0;
-    return !line && line_change <= dropped_at[c] + (XS_RECLAIM_START - 4) * 12.5ns;
+    if (since < (reclaim_start(c) - 1) * 12.5ns || since > (reclaim_start(c) + 1) * 12.5ns) return 1'b0;
+    return !line && line_change <= dropped_at[c] + (reclaim_start(c) - 4) * 12.5ns;
   endfunction
 
   // A line left released through the decision must see the reclaim
   function void check_reclaim_missed(int c, realtime now);
-    if (!reclaim_due[c] || now - dropped_at[c] < (XS_RECLAIM_START + 2) * 12.5ns) return;
+    if (!reclaim_due[c] || now - dropped_at[c] < (reclaim_start(c) + 2) * 12.5ns) return;
     reclaim_due[c] = 1'b0;
     if (!running[c]) return;
-    sb.check(line || line_change > dropped_at[c] + (XS_RECLAIM_START - 5) * 12.5ns,
+    sb.check(line || line_change > dropped_at[c] + (reclaim_start(c) - 5) * 12.5ns,
              $sformatf("reclaim_ctrl%0d", c), "the line stayed released and the old owner did not claim again");
   endfunction
 
@@ -309,15 +335,17 @@ class tk_xs_model;
     sb.check(now >= release_at - 1us, $sformatf("release_instant_ctrl%0d", c), $sformatf(
              "drive released %.3f us before the release instant", (release_at - now) / 1us));
     // The frame start is taken from the decoder, within a few cycles of the owner's count 0
-    sb.check(now <= release_at + (XS_DROP_LAST + 4) * 12.5ns, $sformatf("release_limit_ctrl%0d", c),
+    sb.check(now <= release_at + (drop_limit[c] + 5) * 12.5ns, $sformatf("release_limit_ctrl%0d", c),
              $sformatf("drive released %.1f cycles after the release instant", (now - release_at) / 12.5ns));
     releases[c]++;
     reclaim_due[c] = 1'b1;
     dropped_at[c] = now;
   endfunction
 
-  function void host_handover(int c);
+  // The testbench's drop limit of the owner's fields at the command
+  function void host_handover(int c, int unsigned limit);
     handover_cmd[c] = $realtime;
+    drop_limit[c] = limit;
   endfunction
 
   // Roles XS_STATUS may show now, as a bit mask; zero when the specification does not decide it

@@ -128,6 +128,7 @@ class tk_xs_test_handover extends tk_xs_test;
     int acknowledged;
     realtime offer_start;
     realtime release_at;
+    int unsigned span;
     offer = env.tx[0].last_offer;
     accept = env.tx[1].last_accept;
     sb.check(offer != null && offer.end_time > t_cmd, "offer_sent", "the owner sent no OFFER");
@@ -142,7 +143,8 @@ class tk_xs_test_handover extends tk_xs_test;
     sb.measure_band("offer_period", real'(offer.payload[1]), 192.0, 192.0, "counts");
     sb.measure_band("offer_release_periods", real'(offer.payload[2]), real'(XS_RELEASE_PERIODS),
                     real'(XS_RELEASE_PERIODS), "periods");
-    sb.measure_band("offer_byte3", real'(offer.payload[3]), 0.0, 0.0, "");
+    span = xs_stop_span(env.side[0].regs.get(REG_DPWM));
+    sb.measure_band("offer_stop_span", real'(offer.payload[3]), real'(span), real'(span), "counts");
     sb.measure_band("accept_set", real'(accept.payload[0]), real'(offer.payload[0]), real'(offer.payload[0]), "set");
     offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
     release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;

@@ -219,7 +219,7 @@ class tk_xs_test;
   endtask
 
   task automatic handover_command(int c);
-    env.model.host_handover(c);
+    env.model.host_handover(c, xs_drop_limit(env.side[c].regs.get(REG_DPWM)));
     env.side[c].command(CMD_HANDOVER);
   endtask
 

@@ -25,7 +25,8 @@ localparam real XS_SWAP_US = 500.0;
 localparam real XS_STEP_SETTLE_US = 25.0;
 localparam real XS_STEP_EXCURSION_MV = 35.0;
 localparam int unsigned XS_PLANNED_GAP_CYCLES = 72;
-localparam int unsigned XS_RECLAIM_GAP_CYCLES = 160;
+// From the drop to the reclaimed drive, past the reclaim wait W
+localparam int unsigned XS_RECLAIM_GAP_MARGIN = 32;
 
 // One drawn event and the gap that follows it
 class tk_xs_event;
@@ -270,7 +271,7 @@ class tk_xs_test_random extends tk_xs_test;
     end
     planned = last_releaser >= 0 && gap_start - last_release < 1ns;
     if (planned) begin
-      allowed = last_release + XS_RECLAIM_GAP_CYCLES * 12.5ns;
+      allowed = last_release + (env.model.reclaim_start(last_releaser) + XS_RECLAIM_GAP_MARGIN) * 12.5ns;
     end else begin
       allowed = 1.0e15;
       for (int c = 0; c < 2; c++) begin

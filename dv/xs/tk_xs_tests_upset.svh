@@ -340,8 +340,8 @@ class tk_xs_test_reset_claim extends tk_xs_test;
 endclass
 
 // Planned handover at the largest dead time, +drop=steady (12 A) or step (a load step to 48 A just
-// before the release instant). The old owner must drop in cycles 20 to 52 after the release instant
-// or cancel, as the redundancy part's drop limit gives for the on-time at the release instant.
+// before the release instant). The old owner must drop in cycles 20 to L + 1 after the release
+// instant, as the redundancy part's drop limit gives for the owner's fields.
 class tk_xs_test_drop_limit extends tk_xs_test;
 
   localparam int unsigned DEAD_MAX = 15;
@@ -411,17 +411,18 @@ class tk_xs_test_drop_limit extends tk_xs_test;
     if (dropped) begin
       drop_cycles = (env.model.oe_fall[0] - release_at) / 12.5ns;
       sb.info("drop_after_release_cycles", drop_cycles, "cycles");
-      sb.measure_band("drop_cycle", drop_cycles, real'(XS_DROP_FIRST) - 2.0, real'(XS_DROP_LAST) + 2.0, "cycles");
+      sb.measure_band("drop_cycle", drop_cycles, real'(XS_DROP_FIRST) - 2.0,
+                      real'(env.model.drop_limit[0] + 1) + 2.0, "cycles");
       sb.measure_max("drop_gap_cycles", (env.model.oe_rise[1] - env.model.oe_fall[0]) / 12.5ns,
                      real'(XS_DROP_GAP_MAX) + 1.0, "cycles");
-      sb.check(DEAD_MAX + on_time + 1.0 <= real'(XS_DROP_LAST) + 2.0, "drop_allowed",
+      sb.check(DEAD_MAX + on_time + 1.0 <= real'(env.model.drop_limit[0] + 1) + 2.0, "drop_allowed",
                $sformatf("dropped with an on-time of %.1f counts at the release instant", on_time));
       env.wait_us(200.0);
       check_owner(1, "after");
       check_xs(0, "after_ctrl0", 1, 1 << XS_STANDBY);
       check_xs(1, "after_ctrl1", 2, 1 << XS_OWNER);
     end else begin
-      sb.check(DEAD_MAX + on_time + 1.0 >= real'(XS_DROP_LAST) - 2.0, "cancel_allowed",
+      sb.check(DEAD_MAX + on_time + 1.0 >= real'(env.model.drop_limit[0] + 1) - 2.0, "cancel_allowed",
                $sformatf("cancelled with an on-time of %.1f counts at the release instant", on_time));
       sb.measure_max("standby_claims", real'(env.model.claims[1]), 0.0, "count");
       env.wait_us(200.0);
@@ -430,7 +431,7 @@ class tk_xs_test_drop_limit extends tk_xs_test;
       check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
     end
     if (kind == "steady") sb.check(dropped, "steady_handover", "the handover in steady state did not complete");
-    if (kind == "step") sb.check(!dropped, "step_cancel", "the handover after the load step was not cancelled");
+    if (kind == "step") sb.check(dropped, "step_handover", "the handover after the load step did not complete");
     measure_regulation("after", 50.0);
   endtask
 

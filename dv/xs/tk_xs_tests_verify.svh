@@ -4,7 +4,7 @@ class tk_xs_test_verify extends tk_xs_test;
 
   localparam int unsigned DEAD_MAX = 15;
   localparam int unsigned FLT_OWNER_CODE = 17;
-  localparam int PIN_WINDOW = 64;
+  localparam int PIN_WINDOW = 272;
 
   bit pin_high[PIN_WINDOW];
 
@@ -13,12 +13,12 @@ class tk_xs_test_verify extends tk_xs_test;
   endfunction
 
   // On-time in counts of the old owner's pulse that starts at the release instant
-  function real release_on_time(realtime release_at);
+  function real release_on_time(int owner, realtime release_at);
     for (int k = 0; k < env.num_ch; k++) begin
       for (int i = 0; i < env.pulses.rise[k].size(); i++) begin
         realtime since;
         since = env.pulses.rise[k][i] - release_at;
-        if (env.pulses.driver[k][i] == 0 && since >= -2 * 12.5ns && since <= (DEAD_MAX + 6) * 12.5ns)
+        if (env.pulses.driver[k][i] == owner && since >= -2 * 12.5ns && since <= (DEAD_MAX + 6) * 12.5ns)
           return real'(env.pulses.duty[k][i]) / real'(1 << DUTY_FRAC_W);
       end
     end
@@ -59,9 +59,9 @@ class tk_xs_test_verify extends tk_xs_test;
     end
   endtask
 
-  // One handover attempt, with a load change lead_ns before the release instant when to_a is not
-  // negative. Returns whether the owner dropped.
-  task automatic attempt(string label, real to_a, int unsigned lead_ns, output bit dropped);
+  // One handover attempt from controller o, with a load change lead_ns before the release instant
+  // when to_a is not negative. Returns whether the owner dropped.
+  task automatic attempt(string label, int o, real to_a, int unsigned lead_ns, output bit dropped);
     realtime t_cmd;
     realtime offer_start;
     realtime release_at;
@@ -72,11 +72,11 @@ class tk_xs_test_verify extends tk_xs_test;
     int unsigned events_before;
     int unsigned events_after;
     logic [15:0] value;
-    owner_events(0, events_before, value);
+    owner_events(o, events_before, value);
     t_cmd = $realtime;
-    handover_command(0);
-    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
-    offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
+    handover_command(o);
+    while (env.lnk[o].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    offer_start = env.lnk[o].type_start[XS_OFFER_FRAME];
     sb.check(offer_start >= t_cmd, {label, "_offer_sent"}, "no OFFER within 150 us");
     release_at = offer_start + XS_RELEASE_PERIODS * XS_PERIOD;
     if (to_a >= 0.0) begin
@@ -97,36 +97,37 @@ class tk_xs_test_verify extends tk_xs_test;
     end
     while ($realtime < release_at + 20us) env.wait_cycles(1);
 
-    on_time = release_on_time(release_at);
+    on_time = release_on_time(o, release_at);
     sb.info({label, "_release_on_time_counts"}, on_time, "counts");
     if (on_time >= 0.0) sb.info({label, "_reach_cycles"}, real'(DEAD_MAX) + on_time + 1.0, "cycles");
     low_cycles = 0;
-    for (int i = XS_DROP_FIRST + 1; i <= XS_DROP_LAST - 3; i++) if (!pin_high[i]) low_cycles++;
-    dropped = env.model.oe_fall[0] > t_cmd;
+    for (int i = XS_DROP_FIRST + 1; i <= int'(env.model.drop_limit[o]) - 2 && i < PIN_WINDOW; i++)
+      if (!pin_high[i]) low_cycles++;
+    dropped = env.model.oe_fall[o] > t_cmd;
     sb.info({label, "_dropped"}, real'(dropped), "");
     env.wait_us(200.0);
-    owner_events(0, events_after, value);
+    owner_events(o, events_after, value);
 
     // The OFFER start lies within 2 cycles of the owner's count 0, so cycles are judged with that margin
     if (dropped) begin
-      drop_cycles = (env.model.oe_fall[0] - release_at) / 12.5ns;
+      drop_cycles = (env.model.oe_fall[o] - release_at) / 12.5ns;
       sb.measure_band({label, "_drop_cycle"}, drop_cycles, real'(XS_DROP_FIRST) - 2.0,
-                      real'(XS_DROP_LAST) + 2.0, "cycles");
-      sb.measure_max({label, "_drop_gap_cycles"}, (env.model.oe_rise[1] - env.model.oe_fall[0]) / 12.5ns,
+                      real'(env.model.drop_limit[o] + 1) + 2.0, "cycles");
+      sb.measure_max({label, "_drop_gap_cycles"}, (env.model.oe_rise[1-o] - env.model.oe_fall[o]) / 12.5ns,
                      real'(XS_DROP_GAP_MAX), "cycles");
       drop_index = int'(drop_cycles);
       sb.check(drop_index < 0 || drop_index >= PIN_WINDOW || !pin_high[drop_index], {label, "_drop_between_pulses"},
                $sformatf("a pin was high in cycle %0d, the cycle of the drop", drop_index));
-      check_owner(1, {label, "_after"});
-      check_xs(0, {label, "_ctrl0"}, 1, 1 << XS_STANDBY);
-      check_xs(1, {label, "_ctrl1"}, 2, 1 << XS_OWNER);
+      check_owner(1 - o, {label, "_after"});
+      check_xs(o, {label, "_old_owner"}, 1, 1 << XS_STANDBY);
+      check_xs(1 - o, {label, "_new_owner"}, 2, 1 << XS_OWNER);
       sb.check(events_after == events_before + 1 && value == 16'd3, {label, "_released_event"},
                $sformatf("%0d new OWNER entries, last value %0d", events_after - events_before, value));
     end else begin
       sb.measure_max({label, "_cancel_low_pin_cycles"}, real'(low_cycles), 0.0, "cycles");
-      check_owner(0, {label, "_after"});
-      check_xs(0, {label, "_ctrl0"}, 5, 1 << XS_OWNER);
-      check_xs(1, {label, "_ctrl1"}, -1, 1 << XS_STANDBY);
+      check_owner(o, {label, "_after"});
+      check_xs(o, {label, "_old_owner"}, 5, 1 << XS_OWNER);
+      check_xs(1 - o, {label, "_new_owner"}, -1, 1 << XS_STANDBY);
       sb.check(events_after == events_before + 1 && value == 16'd4, {label, "_cancel_event"},
                $sformatf("%0d new OWNER entries, last value %0d", events_after - events_before, value));
     end
@@ -140,8 +141,9 @@ class tk_xs_test_verify extends tk_xs_test;
     env.wait_us(150.0);
     measure_regulation("before", 50.0);
 
-    // Whether it completes depends on the on-time at the release instant, which lies at the limit
-    attempt("full_load", -1.0, 0, dropped);
+    // The drop limit of dead time 15 covers the longest on-time, so the handover completes
+    attempt("full_load", 0, -1.0, 0, dropped);
+    sb.check(dropped, "full_load_completed", "the handover at 48 A and dead time 15 was cancelled");
     measure_regulation("after", 50.0);
   endtask
 
@@ -152,30 +154,30 @@ class tk_xs_test_verify extends tk_xs_test;
     write_dead_time(DEAD_MAX);
     env.wait_us(150.0);
     measure_regulation("before", 50.0);
-    attempt("step", to_a, lead_ns, dropped);
+    attempt("step", 0, to_a, lead_ns, dropped);
     if (to_a < from_a)
       sb.check(dropped, "release_handover", "the handover after a load release did not complete");
     measure_regulation("after", 50.0);
   endtask
 
-  // A cancel at the drop limit at full load, then the same command again at half load
+  // A handover at full load and the largest dead time, then one back at half load
   task drop_repeat();
     bit dropped;
     standard_start(48.0);
     write_dead_time(DEAD_MAX);
     env.wait_us(150.0);
-    attempt("first", -1.0, 0, dropped);
-    sb.check(!dropped, "first_cancelled", "the handover at 48 A and dead time 15 was not cancelled");
+    attempt("first", 0, -1.0, 0, dropped);
+    sb.check(dropped, "first_completed", "the handover at 48 A and dead time 15 was cancelled");
     env.plant.set_load(24.0, 10.0);
     env.wait_us(200.0);
     measure_regulation("between", 50.0);
-    attempt("second", -1.0, 0, dropped);
-    sb.check(dropped, "second_completed", "the repeated handover did not complete");
+    attempt("second", 1, -1.0, 0, dropped);
+    sb.check(dropped, "second_completed", "the handover back did not complete");
     measure_regulation("after", 50.0);
   endtask
 
   // The armed standby loses its power just after the release instant, so nobody claims after the
-  // drop and the old owner takes the drive back with a reclaim pulse from cycle 128
+  // drop and the old owner takes the drive back with a reclaim pulse from cycle W = L + 77
   task reclaim_dead_standby();
     realtime t_cmd;
     realtime offer_start;
@@ -214,7 +216,8 @@ class tk_xs_test_verify extends tk_xs_test;
       sb.info("drop_after_release_cycles", (env.model.oe_fall[0] - release_at) / 12.5ns, "cycles");
       reclaim_cycles = real'(claim_rise_cycle - claim_fall_cycle);
       sb.check(claim_rise_cycle >= 0, "reclaim_seen", "no claim after the drop");
-      sb.measure_band("reclaim_pulse_after_drop_cycles", reclaim_cycles, 127.0, 130.0, "cycles");
+      sb.measure_band("reclaim_pulse_after_drop_cycles", reclaim_cycles, real'(env.model.reclaim_start(0)) - 1.0,
+                      real'(env.model.reclaim_start(0)) + 2.0, "cycles");
       sb.info("undriven_us", (env.model.oe_rise[0] - env.model.oe_fall[0]) / 1us, "us");
     end else begin
       sb.info("cancelled_after_standby_loss", 1.0, "");
