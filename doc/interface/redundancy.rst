@@ -1283,6 +1283,16 @@ Each counterexample found while the models were written is a directed test:
 * The armed standby reset right after its claim
   (``top_xs_reset_claim_planned``): the old owner must start its reclaim
   pulse W cycles after its drop.
+* Commits during a handover in the two-controller unit testbench: ``min_off``
+  on the armed standby 12 periods before the release instant, which the
+  owner must cancel (``xs_core_standby_commit_early``), ``min_off`` 2 periods
+  and the period 3 periods before it, which must complete with a drive gap
+  of at most 11 cycles (``xs_core_standby_min_off_late``,
+  ``xs_core_standby_period_commit``), and ``min_off`` on the owner in its
+  stop, which must cancel (``xs_core_owner_commit_stop``). The drop limit
+  itself is checked one cycle inside and at L (``xs_core_drop_limit_inside``,
+  ``xs_core_drop_limit_at``), and the held starts at a cancel in the DPWM
+  testbench (``dpwm_stop_cancel``, ``dpwm_stop_cancel_small``).
 * Upsets on the armed standby's planned-claim path at a planned handover
   at 12 A (``top_xs_upset_planned_strobe``, ``_takeover``, ``_hold``,
   ``_due`` and ``_align``): one copy of the ownership state in the cycle
