@@ -173,6 +173,7 @@ module tk_redund_own
     logic [7:0] periods_left;
     logic [7:0] offer_periods;
     count_t release_count;
+    count_t count_prev;
     logic aligned;
     logic passed;
     logic [3:0] offer_set;
@@ -311,10 +312,12 @@ module tk_redund_own
       mirror_own_same;
 
   // Period starts of the armed standby, counted on its release count, which
-  // runs at the period of the ACCEPT and follows every alignment, so a period
-  // committed while armed moves neither. A re-alignment moves the count by a
-  // cycle or two, so only a jump of more than half a period across the end
-  // is a period start, forward or undone.
+  // runs at the period of the ACCEPT and follows every alignment as the
+  // master counter does, so a period committed while armed moves neither. A
+  // period start is seen in the cycle in which the count shows it, as on the
+  // master count. A re-alignment moves the count by a cycle or two, so only
+  // a jump of more than half a period across the end is a period start,
+  // forward or undone.
   always_comb begin
     if (align_own_pulse) begin
       release_next = (align_own_count >= ctrl_q.offer_period) ? '0 : align_own_count;
@@ -325,10 +328,10 @@ module tk_redund_own
     end
   end
 
-  assign wrap_forward = (release_next < ctrl_q.release_count) &&
-      (ctrl_q.release_count - release_next > (ctrl_q.offer_period >> 1));
-  assign wrap_backward = (release_next > ctrl_q.release_count) &&
-      (release_next - ctrl_q.release_count > (ctrl_q.offer_period >> 1));
+  assign wrap_forward = (ctrl_q.release_count < ctrl_q.count_prev) &&
+      (ctrl_q.count_prev - ctrl_q.release_count > (ctrl_q.offer_period >> 1));
+  assign wrap_backward = (ctrl_q.release_count > ctrl_q.count_prev) &&
+      (ctrl_q.release_count - ctrl_q.count_prev > (ctrl_q.offer_period >> 1));
   assign first_periods = ctrl_q.offer_periods - 8'(align_own_periods) - 8'(align_own_count == '0);
 
   // Owner event, one per transition
@@ -451,12 +454,14 @@ module tk_redund_own
       // past its last look at our frames.
       OWN_ARMED: begin
         ctrl_d.release_count = release_next;
+        ctrl_d.count_prev = ctrl_q.release_count;
         if (timing_changed) begin
           ctrl_d.withdrawn = 1'b1;
         end
         if (align_own_pulse && !ctrl_q.aligned) begin
           ctrl_d.aligned = 1'b1;
           ctrl_d.periods_left = first_periods;
+          ctrl_d.count_prev = release_next;
         end else if (ctrl_q.aligned && !ctrl_q.passed) begin
           if (wrap_forward) begin
             ctrl_d.periods_left = ctrl_q.periods_left - 1'b1;

@@ -215,6 +215,7 @@ module tb_xs_core;
     assign tif.status[i] = xs_cfg_status;
     assign tif.count[i] = count;
     assign tif.stop[i] = xs_dpwm_ctrl.stop;
+    assign tif.pending[i] = xs_dpwm_ctrl.pending;
     assign tif.align[i] = xs_dpwm_ctrl.align;
     assign tif.ctrl[i] = xs_all_ctrl;
     assign tif.event_out[i] = xs_prot_event;

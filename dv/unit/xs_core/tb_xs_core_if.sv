@@ -32,6 +32,7 @@ interface tb_xs_core_if;
   xs_status_t status[2];
   count_t count[2];
   logic stop[2];
+  logic pending[2];
   logic align[2];
   xs_ctrl_t ctrl[2];
   fault_event_t event_out[2];

@@ -458,6 +458,8 @@ package tb_xs_core_pkg;
       bit seen;
       int unsigned align_checks;
       int unsigned worst;
+      int pending_count;
+      pending_count = -1;
       start_pair();
       fork
         handover(t_drop, t_new);
@@ -479,6 +481,15 @@ package tb_xs_core_pkg;
               t_armed_release = $realtime;
             end
           end
+        end
+        begin
+          // The pending claim starts in the cycle after the standby's own
+          // period start at its release instant, so its own count reads 1
+          wait_state(1, 4'd2, 300 * CYCLES_US, seen);
+          // Both are read at the edge that ends the first pending cycle,
+          // before the counter moves on
+          @(posedge vif.clk[1] iff vif.pending[1] === 1'b1);
+          pending_count = int'(vif.count[1]);
         end
         begin
           @(posedge vif.stop[0]);
@@ -504,6 +515,7 @@ package tb_xs_core_pkg;
         check(diff <= ALIGN_TOLERANCE + 1 && diff >= -real'(ALIGN_TOLERANCE),
               "release instants differ");
       end
+      check(pending_count == 1, $sformatf("pending claim began at the standby's count %0d", pending_count));
       $display("handover: drive off for %0.1f cycles", (t_new - t_drop) / 12.5);
       check((t_new - t_drop) / 12.5 <= 12.0, "drive off too long");
       us(30);
