@@ -563,7 +563,9 @@ the cancel rules and the pulses at a cancel) was written into the
 redundancy part and then worked through by hand before its RTL, with
 commits on either controller at each step, a cancel at the first cycle of
 the stop, inside the pulse at offset 0 and at the limit, the longest and
-shortest period, and resets. The cases D1 to D4 came out of that reading.
+shortest period, and resets. The cases D1 to D4 came out of that reading,
+and D5 from the two-controller tests written from the specification after
+the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -623,3 +625,14 @@ shortest period, and resets. The cases D1 to D4 came out of that reading.
      - Figures given in L and W, the two tests expect a drop and a reclaim
        after W
      - ``top_xs_drop_limit_step``, ``top_xs_reset_claim_planned``
+   * - D5
+     - Every completed handover gave the channel at offset 0 a second pulse
+       from the new owner right after the drop, because the armed standby's
+       release count took a period start one cycle early and its pending
+       claim held the start that the old owner had already pulsed. With the
+       duty near the clamp the output left the ±1 % band
+     - high
+     - The release count takes a period start in the cycle in which it reads
+       it, as the master counter does
+     - ``xs_core_handover`` (the pending claim begins at the standby's count
+       1), ``top_xs_random_6``, ``top_xs_upset_handover_small``
