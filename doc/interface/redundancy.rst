@@ -709,7 +709,10 @@ count, which leaves 5 cycles of margin.
 
 For example, at the reset period of 192 counts with dead time 15 and
 ``min_off`` 15, ``on_max`` is 145, the span 160 and L 164, so a handover at
-48 A completes. At the shortest period of 96 with dead time 15, ``on_max``
+48 A completes. In ``top_xs_verify_drop_48a`` (``make test``, 48 A, dead time
+15) the on-time at the release instant is 35.7 counts, the drop comes in
+cycle 54 and the drive gap is 6 cycles, and in ``top_xs_drop_limit_steady``
+(12 A) the on-time is 25.6 counts and the drop comes in cycle 43. At the shortest period of 96 with dead time 15, ``on_max``
 is 49 and L 68. At 96 counts with dead time 0 and ``min_off`` 0, ``on_max``
 is 94 and L 98, which is past the next period start of the channel at
 offset 0. That start is held like every other start in the stop (see
@@ -818,7 +821,8 @@ For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
 The old owner reads that claim once, around cycle 6, then reads the line
 released again, and in cycles W - 2 and W - 1 as well. It pulses from cycle
 W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
-stages are undriven for W + 18 cycles. Had the short claim stopped the reclaim, the
+stages are undriven for W + 18 cycles, 3.54 us at the reset fields (W = 265,
+``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped the reclaim, the
 old owner would have waited for its heartbeat timeout, 15 us with the reset
 fields, and the reset standby listens for 25 us. When the standby is reset
 after it has become owner and before cycle W - 4, the line again reads released
