@@ -94,9 +94,10 @@ interface tk_xs_board_if (
   bit strobe_upset_done;
 
   // Raised by a test, one register on controller 1's planned-claim path takes
-  // an upset at the claim (kind 1: the registered takeover strobe, 2: one copy
+  // an upset at the claim (kind 1: one copy of the registered takeover strobe, 2: one copy
   // of the first-drive hold, 3: one copy of a channel's due start, 4: one copy
-  // of the alignment and master counts); the top counts the upsets and those
+  // of the alignment and master counts, 5: one copy of the registered strobe
+  // set once in the new owner's drive); the top counts the upsets and those
   // that the unit's tmr_count must show
   bit claim_upset_req;
   int unsigned claim_upset_kind;

@@ -401,8 +401,8 @@ module tk_xs_tb_top;
   end
 
   // Upsets on controller 1's planned-claim path, at the claim. A voted
-  // register takes the flip in one copy, the plain takeover register in
-  // itself; each upset lasts until the register is next written.
+  // register takes the flip in one copy, which lasts until the register is
+  // next written.
 `define TK_FLIP_COPY(REG, COPY, BIT) \
   case (COPY) \
     0: begin \
@@ -442,13 +442,13 @@ module tk_xs_tb_top;
     forever begin
       @(negedge clk1);
       case (board.claim_upset_kind)
-        // The registered strobe of the planned claim reads low in its cycle
+        // One copy of the registered strobe of the planned claim reads low
+        // in its cycle
         1: begin
           if (dut1.u_redund.u_own.takeover_q === 1'b1 && dut1.u_redund.u_own.ctrl_q.planned) begin
-            force dut1.u_redund.u_own.takeover_q = 1'b0;
-            #3ns;
-            release dut1.u_redund.u_own.takeover_q;
+            `TK_FLIP_COPY(dut1.u_redund.u_own.u_takeover, board.claim_upset_copy, 0)
             board.claim_upsets++;
+            board.claim_upsets_voted++;
             break;
           end
         end
@@ -494,6 +494,17 @@ module tk_xs_tb_top;
             pending_seen = 1'b1;
           end
           if (dut1.u_redund.u_own.takeover_q === 1'b1) break;
+        end
+        // One copy of the registered strobe reads high once, 1,000 cycles
+        // into the new owner's drive
+        5: begin
+          if (dut1.drive_oe === 1'b1 && dut1.u_redund.u_own.ctrl_q.planned) begin
+            repeat (1000) @(negedge clk1);
+            `TK_FLIP_COPY(dut1.u_redund.u_own.u_takeover, board.claim_upset_copy, 0)
+            board.claim_upsets++;
+            board.claim_upsets_voted++;
+            break;
+          end
         end
         default: break;
       endcase

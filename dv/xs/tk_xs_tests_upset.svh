@@ -508,9 +508,10 @@ class tk_xs_test_strobe_upset extends tk_xs_test;
 endclass
 
 // Upsets on the armed standby's planned-claim path at the claim, in a planned handover at 12 A:
-// +claim_upset=strobe (one copy of the ownership state around the takeover strobe), takeover (the
-// registered strobe), hold (one copy of the first-drive hold), due (one copy of a channel's due
-// start while the claim is pending) or align (one copy of the alignment and master counts), and
+// +claim_upset=strobe (one copy of the ownership state around the takeover strobe), takeover (one
+// copy of the registered strobe), hold (one copy of the first-drive hold), due (one copy of a channel's due
+// start while the claim is pending), align (one copy of the alignment and master counts) or
+// takeover_late (one copy of the registered strobe set once in the new owner's drive), and
 // +upset_copy=0 to 2. One controller drives throughout and every pulse keeps the on and off bounds.
 class tk_xs_test_planned_claim_upset extends tk_xs_test;
 
@@ -607,6 +608,7 @@ class tk_xs_test_planned_claim_upset extends tk_xs_test;
       "hold": env.bif.claim_upset_kind = 2;
       "due": env.bif.claim_upset_kind = 3;
       "align": env.bif.claim_upset_kind = 4;
+      "takeover_late": env.bif.claim_upset_kind = 5;
       default: sb.check(1'b0, "claim_upset_kind", {"unknown kind ", kind});
     endcase
     if (kind != "strobe") begin
@@ -633,6 +635,12 @@ class tk_xs_test_planned_claim_upset extends tk_xs_test;
     sb.measure_max("unplanned_claims", real'(env.model.unplanned_claims[1]), 0.0, "count");
     sb.measure_max("reclaims_ctrl0", real'(env.model.reclaims[0]), 0.0, "count");
     check_pulses(release_at - 10us, release_at + 20us, dpwm);
+    if (kind == "takeover_late") begin
+      logic [31:0] errors;
+      logic [31:0] counts;
+      read_counters(1, errors, counts);
+      sb.measure_band("takeovers_ctrl1", real'(counts[31:24]), 1.0, 1.0, "count");
+    end
 
     env.wait_us(150.0);
     watching = 1'b0;

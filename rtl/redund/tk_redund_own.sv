@@ -720,8 +720,24 @@ module tk_redund_own
     endcase
   end
 
-  // Strobes, registered
+  // The registered takeover strobe ends the pending claim, loads the first
+  // drive hold and counts the takeover, so it is voted like the state.
   logic takeover_q;
+  logic takeover_err;
+
+  tk_tmr_reg #(
+      .W(1),
+      .RESET(1'b0)
+  ) u_takeover (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(takeover),
+      .q(takeover_q),
+      .err(takeover_err)
+  );
+
+  // Strobes, registered
   logic accept_q;
   logic align_q;
   logic [3:0] align_bytes_q;
@@ -731,7 +747,6 @@ module tk_redund_own
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      takeover_q <= 1'b0;
       accept_q <= 1'b0;
       align_q <= 1'b0;
       align_bytes_q <= '0;
@@ -739,7 +754,6 @@ module tk_redund_own
       event_value_q <= '0;
       event_link_q <= 1'b0;
     end else begin
-      takeover_q <= takeover;
       accept_q <= accept;
       align_q <= accept || ((ctrl_q.state == OWN_ARMED) && rx_handing);
       align_bytes_q <= accept ? OFFER_BYTES : FRAME_OVERHEAD + rx_own_len;
@@ -779,6 +793,6 @@ module tk_redund_own
   assign own_event_owner = event_owner_q;
   assign own_event_owner_value = event_value_q;
   assign own_event_link = event_link_q;
-  assign own_tmr_err = ctrl_err | claim_err | oe_err;
+  assign own_tmr_err = ctrl_err | claim_err | oe_err | takeover_err;
 
 endmodule
