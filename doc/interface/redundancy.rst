@@ -582,7 +582,8 @@ lost, or the owner cancels, the owner's next frame disarms the standby and
 the old owner stays owner. An armed standby also disarms when it has not
 claimed by its disarm and when its ``set_valid`` falls. A disarmed standby
 is STANDBY again and follows the ordinary timeout rules. A late accept that
-reaches an owner which has already returned to OWNER is ignored. A controller that is still listening ignores an offer.
+reaches an owner which has already returned to OWNER is ignored. A
+controller that is still listening ignores an offer.
 
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
@@ -687,18 +688,18 @@ trims and mixer corrections included. ``duty_max`` does not bound it,
 because trims and corrections are added after the loop's clamp. The span
 goes out in byte 3 of the OFFER, and both sides use the same L.
 
-We count the cycles of the old owner from the release instant (cycle 0).
-The owner is in STOP from cycle 1, and the earliest cycle in which it can
-decide to drop is cycle 19, so its pads read released from cycle 20 at the
+We count the cycles of the old owner from the release instant (cycle 0). The
+owner is in STOP from cycle 1, and the earliest cycle in which it can decide
+to drop is cycle 19, so its pads read released from cycle 20 at the
 earliest. A channel whose period starts in the release instant keeps its
 latched on-time t_on (at most ``on_max``), and its high-side interval ends
 by cycle D + t_on + 2. The owner therefore decides to drop in the first of
 cycles 19 to L in which no channel is in its high-side interval, which is
 always there, because the latched on-time is at most ``on_max``. When a
-channel is still in its high-side interval in cycle L, the owner cancels
-the handover in cycle L. That cancel is kept as a guard against a fault
-that stretches a pulse and is not reached otherwise. The drop, the first cycle with the pads released, lies
-in cycles 20 to L + 1.
+channel is still in its high-side interval in cycle L, the owner cancels the
+handover in cycle L. That cancel is kept as a guard against a fault that
+stretches a pulse and is not reached otherwise. The drop, the first cycle
+with the pads released, lies in cycles 20 to L + 1.
 
 The armed standby reads the line released through its synchronizer two
 cycles after a drop in cycle Q, and decides to claim on its second released
@@ -709,15 +710,16 @@ count, which leaves 5 cycles of margin.
 
 For example, at the reset period of 192 counts with dead time 15 and
 ``min_off`` 15, ``on_max`` is 145, the span 160 and L 164, so a handover at
-48 A completes. In ``top_xs_verify_drop_48a`` (``make test``, 48 A, dead time
-15) the on-time at the release instant is 35.7 counts, the drop comes in
-cycle 54 and the drive gap is 6 cycles, and in ``top_xs_drop_limit_steady``
-(12 A) the on-time is 25.6 counts and the drop comes in cycle 43. At the shortest period of 96 with dead time 15, ``on_max``
-is 49 and L 68. At 96 counts with dead time 0 and ``min_off`` 0, ``on_max``
-is 94 and L 98, which is past the next period start of the channel at
-offset 0. That start is held like every other start in the stop (see
-Cancel), and only that channel can have a second period start in cycles 1
-to L, because every other channel's offset is at least P / 8.
+48 A completes. In ``top_xs_verify_drop_48a`` (``make test``, 48 A, dead
+time 15) the on-time at the release instant is 35.7 counts, the drop comes
+in cycle 54 and the drive gap is 6 cycles, and in
+``top_xs_drop_limit_steady`` (12 A) the on-time is 25.6 counts and the drop
+comes in cycle 43. At the shortest period of 96 with dead time 15,
+``on_max`` is 49 and L 68. At 96 counts with dead time 0 and ``min_off`` 0,
+``on_max`` is 94 and L 98, which is past the next period start of the
+channel at offset 0. That start is held like every other start in the stop
+(see Cancel), and only that channel can have a second period start in cycles
+1 to L, because every other channel's offset is at least P / 8.
 
 The values and their ranges are:
 
@@ -742,18 +744,19 @@ The values and their ranges are:
      - From the old owner's drop
 
 The drive gap from the drop to the new owner's ``drive_oe`` does not depend
-on L. It is 7 cycles when no sample is late (three cycles to the standby's decision, one for its claim
-register, two for the line to read asserted and one for ``drive_oe``). A
-late sample on each of the two edges and the phase of the two clocks add up
-to a cycle each, so the gap is at most 10 cycles.
+on L. It is 7 cycles when no sample is late (three cycles to the standby's
+decision, one for its claim register, two for the line to read asserted and
+one for ``drive_oe``). A late sample on each of the two edges and the phase
+of the two clocks add up to a cycle each, so the gap is at most 10 cycles.
 
 Cancel
 ~~~~~~
 
 A cancel returns the owner to OWNER, clears ``xs_dpwm_ctrl.stop`` if set,
 shows result 5 in ``XS_STATUS.handover_result`` (4 when it gives up for a
-missing ACCEPT) and records OWNER event 4. Its next frame is a heartbeat and disarms the
-standby. The owner cancels, from the OFFER state to its drop, when
+missing ACCEPT) and records OWNER event 4. Its next frame is a heartbeat and
+disarms the standby. The owner cancels, from the OFFER state to its drop,
+when
 
 * one of its latched timing fields or its duty clamp differs from the live
   value, because a commit changed it (checked in every cycle),
@@ -801,20 +804,22 @@ Reclaim
 The old owner counts the cycles from its drop (cycle 0) and decides once, in
 cycle W - 1 of the reclaim wait W = L + 77 (96 to 334 cycles). When its
 synchronized line reads released in cycles W - 2 and W - 1, it starts the
-arbitration pulse in cycle W without the heartbeat timeout or the holdoff. Otherwise it stays STANDBY and follows the ordinary timeout
-rules. Only these two samples decide. A claim of the peer that has ended
-before them, such as the short claim of an armed standby that is reset right
-after it claimed, does not stop the reclaim, while a peer that has become
-owner holds the line through both samples and does.
+arbitration pulse in cycle W without the heartbeat timeout or the holdoff.
+Otherwise it stays STANDBY and follows the ordinary timeout rules. Only
+these two samples decide. A claim of the peer that has ended before them,
+such as the short claim of an armed standby that is reset right after it
+claimed, does not stop the reclaim, while a peer that has become owner holds
+the line through both samples and does.
 
 The reclaim keeps one owner because it is an ordinary arbitration. The armed
-standby, which claims without a pulse, has disarmed by then, because the drop
-comes at least 20 cycles after the release instant, the standby disarms L +
-13 cycles after it, and 20 + W exceeds L + 13 by 84 cycles. A peer that was reset listens for the heartbeat timeout
-plus the holdoff. Any other claim of the peer is an arbitration pulse, and
-the claim rule above settles two arbitrations at every offset. Two released
-samples are needed, as for the armed standby, so that a single wrong sample
-never starts a reclaim beside a new owner.
+standby, which claims without a pulse, has disarmed by then, because the
+drop comes at least 20 cycles after the release instant, the standby disarms
+L + 13 cycles after it, and 20 + W exceeds L + 13 by 84 cycles. A peer that
+was reset listens for the heartbeat timeout plus the holdoff. Any other
+claim of the peer is an arbitration pulse, and the claim rule above settles
+two arbitrations at every offset. Two released samples are needed, as for
+the armed standby, so that a single wrong sample never starts a reclaim
+beside a new owner.
 
 For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
 ``drive_claim`` about 3 cycles after the drop and is reset one cycle later.
@@ -822,13 +827,13 @@ The old owner reads that claim once, around cycle 6, then reads the line
 released again, and in cycles W - 2 and W - 1 as well. It pulses from cycle
 W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
 stages are undriven for W + 18 cycles, 3.54 us at the reset fields (W = 265,
-``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped the reclaim, the
-old owner would have waited for its heartbeat timeout, 15 us with the reset
-fields, and the reset standby listens for 25 us. When the standby is reset
-after it has become owner and before cycle W - 4, the line again reads released
-at the decision, and the old owner takes the drive back the same way. When
-the new owner keeps the line, the old owner reads it asserted and stays
-STANDBY.
+``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped
+the reclaim, the old owner would have waited for its heartbeat timeout, 15
+us with the reset fields, and the reset standby listens for 25 us. When the
+standby is reset after it has become owner and before cycle W - 4, the line
+again reads released at the decision, and the old owner takes the drive back
+the same way. When the new owner keeps the line, the old owner reads it
+asserted and stays STANDBY.
 
 Alignment of the standby
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -893,11 +898,11 @@ state was REGULATE and the output has fallen below the window, which is what
 a loaded rail does during the claim, it ramps from the measured output to
 the target without the PREBIAS average, and the ramp waits for the output
 and backs off near the overcurrent limit (see the sequencer part, Ramp from
-the measured output). Otherwise it starts through PREBIAS. A new owner whose image shows LATCHED
-stays in LATCHED until the host clears it, so a takeover never restarts a
-rail that protection had latched off. With no valid adopted image the new
-owner starts as a controller that was never standby, through PREBIAS with its
-configured roles.
+the measured output). Otherwise it starts through PREBIAS. A new owner whose
+image shows LATCHED stays in LATCHED until the host clears it, so a takeover
+never restarts a rail that protection had latched off. With no valid adopted
+image the new owner starts as a controller that was never standby, through
+PREBIAS with its configured roles.
 
 Only the owner drives ``pgood`` high, and a controller that is not owner
 holds it low. A new owner that resumes in REGULATE with the mirrored
