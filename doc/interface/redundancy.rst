@@ -1303,17 +1303,21 @@ Each counterexample found while the models were written is a directed test:
   ``xs_core_drop_limit_at``), and the held starts at a cancel in the DPWM
   testbench (``dpwm_stop_cancel``, ``dpwm_stop_cancel_small``).
 * Upsets on the armed standby's planned-claim path at a planned handover
-  at 12 A (``top_xs_upset_planned_strobe``, ``_takeover``, ``_hold``,
-  ``_due`` and ``_align``): one copy of the ownership state in the cycle
-  before the takeover strobe and in its cycle, the registered strobe
-  itself, one copy of the first-drive hold in each of its cycles, one copy
-  of a channel's due start while the claim is pending, and one copy of the
-  alignment count at every alignment and of the master count when the
-  claim turns pending and at the strobe. One controller drives throughout,
-  the old owner does not reclaim, every high-side width lies between
-  ``min_on`` and ``on_max`` and every off-time between ``min_off_eff`` and
-  1.5 periods, with one count of margin, over the 30 us around the drop.
-  A lost pulse would leave an off-time of about two periods.
+  at 12 A (``top_xs_upset_planned_strobe``, ``_takeover``,
+  ``_takeover_late``, ``_hold``, ``_due`` and ``_align``): one copy of the
+  ownership state in the cycle before the takeover strobe and in its cycle,
+  one copy of the registered strobe in its cycle and 1,000 cycles into the
+  new owner's drive, one copy of the first-drive hold in each of its
+  cycles, one copy of a channel's due start while the claim is pending,
+  and one copy of the alignment count at every alignment and of the master
+  count when the claim turns pending and at the strobe. One controller
+  drives throughout, the old owner does not reclaim, every high-side width
+  lies between ``min_on`` and ``on_max`` and every off-time between
+  ``min_off_eff`` and 1.5 periods, with one count of margin, over the 30 us
+  around the drop, and ``tmr_count`` rises by the disagreements of the
+  unit's own registers. A lost pulse would leave an off-time of about two
+  periods. In ``_takeover_late`` ``XS_COUNTS`` must still show one
+  takeover.
 
 The link layer has a unit testbench with a transmitter and a receiver on
 clocks of their own. Besides clean, corrupted, cut and glitched frames and
