@@ -57,7 +57,9 @@ claim_pulse9_late|claim|at most one controller wins|PULSE_ID0=9 LATE_MAX=1
 claim_pulse8|claim|at most one controller wins|PULSE_ID0=8 LATE_MAX=0
 claim_pulse9_slip|claim|at most one controller wins|PULSE_ID0=9 SLIP_MAX=1
 claim_drain2|claim|a claim race ends with an owner|DRAIN=2
-ownership_drop_late|ownership|armed standby disarmed after the owner's drop|DROP_LIMIT=2
+ownership_drop_late|ownership|armed standby disarmed after the owner's drop|CLAIM_STEPS=0
+ownership_own_limit|ownership|armed standby disarmed after the owner's drop|OWN_LIMIT=1
+ownership_withdraw_disarm|ownership|armed standby disarmed after the owner's drop|WITHDRAW_KEEPS=0
 retire_no_discard|retire|a set older than a retirement the standby was told of is adopted|DISCARD_AT_RETIRE=0
 retire_no_since|retire|a channel the standby was told of stays in its sticky mask|SINCE_AT_ADOPT=0
 retire_keep_snapshot|retire|a set older than a retirement the standby was told of is adopted|DROP_SNAP=0
