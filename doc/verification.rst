@@ -161,6 +161,7 @@ configurations never set tighter bounds than these.
    * - ``a_apb_*``
      - APB4 rules at the port: setup then access, stable request during
        wait states, ``penable`` dropped after completion, no read strobes,
+       known request (``pwdata`` in the strobed bytes of a write included),
        known response, ``pslverr`` only with ``pready``
 
 The DPWM tri-states the pins in the cycle after it sees a cut cause, so a
@@ -2303,7 +2304,10 @@ simulator's, so in Verilator a seed draws another sequence.
        detector count (43 cycles for a short, 1,850 otherwise) from its first
        pulse. Seeds 112 and 117 (``top_xs_random_7`` and ``_8``) restart a
        lone owner after phase faults, and ``top_xs_random_forget_1`` runs seed
-       112 with the host forgetting the mask
+       112 with the host forgetting the mask. ``top_xs_random_lone_restart_4``
+       and ``_12`` replace the draw with a fixed list (``+script=lone_restart``):
+       an open phase at ``+load_a``, the standby powered off, and a reset of the
+       lone owner for 4 or 12 cycles after which the host writes the mask
    * - Bit errors
      - 1,000 flips per million bit times in both directions (the rate of
        ``top_xs_link_ber``) for 100 to 1,000 us

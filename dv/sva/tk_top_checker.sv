@@ -56,6 +56,13 @@ module tk_top_checker
   logic in_reset;
   assign in_reset = !rst_n || edges_since_reset < 2'd2;
 
+  // Write data in the strobed byte lanes
+  logic [31:0] pwdata_strobed;
+
+  for (genvar b = 0; b < 4; b++) begin : g_strobed
+    assign pwdata_strobed[8*b+:8] = pstrb[b] ? pwdata[8*b+:8] : 8'h00;
+  end
+
   // Takeover strobe one cycle ahead of the drive
   a_takeover_then_drive :
   assert property (@(posedge clk) disable iff (!rst_n) xs_takeover |=> $rose(drive_oe))
@@ -141,6 +148,10 @@ module tk_top_checker
       a_apb_request_known :
       assert (!(psel && $isunknown({penable, pwrite, paddr, pstrb})))
       else $error("APB request has unknown bits");
+
+      a_apb_write_data_known :
+      assert (!(psel && pwrite && $isunknown(pwdata_strobed)))
+      else $error("APB write data has unknown bits in a strobed byte");
 
       a_apb_response_known :
       assert (!(psel && penable && pready && ($isunknown(

@@ -113,6 +113,7 @@ class tk_xs_test_random extends tk_xs_test;
     command_time[1] = -1.0e12;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("forget_every=%d", forget_every)) forget_every = 3;
+    host_retire_mask = '0;
     last_release = -1.0e12;
     last_releaser = -1;
   endfunction
@@ -167,6 +168,36 @@ class tk_xs_test_random extends tk_xs_test;
       endcase
       events.push_back(e);
     end
+  endfunction
+
+  // Fixed sequence for +script=lone_restart: an open phase at +load_a, the standby powered off and
+  // the lone owner reset for +reset_cycles cycles, after which the host writes RETIRE at once
+  function bit script_events();
+    string script;
+    int unsigned cycles;
+    tk_xs_event e;
+    if (!$value$plusargs("script=%s", script)) return 1'b0;
+    if (script != "lone_restart") $fatal(1, "unknown event script %s", script);
+    if (!$value$plusargs("reset_cycles=%d", cycles)) cycles = 4;
+
+    e = new();
+    e.kind = XS_EVENT_PHASE_FAULT;
+    e.fault = STAGE_FAULT_OPEN;
+    e.gap_us = 600.0;
+    events.push_back(e);
+
+    e = new();
+    e.kind = XS_EVENT_STANDBY_OFF;
+    e.gap_us = 100.0;
+    events.push_back(e);
+
+    e = new();
+    e.kind = XS_EVENT_RESET;
+    e.target = 0;
+    e.count = cycles;
+    e.gap_us = 400.0;
+    events.push_back(e);
+    return 1'b1;
   endfunction
 
   function int owner_now();
@@ -779,8 +810,12 @@ class tk_xs_test_random extends tk_xs_test;
     real took_us;
     int c;
     logic [31:0] roles;
-    draw();
-    load_a = draw_real(1.0, full_load_a, 0.5);
+    if (script_events()) begin
+      if (!$value$plusargs("load_a=%f", load_a)) load_a = full_load_a / 2.0;
+    end else begin
+      draw();
+      load_a = draw_real(1.0, full_load_a, 0.5);
+    end
     $display("RANDOM start at %.1f A, %0d events, full load %.0f A, %0d spares", load_a, events.size(), full_load_a,
              spare_count);
     foreach (events[i]) $display("RANDOM event %0d: %s, then %.0f us", i, events[i].show(), events[i].gap_us);
