@@ -447,6 +447,13 @@ overcurrent limit, as it should.
        mask written and committed, and the rail enabled again: the failed
        stage is never biased after the reset.
      - 500 us, ±1 %
+   * - ``top_retire_mask_reset_early_4``, ``_12``
+     - As ``top_retire_mask_reset`` with a reset of 4 or 12 cycles (``+reset_cycles``),
+       the ``RETIRE`` write in the first cycle after the release and ``COMMIT``
+       right behind it. Two ``STATUS`` reads must have no unknown bit and
+       ``commit_error`` clear, and the channel reads RETIRED before and after
+       the rail starts.
+     - Power-good within 2,000 us
    * - ``top_commit_atomic``
      - A shadow write right behind ``COMMIT``, with the rail off and eight
        times while it runs. The write waits for the copy, and the active
@@ -2221,7 +2228,10 @@ powered off), reset it, and restart it with the failed phase written into
 ``RETIRE`` before the rail is enabled (``_retire_``), where the channel must
 never be biased and the spare stays asleep, or without it (``_forget_``),
 where the detectors must retire it again within their count and the spare
-must then be ACTIVE.
+must then be ACTIVE. In ``top_xs_lone_reset_early_4`` and ``_12``
+(``+early=1``) the reset lasts 4 or 12 cycles, the ``RETIRE`` write starts in
+the first cycle after the release and ``COMMIT`` follows at once, and two
+``STATUS`` reads must have no unknown bit and ``commit_error`` clear.
 
 .. list-table::
    :header-rows: 1

@@ -240,19 +240,58 @@ class tk_test_retire_mask extends tk_test;
     check_no_faults("reset_restart");
   endtask
 
+  // RETIRE and COMMIT in the first cycles after a short reset, and STATUS read without
+  // unknown bits
+  task run_reset_early(int unsigned failed, real load_a, int unsigned cycles);
+    bit err;
+    logic [31:0] status;
+    real took_us;
+    regulate(load_a);
+    fail_channel(failed, "before_reset");
+    wait_joined(active_count, env.cycle, "before_reset");
+
+    fork
+      env.reset(cycles);
+      begin
+        env.wait_cycles(cycles);
+        env.apb.write(ADDR_CFG_BASE + apb_addr_t'(4 * REG_RETIRE), 32'(8'(1) << failed), 4'hf, err, 0);
+      end
+    join
+    env.regs.rail_running = 1'b0;
+    env.apb.write(ADDR_COMMIT, 32'h1, 4'hf, err, 0);
+    for (int poll = 0; poll < 2; poll++) begin
+      env.apb.read(ADDR_STATUS, status, 0);
+      sb.check(!$isunknown(status), $sformatf("reset_early_status%0d_known", poll),
+               $sformatf("STATUS reads 0x%08h", status));
+      sb.check(status[1] === 1'b0, $sformatf("reset_early_status%0d_no_error", poll),
+               $sformatf("commit_error reads %b", status[1]));
+    end
+    env.apb.commit();
+    env.wait_owner();
+    env.wait_cycles(4);
+    expect_role(failed, ROLE_RETIRED, "reset_early_masked_role");
+    start_rail();
+    wait_pgood(2000.0, took_us);
+    sb.info("reset_early_restart_to_pgood_us", took_us, "us");
+    expect_role(failed, ROLE_RETIRED, "reset_early_running_masked_role");
+  endtask
+
   virtual task run();
     string mode;
     int unsigned masked;
+    int unsigned cycles;
     real load_a;
     if (!$value$plusargs("mask_case=%s", mode)) mode = "before";
     if (!$value$plusargs("mask_ch=%d", masked)) masked = 1;
     if (!$value$plusargs("mask_load_a=%f", load_a)) load_a = 6.0 * active_count;
+    if (!$value$plusargs("reset_cycles=%d", cycles)) cycles = 4;
     env.wait_us(2.0);
     case (mode)
       "running": run_running(masked, load_a);
       "cleared": run_cleared(masked, load_a);
       "last_spare": run_last_spare(masked, load_a);
       "reset": run_reset(masked, load_a);
+      "reset_early": run_reset_early(masked, load_a, cycles);
       default: run_before(masked, load_a);
     endcase
     check_pins("retire_mask");

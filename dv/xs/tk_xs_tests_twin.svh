@@ -276,15 +276,42 @@ endclass
 
 // A lone owner with a retired phase is reset. The host writes the failed phase into RETIRE before
 // it enables the rail again (+forget=0), or forgets it and the detectors must retire it again.
+// With +early=1 the RETIRE write starts in the first cycle after the release and COMMIT follows
+// at once, and STATUS must then read without unknown bits.
 class tk_xs_test_lone_reset extends tk_xs_test_retire_twin;
 
   bit forget;
+  bit early;
+  int unsigned reset_cycles;
 
   function new(tk_xs_env env);
     super.new(env);
     name = "lone_reset";
     if (!$value$plusargs("forget=%d", forget)) forget = 1'b0;
+    if (!$value$plusargs("early=%d", early)) early = 1'b0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 10;
   endfunction
+
+  // RETIRE in the first cycle after the release, COMMIT right behind it and two STATUS polls
+  task early_retire();
+    bit err;
+    logic [31:0] status;
+    fork
+      env.reset(0, reset_cycles);
+      begin
+        repeat (reset_cycles) @(negedge env.rif[0].clk);
+        env.side[0].apb.write(ADDR_CFG_BASE + apb_addr_t'(4 * REG_RETIRE), 32'(1) << channel, 4'hf, err, 0);
+      end
+    join
+    env.side[0].apb.write(ADDR_COMMIT, 32'h1, 4'hf, err, 0);
+    for (int poll = 0; poll < 2; poll++) begin
+      env.side[0].apb.read(ADDR_STATUS, status, 0);
+      sb.check(!$isunknown(status), $sformatf("early_status%0d_known", poll),
+               $sformatf("STATUS reads 0x%08h", status));
+      sb.check(status[1] === 1'b0, $sformatf("early_status%0d_no_error", poll),
+               $sformatf("commit_error reads %b", status[1]));
+    end
+  endtask
 
   virtual task run();
     bit ok;
@@ -311,7 +338,8 @@ class tk_xs_test_lone_reset extends tk_xs_test_retire_twin;
 
     // Lone reset and the host's restart
     polling = 1'b0;
-    env.reset(0, 10);
+    if (early) early_retire();
+    else env.reset(0, reset_cycles);
     restart_at = $realtime;
     polling = 1'b1;
     if (!forget) begin
