@@ -2312,9 +2312,10 @@ simulator's, so in Verilator a seed draws another sequence.
        draws keep their sequence, ``+forget_every``) the host forgets the
        mask, and each failed phase must be retired again within the
        detector count (43 cycles for a short, 1,850 otherwise) from its first
-       pulse. Seeds 112 and 117 (``top_xs_random_7`` and ``_8``) restart a
-       lone owner after phase faults, and ``top_xs_random_forget_1`` runs seed
-       112 with the host forgetting the mask. ``top_xs_random_lone_restart_4``
+       pulse. Seed 112 (``top_xs_random_7``) restarts a lone owner after a
+       phase fault, seed 117 (``_8``) draws no lone restart in this revision,
+       and ``top_xs_random_forget_1`` runs seed 112 with the host forgetting
+       the mask. ``top_xs_random_lone_restart_4``
        and ``_12`` replace the draw with a fixed list (``+script=lone_restart``):
        an open phase at ``+load_a``, the standby powered off, and a reset of the
        lone owner for 4 or 12 cycles after which the host writes the mask
