@@ -2318,7 +2318,9 @@ simulator's, so in Verilator a seed draws another sequence.
        the mask. ``top_xs_random_lone_restart_4``
        and ``_12`` replace the draw with a fixed list (``+script=lone_restart``):
        an open phase at ``+load_a``, the standby powered off, and a reset of the
-       lone owner for 4 or 12 cycles after which the host writes the mask
+       lone owner for 4 or 12 cycles after which the host writes the mask.
+       ``top_xs_random_lone_restart_two`` adds a shorted phase ahead of the
+       open one (``+short_first=1``)
    * - Bit errors
      - 1,000 flips per million bit times in both directions (the rate of
        ``top_xs_link_ber``) for 100 to 1,000 us

@@ -170,15 +170,26 @@ class tk_xs_test_random extends tk_xs_test;
     end
   endfunction
 
-  // Fixed sequence for +script=lone_restart: an open phase at +load_a, the standby powered off and
-  // the lone owner reset for +reset_cycles cycles, after which the host writes RETIRE at once
+  // Fixed sequence for +script=lone_restart: an open phase at +load_a (with +short_first=1 a
+  // shorted phase before it), the standby powered off and the lone owner reset for +reset_cycles
+  // cycles, after which the host writes RETIRE at once
   function bit script_events();
     string script;
     int unsigned cycles;
+    bit short_first;
     tk_xs_event e;
     if (!$value$plusargs("script=%s", script)) return 1'b0;
     if (script != "lone_restart") $fatal(1, "unknown event script %s", script);
     if (!$value$plusargs("reset_cycles=%d", cycles)) cycles = 4;
+    if (!$value$plusargs("short_first=%d", short_first)) short_first = 1'b0;
+
+    if (short_first) begin
+      e = new();
+      e.kind = XS_EVENT_PHASE_FAULT;
+      e.fault = STAGE_FAULT_SHORT;
+      e.gap_us = 400.0;
+      events.push_back(e);
+    end
 
     e = new();
     e.kind = XS_EVENT_PHASE_FAULT;
