@@ -417,7 +417,16 @@ overcurrent limit, as it should.
        and slews, and host traffic beside regulation (shadow writes with
        random strobes, reads checked against the model, writes to read-only
        registers, accesses to unmapped addresses, coefficient writes and
-       reads in the inactive bank)
+       reads in the inactive bank). OVUV is written from the drawn target by
+       the rule of the register part (110 % and 90 %)
+     - ±1 %, register model
+   * - ``top_random_uv_margin``
+     - The draw that Verilator makes for ``top_random_s3`` (3 active phases,
+       2 spares, period 190, dead time 3, minimum on and off times 8 and 4,
+       751 mV, ramp divider 31, trim and dither on, 1.522 mV of ADC noise
+       with 3 spikes, 19, 15, 13 and 14 A at 7, 13, 15 and 14 A/us), set by
+       ``+random_*`` plusargs, with OVUV left at its reset values, so the UV
+       threshold of 720 mV is 31 mV under the target
      - ±1 %, register model
    * - ``top_reset_ramp``, ``top_reset_regulate``, ``top_reset_apb``
      - Reset asserted part-way into a cycle during the ramp, during

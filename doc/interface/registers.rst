@@ -1340,7 +1340,11 @@ Total current limit.
 OVUV (shadow 0x088, active 0x188)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Output voltage limits.
+Output voltage limits. The host sets them from ``VOUT.target_mv``, with
+``ov_mv`` at 110 % and ``uv_mv`` at 90 % of the target, each rounded to the
+nearest millivolt, and writes OVUV whenever it changes the target. The reset
+values are this rule applied to the reset target of 800 mV. For example, a
+target of 751 mV takes an ``ov_mv`` of 826 and a ``uv_mv`` of 676.
 
 .. list-table::
    :header-rows: 1

@@ -702,14 +702,54 @@ class tk_test_random extends tk_test;
     end
   endtask
 
+  // A +random_NAME=VALUE plusarg replaces a drawn value, so that a draw of the
+  // other simulator can be run as a directed case
+  function void apply_overrides(tk_random_setup setup);
+    int unsigned value;
+    string list;
+    if ($value$plusargs("random_active=%d", value)) setup.active = value;
+    if ($value$plusargs("random_spares=%d", value)) setup.spares = value;
+    if ($value$plusargs("random_period=%d", value)) setup.period = value;
+    if ($value$plusargs("random_dead=%d", value)) setup.dead_time = value;
+    if ($value$plusargs("random_min_on=%d", value)) setup.min_on = value;
+    if ($value$plusargs("random_min_off=%d", value)) setup.min_off = value;
+    if ($value$plusargs("random_target_mv=%d", value)) setup.target_mv = value;
+    if ($value$plusargs("random_ramp_div=%d", value)) setup.ramp_div = value;
+    if ($value$plusargs("random_trim=%d", value)) setup.trim_en = value[0];
+    if ($value$plusargs("random_dither=%d", value)) setup.dither_en = value[0];
+    if ($value$plusargs("random_noise_uv=%d", value)) setup.noise_uv = value;
+    if ($value$plusargs("random_spikes=%d", value)) setup.spikes = value;
+    if ($value$plusargs("random_loads=%s", list)) parse_steps(list, setup.load_a);
+    if ($value$plusargs("random_slews=%s", list)) parse_steps(list, setup.slew_a_per_us);
+  endfunction
+
+  // Comma-separated list of up to four values
+  function void parse_steps(string list, ref int unsigned values[4]);
+    int index;
+    int first;
+    index = 0;
+    first = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if ((i == list.len() || list[i] == ",") && index < 4) begin
+        values[index] = list.substr(first, i - 1).atoi();
+        index++;
+        first = i + 1;
+      end
+    end
+  endfunction
+
   virtual task run();
     tk_random_setup setup;
     real took_us;
+    string limits;
     reg_dpwm_t dpwm;
     reg_ctrl_t ctrl;
     reg_vout_t vout;
+    reg_ovuv_t ovuv;
     setup = new(env.num_ch);
     sb.check(setup.randomize() == 1, "randomize", "configuration constraints failed");
+    apply_overrides(setup);
+    if (!$value$plusargs("random_limits=%s", limits)) limits = "target";
     $display(
         "RANDOM active %0d spares %0d period %0d dead %0d min_on %0d min_off %0d target %0d mV ramp_div %0d trim %0d dither %0d noise %0d uV spikes %0d",
         setup.active, setup.spares, setup.period, setup.dead_time, setup.min_on, setup.min_off,
@@ -728,6 +768,16 @@ class tk_test_random extends tk_test;
     vout = env.regs.get(REG_VOUT);
     vout.target_mv = ref_mv_t'(setup.target_mv);
     env.apb.write_reg(REG_VOUT, vout);
+
+    // OV and UV at 110 % and 90 % of the target, rounded to the millivolt
+    if (limits == "target") begin
+      ovuv = env.regs.get(REG_OVUV);
+      ovuv.ov_mv = ref_mv_t'((110 * setup.target_mv + 50) / 100);
+      ovuv.uv_mv = ref_mv_t'((90 * setup.target_mv + 50) / 100);
+      env.apb.write_reg(REG_OVUV, ovuv);
+    end
+    $display("RANDOM limits %s: OV %0d mV UV %0d mV", limits, env.regs.get(REG_OVUV) & 32'h3ff,
+             (env.regs.get(REG_OVUV) >> 16) & 32'h3ff);
     ctrl = env.regs.get(REG_CTRL);
     ctrl.trim_en = setup.trim_en;
     ctrl.dither_en = setup.dither_en;
