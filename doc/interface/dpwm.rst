@@ -480,7 +480,9 @@ order of priority:
      - ``ov_hold``
      - A switching channel goes low (after ``min_on`` and D if it was
        high) and stays low while ``ov_hold`` is high, in diode emulation
-       too. A channel that does not switch stays tri-stated
+       too. An ACTIVE or JOINING channel that does not switch goes low as
+       well, which discharges an output above the OV threshold in PREBIAS
+       (see the protection part). Any other channel stays tri-stated
    * - 3
      - ``blank``
      - No pulse starts, and a running pulse ends once it has lasted

@@ -113,7 +113,8 @@ fails. A count of 0 acts as 1.
    * - OV
      - ``vout > ov_mv``
      - Rail active, no OV hold
-     - On the 2nd sample in a row
+     - On the 2nd sample in a row (see `OV discharge`_ for the case with
+       nothing switching)
    * - UV
      - ``vout < uv_mv``
      - REGULATE with ``ramping`` low
@@ -154,8 +155,10 @@ Fault response
        counted since it rose, and either way a hiccup is requested. It also
        ends, with no hiccup, when the rail leaves the active states
    * - OV, no channel switching
-     - A hiccup is requested at once and a START_FAIL event is raised with
-       the OV event
+     - With a channel ACTIVE or JOINING, the same hold runs as a discharge
+       (see `OV discharge`_), and its hiccup request comes with a START_FAIL
+       event. With none, a hiccup is requested at once and a START_FAIL
+       event is raised with the OV event
    * - UV, OC_TOTAL
      - Hiccup requested
    * - OT
@@ -166,6 +169,43 @@ Fault response
    * - Start time-out
      - A hiccup is requested at once and a START_FAIL event is raised with
        ``vout_sensed`` of the sequencer's status as its value
+
+OV discharge
+~~~~~~~~~~~~
+
+An output that is left above ``ov_mv`` with nothing switching, such as a
+pre-bias above the threshold or an output parked there by an overvoltage
+at no load, must be discharged before a start can succeed. Protection does
+it through the low sides, the same way as the hold while switching.
+
+When ``dpwm_all_switching`` is zero, OV detection waits while any channel's
+role is WAKING, so that the stages that a start wakes can take part. The
+count goes on meanwhile, and OV is detected in the first cycle with no
+WAKING channel if the latest two samples were above ``ov_mv``, without
+waiting for a new sample. If a channel is then ACTIVE or JOINING,
+``ov_hold`` rises. The DPWM turns on the low side of every ACTIVE or JOINING
+channel whose gate is open (role, ready, bias and drive ownership), whether
+it switches or not, so a retired, unpowered or unready stage is never
+driven. Each channel is tri-stated for the rest of its period when its
+current passes the negative limit (``OCP.neg_limit``) and turned on again at
+its next period start. The sequencer stays in PREBIAS while ``ov_hold`` is
+high.
+
+The discharge ends as the hold does: at the first sample with ``vout``
+below ``ref_mv``, which is 512 mV in PREBIAS, or after ``ov_hold_us``
+microsecond pulses. Either way a hiccup is requested together with a
+START_FAIL event that carries ``vout``, so the discharge counts as one
+failed start, and the restart after the hiccup delay begins from the
+discharged output. It also ends, with no request, when the rail leaves the
+active states. With no ACTIVE or JOINING channel left once nothing wakes, the
+start fails at once as before.
+
+For example, a start into 950 mV at no load with the reset settings wakes
+the six phases, discharges the output for the full 50 us to about 550 mV,
+counts one retry and reaches power-good about 1.1 ms after the hiccup. An
+overvoltage in regulation that leaves the output parked above ``ov_mv``
+costs two retries: the hiccup of the overvoltage and the discharge in the
+following start.
 
 A request is answered with a ``hiccup`` pulse while the retry count is below
 ``retry_limit``, and the count rises by one (saturating at 15). When the count
@@ -419,7 +459,7 @@ afterwards every word of the RAM is a valid code word.
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
-The flags ``shutdown``, ``latched`` and ``ov_hold``, the shutdown release
+The flags ``shutdown``, ``latched``, ``ov_hold`` and its discharge flag, the shutdown release
 flag, the retry count, the OV sample count, the UV and OC counts, the OV hold
 timer, the retry-clear timers and each stage's OT count are held in
 ``tk_tmr_reg`` instances that reload every cycle. So are the pending flag,
@@ -472,8 +512,14 @@ raises its source's lost count, and the interrupt rule.
      - One sample above the limit ignored, OV hold ended below target, OV
        hold time-out, both followed by a hiccup
    * - ``protect_ov_start_fail``
-     - OV in PREBIAS with nothing switching: no hold, hiccup counted,
-       OV, HICCUP and START_FAIL logged in order
+     - OV in PREBIAS with nothing switching and no ACTIVE or JOINING
+       channel: no hold, hiccup counted, OV, HICCUP and START_FAIL logged in
+       order
+   * - ``protect_ov_discharge``
+     - OV in PREBIAS with nothing switching: held back while two stages
+       wake, a discharge in the cycle after the last one turns ACTIVE, ended
+       below the reference and, in a second start, by ``ov_hold_us``, each
+       time with a hiccup counted and OV, HICCUP and START_FAIL logged
    * - ``protect_start_timeout``
      - Start time-outs counted as hiccups up to the retry limit, then a
        latch, HICCUP and START_FAIL logged with the sensed output, and a

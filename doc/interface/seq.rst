@@ -47,7 +47,7 @@ Ports
      - Filtered sample ``{valid, seed, err}``
    * - ``prot_all_ctrl``
      - in
-     - Uses the ``hiccup`` and ``latch`` pulses
+     - Uses the ``hiccup`` and ``latch`` pulses and the ``ov_hold`` level
    * - ``pm_seq_phases_ready``
      - in
      - No primary phase is still waking and at least one is active
@@ -136,7 +136,7 @@ Otherwise the transitions are these.
      - Not requested
      - OFF
    * - PREBIAS
-     - Average done and ``pm_seq_phases_ready`` high
+     - Average done, ``pm_seq_phases_ready`` high and ``ov_hold`` low
      - RAMP
    * - RAMP, REGULATE, STOP
      - Drive not owned, requested
