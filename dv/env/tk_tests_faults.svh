@@ -155,24 +155,52 @@ class tk_test_ov extends tk_test_rail;
     poll_us = 16.0 / real'(CLK_PER_US);
 
     if (ov_case == "prebias") begin
-      // Output held above the OV threshold before the start, with nothing switching
-      env.plant.vout_v = 0.95;
-      env.plant.set_load(0.1, 1000.0);
+      reg_ovuv_t ovuv;
+      real prebias_mv;
+      real prebias_load_a;
+      longint unsigned enable_cycle;
+      if (!$value$plusargs("ov_prebias_mv=%f", prebias_mv)) prebias_mv = 950.0;
+      if (!$value$plusargs("ov_prebias_load_a=%f", prebias_load_a)) prebias_load_a = 0.1;
+      ovuv = env.regs.active[REG_OVUV];
+
+      // Output parked above the OV threshold before the start, with nothing switching
+      env.plant.vout_v = prebias_mv / 1000.0;
+      env.plant.set_load(prebias_load_a, 1000.0);
       env.wait_us(2.0);
       env.plant.lowest_phase_a = 0.0;
+      env.vmon.start(env.cycle, 0.0, 10.0, env.plant.vout_v);
       watch_drive();
+      enable_cycle = env.cycle;
       start_rail();
       watch_hold(300.0, hold_start, hold_end, hold_seen, hiccup_seen);
+      hiccup_cycle = env.cycle;
       watching = 1'b0;
       sb.check(hiccup_seen, "prebias_ov_hiccup", "no hiccup within 300 us of the start");
-      sb.check(!hold_seen, "prebias_no_hold", "an OV hold ran with nothing switching");
-      sb.measure_max("prebias_drive_cycles", real'(drive_cycles), 0.0, "cycles");
+      sb.check(hold_seen, "prebias_discharge", "no OV discharge with the stages ready");
+      hold_us = hold_seen ? real'(hold_end - hold_start) / real'(CLK_PER_US) : 0.0;
+      sb.measure_max("prebias_discharge_us", hold_us, real'(prot_time.ov_hold_us) + poll_us, "us");
+      sb.info("prebias_discharge_start_us", real'(hold_start - enable_cycle) / real'(CLK_PER_US),
+              "us");
+      sb.info("prebias_drive_cycles", real'(drive_cycles), "cycles");
+      sb.measure_max("prebias_turn_ons", real'(rises_between(enable_cycle, hiccup_cycle)), 0.0,
+                     "count");
+      sb.measure_min("prebias_lowest_phase_a", env.plant.lowest_phase_a,
+                     negative_bound_a(env.vmon.window_max_v), "A");
+      sb.measure_max("prebias_vout_at_hiccup_mv", env.plant.vout_v * 1000.0, real'(ovuv.ov_mv),
+                     "mV");
       env.apb.read(ADDR_FAULT_STATUS, faults);
       sb.check(faults[FLT_OV] && faults[FLT_HICCUP] && faults[FLT_START_FAIL], "prebias_ov_logged",
                $sformatf("FAULT_STATUS 0x%08h, expected OV, HICCUP and START_FAIL", faults));
       env.apb.read(ADDR_PROT_STATUS, prot);
       sb.measure_band("prebias_retry_count", real'(prot[3:0]), 1.0, 1.0, "count");
-      sb.info("prebias_vout_mv", env.plant.vout_v * 1000.0, "mV");
+      sb.check(!prot[5], "prebias_hold_ended", "OV hold still running in the hiccup");
+
+      // The restart from the discharged output is an ordinary start
+      wait_pgood(3000.0, took_us);
+      sb.info("hiccup_to_pgood_us", real'(env.cycle - hiccup_cycle) / real'(CLK_PER_US), "us");
+      env.apb.read(ADDR_PROT_STATUS, prot);
+      sb.measure_band("prebias_retry_count_at_pgood", real'(prot[3:0]), 1.0, 1.0, "count");
+      measure_regulation("after_discharge", 100.0, 50.0, 0.01);
       check_pins("ov_prebias");
       return;
     end
@@ -234,6 +262,8 @@ class tk_test_ov extends tk_test_rail;
     // The rail comes back after the hiccup delay
     wait_pgood(3000.0, took_us);
     sb.info("hiccup_to_pgood_us", real'(env.cycle - hiccup_cycle) / real'(CLK_PER_US), "us");
+    env.apb.read(ADDR_PROT_STATUS, prot);
+    sb.info("ov_retry_count_at_pgood", real'(prot[3:0]), "count");
     check_pins("ov");
   endtask
 

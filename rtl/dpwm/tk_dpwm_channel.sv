@@ -249,6 +249,7 @@ module tk_dpwm_channel
       .chan_mod_block(block),
       .chan_mod_allon(allon_go),
       .chan_mod_low_hold(prot_dpwm_ov_hold),
+      .chan_mod_role_runs(role_runs),
       .chan_mod_diode_tri(diode_mode && state_q.diode_tri),
       .chan_mod_cut(cut),
       .mod_guard_request(request),

@@ -41,6 +41,7 @@ module tk_dpwm_modulator
     input logic chan_mod_block,
     input logic chan_mod_allon,
     input logic chan_mod_low_hold,
+    input logic chan_mod_role_runs,
     input logic chan_mod_diode_tri,
     input logic chan_mod_cut,
     output logic [1:0] mod_guard_request,
@@ -143,7 +144,7 @@ module tk_dpwm_modulator
     if (chan_mod_cut) begin
       mod_guard_request = LEVEL_TRI;
     end else if (chan_mod_low_hold) begin
-      mod_guard_request = chan_mod_switching ? LEVEL_LOW : LEVEL_TRI;
+      mod_guard_request = (chan_mod_switching || chan_mod_role_runs) ? LEVEL_LOW : LEVEL_TRI;
     end else if (chan_mod_allon) begin
       mod_guard_request = LEVEL_HIGH;
     end else if (!chan_mod_switching || lead) begin

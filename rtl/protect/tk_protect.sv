@@ -93,6 +93,7 @@ module tk_protect
     logic seq_down_seen;
     logic latched;
     logic ov_hold;
+    logic ov_discharge;
     logic [3:0] retry_count;
     logic [1:0] ov_count;
   } ctrl_state_t;
@@ -194,18 +195,40 @@ module tk_protect
   assign ot_last = (cfg_prot_cfg.ot_count == '0) ? '0 : cfg_prot_cfg.ot_count - COUNT_W'(1);
 
   // OV
+  //
+  // With nothing switching, an OV waits while a stage wakes and then
+  // discharges the output through the low sides of the ACTIVE and JOINING
+  // channels, as the hold does while switching. The wait ends in the cycle the
+  // last WAKING role changes, without a new sample, so that the hold is up
+  // when the sequencer sees the phases ready and keeps it in PREBIAS.
   logic ov_armed;
+  logic ov_idle;
+  logic ov_waking;
+  logic ov_drivable;
   logic ov_detect;
   logic ov_start_fail;
   logic ov_hold_start;
   logic ov_hold_end;
+  logic ov_discharge_end;
+
+  always_comb begin
+    ov_waking   = 1'b0;
+    ov_drivable = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ov_waking   = ov_waking || (pm_all_role[ch] == ROLE_WAKING);
+      ov_drivable = ov_drivable || (pm_all_role[ch] inside {ROLE_ACTIVE, ROLE_JOINING});
+    end
+  end
 
   assign ov_armed = active && !ctrl_q.shutdown && !ctrl_q.ov_hold;
-  assign ov_detect = ov_armed && sample_valid && ov_level && ctrl_q.ov_count != 2'd0;
-  assign ov_start_fail = ov_detect && dpwm_all_switching == '0;
-  assign ov_hold_start = ov_detect && dpwm_all_switching != '0;
+  assign ov_idle = dpwm_all_switching == '0;
+  assign ov_detect = ov_armed && !(ov_idle && ov_waking) &&
+      ((sample_valid && ov_level && ctrl_q.ov_count != 2'd0) || ctrl_q.ov_count == 2'd2);
+  assign ov_start_fail = ov_detect && ov_idle && !ov_drivable;
+  assign ov_hold_start = ov_detect && (!ov_idle || ov_drivable);
   assign ov_hold_end = ctrl_q.ov_hold && ((sample_valid && below_ref) ||
       timers_q.ov_hold >= cfg_prot_cfg.ov_hold_us);
+  assign ov_discharge_end = ov_hold_end && ctrl_q.ov_discharge;
 
   // UV and total OC
   logic uv_armed;
@@ -300,8 +323,10 @@ module tk_protect
     // OV hold
     if (ov_hold_start) begin
       ctrl_d.ov_hold = 1'b1;
+      ctrl_d.ov_discharge = ov_idle;
     end else if (ov_hold_end || !active || ctrl_q.shutdown) begin
       ctrl_d.ov_hold = 1'b0;
+      ctrl_d.ov_discharge = 1'b0;
     end
 
     // Retry count and latch
@@ -326,6 +351,7 @@ module tk_protect
       ctrl_d.shutdown = 1'b1;
       ctrl_d.seq_down_seen = 1'b0;
       ctrl_d.ov_hold = 1'b0;
+      ctrl_d.ov_discharge = 1'b0;
       ctrl_d.ov_count = '0;
     end else if (ctrl_q.shutdown) begin
       if (seq_down) begin
@@ -464,10 +490,10 @@ module tk_protect
         value: 16'(retry_base)
     };
     raise_event[SRC_START_FAIL] = '{
-        valid: ov_start_fail || start_timeout,
+        valid: ov_start_fail || ov_discharge_end || start_timeout,
         code: FLT_START_FAIL,
         channel: FAULT_CH_NONE,
-        value: ov_start_fail ? vout_value : 16'(seq_all_status.vout_sensed)
+        value: (ov_start_fail || ov_discharge_end) ? vout_value : 16'(seq_all_status.vout_sensed)
     };
     raise_event[SRC_PM] = pm_prot_event;
     raise_event[SRC_CFG] = cfg_prot_event;

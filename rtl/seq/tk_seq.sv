@@ -21,7 +21,7 @@ module tk_seq
     input ref_mv_t trk_code,
     input logic tb_all_tick_us,
     input err_sample_t vloop_all_err_s2,
-    /* verilator lint_off UNUSEDSIGNAL */  // shutdown and ov_hold act in the DPWM, not here
+    /* verilator lint_off UNUSEDSIGNAL */  // shutdown acts in the DPWM, not here
     input prot_ctrl_t prot_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic pm_seq_phases_ready,
@@ -443,7 +443,8 @@ module tk_seq
   // State transitions
   logic hiccup_done;
 
-  assign prebias_done = sample_cnt_q == CNT_DONE && pm_seq_phases_ready;
+  // An OV discharge keeps the start in PREBIAS
+  assign prebias_done = sample_cnt_q == CNT_DONE && pm_seq_phases_ready && !prot_all_ctrl.ov_hold;
   assign hiccup_done  = hiccup_timer_q > cfg_seq_cfg.hiccup_delay_us;
 
   always_comb begin

@@ -423,10 +423,12 @@ module tb_tk_protect;
   endtask
 
   // OV with no channel switching, counted as a failed start
+  // No ACTIVE or JOINING channel to discharge through, so the start fails at once
   task automatic test_ov_start_fail();
     set_state(SEQ_PREBIAS);
     seq_status.ref_mv = 10'd512;
     switching = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = (ch == 0) ? ROLE_RETIRED : ROLE_SPARE;
     wait_cycles(20);
     sample (900);
     sample (900);
@@ -437,6 +439,75 @@ module tb_tk_protect;
     expect_log(FLT_HICCUP, 15, 1);
     expect_log(FLT_START_FAIL, 15, 2);
     if (!status.fault_sticky[FLT_START_FAIL]) fail("START_FAIL sticky bit low");
+  endtask
+
+  // With nothing switching the OV waits for the waking stages, then discharges
+  // through the low sides and counts a failed start when the hold ends
+  task automatic test_ov_discharge();
+    longint start;
+    int entry;
+    set_state(SEQ_PREBIAS);
+    seq_status.ref_mv = 10'd512;
+    switching = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = (ch < 2) ? ROLE_WAKING : ROLE_SPARE;
+    wait_cycles(20);
+
+    // Held back while a stage wakes
+    for (int i = 0; i < 6; i++) sample (950);
+    if (prot.ov_hold || prot.shutdown || log_seen.size() != 0) fail("OV acted while waking");
+
+    // Hold in the cycle after the last WAKING role changes, with no new sample
+    @(negedge clk);
+    role[0] = ROLE_ACTIVE;
+    @(negedge clk);
+    if (prot.ov_hold) fail("OV hold with a stage still waking");
+    role[1] = ROLE_ACTIVE;
+    @(negedge clk);
+    if (!prot.ov_hold) fail("no OV discharge the cycle after the stages were ready");
+    if (prot.shutdown || hiccup_count != 0) fail("shutdown at the start of the discharge");
+
+    // Ends below the reference, then a hiccup and a failed start
+    wait_cycles(ADC_SAMPLE_CYCLES);
+    sample (700);
+    if (!prot.ov_hold) fail("discharge ended above the reference");
+    err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(2)};
+    @(negedge clk);
+    err_s2 = '0;
+    if (prot.ov_hold || !prot.shutdown || !prot.hiccup) fail("no hiccup at the end of the discharge");
+    wait_cycles(5);
+    if (hiccup_count != 1 || status.retry_count != 4'd1) fail("failed start not counted");
+    expect_log(FLT_OV, 15, 0);
+    expect_log(FLT_HICCUP, 15, 1);
+    expect_log(FLT_START_FAIL, 15, 2);
+    if (log_seen.size() > 2 && log_seen[2].value != 16'd508) begin
+      fail($sformatf("START_FAIL value %0d, expected 508", log_seen[2].value));
+    end
+
+    // Discharge time-out, also a failed start
+    wait_restart();
+    set_state(SEQ_PREBIAS);
+    seq_status.ref_mv = 10'd512;
+    entry = log_seen.size();
+    sample (950);
+    sample (950);
+    if (!prot.ov_hold) fail("no OV discharge with the stages ready");
+    start = cycle;
+    while (prot.ov_hold && cycle - start < 100 * CLK_PER_US) begin
+      if ((cycle - start) % ADC_SAMPLE_CYCLES == 0) begin
+        err_s2 = '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(-200)};
+      end
+      @(negedge clk);
+      err_s2 = '0;
+    end
+    if (prot.ov_hold) fail("discharge not ended by the time limit");
+    if (cycle - start < 49 * CLK_PER_US) begin
+      fail($sformatf("discharge ended after %0d cycles", cycle - start));
+    end
+    wait_cycles(5);
+    if (hiccup_count != 2 || status.retry_count != 4'd2) fail("timed-out discharge not counted");
+    expect_log(FLT_OV, 15, entry);
+    expect_log(FLT_HICCUP, 15, entry + 1);
+    expect_log(FLT_START_FAIL, 15, entry + 2);
   endtask
 
   // Start time-outs from the sequencer follow the retry rules
@@ -721,7 +792,10 @@ module tb_tk_protect;
     model_log.delete();
     run_regulate();
     switching = '0;
-    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_ACTIVE;
+
+    // SHED keeps OT armed and leaves no channel to discharge through, so the
+    // OV with nothing switching fails the start in the same cycle
+    for (int ch = 0; ch < NUM_CH; ch++) role[ch] = ROLE_SHED;
     cfg.ot_count = 8'd1;
     cfg.uv_count = 8'd1;
     cfg.oc_total_count = 8'd1;
@@ -1394,6 +1468,7 @@ module tb_tk_protect;
     case (test_name)
       "ov": test_ov();
       "ov_start_fail": test_ov_start_fail();
+      "ov_discharge": test_ov_discharge();
       "start_timeout": test_start_timeout();
       "uv": test_uv();
       "oc_total": test_oc_total();
