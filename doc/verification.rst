@@ -575,12 +575,22 @@ overcurrent limit, as it should.
      - The same at 1 A in pulse skipping (skip and shedding on) with -15 A
        for 30 us. The loop mode must read pulse skipping before the
        overvoltage. START_FAIL is printed, since whether a channel counts as
-       switching depends on the skip pulses of the last two periods.
+       switching depends on the skip pulses of the last two periods, and so
+       is the retry count at power-good, which is 2 when the output parks
+       above ``OVUV.ov_mv`` and the restart discharges it.
      - as above
-   * - ``top_ov_prebias``
-     - A start into 0.95 V. Nothing may be driven, no OV hold may run, and
-       OV, HICCUP and START_FAIL must be logged with one retry counted.
-     - no drive
+   * - ``top_ov_prebias``, ``top_ov_discharge_885``,
+       ``top_ov_discharge_950``
+     - A start into 950 mV at 0.1 A, and into 885 mV and 950 mV at no load,
+       with nothing switching (OV discharge in the protection part). An OV
+       hold must run, with no high-side turn-on from the enable to the
+       hiccup, every phase current above the negative limit less one
+       current-sample interval of low-side slew, and the output at the
+       hiccup below ``OVUV.ov_mv``. OV, HICCUP and START_FAIL must be logged
+       with one retry counted, and after the restart power-good must return
+       with the count still at 1 and the output within ±1 %
+     - ``PROT_TIME.ov_hold_us`` plus the poll interval, ``OCP.neg_limit``,
+       ±1 %
    * - ``top_restart_zero``, ``top_restart_prebias``
      - A hiccup forced by the ADC alone (UV), with 24 A or 1 A during the
        hiccup delay, so the restart starts from 0 V or from about 0.5 V. The
