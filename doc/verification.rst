@@ -622,7 +622,9 @@ overcurrent limit, as it should.
        SPARE_EXHAUSTED must be logged, and the rail runs on two phases.
      - ±3 % during, ±1 % after
    * - ``top_hiccup_latch``
-     - Every start meets 0.95 V, with ``HICCUP.hiccup_delay_us`` at 200. Each
+     - Every start meets 0.95 V, which the ADC is forced to read until the
+       latch so that every OV discharge runs into ``PROT_TIME.ov_hold_us``,
+       with ``HICCUP.hiccup_delay_us`` at 200. Each
        of the three hiccups must count one more retry and last between 200
        and 201 us, the fourth request must latch the rail off with LATCHED
        logged and ``irq`` high, and nothing may be driven for 400 us. The

@@ -534,9 +534,12 @@ class tk_test_latch extends tk_test_rail;
     hiccup.hiccup_delay_us = 16'(delay_us);
     env.apb.write_reg(REG_HICCUP, hiccup);
 
-    // Every start meets an output above the OV threshold with nothing switching
+    // Every start meets an output above the OV threshold with nothing switching.
+    // The ADC reads 950 mV against the 512 mV reference of PREBIAS and HICCUP
+    // until the latch, so that every OV discharge runs into its time limit.
     env.plant.vout_v = 0.95;
     env.plant.set_load(0.1, 1000.0);
+    for (int i = 0; i < 20000; i++) env.adc.forced_codes.push_back(adc_err_t'(-219));
     env.wait_us(2.0);
     start_rail();
     for (int r = 1; r <= hiccup.retry_limit; r++) begin
@@ -553,6 +556,7 @@ class tk_test_latch extends tk_test_rail;
 
     // The next request latches the rail off
     wait_state(SEQ_LATCHED, 300.0, "latched", latched_cycle);
+    env.adc.forced_codes.delete();
     env.apb.read(ADDR_PROT_STATUS, prot);
     sb.check(prot[4], "prot_latched", $sformatf("PROT_STATUS 0x%08h", prot));
     sb.measure_band("latched_retry_count", real'(prot[3:0]), real'(hiccup.retry_limit),
