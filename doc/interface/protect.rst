@@ -182,7 +182,9 @@ When ``dpwm_all_switching`` is zero, OV detection waits while any channel's
 role is WAKING, so that the stages that a start wakes can take part. The
 count goes on meanwhile, and OV is detected in the first cycle with no
 WAKING channel if the latest two samples were above ``ov_mv``, without
-waiting for a new sample. If a channel is then ACTIVE or JOINING,
+waiting for a new sample. A stage that never raises ready is retired by the
+phase manager's ``ready_timeout_us``, and the PREBIAS time limit of the
+sequencer bounds the wait as a whole. If a channel is then ACTIVE or JOINING,
 ``ov_hold`` rises. The DPWM turns on the low side of every ACTIVE or JOINING
 channel whose gate is open (role, ready, bias and drive ownership), whether
 it switches or not, so a retired, unpowered or unready stage is never
