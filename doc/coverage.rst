@@ -9,9 +9,10 @@ and prints the figures per unit folder of ``rtl/``. The target is 90 % of the
 lines and 90 % of the branches of the RTL, every exclusion with a written
 reason, and every cover property of the bound checkers hit.
 
-Coverage is not part of CI yet. Its last full run, on this revision, met
-both totals but failed on two tests that pass only in the simulator (see
-Results), and CI with it has not been run.
+Coverage is not part of CI yet. Its last full run met both totals but
+failed on two tests that passed only in the simulator, and it was on the
+RTL before the OV discharge of the protection part, so no full run has met
+the target on this revision (see Results).
 
 Running it
 ----------
@@ -284,7 +285,8 @@ Results
 -------
 
 The figures below come from one full run of ``make coverage JOBS=8
-COVERAGE_SIM_SUMMARY=build/tests/summary.json`` on the RTL of this revision,
+COVERAGE_SIM_SUMMARY=build/tests/summary.json`` on the RTL before the OV
+discharge,
 with the summary of a ``make test`` run of the same RTL (654 passed, 7
 listed known issues). It built the 56 models that were not already cached
 from an earlier, stopped run and ran the 661 tests in about 38 minutes on
@@ -371,14 +373,29 @@ every cover point of the checkers was hit:
 
 The target still failed, because two tests that pass in the simulator failed
 in Verilator, where the random draws differ: ``top_ov_skip`` and
-``top_xs_random_1``. Both are now listed in ``dv/known_issues_verilator.txt``
-with their causes, after the run, and the run was not repeated. The seven
+``top_xs_random_1``. Both were listed in ``dv/known_issues_verilator.txt``
+with their causes after the run. The seven
 handover tests of ``dv/known_issues.txt`` fail in both simulators, and
 ``top_random_s3`` was already listed. The low figures of ``rtl/scrub`` and
 ``rtl/telemetry`` are mostly function arms that end in ``return`` (see above)
 and counters that saturate. The uncovered lines and branches are listed in
 ``build/coverage/report/report.txt`` of a run.
 
-Coverage is therefore still not in CI. With the run time above, CI would
-take about an hour with it, which is within its limit but was not tried
-before this landing.
+Since then the OV discharge changed protection, the DPWM's OV hold and the
+sequencer's PREBIAS exit, and ``top_ov_skip`` passes in Verilator as well
+(its output no longer parks above the OV threshold), so it is no longer
+listed. ``top_xs_random_1`` is still listed. ``top_random_s3`` stays listed
+with a new cause (its draw leaves the ±1 % band by 1.1 mV in Verilator), and
+the new ``top_random_uv_margin`` fails in both simulators and is listed in
+``dv/known_issues.txt``. The figures above are therefore not those of this
+revision.
+
+Coverage is therefore still not in CI. A run of ``make coverage JOBS=6`` on
+this revision was not completed: on the shared machine, at a load average of
+60 to 130, one two-controller model took 1,155 s of wall time for 159 s of
+CPU, so the 71 models alone would have taken hours, and the build was
+stopped. It is to go into ``.ci/run`` after ``make test``, with
+``COVERAGE_SIM_SUMMARY=build/tests/summary.json``, once a full run on the
+revision has met the target. From the CPU figures above the Verilator part
+should take about 25 minutes on a free machine with 8 cores, which with the
+rest of CI stays within its 90 minutes, but this has not been measured.
