@@ -2009,8 +2009,10 @@ turn-on, less one.
        ``set_valid``. It must take over with ``handover_result`` 6.
      - ±1 % over 50 us, 1.2 ms after the takeover
    * - ``top_xs_takeover_latched``
-     - Controller 0 starts into an output held at 950 mV with 100 us of
-       hiccup delay and latches off after its retries. Once the standby's
+     - Controller 0 starts into an output that its ADC is forced to read
+       at 950 mV until the latch, with 100 us of hiccup delay, so every OV
+       discharge runs into its time limit and the controller latches off
+       after its retries. Once the standby's
        adopted image shows LATCHED, controller 0 loses power. Controller 1
        must take the drive, read LATCHED 400 us later and start no pulse
        until the host writes ``clear_latch``. It must then reach ``pgood``

@@ -99,10 +99,13 @@ class tk_xs_test_xreview extends tk_xs_test;
     realtime deadline;
     start_pollers();
 
-    // Every start meets an output above the OV threshold with nothing switching
+    // Every start meets an output above the OV threshold with nothing switching.
+    // The owner's ADC reads 950 mV against the 512 mV reference of PREBIAS and
+    // HICCUP until it latches, so that every OV discharge runs into its time limit.
     env.plant.vout_v = 0.95;
     env.plant.set_load(0.1, 1000.0);
     env.power_on(0);
+    for (int i = 0; i < 30000; i++) env.side[0].adc.forced_codes.push_back(adc_err_t'(-219));
     configure(0);
     wait_drive(0, 40.0, ok);
     sb.check(ok, "first_owner", "controller 0 alone did not take the drive within 40 us");
@@ -116,6 +119,7 @@ class tk_xs_test_xreview extends tk_xs_test;
       read_seq_state(0, state);
     end while (state != SEQ_LATCHED && $realtime < deadline);
     sb.check(state == SEQ_LATCHED, "owner_latched", $sformatf("controller 0 in state %0d", state));
+    env.side[0].adc.forced_codes.delete();
     deadline = $realtime + 300us;
     while (!(env.rx[1].set_valid && env.rx[1].image_seq_state() == SEQ_LATCHED) && $realtime < deadline)
       env.wait_us(2.0);
