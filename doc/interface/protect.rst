@@ -178,8 +178,9 @@ pre-bias above the threshold or an output parked there by an overvoltage
 at no load, must be discharged before a start can succeed. Protection does
 it through the low sides, the same way as the hold while switching.
 
-When ``dpwm_all_switching`` is zero, OV detection waits while any channel's
-role is WAKING, so that the stages that a start wakes can take part. The
+When ``dpwm_all_switching`` is zero in PREBIAS, OV detection waits while
+any channel's role is WAKING, so that the stages that a start wakes can take
+part. In the other active states it never waits. The
 count goes on meanwhile, and OV is detected in the first cycle with no
 WAKING channel if the latest two samples were above ``ov_mv``, without
 waiting for a new sample. A stage that never raises ready is retired by the
@@ -521,7 +522,8 @@ raises its source's lost count, and the interrupt rule.
      - OV in PREBIAS with nothing switching: held back while two stages
        wake, a discharge in the cycle after the last one turns ACTIVE, ended
        below the reference and, in a second start, by ``ov_hold_us``, each
-       time with a hiccup counted and OV, HICCUP and START_FAIL logged
+       time with a hiccup counted and OV, HICCUP and START_FAIL logged. Then
+       in REGULATE a waking stage does not hold the OV back
    * - ``protect_start_timeout``
      - Start time-outs counted as hiccups up to the retry limit, then a
        latch, HICCUP and START_FAIL logged with the sensed output, and a

@@ -196,7 +196,7 @@ module tk_protect
 
   // OV
   //
-  // With nothing switching, an OV waits while a stage wakes and then
+  // With nothing switching in PREBIAS, an OV waits while a stage wakes and then
   // discharges the output through the low sides of the ACTIVE and JOINING
   // channels, as the hold does while switching. The wait ends in the cycle the
   // last WAKING role changes, without a new sample, so that the hold is up
@@ -205,6 +205,7 @@ module tk_protect
   logic ov_idle;
   logic ov_waking;
   logic ov_drivable;
+  logic ov_wait;
   logic ov_detect;
   logic ov_start_fail;
   logic ov_hold_start;
@@ -222,7 +223,8 @@ module tk_protect
 
   assign ov_armed = active && !ctrl_q.shutdown && !ctrl_q.ov_hold;
   assign ov_idle = dpwm_all_switching == '0;
-  assign ov_detect = ov_armed && !(ov_idle && ov_waking) &&
+  assign ov_wait = ov_idle && ov_waking && seq_all_ctrl.state == SEQ_PREBIAS;
+  assign ov_detect = ov_armed && !ov_wait &&
       ((sample_valid && ov_level && ctrl_q.ov_count != 2'd0) || ctrl_q.ov_count == 2'd2);
   assign ov_start_fail = ov_detect && ov_idle && !ov_drivable;
   assign ov_hold_start = ov_detect && (!ov_idle || ov_drivable);

@@ -508,6 +508,14 @@ module tb_tk_protect;
     expect_log(FLT_OV, 15, entry);
     expect_log(FLT_HICCUP, 15, entry + 1);
     expect_log(FLT_START_FAIL, 15, entry + 2);
+
+    // Outside PREBIAS a waking stage does not hold the OV back
+    wait_restart();
+    role[1] = ROLE_WAKING;
+    sample (950);
+    sample (950);
+    if (!prot.ov_hold) fail("OV held back in REGULATE by a waking stage");
+    role[1] = ROLE_ACTIVE;
   endtask
 
   // Start time-outs from the sequencer follow the retry rules
