@@ -417,7 +417,16 @@ overcurrent limit, as it should.
        and slews, and host traffic beside regulation (shadow writes with
        random strobes, reads checked against the model, writes to read-only
        registers, accesses to unmapped addresses, coefficient writes and
-       reads in the inactive bank)
+       reads in the inactive bank). OVUV is written from the drawn target by
+       the rule of the register part (110 % and 90 %)
+     - ±1 %, register model
+   * - ``top_random_uv_margin``
+     - The draw that Verilator makes for ``top_random_s3`` (3 active phases,
+       2 spares, period 190, dead time 3, minimum on and off times 8 and 4,
+       751 mV, ramp divider 31, trim and dither on, 1.522 mV of ADC noise
+       with 3 spikes, 19, 15, 13 and 14 A at 7, 13, 15 and 14 A/us), set by
+       ``+random_*`` plusargs, with OVUV left at its reset values, so the UV
+       threshold of 720 mV is 31 mV under the target
      - ±1 %, register model
    * - ``top_reset_ramp``, ``top_reset_regulate``, ``top_reset_apb``
      - Reset asserted part-way into a cycle during the ramp, during
@@ -566,12 +575,22 @@ overcurrent limit, as it should.
      - The same at 1 A in pulse skipping (skip and shedding on) with -15 A
        for 30 us. The loop mode must read pulse skipping before the
        overvoltage. START_FAIL is printed, since whether a channel counts as
-       switching depends on the skip pulses of the last two periods.
+       switching depends on the skip pulses of the last two periods, and so
+       is the retry count at power-good, which is 2 when the output parks
+       above ``OVUV.ov_mv`` and the restart discharges it.
      - as above
-   * - ``top_ov_prebias``
-     - A start into 0.95 V. Nothing may be driven, no OV hold may run, and
-       OV, HICCUP and START_FAIL must be logged with one retry counted.
-     - no drive
+   * - ``top_ov_prebias``, ``top_ov_discharge_885``,
+       ``top_ov_discharge_950``
+     - A start into 950 mV at 0.1 A, and into 885 mV and 950 mV at no load,
+       with nothing switching (OV discharge in the protection part). An OV
+       hold must run, with no high-side turn-on from the enable to the
+       hiccup, every phase current above the negative limit less one
+       current-sample interval of low-side slew, and the output at the
+       hiccup below ``OVUV.ov_mv``. OV, HICCUP and START_FAIL must be logged
+       with one retry counted, and after the restart power-good must return
+       with the count still at 1 and the output within ±1 %
+     - ``PROT_TIME.ov_hold_us`` plus the poll interval, ``OCP.neg_limit``,
+       ±1 %
    * - ``top_restart_zero``, ``top_restart_prebias``
      - A hiccup forced by the ADC alone (UV), with 24 A or 1 A during the
        hiccup delay, so the restart starts from 0 V or from about 0.5 V. The
@@ -603,7 +622,9 @@ overcurrent limit, as it should.
        SPARE_EXHAUSTED must be logged, and the rail runs on two phases.
      - ±3 % during, ±1 % after
    * - ``top_hiccup_latch``
-     - Every start meets 0.95 V, with ``HICCUP.hiccup_delay_us`` at 200. Each
+     - Every start meets 0.95 V, which the ADC is forced to read until the
+       latch so that every OV discharge runs into ``PROT_TIME.ov_hold_us``,
+       with ``HICCUP.hiccup_delay_us`` at 200. Each
        of the three hiccups must count one more retry and last between 200
        and 201 us, the fourth request must latch the rail off with LATCHED
        logged and ``irq`` high, and nothing may be driven for 400 us. The
@@ -1988,8 +2009,10 @@ turn-on, less one.
        ``set_valid``. It must take over with ``handover_result`` 6.
      - ±1 % over 50 us, 1.2 ms after the takeover
    * - ``top_xs_takeover_latched``
-     - Controller 0 starts into an output held at 950 mV with 100 us of
-       hiccup delay and latches off after its retries. Once the standby's
+     - Controller 0 starts into an output that its ADC is forced to read
+       at 950 mV until the latch, with 100 us of hiccup delay, so every OV
+       discharge runs into its time limit and the controller latches off
+       after its retries. Once the standby's
        adopted image shows LATCHED, controller 0 loses power. Controller 1
        must take the drive, read LATCHED 400 us later and start no pulse
        until the host writes ``clear_latch``. It must then reach ``pgood``
