@@ -11,7 +11,7 @@ import sys
 from pathlib import Path
 
 # Tools the proofs call, through SymbiYosys
-TOOLS = ("sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2")
+TOOLS = ("sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2", "bitwuzla")
 
 
 def parse_args():

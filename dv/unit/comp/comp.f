@@ -6,3 +6,5 @@
 +incdir+.
 tb_comp_pkg.sv
 tb_comp.sv
+../../sva/tk_vloop_comp_checker.sv
+../../sva/tk_vloop_comp_bind.sv

@@ -5,4 +5,6 @@
 -F ../../../rtl/vloop/vloop.f
 ../../sva/tk_vloop_checker.sv
 ../../sva/tk_vloop_bind.sv
+../../sva/tk_vloop_comp_checker.sv
+../../sva/tk_vloop_comp_bind.sv
 tk_vloop_tb.sv
