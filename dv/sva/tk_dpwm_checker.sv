@@ -125,6 +125,10 @@ module tk_dpwm_checker
     a_pwm_needs_en :
     assert property (@(posedge clk) disable iff (!rst_n) stage_pwm[ch] |-> stage_pwm_en[ch]);
 
+    a_pin_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_pwm[ch] || stage_pwm_en[ch] |-> allowed);
+
     a_min_on :
     assert property (@(posedge clk) disable iff (!rst_n)
       (was_high_q && !is_high && !cut_q && allowed) |->

@@ -14,5 +14,7 @@ bind tk_phase_mgr tk_phase_mgr_checker #(
     .pm_prot_event(pm_prot_event),
     .pm_cfg_status(pm_cfg_status),
     .xs_takeover(xs_all_ctrl.takeover),
-    .retire_mask(cfg_pm_cfg.retire_mask[NUM_CH-1:0])
+    .retire_mask(cfg_pm_cfg.retire_mask[NUM_CH-1:0]),
+    .role_voted(role_q),
+    .fault(fault)
 );

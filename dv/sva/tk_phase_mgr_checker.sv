@@ -16,7 +16,9 @@ module tk_phase_mgr_checker
     input fault_event_t pm_prot_event,
     input pm_status_t pm_cfg_status,
     input logic xs_takeover,
-    input logic [NUM_CH-1:0] retire_mask
+    input logic [NUM_CH-1:0] retire_mask,
+    input role_e [NUM_CH-1:0] role_voted,
+    input logic [NUM_CH-1:0] fault
 );
 
   logic [NUM_CH-1:0] counted;
@@ -48,6 +50,14 @@ module tk_phase_mgr_checker
 
   // A drop to zero phases never leaves a ready SHED phase waiting
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
+    // The output role is the voted role, and a fault stops switching a cycle later
+    a_role_voted :
+    assert property (@(posedge clk) disable iff (!rst_n) pm_all_role[ch] == role_voted[ch]);
+
+    a_fault_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fault[ch] |=> !(pm_all_role[ch] inside {ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}));
+
     a_no_bias_retired :
     assert property (@(posedge clk) disable iff (!rst_n)
       (pm_all_role[ch] == ROLE_RETIRED) |-> !pm_all_bias_en[ch]);
