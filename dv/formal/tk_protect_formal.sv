@@ -46,6 +46,7 @@ module tk_protect_formal
 
   localparam int unsigned OUTSIDE = NUM_CH + 4;
   localparam int unsigned TRACK_W = 5;
+  localparam int unsigned NUM_SRC = 2 * NUM_CH + 11;
 
   logic started_q = 1'b0;
   cfg_protect_t cfg_q = '0;
@@ -255,6 +256,23 @@ module tk_protect_formal
       c_written : cover (write_match);
       c_lost : cover (lost_q);
       c_written_after_hold : cover (write_match && held_q);
+    end
+  end
+
+  // Slot invariants: the followed code sits in no other slot, and its own
+  // slot holds it only until the drain takes it, contents unchanged
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_slot
+    logic holds;
+
+    assign holds = u_protect.slot_q[src].pending && u_protect.slot_q[src].code == TRACK_CODE;
+
+    always_comb begin
+      if (rst_n && holds) begin
+        a_slot_owner : assert (5'(src) == lost_index[track_pick]);
+        a_slot_open : assert (raised_q && !written_q && !write_match);
+        a_slot_contents : assert (u_protect.slot_q[src].channel == track_event.channel &&
+                                  u_protect.held_q[src].value == track_event.value);
+      end
     end
   end
 
