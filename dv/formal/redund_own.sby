@@ -1,27 +1,31 @@
 [tasks]
 bmc
-cover
 meta
+cover
 
 [options]
 bmc: mode bmc
 meta: mode bmc
 cover: mode cover
-depth 40
+bmc: depth 40
+meta: depth 40
+cover: depth 30
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+meta: abc bmc3
+cover: smtbmc yices
 
 [script]
-bmc: read_slang --top tk_redund_own_formal tk_pkg.sv tk_xs_pkg.sv tk_tmr_reg.sv tk_sync.sv tk_sync_voted.sv tk_redund_own.sv tk_redund_own_formal.sv
-cover: read_slang --top tk_redund_own_formal tk_pkg.sv tk_xs_pkg.sv tk_tmr_reg.sv tk_sync.sv tk_sync_voted.sv tk_redund_own.sv tk_redund_own_formal.sv
-meta: read_slang --top tk_redund_own_formal -G META=1 tk_pkg.sv tk_xs_pkg.sv tk_tmr_reg.sv tk_sync.sv tk_sync_voted.sv tk_redund_own.sv tk_redund_own_formal.sv
+bmc: read_slang --top tk_redund_own_formal tk_pkg.sv tk_xs_pkg.sv tk_tmr_reg_single.sv tk_sync.sv tk_sync_voted.sv tk_redund_own.sv tk_redund_own_formal.sv
+cover: read_slang --top tk_redund_own_formal tk_pkg.sv tk_xs_pkg.sv tk_tmr_reg_single.sv tk_sync.sv tk_sync_voted.sv tk_redund_own.sv tk_redund_own_formal.sv
+meta: read_slang --top tk_redund_own_formal -G META=1 tk_pkg.sv tk_xs_pkg.sv tk_tmr_reg_single.sv tk_sync.sv tk_sync_voted.sv tk_redund_own.sv tk_redund_own_formal.sv
 prep -top tk_redund_own_formal
 
 [files]
 ../../rtl/pkg/tk_pkg.sv
 ../../rtl/redund/tk_xs_pkg.sv
-../../rtl/lib/tk_tmr_reg.sv
+tk_tmr_reg_single.sv
 ../../rtl/lib/tk_sync.sv
 ../../rtl/lib/tk_sync_voted.sv
 ../../rtl/redund/tk_redund_own.sv

@@ -5,8 +5,8 @@
 // flop one cycle late, which stands in for the phase of the other clock.
 // Frames travel in a one-frame link per direction that takes the sender's
 // role and pending offer or accept when the frame starts, and delivers it
-// any time later or loses it. Resets, microsecond ticks and every other
-// input of the state machines are free.
+// or loses it within FLIGHT_MAX cycles. Resets, microsecond ticks and every
+// other input of the state machines are free.
 module tk_redund_own_formal
   import tk_pkg::*;
   import tk_xs_pkg::*;
@@ -14,7 +14,13 @@ module tk_redund_own_formal
     // Cycles from one microsecond tick to the next, at least
     parameter int unsigned TICK_GAP = 2,
     // A synchronizer sample may resolve to the old line level
-    parameter bit META = 1'b0
+    parameter bit META = 1'b0,
+    // Cover the states of a planned handover too, which need the owner's
+    // 656-cycle acknowledgement wait
+    parameter bit COVER_HANDOVER = 1'b0,
+    // Cycles a frame may stay in flight before it is delivered or lost, or
+    // no bound when zero
+    parameter int unsigned FLIGHT_MAX = 0
 ) (
     input logic clk,
     input logic [1:0] rst_n,
@@ -73,6 +79,8 @@ module tk_redund_own_formal
   logic [1:0][3:0] offer_set;
   logic [1:0] accept;
   logic [1:0][3:0] accept_set;
+  logic [1:0][3:0] own_state;
+  logic [1:0] dropped;
 
   // Every trace starts with both twins in reset
   always_ff @(posedge clk) begin
@@ -94,6 +102,7 @@ module tk_redund_own_formal
 
     logic [7:0] tick_gap_q = '0;
     logic flight_q = 1'b0;
+    logic [7:0] flight_age_q = '0;
     logic [3:0] flight_type_q = '0;
     logic [3:0] flight_role_q = '0;
     logic [2:0][7:0] flight_payload_q = '0;
@@ -151,11 +160,20 @@ module tk_redund_own_formal
     always_ff @(posedge clk) begin
       if (!flight_q && link_send[twin] && rst_n[PEER]) begin
         flight_q <= 1'b1;
+        flight_age_q <= '0;
         flight_type_q <= send_type;
         flight_role_q <= role[PEER];
         flight_payload_q <= send_payload;
       end else if (flight_q && (link_deliver[twin] || link_drop[twin])) begin
         flight_q <= 1'b0;
+      end else if (flight_q) begin
+        flight_age_q <= flight_age_q + 8'd1;
+      end
+    end
+
+    always_comb begin
+      if (FLIGHT_MAX != 0 && flight_q && flight_age_q >= 8'(FLIGHT_MAX - 1)) begin
+        a_flight_bound : assume (link_deliver[twin] || link_drop[twin]);
       end
     end
 
@@ -228,8 +246,7 @@ module tk_redund_own_formal
         .own_tmr_err()
     );
 
-    assign owning[twin] = (role[twin] == XS_ROLE_OWNER) ||
-        (role[twin] == XS_ROLE_HANDING_OVER);
+    assign owning[twin] = (role[twin] == XS_ROLE_OWNER) || (role[twin] == XS_ROLE_HANDING_OVER);
 
     // Takeover strobe exactly one cycle ahead of every drive_oe rise
     always_ff @(posedge clk) begin
@@ -243,8 +260,11 @@ module tk_redund_own_formal
         a_strobe_then_drive : assert (!takeover_q || (drive_oe[twin] && !drive_oe_q));
         a_drive_after_strobe : assert (!(drive_oe[twin] && !drive_oe_q) || takeover_q);
       end
-      c_takeover : cover (takeover[twin]);
     end
+
+    // State of the ownership machine, for the covers
+    assign own_state[twin] = u_own.ctrl_q.state;
+    assign dropped[twin]   = own_state[twin] == 4'd1 && u_own.ctrl_q.reclaim;
   end
 
   // At most one owner, at most one driver
@@ -252,6 +272,35 @@ module tk_redund_own_formal
     a_one_owner : assert (!(owning[0] && owning[1]));
     a_one_driver : assert (!(drive_oe[0] && drive_oe[1]));
     c_owner : cover (drive_oe[0] || drive_oe[1]);
+    c_takeover : cover (takeover != 2'b00);
+  end
+
+  // Every state of the ownership machine, in either twin
+  function automatic logic either_in(input logic [1:0][3:0] state, input logic [3:0] value);
+    return state[0] == value || state[1] == value;
+  endfunction
+
+  always_comb begin
+    c_listen : cover (started_q && rst_n == 2'b11 && either_in(own_state, 4'd0));
+    c_standby : cover (either_in(own_state, 4'd1));
+    c_pulse : cover (either_in(own_state, 4'd3));
+    c_drain : cover (either_in(own_state, 4'd4));
+    c_window : cover (either_in(own_state, 4'd5));
+    c_confirm : cover (either_in(own_state, 4'd6));
+    c_owner_state : cover (either_in(own_state, 4'd7));
+    c_check : cover (either_in(own_state, 4'd8));
+    c_send_set : cover (either_in(own_state, 4'd9));
+    c_wait_ack : cover (either_in(own_state, 4'd10));
+  end
+
+  if (COVER_HANDOVER) begin : g_handover
+    always_comb begin
+      c_armed : cover (either_in(own_state, 4'd2));
+      c_offer : cover (either_in(own_state, 4'd11));
+      c_handing : cover (either_in(own_state, 4'd12));
+      c_stop : cover (either_in(own_state, 4'd13));
+      c_dropped : cover (dropped != 2'b00);
+    end
   end
 
 endmodule
