@@ -1,6 +1,7 @@
 // Checker binding for protection
 bind tk_protect tk_protect_checker #(
-    .NUM_SRC(NUM_SRC)
+    .NUM_SRC(NUM_SRC),
+    .SLOT_TAG_W($bits(slot_tag_t))
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -16,5 +17,7 @@ bind tk_protect tk_protect_checker #(
     .log_wr_valid_q(log_wr_valid_q),
     .log_wr_entry_q(log_wr_entry_q),
     .tb_all_timestamp(tb_all_timestamp),
-    .log_drain_hold(log_drain_hold)
+    .log_drain_hold(log_drain_hold),
+    .slot_tag(slot_q),
+    .held(held_q)
 );

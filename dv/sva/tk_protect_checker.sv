@@ -2,7 +2,8 @@
 module tk_protect_checker
   import tk_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 1
+    parameter int unsigned NUM_SRC = 1,
+    parameter int unsigned SLOT_TAG_W = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +19,9 @@ module tk_protect_checker
     input logic log_wr_valid_q,
     input log_entry_t log_wr_entry_q,
     input timestamp_t tb_all_timestamp,
-    input logic log_drain_hold
+    input logic log_drain_hold,
+    input logic [NUM_SRC-1:0][SLOT_TAG_W-1:0] slot_tag,
+    input fault_event_t [NUM_SRC-1:0] held
 );
 
   default clocking cb @(posedge clk);
@@ -56,6 +59,13 @@ module tk_protect_checker
   // No pending event lost: a slot clears only through its grant
   a_pending_kept :
   assert property (1'b1 |=> ((($past(pending_q) & ~$past(grant)) & ~pending_q) == '0));
+
+  // A waiting event keeps its code, channel and value until the drain takes it
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_slot
+    a_slot_contents :
+    assert property (pending_q[src] && !grant[src] |=> slot_tag[src] == $past(slot_tag[src]) &&
+        held[src].value == $past(held[src].value));
+  end
 
   a_raise_queued :
   assert property (1'b1 |=> ((($past(raise) & ~$past(slot_full)) & ~pending_q) == '0));
