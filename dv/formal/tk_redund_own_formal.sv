@@ -5,8 +5,10 @@
 // flop one cycle late, which stands in for the phase of the other clock.
 // Frames travel in a one-frame link per direction that takes the sender's
 // role and pending offer or accept when the frame starts, and delivers it
-// or loses it within FLIGHT_MAX cycles. Resets, microsecond ticks and every
-// other input of the state machines are free.
+// any number of cycles later (at most FLIGHT_MAX when that is set) or loses
+// it. A frame is delivered at its end, so
+// a reset of its sender before then cuts it and it is lost. Resets,
+// microsecond ticks and every other input of the state machines are free.
 module tk_redund_own_formal
   import tk_pkg::*;
   import tk_xs_pkg::*;
@@ -62,7 +64,7 @@ module tk_redund_own_formal
       holdoff_us: 8'd1,
       hb_timeout_us: 8'd2,
       offer_timeout_us: 8'd2,
-      release_periods: 8'd4
+      release_periods: 8'd8
   };
 
   logic started_q = 1'b0;
@@ -81,6 +83,8 @@ module tk_redund_own_formal
   logic [1:0][3:0] accept_set;
   logic [1:0][3:0] own_state;
   logic [1:0] dropped;
+  logic [1:0] stop_limit;
+  logic [1:0] armed_claim;
 
   // Every trace starts with both twins in reset
   always_ff @(posedge clk) begin
@@ -164,7 +168,7 @@ module tk_redund_own_formal
         flight_type_q <= send_type;
         flight_role_q <= role[PEER];
         flight_payload_q <= send_payload;
-      end else if (flight_q && (link_deliver[twin] || link_drop[twin])) begin
+      end else if (flight_q && (link_deliver[twin] || link_drop[twin] || !rst_n[PEER])) begin
         flight_q <= 1'b0;
       end else if (flight_q) begin
         flight_age_q <= flight_age_q + 8'd1;
@@ -177,7 +181,7 @@ module tk_redund_own_formal
       end
     end
 
-    assign rx_valid = flight_q && link_deliver[twin] && !link_drop[twin];
+    assign rx_valid = flight_q && link_deliver[twin] && !link_drop[twin] && rst_n[PEER];
 
     always_comb begin
       unique case (flight_type_q)
@@ -264,15 +268,15 @@ module tk_redund_own_formal
 
     // State of the ownership machine, for the covers
     assign own_state[twin] = u_own.ctrl_q.state;
-    assign dropped[twin]   = own_state[twin] == 4'd1 && u_own.ctrl_q.reclaim;
+    assign dropped[twin] = own_state[twin] == 4'd1 && u_own.ctrl_q.reclaim;
+    assign stop_limit[twin] = own_state[twin] == 4'd13 && u_own.ctrl_q.step == 8'd50;
+    assign armed_claim[twin] = own_state[twin] == 4'd7 && u_own.ctrl_q.planned;
   end
 
   // At most one owner, at most one driver
   always_comb begin
     a_one_owner : assert (!(owning[0] && owning[1]));
     a_one_driver : assert (!(drive_oe[0] && drive_oe[1]));
-    c_owner : cover (drive_oe[0] || drive_oe[1]);
-    c_takeover : cover (takeover != 2'b00);
   end
 
   // Every state of the ownership machine, in either twin
@@ -280,17 +284,21 @@ module tk_redund_own_formal
     return state[0] == value || state[1] == value;
   endfunction
 
-  always_comb begin
-    c_listen : cover (started_q && rst_n == 2'b11 && either_in(own_state, 4'd0));
-    c_standby : cover (either_in(own_state, 4'd1));
-    c_pulse : cover (either_in(own_state, 4'd3));
-    c_drain : cover (either_in(own_state, 4'd4));
-    c_window : cover (either_in(own_state, 4'd5));
-    c_confirm : cover (either_in(own_state, 4'd6));
-    c_owner_state : cover (either_in(own_state, 4'd7));
-    c_check : cover (either_in(own_state, 4'd8));
-    c_send_set : cover (either_in(own_state, 4'd9));
-    c_wait_ack : cover (either_in(own_state, 4'd10));
+  if (!COVER_HANDOVER) begin : g_claim
+    always_comb begin
+      c_listen : cover (started_q && rst_n == 2'b11 && either_in(own_state, 4'd0));
+      c_standby : cover (either_in(own_state, 4'd1));
+      c_pulse : cover (either_in(own_state, 4'd3));
+      c_drain : cover (either_in(own_state, 4'd4));
+      c_window : cover (either_in(own_state, 4'd5));
+      c_confirm : cover (either_in(own_state, 4'd6));
+      c_owner_state : cover (either_in(own_state, 4'd7));
+      c_check : cover (either_in(own_state, 4'd8));
+      c_send_set : cover (either_in(own_state, 4'd9));
+      c_wait_ack : cover (either_in(own_state, 4'd10));
+      c_owner : cover (drive_oe[0] || drive_oe[1]);
+      c_takeover : cover (takeover != 2'b00);
+    end
   end
 
   if (COVER_HANDOVER) begin : g_handover
@@ -300,6 +308,8 @@ module tk_redund_own_formal
       c_handing : cover (either_in(own_state, 4'd12));
       c_stop : cover (either_in(own_state, 4'd13));
       c_dropped : cover (dropped != 2'b00);
+      c_stop_limit : cover (stop_limit != 2'b00);
+      c_armed_claim : cover (armed_claim != 2'b00);
     end
   end
 
