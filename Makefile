@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth pnr gate model sweep mutants coverage formal clean
+.PHONY: all lint test elab synth pnr gate model sweep mutants coverage formal formal-long clean
 
 all: lint test elab
 
@@ -117,6 +117,10 @@ coverage:
 # fails the target, unless dv/formal/known_failures.txt lists it.
 formal:
 	python3 scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS)
+
+# Proofs of dv/formal/long, too slow for every run
+formal-long:
+	python3 scripts/formal.py --long --build $(BUILD)/formal_long --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

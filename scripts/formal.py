@@ -24,6 +24,8 @@ def parse_args():
                         help="wall-clock limit of one task in seconds")
     parser.add_argument("--only", nargs="*", default=None,
                         help="run only these proofs (names of the .sby files)")
+    parser.add_argument("--long", action="store_true",
+                        help="run the long proofs of dv/formal/long instead")
     return parser.parse_args()
 
 
@@ -84,6 +86,8 @@ def main():
         sys.exit(f"formal: not installed: {', '.join(missing)}")
 
     folder = args.root / "dv" / "formal"
+    if args.long:
+        folder = folder / "long"
     proofs = sorted(folder.glob("*.sby"))
     if args.only:
         proofs = [sby for sby in proofs if sby.stem in args.only]
