@@ -309,8 +309,9 @@ fails. The other payload bytes of a frame are free, so the period and the
 In ``make formal`` the pair is checked to 40 cycles from reset. That covers
 a claim race from reset to the confirm step of the winner and the owner's
 handover steps up to the acknowledgement wait, and the cover task reaches
-every state up to WAIT_ACK. It does not reach the OFFER, the armed standby,
-the stop or the drop, because the owner waits at least 656 cycles for the
+every state of the ownership machine from LISTEN to WAIT_ACK except ARMED.
+It does not reach the OFFER, the armed standby, HANDING_OVER, the stop or
+the drop, because the owner waits at least 656 cycles for the
 acknowledgement.
 
 The planned handover is checked by ``dv/formal/long/redund_own_handover.sby``
@@ -319,30 +320,33 @@ the armed age of the ownership state made free in every cycle. Those two
 timers only enable a transition, so freeing them adds behaviour and keeps
 every trace of the real timers. Its ``bmc`` and ``meta`` tasks run 100
 cycles from reset with ABC, with frames delivered within 4 cycles of their
-start (``FLIGHT_MAX``). The small timing fields make the handover short. A
-reachability check with the same settings found the owner in HANDING_OVER
+start (``FLIGHT_MAX``). The small timing fields make the handover short. Bounded
+checks of the negated states with the same settings (on a copy of the
+harness, not kept as tasks) found the owner in HANDING_OVER
 in cycle 28, its planned drop in cycle 55 and its stop in step 50, where the
 drop limit cancels, in cycle 86. An armed standby that claims when the owner
 is reset during the handover owns in cycle 36. So the 100 cycles hold the
 OFFER, the armed standby, the stop up to its drop limit and the drop, but
 not the old owner's reclaim, which comes 128 cycles after the drop. The
 set's ``cover`` task, which must reach the same states with the SMT engine,
-had reached the OFFER after 14 minutes and was stopped there, so it has no
-result yet.
+had reached only the OFFER when it was stopped after 15 minutes, so it has
+no result yet.
 
 The frame bound matters. With frames held in the link without bound, the
-``bmc_any_delay`` task finds two owners in step 72. The owner offers a
-handover, cancels it and offers again, and the second OFFER stays in the
-link. With a late ACCEPT of the first offer it releases and drops although
-the standby has disarmed, then claims again by the heartbeat timeout a few
-cycles later, and the stale OFFER arms the standby during that arbitration.
-The standby claims without a pulse while the old owner's window reads the
-line released, and both win. On the chip a frame lasts at most 13.2 us, the
-handover rule makes the release instant later than the OFFER's arrival, and
-the heartbeat timeout is at least 15 us, so the OFFER cannot arrive that
-late. The harness's timing fields are too small to carry those relations,
-so the task is a listed known failure of the long set, and a proof with
-the chip's timing remains open.
+``bmc_any_delay`` task finds two owners in step 72. ID 1 owns from cycle 18
+and stays in its OFFER step for three cycles, and because the scheduler is
+cut, two OFFER frames leave in that time. The first arms ID 0 in cycle 29,
+the second stays in the link. ID 0 disarms in cycle 50 (its count of the
+release instant is free in the harness), ID 1 drops in cycle 57 and pulses
+again by its heartbeat timeout from cycle 61, and the stale OFFER arms ID 0
+in cycle 67, during that arbitration. ID 0 claims without a pulse while the
+window of ID 1 reads the line released, and both own in cycle 72. On the
+chip the scheduler sends the OFFER as exactly one frame, a frame lasts at
+most 13.2 us, the handover rule puts the release instant after the OFFER's
+arrival, and the heartbeat timeout is at least 15 us, so no OFFER can arrive
+that late. The harness's small timing fields and free scheduler do not
+carry those relations, so the task is a listed known failure of the long
+set, and a check with the chip's timing remains open.
 
 PDR did not converge on the pair in runs of 15 to 40 minutes (with frames
 bounded and not, with and without the late sample, and after ABC's signal
@@ -389,8 +393,8 @@ Known failures
      - A phase fault in the takeover cycle is replaced by the mirrored role,
        so the channel can switch in the next cycle (see Drive gate)
    * - ``redund_own_handover_bmc_any_delay`` (long set)
-     - Two owners in step 72 through an OFFER held in the link longer than
-       the chip's frame timing allows (see Drive ownership)
+     - Two owners in step 72 through a second OFFER frame held in the link
+       longer than the chip's frame timing allows (see Drive ownership)
 
 Assertions in simulation
 ------------------------
