@@ -124,77 +124,78 @@ limit, and it stops once every cover statement is reached.
    * - ``tmr_reg_prove``
      - Proved
      - Full
-     - 4
+     - 1
    * - ``tmr_reg_cover``
      - Reached
      - 20
-     - 5
+     - 1
    * - ``dpwm_channel_prove``
      - Proved
      - Full
-     - 81
+     - 23
    * - ``dpwm_channel_cover``
      - Reached
      - 20
-     - 11
+     - 3
    * - ``drive_gate_prove``
      - Proved
      - Full
-     - 34
+     - 15
    * - ``drive_gate_fault``
      - Fails (known)
      - Full
-     - 41
+     - 15
    * - ``drive_gate_cover``
      - Reached
      - 12
-     - 21
+     - 9
    * - ``vloop_comp_prove``
      - Proved
      - Full
-     - 440
+     - 113
    * - ``vloop_comp_cover``
      - Reached
      - 12
-     - 36
+     - 5
    * - ``protect_bmc``
      - No counterexample
      - 24
-     - 256
+     - 56
    * - ``protect_cover``
      - Reached
      - 24
-     - 37
+     - 10
    * - ``protect_log_prove``
      - Proved
      - Full
-     - 11
+     - 4
    * - ``protect_log_cover``
      - Reached
      - 20
-     - 11
+     - 5
    * - ``cfg_apb_prove``
      - Proved
      - Full
-     - 6
+     - 3
    * - ``cfg_apb_cover``
      - Reached
      - 20
-     - 6
+     - 3
    * - ``redund_own_bmc``
      - No counterexample
      - 40
-     - 146
+     - 30
    * - ``redund_own_meta``
      - No counterexample
      - 40
-     - 192
+     - 37
    * - ``redund_own_cover``
      - Reached
      - 30
-     - 430
+     - 103
 
-The 18 tasks took 8 minutes 18 seconds of wall time in all. The
+The 18 tasks took 2 minutes 16 seconds of wall time in all. On a machine
+loaded by other jobs the same run took 8 minutes 18 seconds. The
 compensator's proof spends most of its time on the two multipliers.
 
 Sizes and what is cut
