@@ -426,7 +426,8 @@ under ``dv/sva``, which the unit testbenches run in the simulator.
    * - ``protect``
      - ``tk_protect_checker``: ``a_pending_kept``, ``a_raise_queued``,
        ``a_lost_counted``, ``a_grant_clears``, ``a_grant_logged``,
-       ``a_log_from_grant``, ``a_log_time``, ``a_log_order``
+       ``a_log_from_grant``, ``a_log_time``, ``a_log_order``,
+       ``a_slot_contents``
    * - ``protect_log``
      - ``tk_protect_log_checker``: ``a_read_bound``, ``a_host_answer``,
        and ``a_read_hold`` of ``tk_protect_checker``
