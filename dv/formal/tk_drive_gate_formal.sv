@@ -3,7 +3,9 @@
 // Every input of the phase manager is free in every cycle (faults, ready,
 // host commands, configuration and the mirror image), and so are the drive
 // permission of the ownership machine and the guard level of each channel.
-// PIN_DELAY is the number of cycles from the gate's inputs to the pin.
+// Ready and the drive permission enter as next values into flops that stand
+// for their source registers, as the pin flops read them. PIN_DELAY is the
+// number of cycles from the gate's inputs to the pin.
 module tk_drive_gate_formal
   import tk_pkg::*;
 #(
@@ -18,7 +20,7 @@ module tk_drive_gate_formal
     input host_cmd_t cmd,
     input seq_ctrl_t seq_ctrl,
     input seq_status_t seq_status,
-    input logic [NUM_CH-1:0] ready,
+    input logic [NUM_CH-1:0] ready_next,
     input logic tick_us,
     input itot_t itotal,
     input logic [NUM_CH-1:0] bal_fault,
@@ -29,9 +31,23 @@ module tk_drive_gate_formal
     input trans_ctrl_t trans_ctrl,
     input xs_ctrl_t xs_ctrl,
     input xs_mirror_t xs_mirror,
-    input logic own_drive,
-    input logic [NUM_CH-1:0][1:0] guard_level
+    input logic own_drive_next,
+    input logic [NUM_CH-1:0][1:0] guard_level_next
 );
+
+  // Source flops of ready and the drive permission
+  logic [NUM_CH-1:0] ready;
+  logic own_drive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= '0;
+      own_drive <= 1'b0;
+    end else begin
+      ready <= ready_next;
+      own_drive <= own_drive_next;
+    end
+  end
 
   logic started_q = 1'b0;
 
@@ -46,7 +62,9 @@ module tk_drive_gate_formal
   end
 
   role_e [NUM_CH-1:0] role;
+  role_e [NUM_CH-1:0] role_next;
   logic  [NUM_CH-1:0] bias_en;
+  logic  [NUM_CH-1:0] bias_next;
   logic  [NUM_CH-1:0] stage_pwm;
   logic  [NUM_CH-1:0] stage_pwm_en;
 
@@ -72,6 +90,8 @@ module tk_drive_gate_formal
       .xs_all_mirror(xs_mirror),
       .pm_all_role(role),
       .pm_all_bias_en(bias_en),
+      .pm_dpwm_role_next(role_next),
+      .pm_dpwm_bias_next(bias_next),
       .pm_dpwm_n_active(),
       .pm_dpwm_ctrl(),
       .pm_vloop_hold(),
@@ -104,10 +124,14 @@ module tk_drive_gate_formal
         .clk(clk),
         .rst_n(rst_n),
         .pm_dpwm_role(role[ch]),
+        .pm_dpwm_role_next(role_next[ch]),
         .pm_dpwm_bias_en(bias_en[ch]),
+        .pm_dpwm_bias_next(bias_next[ch]),
         .sync_dpwm_ready(ready[ch]),
+        .sync_dpwm_ready_next(ready_next[ch]),
         .own_dpwm_drive(own_drive),
-        .guard_gate_level(guard_level[ch]),
+        .own_dpwm_drive_next(own_drive_next),
+        .guard_gate_level_next(guard_level_next[ch]),
         .gate_chan_open(gate_open),
         .stage_pwm(stage_pwm[ch]),
         .stage_pwm_en(stage_pwm_en[ch]),

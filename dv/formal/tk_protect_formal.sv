@@ -271,7 +271,7 @@ module tk_protect_formal
         a_slot_owner : assert (5'(src) == lost_index[track_pick]);
         a_slot_open : assert (raised_q && !written_q && !write_match);
         a_slot_contents : assert (u_protect.slot_q[src].channel == track_event.channel &&
-                                  u_protect.held_q[src].value == track_event.value);
+                                  u_protect.held_value_q[src] == track_event.value);
       end
     end
   end

@@ -34,14 +34,18 @@ module tk_redund_own_formal
     input logic [1:0] link_deliver,
     input logic [1:0] link_drop,
     input logic [1:0] link_pick,
-    input logic [1:0][2:0][7:0] link_payload,
+    input logic [1:0][3:0][7:0] link_payload,
 
     // Everything else a twin sees, free in every cycle
     input logic [1:0] handover,
     input logic [1:0] seq_regulate,
     input count_t [1:0] period,
     input logic [1:0] dpwm_tick,
-    input count_t [1:0] dpwm_count,
+    input logic [1:0][3:0] dead,
+    input logic [1:0][5:0] min_on,
+    input logic [1:0][5:0] min_off,
+    input duty_t [1:0] duty_min,
+    input duty_t [1:0] duty_max,
     input logic [1:0][15:0] scrub_crc,
     input logic [1:0] cfg_mismatch,
     input logic [1:0][MAX_CH-1:0] stage_high,
@@ -79,6 +83,7 @@ module tk_redund_own_formal
   logic [1:0] owning;
   logic [1:0] offer_due;
   logic [1:0][3:0] offer_set;
+  logic [1:0][7:0] span;
   logic [1:0] accept;
   logic [1:0][3:0] accept_set;
   logic [1:0][3:0] own_state;
@@ -109,9 +114,9 @@ module tk_redund_own_formal
     logic [7:0] flight_age_q = '0;
     logic [3:0] flight_type_q = '0;
     logic [3:0] flight_role_q = '0;
-    logic [2:0][7:0] flight_payload_q = '0;
+    logic [3:0][7:0] flight_payload_q = '0;
     logic [3:0] send_type;
-    logic [2:0][7:0] send_payload;
+    logic [3:0][7:0] send_payload;
     logic rx_valid;
     logic [3:0] rx_len;
     logic run_q = 1'b0;
@@ -151,6 +156,7 @@ module tk_redund_own_formal
       if (offer_due[PEER] && (link_pick[twin] || !accept[PEER])) begin
         send_type = XS_TYPE_OFFER;
         send_payload[0] = {4'd0, offer_set[PEER]};
+        send_payload[3] = span[PEER];
       end else if (accept[PEER]) begin
         send_type = XS_TYPE_ACCEPT;
         send_payload[0] = {4'd0, accept_set[PEER]};
@@ -186,7 +192,7 @@ module tk_redund_own_formal
     always_comb begin
       unique case (flight_type_q)
         XS_TYPE_STATUS: rx_len = 4'd3;
-        XS_TYPE_OFFER: rx_len = 4'd4;
+        XS_TYPE_OFFER: rx_len = 4'd5;
         XS_TYPE_ACCEPT: rx_len = 4'd1;
         default: rx_len = 4'd8;
       endcase
@@ -203,7 +209,11 @@ module tk_redund_own_formal
         .seq_own_regulate(seq_regulate[twin]),
         .own_period(period[twin]),
         .dpwm_own_tick(dpwm_tick[twin]),
-        .dpwm_own_count(dpwm_count[twin]),
+        .own_dead(dead[twin]),
+        .own_min_on(min_on[twin]),
+        .own_min_off(min_off[twin]),
+        .own_duty_min(duty_min[twin]),
+        .own_duty_max(duty_max[twin]),
         .scrub_own_crc(scrub_crc[twin]),
         .own_cfg_mismatch(cfg_mismatch[twin]),
         .stage_own_high(stage_high[twin]),
@@ -227,15 +237,18 @@ module tk_redund_own_formal
         .sched_own_status_valid(sched_status_valid[twin]),
         .drive_claim(drive_claim[twin]),
         .drive_oe(drive_oe[twin]),
+        .own_drive_next(),
         .own_all_role(role[twin]),
         .own_mirror_send(),
         .own_mirror_keep(),
         .own_sched_offer_due(offer_due[twin]),
         .own_sched_offer_set(offer_set[twin]),
+        .own_sched_offer_span(span[twin]),
         .own_sched_accept(accept[twin]),
         .own_sched_accept_set(accept_set[twin]),
         .own_align_req(),
         .own_align_bytes(),
+        .own_align_period(),
         .own_dpwm_stop(),
         .own_dpwm_pending(),
         .own_all_takeover(takeover[twin]),
@@ -269,7 +282,7 @@ module tk_redund_own_formal
     // State of the ownership machine, for the covers
     assign own_state[twin] = u_own.ctrl_q.state;
     assign dropped[twin] = own_state[twin] == 4'd1 && u_own.ctrl_q.reclaim;
-    assign stop_limit[twin] = own_state[twin] == 4'd13 && u_own.ctrl_q.step == 8'd50;
+    assign stop_limit[twin] = own_state[twin] == 4'd13 && u_own.ctrl_q.step == u_own.drop_limit - 9'd1;
     assign armed_claim[twin] = own_state[twin] == 4'd7 && u_own.ctrl_q.planned;
   end
 
