@@ -18,6 +18,8 @@ WAIVERS = Path("dv/mutants/waivers.txt")
 MAX_WAIVERS = 2
 SEED = Path("scripts/mutants.seed")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+PENDING = "pending"
+KNOWN_ISSUES = Path("dv/known_issues.txt")
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py\n"
     "# applies to a copy of rtl/ under build/, never to the design itself, and the\n"
@@ -136,9 +138,14 @@ def read_table(root):
 
 
 def candidates(root, unit):
-    """Lines of a unit's RTL that take at least one operator, as (file, line, text)."""
+    """Lines of a unit's RTL that take at least one operator, as (file, line, text).
+
+    The unit "all" pools every file under rtl/, so that a draw lands in each
+    file in proportion to its lines that take an operator.
+    """
     found = []
-    for path in sorted((root / "rtl" / unit).glob("*.sv")):
+    pattern = "*/*.sv" if unit == "all" else f"{unit}/*.sv"
+    for path in sorted((root / "rtl").glob(pattern)):
         relative = path.relative_to(root).as_posix()
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             text = raw.strip()
@@ -232,11 +239,14 @@ def draw(args):
     for offset, (file, line, text) in enumerate(chosen):
         applicable = [operator for operator in OPERATORS if operator(text)]
         operator = applicable[(next_id + offset) % len(applicable)]
-        drawn.append([f"M{next_id + offset:03d}", args.unit, file, str(line), text,
-                      operator(text), test_for(args.test, file, line)])
+        test = test_for(args.test, file, line) if args.test else PENDING
+        drawn.append([f"M{next_id + offset:03d}", Path(file).parent.name, file, str(line),
+                      text, operator(text), test])
 
-    # A row must name a registered test before anything is written
-    missing = [row for row in drawn if row[6] is None or row[6] not in known]
+    # A row must name a registered test, or the placeholder that the hunt fills in,
+    # before anything is written
+    missing = [row for row in drawn
+               if row[6] != PENDING and (row[6] is None or row[6] not in known)]
     if args.dry_run or missing:
         for row in drawn:
             print(("drawn " if row not in missing else "no test ") + " | ".join(map(str, row)))
@@ -364,11 +374,13 @@ def main():
     parser.add_argument("--root", type=Path, default=ROOT)
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows for one unit")
-    draw_parser.add_argument("--unit", required=True, help="folder under rtl/")
+    draw_parser.add_argument("--unit", required=True,
+                             help="folder under rtl/, or all for every file")
     draw_parser.add_argument("--count", type=int, required=True)
-    draw_parser.add_argument("--test", required=True, nargs="+",
+    draw_parser.add_argument("--test", nargs="+",
                              help="test that must catch the rows: TEST, FILE=TEST or "
-                             "FILE:LINE=TEST, the most specific one applies")
+                             f"FILE:LINE=TEST, the most specific one applies; without it "
+                             f"the rows name {PENDING} until the hunt finds their test")
     draw_parser.add_argument("--dry-run", action="store_true",
                              help="print the rows that the draw adds and write nothing")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
