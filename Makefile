@@ -82,7 +82,7 @@ model:
 	else echo "model/run.sh is missing, so no model was run"; exit 1; fi
 
 mutants:
-	python3 scripts/mutants.py run --sim $(SIM) --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
 
 # Line and branch coverage, measured in Verilator because the simulator
 # measures none. Every test runs in both, and a test that passes in the

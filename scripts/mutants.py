@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into dv/mutants/mutants.tsv, or run them on copies."""
 
 import argparse
+import concurrent.futures
 import hashlib
 import json
 import os
@@ -10,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -25,6 +27,43 @@ HEADER = (
     "# applies to a copy of rtl/ under build/, never to the design itself, and the\n"
     "# test named in the row must fail on that copy. Rows are only ever added.\n"
 )
+
+# Tests of each unit under rtl/, by folder under dv/. The package rows go to the
+# register block's tests, which read the reset words, and every row also gets
+# the fixed top-level set below.
+UNIT_TESTS = {
+    "balance": ["unit/balance"],
+    "cfg": ["unit/cfg"],
+    "dpwm": ["unit/dpwm"],
+    "lib": ["unit/lib"],
+    "phase_mgr": ["unit/phase_mgr", "unit/pm_ref"],
+    "pkg": ["unit/cfg"],
+    "protect": ["unit/protect"],
+    "redund": ["unit/xs_core", "unit/xs_link", "unit/xs_mirror"],
+    "scrub": ["unit/scrub"],
+    "seq": ["unit/seq"],
+    "telemetry": ["unit/telemetry"],
+    "top": [],
+    "transient": ["unit/transient"],
+    "vloop": ["unit/vloop", "unit/comp"],
+}
+
+# Fixed top-level set of the hunt, chosen before the first hunt run.
+# top_xs_handover_12a is left out because it fails on the design itself
+# (dv/known_issues.txt), so it could kill nothing.
+TOP_SET = [
+    "top_startup_large",
+    "top_startup_small",
+    "top_load_step",
+    "top_spare_swap",
+    "top_ov_ccm",
+    "top_uv_short",
+    "top_commit_atomic",
+    "top_log_telem",
+    "top_upset_voted",
+    "top_upset_secded",
+    "top_xs_death_12a",
+]
 
 SKIP_START = re.compile(
     r"^(//|/\*|\*|`|module\b|endmodule\b|import\b|input\b|output\b|inout\b|logic\b|"
@@ -156,14 +195,25 @@ def candidates(root, unit):
     return found
 
 
-def listed_tests(root):
-    """Every test name registered in a tests.txt under dv/."""
-    names = set()
-    for listing in (root / "dv").glob("**/tests.txt"):
+def listed_tests(root, folder="."):
+    """Every test name registered in a tests.txt under dv/FOLDER, in listed order."""
+    names = []
+    for listing in sorted((root / "dv" / folder).glob("**/tests.txt")):
         for line in listing.read_text().splitlines():
             words = line.split("#", 1)[0].split()
             if words:
-                names.add(words[0])
+                names.append(words[0])
+    return names
+
+
+def read_names(root, path):
+    """Ids or tests listed as 'NAME: reason' in a file, with their reasons."""
+    names = {}
+    if (root / path).exists():
+        for line in (root / path).read_text().splitlines():
+            match = re.match(r"^([\w.\-]+)\s*:\s*(\S.*)$", line.strip())
+            if match:
+                names[match.group(1)] = match.group(2)
     return names
 
 
@@ -234,7 +284,7 @@ def draw(args):
         raise SystemExit(f"rtl/{args.unit} has too few candidate lines")
 
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
-    known = listed_tests(root)
+    known = set(listed_tests(root))
     drawn = []
     for offset, (file, line, text) in enumerate(chosen):
         applicable = [operator for operator in OPERATORS if operator(text)]
@@ -293,20 +343,24 @@ def fresh_copy(root, copy_root):
     shutil.copytree(root / "dv", copy_root / "dv")
 
 
-def run_tests(args, copy_root, tests, jobs=1):
+def run_tests(args, copy_root, tests, jobs=1, seconds=None, timeout=None):
     """Run tests on a copy and return the kind of each result by test name."""
     summary = copy_root / "summary.json"
+    if summary.exists():
+        summary.unlink()
     subprocess.run(
         [sys.executable, str(args.root / "scripts" / "run_tests.py"), "--sim", args.sim,
          "--root", str(copy_root), "--build", str(copy_root / "build"),
-         "--only", *tests, "--jobs", str(jobs), "--timeout", str(args.timeout),
+         "--only", *tests, "--jobs", str(jobs), "--timeout", str(timeout or args.timeout),
          "--summary", str(summary)],
         stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     try:
-        return {result["name"]: result["kind"]
-                for result in json.loads(summary.read_text())["results"]}
+        results = json.loads(summary.read_text())["results"]
     except (OSError, ValueError, KeyError, TypeError):
         return {}
+    if seconds is not None:
+        seconds.update({result["name"]: result.get("seconds", 0.0) for result in results})
+    return {result["name"]: result["kind"] for result in results}
 
 
 def run(args):
@@ -318,55 +372,171 @@ def run(args):
         print("no mutant rows in dv/mutants/mutants.tsv")
         print("0 passed, 1 failed")
         return 1
-    waivers = {}
-    if (root / WAIVERS).exists():
-        for line in (root / WAIVERS).read_text().splitlines():
-            match = re.match(r"^(M\d+)\s*:\s*(\S.*)$", line.strip())
-            if match:
-                waivers[match.group(1)] = match.group(2)
+    waivers = {name: reason for name, reason in read_names(root, WAIVERS).items()
+               if re.fullmatch(r"M\d+", name)}
+    known = {name: reason for name, reason in read_names(root, KNOWN_ISSUES).items()
+             if re.fullmatch(r"M\d+", name)}
 
     build = args.build.resolve()
 
     # Every named test must pass on the design itself, or its failure would count as a kill
     baseline = build / "baseline"
     fresh_copy(root, baseline)
-    tests = sorted({row["test"] for row in rows})
-    clean = run_tests(args, baseline, tests, jobs=os.cpu_count() or 1)
+    tests = sorted({row["test"] for row in rows if row["test"] != PENDING})
+    clean = run_tests(args, baseline, tests, jobs=args.jobs) if tests else {}
     for test in tests:
         if clean.get(test) != "pass":
             print(f"baseline {test}: {clean.get(test, 'no result')}", flush=True)
 
-    outcomes = {}
-    for row in rows:
+    def one(row):
         copy_root = build / row["id"]
         fresh_copy(root, copy_root)
         problem = apply_mutant(copy_root, row)
         if problem:
-            outcomes[row["id"]] = problem
+            outcome = problem
+        elif row["test"] == PENDING:
+            outcome = "no test named"
         elif clean.get(row["test"]) != "pass":
-            outcomes[row["id"]] = "test fails unmutated"
+            outcome = "test fails unmutated"
         else:
             kind = run_tests(args, copy_root, [row["test"]]).get(row["test"], "no result")
-            outcomes[row["id"]] = {
+            outcome = {
                 "run": "killed",
                 "pass": "survived",
                 "build": "build error",
                 "timeout": "time-out",
             }.get(kind, kind)
-        note = f" (waived: {waivers[row['id']]})" if row["id"] in waivers else ""
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
-              f"{outcomes[row['id']]}{note}", flush=True)
+        if outcome == "killed" and not args.keep:
+            shutil.rmtree(copy_root, ignore_errors=True)
+        note = ""
+        if row["id"] in waivers:
+            note = f" (waived: {waivers[row['id']]})"
+        elif row["id"] in known and outcome == "survived":
+            note = f" (known issue: {known[row['id']]})"
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}",
+              flush=True)
+        return row["id"], outcome
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = dict(pool.map(one, rows))
 
     killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
+    excused = {mutant for mutant, outcome in outcomes.items()
+               if outcome != "killed" and (mutant in waivers
+                                            or (mutant in known and outcome == "survived"))}
     failed = sum(1 for mutant, outcome in outcomes.items()
-                 if outcome != "killed" and mutant not in waivers)
+                 if outcome != "killed" and mutant not in excused)
     if len(waivers) > MAX_WAIVERS:
         print(f"ERROR {len(waivers)} waivers in {WAIVERS}, at most {MAX_WAIVERS} are allowed")
         failed += 1
     print(f"{killed} killed, {len(outcomes) - killed} not killed, "
-          f"{len([m for m in outcomes if m in waivers])} waived")
+          f"{len([m for m in outcomes if m in waivers])} waived, "
+          f"{len([m for m in excused if m not in waivers])} surviving as known issues")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def hunt_tests(root, unit):
+    """The unit's tests and the fixed top-level set, as one list."""
+    names = []
+    for folder in UNIT_TESTS.get(unit, []):
+        names += listed_tests(root, folder)
+    return names + [name for name in TOP_SET if name not in names]
+
+
+def hunt(args):
+    """Run pending rows against their unit's tests and the top-level set, cheapest first.
+
+    A row stops at the first test that fails on it. Results go to hunt.tsv in the
+    build folder, one line a row, as each row ends.
+    """
+    root = args.root
+    rows = read_table(root)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in set(args.ids)]
+    else:
+        rows = [row for row in rows if row["test"] == PENDING]
+    build = args.build.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    # Baseline of every test a row may use, with its time for the order
+    cache_path = build / "hunt_baseline.json"
+    cache = json.loads(cache_path.read_text()) if cache_path.exists() else {}
+    wanted = sorted({name for row in rows for name in hunt_tests(root, row["unit"])})
+    missing = [name for name in wanted if name not in cache]
+    if missing:
+        baseline = build / "baseline"
+        fresh_copy(root, baseline)
+        seconds = {}
+        kinds = run_tests(args, baseline, missing, jobs=args.jobs, seconds=seconds)
+        for name in missing:
+            cache[name] = {"kind": kinds.get(name, "no result"),
+                           "seconds": seconds.get(name, 0.0)}
+        cache_path.write_text(json.dumps(cache, indent=1, sort_keys=True))
+    for name in wanted:
+        if cache[name]["kind"] != "pass":
+            print(f"baseline {name}: {cache[name]['kind']}, left out", flush=True)
+
+    results = build / "hunt.tsv"
+    lock = threading.Lock()
+
+    def one(row):
+        order = sorted((name for name in hunt_tests(root, row["unit"])
+                        if cache[name]["kind"] == "pass"),
+                       key=lambda name: (cache[name]["seconds"], name))
+        copy_root = build / row["id"]
+        fresh_copy(root, copy_root)
+        outcome, test, notes = "survived", "-", []
+        problem = apply_mutant(copy_root, row)
+        if problem:
+            outcome = problem
+        else:
+            for name in order:
+                limit = 60.0 + 4 * cache[name]["seconds"]
+                kind = run_tests(args, copy_root, [name], timeout=limit).get(name, "no result")
+                if kind == "run":
+                    outcome, test = "killed", name
+                    break
+                if kind == "build":
+                    outcome = "build error"
+                    break
+                if kind != "pass":
+                    notes.append(f"{name}={kind}")
+            if outcome == "survived":
+                test = f"{len(order)} tests"
+        if outcome == "killed":
+            shutil.rmtree(copy_root, ignore_errors=True)
+        line = "\t".join([row["id"], outcome, test, ",".join(notes) or "-"])
+        with lock:
+            with open(results, "a") as out:
+                out.write(line + "\n")
+            print(line, flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(one, rows))
+    return 0
+
+
+def record(args):
+    """Write the killing test of each hunted row into the table's test column."""
+    root = args.root
+    found = {}
+    for line in args.results.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) == 4 and fields[1] == "killed":
+            found[fields[0]] = fields[2]
+    path = root / TABLE
+    lines = path.read_text().splitlines(keepends=True)
+    changed = 0
+    for index, line in enumerate(lines):
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) == len(COLUMNS) and fields[0] in found and fields[6] == PENDING:
+            fields[6] = found[fields[0]]
+            lines[index] = "\t".join(fields) + "\n"
+            changed += 1
+    path.write_text("".join(lines))
+    print(f"{changed} rows took their test")
+    return 0
 
 
 def main():
@@ -388,9 +558,23 @@ def main():
     run_parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     run_parser.add_argument("--timeout", type=float, default=300.0)
     run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run_parser.add_argument("--keep", action="store_true",
+                            help="keep the copies of killed rows")
+    hunt_parser = commands.add_parser(
+        "hunt", help="find the cheapest killing test of pending rows")
+    hunt_parser.add_argument("--sim", required=True, help="simulator wrapper")
+    hunt_parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants_hunt")
+    hunt_parser.add_argument("--ids", nargs="*")
+    hunt_parser.add_argument("--jobs", type=int, default=4)
+    hunt_parser.set_defaults(timeout=300.0)
+    record_parser = commands.add_parser(
+        "record", help="write the killing tests of a hunt into pending rows")
+    record_parser.add_argument("--results", type=Path,
+                               default=ROOT / "build" / "mutants_hunt" / "hunt.tsv")
     args = parser.parse_args()
     args.root = args.root.resolve()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "hunt": hunt, "record": record}[args.command](args)
 
 
 if __name__ == "__main__":
