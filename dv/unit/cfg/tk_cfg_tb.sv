@@ -124,6 +124,15 @@ module tk_cfg_tb
     end
   end
 
+  // Data half of every stored register codeword
+  logic [NUM_REGS-1:0][31:0] stored_shadow;
+  logic [NUM_REGS-1:0][31:0] stored_active;
+
+  for (genvar i = 0; i < NUM_REGS; i++) begin : g_stored
+    assign stored_shadow[i] = dut.u_regs.g_word[i].shadow_code_q[31:0];
+    assign stored_active[i] = dut.u_regs.g_word[i].active_code_q[31:0];
+  end
+
   // Upsets by force and release. A released variable keeps the forced value
   // until its next write, which is what a struck flop does.
   event upset_event;
@@ -400,6 +409,7 @@ module tk_cfg_tb
     $display("test %s, seed %0d, NUM_CH %0d", test_name, seed, NUM_CH);
     case (test_name)
       "reset_values": test_reset_values();
+      "reset_codes": test_reset_codes();
       "access": test_access();
       "slverr": test_slverr();
       "commit_atomic": test_commit_atomic();

@@ -104,6 +104,19 @@ task automatic test_reset_values();
   end
 endtask
 
+// Undefined bits are stored as zero, so after reset the data half of every
+// codeword ({check, data}) must equal the register's reset value, also where
+// the read path would hide a bit
+task automatic test_reset_codes();
+  for (int i = 0; i < NUM_REGS; i++) begin
+    check(stored_shadow[i] == model.reset_value(i),
+          $sformatf("shadow %0d stored %h, reset %h", i, stored_shadow[i], model.reset_value(i)));
+    check(stored_active[i] == model.reset_value(i),
+          $sformatf("active %0d stored %h, reset %h", i, stored_active[i], model.reset_value(i)));
+  end
+  test_reset_values();
+endtask
+
 // Random traffic over the whole map, then every word read back
 task automatic test_access();
   bit [31:0] d;

@@ -1646,6 +1646,42 @@ module tb_tk_seq;
     leave_to_off();
   endtask
 
+  // Total current near both ends of its range at a ramp from the measured
+  // output. A sum in the top half of the positive range still backs the ramp
+  // off, and one in the bottom half of the negative range never does.
+  task automatic test_xs_resume_full_scale();
+    int ref_before;
+    takeover_unready(SEQ_REGULATE, 800, 700.0);
+    plant.twin_on = 1'b0;
+    plant.leak_mv = 0.0;
+    wait_cycles(500);
+    ready_force_value = 1'b1;
+    wait_cycles(3);
+    if (ctrl.state != SEQ_RAMP) fail($sformatf("ramp from 700 mV went to %s", ctrl.state.name()));
+    wait_cycles(20 * CLK_PER_US);
+
+    ref_before = int'(adc_ref_code);
+    itotal_in = itot_t'(3000);
+    wait_cycles(20 * int'(cfg.ramp_div));
+    if (int'(adc_ref_code) > ref_before - 19) begin
+      fail($sformatf("ramp at %0d mV with a total of 3000, %0d mV before", adc_ref_code,
+                     ref_before));
+    end
+
+    ref_before = int'(adc_ref_code);
+    itotal_in = itot_t'(-3000);
+    wait_cycles(20 * int'(cfg.ramp_div));
+    if (int'(adc_ref_code) <= ref_before - 19) begin
+      fail($sformatf("ramp at %0d mV with a total of -3000, %0d mV before", adc_ref_code,
+                     ref_before));
+    end
+
+    itotal_in = '0;
+    plant.leak_mv = 0.0004;
+    wait_state(SEQ_REGULATE, 200_000);
+    leave_to_off();
+  endtask
+
   task automatic test_xs_unplanned();
     unplanned_case(SEQ_REGULATE, 800, 800.0, 500, SEQ_REGULATE);
     unplanned_case(SEQ_REGULATE, 800, 806.0, 3000, SEQ_REGULATE);
@@ -1846,6 +1882,7 @@ module tb_tk_seq;
       "xs_standby_ref": test_xs_standby_ref();
       "xs_planned": test_xs_planned();
       "xs_unplanned": test_xs_unplanned();
+      "xs_resume_full_scale": test_xs_resume_full_scale();
       "xs_drive_loss": test_xs_drive_loss();
       "xs_random": test_xs_random();
       default: fail($sformatf("unknown test %s", test_name));
