@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)
 	rtl/lint_waivers.vlt -F $(FILELIST)
 SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
 
-.PHONY: all lint test elab synth pnr gate model sweep mutants coverage formal clean
+.PHONY: all lint test elab synth pnr gate model sweep mutants mutants-eqy coverage formal clean
 
 all: lint test elab
 
@@ -83,6 +83,10 @@ model:
 
 mutants:
 	python3 scripts/mutants.py run --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
+
+# Equivalence proofs of the mutants that no test can kill, one .eqy file each
+mutants-eqy:
+	python3 scripts/mutant_eqy.py --build $(BUILD)/mutants_eqy
 
 # Line and branch coverage, measured in Verilator because the simulator
 # measures none. Every test runs in both, and a test that passes in the

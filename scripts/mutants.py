@@ -65,6 +65,37 @@ TOP_SET = [
     "top_xs_death_12a",
 ]
 
+# Second set of the hunt, for rows that the first one left alive: longer
+# top-level runs, the twin-controller tests and the DPWM's cross-strap test
+EXTRA_SET = [
+    "dpwm_xs",
+    "top_random_s1",
+    "top_random_s2",
+    "top_random_small_s4",
+    "top_latency",
+    "top_n_change_small",
+    "top_prebias_high",
+    "top_restart_prebias",
+    "top_tracking",
+    "top_margin",
+    "top_light_load",
+    "top_interleave_n8",
+    "top_phase_fault_ready",
+    "top_reset_regulate",
+    "top_startup_random_init",
+    "top_upset_voted_swap",
+    "top_log_telem_small",
+    "top_xs_random_1",
+    "top_xs_random_small_1",
+    "top_xs_handover_skip",
+    "top_xs_handover_load_step",
+    "top_xs_late_accept",
+    "top_xs_upset_handover",
+    "top_xs_handover_period_change",
+    "top_xs_race_power_up",
+    "top_xs_link_ber",
+]
+
 SKIP_START = re.compile(
     r"^(//|/\*|\*|`|module\b|endmodule\b|import\b|input\b|output\b|inout\b|logic\b|"
     r"localparam\b|parameter\b|typedef\b|function\b|endfunction\b|package\b|"
@@ -462,7 +493,12 @@ def hunt(args):
     # Baseline of every test a row may use, with its time for the order
     cache_path = build / "hunt_baseline.json"
     cache = json.loads(cache_path.read_text()) if cache_path.exists() else {}
-    wanted = sorted({name for row in rows for name in hunt_tests(root, row["unit"])})
+    def row_tests(row):
+        if args.tests:
+            return args.tests
+        return EXTRA_SET if args.extra else hunt_tests(root, row["unit"])
+
+    wanted = sorted({name for row in rows for name in row_tests(row)})
     missing = [name for name in wanted if name not in cache]
     if missing:
         baseline = build / "baseline"
@@ -481,7 +517,7 @@ def hunt(args):
     lock = threading.Lock()
 
     def one(row):
-        order = sorted((name for name in hunt_tests(root, row["unit"])
+        order = sorted((name for name in row_tests(row)
                         if cache[name]["kind"] == "pass"),
                        key=lambda name: (cache[name]["seconds"], name))
         copy_root = build / row["id"]
@@ -567,6 +603,10 @@ def main():
     hunt_parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants_hunt")
     hunt_parser.add_argument("--ids", nargs="*")
     hunt_parser.add_argument("--jobs", type=int, default=4)
+    hunt_parser.add_argument("--tests", nargs="*",
+                             help="run these tests in place of the unit's and the top set")
+    hunt_parser.add_argument("--extra", action="store_true",
+                             help="run the second set in place of the unit's and the top set")
     hunt_parser.set_defaults(timeout=300.0)
     record_parser = commands.add_parser(
         "record", help="write the killing tests of a hunt into pending rows")
