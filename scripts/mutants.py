@@ -15,12 +15,15 @@ import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = Path("dv/mutants/mutants.tsv")
+FOLDER = Path("dv/mutants")
+TABLE = FOLDER / "mutants.tsv"
 WAIVERS = Path("dv/mutants/waivers.txt")
 MAX_WAIVERS = 2
 SEED = Path("scripts/mutants.seed")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 PENDING = "pending"
+PROVED = "eqy"
+NO_KILL = "none"
 KNOWN_ISSUES = Path("dv/known_issues.txt")
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py\n"
@@ -192,6 +195,18 @@ OPERATORS = [
 ]
 
 
+def mutate(operator, text):
+    """Apply an operator to the code of a line and keep its trailing comment.
+
+    Row M173 changed a number in a comment, which no test can see.
+    """
+    code, mark, comment = text.partition("//")
+    changed = operator(code.rstrip()) if code.strip() else None
+    if not changed:
+        return None
+    return changed + code[len(code.rstrip()):] + mark + comment
+
+
 def read_table(root):
     path = root / TABLE
     rows = []
@@ -221,7 +236,7 @@ def candidates(root, unit):
             text = raw.strip()
             if not text or SKIP_START.match(text) or "lint_" in text or "rst_n" in text:
                 continue
-            if any(operator(text) for operator in OPERATORS):
+            if any(mutate(operator, text) for operator in OPERATORS):
                 found.append((relative, number, text))
     return found
 
@@ -318,11 +333,11 @@ def draw(args):
     known = set(listed_tests(root))
     drawn = []
     for offset, (file, line, text) in enumerate(chosen):
-        applicable = [operator for operator in OPERATORS if operator(text)]
+        applicable = [operator for operator in OPERATORS if mutate(operator, text)]
         operator = applicable[(next_id + offset) % len(applicable)]
         test = test_for(args.test, file, line) if args.test else PENDING
         drawn.append([f"M{next_id + offset:03d}", Path(file).parent.name, file, str(line),
-                      text, operator(text), test])
+                      text, mutate(operator, text), test])
 
     # A row must name a registered test, or the placeholder that the hunt fills in,
     # before anything is written
@@ -413,7 +428,8 @@ def run(args):
     # Every named test must pass on the design itself, or its failure would count as a kill
     baseline = build / "baseline"
     fresh_copy(root, baseline)
-    tests = sorted({row["test"] for row in rows if row["test"] != PENDING})
+    tests = sorted({row["test"] for row in rows
+                    if row["test"] not in (PENDING, PROVED, NO_KILL)})
     clean = run_tests(args, baseline, tests, jobs=args.jobs) if tests else {}
     for test in tests:
         if clean.get(test) != "pass":
@@ -427,6 +443,11 @@ def run(args):
             outcome = problem
         elif row["test"] == PENDING:
             outcome = "no test named"
+        elif row["test"] == PROVED:
+            outcome = ("proved equivalent" if (root / FOLDER / f"{row['id']}.eqy").exists()
+                       else f"no {FOLDER}/{row['id']}.eqy")
+        elif row["test"] == NO_KILL:
+            outcome = "survived"
         elif clean.get(row["test"]) != "pass":
             outcome = "test fails unmutated"
         else:
@@ -453,16 +474,18 @@ def run(args):
 
     killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
     excused = {mutant for mutant, outcome in outcomes.items()
-               if outcome != "killed" and (mutant in waivers
-                                            or (mutant in known and outcome == "survived"))}
+               if outcome == "proved equivalent" or mutant in waivers
+               or (mutant in known and outcome == "survived")}
     failed = sum(1 for mutant, outcome in outcomes.items()
                  if outcome != "killed" and mutant not in excused)
     if len(waivers) > MAX_WAIVERS:
         print(f"ERROR {len(waivers)} waivers in {WAIVERS}, at most {MAX_WAIVERS} are allowed")
         failed += 1
-    print(f"{killed} killed, {len(outcomes) - killed} not killed, "
+    proved = sum(1 for outcome in outcomes.values() if outcome == "proved equivalent")
+    print(f"{killed} killed, {proved} proved equivalent (make mutants-eqy), "
           f"{len([m for m in outcomes if m in waivers])} waived, "
-          f"{len([m for m in excused if m not in waivers])} surviving as known issues")
+          f"{len([m for m in excused if m in known and m not in waivers])} "
+          f"surviving as known issues")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -493,10 +516,20 @@ def hunt(args):
     # Baseline of every test a row may use, with its time for the order
     cache_path = build / "hunt_baseline.json"
     cache = json.loads(cache_path.read_text()) if cache_path.exists() else {}
-    def row_tests(row):
+    # The unit lists are read once, so that tests added while a hunt runs, or
+    # after the first hunt's baseline, stay out of the unit's set
+    lists = {}
+    for row in rows:
         if args.tests:
-            return args.tests
-        return EXTRA_SET if args.extra else hunt_tests(root, row["unit"])
+            lists[row["id"]] = list(args.tests)
+        elif args.extra:
+            lists[row["id"]] = list(EXTRA_SET)
+        else:
+            lists[row["id"]] = [name for name in hunt_tests(root, row["unit"])
+                                if not cache or name in cache]
+
+    def row_tests(row):
+        return lists[row["id"]]
 
     wanted = sorted({name for row in rows for name in row_tests(row)})
     missing = [name for name in wanted if name not in cache]
