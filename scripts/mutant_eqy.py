@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import mutants  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
-FOLDER = Path("dv/mutants")
+FOLDER = mutants.FOLDER
 
 
 def prove(root, build, row, config, timeout):
