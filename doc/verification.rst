@@ -2324,3 +2324,138 @@ claims the drive right after reset in both controllers. The first failure
 of each is the overlap of both ``drive_oe`` pads, found by
 ``a_one_drive_oe_held`` when controller 1 leaves reset. They are listed in
 ``dv/known_issues.txt``.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row changes one line of the RTL with one operator from a fixed list (compare
+inverted, ``<`` to ``<=``, ``+`` to ``-``, AND to OR, a constant or width
+off by one, a negation dropped, a multiplexer's arms swapped, an enable stuck
+at 1) and names the test that must fail on it. ``scripts/mutants.py`` applies
+a row to a copy of ``rtl/`` under ``build/``, never to the design, and
+``make mutants`` runs every row against its test, in parallel over
+``JOBS``. A row passes when the test fails on the copy. A build error or a
+wall-clock time-out is no kill, while a failure that the testbench reports
+itself, its cycle watchdog included, is one.
+
+The table is committed before any run. A row leaves it only if its copy does
+not build or its line is gone, and later draws only add rows. At most two
+rows are waived in ``dv/mutants/waivers.txt``, each with its reason.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``scripts/mutants.py draw --unit all --count N`` pools every line under
+``rtl/`` that takes at least one operator (declarations of ports and
+parameters, comments and reset branches are skipped), so each file receives
+rows in proportion to its mutable lines. This includes the voted registers,
+the SECDED codec, the cross-strap link and the ownership machine. The pool
+is permuted with ``shuf`` from a random source hashed out of
+``scripts/mutants.seed``, so a draw can be repeated, and half of the whole
+table is control logic (conditions, compares, enables and state). A row
+drawn without a test names ``pending`` until the hunt below has run.
+
+Hunting the killing test
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/mutants.py hunt`` takes the pending rows. It first runs every test
+it may use on the unchanged design, drops those that fail there and orders
+the rest by that run's time. Each row then runs its unit's tests and the
+fixed top-level set, cheapest first, and stops at the first test that fails,
+so the row takes its cheapest killing test. The unit's tests are the
+folders given in ``UNIT_TESTS`` of the script (the package rows use the
+register block's tests). The fixed top-level set was chosen before the first
+run and is ``top_startup_large``, ``top_startup_small``, ``top_load_step``,
+``top_spare_swap``, ``top_ov_ccm``, ``top_uv_short``, ``top_commit_atomic``,
+``top_log_telem``, ``top_upset_voted``, ``top_upset_secded`` and
+``top_xs_death_12a``. ``top_xs_handover_12a`` is not in it because it fails
+on the design itself (``dv/known_issues.txt``). Rows that survive this are
+run with ``--extra`` against a second set of 26 longer top-level and
+two-controller tests (``EXTRA_SET`` in the script). ``scripts/mutants.py
+record`` writes the killing tests into the table.
+
+A row that no test can kill is either proved equivalent with eqy, with its
+``.eqy`` file in ``dv/mutants/`` and ``eqy`` in its test column, or names
+``none`` and is listed with its reason in ``dv/known_issues.txt``. ``make
+mutants-eqy`` re-runs the proofs on fresh copies. ``make mutants`` reports a
+proved row and a listed survivor without failing, and any other row that is
+not killed fails it.
+
+Results
+~~~~~~~
+
+Rows M050 to M209 (160 rows) were drawn over every file at once and
+committed before they were run. Twelve of them did not build (an enum value
+that another name already holds, or a width that no longer fits) and left
+the table. The figures below were measured by ``scripts/mutants.py hunt``
+(both sets) and confirmed by ``make mutants`` on the whole table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Rows
+     - Drawn now
+     - Earlier
+     - Table
+   * - Rows in the table
+     - 148
+     - 43
+     - 191
+   * - Killed by a test of the unit or of the fixed top-level set
+     - 123
+     - 42
+     - 165
+   * - Killed by the second set (``EXTRA_SET``)
+     - 2
+     - 0
+     - 2
+   * - Killed by a new test
+     - 1
+     - 0
+     - 1
+   * - Proved equivalent with eqy (``make mutants-eqy``)
+     - 2
+     - 0
+     - 2
+   * - Waived
+     - 0
+     - 1
+     - 1
+   * - Surviving, listed in ``dv/known_issues.txt``
+     - 20
+     - 0
+     - 20
+
+The killing tests of the earlier rows were named when those rows were drawn.
+M076 is killed by ``top_xs_handover_load_step`` and M202 by
+``top_xs_link_ber``. M111 (the sequencer's sign extension of the total
+current) is killed by ``seq_xs_resume_full_scale``, which drives a total
+current near both ends of its range during a ramp from the measured output.
+``cfg_reset_codes`` was written for the reset-word rows M087 and M114 and
+checks that the stored codewords after reset hold the specification's reset
+values. It passes on both copies, so those rows still survive.
+
+M105 and M136 change only the capacity guard of the SECDED encoder, which
+nothing else reads. ``dv/mutants/M105.eqy`` and ``M136.eqy`` prove
+``tk_secded_enc`` equal to the original at the three data widths that the
+design uses (18, 32 and 57 bits, through ``dv/mutants/tk_secded_widths.sv``).
+
+The surviving rows fall into four groups, each row with its reason in
+``dv/known_issues.txt``:
+
+* Likely equivalent but not proved: undefined bits of reset words (M087,
+  M114, M123, M208), data registers loaded in every cycle where they are
+  read only with a valid flag (M093, M135) and a wider cast before a
+  truncation (M199). An eqy run on ``tk_cfg_apb`` for M078 ended undecided.
+* Changes only in a trailing comment (M173, M184, M190). The draw now leaves
+  comments alone.
+* Behaviour that no passing test reaches: the cross-strap re-alignment and
+  role word (M057, M066, M100), where the planned-handover tests fail on the
+  design itself and so cannot kill anything, and the pre-bias count's seed
+  (M131).
+* Not analysed in the time: M120, M163, M169, M189 and M204.
+
+Every killing test is a unit test apart from M076 and M202, which use
+two-controller tests.
