@@ -2458,4 +2458,7 @@ The surviving rows fall into four groups, each row with its reason in
 * Not analysed in the time: M120, M163, M169, M189 and M204.
 
 Every killing test is a unit test apart from M076 and M202, which use
-two-controller tests.
+two-controller tests. ``make mutants JOBS=3`` ran the whole table in 2 min
+38 s on a machine shared with other runs (168 killed, 2 proved, 1 waived,
+20 listed survivors, 0 failed), well inside the 15 minutes that CI allows,
+so the table needs no split.
