@@ -2416,17 +2416,17 @@ the table. The figures below were measured by ``scripts/mutants.py hunt``
      - 0
      - 1
    * - Proved equivalent with eqy (``make mutants-eqy``)
-     - 2
+     - 3
      - 0
-     - 2
+     - 3
    * - Waived
      - 0
      - 1
      - 1
    * - Surviving, listed in ``dv/known_issues.txt``
-     - 20
+     - 19
      - 0
-     - 20
+     - 19
 
 The killing tests of the earlier rows were named when those rows were drawn.
 M076 is killed by ``top_xs_handover_load_step`` and M202 by
@@ -2441,14 +2441,17 @@ M105 and M136 change only the capacity guard of the SECDED encoder, which
 nothing else reads. ``dv/mutants/M105.eqy`` and ``M136.eqy`` prove
 ``tk_secded_enc`` equal to the original at the three data widths that the
 design uses (18, 32 and 57 bits, through ``dv/mutants/tk_secded_widths.sv``).
+M199 widens the sequencer's target by one more bit before the sum is cut to
+its width, and ``dv/mutants/M199.eqy`` proves ``tk_seq`` equal to the
+original at its default parameters.
 
 The surviving rows fall into four groups, each row with its reason in
 ``dv/known_issues.txt``:
 
 * Likely equivalent but not proved: undefined bits of reset words (M087,
   M114, M123, M208), data registers loaded in every cycle where they are
-  read only with a valid flag (M093, M135) and a wider cast before a
-  truncation (M199). An eqy run on ``tk_cfg_apb`` for M078 ended undecided.
+  read only with a valid flag (M093, M135). An eqy run on ``tk_cfg_apb`` for
+  M078 ended undecided.
 * Changes only in a trailing comment (M173, M184, M190). The draw now leaves
   comments alone.
 * Behaviour that no passing test reaches: the cross-strap re-alignment and
@@ -2460,5 +2463,5 @@ The surviving rows fall into four groups, each row with its reason in
 Every killing test is a unit test apart from M076 and M202, which use
 two-controller tests. ``make mutants JOBS=3`` ran the whole table in 2 min
 38 s on a machine shared with other runs (168 killed, 2 proved, 1 waived,
-20 listed survivors, 0 failed), well inside the 15 minutes that CI allows,
-so the table needs no split.
+20 listed survivors, 0 failed, before M199 was proved), well inside the 15
+minutes that CI allows, so the table needs no split.
