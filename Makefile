@@ -6,11 +6,20 @@ BUILD := build
 SMALL_BUILD := NUM_CH=4 LOG_DEPTH=16
 JOBS ?= $(shell nproc)
 
+# SRAM macros of the large build's fault log; dv/models holds their
+# simulation models
+PDK_ROOT ?= /opt/pdk
+SRAM_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS := RM_IHPSG13_1P_64x64_c2_bm_bist
+SRAM_SLOW_LIBS := $(foreach m,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(m)_slow_1p08V_125C.lib)
+SRAM_MODELS := dv/models/models.f
+
 include tools/tools.mk
 
+# The SRAM macro's simulation model stands in for the macro in both linters
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint \
-	rtl/lint_waivers.vlt -F $(FILELIST)
-SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST)
+	rtl/lint_waivers.vlt -F $(FILELIST) -F $(SRAM_MODELS)
+SLANG_LINT = slang -q --top $(TOP) -F $(FILELIST) -F $(SRAM_MODELS)
 
 .PHONY: all lint test elab synth pnr gate model sweep mutants coverage formal clean
 

@@ -27,9 +27,47 @@ Module            Ports                                         Behaviour
 
 ``tk_ram_1p`` gives ``rdata`` in the cycle after a read (``en`` high, ``we``
 low) and holds it through writes and idle cycles. Its storage has no reset.
-The model is built from flops, and an array of more than 4,096 bits is to be
-replaced by an SG13G2 SRAM macro behind the same ports, because the layout
-flow refuses larger flop memories.
+
+An array of 64 words and 4,096 bits or more is built from SG13G2 one-port
+SRAM macros (``RM_IHPSG13_1P_64x64_c2_bm_bist``, 64 words of 64 bits), one
+for every 64 bits of the word, side by side. Smaller arrays are built from
+flops. The layout flow refuses flop memories over 4,096 bits, and a macro
+takes about a fifth of the area of the same bits in flops, so an array of
+exactly 4,096 bits goes to a macro as well. A large array of another depth
+stops elaboration. In this design only the large build's fault log (64 words
+of 64 bits) is large enough, and it takes one macro. The small build's log
+(16 words) stays in flops.
+
+The wrapper drives the macro as follows:
+
+============== ===============================================
+Macro pin      Driven by
+============== ===============================================
+``A_CLK``      ``clk``
+``A_MEN``      ``en``
+``A_WEN``      ``we``
+``A_REN``      ``!we``
+``A_ADDR``     ``addr``
+``A_DIN``      ``wdata``, zero above ``WIDTH``
+``A_BM``       all ones, every write takes the whole word
+``A_DLY``      1, as the data sheet recommends
+``A_BIST_*``   0, the BIST port is unused
+``A_DOUT``     ``rdata``, the bits above ``WIDTH`` unused
+============== ===============================================
+
+The macro reads in the cycle after ``en`` with ``we`` low and keeps its
+output through writes and idle cycles, which is the wrapper's own behaviour,
+so no register is added on the read path. Its clock-to-output delay is about
+5.2 ns at the slow corner.
+
+Simulation uses a model of the macro's port, written from the data sheet
+(``dv/models``), which the testbench file lists name. Synthesis and layout take
+the macro as a black box with its Liberty, LEF and GDS from the PDK. The model
+stores the words in ``memory`` of each macro instance
+(``u_ram.g_macro.g_bank[N].u_sram``), where the fault-log tests strike bits, and
+the flop version keeps them in ``u_ram.g_flop.mem``. A control or address pin
+that is unknown at a clock edge makes the output unknown, and for a write
+also the addressed word (every word if the address is unknown).
 
 The first ``tb_all_tick_us`` comes 80 cycles after reset is released, and
 ``tb_all_timestamp`` counts the ticks and wraps. The prescaler is a

@@ -286,8 +286,9 @@ Fault log
 The fault log (``tk_protect_log``) keeps the last ``LOG_DEPTH`` drained
 events, 64 in the large build and 16 in the small one. Each entry is a
 ``log_entry_t`` (timestamp, code, channel and value, 57 bits) stored as a
-64-bit SECDED word in ``tk_ram_1p``, so the large build holds 4,096 bits and
-stays in flops. The write pointer, the fill count and the overflow count sit
+64-bit SECDED word in ``tk_ram_1p``. The large build's 4,096 bits sit in one
+SG13G2 SRAM macro and the small build's 1,024 bits in flops (see the library
+part). The write pointer, the fill count and the overflow count sit
 in one voted register.
 
 The buffer is circular. An entry goes to slot ``wr_ptr`` and the pointer

@@ -1,4 +1,5 @@
 -F ../../rtl/tk_dpc.f
+-F ../models/models.f
 +incdir+../env
 +incdir+../env/ref
 +incdir+.

@@ -1249,13 +1249,60 @@ module tb_tk_protect;
     @(negedge clk);
   endtask
 
+  // Flip bits of a stored log word, like a struck RAM cell. The word sits in
+  // the SRAM macros of the wrapper (see tk_ram_1p) when the log holds 4,096
+  // bits or more and in its flop array otherwise.
+  localparam int unsigned BANK_W = 64;
+
+  logic [LOG_CODE_W-1:0] strike_mask;
+  int strike_slot;
+  event strike_event;
+
+  if (LOG_CODE_W * LOG_DEPTH >= 4096) begin : g_store
+    localparam int unsigned BANKS = (LOG_CODE_W + BANK_W - 1) / BANK_W;
+
+    for (genvar slot = 0; slot < LOG_DEPTH; slot++) begin : g_strike
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+        logic [BANK_W-1:0] struck;
+
+        always @(strike_event) begin
+          if (strike_slot == slot) begin
+            struck = dut.u_log.u_ram.g_macro.g_bank[bank].u_sram.memory[slot] ^
+                BANK_W'((BANKS * BANK_W)'(strike_mask) >> (bank * BANK_W));
+            force dut.u_log.u_ram.g_macro.g_bank[bank].u_sram.memory[slot] = struck;
+            #1 release dut.u_log.u_ram.g_macro.g_bank[bank].u_sram.memory[slot];
+          end
+        end
+      end
+    end
+
+  end else begin : g_store
+    for (genvar slot = 0; slot < LOG_DEPTH; slot++) begin : g_strike
+      logic [LOG_CODE_W-1:0] struck;
+
+      always @(strike_event) begin
+        if (strike_slot == slot) begin
+          struck = dut.u_log.u_ram.g_flop.mem[slot] ^ strike_mask;
+          force dut.u_log.u_ram.g_flop.mem[slot] = struck;
+          #1 release dut.u_log.u_ram.g_flop.mem[slot];
+        end
+      end
+    end
+  end
+
+  task automatic strike_log(int slot, logic [LOG_CODE_W-1:0] mask);
+    strike_slot = slot;
+    strike_mask = mask;
+    ->strike_event;
+    #2;
+  endtask
+
   // Drained events read back from the log, and a double error in a log word
   // raised as an event of its own
   task automatic test_log();
     reg_word_t word0;
     reg_word_t word1;
     reg_word_t expect1;
-    logic [LOG_CODE_W-1:0] struck;
     for (int n = 0; n < 8; n++) begin
       pm_event = own_event(FLT_READY, n, 100 + n);
       @(negedge clk);
@@ -1277,9 +1324,7 @@ module tb_tk_protect;
     end
 
     // Two flipped bits in slot 3: flagged on the read and raised through the drain
-    struck = dut.u_log.u_ram.mem[3] ^ 64'h0000_0100_0000_0010;
-    force dut.u_log.u_ram.mem[3] = struck;
-    #1 release dut.u_log.u_ram.mem[3];
+    strike_log(3, LOG_CODE_W'(64'h0000_0100_0000_0010));
     log_read(3, 1'b1, word1);
     wait_cycles(4);
     if (!word1[31]) fail("double error not flagged in word 1");
@@ -1292,9 +1337,7 @@ module tb_tk_protect;
     if (hiccup_count != 0) fail("hiccup for a log word");
 
     // One flipped bit in slot 5, repaired by a scrub step
-    struck = dut.u_log.u_ram.mem[5] ^ 64'h0000_0000_0040_0000;
-    force dut.u_log.u_ram.mem[5] = struck;
-    #1 release dut.u_log.u_ram.mem[5];
+    strike_log(5, LOG_CODE_W'(64'h0000_0000_0040_0000));
     log_scrub_req = 1'b1;
     log_scrub_addr = 6'd5;
     @(negedge clk);

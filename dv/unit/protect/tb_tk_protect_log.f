@@ -4,6 +4,7 @@
 ../../../rtl/lib/tk_secded_enc.sv
 ../../../rtl/lib/tk_secded_dec.sv
 ../../../rtl/lib/tk_ram_1p.sv
+-F ../../models/models.f
 ../../../rtl/protect/tk_protect_log.sv
 ../../sva/tk_tmr_reg_checker.sv
 ../../sva/tk_tmr_reg_bind.sv

@@ -333,7 +333,7 @@ module tb_tk_protect_log;
       do position = $urandom_range(LOG_CODE_W - 1); while (mask[position] || flip_mask[slot][position]);
       mask[position] = 1'b1;
     end
-    force_word(slot, dut.u_ram.mem[slot] ^ mask);
+    force_word(slot, g_store.stored_word(slot) ^ mask);
     flip_mask[slot] ^= mask;
   endtask
 
@@ -341,11 +341,47 @@ module tb_tk_protect_log;
   int struck_slot;
   event strike_event;
 
-  for (genvar slot = 0; slot < LOG_DEPTH; slot++) begin : g_strike
-    always @(strike_event) begin
-      if (struck_slot == slot) begin
-        force dut.u_ram.mem[slot] = struck_word;
-        #1 release dut.u_ram.mem[slot];
+  // Stored words, in the SRAM macros of the wrapper (see tk_ram_1p) when the
+  // log holds 4,096 bits or more and in its flop array otherwise
+  localparam int unsigned BANK_W = 64;
+
+  if (LOG_CODE_W * LOG_DEPTH >= 4096) begin : g_store
+    localparam int unsigned BANKS = (LOG_CODE_W + BANK_W - 1) / BANK_W;
+
+    logic [BANKS*BANK_W-1:0] stored[LOG_DEPTH];
+
+    function automatic logic [LOG_CODE_W-1:0] stored_word(int slot);
+      return LOG_CODE_W'(stored[slot]);
+    endfunction
+
+    for (genvar slot = 0; slot < LOG_DEPTH; slot++) begin : g_strike
+      logic [BANKS*BANK_W-1:0] struck;
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+        assign stored[slot][bank*BANK_W+:BANK_W] = dut.u_ram.g_macro.g_bank[bank].u_sram.memory[slot];
+
+        always @(strike_event) begin
+          if (struck_slot == slot) begin
+            struck = stored[slot];
+            struck[LOG_CODE_W-1:0] = struck_word;
+            force dut.u_ram.g_macro.g_bank[bank].u_sram.memory[slot] = struck[bank*BANK_W+:BANK_W];
+            #1 release dut.u_ram.g_macro.g_bank[bank].u_sram.memory[slot];
+          end
+        end
+      end
+    end
+
+  end else begin : g_store
+    function automatic logic [LOG_CODE_W-1:0] stored_word(int slot);
+      return dut.u_ram.g_flop.mem[slot];
+    endfunction
+
+    for (genvar slot = 0; slot < LOG_DEPTH; slot++) begin : g_strike
+      always @(strike_event) begin
+        if (struck_slot == slot) begin
+          force dut.u_ram.g_flop.mem[slot] = struck_word;
+          #1 release dut.u_ram.g_flop.mem[slot];
+        end
       end
     end
   end

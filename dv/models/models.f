@@ -1,0 +1,1 @@
+RM_IHPSG13_1P_64x64_c2_bm_bist.sv
