@@ -1,9 +1,10 @@
 # gatesyn synthesis of one top on the SG13G2 slow corner
 #
-# gatesyn tools/synth.tcl [-lef LEF].. [-margin SDC] [-paths N] [-stages DIR] [-voted 0|1] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE [NAME=VALUE ...]
+# gatesyn tools/synth.tcl [-lef LEF].. [-macro LIB].. [-margin SDC] [-paths N] [-stages DIR] [-voted 0|1] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE [NAME=VALUE ...]
 
 set path_count 20
 set lefs {}
+set macro_libs {}
 set margin ""
 set stages ""
 set need_voted 1
@@ -11,6 +12,7 @@ while {[llength $argv] > 0 && [string index [lindex $argv 0] 0] eq "-"} {
   set argv [lassign $argv option value]
   switch -- $option {
     -lef {lappend lefs $value}
+    -macro {lappend macro_libs $value}
     -paths {set path_count $value}
     -margin {set margin $value}
     -stages {set stages $value}
@@ -22,7 +24,7 @@ while {[llength $argv] > 0 && [string index [lindex $argv 0] 0] eq "-"} {
   }
 }
 if {[llength $argv] < 6} {
-  puts stderr "usage: gatesyn tools/synth.tcl \[-lef LEF\].. \[-margin SDC\] \[-paths N\] \[-stages DIR\] \[-voted 0|1\] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE \[NAME=VALUE ...\]"
+  puts stderr "usage: gatesyn tools/synth.tcl \[-lef LEF\].. \[-macro LIB\].. \[-margin SDC\] \[-paths N\] \[-stages DIR\] \[-voted 0|1\] TOP FILELIST SDC LIBERTY OUTDIR GATEFILE \[NAME=VALUE ...\]"
   exit 2
 }
 lassign $argv top filelist sdc liberty outdir gatefile
@@ -77,7 +79,15 @@ if {[llength $lefs] == 0} {
   puts stderr "synth: no LEF given, so the wires would come from the wire load model"
   exit 1
 }
+# Macro libraries come after the cells, because the first sets the time unit
 read_liberty $liberty
+foreach macro_lib $macro_libs {
+  if {![file exists $macro_lib]} {
+    puts stderr "synth: missing macro library $macro_lib"
+    exit 1
+  }
+  read_liberty $macro_lib
+}
 foreach lef $lefs {
   if {![file exists $lef]} {
     puts stderr "synth: missing LEF $lef"

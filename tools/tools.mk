@@ -7,8 +7,11 @@ SYNTH_LIBERTY ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdce
 SIM := $(CURDIR)/tools/sim
 
 # Elaboration check: latches, combinational loops, undriven and multiply
-# driven nets are errors. The clock gate stays a black box.
-ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox tk_clk_gate
+# driven nets are errors. The clock gate and the SRAM macros stay black boxes,
+# the macros declared by their simulation models, which are read as trusted.
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox tk_clk_gate \
+	$(addprefix --blackbox ,$(SRAM_MACROS)) \
+	$(addprefix --ours ,$(foreach m,$(SRAM_MACROS),dv/models/$(m).sv))
 
 # Technology and cell LEF, so that synthesis estimates wires from the
 # process rather than from the library's wire load model
@@ -16,7 +19,8 @@ SYNTH_LEF ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef 
 	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
 
 # Synthesis: TOP FILELIST SDC LIBERTY OUTDIR GATEFILE [NAME=VALUE ...]
-SYNTH_CMD = gatesyn tools/synth.tcl $(addprefix -lef ,$(SYNTH_LEF))
+SYNTH_CMD = gatesyn tools/synth.tcl $(addprefix -lef ,$(SYNTH_LEF)) \
+	$(addprefix -macro ,$(SRAM_SLOW_LIBS))
 
 TOOL_VERSIONS = gatesyn --version; poppy --version; eqcheck --version; laypnr --version
 
