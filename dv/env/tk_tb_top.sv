@@ -30,10 +30,16 @@ module tk_tb_top;
     assign stage_temp[ch]   = rail_if.stage_temp[ch];
   end
 
+  // TK_GATE puts the routed netlist of the large build in place of the RTL.
+  // Its parameters are fixed, and the observation points inside it are gone.
+`ifdef TK_GATE
+  tk_dpc_top dut (
+`else
   tk_dpc_top #(
       .NUM_CH(NUM_CH),
       .LOG_DEPTH(LOG_DEPTH)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rail_if.rst_n),
       .psel(apb_if.psel),
@@ -79,6 +85,7 @@ module tk_tb_top;
       assign rail_if.pad_pwm[ch] = rail_if.drive_oe === 1'b1 ? stage_pwm[ch] : 1'b0;
       assign rail_if.pad_pwm_en[ch] = rail_if.drive_oe === 1'b1 ? stage_pwm_en[ch] : 1'b0;
       assign rail_if.pad_bias_en[ch] = rail_if.drive_oe === 1'b1 ? stage_bias_en[ch] : 1'b0;
+`ifndef TK_GATE
       assign rail_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
       assign obs_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
       assign obs_if.trim[ch] = dut.bal_dpwm_trim[ch];
@@ -89,6 +96,9 @@ module tk_tb_top;
       assign obs_if.prot_fault[ch] = dut.prot_pm_phase_fault[ch];
       assign obs_if.bias[ch] = dut.pm_all_bias_en[ch];
       assign obs_if.neg_limit[ch] = dut.bal_dpwm_neg_limit[ch];
+`else
+      assign rail_if.chan_duty[ch] = '0;
+`endif
     end else begin : g_unused
       assign rail_if.stage_pwm[ch] = 1'b0;
       assign rail_if.stage_pwm_en[ch] = 1'b0;
@@ -109,6 +119,7 @@ module tk_tb_top;
     end
   end
 
+`ifndef TK_GATE
   // Observation points of the model checker
   assign obs_if.cfg_vloop = dut.cfg_vloop_cfg;
   assign obs_if.seq_ctrl = dut.seq_all_ctrl;
@@ -130,13 +141,17 @@ module tk_tb_top;
   assign obs_if.n_active = dut.pm_dpwm_n_active;
   assign obs_if.shutdown = dut.prot_all_ctrl.shutdown;
 
+`endif
+
   // Shared drive-enable line with no twin on it
   assign rail_if.drive_line = rail_if.drive_claim;
 
+`ifndef TK_GATE
   assign rail_if.vloop_gate_en = dut.vloop_gate_en;
   assign rail_if.bal_gate_en = dut.bal_gate_en;
   assign rail_if.scrub_gate_en = dut.scrub_gate_en;
   assign rail_if.telem_gate_en = dut.telem_gate_en;
+`endif
 
 `ifdef TK_LOCKSTEP
   // Reference controller in lockstep on the same inputs. It is never upset, so any difference at its
@@ -249,12 +264,16 @@ module tk_tb_top;
     // behind it would keep their start values until the first clock edge. We hold it high until
     // rst_n falls, which gives those flops the same edge in both simulators.
     rail_if.rst_n = 1'b1;
+`ifndef TK_GATE
     force dut.u_rst_sync.sync_q = 1'b1;
+`endif
 `ifdef TK_LOCKSTEP
     force dut_ref.u_rst_sync.sync_q = 1'b1;
 `endif
     #1ns;
+`ifndef TK_GATE
     release dut.u_rst_sync.sync_q;
+`endif
 `ifdef TK_LOCKSTEP
     release dut_ref.u_rst_sync.sync_q;
 `endif
@@ -262,6 +281,7 @@ module tk_tb_top;
     env = new(rail_if, apb_if, NUM_CH);
     // The checker's objects would take seeds from this thread and move every later random draw, so the
     // generator state is put back after they are built
+`ifndef TK_GATE
     begin
       tk_model_check #(NUM_CH) check;
       process self;
@@ -273,6 +293,7 @@ module tk_tb_top;
       env.oif = obs_if;
       self.set_randstate(state);
     end
+`endif
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.watchdog_cycles = max_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "startup";
     case (test_name)
@@ -426,7 +447,11 @@ module tk_tb_top;
     env.wait_owner();
     $display("TEST %s on %0d channels", test_name, NUM_CH);
     test.run();
+`ifdef TK_GATE
+    $display("MODEL not run: the netlist has no observation points");
+`else
     env.model.report(env.sb);
+`endif
     env.sb.final_report(test_name);
     $finish;
   end

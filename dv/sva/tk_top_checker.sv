@@ -4,7 +4,9 @@ module tk_top_checker
 #(
     parameter int unsigned NUM_CH = LARGE_NUM_CH,
     // Cycles from stage_ready falling to stage_pwm_en low: voted two-flop synchronizer and output flop
-    parameter int unsigned READY_LATENCY = 3
+    parameter int unsigned READY_LATENCY = 3,
+    // Zero where the internal inputs below cannot be reached, as on a netlist
+    parameter bit INTERNALS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,13 +59,15 @@ module tk_top_checker
   assign in_reset = !rst_n || edges_since_reset < 2'd2;
 
   // Takeover strobe one cycle ahead of the drive
-  a_takeover_then_drive :
-  assert property (@(posedge clk) disable iff (!rst_n) xs_takeover |=> $rose(drive_oe))
-  else $error("drive_oe did not rise in the cycle after the takeover strobe");
+  if (INTERNALS) begin : g_takeover
+    a_takeover_then_drive :
+    assert property (@(posedge clk) disable iff (!rst_n) xs_takeover |=> $rose(drive_oe))
+    else $error("drive_oe did not rise in the cycle after the takeover strobe");
 
-  a_drive_after_takeover :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(drive_oe) |-> $past(xs_takeover))
-  else $error("drive_oe rose without the takeover strobe a cycle before");
+    a_drive_after_takeover :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(drive_oe) |-> $past(xs_takeover))
+    else $error("drive_oe rose without the takeover strobe a cycle before");
+  end
 
   // Reset state of the outputs
   a_reset_outputs :
