@@ -385,8 +385,9 @@ cycle t and holds the port for t and t + 1:
      - ``dropped``, nothing written back
    * - The slot holds an entry, the word is read in t and t + 1 is free
      - ``done``. The corrected word is written back re-encoded at the end of
-       t + 1 unless it has a double error. ``corrected`` or
-       ``uncorrectable`` tell what was found.
+       t + 1. A word with a double error is written back as it was read, so
+       it is left as it was. ``corrected`` or ``uncorrectable`` tell what was
+       found.
    * - The slot holds no entry, the word is read in t and t + 1 is free
      - ``done``. A word with a single error is written back corrected, and
        a word with a double error is replaced by the empty word (the

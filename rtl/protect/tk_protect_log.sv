@@ -156,10 +156,16 @@ module tk_protect_log
       .uncorrectable(read_uncorrectable)
   );
 
-  // A double error is written back only in an empty slot, as the empty word
+  // The write back takes every second scrub cycle that the port leaves free.
+  // A double error in an occupied slot is written back as it was read, which
+  // leaves the word unchanged, and in an empty slot as the empty word. The
+  // enables therefore never wait for the decoder, because the SRAM macro's
+  // read data comes late in the cycle.
   logic scrub_empty_q;
+  logic scrub_keep_word;
 
-  assign scrub_write_back = scrub_busy_q && !port_taken && (!read_uncorrectable || scrub_empty_q);
+  assign scrub_write_back = scrub_busy_q && !port_taken;
+  assign scrub_keep_word  = scrub_write_back && read_uncorrectable && !scrub_empty_q;
 
   // RAM port
   slot_t scrub_slot_q;
@@ -195,12 +201,16 @@ module tk_protect_log
   assign ram_en = port_taken || scrub_issue || scrub_write_back || (clear_write && clear_empty);
   assign ram_we = log_wr_valid || scrub_write_back || (clear_write && clear_empty);
 
+  log_code_t ram_wcode;
+
   tk_secded_enc #(
       .DATA_W(LOG_ENTRY_W)
   ) u_enc (
       .data(ram_wentry),
-      .code(ram_wdata)
+      .code(ram_wcode)
   );
+
+  assign ram_wdata = scrub_keep_word ? ram_rdata : ram_wcode;
 
   tk_ram_1p #(
       .WIDTH(LOG_CODE_W),
