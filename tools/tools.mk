@@ -24,9 +24,9 @@ SYNTH_CMD = gatesyn tools/synth.tcl $(addprefix -lef ,$(SYNTH_LEF)) \
 
 TOOL_VERSIONS = gatesyn --version; poppy --version; eqcheck --version; laypnr --version
 
-# Layout of one unit: synthesis, the OpenROAD flow scripts with laypnr as
-# OPENROAD_EXE, and eqcheck of the routed netlist: UNIT OUTDIR
-PNR_CMD = tools/pnr_unit.sh
+# Layout of the whole top: synthesis, the OpenROAD flow scripts with laypnr
+# as OPENROAD_EXE, and eqcheck of the routed netlist: BUILD OUTDIR [NAME=VALUE ...]
+PNR_CMD = PNR_CORES=4 tools/pnr_top.sh
 
 # Gate-level simulation of a netlist with the kit's cell models, without
 # timing: TOP and the files follow
