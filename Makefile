@@ -56,31 +56,36 @@ synth:
 	done; \
 	exit $$status
 
-# Layout unit by unit at the large build's parameters, outside CI, with one
-# config (pnr/config.mk) and one SDC (syn/tk_unit.sdc). Every unit runs even
-# if one fails. The telemetry unit holds no voted register.
-PNR_UNITS ?= vloop dpwm cfg balance protect telemetry redund phase_mgr seq transient scrub
-PNR_UNVOTED := telemetry
+# Layout of the whole top, one build after the other, with pnr/BUILD.mk and
+# syn/tk_dpc.sdc, outside CI. PNR_MARGIN= builds the netlist without the
+# synthesis margin. Both builds run even if the first fails.
+PNR_BUILDS ?= large small
+PNR_MARGIN ?= syn/tk_dpc_margin.sdc
 
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-		echo "== $$unit"; \
-		case " $(PNR_UNVOTED) " in *" $$unit "*) voted=0;; *) voted=1;; esac; \
-		PNR_VOTED=$$voted $(PNR_CMD) $$unit $(BUILD)/pnr/$$unit || status=1; \
+	for build in $(PNR_BUILDS); do \
+		echo "== $$build build"; \
+		params=""; [ $$build = small ] && params="$(SMALL_BUILD)"; \
+		PNR_MARGIN=$(PNR_MARGIN) $(PNR_CMD) $$build $(BUILD)/pnr/$$build $$params || status=1; \
 	done; \
-	python3 pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	python3 pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_BUILDS)) || status=1; \
 	exit $$status
 
-# The large build's netlist from make synth, started from unknown register
-# values, must leave reset with every control output known
-GATE_NETLIST ?= $(BUILD)/synth/large/netlist.v
+# The routed netlist of the large build in the simulator, from unknown
+# register values. tk_gate_reset_tb checks that every control output is known
+# after reset. The top-level load step then runs on the netlist with the port
+# checker bound (dv/gate/tk_gate_checker_bind.sv), and its figures are those
+# of top_load_step on the RTL, with the same soft start.
+GATE_NETLIST ?= $(BUILD)/pnr/large/flow/results/ihp-sg13g2/large/base/6_final.v
 
 gate:
-	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
-	mkdir -p $(BUILD)/gate
-	cd $(BUILD)/gate && $(GATE_SIM_CMD) tk_gate_reset_tb $(CURDIR)/rtl/pkg/tk_pkg.sv \
-		$(abspath $(GATE_NETLIST)) $(CURDIR)/dv/gate/tk_gate_reset_tb.sv
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make pnr first"; exit 1; }
+	mkdir -p $(BUILD)/gate/reset $(BUILD)/gate/load_step
+	cd $(BUILD)/gate/reset && $(GATE_SIM_CMD) tk_gate_reset_tb $(CURDIR)/rtl/pkg/tk_pkg.sv \
+		-F $(CURDIR)/$(SRAM_MODELS) $(abspath $(GATE_NETLIST)) $(CURDIR)/dv/gate/tk_gate_reset_tb.sv
+	cd $(BUILD)/gate/load_step && $(GATE_SIM_CMD) tk_tb_top -F $(CURDIR)/dv/gate/tk_gate_top.f \
+		$(abspath $(GATE_NETLIST)) +define+TK_GATE +test=load_step
 
 sweep:
 	python3 scripts/sweep.py
