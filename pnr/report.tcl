@@ -31,7 +31,8 @@ foreach inst [$block getInsts] {
   }
   incr logic_cells
   set cell_area [expr {$cell_area + $area}]
-  if {[$master isSequential]} {
+  # The clock gate cells hold a latch, so they are sequential but no flop
+  if {[$master isSequential] && ![string match *lgcp* $name]} {
     incr flops
   }
 }
