@@ -16,23 +16,26 @@ out=$(realpath "$2")
 cores=${SIGNOFF_CORES:-4}
 drc_limit=${DRC_LIMIT:-7200}
 lvs_limit=${LVS_LIMIT:-7200}
+checks=${SIGNOFF_CHECKS:-drc lvs}
 kit=$PDK_ROOT/ihp-sg13g2
 klayout_tech=$kit/libs.tech/klayout/tech
 base=$out/flow/results/ihp-sg13g2/$build/base
 signoff=$out/signoff
-result=$signoff/result.txt
 mkdir -p "$signoff"
-: > "$result"
 status=0
 
 gds=$base/6_final.gds
 if [ ! -f "$gds" ]; then
-  echo "FAIL drc: no GDS $gds" >> "$result"
-  echo "FAIL lvs: no GDS $gds" >> "$result"
+  for check in $checks; do
+    echo "FAIL $check: no GDS $gds" > "$signoff/$check.txt"
+  done
   exit 1
 fi
 
 # DRC, the full deck
+case " $checks " in *" drc "*)
+result=$signoff/drc.txt
+: > "$result"
 start=$(date +%s)
 timeout "$drc_limit" python3 "$klayout_tech/drc/run_drc.py" --path="$gds" --topcell=tk_dpc_top \
   --mp="$cores" --run_dir="$signoff/drc" > "$signoff/drc.log" 2>&1
@@ -65,14 +68,19 @@ PY
     [ "$count" = "0" ] || status=1
   fi
 fi
+;;
+esac
 
 # LVS against the routed netlist, written as CDL with the kit's cell and
-# macro CDL
+# macro CDL. The flow's own LEF is read, because the DEF names its via rules.
+case " $checks " in *" lvs "*)
+result=$signoff/lvs.txt
+: > "$result"
 cdl=$signoff/tk_dpc_top.cdl
 masters="$kit/libs.ref/sg13g2_stdcell/cdl/sg13g2_stdcell.cdl $(ls $kit/libs.ref/sg13g2_sram/cdl/RM_IHPSG13_1P_64x64_c2_bm_bist.cdl)"
 cat > "$signoff/cdl.tcl" <<TCL
-read_lef $kit/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef
-read_lef $kit/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+read_lef $FLOW_HOME/platforms/ihp-sg13g2/lef/sg13g2_tech.lef
+read_lef $FLOW_HOME/platforms/ihp-sg13g2/lef/sg13g2_stdcell.lef
 read_lef $kit/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
 read_def $base/6_final.def
 write_cdl -include_fillers -masters {$masters} $cdl
@@ -82,6 +90,7 @@ if ! openroad -no_init -exit "$signoff/cdl.tcl" > "$signoff/cdl.log" 2>&1 || [ !
   echo "FAIL lvs: no CDL netlist, see $signoff/cdl.log" >> "$result"
   exit 1
 fi
+
 start=$(date +%s)
 timeout "$lvs_limit" python3 "$klayout_tech/lvs/run_lvs.py" --layout="$gds" --netlist="$cdl" \
   --topcell=tk_dpc_top --run_mode=deep --run_dir="$signoff/lvs" > "$signoff/lvs.log" 2>&1
@@ -96,4 +105,6 @@ else
   echo "FAIL lvs: no match (exit $code after $took s), see $signoff/lvs.log" >> "$result"
   status=1
 fi
+;;
+esac
 exit $status
