@@ -6,7 +6,9 @@
 #
 # BUILD names pnr/BUILD.mk. PNR_MARGIN names the synthesis margin SDC (empty
 # for none), PNR_CORES the flow's cores. PNR_SYNTH names the folder of an
-# earlier run of this script whose netlist and stages are taken over. The run writes OUTDIR/result.txt and
+# earlier run of this script whose netlist and stages are taken over.
+# PNR_EQ_ONLY=1 runs the equivalence check alone on the routed netlist that
+# an earlier run left in OUTDIR. The run writes OUTDIR/result.txt and
 # exits 0 only when every check passed.
 
 set -u
@@ -24,7 +26,10 @@ liberty=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 macro_libs=$(ls $kit/sg13g2_sram/lib/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib)
 gate_file=$root/syn/tk_clk_gate_sg13g2.sv
 
-rm -rf "$out"
+eq_only=${PNR_EQ_ONLY:-0}
+if [ "$eq_only" != 1 ]; then
+  rm -rf "$out"
+fi
 mkdir -p "$out/eq/in"
 result=$out/result.txt
 status=0
@@ -55,6 +60,9 @@ fail() {
   status=1
 }
 
+if [ "$eq_only" = 1 ]; then
+  sed -i '/^equivalence\|^FAIL equivalence\|^PASS$/d' "$result"
+else
 note "build $build"
 note "synthesis margin ${margin:-none}"
 
@@ -94,7 +102,11 @@ if (cd "$flow" && nice make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/$b
 else
   fail "layout, see $out/flow.log"
 fi
-results=$flow/results/ihp-sg13g2/$build/base
+fi
+results=$out/flow/results/ihp-sg13g2/$build/base
+if [ "$eq_only" = 1 ] && grep -q '^FAIL' "$result"; then
+  status=1
+fi
 
 # Equivalence of the routed netlist with the RTL from a reset of two cycles.
 # The reference swaps the behavioural clock gate for the cell, as synthesis
@@ -105,7 +117,7 @@ if [ -f "$results/6_final.v" ]; then
   cp "$results/6_final.v" "$eq/in/net.v"
   params=()
   for parameter in "$@"; do
-    params+=(--parameter "$parameter")
+    params+=(-G "$parameter")
   done
   if (cd "$eq" && nice gatesyn ref --top "$top" --lib "$liberty" --lib "$macro_libs" \
       --findings findings.txt "${params[@]}" -o in/ref.v $sources) > "$eq/ref.log" 2>&1; then
