@@ -39,10 +39,9 @@ elab:
 	$(ELAB_CMD) -F $(FILELIST)
 	$(ELAB_CMD) $(addprefix -G ,$(SMALL_BUILD)) -F $(FILELIST)
 
-# Synthesis times against tk_dpc.sdc alone. The routed top meets the clock
-# from a netlist built without a margin, so none is used by default.
-# SYNTH_MARGIN=syn/tk_dpc_margin.sdc builds under the 20 % margin.
-SYNTH_MARGIN ?=
+# Synthesis builds under the margin and times against tk_dpc.sdc alone.
+# SYNTH_MARGIN= runs without it.
+SYNTH_MARGIN ?= syn/tk_dpc_margin.sdc
 SYNTH_ARGS = $(if $(SYNTH_MARGIN),-margin $(SYNTH_MARGIN)) $(TOP) $(FILELIST) syn/tk_dpc.sdc \
 	$(SYNTH_LIBERTY)
 
@@ -58,10 +57,10 @@ synth:
 	exit $$status
 
 # Layout of the whole top, one build after the other, with pnr/BUILD.mk and
-# syn/tk_dpc.sdc, outside CI, from netlists built like those of make synth.
-# Both builds run even if the first fails.
+# syn/tk_dpc.sdc, outside CI. PNR_MARGIN= builds the netlist without the
+# synthesis margin. Both builds run even if the first fails.
 PNR_BUILDS ?= large small
-PNR_MARGIN ?= $(SYNTH_MARGIN)
+PNR_MARGIN ?= syn/tk_dpc_margin.sdc
 
 pnr:
 	@status=0; \
