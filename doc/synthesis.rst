@@ -6,12 +6,9 @@ the standard cells (1.08 V, 125 °C) and timed against the single 80 MHz clock
 of ``syn/tk_dpc.sdc`` (12.5 ns, 0.25 ns uncertainty, port delays of 4 ns).
 ``make synth`` runs the large build (eight channels, 64-entry fault log) and
 the small build (four channels, 16-entry fault log) one after the other, and
-fails if either misses timing or loses a register that must stay. Every figure
-in this document was measured by ``make synth`` on the RTL as it stood when
-this document was written, those of the section without the margin by
-``make synth SYNTH_MARGIN=``, and those of the layout section by
-``make pnr``. ``tools/README.rst`` says which tool runs each step and what
-each output file holds.
+fails if either misses timing or loses a register that must stay. Each table
+says which run measured it. ``tools/README.rst`` says which tool runs each
+step and what each output file holds.
 
 How a run is set up
 -------------------
@@ -44,7 +41,8 @@ values were chosen from results. The clock is never relaxed, and every slack
 in this document is against ``syn/tk_dpc.sdc`` alone.
 ``make synth SYNTH_MARGIN=`` runs without the margin.
 
-A run passes when both of these are zero or positive:
+A run under the margin passes when both of these are zero or positive (a run
+without it is judged by the layout estimate alone):
 
 * the worst setup slack of static timing on the netlist, at 12.5 ns;
 * the least slack of the layout estimate, which also counts the clock tree and
@@ -72,9 +70,14 @@ bounded handback, the standby's x0 marks, the 10-cycle claim pulse with the
 planned-drop limit and the takeover strobe from the ownership machine, which
 together add about 1,900 cells and 280 flip-flops.
 
-The large build holds 64 fault-log entries of 64 bits in flip-flops (4,096
-bits, at the limit below which the RAM wrapper keeps flops), which is most of
-the difference in flip-flops between the builds.
+The table above was measured while the large build held its 64 fault-log
+entries of 64 bits in flip-flops. The fault log now sits in one SG13G2 SRAM
+macro (see the library part of the specification), and ``make synth`` was not
+run again on this revision. The synthesis script, run by hand with the
+arguments that ``make synth`` gives it, took the large build with the macro
+to 150,173 cells and 21,163 flip-flops, with a worst setup slack of +0.775 ns
+and a least estimate slack of +0.312 ns. That run came before the change to
+the scrub write-back below, which removes about 1,200 cells.
 
 The worst path of the large build now runs from the unpacked sequencer
 configuration ``u_cfg.u_unpack.unit_cfg_q`` to the voted takeover flags
@@ -123,12 +126,26 @@ Unit                Large build Small build Worst path of the large build
 Without the margin
 ------------------
 
-``make synth SYNTH_MARGIN=`` was run on an earlier state of the RTL, before
-the fault log, telemetry and the registered operand selects. Both builds
-failed then (large -1.756 ns with 146 failing endpoints, small -1.505 ns with
-139), with the misses on the paths that the estimate met by a few
-picoseconds, nearly all in the compensator. It was not repeated on the RTL of
-this document.
+The netlists that were laid out below were synthesized without the margin,
+by the synthesis script run by hand with the arguments of ``make synth
+SYNTH_MARGIN=``. Static timing of these netlists, with wires estimated by
+fan-out, misses the clock, while the layout estimate just meets it:
+
+================================== ================= =================
+Figure                             Large build       Small build
+================================== ================= =================
+Cells                              148,920           114,871
+Flip-flops                         21,163            16,644
+Worst setup slack                  -2.120 ns         -2.256 ns
+Failing endpoints                  280 of 42,387     212 of 32,203
+Least slack of the layout estimate +0.064 ns         +0.006 ns
+================================== ================= =================
+
+The worst paths run in the compensator (``u_vloop.u_comp.shift_q`` to
+``x0_next_q`` in the large build, ``sched_comp_sel_q`` to ``product_a_q`` in
+the small one) and in the telemetry charge accumulator. The small build's
+netlist was synthesized before the change to the scrub write-back, and the
+large build's after it. The layout section gives what routing made of them.
 
 Compensator rounding
 --------------------
@@ -149,99 +166,183 @@ well.
 Layout
 ------
 
-Both builds are far past the 40,000 cells up to which a block is laid out
-whole (166,270 and 113,494 cells above), so we lay out the controller unit by
-unit. ``make pnr`` takes each unit that ``tk_dpc_top`` instantiates through
-synthesis, placement, clock tree, routing and extraction on its own, at the
-large build's parameters (eight channels, 64-entry fault log), with one shared
-layout configuration (``pnr/config.mk``) and one SDC (``syn/tk_unit.sdc``).
-The timebase and the top's synchronizers are left out, because they are a few
-hundred cells with no logic between flops. ``make pnr PNR_UNITS="vloop dpwm"``
-runs a subset.
-
-The unit SDC keeps the rules of ``syn/tk_dpc.sdc``. The clock is the same
-12.5 ns with 0.25 ns of uncertainty, every input (the synchronized reset
-included) has a maximum delay of 4.0 ns and a minimum of 0.5 ns, and every
-output the same. Inputs are driven by ``sg13g2_buf_1`` and outputs load
-0.01 pF. The neighbours of a unit are the other units, which launch and
-capture on the same edge, so we treat them as the top treats the far end of a
-port. The unit SDC has no timing exception. The only asynchronous input of a
-unit is ``xs_rx`` of the redundancy unit, and it goes straight into a
-synchronizer flop, so timing it against the port delay costs nothing.
-
-A unit is synthesized at the slow corner with the margin of ``make synth``,
-and the router then takes the netlist through the stock OpenROAD flow for
-IHP SG13G2. The layout settings are these:
+We lay out the whole controller, one build at a time, with the stock
+OpenROAD flow for IHP SG13G2 (``make pnr``, or ``make pnr
+PNR_BUILDS=large`` for one build). The flow takes the netlist of synthesis
+and starts at the floorplan. Each build has its own configuration
+(``pnr/large.mk`` and ``pnr/small.mk``, which share ``pnr/common.mk``), and
+both are timed against ``syn/tk_dpc.sdc``, the SDC of synthesis, so one clock
+tree spans the controller and the paths between units are timed as they are
+built.
 
 ========================== ==================================================
 Setting                    Value
 ========================== ==================================================
-Core                       square at 40 % utilization, at least 120 um a
-                           side, 20 um inside the die for the power ring
-Placement density          0.55
+Core                       square, cells at 40 % of its area, power ring in
+                           the 17.5 um margin around it
+Placement density          0.60
 Corners                    slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C)
-Hold repair                0.2 ns above zero at every corner
+Hold repair                to 0.2 ns above zero at every corner
+Fill                       ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
+                           the decap cells break rule M1.b of the kit's DRC
+SRAM macro (large build)   lower left corner of the core, 10 um halo
+Power grid                 the kit's grid (Metal1 rails, TopMetal1 and
+                           TopMetal2 stripes and ring), and Metal5 stripes
+                           over the macro
 Parasitics                 extracted from the routed wires
 Clocks                     propagated through the built clock tree
 ========================== ==================================================
 
-A unit passes when every net is routed, the router reports no DRC
-violation, the worst setup and hold slack at both corners are zero or more,
-and the equivalence checker proves the routed netlist equal to the RTL. The
-proof starts both designs from two cycles of reset and does not pair
-registers one to one, because synthesis removes registers that nothing reads
-(the low bits of ``u_comp.sum_s5_q`` in the voltage loop are an example), and
-a register-by-register claim then has nothing to pair them with. It says
-nothing about a netlist that starts without a reset, and glitches on a clock
-or a reset are looked for only on a best-effort basis. ``tools/README.rst``
-gives the settings of the check.
+The macro has its supply pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` on
+Metal4. ``pnr/pdn.tcl`` joins ``VDD!`` and ``VDDARRAY!`` to ``VDD`` and
+``VSS!`` to ``VSS``, and lays horizontal Metal5 stripes across the macro,
+which connect down to the Metal4 pins and up to the TopMetal1 stripes of the
+core grid.
 
-On this revision only the telemetry unit was laid out, with ``make pnr
-PNR_UNITS=telemetry``. The other ten units passed ``make pnr`` on an earlier
-revision, and most of their RTL has changed since, so their figures are not
-given here. Cells are those of the routed netlist, buffers, clock tree and
-antenna diodes included, without fill and decap cells. Slack is in
-nanoseconds.
+The reset synchronizer drives the clear pin of about 21,000 flip-flops through
+one net, which the resizer buffers only after global placement. Until then a
+timing of the recovery and removal checks sees one net with 21,000 loads and
+steers placement by it. The clear pins (``RESET_B``) are therefore left out of
+timing from the floorplan to the end of placement (``pnr/reset_untimed.tcl``)
+and timed again from clock tree synthesis on (``pnr/reset_timed.tcl``), so
+every figure below includes recovery and removal.
 
-=============== ========= ======== ======= ======= ======= ======= === ===========
-Unit            Synthesis Routed   Setup   Hold    Setup   Hold    DRC Equivalence
-                cells     cells    slow    slow    fast    fast
-=============== ========= ======== ======= ======= ======= ======= === ===========
-``u_telemetry`` 12,734    14,868   +3.584  +0.253  +6.923  +0.188  0   proved
-=============== ========= ======== ======= ======= ======= ======= === ===========
+``pnr/report.tcl`` runs after the flow's final report, clears any derate and
+writes the sign-off figures of the routed design, and ``pnr/summary.py``
+puts both builds in one table. A build passes when every net is routed, the
+router reports no DRC violation, no net violates an antenna rule, the worst
+setup and hold slack at both corners are zero or more, and the equivalence
+checker proves the routed netlist equal to the RTL.
 
-Every net of the telemetry unit is routed and it passes. Its synthesis meets
-the unit SDC with +1.278 ns. On the previous revision it missed in synthesis
-by 0.140 ns, on paths that ran from input ports through logic in the same
-cycle: from ``bal_all_itotal`` into the power product ``power_q``, and from
-the averaging shift into the per-phase averages. The product, the per-phase
-inputs and the shift now have a register stage of their own ahead of the
-gated update (telemetry part of the specification). With only the shift
-registered, the data path from ``bal_all_iavg`` into the per-phase averages
-missed by 0.267 ns, so the per-phase inputs got their stage as well.
+Results
+~~~~~~~
 
-The worst setup path of the routed unit at the slow corner runs from
-``avg_shift_q`` to ``phase_temp_q``, and its worst hold path from the input
-``bal_all_temp`` to ``temp_q``.
+These figures were measured by ``make pnr`` runs of the two builds (the flow
+of ``tools/pnr_top.sh`` with ``PNR_MARGIN=``, the netlists of the table above
+taken over through ``PNR_SYNTH``). Cells are those of the routed design,
+buffers, clock tree and antenna diodes included, without fill and tap cells.
+Utilization is the cell area, macro included, over the core area. Slack is in
+nanoseconds, from the extracted parasitics and the propagated clock tree, with
+no derate.
 
-The port delays count from the clock source, while the unit's flops are
-clocked through its own tree, so a path from an input gains the insertion
-delay of that tree over what synthesis saw. In the controller the launching flop of the neighbour unit sits
-behind a tree as well, so the unit figures are close for paths between units,
-but they are not a timing of the whole controller.
+=============================== ============== ==============
+Figure                          Large build    Small build
+=============================== ============== ==============
+Every net routed                yes            yes
+Router DRC violations           0              0
+Nets with antenna violations    0              0
+Setup WNS, slow                 -0.456         +2.255
+Setup TNS, slow                 -0.819         0
+Hold WNS, slow                  +0.499         +0.368
+Setup WNS, fast                 +5.333         +5.814
+Hold WNS, fast                  +0.139         +0.108
+Core area                       5.73 mm²       4.37 mm²
+Utilization                     45.4 %         45.8 %
+Cells                           173,123        135,328
+Flip-flops                      21,163         16,644
+SRAM macros                     1              0
+=============================== ============== ==============
 
-Hold is the tighter check. Repair aims at 0.2 ns at every corner, and the
-telemetry unit ends at +0.188 ns at the fast corner.
+The hold TNS is zero at both corners in both builds, and so is the setup TNS
+at the fast corner.
+
+The large build misses setup at the slow corner on two endpoints, both in
+the scrub write-back of the fault log, and meets it everywhere else with
++0.927 ns or more. Both paths start at the clock of the SRAM macro
+(``u_protect.u_log.u_ram.g_macro.g_bank[0].u_sram``) and end at its write
+data (``A_DIN[23]`` is the worst). The read data leaves the macro 5.57 ns
+after its clock, passes the SECDED decoder and encoder of ``tk_protect_log``
+and the write-back select, and reaches the data pin 12.3 ns after the clock
+edge. The macro asks for about 1 ns of hold on its data pins, so hold repair
+put a delay cell of 1.18 ns on the pin, which this path then also crosses.
+In an earlier layout of this build the write enables waited for the
+decoder's double-error flag and missed the macro's enable setup by 2.5 ns in
+placement. The write-back now always writes in its second cycle (a word with
+a double error in an occupied slot is written back as it was read), which
+removed the decoder from the enables and left the data path above. A fix
+belongs in ``tk_protect_log``: register the decoded word and write it back
+one cycle later, which makes a scrub step three cycles long and changes the
+scrub port's timing. It was not made.
+
+The small build was laid out from a netlist of the RTL before the scrub
+write-back change. Its worst setup path at the slow corner runs from the input
+``paddr[6]`` (4 ns of input delay) into a shadow codeword of the register
+file (``u_cfg.u_regs.g_word[27].shadow_code_q``), and its worst hold path at
+the fast corner from ``u_timebase.timestamp_q`` to
+``u_protect.prot_cfg_status``. Hold repair aims at 0.2 ns, and both builds end
+below that at the fast corner, while still above zero.
+
+Static timing of the synthesized netlists with wires by fan-out is far more
+pessimistic than the routed result. The small build meets setup at the slow
+corner with +2.255 ns from a netlist that the same timing failed by 2.256 ns,
+and the large build meets it on every path but the two above. The large build's miss is on the macro's write-back path alone. Whether the
+margin would close it was not tried, because no layout from a netlist built
+under the margin was run, so ``make synth`` and ``make pnr`` keep the margin
+by default.
+
+Equivalence
+~~~~~~~~~~~
+
+``make pnr`` proves the routed netlist of each build equal to the RTL with
+the equivalence checker, from two cycles of reset and with the SRAM macro
+compared at its pins (``tools/README.rst`` gives the job). On this revision
+the checks were still running when this document was written, and no verdict
+is given here for either build.
+
+KLayout DRC and LVS
+~~~~~~~~~~~~~~~~~~~
+
+``pnr/signoff.sh BUILD build/pnr/BUILD`` runs the kit's KLayout DRC
+(``run_drc.py`` with the full deck, 4 parts) and LVS (``run_lvs.py`` in deep
+mode, against the routed netlist written as CDL by OpenROAD from the final
+DEF) on the GDS of a build, each under a wall-clock limit. It is not part of
+``make pnr``. Both checks were started on each build as soon as its GDS
+existed, with limits that ended them before this document was written (about
+70 minutes for the small build and 30 for the large one). No verdict is given
+here for either check on either build.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` runs the routed netlist of the large build in the simulator with
+the kit's cell models (without timing) and the SRAM model, from unknown
+register values. ``tk_gate_reset_tb`` checks that every control output is
+known after reset. The top-level testbench then runs the load step of
+``top_load_step`` on the netlist (``TK_GATE``): reset, the soft start at the
+test's own ramp setting into regulation at 12 A, and the step to 36 A on the
+plant model. The port checker ``tk_top_checker`` is bound to the netlist
+(``dv/gate/tk_gate_checker_bind.sv``). Its two takeover rules read an internal
+strobe and are left out, and its cut causes (negative limit and shutdown) are
+tied low, so the minimum on-time rule holds every pulse to the full minimum.
+The model checker, the observation points, the upset helpers and the unit
+checkers reach into the RTL hierarchy and are not run on the netlist.
+
+On the routed netlist of the large build, ``tk_gate_reset_tb`` found no
+unknown control output in the 64 cycles after reset. The load step gave the
+same figures as ``top_load_step`` on the RTL, and every check of the test
+passed:
+
+=============================== ============= =============
+Figure                          RTL           Routed netlist
+=============================== ============= =============
+Undershoot of the 12 A to 36 A  11.55 mV      11.55 mV
+step
+Settling to 1 %                 5.35 us       5.35 us
+Mean output before the step     799.997 mV    799.997 mV
+Overshoot of the release        14.68 mV      14.68 mV
+=============================== ============= =============
+
+The RTL figures come from ``make test`` (``top_load_step``), those of the
+netlist from ``make gate``, which took about 4 minutes.
 
 What was not run
 ----------------
 
-* Layout of the ten units other than telemetry on this revision.
-* Place and route of the whole controller. The units are laid out one by
-  one, so the paths between units are timed only against the port delays of
-  the unit SDC, and no clock tree spans the controller.
-* The typical corner, and the small build's parameters in layout.
-* KLayout DRC and LVS of the unit layouts. Only the router's own DRC check
-  was run.
-* An equivalence check of the full netlists of ``make synth``.
-* A simulation of the synthesized top in a top-level test.
+* A layout of either build from a netlist built under the synthesis margin.
+* The fix of the large build's write-back path (see above), and a layout
+  of the small build from the RTL after the scrub write-back change.
+* The typical corner.
+* Signal integrity, IR drop and electromigration.
+* A timed gate-level simulation. ``make gate`` runs without the cells'
+  timing.
+* A gate-level simulation of the small build.
