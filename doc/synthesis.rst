@@ -333,7 +333,7 @@ Overshoot of the release        14.68 mV      14.68 mV
 =============================== ============= =============
 
 The RTL figures come from ``make test`` (``top_load_step``), those of the
-netlist from ``make gate``, which took about 4 minutes.
+netlist from ``make gate``.
 
 What was not run
 ----------------
