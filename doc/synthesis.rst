@@ -197,7 +197,8 @@ The macro has its supply pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` on
 Metal4. ``pnr/pdn.tcl`` joins ``VDD!`` and ``VDDARRAY!`` to ``VDD`` and
 ``VSS!`` to ``VSS``, and lays horizontal Metal5 stripes across the macro,
 which connect down to the Metal4 pins and up to the TopMetal1 stripes of the
-core grid.
+core grid. The flow's own power check of the routed large build found every
+shape of ``VDD`` and of ``VSS`` connected.
 
 The reset synchronizer drives the clear pin of about 21,000 flip-flops through
 one net, which the resizer buffers only after global placement. Until then a
