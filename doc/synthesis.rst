@@ -286,9 +286,16 @@ Equivalence
 
 ``make pnr`` proves the routed netlist of each build equal to the RTL with
 the equivalence checker, from two cycles of reset and with the SRAM macro
-compared at its pins (``tools/README.rst`` gives the job). On this revision
-the checks were still running when this document was written, and no verdict
-is given here for either build.
+compared at its pins (``tools/README.rst`` gives the job). The large build's
+routed netlist was proved equal to the RTL of this revision (exit 0, in mode
+reset with registers free). That check was run by the equivalence step of
+``tools/pnr_top.sh`` alone (``PNR_EQ_ONLY=1``) on the layout of ``make pnr``.
+
+The small build's netlist was synthesized from the RTL before the scrub
+write-back change, and its check against the RTL of this revision ended
+without a verdict when its budget of 3,600 s ran out (exit 2). It is not
+proved. A check of the same netlist against the RTL it was synthesized from,
+run by hand, was still running when this document was written.
 
 KLayout DRC and LVS
 ~~~~~~~~~~~~~~~~~~~
@@ -298,9 +305,11 @@ KLayout DRC and LVS
 mode, against the routed netlist written as CDL by OpenROAD from the final
 DEF) on the GDS of a build, each under a wall-clock limit. It is not part of
 ``make pnr``. Both checks were started on each build as soon as its GDS
-existed, with limits that ended them before this document was written (about
-70 minutes for the small build and 30 for the large one). No verdict is given
-here for either check on either build.
+existed. On the small build the DRC was stopped at its limit of 4,200 s
+without a result, and the LVS, under the same limit, had not ended when this
+document was written. On the large build both were started with a limit of
+1,613 s and had not ended when this document was written. Neither check has
+a verdict on either build, so both count as not passed.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -340,6 +349,8 @@ What was not run
 ----------------
 
 * A layout of either build from a netlist built under the synthesis margin.
+* A complete KLayout DRC or LVS of either build (see above).
+* A proof of equivalence of the small build's routed netlist.
 * The fix of the large build's write-back path (see above), and a layout
   of the small build from the RTL after the scrub write-back change.
 * The typical corner.
