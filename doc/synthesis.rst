@@ -218,9 +218,10 @@ checker proves the routed netlist equal to the RTL.
 Results
 ~~~~~~~
 
-These figures were measured by ``make pnr`` runs of the two builds (the flow
-of ``tools/pnr_top.sh`` with ``PNR_MARGIN=``, the netlists of the table above
-taken over through ``PNR_SYNTH``). Cells are those of the routed design,
+These figures were measured by the layout script of ``make pnr``
+(``tools/pnr_top.sh``), run by hand for each build as ``make pnr
+PNR_MARGIN=`` runs it, with the netlists of the table above taken over
+through ``PNR_SYNTH``. Cells are those of the routed design,
 buffers, clock tree and antenna diodes included, without fill and tap cells.
 Utilization is the cell area, macro included, over the core area. Slack is in
 nanoseconds, from the extracted parasitics and the propagated clock tree, with
