@@ -329,8 +329,9 @@ Fault log
 The fault log (``tk_protect_log``) keeps the last ``LOG_DEPTH`` drained
 events, 64 in the large build and 16 in the small one. Each entry is a
 ``log_entry_t`` (timestamp, code, channel and value, 57 bits) stored as a
-64-bit SECDED word in ``tk_ram_1p``, so the large build holds 4,096 bits and
-stays in flops. The write pointer, the fill count and the overflow count sit
+64-bit SECDED word in ``tk_ram_1p``. The large build's 4,096 bits sit in one
+SG13G2 SRAM macro and the small build's 1,024 bits in flops (see the library
+part). The write pointer, the fill count and the overflow count sit
 in one voted register.
 
 The buffer is circular. An entry goes to slot ``wr_ptr`` and the pointer
@@ -427,8 +428,9 @@ cycle t and holds the port for t and t + 1:
      - ``dropped``, nothing written back
    * - The slot holds an entry, the word is read in t and t + 1 is free
      - ``done``. The corrected word is written back re-encoded at the end of
-       t + 1 unless it has a double error. ``corrected`` or
-       ``uncorrectable`` tell what was found.
+       t + 1. A word with a double error is written back as it was read, so
+       it is left as it was. ``corrected`` or ``uncorrectable`` tell what was
+       found.
    * - The slot holds no entry, the word is read in t and t + 1 is free
      - ``done``. A word with a single error is written back corrected, and
        a word with a double error is replaced by the empty word (the
