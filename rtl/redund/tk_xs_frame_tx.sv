@@ -113,6 +113,14 @@ module tk_xs_frame_tx
   assign index_crc_high = INDEX_PAYLOAD + INDEX_W'(ctrl_q.len);
   assign index_crc_low = index_crc_high + 1'b1;
   assign payload_index = XS_PAYLOAD_INDEX_W'(ctrl_q.index - INDEX_PAYLOAD);
+
+  // Every value of the index selects a byte, and an index past the payload
+  // repeats it from the start, so a bad-length request still sends bytes
+  logic [2**XS_PAYLOAD_INDEX_W-1:0][7:0] payload_wrap;
+
+  for (genvar byte_index = 0; byte_index < 2 ** XS_PAYLOAD_INDEX_W; byte_index++) begin : g_wrap
+    assign payload_wrap[byte_index] = frame_q.payload[byte_index%XS_MAX_LEN];
+  end
   assign phy_byte_valid = (ctrl_q.state == TX_SEND);
   assign byte_taken = phy_byte_valid && phy_byte_ready;
 
@@ -128,8 +136,7 @@ module tk_xs_frame_tx
     end else if (ctrl_q.index == index_crc_low) begin
       phy_byte_data = crc_q[7:0];
     end else begin
-      phy_byte_data = (payload_index < XS_PAYLOAD_INDEX_W'(XS_MAX_LEN)) ?
-          frame_q.payload[payload_index] : frame_q.payload[payload_index-XS_PAYLOAD_INDEX_W'(XS_MAX_LEN)];
+      phy_byte_data = payload_wrap[payload_index];
     end
   end
 
