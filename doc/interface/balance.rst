@@ -271,6 +271,18 @@ the detectors, the overcurrent or the negative limit. The window after the
 takeover covers the verdicts on periods that the controller did not drive.
 The fast overcurrent and negative-limit outputs to the DPWM are not gated.
 
+The sample-by-sample short (see Shorted phase) is the exception. It is
+judged from the cycle after ``xs_all_ctrl.takeover``, because a new owner
+biases every powered phase at the takeover, and a shorted high side then
+clips its sensor at full scale within about eight samples, long before the
+second period tick, after which no sample rises any more. The short needs no
+window of its own. No sample is off while ``xs_all_ctrl.standby`` or
+``xs_all_ctrl.takeover`` is high, and the short count clears in those
+cycles, so the first sample that can count comes 24 cycles after the
+takeover, when every pulse of the old owner has reached the sensor. With the
+reset fields a shorted WAKING phase is then retired about 45 cycles after
+the takeover.
+
 Phase shares
 ~~~~~~~~~~~~
 
@@ -397,8 +409,9 @@ The following terms are used for channel k.
 * ``x`` is a sample of the channel (the cycle with ``stage_isense_valid[k]``)
   and ``x'`` the channel's previous sample, whatever the role was. ``x'`` is
   0 for the first sample after reset.
-* A sample is *off* when the channel was not high in any of the 24 cycles
-  up to and including the cycle of ``x``. That is one sample interval of 16
+* A sample is *off* when, in every one of the 24 cycles up to and including
+  the cycle of ``x``, the channel was not high and ``xs_all_ctrl.standby``
+  and ``xs_all_ctrl.takeover`` were low. That is one sample interval of 16
   cycles and 8 more, so the current sense may lag the pins by up to 8 cycles
   (100 ns).
 * *Full scale* is as under Level flags and temperature.
@@ -440,7 +453,8 @@ holds:
   and ``x`` is not -512.
 
 The short count of the channel rises by one with every counting sample and
-clears with every other sample of the channel. When a counting sample brings
+clears with every other sample of the channel and in every cycle with
+``xs_all_ctrl.standby`` or ``xs_all_ctrl.takeover`` high. When a counting sample brings
 it to ``short_count`` (0 counts as 1), the count clears and
 ``bal_pm_phase_fault[k]`` pulses two cycles after that sample (sample in
 cycle ``s``, pulse in ``s + 2``), together with the SHORT event.

@@ -584,6 +584,7 @@ module tk_balance
 
   // Stuck-sensor, open-phase and shorted-phase detectors
   logic [NUM_CH-1:0] detect_fire;
+  logic [NUM_CH-1:0] detect_sample_fire;
   fault_code_e [NUM_CH-1:0] detect_code;
   logic [NUM_CH-1:0][15:0] detect_value;
   logic detect_tmr_err;
@@ -604,7 +605,9 @@ module tk_balance
       .seq_all_ctrl(seq_all_ctrl),
       .pm_dpwm_ctrl(pm_dpwm_ctrl),
       .trans_all_ctrl(trans_all_ctrl),
+      .detect_restart(xs_all_ctrl.standby || xs_all_ctrl.takeover),
       .detect_fire(detect_fire),
+      .detect_sample_fire(detect_sample_fire),
       .detect_code(detect_code),
       .detect_value(detect_value),
       .detect_tmr_err(detect_tmr_err)
@@ -615,11 +618,15 @@ module tk_balance
   // A standby's detectors see the currents of stages that its twin drives,
   // and their first verdicts after a takeover still cover periods that we did
   // not drive. We raise no fault or event while standby and up to the second
-  // period start after the takeover.
+  // period start after the takeover. A sample short is judged from the cycle
+  // after the takeover instead, because its off window only starts there and
+  // a shorted stage that we bias clips the sensor well before that period
+  // start, after which no sample rises any more.
   logic [1:0] settle_ticks_q;
   logic [1:0] settle_ticks_d;
   logic settle_err;
   logic judge;
+  logic judge_sample;
   logic [NUM_CH-1:0] oc_judged;
   logic [NUM_CH-1:0] detect_judged;
   logic [NUM_CH-1:0] neg_judged;
@@ -648,7 +655,9 @@ module tk_balance
 
   assign judge = !xs_all_ctrl.standby && !xs_all_ctrl.takeover && (settle_ticks_q == '0);
   assign oc_judged = oc_fire & {NUM_CH{judge}};
-  assign detect_judged = detect_fire & {NUM_CH{judge}};
+  assign judge_sample = !xs_all_ctrl.standby && !xs_all_ctrl.takeover;
+  assign detect_judged = detect_fire & ({NUM_CH{judge}} |
+      (detect_sample_fire & {NUM_CH{judge_sample}}));
   assign neg_judged = neg_fire & {NUM_CH{judge}};
 
   // The phase fault retires a channel, so its register is voted

@@ -33,8 +33,10 @@ module tk_balance_detect
     input pm_dpwm_t pm_dpwm_ctrl,
     input trans_ctrl_t trans_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic detect_restart,
 
     output logic [NUM_CH-1:0] detect_fire,
+    output logic [NUM_CH-1:0] detect_sample_fire,
     output fault_code_e [NUM_CH-1:0] detect_code,
     output logic [NUM_CH-1:0][15:0] detect_value,
     output logic detect_tmr_err
@@ -441,6 +443,7 @@ module tk_balance_detect
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
     chan_state_t next;
     logic fire;
+    logic sample_fire;
     fault_code_e code;
     logic [15:0] value;
     logic store_value;
@@ -455,19 +458,24 @@ module tk_balance_detect
 
       next = state_q[ch];
       fire = 1'b0;
+      sample_fire = 1'b0;
       code = FLT_NONE;
       value = '0;
       store_value = 1'b0;
       powered = is_powered(pm_all_role[ch]);
 
-      // Cycles since the channel was last high, the sample's own included
-      if (high[ch]) begin
+      // Cycles since the channel was last high, the sample's own included.
+      // A standby sees pulses that its twin drives while its own pins stay
+      // low, so none of its samples is off and the count starts again after
+      // the takeover.
+      if (high[ch] || detect_restart) begin
         next.quiet = '0;
       end else if (state_q[ch].quiet != '1) begin
         next.quiet = state_q[ch].quiet + 1'b1;
       end
       if (stage_isense_valid[ch]) begin
-        next.sample_off = !high[ch] && (32'(state_q[ch].quiet) + 1 >= OFF_WINDOW);
+        next.sample_off = !high[ch] && !detect_restart &&
+            (32'(state_q[ch].quiet) + 1 >= OFF_WINDOW);
       end
 
       // Shorts, sample by sample
@@ -477,6 +485,7 @@ module tk_balance_detect
         end else if (state_q[ch].short_count >= short_last_q) begin
           next.short_count = '0;
           fire = 1'b1;
+          sample_fire = 1'b1;
           code = FLT_SHORT;
           value = event_value(short_sample[ch] ? CAUSE_RISE : CAUSE_NEGATIVE,
                               sample_value_q[ch]);
@@ -566,13 +575,18 @@ module tk_balance_detect
         next.extreme_before = 1'b0;
         next.pinned_run = 1'b0;
       end
+      if (detect_restart) begin
+        next.short_count = '0;
+      end
       if (!powered) begin
         fire = 1'b0;
+        sample_fire = 1'b0;
       end
     end
 
     assign state_next[ch] = next;
     assign detect_fire[ch] = fire;
+    assign detect_sample_fire[ch] = sample_fire;
     assign detect_code[ch] = code;
     assign detect_value[ch] = value;
 
