@@ -276,12 +276,8 @@ judged from the cycle after ``xs_all_ctrl.takeover``, because a new owner
 biases every powered phase at the takeover, and a shorted high side then
 clips its sensor at full scale within about eight samples, long before the
 second period tick, after which no sample rises any more. The short needs no
-window of its own. No sample is off while ``xs_all_ctrl.standby`` or
-``xs_all_ctrl.takeover`` is high, and the short count clears in those
-cycles, so the first sample that can count comes 24 cycles after the
-takeover, when every pulse of the old owner has reached the sensor. With the
-reset fields a shorted WAKING phase is then retired about 45 cycles after
-the takeover.
+window of its own, because no sample is off while ``xs_all_ctrl.standby`` or
+``xs_all_ctrl.takeover`` is high and the short count clears in those cycles.
 
 Phase shares
 ~~~~~~~~~~~~
@@ -481,6 +477,13 @@ two samples by then. A sample that has clipped still counts when it rose by
 end of the pulse that was running when the short started, so with a pulse of
 36 counts (12 A per phase at 0.8 V) the pulse on ``bal_pm_phase_fault``
 follows the start by at most about 110 cycles (1.4 us).
+
+After an unplanned takeover the new owner biases a shorted phase as WAKING
+in the cycle after the takeover. The first sample that can count comes 24 to
+39 cycles after the takeover cycle, when every pulse of the old owner has
+reached the sensor, and the second one decides. With the reset fields the
+channel is therefore RETIRED and loses its bias 43 to 58 cycles after the
+takeover cycle, before its first pulse and well before the sensor clips.
 
 A period also counts as a short (*overcurrent at minimum duty*) when it is
 not left to protection, the channel was powered in every cycle of the period,
@@ -834,6 +837,10 @@ in the last run, because the model leaves out the persistence. The
 others inject each fault and require its code within the times given here.
 ``bal_detect_open_light`` opens each phase in turn with the others loaded at
 1.2 times ``open_current``, closer to the threshold than the 12 A point.
+``bal_detect_takeover`` holds the unit in standby for four periods, then
+takes over and wakes a shorted SPARE channel in the next cycle, and requires
+it RETIRED within the 58 cycles of Shorted phase, with the model (which
+holds the standby and takeover window) checked in every cycle.
 
 Modes
 ^^^^^

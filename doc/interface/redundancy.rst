@@ -1357,9 +1357,12 @@ into the retire mask (``RETIRE``, see the phase manager part, Host retire
 mask) and commit it before it enables the rail again. A masked channel is
 RETIRED from the cycle after the mask reaches the phase manager and is never
 biased or driven. Without the mask the controller wakes the faulted phase
-with the others, and only the rules for a waking phase retire it again (see
-the phase manager and balance parts). The phase stays biased for tens of
-microseconds in that time, and a shorted phase can pull the rail down. The mask is not mirrored. Each controller
+with the others, and only its detectors or the rules for a waking phase
+retire it again (see the phase manager and balance parts). A shorted phase
+is found while it wakes, before its first pulse, and loses its bias at most
+58 cycles after the takeover, and a spare then covers as after any
+retirement. A stuck or open phase is driven until its detectors decide. The
+mask is not mirrored. Each controller
 applies its own at a takeover on top of the image, whose RETIRED channels
 are kept.
 
