@@ -1123,6 +1123,7 @@ module tb_balance;
       "full_scale_total": test_full_scale_total();
       "detect_modes": test_detect_modes();
       "detect_faults": test_detect_faults();
+      "detect_takeover": test_detect_takeover();
       "detect_open_light": test_detect_open_light();
       "detect_override": test_detect_override();
       "detect_pinned": test_detect_pinned();

@@ -204,6 +204,7 @@
   bit model_pinned_run[NUM_CH];
   int unsigned model_rail_ticks = 0;
   int model_pending_value[NUM_CH];
+  int unsigned model_settle = 0;
 
   // Inputs of the previous cycle
   bit prev_sample[NUM_CH];
@@ -282,6 +283,7 @@
     prev_override = 1'b0;
     prev_steady = 1'b0;
     prev_tick = 1'b0;
+    model_settle = 0;
   endtask
 
   always @(posedge clk) begin
@@ -300,9 +302,17 @@
       bit short_fire[NUM_CH];
       bit duty_fire[NUM_CH];
       int short_cause[NUM_CH];
+      bit restart;
+      bit judge;
 
       neg_threshold = -int'(cfg.neg_limit);
       oc_limit = int'(cfg.oc_phase_limit);
+
+      // Standby and the takeover window: no sample is off and the short
+      // counts clear, a sample short is judged from the cycle after the
+      // takeover and every other verdict from the second period tick after it
+      restart = xs_ctrl.standby || xs_ctrl.takeover;
+      judge = !restart && model_settle == 0;
 
       // Other phases loaded: the margins, held at this edge, of the other
       // channels ACTIVE in this cycle add up to 0 or more, and one of them
@@ -377,6 +387,7 @@
             model_short[ch]++;
           end
         end
+        if (restart) model_short[ch] = 0;
       end
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -472,7 +483,7 @@
             (prev_high[ch] || (period_tick && !model_since[ch]));
         if (model_pending[ch]) model_since[ch] |= high[ch];
 
-        if (powered) begin
+        if (powered && !restart && (judge || short_fire[ch])) begin
           if (short_fire[ch]) begin
             expect_fire[ch] = 1'b1;
             expect_code[ch] = FLT_SHORT;
@@ -509,11 +520,12 @@
       // History for the next edge
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (isense_valid[ch]) begin
-          model_off[ch] = !high[ch] && (model_quiet[ch] + 1 >= SPEC_OFF_WINDOW);
+          model_off[ch] = !high[ch] && !restart && (model_quiet[ch] + 1 >= SPEC_OFF_WINDOW);
           model_x_prev[ch] = model_x[ch];
           model_x[ch] = int'($signed(isense[ch]));
         end
-        model_quiet[ch] = high[ch] ? 0 : ((model_quiet[ch] >= 31) ? 31 : model_quiet[ch] + 1);
+        model_quiet[ch] = (high[ch] || restart) ? 0 :
+            ((model_quiet[ch] >= 31) ? 31 : model_quiet[ch] + 1);
         prev_sample[ch] = isense_valid[ch];
         prev_high[ch] = high[ch];
         prev_active[ch] = role[ch] == ROLE_ACTIVE;
@@ -527,6 +539,8 @@
       prev_override = trans_ctrl.allon || trans_ctrl.blank;
       prev_tick = period_tick;
       for (int ch = 0; ch < NUM_CH; ch++) prev_loaded[ch] = loaded_now[ch];
+      if (xs_ctrl.takeover) model_settle = 2;
+      else if (period_tick && model_settle != 0) model_settle--;
     end
   end
 
@@ -870,6 +884,58 @@
     clear_faults();
     wait_tick(12);
     expect_quiet({"after ", kind});
+  endtask
+
+  // A takeover that wakes a shorted phase. The short is judged inside the
+  // window that still holds the period verdicts, so the channel must be
+  // RETIRED within the bound of the specification, well before the second
+  // period tick after the takeover.
+  localparam int unsigned SPEC_TAKEOVER_SHORT_CYCLES = 58;
+
+  task automatic test_detect_takeover();
+    int unsigned ch;
+    int unsigned waited;
+    det_setup();
+    wait_tick(20);
+    ch = NUM_CH - 1;
+
+    // Standby
+    xs_ctrl.standby = 1'b1;
+    wait_tick(4);
+    expect_quiet("standby");
+
+    // Takeover, and the spare wakes shorted in the next cycle
+    det_fires.delete();
+    det_short_high[ch] = 1'b1;
+    xs_ctrl.takeover = 1'b1;
+    step();
+    xs_ctrl = '0;
+    role[ch] = ROLE_WAKING;
+    waited = 1;
+    while (role[ch] != ROLE_RETIRED && waited < 2 * PERIOD) begin
+      step();
+      waited++;
+    end
+    if (role[ch] != ROLE_RETIRED) begin
+      fail($sformatf("short on channel %0d not retired within %0d cycles of the takeover", ch,
+                     waited));
+    end else begin
+      if (waited > SPEC_TAKEOVER_SHORT_CYCLES) begin
+        fail($sformatf("short on channel %0d retired %0d cycles after the takeover, bound %0d", ch,
+                       waited, SPEC_TAKEOVER_SHORT_CYCLES));
+      end
+      if (det_last_code[ch] != FLT_SHORT || detector_events() != 1) begin
+        fail($sformatf("short on channel %0d raised %s, %0d detector events", ch,
+                       det_last_code[ch].name(), detector_events()));
+      end
+      $display("short after the takeover on channel %0d: retired after %0d cycles", ch, waited);
+    end
+
+    det_short_high[ch] = 1'b0;
+    role[ch] = ROLE_SPARE;
+    det_fires.delete();
+    wait_tick(12);
+    expect_quiet("after the takeover");
   endtask
 
   // Each fault kind on several channels and loads
