@@ -2204,7 +2204,9 @@ from a retirement to the standby's sticky mask, 40.6 us with one frame lost.
 * When it comes before, the new owner may drive the channel, and the cycles
   from its first pulse to the fall of its bias must stay within the detector
   count of the redundancy part (43 cycles for a short, 1,850 for an open
-  phase or a stuck sensor).
+  phase or a stuck sensor). A short is found while the phase wakes, before
+  its first pulse, and the new owner must then bias it for at most 58 cycles
+  (balance part, Shorted phase).
 * The spare must switch (16 pulses from either controller) within 500 us of
   the fault, and the new owner must read the failed channel RETIRED and the
   spare ACTIVE. A new owner that had no valid image at the takeover starts by
@@ -2220,7 +2222,8 @@ powered off), reset it, and restart it with the failed phase written into
 ``RETIRE`` before the rail is enabled (``_retire_``), where the channel must
 never be biased and the spare stays asleep, or without it (``_forget_``),
 where the detectors must retire it again within their count and the spare
-must then be ACTIVE.
+must then be ACTIVE. A short must lose its bias within 58 cycles, as in the
+``top_xs_retire_twin_*`` tests.
 
 .. list-table::
    :header-rows: 1

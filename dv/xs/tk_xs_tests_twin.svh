@@ -12,6 +12,10 @@ class tk_xs_test_retire_twin extends tk_xs_test;
   localparam int unsigned SHORT_DETECT_CYCLES = 43;
   localparam int unsigned SLOW_DETECT_CYCLES = 1850;
 
+  // Bias of a shorted phase that the new owner wakes, found before its first pulse (balance part,
+  // Shorted phase)
+  localparam int unsigned WAKING_SHORT_BIAS_CYCLES = 58;
+
   // RETIRE frame type and the bounds from a retirement to the standby's sticky mask, without and
   // with one frame lost (redundancy part, Retirements on the link)
   localparam int RETIRE_FRAME_TYPE = 5;
@@ -211,7 +215,12 @@ class tk_xs_test_retire_twin extends tk_xs_test;
       new_first = first_pulse_by(channel, 1, rebias_start);
       if (new_first > 0.0)
         sb.measure_max("redetect_cycles", (rebias_end - new_first) / 12.5ns, real'(detect_cycles()), "cycles");
-      else sb.info("failed_channel_biased_without_pulse", 1.0, "");
+      else begin
+        sb.info("failed_channel_biased_without_pulse", 1.0, "");
+        if (fault == "short")
+          sb.measure_max("waking_short_biased_cycles", real'(rebiased_cycles), real'(WAKING_SHORT_BIAS_CYCLES),
+                         "cycles");
+      end
     end
     env.retired[channel] = 1'b1;
 
@@ -336,10 +345,13 @@ class tk_xs_test_lone_reset extends tk_xs_test_retire_twin;
       if (forget && first_pulse >= 0.0 && env.bif.pin_bias_en[channel] !== 1'b1) break;
     end
     sb.info("failed_channel_biased_cycles", real'(biased), "cycles");
+    // A short is found while the phase wakes, before its first pulse
     if (forget) begin
-      sb.check(first_pulse >= 0.0, "failed_channel_driven", "the forgotten phase was never driven");
       if (first_pulse >= 0.0)
         sb.measure_max("redetect_cycles", ($realtime - first_pulse) / 12.5ns, real'(detect_cycles()), "cycles");
+      else if (fault == "short")
+        sb.measure_max("waking_short_biased_cycles", real'(biased), real'(WAKING_SHORT_BIAS_CYCLES), "cycles");
+      else sb.check(1'b0, "failed_channel_driven", "the forgotten phase was never driven");
       env.retired[channel] = 1'b1;
     end else begin
       sb.measure_max("masked_channel_biased_cycles", real'(biased), 0.0, "cycles");
