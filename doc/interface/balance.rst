@@ -271,6 +271,14 @@ the detectors, the overcurrent or the negative limit. The window after the
 takeover covers the verdicts on periods that the controller did not drive.
 The fast overcurrent and negative-limit outputs to the DPWM are not gated.
 
+The sample-by-sample short (see Shorted phase) is the exception. It is
+judged from the cycle after ``xs_all_ctrl.takeover``, because a new owner
+biases every powered phase at the takeover, and a shorted high side then
+clips its sensor at full scale within about eight samples, long before the
+second period tick, after which no sample rises any more. The short needs no
+window of its own, because no sample is off while ``xs_all_ctrl.standby`` or
+``xs_all_ctrl.takeover`` is high and the short count clears in those cycles.
+
 Phase shares
 ~~~~~~~~~~~~
 
@@ -397,8 +405,9 @@ The following terms are used for channel k.
 * ``x`` is a sample of the channel (the cycle with ``stage_isense_valid[k]``)
   and ``x'`` the channel's previous sample, whatever the role was. ``x'`` is
   0 for the first sample after reset.
-* A sample is *off* when the channel was not high in any of the 24 cycles
-  up to and including the cycle of ``x``. That is one sample interval of 16
+* A sample is *off* when, in every one of the 24 cycles up to and including
+  the cycle of ``x``, the channel was not high and ``xs_all_ctrl.standby``
+  and ``xs_all_ctrl.takeover`` were low. That is one sample interval of 16
   cycles and 8 more, so the current sense may lag the pins by up to 8 cycles
   (100 ns).
 * *Full scale* is as under Level flags and temperature.
@@ -440,7 +449,8 @@ holds:
   and ``x`` is not -512.
 
 The short count of the channel rises by one with every counting sample and
-clears with every other sample of the channel. When a counting sample brings
+clears with every other sample of the channel and in every cycle with
+``xs_all_ctrl.standby`` or ``xs_all_ctrl.takeover`` high. When a counting sample brings
 it to ``short_count`` (0 counts as 1), the count clears and
 ``bal_pm_phase_fault[k]`` pulses two cycles after that sample (sample in
 cycle ``s``, pulse in ``s + 2``), together with the SHORT event.
@@ -467,6 +477,13 @@ two samples by then. A sample that has clipped still counts when it rose by
 end of the pulse that was running when the short started, so with a pulse of
 36 counts (12 A per phase at 0.8 V) the pulse on ``bal_pm_phase_fault``
 follows the start by at most about 110 cycles (1.4 us).
+
+After an unplanned takeover the new owner biases a shorted phase as WAKING
+in the cycle after the takeover. The first sample that can count comes 24 to
+39 cycles after the takeover cycle, when every pulse of the old owner has
+reached the sensor, and the second one decides. With the reset fields the
+channel is therefore RETIRED and loses its bias 43 to 58 cycles after the
+takeover cycle, before its first pulse and well before the sensor clips.
 
 A period also counts as a short (*overcurrent at minimum duty*) when it is
 not left to protection, the channel was powered in every cycle of the period,
@@ -820,6 +837,10 @@ in the last run, because the model leaves out the persistence. The
 others inject each fault and require its code within the times given here.
 ``bal_detect_open_light`` opens each phase in turn with the others loaded at
 1.2 times ``open_current``, closer to the threshold than the 12 A point.
+``bal_detect_takeover`` holds the unit in standby for four periods, then
+takes over and wakes a shorted SPARE channel in the next cycle, and requires
+it RETIRED within the 58 cycles of Shorted phase, with the model (which
+holds the standby and takeover window) checked in every cycle.
 
 Modes
 ^^^^^
