@@ -418,7 +418,16 @@ overcurrent limit, as it should.
        and slews, and host traffic beside regulation (shadow writes with
        random strobes, reads checked against the model, writes to read-only
        registers, accesses to unmapped addresses, coefficient writes and
-       reads in the inactive bank)
+       reads in the inactive bank). OVUV is written from the drawn target by
+       the rule of the register part (110 % and 90 %)
+     - ±1 %, register model
+   * - ``top_random_uv_margin``
+     - The draw that Verilator makes for ``top_random_s3`` (3 active phases,
+       2 spares, period 190, dead time 3, minimum on and off times 8 and 4,
+       751 mV, ramp divider 31, trim and dither on, 1.522 mV of ADC noise
+       with 3 spikes, 19, 15, 13 and 14 A at 7, 13, 15 and 14 A/us), set by
+       ``+random_*`` plusargs, with OVUV left at its reset values, so the UV
+       threshold of 720 mV is 31 mV under the target
      - ±1 %, register model
    * - ``top_reset_ramp``, ``top_reset_regulate``, ``top_reset_apb``
      - Reset asserted part-way into a cycle during the ramp, during
@@ -574,12 +583,22 @@ overcurrent limit, as it should.
      - The same at 1 A in pulse skipping (skip and shedding on) with -15 A
        for 30 us. The loop mode must read pulse skipping before the
        overvoltage. START_FAIL is printed, since whether a channel counts as
-       switching depends on the skip pulses of the last two periods.
+       switching depends on the skip pulses of the last two periods, and so
+       is the retry count at power-good, which is 2 when the output parks
+       above ``OVUV.ov_mv`` and the restart discharges it.
      - as above
-   * - ``top_ov_prebias``
-     - A start into 0.95 V. Nothing may be driven, no OV hold may run, and
-       OV, HICCUP and START_FAIL must be logged with one retry counted.
-     - no drive
+   * - ``top_ov_prebias``, ``top_ov_discharge_885``,
+       ``top_ov_discharge_950``
+     - A start into 950 mV at 0.1 A, and into 885 mV and 950 mV at no load,
+       with nothing switching (OV discharge in the protection part). An OV
+       hold must run, with no high-side turn-on from the enable to the
+       hiccup, every phase current above the negative limit less one
+       current-sample interval of low-side slew, and the output at the
+       hiccup below ``OVUV.ov_mv``. OV, HICCUP and START_FAIL must be logged
+       with one retry counted, and after the restart power-good must return
+       with the count still at 1 and the output within ±1 %
+     - ``PROT_TIME.ov_hold_us`` plus the poll interval, ``OCP.neg_limit``,
+       ±1 %
    * - ``top_restart_zero``, ``top_restart_prebias``
      - A hiccup forced by the ADC alone (UV), with 24 A or 1 A during the
        hiccup delay, so the restart starts from 0 V or from about 0.5 V. The
@@ -611,7 +630,9 @@ overcurrent limit, as it should.
        SPARE_EXHAUSTED must be logged, and the rail runs on two phases.
      - ±3 % during, ±1 % after
    * - ``top_hiccup_latch``
-     - Every start meets 0.95 V, with ``HICCUP.hiccup_delay_us`` at 200. Each
+     - Every start meets 0.95 V, which the ADC is forced to read until the
+       latch so that every OV discharge runs into ``PROT_TIME.ov_hold_us``,
+       with ``HICCUP.hiccup_delay_us`` at 200. Each
        of the three hiccups must count one more retry and last between 200
        and 201 us, the fourth request must latch the rail off with LATCHED
        logged and ``irq`` high, and nothing may be driven for 400 us. The
@@ -1996,8 +2017,10 @@ turn-on, less one.
        ``set_valid``. It must take over with ``handover_result`` 6.
      - ±1 % over 50 us, 1.2 ms after the takeover
    * - ``top_xs_takeover_latched``
-     - Controller 0 starts into an output held at 950 mV with 100 us of
-       hiccup delay and latches off after its retries. Once the standby's
+     - Controller 0 starts into an output that its ADC is forced to read
+       at 950 mV until the latch, with 100 us of hiccup delay, so every OV
+       discharge runs into its time limit and the controller latches off
+       after its retries. Once the standby's
        adopted image shows LATCHED, controller 0 loses power. Controller 1
        must take the drive, read LATCHED 400 us later and start no pulse
        until the host writes ``clear_latch``. It must then reach ``pgood``
@@ -2212,7 +2235,9 @@ from a retirement to the standby's sticky mask, 40.6 us with one frame lost.
 * When it comes before, the new owner may drive the channel, and the cycles
   from its first pulse to the fall of its bias must stay within the detector
   count of the redundancy part (43 cycles for a short, 1,850 for an open
-  phase or a stuck sensor).
+  phase or a stuck sensor). A short is found while the phase wakes, before
+  its first pulse, and the new owner must then bias it for at most 58 cycles
+  (balance part, Shorted phase).
 * The spare must switch (16 pulses from either controller) within 500 us of
   the fault, and the new owner must read the failed channel RETIRED and the
   spare ACTIVE. A new owner that had no valid image at the takeover starts by
@@ -2228,7 +2253,8 @@ powered off), reset it, and restart it with the failed phase written into
 ``RETIRE`` before the rail is enabled (``_retire_``), where the channel must
 never be biased and the spare stays asleep, or without it (``_forget_``),
 where the detectors must retire it again within their count and the spare
-must then be ACTIVE. In ``top_xs_lone_reset_early_4`` and ``_12``
+must then be ACTIVE. A short must lose its bias within 58 cycles, as in the
+``top_xs_retire_twin_*`` tests. In ``top_xs_lone_reset_early_4`` and ``_12``
 (``+early=1``) the reset lasts 4 or 12 cycles, the ``RETIRE`` write starts in
 the first cycle after the release and ``COMMIT`` follows at once, and two
 ``STATUS`` reads must have no unknown bit and ``commit_error`` clear.
@@ -2434,3 +2460,144 @@ claims the drive right after reset in both controllers. The first failure
 of each is the overlap of both ``drive_oe`` pads, found by
 ``a_one_drive_oe_held`` when controller 1 leaves reset. They are listed in
 ``dv/known_issues.txt``.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row changes one line of the RTL with one operator from a fixed list (compare
+inverted, ``<`` to ``<=``, ``+`` to ``-``, AND to OR, a constant or width
+off by one, a negation dropped, a multiplexer's arms swapped, an enable stuck
+at 1) and names the test that must fail on it. ``scripts/mutants.py`` applies
+a row to a copy of ``rtl/`` under ``build/``, never to the design, and
+``make mutants`` runs every row against its test, in parallel over
+``JOBS``. A row passes when the test fails on the copy. A build error or a
+wall-clock time-out is no kill, while a failure that the testbench reports
+itself, its cycle watchdog included, is one.
+
+The table is committed before any run. A row leaves it only if its copy does
+not build or its line is gone, and later draws only add rows. At most two
+rows are waived in ``dv/mutants/waivers.txt``, each with its reason.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``scripts/mutants.py draw --unit all --count N`` pools every line under
+``rtl/`` that takes at least one operator (declarations of ports and
+parameters, comments and reset branches are skipped), so each file receives
+rows in proportion to its mutable lines. This includes the voted registers,
+the SECDED codec, the cross-strap link and the ownership machine. The pool
+is permuted with ``shuf`` from a random source hashed out of
+``scripts/mutants.seed``, so a draw can be repeated, and half of the whole
+table is control logic (conditions, compares, enables and state). A row
+drawn without a test names ``pending`` until the hunt below has run.
+
+Hunting the killing test
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/mutants.py hunt`` takes the pending rows. It first runs every test
+it may use on the unchanged design, drops those that fail there and orders
+the rest by that run's time. Each row then runs its unit's tests and the
+fixed top-level set, cheapest first, and stops at the first test that fails,
+so the row takes its cheapest killing test. The unit's tests are the
+folders given in ``UNIT_TESTS`` of the script (the package rows use the
+register block's tests). The fixed top-level set was chosen before the first
+run and is ``top_startup_large``, ``top_startup_small``, ``top_load_step``,
+``top_spare_swap``, ``top_ov_ccm``, ``top_uv_short``, ``top_commit_atomic``,
+``top_log_telem``, ``top_upset_voted``, ``top_upset_secded`` and
+``top_xs_death_12a``. ``top_xs_handover_12a`` is not in it because it fails
+on the design itself (``dv/known_issues.txt``). Rows that survive this are
+run with ``--extra`` against a second set of 26 longer top-level and
+two-controller tests (``EXTRA_SET`` in the script). ``scripts/mutants.py
+record`` writes the killing tests into the table.
+
+A row that no test can kill is either proved equivalent with eqy, with its
+``.eqy`` file in ``dv/mutants/`` and ``eqy`` in its test column, or names
+``none`` and is listed with its reason in ``dv/known_issues.txt``. ``make
+mutants-eqy`` re-runs the proofs on fresh copies. ``make mutants`` reports a
+proved row and a listed survivor without failing, and any other row that is
+not killed fails it.
+
+Results
+~~~~~~~
+
+Rows M050 to M209 (160 rows) were drawn over every file at once and
+committed before they were run. Twelve of them did not build (an enum value
+that another name already holds, or a width that no longer fits) and left
+the table. The figures below were measured by ``scripts/mutants.py hunt``
+(both sets) and confirmed by ``make mutants`` on the whole table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Rows
+     - Drawn now
+     - Earlier
+     - Table
+   * - Rows in the table
+     - 148
+     - 43
+     - 191
+   * - Killed by a test of the unit or of the fixed top-level set
+     - 123
+     - 42
+     - 165
+   * - Killed by the second set (``EXTRA_SET``)
+     - 2
+     - 0
+     - 2
+   * - Killed by a new test
+     - 1
+     - 0
+     - 1
+   * - Proved equivalent with eqy (``make mutants-eqy``)
+     - 3
+     - 0
+     - 3
+   * - Waived
+     - 0
+     - 1
+     - 1
+   * - Surviving, listed in ``dv/known_issues.txt``
+     - 19
+     - 0
+     - 19
+
+The killing tests of the earlier rows were named when those rows were drawn.
+M076 is killed by ``top_xs_handover_load_step`` and M202 by
+``top_xs_link_ber``. M111 (the sequencer's sign extension of the total
+current) is killed by ``seq_xs_resume_full_scale``, which drives a total
+current near both ends of its range during a ramp from the measured output.
+``cfg_reset_codes`` was written for the reset-word rows M087 and M114 and
+checks that the stored codewords after reset hold the specification's reset
+values. It passes on both copies, so those rows still survive.
+
+M105 and M136 change only the capacity guard of the SECDED encoder, which
+nothing else reads. ``dv/mutants/M105.eqy`` and ``M136.eqy`` prove
+``tk_secded_enc`` equal to the original at the three data widths that the
+design uses (18, 32 and 57 bits, through ``dv/mutants/tk_secded_widths.sv``).
+M199 widens the sequencer's target by one more bit before the sum is cut to
+its width, and ``dv/mutants/M199.eqy`` proves ``tk_seq`` equal to the
+original at its default parameters.
+
+The surviving rows fall into four groups, each row with its reason in
+``dv/known_issues.txt``:
+
+* Likely equivalent but not proved: undefined bits of reset words (M087,
+  M114, M123, M208), data registers loaded in every cycle where they are
+  read only with a valid flag (M093, M135). An eqy run on ``tk_cfg_apb`` for
+  M078 ended undecided.
+* Changes only in a trailing comment (M173, M184, M190). The draw now leaves
+  comments alone.
+* Behaviour that no passing test reaches: the cross-strap re-alignment and
+  role word (M057, M066, M100), where the planned-handover tests fail on the
+  design itself and so cannot kill anything, and the pre-bias count's seed
+  (M131).
+* Not analysed in the time: M120, M163, M169, M189 and M204.
+
+Every killing test is a unit test apart from M076 and M202, which use
+two-controller tests. ``make mutants JOBS=3`` ran the whole table in 2 min
+38 s on a machine shared with other runs (168 killed, 2 proved, 1 waived,
+20 listed survivors, 0 failed, before M199 was proved), well inside the 15
+minutes that CI allows, so the table needs no split.

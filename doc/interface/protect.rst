@@ -113,7 +113,8 @@ fails. A count of 0 acts as 1.
    * - OV
      - ``vout > ov_mv``
      - Rail active, no OV hold
-     - On the 2nd sample in a row
+     - On the 2nd sample in a row (see `OV discharge`_ for the case with
+       nothing switching)
    * - UV
      - ``vout < uv_mv``
      - REGULATE with ``ramping`` low
@@ -154,8 +155,10 @@ Fault response
        counted since it rose, and either way a hiccup is requested. It also
        ends, with no hiccup, when the rail leaves the active states
    * - OV, no channel switching
-     - A hiccup is requested at once and a START_FAIL event is raised with
-       the OV event
+     - With a channel ACTIVE or JOINING, the same hold runs as a discharge
+       (see `OV discharge`_), and its hiccup request comes with a START_FAIL
+       event. With none, a hiccup is requested at once and a START_FAIL
+       event is raised with the OV event
    * - UV, OC_TOTAL
      - Hiccup requested
    * - OT
@@ -166,6 +169,46 @@ Fault response
    * - Start time-out
      - A hiccup is requested at once and a START_FAIL event is raised with
        ``vout_sensed`` of the sequencer's status as its value
+
+OV discharge
+~~~~~~~~~~~~
+
+An output that is left above ``ov_mv`` with nothing switching, such as a
+pre-bias above the threshold or an output parked there by an overvoltage
+at no load, must be discharged before a start can succeed. Protection does
+it through the low sides, the same way as the hold while switching.
+
+When ``dpwm_all_switching`` is zero in PREBIAS, OV detection waits while
+any channel's role is WAKING, so that the stages that a start wakes can take
+part. In the other active states it never waits. The
+count goes on meanwhile, and OV is detected in the first cycle with no
+WAKING channel if the latest two samples were above ``ov_mv``, without
+waiting for a new sample. A stage that never raises ready is retired by the
+phase manager's ``ready_timeout_us``, and the PREBIAS time limit of the
+sequencer bounds the wait as a whole. If a channel is then ACTIVE or JOINING,
+``ov_hold`` rises. The DPWM turns on the low side of every ACTIVE or JOINING
+channel whose gate is open (role, ready, bias and drive ownership), whether
+it switches or not, so a retired, unpowered or unready stage is never
+driven. Each channel is tri-stated for the rest of its period when its
+current passes the negative limit (``OCP.neg_limit``) and turned on again at
+its next period start. The sequencer stays in PREBIAS while ``ov_hold`` is
+high.
+
+The discharge ends as the hold does: at the first sample with ``vout``
+below ``ref_mv``, which is 512 mV in PREBIAS, or after ``ov_hold_us``
+microsecond pulses. Either way a hiccup is requested together with a
+START_FAIL event that carries ``vout``, so the discharge counts as one
+failed start, and the restart after the hiccup delay begins from the
+discharged output. It also ends, with no request, when the rail leaves the
+active states. With no ACTIVE or JOINING channel left once nothing wakes, the
+start fails at once as before.
+
+For example, a start into 950 mV at no load with the reset settings wakes
+the six phases, discharges the output for the full 50 us to about 550 mV,
+counts one retry and reaches power-good about 1.1 ms after the hiccup. An
+overvoltage in regulation that leaves the output parked above ``ov_mv``
+costs two retries: the hiccup of the overvoltage and the discharge in the
+following start.
 
 A request is answered with a ``hiccup`` pulse while the retry count is below
 ``retry_limit``, and the count rises by one (saturating at 15). When the count
@@ -286,8 +329,9 @@ Fault log
 The fault log (``tk_protect_log``) keeps the last ``LOG_DEPTH`` drained
 events, 64 in the large build and 16 in the small one. Each entry is a
 ``log_entry_t`` (timestamp, code, channel and value, 57 bits) stored as a
-64-bit SECDED word in ``tk_ram_1p``, so the large build holds 4,096 bits and
-stays in flops. The write pointer, the fill count and the overflow count sit
+64-bit SECDED word in ``tk_ram_1p``. The large build's 4,096 bits sit in one
+SG13G2 SRAM macro and the small build's 1,024 bits in flops (see the library
+part). The write pointer, the fill count and the overflow count sit
 in one voted register.
 
 The buffer is circular. An entry goes to slot ``wr_ptr`` and the pointer
@@ -384,8 +428,9 @@ cycle t and holds the port for t and t + 1:
      - ``dropped``, nothing written back
    * - The slot holds an entry, the word is read in t and t + 1 is free
      - ``done``. The corrected word is written back re-encoded at the end of
-       t + 1 unless it has a double error. ``corrected`` or
-       ``uncorrectable`` tell what was found.
+       t + 1. A word with a double error is written back as it was read, so
+       it is left as it was. ``corrected`` or ``uncorrectable`` tell what was
+       found.
    * - The slot holds no entry, the word is read in t and t + 1 is free
      - ``done``. A word with a single error is written back corrected, and
        a word with a double error is replaced by the empty word (the
@@ -419,7 +464,7 @@ afterwards every word of the RAM is a valid code word.
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
-The flags ``shutdown``, ``latched`` and ``ov_hold``, the shutdown release
+The flags ``shutdown``, ``latched``, ``ov_hold`` and its discharge flag, the shutdown release
 flag, the retry count, the OV sample count, the UV and OC counts, the OV hold
 timer, the retry-clear timers and each stage's OT count are held in
 ``tk_tmr_reg`` instances that reload every cycle. So are the pending flag,
@@ -475,8 +520,15 @@ raises its source's lost count, and the interrupt rule.
      - One sample above the limit ignored, OV hold ended below target, OV
        hold time-out, both followed by a hiccup
    * - ``protect_ov_start_fail``
-     - OV in PREBIAS with nothing switching: no hold, hiccup counted,
-       OV, HICCUP and START_FAIL logged in order
+     - OV in PREBIAS with nothing switching and no ACTIVE or JOINING
+       channel: no hold, hiccup counted, OV, HICCUP and START_FAIL logged in
+       order
+   * - ``protect_ov_discharge``
+     - OV in PREBIAS with nothing switching: held back while two stages
+       wake, a discharge in the cycle after the last one turns ACTIVE, ended
+       below the reference and, in a second start, by ``ov_hold_us``, each
+       time with a hiccup counted and OV, HICCUP and START_FAIL logged. Then
+       in REGULATE a waking stage does not hold the OV back
    * - ``protect_start_timeout``
      - Start time-outs counted as hiccups up to the retry limit, then a
        latch, HICCUP and START_FAIL logged with the sensed output, and a
