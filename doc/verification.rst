@@ -161,6 +161,7 @@ configurations never set tighter bounds than these.
    * - ``a_apb_*``
      - APB4 rules at the port: setup then access, stable request during
        wait states, ``penable`` dropped after completion, no read strobes,
+       known request (``pwdata`` in the strobed bytes of a write included),
        known response, ``pslverr`` only with ``pready``
 
 The DPWM tri-states the pins in the cycle after it sees a cut cause, so a
@@ -455,6 +456,13 @@ overcurrent limit, as it should.
        mask written and committed, and the rail enabled again: the failed
        stage is never biased after the reset.
      - 500 us, ±1 %
+   * - ``top_retire_mask_reset_early_4``, ``_12``
+     - As ``top_retire_mask_reset`` with a reset of 4 or 12 cycles (``+reset_cycles``),
+       the ``RETIRE`` write in the first cycle after the release and ``COMMIT``
+       right behind it. Two ``STATUS`` reads must have no unknown bit and
+       ``commit_error`` clear, and the channel reads RETIRED before and after
+       the rail starts.
+     - Power-good within 2,000 us
    * - ``top_commit_atomic``
      - A shadow write right behind ``COMMIT``, with the rail off and eight
        times while it runs. The write waits for the copy, and the active
@@ -2246,7 +2254,10 @@ powered off), reset it, and restart it with the failed phase written into
 never be biased and the spare stays asleep, or without it (``_forget_``),
 where the detectors must retire it again within their count and the spare
 must then be ACTIVE. A short must lose its bias within 58 cycles, as in the
-``top_xs_retire_twin_*`` tests.
+``top_xs_retire_twin_*`` tests. In ``top_xs_lone_reset_early_4`` and ``_12``
+(``+early=1``) the reset lasts 4 or 12 cycles, the ``RETIRE`` write starts in
+the first cycle after the release and ``COMMIT`` follows at once, and two
+``STATUS`` reads must have no unknown bit and ``commit_error`` clear.
 
 .. list-table::
    :header-rows: 1
@@ -2327,9 +2338,15 @@ simulator's, so in Verilator a seed draws another sequence.
        draws keep their sequence, ``+forget_every``) the host forgets the
        mask, and each failed phase must be retired again within the
        detector count (43 cycles for a short, 1,850 otherwise) from its first
-       pulse. Seeds 112 and 117 (``top_xs_random_7`` and ``_8``) restart a
-       lone owner after phase faults, and ``top_xs_random_forget_1`` runs seed
-       112 with the host forgetting the mask
+       pulse. Seed 112 (``top_xs_random_7``) restarts a lone owner after a
+       phase fault, seed 117 (``_8``) draws no lone restart in this revision,
+       and ``top_xs_random_forget_1`` runs seed 112 with the host forgetting
+       the mask. ``top_xs_random_lone_restart_4``
+       and ``_12`` replace the draw with a fixed list (``+script=lone_restart``):
+       an open phase at ``+load_a``, the standby powered off, and a reset of the
+       lone owner for 4 or 12 cycles after which the host writes the mask.
+       ``top_xs_random_lone_restart_two`` adds a shorted phase ahead of the
+       open one (``+short_first=1``)
    * - Bit errors
      - 1,000 flips per million bit times in both directions (the rate of
        ``top_xs_link_ber``) for 100 to 1,000 us
