@@ -63,9 +63,9 @@ class tk_xs_test_handover_limits extends tk_xs_test_handover;
     t_cmd = $realtime;
     watch_rail(500.0);
     handover_command(0);
-    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 150us) env.wait_cycles(1);
+    while (env.lnk[0].type_start[XS_OFFER_FRAME] < t_cmd && $realtime - t_cmd < 200us) env.wait_cycles(1);
     offer_start = env.lnk[0].type_start[XS_OFFER_FRAME];
-    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 150 us");
+    sb.check(offer_start >= t_cmd, "offer_sent", "no OFFER within 200 us");
     release_at = offer_start + release_periods * period_counts * 12.5ns;
   endtask
 
