@@ -6,8 +6,11 @@ working concrete cases through it (R1 to R12). A second reading of the plan
 added six more cases (S1 to S6), and the detailed design of the cross-strap
 unit was worked through the same way before its RTL (X1 to X13). A proof
 added X14 and a test X15, and a review of their proposed fixes added X16 and
-X17. A review of the RTL added R15. Each row gives the failing case, its
-severity, the fix now in the design, and the test or run that covers it.
+X17. Reading the signed-off RTL added R13 to R16. The changes that answer
+R13 (retirements on the link) and R14 (the drop limit) were worked through
+by hand before their RTL, which added T1 to T6 and D1 to D5. Each row gives
+the failing case, its severity, the fix now in the design, and the test or
+run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
 

@@ -103,7 +103,10 @@ Proofs
        acknowledgement and armed ages free and frames delivered within 4
        cycles
      - Bounded, 100 cycles (``make formal-long``)
-     - No counterexample (``bmc`` in 650 s, ``meta`` in 452 s)
+     - No counterexample (``bmc`` in 650 s, ``meta`` in 452 s) on the RTL
+       before the drop limit was taken from the stop span. Not run on this
+       revision, whose ownership state has another layout than the free
+       bits of the long set name
 
 Run times
 ---------
@@ -226,11 +229,13 @@ drive permission and each channel's guard level are free as well, so the
 proof holds whatever the modulator and the guard request. The voted
 registers are the real ones.
 
-The property is written over the gate's own inputs, delayed by the
-harness parameter ``PIN_DELAY`` (0 today). When the pin becomes a flop that
-is loaded from next-state values, the harness feeds the gate as the channel
-then does and sets ``PIN_DELAY`` to 1, so the statement stays "the pin is
-high only if the gate's inputs allowed it in the cycle that decided it".
+The pins are flops loaded from the next values of the gate's inputs, so
+the harness holds ready and the drive permission in flops that stand for
+their source registers and feeds their next values, with the phase
+manager's next roles and bias, to the gate as the channel does. The
+property is written over the gate's inputs of the pin's own cycle
+(``PIN_DELAY`` 0): the pin is high only while the role, the bias and its
+history, ready and the drive permission allow it.
 
 The ``fault`` task finds that a fault in the cycle of a takeover is lost. In
 the cycle in which ``xs_all_ctrl.takeover`` loads the mirrored roles, those
@@ -305,7 +310,10 @@ handover rule with an 8-bit period). The link layer, the mirror and the
 scheduler are cut, together with the frame contents other than type, role
 and set number, a clock difference between the twins, and a pad that
 fails. The other payload bytes of a frame are free, so the period and the
-``release_periods`` byte of the OFFER take any value.
+``release_periods`` byte of the OFFER take any value, while the OFFER's stop
+span is the one its sender computed. Each twin's dead time, minimum times
+and duty clamp are free in every cycle, so a commit of them can fall into
+any step of a handover.
 
 In ``make formal`` the pair is checked to 40 cycles from reset. That covers
 a claim race from reset to the confirm step of the winner and the owner's

@@ -13,32 +13,23 @@ Failing tests and missed figures
 --------------------------------
 
 Planned handover, first duty of the new owner
-  The handover keeps the rail inside ±1 % and loses no pulse, but the new
-  owner's first duty word differs from the old owner's last by 29 to 40 duty
-  LSB against the 24 that the tests allow (``top_xs_handover_1a``, ``_12a``,
-  ``_36a``, ``_48a``, ``_small``, ``_n8_drift``, ``_after_swap``). The
-  standby's compensator word equals the owner's at the release. The step is
-  the loop's answer to the rail's move in the drive gap, where the body
-  diodes move the phase currents, plus the old owner's own movement between
-  two turn-ons of a channel (up to about 100 LSB). This is accepted as the
-  bumpless handover the product needs, and no further work is planned on it.
-  ``top_xs_handover_load_step`` fails the same 24 LSB limit by 34 LSB,
+  The handover keeps the rail inside ±1 % and loses no pulse, and at 12 to
+  48 A and in the small build the new owner's first duty word is within 1
+  duty LSB of the old owner's last. At 1 A (``top_xs_handover_1a``, 36 LSB),
+  after a swap (``top_xs_handover_after_swap``, 35 LSB) and with eight phases
+  at 1,000 ppm (``top_xs_handover_n8_drift``, 39 LSB) it misses the 24 LSB
+  that the tests allow. The standby's compensator word equals the owner's at
+  the release, and the step is the loop's answer to the rail's move in the
+  drive gap. ``top_xs_handover_load_step`` misses the same limit by 34 LSB,
   because the longer mirror sets now place its load step just before the
-  OFFER. The same design without the longer frames gives the same 34 LSB
-  with the step moved there.
+  OFFER.
 
-Shorted phase woken by a new owner
-  An owner that dies before a retirement has reached its twin (the bound is
-  2,110 cycles, 3,250 with one frame lost, redundancy part, Retirements on
-  the link) leaves a new owner that wakes the phase again. A shorted stage
-  conducts while it is biased, the rail collapses and does not come back
-  within the 500 us the tests allow (``top_xs_retire_twin_short_12a_2us``,
-  ``_12a_10us``, ``_48a_2us``, ``_48a_10us``, ``_12a_10us_small``,
-  ``top_xs_lone_reset_forget_short``). The short detector does not act while
-  the channel is WAKING after the takeover, and the cause has not been traced
-  to the end. ``top_xs_retire_twin_short_48a_50us_fresh`` (a standby just out
-  of reset taking over at 48 A) keeps the retired channel unbiased, but the
-  rail reads 0 mV 450 us after the takeover, not diagnosed.
+Start without an image into 48 A
+  ``top_xs_retire_twin_short_48a_50us_fresh``: a standby just out of reset
+  takes over at 48 A with no image, keeps the failed channel RETIRED from its
+  sticky mask and starts by the start rule with five phases into the load.
+  It enters REGULATE at 698 mV, UV trips 1.4 us later, and the 1 ms hiccup
+  delay outlasts the test's 500 us window.
 
 Re-detection time after a takeover or a lone restart
   An open phase or a stuck sensor that a new or restarted owner wakes is
