@@ -100,19 +100,51 @@ Every figure below comes from the make target named in its row. The targets
 are the customer's figures. Rows marked with an earlier revision were not
 measured again on this one.
 
-MEASURED_TABLE
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Compensator against double-precision lfilter, 100,000 random samples per bank | 99.9 % within 1 duty LSB, never more than 2 | 100.000 % within 1, largest 0.781 (bank 0) and 0.883 (bank 1) | `make test` (`comp_lfilter_bank0`, `_bank1`) |
+| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 11.1 mV | `make test` (`top_load_step`) |
+| Same step, settling to within ±1 % | at most 25 us | 12.4 us | `make test` (`top_load_step`) |
+| ADC sample to every channel's duty register | at most 8 cycles | 7 cycles | `make test` (`top_latency`) |
+| Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, rail during the swap | within ±3 % | 794.4 to 808.2 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, phase shares | within 10 % of average | 1.8 % (1.1 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over 42 cases; four small-build cases fail (known issues) | `make test` (`top_detect_*`) |
+| Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
+| 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
+| 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
+| Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, stored words at most 1,896 cycles, no pulse outside the on and off bounds, log unchanged | `make test` (`top_upset_*`) |
+| Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `_n7`) |
+| Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB there and 35 to 39 LSB at 1 A and in two other cases (known issues) | `make test` (`top_xs_handover_*`) |
+| Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.450 ns, 161,716 cells, 24,065 flops; small +0.738 ns, 123,294 cells, 18,801 flops | `make synth` |
+| Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
+| Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 149 killed, 2 proved equivalent with eqy, 1 waived, 20 survivors listed with their reasons | `make mutants` |
+| Tests | every test passes or is listed | 756 tests: 736 pass, 20 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
+| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
+| Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
+| Layout of the whole small build | as above | SMALL_PNR | `make pnr PNR_BUILDS=small` |
+| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known after reset, 11.55 mV undershoot and 5.35 us settling against the RTL's 11.5 mV and 5.4 us, on the layout of an earlier revision (not run on this one) | `make gate` |
+| KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not finished: stopped at their time limits (DRC 4,200 s on the small build and 1,613 s on the large build of an earlier revision); not run on this revision | `pnr/signoff.sh` |
 
 ## Known issues
 
 Each of these is described with its cause and its test in
 `doc/known_issues.rst`.
 
-- The large build's layout misses setup at the slow corner by 0.456 ns on
-  the SRAM macro's scrub write-back path. KLayout DRC and LVS did not finish
-  within their limits on either build, and the small build's equivalence
-  check gave no answer.
-- A planned handover's first duty step is 29 to 40 duty LSB against the 24
-  the tests allow, with the rail inside ±1 % and no pulse lost.
+- KLayout DRC and LVS did not finish within their time limits, and the
+  routed netlist was simulated only on an earlier revision. The large build
+  meets timing from the netlist built under the 20 % synthesis margin; from
+  a netlist built without it an earlier layout missed by 0.456 ns on the SRAM
+  macro's scrub write-back path.
+- Five small-build tests that passed before fail since the heartbeat
+  timeout's reset value went to 16 us, which moves every event to another
+  point of the switching period. One of them shows a gap in the
+  specification: a current sensor stuck between the per-phase limit and
+  full scale can start a hiccup before its phase is retired.
+- A planned handover's first duty step is 35 to 39 duty LSB against the 24
+  the tests allow at 1 A, after a swap and with eight drifting phases, with
+  the rail inside ±1 % and no pulse lost.
 - An open phase or stuck sensor woken by a new owner is retired again after
   3,500 to 6,000 cycles, against a figure that the specification no longer
   states. A standby just out of reset that takes over at 48 A without an
@@ -122,6 +154,6 @@ Each of these is described with its cause and its test in
 - Coverage is not in CI and was not run on this revision. The ownership
   proof is bounded and a phase fault in the takeover cycle can be lost
   (`drive_gate_fault`).
-- 19 mutants survive without a killing test or a proof.
+- 20 mutants survive without a killing test or a proof.
 - RETIRED roles are lost on a reset of a lone controller unless the host
   writes `RETIRE` again.
