@@ -233,70 +233,41 @@ Figure                          Large build    Small build
 Every net routed                yes            yes
 Router DRC violations           0              0
 Nets with antenna violations    0              0
-Setup WNS, slow                 -0.456         +2.255
-Setup TNS, slow                 -0.819         0
-Hold WNS, slow                  +0.499         +0.368
-Setup WNS, fast                 +5.333         +5.814
-Hold WNS, fast                  +0.139         +0.108
-Core area                       5.73 mm²       4.37 mm²
-Utilization                     45.4 %         45.8 %
-Cells                           173,123        135,328
-Flip-flops                      21,163         16,644
+Setup WNS, slow                 +0.175         +2.486
+Hold WNS, slow                  +0.528         +0.397
+Setup WNS, fast                 +5.345         +5.974
+Hold WNS, fast                  +0.141         +0.102
+Core area                       6.31 mm²       4.78 mm²
+Utilization                     45.1 %         45.8 %
+Cells                           188,385        146,307
+Flip-flops                      24,065         18,801
 SRAM macros                     1              0
 =============================== ============== ==============
 
-The hold TNS is zero at both corners in both builds, and so is the setup TNS
-at the fast corner.
+Both builds were laid out from netlists built under the synthesis margin
+(``make pnr``, the default). Setup and hold TNS are zero at both corners in
+both builds. Hold repair aims at 0.2 ns, and both builds end below that at
+the fast corner, while still above zero.
 
-The large build misses setup at the slow corner on two endpoints, both in
-the scrub write-back of the fault log, and meets it everywhere else with
-+0.927 ns or more. Both paths start at the clock of the SRAM macro
-(``u_protect.u_log.u_ram.g_macro.g_bank[0].u_sram``) and end at its write
-data (``A_DIN[23]`` is the worst). The read data leaves the macro 5.57 ns
-after its clock, passes the SECDED decoder and encoder of ``tk_protect_log``
-and the write-back select, and reaches the data pin 12.3 ns after the clock
-edge. The macro asks for about 1 ns of hold on its data pins, so hold repair
-put a delay cell of 1.18 ns on the pin, which this path then also crosses.
-In an earlier layout of this build the write enables waited for the
-decoder's double-error flag and missed the macro's enable setup by 2.5 ns in
-placement. The write-back now always writes in its second cycle (a word with
-a double error in an occupied slot is written back as it was read), which
-removed the decoder from the enables and left the data path above. A fix
-belongs in ``tk_protect_log``: register the decoded word and write it back
-one cycle later, which makes a scrub step three cycles long and changes the
-scrub port's timing. It was not made.
-
-The small build was laid out from a netlist of the RTL before the scrub
-write-back change. Its worst setup path at the slow corner runs from the input
-``paddr[6]`` (4 ns of input delay) into a shadow codeword of the register
-file (``u_cfg.u_regs.g_word[27].shadow_code_q``), and its worst hold path at
-the fast corner from ``u_timebase.timestamp_q`` to
-``u_protect.prot_cfg_status``. Hold repair aims at 0.2 ns, and both builds end
-below that at the fast corner, while still above zero.
-
-Static timing of the synthesized netlists with wires by fan-out is far more
-pessimistic than the routed result. The small build meets setup at the slow
-corner with +2.255 ns from a netlist that the same timing failed by 2.256 ns,
-and the large build meets it on every path but the two above. The large build's miss is on the macro's write-back path alone. Whether the
-margin would close it was not tried, because no layout from a netlist built
-under the margin was run, so ``make synth`` and ``make pnr`` keep the margin
-by default.
+The path to watch in the large build is the scrub write-back of the fault
+log. The macro's read data leaves it about 5.6 ns after its clock, passes
+the SECDED decoder and encoder of ``tk_protect_log`` and the write-back
+select, and goes back to the macro's data pins, where hold repair adds a
+delay cell because the macro asks for about 1 ns of hold. A layout from a
+netlist built without the margin missed setup on this path by 0.456 ns. A
+fix belongs in ``tk_protect_log``: register the decoded word and write it
+back one cycle later, which makes a scrub step three cycles long and changes
+the scrub port's timing. It was not made, so ``make synth`` and ``make pnr``
+keep the margin.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make pnr`` proves the routed netlist of each build equal to the RTL with
 the equivalence checker, from two cycles of reset and with the SRAM macro
-compared at its pins (``tools/README.rst`` gives the job). The large build's
-routed netlist was proved equal to the RTL of this revision (exit 0, in mode
-reset with registers free). That check was run by the equivalence step of
-``tools/pnr_top.sh`` alone (``PNR_EQ_ONLY=1``) on the layout of ``make pnr``.
-
-The small build's netlist was synthesized from the RTL before the scrub
-write-back change, and its check against the RTL of this revision ended
-without a verdict when its budget of 3,600 s ran out (exit 2). It is not
-proved. A check of the same netlist against the RTL it was synthesized from,
-run by hand, was still running when this document was written.
+compared at its pins (``tools/README.rst`` gives the job). Both builds'
+routed netlists were proved equal to the RTL of this revision (exit 0, in
+mode reset with registers free, not paired one to one).
 
 KLayout DRC and LVS
 ~~~~~~~~~~~~~~~~~~~
@@ -305,12 +276,11 @@ KLayout DRC and LVS
 (``run_drc.py`` with the full deck, 4 parts) and LVS (``run_lvs.py`` in deep
 mode, against the routed netlist written as CDL by OpenROAD from the final
 DEF) on the GDS of a build, each under a wall-clock limit. It is not part of
-``make pnr``. Both checks were started on each build as soon as its GDS
-existed. On the small build the DRC was stopped at its limit of 4,200 s
-without a result, and the LVS, under the same limit, had not ended when this
-document was written. On the large build both were started with a limit of
-1,613 s and had not ended when this document was written. Neither check has
-a verdict on either build, so both count as not passed.
+``make pnr``. On the layouts of an earlier revision the small build's DRC
+was stopped at its limit of 4,200 s without a result and its LVS did not end
+under the same limit, and the large build's DRC and LVS were stopped at
+1,613 s. Neither check has a verdict on either build, and neither was run on
+the layouts of this revision, so both count as not passed.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -330,30 +300,28 @@ checkers reach into the RTL hierarchy and are not run on the netlist.
 
 On the routed netlist of the large build, ``tk_gate_reset_tb`` found no
 unknown control output in the 64 cycles after reset. The load step gave the
-same figures as ``top_load_step`` on the RTL, and every check of the test
+same figures as ``top_load_step`` on the RTL, and all 25 checks of the test
 passed:
 
 =============================== ============= =============
 Figure                          RTL           Routed netlist
 =============================== ============= =============
-Undershoot of the 12 A to 36 A  11.55 mV      11.55 mV
+Undershoot of the 12 A to 36 A  11.07 mV      11.07 mV
 step
-Settling to 1 %                 5.35 us       5.35 us
-Mean output before the step     799.997 mV    799.997 mV
-Overshoot of the release        14.68 mV      14.68 mV
+Settling to 1 %                 12.38 us      12.38 us
+Mean output before the step     799.78 mV     799.78 mV
+Overshoot of the release        17.81 mV      17.81 mV
 =============================== ============= =============
 
 The RTL figures come from ``make test`` (``top_load_step``), those of the
-netlist from ``make gate``.
+netlist from ``make gate``, both on this revision.
 
 What was not run
 ----------------
 
-* A layout of either build from a netlist built under the synthesis margin.
+* A layout of the large build from a netlist built without the synthesis
+  margin on this revision, and the fix of its write-back path (see above).
 * A complete KLayout DRC or LVS of either build (see above).
-* A proof of equivalence of the small build's routed netlist.
-* The fix of the large build's write-back path (see above), and a layout
-  of the small build from the RTL after the scrub write-back change.
 * The typical corner.
 * Signal integrity, IR drop and electromigration.
 * A timed gate-level simulation. ``make gate`` runs without the cells'

@@ -2579,7 +2579,8 @@ nothing else reads. ``dv/mutants/M105.eqy`` and ``M136.eqy`` prove
 design uses (18, 32 and 57 bits, through ``dv/mutants/tk_secded_widths.sv``).
 M199 widens the sequencer's target by one more bit before the sum is cut to
 its width, and ``dv/mutants/M199.eqy`` proves ``tk_seq`` equal to the
-original at its default parameters.
+original at its default parameters. Its line later changed and the row left
+the table with its proof.
 
 The surviving rows fall into four groups, each row with its reason in
 ``dv/known_issues.txt``:
@@ -2590,14 +2591,15 @@ The surviving rows fall into four groups, each row with its reason in
   M078 ended undecided.
 * Changes only in a trailing comment (M173, M184, M190). The draw now leaves
   comments alone.
-* Behaviour that no passing test reaches: the cross-strap re-alignment and
-  role word (M057, M066, M100), where the planned-handover tests fail on the
-  design itself and so cannot kill anything, and the pre-bias count's seed
-  (M131).
+* Behaviour that no passing test reaches: the cross-strap re-alignment
+  (M066, M100), the standby's x0 mark (M076, whose killing test now fails on
+  the design itself), the owner's armed age (M086, whose killing test changed
+  meaning with the rule that a period commit no longer disarms the armed
+  standby) and the pre-bias count's seed (M131).
 * Not analysed in the time: M120, M163, M169, M189 and M204.
 
-Every killing test is a unit test apart from M076 and M202, which use
-two-controller tests. ``make mutants JOBS=3`` ran the whole table in 2 min
-38 s on a machine shared with other runs (168 killed, 2 proved, 1 waived,
-20 listed survivors, 0 failed, before M199 was proved), well inside the 15
-minutes that CI allows, so the table needs no split.
+Every killing test is a unit test apart from M202, which uses a
+two-controller test. On this revision ``make mutants`` runs 172 rows in about
+2 minutes on 4 jobs: 149 killed, 2 proved equivalent, 1 waived and 20 listed
+survivors, 0 failed. Nineteen rows left the table when later work rewrote
+their lines, M057 and M199 among them.

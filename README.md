@@ -123,17 +123,16 @@ measured again on this one.
 | Tests | every test passes or is listed | 756 tests: 736 pass, 20 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
 | Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
 | Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
-| Layout of the whole small build | as above | SMALL_PNR | `make pnr PNR_BUILDS=small` |
-| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known after reset, 11.55 mV undershoot and 5.35 us settling against the RTL's 11.5 mV and 5.4 us, on the layout of an earlier revision (not run on this one) | `make gate` |
-| KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not finished: stopped at their time limits (DRC 4,200 s on the small build and 1,613 s on the large build of an earlier revision); not run on this revision | `pnr/signoff.sh` |
+| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.486 ns (slow) and +5.974 ns (fast), hold +0.397 ns (slow) and +0.102 ns (fast); 4.78 mm2 core at 45.8 %, 146,307 cells, 18,801 flops; equivalence proved from a reset | `make pnr PNR_BUILDS=small` |
+| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known after reset; 11.07 mV undershoot and 12.4 us settling, equal to the RTL run, 25 checks pass | `make gate` |
+| KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not finished: stopped at their time limits on an earlier layout (small build DRC 4,200 s, large build DRC 1,613 s); not run on this revision | `pnr/signoff.sh` |
 
 ## Known issues
 
 Each of these is described with its cause and its test in
 `doc/known_issues.rst`.
 
-- KLayout DRC and LVS did not finish within their time limits, and the
-  routed netlist was simulated only on an earlier revision. The large build
+- KLayout DRC and LVS did not finish within their time limits. The large build
   meets timing from the netlist built under the 20 % synthesis margin; from
   a netlist built without it an earlier layout missed by 0.456 ns on the SRAM
   macro's scrub write-back path.
