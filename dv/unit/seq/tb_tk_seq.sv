@@ -1646,11 +1646,9 @@ module tb_tk_seq;
     leave_to_off();
   endtask
 
-  // Total current near both ends of its range at a ramp from the measured
-  // output. A sum in the top half of the positive range still backs the ramp
-  // off, and one in the bottom half of the negative range never does.
-  task automatic test_xs_resume_full_scale();
-    int ref_before;
+  // Unplanned takeover at 700 mV with the phases late, into the ramp from the
+  // measured output, 20 us into that ramp
+  task automatic measured_ramp_700();
     takeover_unready(SEQ_REGULATE, 800, 700.0);
     plant.twin_on = 1'b0;
     plant.leak_mv = 0.0;
@@ -1659,6 +1657,14 @@ module tb_tk_seq;
     wait_cycles(3);
     if (ctrl.state != SEQ_RAMP) fail($sformatf("ramp from 700 mV went to %s", ctrl.state.name()));
     wait_cycles(20 * CLK_PER_US);
+  endtask
+
+  // Total current near both ends of its range at a ramp from the measured
+  // output. A sum in the top half of the positive range still backs the ramp
+  // off, and one in the bottom half of the negative range never does.
+  task automatic test_xs_resume_full_scale();
+    int ref_before;
+    measured_ramp_700();
 
     ref_before = int'(adc_ref_code);
     itotal_in = itot_t'(3000);
@@ -1708,14 +1714,7 @@ module tb_tk_seq;
     // The ramp from the measured output backs off above 7/8 of the current limit
     begin
       int ref_before;
-      takeover_unready(SEQ_REGULATE, 800, 700.0);
-      plant.twin_on = 1'b0;
-      plant.leak_mv = 0.0;
-      wait_cycles(500);
-      ready_force_value = 1'b1;
-      wait_cycles(3);
-      if (ctrl.state != SEQ_RAMP) fail($sformatf("ramp from 700 mV went to %s", ctrl.state.name()));
-      wait_cycles(20 * CLK_PER_US);
+      measured_ramp_700();
       ref_before = int'(adc_ref_code);
       itotal_in = itot_t'(1261);
       wait_cycles(20 * int'(cfg.ramp_div));
