@@ -72,21 +72,29 @@ class tk_xs_test;
     end
   endtask
 
-  // A new owner takes its roles from the adopted image, so a ROLES value read before drive_oe rose
-  // is stale. Until the next poll after the takeover the checker uses the image's RETIRED channels,
-  // and no retired channel at all when there was no valid image.
+  // A new owner takes its roles from the adopted image and its sticky retired mask, so a ROLES
+  // value read before drive_oe rose is stale. Until the next poll after the takeover the checker
+  // uses the predicted sticky mask, with the image's RETIRED channels when the image is valid. At a
+  // drop the controller keeps its own retired channels as its sticky mask, which the last poll gives.
   task automatic takeover_watch(int c);
     bit oe_before;
     bit image_before;
+    logic [7:0] sticky_before;
     forever begin
       env.wait_cycles(1);
       if (env.bif.pad_oe[c] === 1'b1 && !oe_before) begin
         takeovers_seen[c]++;
         for (int k = 0; k < env.num_ch; k++)
-          env.bif.retired_read[c][k] = image_before && env.rx[c].image_role(k) == 3'd6;
+          env.bif.retired_read[c][k] = sticky_before[k] ||
+              (image_before && env.rx[c].image_role(k) == 3'd6);
       end
+      if (env.bif.pad_oe[c] !== 1'b1 && oe_before && env.side[c].powered && env.rif[c].rst_n === 1'b1)
+        for (int k = 0; k < env.num_ch; k++) env.rx[c].sticky[k] = env.bif.retired_read[c][k];
       oe_before = env.bif.pad_oe[c] === 1'b1;
-      if (!oe_before) image_before = env.rx[c].set_valid_known && env.rx[c].set_valid;
+      if (!oe_before) begin
+        image_before = env.rx[c].set_valid_known && env.rx[c].set_valid;
+        sticky_before = env.rx[c].sticky;
+      end
     end
   endtask
 
