@@ -4,7 +4,8 @@ Reference model
 The project has one transaction-level reference model. It was written from
 the interface specification alone, without reading the RTL of any unit, and
 every expected value in the compensator's own testbench comes from it or from
-SciPy's lfilter. It has four parts.
+SciPy's lfilter. It has four parts, and the two-controller testbench has
+its own model of the cross-strap (see Cross-strap ownership model).
 
 .. list-table::
    :header-rows: 1
@@ -602,6 +603,70 @@ period tick falls exactly two cycles before a sample's cycle 7 or 9, which
 the random traffic of seed 1 no longer hits, so ``comp_avp`` places the tick
 at every offset.
 
+Cross-strap ownership model
+---------------------------
+
+The two-controller testbench (``dv/xs``) predicts the link and the drive
+ownership from what it sees at the pins, without reading either controller.
+Two parts do the work.
+
+``tk_xs_decoder`` (``dv/xs/tk_xs_frames.svh``) is a receiver that follows the
+link rules of the redundancy part. One decoder listens at each controller's
+receive pin and one at each transmit pin. It checks every frame's CRC and
+length, stages the five mirror parts of a set, adopts a complete set and
+ages it out after 350 us, and applies RETIRE frames by their number. It also
+keeps the standby's sticky retired mask by the rules of Retirements on the
+link: every valid frame of an owner ORs its mask in, an adoption sets it to
+the image's RETIRED channels and the masks since part 0, and a reset clears
+it. Every STATUS frame a controller sends must acknowledge the set that its
+own received frames give (``status_frames_wrong_set``), a standby's
+reference must follow the image's (``standby_reference_mismatch``), and the
+tests compare a new owner's roles and reference with the image it expected,
+sticky mask applied.
+
+``tk_xs_model`` (``dv/xs/tk_xs_env.svh``) checks ownership and its timing on
+every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``oe_with_claim``
+     - ``drive_oe`` rises only with the controller's claim and the line
+       asserted
+   * - ``claim_listen``, ``claim_heartbeat``, ``claim_holdoff``
+     - An unplanned claim comes no earlier than ``hb_timeout_us`` +
+       ``holdoff_us`` after reset, ``hb_timeout_us`` after the last owner
+       frame and ``holdoff_us`` after the line was released, each less 1 us
+       for the synchronizers
+   * - ``armed_claim``, ``armed_claim_token``
+     - An armed claim needs an OFFER received and an ACCEPT sent after it,
+       and the line released for at least two cycles
+   * - ``claim_pulse``
+     - The arbitration pulse is 10 cycles for ID 0 and 4 for ID 1
+   * - ``release_command``, ``release_instant``, ``release_limit``
+     - A running owner gives up the drive only after ``CMD.handover`` and an
+       OFFER, no earlier than 1 us before the release instant and no later
+       than the drop limit L of the owner's fields plus 5 cycles after it
+   * - ``reclaim``
+     - The old owner claims again when the line stayed released through its
+       decision at L + 77 cycles after the drop, and only then
+   * - ``line_claimed``
+     - A running controller never leaves the line released for longer than
+       ``hb_timeout_us`` + ``holdoff_us`` + 2 us
+   * - Roles in ``XS_STATUS``
+     - The roles that the pins and frames allow (LISTEN, STANDBY or ARMED,
+       OWNER or HANDING_OVER), checked away from the 2 us around any change
+
+The bound checker of the testbench top takes the RETIRED channels of each
+controller from ``ROLES``, polled every 5 us. At a takeover it uses the
+decoder's sticky mask and, with a valid image, the image's RETIRED
+channels until the next poll, and at a drop the controller's own retired
+channels become its sticky mask. No channel in that set may be biased or
+driven by the controller (``retired_channel_driven``).
+
 What the model leaves out
 -------------------------
 
@@ -629,6 +694,11 @@ What the model leaves out
   sigma-delta dither, no ripple in the averaged run, no capacitor ESR and no
   minimum on- or off-time. The transient path would act only above a 40 mV
   error with the reset configuration, and the predicted dip stays below it.
+* The cross-strap model does not predict the ownership of the drive from
+  the frames alone. It checks each claim and release against the rules
+  when it happens, so a controller that never claims is caught only by
+  ``line_claimed``. A host clear of a retired channel less than 5 us
+  before a drop is not in the polled mask.
 * The phase-manager model does not model the voted registers. No upset is
   injected, so ``pm_scrub_tmr_err`` is only checked to stay low.
 * The phase-manager model gives no value for ``skip_fire`` and ``skip_on``
