@@ -1,2605 +1,1593 @@
 Verification
 ============
 
-The top-level testbench closes the loop of ``tk_dpc_top`` on a model of the
-power train. It drives the controller through its ports only, like a board
-would: an APB4 host, a window ADC that measures the modelled output, one
-smart power stage per channel and an averaged buck plant behind the stage
-pads. Two internal signals of the top are read as well, because the
-specification names them as observation points: the channel duty registers
-``dpwm_all_chan_duty`` and the clock-gate enables ``vloop_gate_en``,
-``bal_gate_en`` and ``scrub_gate_en``. The tests were written from the
-specification, without reading the RTL of the units.
-
-Every test is self-checking on a fixed seed. It prints each figure it
-measures as a ``MEASURE`` line with its limit, a summary of its checks and
-then ``TEST PASSED`` or ``TEST FAILED``. A test that checked nothing does not
-pass.
-
-Testbench
----------
-
-The environment is made of plain SystemVerilog classes in
-``dv/env/tk_tb_pkg.sv``. There is no methodology library. Everything that
-moves with the clock runs in one step per cycle on the falling edge, so the
-models see the values that the controller held during that cycle and their
-outputs are stable at the next rising edge.
+We verify the controller in simulation at three levels, and prove the
+properties that a simulation reaches only by luck. A closed-loop top-level
+testbench runs ``tk_dpc_top`` on a model of the power train, the unit
+testbenches check each unit cycle by cycle against a model written from its
+part of the specification, and a two-controller testbench puts two
+controllers on one set of stages. Every test is self-checking on a fixed
+seed. It prints each figure it measures as a ``MEASURE`` line with its limit,
+then a summary of its checks and ``TEST PASSED`` or ``TEST FAILED``. A test
+that checked nothing fails, and so does a test that hits its cycle watchdog.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
-
-   * - Part
-     - Job
-   * - ``tk_apb_driver``
-     - APB4 transfers with a random idle gap (0 to 3 cycles by default),
-       random ``pprot``, byte strobes as asked, a wait-state count and a
-       time-out of 400 cycles. A transfer that meets a reset is abandoned.
-   * - ``tk_apb_monitor``
-     - Counts completed transfers and error responses at the port
-   * - ``tk_reg_model``
-     - Shadow and active copies of the 24 configuration registers from the
-       reset values and write masks of ``tk_pkg``, byte strobes, commit,
-       coefficient words, and the expected ``PSLVERR`` of every access
-   * - ``tk_adc_model``
-     - Window ADC, described below, with optional Gaussian noise, spikes
-       added to chosen samples and whole samples replaced by given codes
-   * - ``tk_stage_model``
-     - One smart stage per channel: ready after bias, hold-up after bias
-       falls, current and temperature samples, and fault injection
-   * - ``tk_plant``
-     - Averaged per-phase buck, integrated at the 12.5 ns clock step
-   * - ``tk_pulse_monitor``
-     - Pulse widths, off-times, dead time and turn-on instants at every
-       stage input, as the stage sees it behind its pad. A short pulse is a
-       runt unless the pad was released or the DPWM saw a negative-limit or
-       shutdown cut in its last cycle
-   * - ``tk_vout_monitor``
-     - Minimum, maximum, mean and settling time of the output in a window
-   * - ``tk_share_monitor``
-     - Per-phase mean currents and their largest deviation from the average
-   * - ``tk_scoreboard``
-     - Collects checks and measurements and prints the verdict
-   * - ``tk_upset``
-     - Flips one bit of a named signal by force and release
-
-The pads are modelled in ``tk_tb_top``: while ``drive_oe`` is low every
-stage sees its PWM, enable and bias inputs released (tri-state, bias off). The
-shared drive-enable line is driven by ``drive_claim`` alone, since no twin
-controller is on it yet.
-
-Plant-side models
-~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Model
-     - Behaviour and defaults
-   * - Window ADC
-     - One conversion every 16 cycles. The code delivered with ``adc_valid``
-       in cycle t is round((R - Vout) / 2 mV), clipped to [-256, 255], with R
-       the ``adc_ref_code`` of cycle t - 16 and Vout of the same cycle.
-       Noise is off unless a test sets it.
-   * - Stage ready
-     - Rises 10 us after bias rises, falls 5 us after bias falls
-   * - Stage current
-     - Instantaneous phase current, 50 mA per LSB, saturated to 10 bits,
-       every 16 cycles (channel k sampled 2k cycles after channel 0)
-   * - Stage temperature
-     - 45 degC plus 2.5 degC per ampere, slowly filtered, every 80 cycles
-   * - Power train
-     - 5 V in, 220 nH per phase, 3 mF output, 2.6 to 3.5 mOhm per phase
-       (every phase different), 0.7 V body diodes, 12 A stages
-   * - Tri-state
-     - The switch node sits at -0.7 V or 5.7 V while the inductor current
-       freewheels, and the current stops at zero
-   * - Load
-     - A current sink with a programmed slew. Below 0.6 V it scales with
-       the output, so a cold start does not see a fixed current.
-
-The stage faults are:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Fault
-     - Model
-   * - Open phase
-     - The phase current stays zero
-   * - Shorted FET
-     - The switch node is held at the input while the stage is biased
-   * - Stuck sensor
-     - The current sample freezes at its last value
-   * - Overtemperature
-     - The temperature sample reads 160 degC
-   * - Ready lost
-     - The stage turns both FETs off and drops ready
-
-Port checker
-~~~~~~~~~~~~
-
-``dv/sva/tk_top_checker.sv`` is bound to every instance of ``tk_dpc_top`` and
-reads its ports, and in addition the two cut causes of the DPWM part that no
-port shows (``bal_dpwm_neg_limit`` and ``prot_all_ctrl.shutdown``). The
-pulse bounds are the reset values of ``DPWM`` (minimum on-time 4, minimum
-off-time 4 and dead time 2 counts), taken from ``tk_pkg``, so random
-configurations never set tighter bounds than these.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Assertion
-     - Rule
-   * - ``a_reset_outputs``
-     - While ``rst_n`` is low and at the first two edges after it rises,
-       every stage output, ``drive_oe``, ``drive_claim``, ``pgood``, ``irq``
-       and ``pready`` are low and ``xs_tx`` is high
-   * - ``a_enable_needs_bias``
-     - ``stage_pwm_en`` only with ``stage_bias_en``. A retired phase has no
-       bias, so this also covers "no phase driven while retired".
-   * - ``a_enable_needs_ready``
-     - ``stage_pwm_en`` low within 3 cycles of ``stage_ready`` falling
-       (two synchronizer flops and the output flop)
-   * - ``a_no_drive_without_oe``, ``a_drive_starts_released``
-     - No stage enabled one cycle after ``drive_oe`` falls, and none enabled
-       when it rises
-   * - ``a_min_on``
-     - A high-side pulse lasts at least the minimum on-time, unless the
-       channel loses bias or drive within two cycles of its end, or its
-       ``bal_dpwm_neg_limit`` or ``prot_all_ctrl.shutdown`` is high in the
-       last cycle of the pulse
-   * - ``a_min_off``
-     - The gap between two high-side pulses lasts at least the minimum
-       off-time
-   * - ``a_no_shoot_through``, ``a_dead_time``
-     - Between a high-side and a low-side interval the stage is tri-stated
-       for at least the dead time
-   * - ``a_apb_*``
-     - APB4 rules at the port: setup then access, stable request during
-       wait states, ``penable`` dropped after completion, no read strobes,
-       known request (``pwdata`` in the strobed bytes of a write included),
-       known response, ``pslverr`` only with ``pready``
-
-The DPWM tri-states the pins in the cycle after it sees a cut cause, so a
-negative-limit or shutdown cut ends a pulse exactly one cycle after the cause
-was high. The checker and ``tk_pulse_monitor`` excuse a short pulse only in
-that case, and the monitor takes the same two nets through ``tk_obs_if``. A
-pulse cut in any other way is still a runt. To see that the check still
-fails, the channel's cut was forced high for one cycle in a local run of
-``top_neg_limit``, two cycles into a pulse. Both ``a_min_on`` and the
-monitor flagged the pulse, while the negative-limit cuts of the same run
-passed.
-
-Reference-model checker
-~~~~~~~~~~~~~~~~~~~~~~~
-
-Every top-level test runs ``tk_model_check``, which predicts every word that
-reaches the channel duty registers with the bit-exact compensator model and
-every phase-manager decision with the phase-manager model, and compares both
-with the design in every cycle. It reads the ADC samples at the port and, for
-everything else, the internal nets that the specification names (listed
-below), through the interface ``tk_obs_if``. The coefficient words come from
-the register model (reset words and the host's accepted writes), not from the
-design's store.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Part
-     - Inputs read from ``tk_dpc_top``
-   * - Voltage loop
-     - ``cfg_vloop_cfg``, ``seq_all_ctrl``, ``trans_all_ctrl``,
-       ``pm_vloop_hold``, ``seq_vloop_preload``, ``trans_vloop_preload``,
-       ``pm_vloop_preload``, ``seq_vloop_ff``, ``bal_all_itotal``,
-       ``dpwm_all_period_tick``
-   * - Duty mixer
-     - ``bal_dpwm_trim``, ``pm_dpwm_ctrl``, ``pm_all_role``, and
-       ``dpwm_all_chan_duty`` as the observation point
-   * - Phase manager
-     - ``cfg_pm_cfg``, ``cfg_all_cmd``, ``seq_all_ctrl``,
-       ``seq_all_status``, ``sync_all_ready``, ``tb_all_tick_us``,
-       ``bal_all_itotal``, ``bal_pm_phase_fault``, ``prot_pm_phase_fault``,
-       ``dpwm_all_period_tick``, ``vloop_all_err_s2``,
-       ``vloop_dpwm_duty_s6``, ``trans_all_ctrl``
-
-The voltage loop follows the cycle rules of the compensator scoreboard (see
-the reference model document): spike filter in cycle 1, e[n] with the AVP
-correction of cycle 2, admission, emission and commit from the holds and
-preloads of cycles 1 to 10, preload source by priority, and the AVP product
-slot. For an update in cycle t the mixer's words are formed from the trims,
-roles and join fields of cycle t, clamp(u + trim_k, 0, 4095) and then at most
-``join_duty`` for a JOINING channel while ``join_valid`` is high, and every
-channel's register must hold them in cycle t + 1 when ``seq_all_ctrl.run`` is
-high in cycle t. After a cycle with ``run`` low every register must hold 0,
-and in every other cycle the registers must hold their value. The phase-manager model is stepped once a
-cycle, and its roles, bias, ``N``, ``skip_mode``, ``join_valid``,
-``join_duty`` (while valid), ``pm_vloop_hold`` and ``pm_vloop_preload`` are
-compared. The first difference there ends the phase-manager comparison for
-the test, because the model no longer shares the design's state. The events
-and summary outputs are compared in the unit testbench only. Both models are
-reset while ``rst_n`` is low and for four cycles after it rises, which covers
-the reset synchronizer.
-
-Each test prints the number of duty words compared and skipped, the hold
-cycles checked, and the phase-manager cycles compared with the role and ``N``
-changes seen. A test fails on any difference, and a test that reached
-REGULATE fails if it compared no duty word or no phase-manager cycle. A test
-can pause the comparison for a mode that the models do not cover, and the
-skipped words are then counted. No test pauses it at present. The transient
-overrides, the join ramp's limit and the trims need no pause, because they
-reach the duty registers only through the preload, ``join_duty`` and the
-trims, which the checker reads. The DPWM's sample correction is read the same way
-(``u_dpwm.u_mixer.equal_corr``). Note that this leaves three inputs of the
-words unpredicted at the top level: the trims and the transient path's
-handback duty come from units that have no reference model, and the sample
-correction is predicted only in the DPWM's own testbench (``dpwm_equalize``). ``join_duty`` is predicted by the
-phase-manager model, and the handback duty is checked against its formula in
-``top_transient``.
-
-The checker's objects are built in the thread that draws the testbench's
-random numbers, which would move every later draw, so the thread's random
-state is saved before and restored after they are built. Without this,
-``top_random_s3`` drew another configuration, which failed to regulate (see
-Results).
-
-To show that the comparison can fail we planted two deliberate test bugs in a
-copy of the checker and ran ``top_load_step``: a mixer without the trim gave
-differences on the channels with a trim of 1 from cycle 2,140, and KD raised
-by 2,048 in bank 0 gave 13,080 differing words of 23,688.
-
-Upsets
-~~~~~~
-
-The upset helper takes up to eight signal paths as defines
-(``TK_UPSET_PATH0`` to ``TK_UPSET_PATH7``), each with an optional reference
-(``TK_UPSET_REF<n>``). The paths start at ``tk_tb_top``, so a path into the
-controller begins with ``dut`` (for example
-``dut.u_phase_mgr.u_demand.copy1_q``). With ``TK_UPSET_SCOPE`` set to a unit's
-module name the helper is bound into that unit instead, and the paths start at
-the unit's scope. The test ``upset`` forces each path with one bit flipped
-after a falling edge and releases it before the rising edge, so the flipped
-value stays until the logic next writes the path, as a real upset would. This
-is the injection that the library part of the specification gives for
-``tk_tmr_reg``. A bit index past the top of the path flips its top bit, which
-is how the tests reach the top bit of a counter without knowing its width.
-
-A voted copy (``copy0_q``, ``copy1_q`` or ``copy2_q`` of a ``tk_tmr_reg``) is
-named with another copy of the same register as its reference. A SECDED word
-or an offset table entry is named alone and must come back to the value it had
-before the upset. The helper watches the path for ``+upset_check_cycles``
-cycles and reports the first cycle from which it stayed repaired, and the test
-checks that figure against ``+upset_repair_max``: one cycle for a voted
-register, and 4,096 cycles (one scrub pass, or one rewrite of the offset table)
-for the others.
-
-With ``TK_LOCKSTEP`` defined, ``tk_tb_top`` holds a second controller,
-``dut_ref``, on the same inputs as ``dut``. It is never upset, so its outputs
-are what ``dut`` would have driven without the upset. Every output of the two
-is compared on every falling edge, read data included, except the read data of
-``FAULT_STATUS``, ``FAULT_RAW``, ``STORE_STATUS`` and ``TMR_STATUS``, which
-report the upset. A test with the lockstep reference passes only with no
-differing cycle. This is the check that an upset "changes no output". An
-upset of the offset table is allowed to move turn-on instants until the next
-rewrite, so those tests run without the reference and rely on the pulse bounds
-and the rail band instead. We checked that the comparison can fail by running
-the offset table upsets with the reference, which gave 651 differing cycles.
-
-Before each upset the test can clear the counters with ``CMD.clear_counters``
-(``+upset_clear_counts``). After a voted upset the nibble of ``TMR_STATUS``
-of the register's unit must be one higher and every other nibble unchanged.
-After a SECDED upset ``STORE_STATUS.corrected`` must be one higher and
-``uncorrectable`` unchanged, and the word is read through APB while the flip
-is still in it and again after the repair, both checked against the register
-model.
-
-Tests
------
-
-The top-level tests are listed in ``dv/tests/tests.txt``. The large build is
-the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the small one. Every
-test starts the rail the way the host would: it writes ``RAMP``, sets
-``CTRL.sw_en`` and writes ``COMMIT``. The soft-start charge current of the
-3 mF output is 240 A divided by ``RAMP.ramp_div``, so we use 10 cycles per mV
-with six or more phases and 60 / N (rounded up) with N phases, which keeps it
-near 4 A per phase. A faster ramp on two or three phases trips the per-phase
-overcurrent limit, as it should.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 54 20
-
-   * - Test
-     - Stimulus and checks
-     - Limits
-   * - ``top_startup_large``, ``top_startup_small``
-     - Cold start, then 2 A, 4 A and 8 A per active phase. The peak Vout from
-       the enable to power-good, mean, minimum and maximum Vout, the number
-       of switching phases, the interleave, idle spares and no fault status
-       bits. At 4 A per phase the fraction of cycles with ``vloop_gate_en``
-       high must be 10 in 16 plus at most 2 per period, and with
-       ``scrub_gate_en`` high one in eight, as the unit parts state. No
-       transient override may start up to power-good, and the test then
-       turns the transient path off, because its load steps would start one
-       in the windows of these linear-mode figures (transient part, Reset
-       settings).
-     - ±1 %, start peak 1 % above target, offsets within 1/16 count, no
-       transient event
-   * - ``top_startup_reset_ramp``
-     - As ``top_startup_large`` at the reset ``ramp_div`` of 100
-       (0.8 mV/us)
-     - as above
-   * - ``top_startup_small_bank1``
-     - As ``top_startup_small`` with coefficient bank 1 selected
-     - ±1 %
-   * - ``top_startup_random_init``
-     - As ``top_startup_large``, with the controller starting from a random
-       two-state initial state
-     - as above
-   * - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``
-     - Start into 0.4 V or 0.86 V at 0.1 A or 20 A. The output is never
-       pulled more than 10 mV below a pre-bias under target, and no phase
-       current goes below the negative limit by more than one current-sample
-       interval of low-side slew (0.73 A), since the limit acts on samples.
-     - ``OCP.neg_limit``
-   * - ``top_prebias_above``, ``_heavy``, ``_small``
-     - Start into 0.86 V at 0.1 A or 20 A, large and small build. The output
-       never rises more than 2 mV above its pre-bias from the enable until
-       power-good (see the sequencer part, start above target).
-     - 2 mV
-   * - ``top_load_step``
-     - 12 A to 36 A in 1 us after regulation at 12 A, then back to 12 A
-     - undershoot 35 mV, settling to ±1 % in 25 us
-   * - ``top_load_step_small``
-     - The same share per phase on three phases (6 A to 18 A). The
-       undershoot and settling time are printed, and regulation is checked
-       before and after.
-     - ±1 %
-   * - ``top_load_ramp_0_to_48``
-     - 0 A to 48 A at 10 A/us right after power-good. Figures are printed,
-       and regulation and the fault status are checked after it.
-     - ±1 %
-   * - ``top_latency``
-     - 24 single samples of +12 or -12 LSB, each followed by eight samples of
-       the plant, replace ADC codes in regulation, with trim and the
-       transient path off. The cycles from the cycle in which ``adc_valid``
-       is high to the cycle in which every active channel's
-       ``dpwm_all_chan_duty`` holds a value at least 50 duty LSB away (d is
-       about 20 duty LSB per ADC LSB). Isolated samples are used because the
-       compensator's poles filter a sample-rate alternation to almost nothing.
-     - 8 cycles
-   * - ``top_interleave_n2`` to ``top_interleave_n8``, ``top_interleave_n7_p160``
-     - Active count 2, 3, 4, 5 (two spares), 7 (one spare) and 8, period 192,
-       seven phases at period 160, and three phases with bank 1
-       (``top_interleave_n3_bank1``). Mean turn-on offset of each channel
-       against k * PERIOD / N over the recorded turn-ons, no runt.
-     - 1/16 count
-   * - ``top_phase_fault_ready``, ``top_phase_fault_ot``, ``top_phase_fault_small``
-     - A stage loses ready (or overheats) half-way through the 12 A to 36 A
-       step (6 A to 18 A in the small build). The channel's bias must drop,
-       it must never be biased or driven again, and the rail must be back
-       within ±1 % on the other phases 150 us later.
-     - bias off within 8 cycles of ready loss, or 960 cycles (12 samples) of
-       overtemperature
-   * - ``top_spare_swap``
-     - Ready lost on channel 1 at 48 A. The channel must lose bias within 8
-       cycles, the first spare must switch within 500 us, the rail must stay
-       within ±3 %, and the shares of the switching phases must be within
-       10 % of their average. A share is the phase current averaged over
-       whole switching periods in the window that ends 500 us after the
-       fault, as the current balance part of the specification defines it
-       (Phase shares), so the inductor ripple drops out exactly.
-     - 500 us, ±3 %, 10 %
-   * - ``top_spare_swap_half_load``
-     - The same at 24 A
-     - as above
-   * - ``top_spare_swap_second_fault``, ``top_spare_swap_joining_fault``
-     - At 24 A, a second active channel loses ready while the first spare
-       wakes, or the first spare loses ready once it switches. The second
-       channel must lose bias within 8 cycles and the next spare must cover
-       within 500 us of the second fault.
-     - as above
-   * - ``top_swap_share_48a_ch0`` and the other ``top_swap_share_*`` tests
-     - The ``top_spare_swap`` check with the fault on channels 0, 2, 3, 4 or
-       5 at 24 A and 48 A, on each of channels 0 to 5 at 36 A, on channel 2
-       at 44 A, and on channels 0, 3 or 5 at 40 A. Together with
-       ``top_spare_swap`` and ``top_spare_swap_half_load`` every active
-       channel of the large build fails at 24, 36 and 48 A. The
-       ``top_swap_share_small_ch*`` tests fail each of channels 0 to 2 of the
-       small build at its full load of 24 A
-     - as above
-   * - ``top_random_s1`` to ``top_random_s3``, ``top_random_small_s4``
-     - Random active and spare counts, period, dead time, minimum on and off
-       times, target, ramp rate, trim and dither, four random load levels
-       and slews, and host traffic beside regulation (shadow writes with
-       random strobes, reads checked against the model, writes to read-only
-       registers, accesses to unmapped addresses, coefficient writes and
-       reads in the inactive bank). OVUV is written from the drawn target by
-       the rule of the register part (110 % and 90 %)
-     - ±1 %, register model
-   * - ``top_random_uv_margin``
-     - The draw that Verilator makes for ``top_random_s3`` (3 active phases,
-       2 spares, period 190, dead time 3, minimum on and off times 8 and 4,
-       751 mV, ramp divider 31, trim and dither on, 1.522 mV of ADC noise
-       with 3 spikes, 19, 15, 13 and 14 A at 7, 13, 15 and 14 A/us), set by
-       ``+random_*`` plusargs, with OVUV left at its reset values, so the UV
-       threshold of 720 mV is 31 mV under the target
-     - ±1 %, register model
-   * - ``top_reset_ramp``, ``top_reset_regulate``, ``top_reset_apb``
-     - Reset asserted part-way into a cycle during the ramp, during
-       regulation at 24 A, or in the access phase of a shadow write. A read
-       starts in the first cycle after reset ends and must complete. The rail
-       must stay off for 50 us, every register must read its reset value,
-       and a restart must regulate.
-     - ±1 %
-   * - ``top_retire_mask_before``, ``top_retire_mask_running``,
-       ``top_retire_mask_cleared`` (each also ``_small``)
-     - The host retire mask (``RETIRE``) written before the enable, set on an
-       ACTIVE channel at 36 A (18 A small), and cleared again. A channel
-       masked before the start reads RETIRED, is never biased or driven, and
-       the spares stay unbiased. A channel masked while it runs loses its
-       bias within 18 cycles of the ``COMMIT`` access, logs one RETIRE_MASK
-       entry with the role ACTIVE and no READY entry, and the first spare covers as
-       for a phase fault. A cleared bit leaves the channel RETIRED until
-       ``clear_retired`` makes it a SPARE.
-     - 18 cycles, 500 us, ±3 %
-   * - ``top_retire_mask_last_spare``, ``top_retire_mask_reset`` (each also
-       ``_small``)
-     - The mask before the enable, then ready faults until the last spare
-       switches and one more, which raises SPARE_EXHAUSTED with the masked
-       channel still unbiased. A lone controller with a failed stage reset
-       while it regulates, a read in the first cycle after the reset, the
-       mask written and committed, and the rail enabled again: the failed
-       stage is never biased after the reset.
-     - 500 us, ±1 %
-   * - ``top_retire_mask_reset_early_4``, ``_12``
-     - As ``top_retire_mask_reset`` with a reset of 4 or 12 cycles (``+reset_cycles``),
-       the ``RETIRE`` write in the first cycle after the release and ``COMMIT``
-       right behind it. Two ``STATUS`` reads must have no unknown bit and
-       ``commit_error`` clear, and the channel reads RETIRED before and after
-       the rail starts.
-     - Power-good within 2,000 us
-   * - ``top_commit_atomic``
-     - A shadow write right behind ``COMMIT``, with the rail off and eight
-       times while it runs. The write waits for the copy, and the active
-       register keeps the value from before it.
-     - 18 wait states
-   * - ``top_upset_voted``
-     - One copy each of the phase manager's ``u_mode``, ``u_shed_dwell``,
-       ``u_skip_dwell``, ``u_skip_run``, ``u_demand``, ``u_count``,
-       ``u_join_duty`` and ``u_flags`` flipped during regulation at 24 A,
-       with the lockstep reference. Each copy must agree with another copy
-       of its register one cycle later, and only the phase manager's
-       ``TMR_STATUS`` nibble may rise, by one per upset.
-     - no output change, repaired in 1 cycle, ±1 %
-   * - ``top_upset_voted_seq_protect``, ``top_upset_voted_dpwm_balance``,
-       ``top_upset_voted_vloop_cfg``, ``top_upset_voted_transient_scrub``
-     - The same during regulation for every other voted register that the
-       specification lists: the sequencer's six, protection's three, the
-       DPWM master, offset sequencer, channel, guard and bias registers of
-       channel 2, balance's persistence count of channel 3, the voltage
-       loop's five, configuration's two, the transient path's four, the
-       scrub engine's two, and the role and ready timer of channel 0 and the
-       role of spare 7. The scrub walker sits behind a clock gate that runs
-       one cycle in eight, so it is given eight cycles to be repaired. The
-       specification gives the scrub engine no ``TMR_STATUS`` nibble, so its
-       two upsets are checked for repair and for no output change only.
-     - as above
-   * - ``top_upset_voted_events``
-     - The same for the balance detectors' strobe register (its tick bit),
-       balance's NEG_CURRENT flags and phase fault register, and protection's
-       event slot, lost count, sticky and phase fault registers
-     - as above
-   * - ``top_upset_voted_dpwm_pipe``
-     - The same for the DPWM period tick (two copies) and the on-time
-       pipelines of channels 0, 2, 4 and 5, one bit each in the on-time,
-       the on-end and earliest compare values, the fire flag and the dither
-       accumulator
-     - as above
-   * - ``top_upset_voted_swap``
-     - The same on ``u_demand``, ``u_count`` and the waking spare's
-       ``g_chan[6].u_role`` and ``g_chan[6].u_timer``, while the spare wakes
-       for a channel that lost ready at 24 A, with the helper bound into the
-       phase manager. The spare must still cover within 500 us.
-     - ±3 %, 500 us
-   * - ``top_upset_voted_swap_lockstep``, ``top_upset_voted_swap_small``
-     - Upsets while the spare wakes, with the lockstep reference: the top bit
-       of the waking spare's ready timer and role, the demand, ``N``, the
-       flags, the failed channel's role and the spare's DPWM channel and bias
-       registers. The small build loses channel 0 and wakes spare 3, the case
-       of finding R12.
-     - no output change, ±3 %, 500 us
-   * - ``top_upset_voted_hiccup``
-     - A hiccup forced by ten ADC samples at 690 mV (under ``OVUV.uv_mv``).
-       During the hiccup delay the sequencer's state, hiccup timer (top
-       bit), sample count and ramp value, protection's fault state and retry
-       count and its timers, and the loop mode are upset. The hiccup must
-       have counted one retry, must still last through the upsets, and the
-       rail must come back.
-     - no output change, ±1 % after the restart
-   * - ``top_upset_voted_transient``
-     - The transient path's ``u_state``, ``u_timer``, ``u_rearm`` and
-       ``u_history`` during regulation, with its ``TMR_STATUS`` count
-     - ±1 %, repaired
-   * - ``top_upset_secded``
-     - One bit in eight stored words during regulation: shadow ``DPWM`` and
-       ``HICCUP``, active ``CTRL``, ``PHASE`` and ``OVUV``, and coefficient
-       words in both banks, data and check bits. Each word must read back
-       corrected, be repaired by the scrub engine, and raise
-       ``STORE_STATUS.corrected`` by one.
-     - no output change, repaired within 4,096 cycles
-   * - ``top_upset_secded_swap``, ``top_upset_secded_hiccup``,
-       ``top_upset_secded_small``
-     - The same on three words each during a spare swap, during a hiccup
-       and in the small build (bank 1 active)
-     - as above
-   * - ``top_upset_sync``, ``top_upset_sync_swap``
-     - One flop of one copy of the voted synchronizers of ``stage_ready``
-       (channels 2 and 4) and ``drive_line`` during regulation, and of the
-       waking spare 6 and the idle spare 7 during a swap. The flop must
-       follow its input again within two cycles.
-     - no output change
-   * - ``top_upset_offset_table``, ``top_upset_offset_table_hiccup``
-     - Interleave offset table entries flipped in a low, a middle and the
-       top bit during regulation, and during a hiccup. Each entry must be
-       rewritten to its old value, and every pulse must stay in its bounds.
-       No entry is upset during a swap, because the swap itself rewrites the
-       table for the new ``N``.
-     - repaired within 4,096 cycles, ±1 %
-   * - ``top_light_load``, ``top_light_load_aligned``
-     - Shedding and pulse skipping enabled, 1 A. One phase switching, Vout
-       inside the power-good window (±24 mV, the reset ``PGOOD.pg_window_mv``),
-       and the fraction of cycles in which each gated group's enable is high.
-       The stages take their current samples two cycles apart per channel,
-       or all in the same cycle in the aligned test (``+isense_stagger=0``).
-     - 15 %
-   * - ``top_log_telem``, ``top_log_telem_small``
-     - Telemetry cleared, a load step in a 200 us window, and every window
-       value against the plant's own measurement. Then an overtemperature of
-       one stage and a lost ready of another, read back from the fault log
-       through APB oldest first, each inside the timestamps read before the
-       fault and after its sticky bit. Last, one stored entry struck with a
-       single error and another with a double error: the first is repaired
-       within one scrub pass, the second is flagged in word 1 and logged as
-       STORE_DED of the log
-     - tolerances in the telemetry part, timestamps in order
-   * - ``top_ov_ccm``, ``top_ov_ccm_hold_timeout``, ``top_ov_ccm_small``
-     - Overvoltage in CCM regulation at 1 A per phase: a load of -80 A
-       (-45 A in the small build) for 10 us pushes the output over
-       ``OVUV.ov_mv``. The hold ends below the reference, or in the timeout
-       test a remaining -40 A keeps the output up until the hold times out.
-       ``PROT_STATUS.ov_hold`` is polled for the hold time. No phase may
-       turn on its high side during the hold, every phase current must stay
-       above the negative limit less one current-sample interval of
-       low-side slew (16 + 3 cycles at the highest output seen), and
-       ``FAULT_STATUS`` must show OV and HICCUP with
-       ``PROT_STATUS.retry_count`` at 1. The rail must come back.
-     - ``PROT_TIME.ov_hold_us`` plus the poll interval, ``OCP.neg_limit``
-   * - ``top_ov_skip``
-     - The same at 1 A in pulse skipping (skip and shedding on) with -15 A
-       for 30 us. The loop mode must read pulse skipping before the
-       overvoltage. START_FAIL is printed, since whether a channel counts as
-       switching depends on the skip pulses of the last two periods, and so
-       is the retry count at power-good, which is 2 when the output parks
-       above ``OVUV.ov_mv`` and the restart discharges it.
-     - as above
-   * - ``top_ov_prebias``, ``top_ov_discharge_885``,
-       ``top_ov_discharge_950``
-     - A start into 950 mV at 0.1 A, and into 885 mV and 950 mV at no load,
-       with nothing switching (OV discharge in the protection part). An OV
-       hold must run, with no high-side turn-on from the enable to the
-       hiccup, every phase current above the negative limit less one
-       current-sample interval of low-side slew, and the output at the
-       hiccup below ``OVUV.ov_mv``. OV, HICCUP and START_FAIL must be logged
-       with one retry counted, and after the restart power-good must return
-       with the count still at 1 and the output within ±1 %
-     - ``PROT_TIME.ov_hold_us`` plus the poll interval, ``OCP.neg_limit``,
-       ±1 %
-   * - ``top_restart_zero``, ``top_restart_prebias``
-     - A hiccup forced by the ADC alone (UV), with 24 A or 1 A during the
-       hiccup delay, so the restart starts from 0 V or from about 0.5 V. The
-       restart must reach power-good with no fault status bit, no new
-       transient event (``IOUT_STATUS.transient_events``), no second hiccup,
-       phase currents inside the per-phase and negative limits (each plus
-       one current-sample interval of slew), and the pre-bias must not be
-       pulled down by more than 10 mV.
-     - ±1 % after the restart
-   * - ``top_interleave_n1``, ``top_interleave_n1_small``
-     - One active phase and no spare in both builds
-     - ±1 %
-   * - ``top_n_change``, ``top_n_change_small``
-     - ``PHASE.n_max`` written and committed while the rail runs, through
-       4, 5, 2, 8, 1, 3, 0 and 6 in the large build and 2, 1, 4, 3, 0 and 3
-       in the small one, at 1 A per phase. After 400 us the number of
-       switching phases and ``STATUS.n_active`` must equal the limit (0
-       counting as 1, and never above the active count), the offsets must
-       match k * PERIOD / N, and no pulse may break its bounds. The swing
-       during each change is printed.
-     - ±1 %, 1/16 count
-   * - ``top_ready_timeout``, ``top_ready_timeout_small``
-     - Channel 1 (channel 0 in the small build) loses ready at 4 A per phase
-       while the first spare's stage never raises ready. The spare must be
-       retired between ``PHASE.ready_timeout_us`` - 1 and
-       ``ready_timeout_us`` after its bias rose, with READY in
-       ``FAULT_STATUS``. In the large build the next spare must be biased
-       within a period and switch. In the small build no spare is left and
-       SPARE_EXHAUSTED must be logged, and the rail runs on two phases.
-     - ±3 % during, ±1 % after
-   * - ``top_hiccup_latch``
-     - Every start meets 0.95 V, which the ADC is forced to read until the
-       latch so that every OV discharge runs into ``PROT_TIME.ov_hold_us``,
-       with ``HICCUP.hiccup_delay_us`` at 200. Each
-       of the three hiccups must count one more retry and last between 200
-       and 201 us, the fourth request must latch the rail off with LATCHED
-       logged and ``irq`` high, and nothing may be driven for 400 us. The
-       host then clears the latch and ``FAULT_STATUS``, the retry count and
-       ``irq`` must drop, and the rail must start and regulate again.
-     - ±1 %
-   * - ``top_margin``, ``top_margin_small``
-     - At 2 A per active phase, ``CTRL.margin`` is committed up, down and
-       back to none. ``adc_ref_code`` must move by 1 mV at a time, never
-       sooner than ``ramp_div`` cycles after the previous step, and stop at
-       exactly 840, 760 and 800 mV (m = floor((target + 10) / 20) = 40).
-       100 us after each commit Vout is taken over a 50 us window. Power-good
-       drops are printed, since the specification gives no rule for them
-       beyond the window following the reference.
-     - exact reference, ±1 % of the margined target
-   * - ``top_tracking``, ``top_tracking_small``
-     - ``CTRL.track_en`` with ``trk_valid`` high and ``trk_code`` at 400 mV
-       before the start. After 200 us the reference must be exactly 400 mV,
-       the sequencer still in RAMP and ``pgood`` low, with Vout over a 50 us
-       window. ``trk_code`` then rises by 1 mV every 2 ``ramp_div`` cycles
-       to 700 mV, and in every cycle the reference must be at most the
-       ``trk_code`` of two cycles before and, once ``ramp_div`` cycles have
-       passed since its last rise, at least that value less 1 mV. Vout is
-       taken over 50 us from 20 us after the rise ends. With
-       ``trk_code`` at 1023 the rail must reach power-good and regulate.
-       Then ``trk_code`` falls in one step to 700 mV. The reference must
-       follow two cycles later, the loop must reseed (``ref_step`` within 4
-       cycles of the reference change, design-review finding R3), no
-       transient event and no fault status bit other than NEG_CURRENT may be
-       raised, and after 200 us Vout is taken over 50 us. Last, ``trk_code``
-       goes back to 1023 and the rail regulates at 800 mV.
-     - exact reference, ±1 %
-   * - ``top_soft_stop``, ``top_soft_stop_small``
-     - A 0.5 A load, and ``OCP.neg_limit`` of 100 (5 A) committed together
-       with the stop, so that the down-ramp needs more sink current per phase
-       in the ripple valleys than the limit allows. A limit this low cuts
-       pulses at the end of the soft start, so it is not set earlier.
-       ``CTRL.sw_en`` is cleared and committed in regulation.
-       ``pgood`` must fall within 20 cycles of the commit (16 for the copy,
-       two for the unit configuration and one for the state), the reference
-       must fall by 1 mV every ``ramp_div`` cycles and reach 0 within
-       800 ``ramp_div`` cycles plus or minus one step, the sequencer must
-       then show OFF, no phase current may pass the negative limit by more
-       than one sample interval of slew, NEG_CURRENT must be logged, and for
-       50 us after OFF no stage may be biased or enabled.
-     - 20 cycles, 800 ``ramp_div`` ± ``ramp_div`` cycles
-   * - ``top_oc_total``, ``top_oc_total_small``
-     - A 200 us hiccup delay, and ``OCT.oc_total_limit`` of 600 (30 A, 300
-       in the small build) committed in regulation, because the soft-start
-       charge current and its ripple pass 30 A. The load steps from 20 A to
-       40 A (10 A to 20 A) at 10 A/us. Every stage must be tri-stated for a
-       whole period from a cycle within ``oc_total_count`` * 16 + 4 cycles of
-       the last cycle with ``bal_all_itotal`` at or below the limit (the
-       count restarts on any such sample), OC_TOTAL and HICCUP must be logged
-       with a retry count of 1, and with the load back at 20 A (10 A) and the
-       reset limit committed again during the hiccup the rail must restart
-       and regulate.
-     - count * 16 + 4 cycles, ±1 %
-   * - ``top_oc_phase``
-     - The high-side FET of channel 2 shorts at 12 A (the plant holds its
-       switch node at the input while it is biased), with ``OCP.oc_persist``
-       of 1 committed in regulation to bound the charge that the short dumps
-       into the output. The fast limit cannot hold a shorted FET, so the
-       channel's bias must drop within two periods plus 20 cycles of the last
-       cycle with its current at or below ``oc_phase_limit``, SHORT must
-       be logged (the short detector of current balance decides before the
-       overcurrent persistence count, and a retired phase raises one event)
-       and the channel must never be biased again. The rail must
-       then reach power-good within 3 ms with the first spare biased and
-       switching, and Vout is taken over 50 us 100 us later. The peak phase
-       current and Vout are printed.
-     - 2 periods + 20 cycles, ±1 %
-   * - ``top_oc_fast``
-     - Channel 2's resistance is lowered to 0.5 mOhm and the trims are off,
-       so it would take about half of the 48 A load. The fast per-phase limit
-       must hold its current below ``oc_phase_limit`` plus one current-sample
-       interval and the cut latency (19 cycles) of high-side slew, and the
-       rail must regulate at 48 A, with Vout over 50 us after 100 us.
-     - limit + 19 cycles of slew, ±1 %
-   * - ``top_neg_limit``
-     - ``OCP.neg_limit`` of 100 (5 A), committed in regulation. At 6 A the
-       load steps to -15 A for 20 us and back. No phase current may pass the limit by more than one
-       sample interval of slew at the highest output seen, NEG_CURRENT must
-       be logged, OV and HICCUP must not be, and the rail must regulate
-       100 us later.
-     - ``neg_limit``, ±1 %
-   * - ``top_uv_short``, ``top_uv_short_small``
-     - The output is shorted through 50 uOhm at 12 A (6 A) with the total
-       and per-phase current limits and ``OT.ot_limit`` (255) out of reach,
-       so undervoltage is what acts. The stage model heats by 2.5 degC per
-       ampere and the plant limits no stage current, so into the short every
-       stage would otherwise overheat and retire first. The first UV must raise a hiccup, each of the three hiccups must
-       count one more retry and last between 200 and 201 us, every restart
-       meets the short, the fourth request must latch the rail off with UV,
-       HICCUP and LATCHED logged and ``irq`` high, and nothing may be driven
-       for 400 us. With the short removed, the host clears the latch and the
-       rail must regulate again.
-     - retries 1, 2, 3, latch on the 4th, ±1 %
-   * - ``top_first_pulse_short``, ``top_first_pulse_short_small``,
-       ``top_first_pulse_restart_zero``, ``top_first_pulse_restart_prebias``
-     - ``top_uv_short`` (first start from reset, three hiccup restarts into
-       the short and the restart after the latch is cleared) and
-       ``top_restart_zero`` and ``top_restart_prebias``, each with a watch
-       on the stage pads. From every rise of ``seq_all_ctrl.run``, the first
-       high interval of every channel may be no wider than the DPWM's
-       on-time rule gives for the largest word that the channel's duty
-       register held from the first duty update of that start up to the
-       channel's period start (rise minus D minus 1). A word left from
-       before the start counts as 0, which allows no pulse. A pulse with an
-       all-on in the window is excused and counted. The test fails unless
-       it saw five starts (two for the restart cases) and checked at least
-       one pulse.
-     - no excess
-   * - ``top_ot_last_phase``, ``top_ot_last_phase_small``
-     - One active phase and no spare at 4 A, and the stage overheats
-       (160 degC). Since it is the last phase, protection must answer with a
-       hiccup and not a retirement. Every stage must be tri-stated (for a
-       whole period, since the dead times alone tri-state a single phase)
-       from a cycle within
-       ``ot_count`` + 1 us plus 84 cycles (one temperature sample interval
-       and the pipeline) of the fault, OT and HICCUP must be logged, and the
-       channel must not read RETIRED. The stage cools during the hiccup, and
-       the rail must restart and regulate.
-     - (count + 1) us + 84 cycles, ±1 %
-   * - ``top_transient``, ``top_transient_small``
-     - ``TRANS.level_thr`` 4 and ``slope_thr`` 1, the settings that the
-       transient part gives for the reference rail, because with a 3 mF
-       output and the reset thresholds (40 mV and 24 mV per sample) a 24 A
-       step never starts an override. The load steps from 12 A to 36 A in 1 us
-       (6 A to 18 A in the small build) and back. The step must start an
-       all-on and the release a blank (each seen on ``trans_all_ctrl`` and
-       counted in ``IOUT_STATUS``). At each handback the preload duty must
-       equal clamp(D0 + floor((I1 - I0) / 2^7), 0, 4095), with D0, I0 and I1
-       taken from the transient path's inputs as its part defines them, and
-       the next channel duty words are checked by the model checker. The
-       undershoot and settling of the large build's step are held to the
-       requirement.
-     - exact handback duty, 35 mV, 25 us
-   * - ``top_bank_switch``, ``top_bank_switch_small``
-     - At 4 A per active phase the other coefficient bank is committed, and
-       200 us later the first one again. ``STATUS.active_bank`` must follow,
-       ``pgood`` must stay high, and Vout is taken from 10 us before to
-       100 us after each switch. The specification gives no figure for a
-       switching bump, so the requirement's regulation band is used.
-     - ±1 %
-   * - ``top_load_sweep``, ``top_load_sweep_small``
-     - Shedding and pulse skipping enabled. 300 us at 1 A, then 1 A to 48 A
-       (24 A in the small build) at 0.05 A/us, 100 us there, and back to
-       1 A at the same rate. ``N`` must rise through every value from 1 to
-       the active count on the way up and fall through them on the way down,
-       with no other change (no chatter). The load at each add must be within
-       2 A of N * ``i_add`` (8 A per phase) and at each shed within 2 A above
-       and 2 A plus the load change over ``dwell_periods`` + 2 periods below
-       (N - 1) * ``i_shed`` (5 A per phase). The 2 A cover the ripple that
-       the 8-sample current averages still hold. Pulse skipping must be
-       entered before the up-ramp and on the way down, and left on the way
-       up, each at a load between 1 A and 5 A. Vout must stay inside the
-       power-good window and ``pgood`` high throughout.
-     - 2 A, 1 A to 5 A, ±24 mV
-
-Phase fault detector tests
---------------------------
-
-The ``top_detect_*`` tests make a phase fail in the power train or its
-current sensor and check the whole chain at the ports: the detector must
-decide, the phase must be retired and stay dark, the spare must cover it,
-and the fault log must name the right code and channel. A second group runs
-healthy rails through the modes of the detector table and requires that no
-detector fires. Expected codes, values and times come from the current
-balance part (Phase fault detectors) and the phase manager part (Phase
-faults, Fault events).
-
-The faults are made by the plant and the stage model. An open phase carries
-no current. A shorted high side holds the switch node at the input while
-the stage is biased, and a shorted low side holds it at ground while biased,
-whatever the pins say. A stuck sensor repeats one value from the fault on.
-Each form has the code and the condition bits (value [13:12]) that the
-specification gives for it:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 14 26
-
-   * - Form
-     - Fault
-     - Code, condition
-     - Retired by
-   * - ``stuck``
-     - Sensor stuck at the phase's mean share (2 A or 8 A)
-     - STUCK, 0
-     - f + 6 P + W + 3
-   * - ``pinned``
-     - Sensor stuck at full scale (511)
-     - STUCK, 1
-     - f + 6 P + W + 3
-   * - ``stuck_zero``
-     - Sensor stuck at 0
-     - OPEN, 0
-     - f + 10 P + W + 3
-   * - ``stuck_high``
-     - Sensor stuck at 400 (20 A), above ``oc_phase_limit``
-     - SHORT, 2
-     - f + 2 P + W + 3
-   * - ``open``
-     - Open phase
-     - OPEN, 0
-     - f + 10 P + W + 3
-   * - ``short``
-     - Shorted high side
-     - SHORT, 0
-     - f + W + 75
-   * - ``short_low``
-     - Shorted low side
-     - SHORT, 1
-     - c + 51
-
-Here f is the cycle of the fault, P the period (192), and W the longest
-high run of the faulted channel from the last regulation window to its
-retirement. The stuck and open bounds are the partial period of the fault,
-``stuck_periods`` (4) or ``open_periods`` (8) whole periods, and one more
-period and pulse for the release, plus the pulse, the retirement and the
-tri-state. The short bound is the specification's figure for a shorted high
-side (the running pulse plus 74 cycles, 110 cycles for a 36-count pulse)
-plus the tri-state cycle. For a shorted low side c is the first cycle with
-the phase current below ``-(neg_limit + 0.5)`` LSB, and three samples
-(``short_count`` of 2 counting samples after the first one below the
-limit), the pulse and the tri-state follow within 51 cycles.
-
-Every fault test regulates for 170 us at its load and checks Vout within
-±1 % over the last 20 us. Then the fault is made at 12 A, at full load
-(48 A, 24 A in the small build) or 0.5 us into a step from 12 A to 36 A in
-1 us (6 A to 18 A). From the fault on, the test checks in every cycle:
-
-* the faulted channel's bias and drive must both be low at the pads by the
-  bound above, and neither may rise again until the test ends,
-* Vout must stay within ±3 % of the target from the fault to 500 us after
-  it,
-* the first spare must switch within 500 us and read ACTIVE in ``ROLES`` at
-  500 us, when the faulted channel must read RETIRED,
-* the shares of the switching phases, each the mean of its current over the
-  20 whole periods (3,840 cycles) that end 500 us after the fault, must be
-  within 10 % of their mean, as the balance part defines them (Phase
-  shares).
-
-The fault log is then read over APB from the oldest entry. It must hold
-exactly one detector entry (STUCK, OPEN or SHORT), with the expected code
-and channel, value bits [15:14] at 0 and the expected condition in bits
-[13:12]. For a stuck sensor bits [11:0] must be the stuck value, for an
-open phase 0, for a shorted high side at least ``short_rise`` and for a
-shorted low side below ``-neg_limit``. Its timestamp must lie between the
-``TIMESTAMP`` values read just before the fault and just after the
-retirement. Its ``FAULT_STATUS`` bit must be set
-and the other two detector bits clear. SPARE_EXHAUSTED must not be logged.
-
-``top_detect_exhaust`` (``top_detect_exhaust_small``) fails primaries one
-after the other with the spares used up: an open phase on channel 1, a
-shorted high side on channel 3 and a stuck sensor on channel 4 (an open
-phase on channel 0, then a stuck sensor on channel 1 in the small build),
-each once the previous spare is ACTIVE. The load is 8 A per remaining
-phase, 40 A (16 A). Each fault must be retired within its bound and logged
-with its code and channel. SPARE_EXHAUSTED (channel 15, value 0) must be
-logged after the last fault and not before. 200 us after it, Vout must be
-within ±1 % over 50 us, with one phase fewer than the active count
-switching and ``STATUS.n_active`` equal to it.
-
-The quiet tests add one check to the end of an existing test, whose own
-checks are kept: ``FAULT_STATUS`` must have STUCK, OPEN and SHORT clear, no
-log entry may carry one of them, and no channel may read RETIRED.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Stimulus
-   * - ``top_detect_quiet_load_step``, ``top_detect_quiet_load_step_small``
-     - ``top_load_step``: 12 A to 36 A in 1 us and back (6 A to 18 A)
-   * - ``top_detect_quiet_prebias_high``, ``top_detect_quiet_prebias_low``
-     - ``top_prebias_high``, ``top_prebias_low``: starts into 0.86 V and 0.4 V
-   * - ``top_detect_quiet_light_load``
-     - ``top_light_load``: pulse skipping on one phase at 1 A
-   * - ``top_detect_quiet_soft_stop``, ``top_detect_quiet_soft_stop_small``
-     - ``top_soft_stop``: soft stop from regulation at 0.5 A
-   * - ``top_detect_quiet_shed``, ``top_detect_quiet_shed_small``
-     - Shedding on, pulse skipping off. 100 us at 2 A, then up to 8 A per
-       active phase at 0.2 A/us, 100 us there and back down at the same
-       rate. ``STATUS.n_active`` is read every 2 us and must reach the
-       active count and fall below it again, so that both shedding and
-       adding happen.
-   * - ``top_detect_quiet_release``, ``top_detect_quiet_release_small``
-     - Regulation at 36 A (18 A), then ``TRANS.level_thr`` 10 and
-       ``slope_thr`` 1 committed, 50 us later the load falls to 12 A (6 A)
-       in 1 us and the test runs 200 us more. The transient events are
-       printed.
-
-The results below were measured by ``make test`` (the ``top_detect_*``
-tests, in the simulator) when the tests were written. At that time the
-model checker's mixer had no sample correction, so every one of these tests
-also failed the duty-word comparison. With the correction added to the
-checker, and after the full-scale cut, the held average of a pinned sensor
-and the ripple-free open test in current balance, the open phase at 12 A is
-retired after 1,646 cycles and the pinned sensor at 12 A, 48 A and 6 A no
-longer sinks current or trips the total overcurrent. The tests that still
-fail are listed with their cause in ``dv/known_issues.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 48
-
-   * - Tests
-     - Retired after (cycles)
-     - Outcome
-   * - ``stuck`` at 12 A, 48 A and 6 A, 24 A (small)
-     - 850 to 949 (bound 1185 to 1189)
-     - Spare switching after 62 to 64 us, Vout 791.4 to 807.7 mV, spread
-       1.0 % to 4.5 %, STUCK logged with the stuck value
-   * - ``stuck_zero``, ``stuck_high`` at full load
-     - 1685, 1845 (1957) and 210, 338 (420)
-     - OPEN and SHORT (condition 2) logged as specified, all figures met
-   * - ``open`` at 48 A, 24 A (small)
-     - 1653, 1786 (1960)
-     - All figures met
-   * - ``open`` at 12 A
-     - never
-     - The other phases' averages at the tick stay partly below
-       ``open_current``, so no open period is counted
-   * - ``open`` at 6 A (small)
-     - 2546 (1954)
-     - Late for the same reason in the first five periods, spread 11.8 %
-   * - ``short`` at every load
-     - 27 to 39 (105 to 108)
-     - All figures met except Vout in the steps
-   * - ``short_low`` at every load
-     - 36 to 50 after the limit crossing (51)
-     - Vout 774.8 mV at 24 A (small) and below 776 mV in the steps
-   * - ``pinned`` at 48 A, in the steps, at 6 A and 24 A (small)
-     - 977 to 1129 (1185 to 1189)
-     - OC_TOTAL and a hiccup 6 us before the retirement, the rail drops
-   * - ``pinned`` at 12 A
-     - 977 (1185)
-     - Vout 761.6 to 825.3 mV. The pinned sample blocks the channel's
-       pulses but not its low side, and hides its negative current from the
-       negative limit, so the phase sinks down to about -40 A before it is
-       retired.
-   * - ``*_step``
-     - within bounds
-     - With the reset ``TRANS`` the step starts one all-on, and Vout stays
-       within 777.3 to 806.6 mV in the large build and 779.6 to 814.8 mV in
-       the small build (transient part, Reset settings)
-   * - ``top_step_*``: the ``*_step`` cases with ``TRANS.level_thr`` 4 and
-       ``slope_thr`` 1 written before the start
-     - within bounds
-     - The written values are the reset values, so the figures are those of
-       the ``*_step`` cases
-   * - ``top_step_*_span``: the same with ``span_thr`` 2 as well
-     - within bounds
-     - As ``top_step_*``
-   * - ``top_detect_exhaust``, ``top_detect_exhaust_small``
-     - within bounds
-     - SPARE_EXHAUSTED logged after the last fault, five (two) phases
-       switching, Vout within ±1 %
-   * - ``top_detect_quiet_*``
-     -
-     - No detector status bit, entry or retirement. The log overflows in
-       the soft stops and the large release, where the status bits and the
-       roles still hold the result.
-
-Under Verilator (``scripts/sim_verilator``) we ran ``top_detect_short_48a``
-and ``top_detect_stuck_6a_small``. Both build and give the same outcome as
-in the simulator (retired after 28 and 943 cycles, spread 2.3 % and 4.3 %),
-the small differences coming from the APB driver's random gaps, and both
-then failed only the model checker's comparison. The other detector tests were not
-run in Verilator.
-
-Transient cases, overcurrent persistence and resets
----------------------------------------------------
-
-These tests run through ``+test=extra`` and are listed at the end of
-``dv/tests/tests.txt``.
-
-The ``top_transient_*`` cases check the transient path at load steps and
-releases other than the 12 A to 36 A step in 1 us of ``top_transient``. They
-were written from the transient part alone and were not given to the
-transient path's designer, and the transient part records its settings as
-chosen on the 12 A to 36 A step in 1 us only. Each test writes ``TRANS`` with
-the settings that the transient part gives for the reference rail
-(``level_thr`` 4 and ``slope_thr`` 1) and leaves ``load_shift`` and
-``TRANS_TIME`` at their reset values. The cases first wrote a ``load_shift``
-of 7. When the reset shift was derived from the duty at constant load, the
-write was removed and the case's set-up and figures in the test source were
-read for that change, so from then on the cases are no longer unseen by the
-transient path's design. The shift itself was fixed before any of them ran
-with it. Note that the requirement states the
-35 mV and 25 us figures for the 12 A to 36 A step in 1 us only. The tests hold
-every other step and release to the same figures, and a release's overshoot
-to the step's undershoot limit, which the specification does not state.
-
-Each case regulates at the first load for 150 us, takes the mean Vout over
-20 us, and then keeps the load constant for 100 us. The load then moves to
-the second level at the listed rate, and a window of 100 us starts with the
-move:
-
-* the undershoot of a step is the larger of the mean before and the target,
-  less the lowest Vout in the window, and the overshoot of a release is the
-  highest Vout less the smaller of the mean before and the target, each at
-  most 35 mV,
-* the settling time is the time from the start of the move to the end of the
-  last cycle with Vout outside ±1 % of the target, at most 25 us,
-* a step must start at least one all-on and a release at least one blank, as
-  the transient part gives for the reference rail,
-* at every handback the preload duty must equal
-  clamp(D0 + floor((I1 - I0) / 2^7), 0, 4095), with D0, I0 and I1 taken from
-  the transient path's inputs as in ``top_transient``, and at least one
-  handback must be checked.
-
-After the window the load stays constant for 100 us more. In both constant
-windows no override may start (``trans_all_ctrl``) and
-``IOUT_STATUS.transient_events`` may not move. Vout must then be within
-±1 % over 50 us, and no fault status bit other than NEG_CURRENT may be set.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Load change
-   * - ``top_transient_6_to_30``
-     - 6 A to 30 A in 1 us
-   * - ``top_transient_24_to_48``
-     - 24 A to 48 A in 1 us
-   * - ``top_transient_12_to_36_2us``
-     - 12 A to 36 A in 2 us
-   * - ``top_transient_release_48_to_24``
-     - 48 A to 24 A in 1 us
-   * - ``top_transient_release_30_to_6``
-     - 30 A to 6 A in 1 us
-   * - ``top_transient_small_6_to_18``, ``top_transient_small_release_18_to_6``
-     - 6 A to 18 A in 1 us and back, small build. This is the stimulus of
-       ``top_transient_small``, so these two are not held out.
-
-In ``top_oc_persist_pinned`` a phase is retired by the overcurrent
-persistence count and by nothing else. The current balance part lets only the
-persistence catch a phase whose samples all lie above ``oc_phase_limit``
-while the detector that would otherwise decide is off: a sensor pinned at
-full scale (511) is a pinned STUCK condition, and it is never a SHORT
-(overcurrent at minimum duty), which needs samples below 511. The test
-clears ``DETECT_TIME.stuck_en`` before the start, regulates at 2 A per phase
-(``top_oc_persist_pinned``, ``_small``) or full load (``_48a``,
-``_24a_small``), and pins the sensor of one active channel at 511. The
-channel's bias and drive must both be low at the pads within
-(``oc_persist`` + 1) periods plus 3 cycles of the fault (the partial period
-of the fault, ``oc_persist`` whole periods, then the pulse, the retirement
-and the tri-state, 1,731 cycles with the reset fields). The fault log must
-hold OC_PHASE for the channel with the value 0x01FF (the latest sample,
-sign-extended) and a timestamp between those read before the fault and after
-the retirement, no STUCK, OPEN or SHORT entry and no detector status bit. The
-spare swap is then checked as in the detector tests: the first spare
-switching within 500 us and ACTIVE, the channel RETIRED, Vout within ±3 %
-from the fault to 500 us after it, and the shares over the 20 periods that
-end 500 us after the fault within 10 % of their mean.
-
-A phase that merely carries more than its share (a lower resistance, a
-smaller inductance) is not such a case. The DPWM starts no pulse while the
-latest sample is above ``oc_phase_limit``, so its current falls below the
-limit in every period and the persistence count clears, and a phase whose
-pulses the limit blocks for a whole period is a SHORT (overcurrent at minimum
-duty). ``top_oc_fast`` covers the first.
-
-The ``top_reset_*`` tests below add to ``top_reset_ramp``,
-``top_reset_regulate`` and ``top_reset_apb``. The rail regulates at 4 A per
-active phase, and ``rst_n`` falls 3 ns after a falling edge and stays low for
-8 cycles. No cycle in reset may have ``pready`` high. The host read of the
-shadow ``VOUT`` that follows is either set up in the cycle in which ``rst_n``
-rises (``+reset_access=first``) or presented in reset, setup and access
-phase, and held across the release (``held``). It must complete and return
-the reset value. ``LOG_STATUS`` must then read 0 (the log is emptied), the
-rail must stay off for 50 us, every configuration register must read its
-reset value, and a restart must regulate within ±1 %.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Reset during
-   * - ``top_reset_apb_burst``, ``top_reset_apb_burst_held``
-     - Back-to-back shadow writes with random strobes and reads of
-       ``IRQ_MASK``, after the ninth transfer
-   * - ``top_reset_log_read``
-     - Back-to-back reads of the fault log's words, after the fifth, with
-       at least two entries in the log (a stage that lost ready and another
-       that overheated)
-   * - ``top_reset_swap``, ``top_reset_swap_small`` (held read)
-     - A spare swap, 2 us after the first spare was biased for a stage that
-       lost ready. The stage stays faulty through the restart.
-
-Test plan
----------
-
-The table maps every target of the requirements and every finding of the
-design review to the test that measures it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 38 30 32
-
-   * - Target or finding
-     - Test
-     - Status
-   * - Compensator within 1 duty LSB on 99.9 % of 100,000 samples, never
-       more than 2
-     - not at the top level
-     - belongs to the compensator's own testbench
-   * - 12 A to 36 A step: undershoot 35 mV, ±1 % in 25 us
-     - ``top_load_step``
-     - tested
-   * - Phase failure at full load covered by a spare within 500 us, rail
-       within ±3 %, shares within 10 %
-     - ``top_spare_swap``, ``top_spare_swap_half_load``,
-       ``top_swap_share_*``
-     - tested
-   * - At 1 A one phase in pulse skipping, gated logic enabled in at most
-       15 % of cycles
-     - ``top_light_load``, ``top_light_load_aligned``
-     - tested
-   * - Every single upset repaired within one 4,096-cycle scrub pass, no
-       pulse outside the bounds
-     - ``top_upset_*``
-     - every voted register that the specification lists, during regulation,
-       and the phase manager, DPWM, sequencer and protection ones during a
-       swap or a hiccup; SECDED words of all three stores and offset table
-       entries in regulation, swap (not the table) and hiccup; synchronizer
-       flops of ready and the drive line. The scrub engine's own registers
-       have no ``TMR_STATUS`` nibble to check.
-   * - ADC sample to duty update in at most 8 cycles
-     - ``top_latency``
-     - tested
-   * - Five- and seven-phase interleave
-     - ``top_interleave_n5``, ``top_interleave_n7``
-     - tested
-   * - Phase fault in the middle of a load step
-     - ``top_phase_fault_*``
-     - tested
-   * - Pre-biased start above target
-     - ``top_prebias_high``, ``top_prebias_high_heavy``, ``top_prebias_above``,
-       ``top_prebias_above_heavy``, ``top_prebias_above_small``
-     - tested
-   * - Upset in the phase manager during a spare swap
-     - ``top_upset_voted_swap``, ``top_upset_voted_swap_lockstep``,
-       ``top_upset_voted_swap_small``
-     - tested at 24 A, and at 12 A in the small build
-   * - Hiccup retry limit, latch-off and host clear
-     - ``top_hiccup_latch``
-     - tested
-   * - Margining ±5 % and the return to nominal
-     - ``top_margin``, ``top_margin_small``
-     - tested
-   * - Tracking up and down, falling ``trk_code`` step
-     - ``top_tracking``, ``top_tracking_small``
-     - tested, with the reference feed-forward of the voltage loop
-   * - Soft stop with the negative current limit and power-good
-     - ``top_soft_stop``, ``top_soft_stop_small``
-     - tested
-   * - Total and per-phase overcurrent, negative limit, UV with bounded
-       retries and latch-off, overtemperature
-     - ``top_oc_total*``, ``top_oc_phase``, ``top_oc_fast``,
-       ``top_neg_limit``, ``top_uv_short*``, ``top_ot_last_phase*``
-     - tested; the port checker excuses only the cuts of the negative
-       limit and of a protection shutdown
-   * - Transient all-on and blank with a bumpless handback
-     - ``top_transient``, ``top_transient_small``
-     - tested
-   * - Coefficient bank switch under load
-     - ``top_bank_switch``, ``top_bank_switch_small``
-     - tested against the regulation band, since the specification gives no
-       figure for the bump
-   * - Shedding and adding with hysteresis, pulse skipping entry and exit
-     - ``top_load_sweep``, ``top_load_sweep_small``
-     - every sweep figure met, and the duty words match the model checker
-   * - Bit-exact duty words and phase-manager decisions at the top level
-     - model checker in every top-level test
-     - tested
-   * - Load steps and releases other than the 12 A to 36 A step, held to
-       35 mV and ±1 % in 25 us, with the handback duty and no override at
-       constant load
-     - ``top_transient_6_to_30``, ``top_transient_24_to_48``,
-       ``top_transient_12_to_36_2us``, ``top_transient_release_*``,
-       ``top_transient_small_*``
-     - tested, see Results
-   * - Phase retired by the per-phase overcurrent persistence (OC_PHASE)
-     - ``top_oc_persist_pinned``, ``_small``, ``_48a``, ``_24a_small``
-     - tested with the stuck detector off, see Results
-   * - Reset alone, in mid-traffic and with an access in the first cycle
-       after it
-     - ``top_reset_*``, ``top_xs_reset_*``
-     - ramp, regulation, a shadow write, an APB burst, a fault log read, a
-       spare swap, the owner, the standby and a claiming controller; a read
-       set up in the first cycle after the release or held across it
-   * - Single upsets of the cross-strap unit's voted registers at the top
-       level
-     - ``top_xs_upset_steady``, ``_mirror_set``, ``_armed``,
-       ``_handover``, ``_claim``, ``_claim_race`` and the small build's
-       handover, claim and race
-     - see Results
-   * - Cold twin powering up while the owner is in hiccup
-     - ``top_xs_cold_twin_hiccup``
-     - tested: the twin stays standby and the owner completes its retry
-   * - R1 planned handover gap
-     - ``top_xs_handover_*``
-     - tested with two controllers; no pulse is lost and the rail stays
-       inside ±1 % at 1 A to 48 A, but the new owner's first duty is off by
-       more than 24 duty LSB at 1 A, 36 A, 48 A and in the small build
-       (known issue)
-   * - R2 unplanned takeover and hold-up
-     - ``top_xs_death_*``
-     - claim 9.3 to 9.5 us after the death at 1 and 12 A, dip and recovery
-       reported; at 48 A the restart fails (known issue)
-   * - R3 reference step through the spike filter
-     - ``top_startup_*``, ``top_prebias_*``, ``top_reset_*``,
-       ``top_restart_zero``, ``top_restart_prebias``
-     - cold and pre-biased starts, and restarts after a hiccup from 0 V and
-       from about 0.5 V, checked for no fault status bit and no transient
-       event
-   * - R4 pre-bias above target
-     - ``top_prebias_*``
-     - tested at 0.4 V and 0.86 V, light and heavy load
-   * - R5 interleave offsets
-     - ``top_interleave_*``, ``top_startup_*``, ``top_n_change``,
-       ``top_n_change_small``
-     - tested for N from 1 to 8 at period 192 and N = 7 at 160, and for
-       run-time changes of ``n_max`` in both builds with no runt
-   * - R6 commit atomicity
-     - ``top_commit_atomic``
-     - tested
-   * - R7 compensator structure
-     - not at the top level
-     - belongs to the compensator's own testbench
-   * - R8 integrator dead zone
-     - ``top_startup_*``
-     - static error checked at three loads only
-   * - R9 pulses cut behind the guard
-     - port checker in every test, ``top_spare_swap``, ``top_light_load``
-     - spare join and shedding covered; the planned handover's pulses are
-       checked in every ``top_xs_*`` test
-   * - R10 second fault during a swap
-     - ``top_spare_swap_second_fault``, ``top_spare_swap_joining_fault``
-     - tested at 24 A. A waking spare whose ready never rises is retired
-       by the ready timeout and the next spare tried
-       (``top_ready_timeout``, ``top_ready_timeout_small``).
-   * - R11 OV hold bound
-     - ``top_ov_ccm``, ``top_ov_ccm_hold_timeout``, ``top_ov_ccm_small``,
-       ``top_ov_skip``, ``top_ov_prebias``
-     - tested in CCM (hold ended below the reference and by its time
-       limit), in pulse skipping and during PREBIAS
-   * - R12 unvoted counters
-     - ``top_upset_voted*``
-     - every listed voted counter in regulation, the spare's ready timer in
-       both builds during a swap, and the hiccup timer, retry count and
-       protection timers during a hiccup; the heartbeat and holdoff
-       counters in ``xs_core_upsets``
-
-Results
--------
-
-The figures are printed by ``make test`` as ``MEASURE`` lines. Tests that
-fail because a feature is not built yet, or because the design and the
-specification disagree, stay in the suite and are listed with their reason
-in ``dv/known_issues.txt``.
-
-The tests below were added with the model checker. Their figures from
-``make test`` (simulator) are these.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Result
-   * - ``top_margin``, ``top_margin_small``
-     - Reference exactly 840, 760 and 800 mV, 160 steps of 1 mV, none early.
-       Vout means 839.90, 760.35 and 799.82 mV (small build 839.27, 761.92
-       and 799.34 mV). ``pgood`` drops for about 100 us at each change
-       (24,316 cycles in all), because at the test's ramp rate of 8 mV/us
-       the output lags the slewing reference by more than the 24 mV window.
-       The specification gives no rule for this.
-   * - ``top_soft_stop``, ``top_soft_stop_small``
-     - ``pgood`` low 8 cycles after the commit, the reference at 0 after
-       exactly 800 ``ramp_div`` cycles, OFF 3 cycles later, lowest phase
-       current -5.70 A (bound -5.86 A), NEG_CURRENT logged. The output is
-       still at 424 mV when the reference reaches 0, since the limit bounds
-       the sink current.
-   * - ``top_oc_total``, ``top_oc_total_small``
-     - Shutdown 56 and 58 cycles after the last sample at or below the limit
-       (bound 68), one retry, restart and regulation
-   * - ``top_oc_phase``
-     - Bias off 257 cycles after the current passed the limit for good
-       (bound 404), peak phase current 72.8 A, Vout peak 877 mV, power-good
-       again 239 us after the short with the spare switching
-   * - ``top_oc_fast``
-     - Peak current of the low-resistance phase inside the bound, rail
-       regulated at 48 A
-   * - ``top_uv_short``, ``top_uv_short_small``
-     - Retries 1, 2 and 3, each hiccup 200.84 to 201.01 us, latched on the
-       fourth request, no drive for 400 us, regulation after the clear
-   * - ``top_first_pulse_short``, ``top_first_pulse_short_small``
-     - Five starts, 30 (15) first pulses checked, none excused, none wider
-       than its bound. Before the duty registers were cleared with ``run``
-       low, channel 1 took 95 counts at 851 us and channel 4 took 96
-       counts at 1,157 us after restarts (bound 0 and 4 counts)
-   * - ``top_first_pulse_restart_zero``, ``top_first_pulse_restart_prebias``
-     - Two starts, 12 first pulses checked, none wider than its bound. The
-       restart phase of these two tests does not expose a stale word, so
-       they passed at the pins before the fix as well
-   * - ``top_ot_last_phase``, ``top_ot_last_phase_small``
-     - Shutdown 641 cycles after the overheating (bound 804), channel kept,
-       restart and regulation
-   * - ``top_transient``
-     - One all-on and one blank, both handback duties equal to the formula,
-       undershoot 11.6 mV and settling 12.2 us for the 12 A to 36 A step
-       (17.4 us with the earlier handback from the last idle duty, 27.95 us
-       after the start rule changed)
-   * - ``top_transient_small``
-     - One all-on and one blank, both handback duties equal to the formula,
-       settling 35.8 us for the 6 A to 18 A step (no limit is set for the
-       small build)
-   * - ``top_bank_switch``, ``top_bank_switch_small``
-     - Vout within ±1 % and ``pgood`` high through both switches
-   * - ``top_tracking``, ``top_tracking_small``
-     - In the window from 20 us after the rise to 700 mV, Vout 698.5 to
-       699.9 mV (mean 699.3 mV) in the large build and 698.5 to 701.3 mV
-       (mean 699.6 mV) in the small one. Before the reference feed-forward
-       the large build reached 692.5 mV against the 693 mV edge. The hold
-       at 400 mV ends a start ramp in diode emulation, which has no
-       feed-forward, and the small build's minimum there is 396.9 mV against
-       the 396 mV edge
-   * - ``top_neg_limit``, ``top_load_sweep``, ``top_load_sweep_small``
-     - Fail, listed as known issues with their causes
-
-Every top-level test now also prints its model-checker counts. On the whole
-list no duty word and no phase-manager cycle differed from the models. The
-first run with the checker moved the random draws of ``top_random_s3``, and
-the configuration it then drew (four active phases and one spare, period 174,
-minimum on-time 8, target 756 mV, 1.7 mV of ADC noise with spikes, 28 A at
-19 A/us) did not regulate: Vout fell to 65 mV with no phase switching. With
-the draws restored the test passes as before. The other configuration was
-not investigated further.
-
-Several of the new tests were changed after their first run, and the table
-above describes them as they are now. In each case the first version asked
-for something that the specification does not give, and none of the changes
-widens a bound on a figure.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Change and reason
-   * - ``top_oc_total``
-     - The limit was set before the start, and the soft-start current tripped
-       it, so the rail latched off. The bound was counted from the first cycle
-       above the limit, but the specification's count restarts on any sample
-       at or below it, so the bound now runs from the last such cycle.
-   * - ``top_oc_phase``, ``top_oc_fast``
-     - The short with the reset persistence of eight periods drove the output
-       to 2.55 V. A low-resistance phase was tried as a second way to reach a
-       persistent overcurrent, but the fast limit holds it below the limit,
-       as the DPWM part specifies, so it became ``top_oc_fast``.
-   * - ``top_neg_limit``, ``top_soft_stop``
-     - -30 A exceeds what six phases can sink at a 5 A limit and gave OV,
-       which is correct, so -15 A is used. The low limit set before the
-       start cut pulses at the end of the soft start, so it is committed
-       later.
-   * - ``top_uv_short``
-     - Every stage overheated into the short and retired first
-   * - ``top_transient``
-     - ``level_thr`` 5 and then 10 made the overrides start each other. Once
-       the transient part ended the overrides on a flat slope and rearmed only
-       after samples inside the level band, 10 started one all-on, but so late
-       in the dip that the handback overshoot kept the rail outside ±1 % for
-       50 us. The test now writes the 4 that the transient part gives.
-   * - ``top_ot_last_phase``, ``top_oc_total``
-     - The shutdown was taken at the first cycle with no stage enabled, which
-       the dead time of a single phase gives at once, so it read 19 cycles;
-       a whole released period is now required
-
-The tests added for the transient cases, the overcurrent persistence, the
-resets in mid-operation and the cross-strap upsets gave these figures in the
-simulator (``scripts/run_tests.py --only`` with the test names). Their
-windows and limits were set in the tests before the first run and none was
-changed after it. Three waits of the testbench were changed after the first
-runs:
-
-* the OFFER is awaited for 300 us instead of 150 us, since the redundancy
-  part allows 255 us for the set before it and 20 us for the
-  acknowledgement,
-* the reset of the claiming controller was moved from its arbitration pulse
-  into the drain, because a pulse cut by the reset fails the ownership
-  model's pulse-length check,
-* the host configures a controller again after its reset, which cleared
-  ``CTRL.sw_en``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Test
-     - Result
-   * - ``top_transient_6_to_30``, ``_24_to_48``, ``_12_to_36_2us``
-     - One all-on each, handback duty equal to the formula, undershoot
-       10.96, 11.26 and 10.99 mV, settling 12.50, 15.49 and 13.29 us. After
-       the all-on Vout rises to 814.4, 822.6 and 819.0 mV, which no limit
-       covers. No override at constant load.
-   * - ``top_transient_release_48_to_24``, ``_release_30_to_6``
-     - One blank each, handback duty equal to the formula, overshoot 17.00
-       and 15.45 mV, settling 7.98 and 6.45 us
-   * - ``top_transient_small_6_to_18``, ``_small_release_18_to_6``
-     - Undershoot 14.67 mV and settling 10.84 us, overshoot 14.64 mV and
-       settling 10.99 us, handback duties equal to the formula
-   * - ``top_oc_persist_pinned``, ``_48a``, ``_24a_small``
-     - Retired after 1,550, 1,550 and 1,678 cycles (bound 1,731), OC_PHASE
-       with 0x01FF logged, no detector entry, spare switching after 72 and
-       73 us, Vout 779.8 mV lowest, spread 7.0, 1.3 and 7.0 %
-   * - ``top_oc_persist_pinned_small``
-     - Retired after 1,678 cycles with OC_PHASE, but the spread after the
-       swap at 2 A per phase is 10.8 % (known issue)
-   * - ``top_reset_apb_burst``, ``_burst_held``, ``top_reset_log_read``,
-       ``top_reset_swap``, ``_swap_small``
-     - One transfer abandoned by the reset in each traffic case, no
-       ``pready`` in reset, the read after the release answered 800 with 2
-       wait states (3 when held across the release), log empty, rail off,
-       reset values, and a restart to within ±1 % (1.23 ms to power-good
-       after the log read case, whose two stages stay faulty)
-   * - ``top_xs_upset_steady``, ``_mirror_set``, ``_armed``, ``_handover``,
-       ``_claim`` and the small build's handover and claim
-     - Every upset of controller 0 repaired within one of its cycles and
-       every upset of controller 1 within two cycles of controller 0,
-       ``tmr_count`` one higher per upset, no claim beside an owner, no
-       wrong set acknowledged and no reference mismatch. The handovers
-       completed (results 1 and 2) with Vout from 792.5 to 802.5 mV, and the
-       claims came 9.49 and 9.52 us after the death.
-   * - ``top_xs_upset_claim_race``, ``_small``
-     - Four upsets in each claimer during the arbitration, one winner
-       (controller 0 in both), ``tmr_count`` 4 on each, regulation
-   * - ``top_xs_reset_claim_death``
-     - Read answered 800 after the reset, LISTEN, claim again 25.25 us
-       after the reset, regulation
-   * - ``top_xs_reset_claim_planned``
-     - The armed standby claimed 37.5 ns after the owner's drop and was reset
-       12.5 ns later. The old owner claimed again 1,775 ns after its drop,
-       Vout stayed between 776.4 and 814.5 mV and regulated afterwards.
-       The ownership model fails the claim as one without holdoff (known
-       issue)
-
-Under Verilator (``scripts/sim_verilator``) ``top_oc_persist_pinned`` and
-``top_xs_upset_steady`` build, and then stop at 6 ns on
-``a_reset_outputs`` of the port checker. ``top_transient`` stops the same
-way, also when built from the revision before these tests, so the new tests
-have not run to completion in Verilator. In that run the only output away
-from its reset value was ``xs_tx``, low at the first clock edge.
-
-Closed-loop prediction
-~~~~~~~~~~~~~~~~~~~~~~
-
-The tolerance of ``dv/tests/cases/closed_loop_prediction.txt`` is now
-derived from the double-precision model alone. The model leaves out what the
-design quantizes, so we put that back one piece at a time and take, for each
-figure, the largest move from the nominal run as its tolerance, with no floor:
-
-* the duty word rounded to one duty LSB,
-* whole DPWM counts per period from a 4-bit sigma-delta accumulator per
-  phase, latched at each turn-on (which also rounds the duty word),
-* the 18-bit coefficient words of the reset bank instead of the designed
-  coefficients,
-* all three together,
-
-each with the load step at eight places in the period. The state and operand
-rounding (2^-10 and 2^-4 duty LSB) is not modelled, because it is far below
-the duty LSB. The loop-gain, modulator and plant runs are still printed as
-sensitivities but no longer enter the tolerance.
-
-.. list-table:: Prediction (``python3 dv/model/closed_loop.py``)
-   :header-rows: 1
-
-   * - Figure
-     - Prediction
-     - Tolerance
-     - Largest move from
-     - ``top_load_step``
-   * - Undershoot
-     - 29.23 mV
-     - 1.89 mV
-     - DPWM counts, step at count 96
-     - 25.49 mV
-   * - Overshoot after the dip
-     - 11.84 mV
-     - 0.89 mV
-     - DPWM counts, step at count 96
-     -
-   * - Settling to ±1 %
-     - 19.42 us
-     - 0.41 us
-     - DPWM counts, step at count 96
-     - 15.23 us
-
-The top-level figures lie outside this tolerance, below the prediction. The
-difference is not quantization but the modulator's timing, which the averaged
-model leaves out: trailing-edge pulses deliver their volt-seconds right after
-turn-on, and the interval-modulator run, printed as a sensitivity, gives
-24.91 mV and 10.92 us. Both the model and the design meet the requirement's
-limits. No test reads the prediction file, so this comparison is not checked
-by ``make test``.
-
-Under Verilator (``scripts/sim_verilator``) we ran ``top_load_step``,
-``top_margin``, ``top_oc_total_small``, ``top_soft_stop``, ``top_oc_phase``,
-``top_oc_fast``, ``top_neg_limit``, ``top_uv_short``, ``top_ot_last_phase``,
-``top_bank_switch``, ``top_tracking``, ``top_transient`` and
-``top_load_sweep``. The model checker counts agree with the simulator's to
-within a few hold cycles (23,688 duty words in ``top_load_step``), since the
-random gaps of the APB driver differ between the two. The last three fail
-there for the causes listed as known issues, and ``top_neg_limit`` passes,
-because on Verilator's random stream no pulse was cut in a valley.
-``top_transient`` was run again under Verilator after the override fix and
-passes with the simulator's figures. A first
-build of ``top_margin`` crashed at run time on an unpacked array of strings
-set from an assignment pattern, so the test no longer uses one. The other new
-tests were not run in Verilator, and ``top_tracking`` has not been run there
-again since the reference feed-forward was added.
-
-How to run
-----------
-
-``make test`` runs every ``tests.txt`` under ``dv/``. A line of
-``dv/tests/tests.txt`` gives the test name, the testbench top
-(``tk_tb_top``), the file list (``dv/tests/tk_top_tests.f``, which reads
-``rtl/tk_dpc.f``) and the arguments of the run. The plusarg ``+test`` picks
-the test class, and the others set its options:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Plusarg
-     - Meaning
-   * - ``+test=NAME``
-     - ``startup``, ``load_step``, ``latency``, ``interleave``,
-       ``phase_fault``, ``spare_swap``, ``random``, ``reset``, ``commit``,
-       ``upset``, ``light_load``, ``ov``, ``restart``, ``n_change``,
-       ``ready_timeout``, ``latch``, ``margin``, ``tracking``, ``soft_stop``,
-       ``protect``, ``transient``, ``bank_switch`` or ``load_sweep``
-   * - ``+prot_case=CASE``
-     - ``oc_total``, ``oc_phase``, ``oc_fast``, ``neg_limit``, ``uv_short``
-       or ``ot_last_phase`` of ``protect``
-   * - ``+trans_level=N``, ``+trans_slope=N``
-     - ``TRANS.level_thr`` and ``slope_thr`` of ``transient``, 4 and 1 by
-       default, the values the transient part gives for the reference rail.
-       The fault runs of ``detect`` write them before the start only when
-       both are given, with ``+trans_span=N`` for ``span_thr``
-   * - ``+trace_us=X``
-     - Print the reference, Vout, load, channel 0's duty word, bias, enables
-       and current every X microseconds
-   * - ``+seed=N``
-     - Seed of every random choice of the testbench
-   * - ``+max_cycles=N``
-     - Cycle watchdog, 400,000 by default
-   * - ``+active=N``, ``+spares=N``, ``+period=N``
-     - Phase counts and period of ``interleave``
-   * - ``+fault=KIND``, ``+fault_ch=N``
-     - Fault (``ready``, ``ot``, ``open``, ``short`` or ``stuck``) and its
-       channel
-   * - ``+second_fault=N``, ``+swap_load_a=X``
-     - Second fault in ``spare_swap`` (1 another active channel, 2 the
-       joining spare) and the load of the swap
-   * - ``+upset_swap``
-     - Upsets while a spare wakes
-   * - ``+bank_sel=N``
-     - Coefficient bank selected with the start
-   * - ``+isense_stagger=N``
-     - Cycles between the current samples of neighbouring stages, 2 by
-       default
-   * - ``+upset_unit=N``, ``+upset_store``
-     - Counter that an upset must raise
-   * - ``+step_low_a=X``, ``+step_high_a=X``, ``+step_slew=X``
-     - Load levels and slew (A/us) of ``load_step``
-   * - ``+prebias_mv=N``, ``+prebias_load_a=X``
-     - Pre-biased output and load before the start
-   * - ``+reset_at=WHERE``
-     - ``ramp``, ``regulate`` or ``apb``
-   * - ``+upset_paths=N``, ``+upset_bit=N``, ``+upset_check_cycles=N``
-     - Upset paths used, the bit flipped, and the cycles before the repair
-       check
-   * - ``+upset_bit<n>=N``, ``+upset_unit<n>=N``, ``+upset_addr<n>=HEX``,
-       ``+upset_check_cycles<n>=N``, ``+upset_repair_max<n>=N``
-     - The same for path n alone, the ``TMR_STATUS`` nibble it must raise,
-       and the register address that reads the upset word back
-   * - ``+upset_repair_max=N``, ``+upset_clear_counts``
-     - Largest repair time in cycles, and ``CMD.clear_counters`` before each
-       upset
-   * - ``+upset_phase=WHEN``, ``+upset_gap_us=N``
-     - ``regulate``, ``swap`` or ``hiccup``, and the time between upsets
-   * - ``+define+TK_LOCKSTEP``
-     - Build the lockstep reference controller beside ``dut``
-   * - ``+ov_case=WHERE``, ``+ov_load_a=X``, ``+ov_pulse_us=X``,
-       ``+ov_tail_a=X``
-     - ``ccm``, ``skip`` or ``prebias``, and the negative load that pushes
-       the output up, its time and the load that follows it
-   * - ``+restart_from=WHERE``
-     - ``zero`` or ``prebias``
-   * - ``+hiccup_delay_us=N``
-     - Hiccup delay of ``latch``, 200 us by default
-   * - ``+test=extra``, ``+extra=CASE``
-     - ``transient_case``, ``oc_persist`` or ``reset_mid``
-   * - ``+trans_from_a=X``, ``+trans_to_a=X``, ``+trans_edge_us=X``
-     - Load before and after the change of ``transient_case``, and the time
-       of the change
-   * - ``+reset_case=WHERE``, ``+reset_access=HOW``
-     - ``burst``, ``log_read`` or ``swap``, and ``first`` or ``held`` of
-       ``reset_mid``
-
-The testbench also builds under Verilator 5 with ``--timing``, which is how
-line and branch coverage are measured.
-
-Two-controller testbench
-------------------------
-
-The cross-strap tests put two instances of ``tk_dpc_top`` (``dut0`` with
-``ctrl_id`` 0 and ``dut1`` with ``ctrl_id`` 1) on one plant and one set of
-stages, as on a board with a twin controller. The top is ``tk_xs_tb_top`` in
-``dv/xs``, and it reuses the plant, stage, ADC, APB and register model classes
-of the single-controller environment. The tests are listed in
-``dv/xs/tests.txt`` and run by ``make test`` like the others.
-
-Each controller has its own clock, host, window ADC and current and
-temperature sampling, because those ports are synchronous to its clock.
-Controller 1 runs ``+ppm`` parts per million slower than controller 0 (200 by
-default, negative for faster) and starts at a random phase (``+phase_ps``
-fixes it). The plant, the stage ready model and the checker run on a third,
-exact 80 MHz clock. Both controllers see the same ``stage_ready``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Part
-     - Job
-   * - Pads
-     - Each controller's ``stage_*`` outputs reach the shared pins only while
-       its ``drive_oe`` is high. Where both drive a pin and disagree the pin
-       is unknown, and where none drives it is low. ``drive_line`` is the OR
-       of both ``drive_claim`` outputs and goes back to both inputs without a
-       clock.
-   * - Power control
-     - ``power_off`` releases every output of one controller (stage pins,
-       ``drive_claim``, ``xs_tx``, ``pgood``) and holds it in reset.
-       ``power_on`` applies a ten-cycle power-on reset, and ``reset`` pulls
-       ``rst_n`` alone. Each can happen at any moment.
-   * - ``tk_xs_link``
-     - One per direction, stepped on the sender's clock. It finds bytes and
-       frames at the sender (a frame ends after 16 idle cycles) and can
-       delay the line, flip bit-time windows at a bit-error rate, drop whole
-       frames, cut a frame at a data bit of byte 1 to 3, flip one bit of the
-       CRC of the next frame of a given type (a lost OFFER or ACCEPT), hold a
-       frame of a given type back and send it in place of a later frame (a
-       late ACCEPT), and hold the line at 0 or 1. Flips, cuts and the stuck
-       line start on the sender's bit grid. An edge off that grid can fall on
-       sample 3 or 5 of a bit, where the receiver under test and the
-       receiver model may read it one sample apart, so their counts could
-       differ for no fault. For the same reason the flips stay inside frames
-       unless ``ber_idle`` is set.
-   * - ``tk_xs_decoder``
-     - The receiver of the redundancy part, written from its text: samples
-       3, 4 and 5 of each bit, glitch, framing and cut rules, SOF hunt, the
-       length, type and role checks, CRC-16-CCITT, heartbeats, and the
-       adoption rule for mirror sets. One decodes what each controller
-       receives, and one what each sends. Note that the specification does
-       not say whether a frame with a bad header is dropped at byte 2 or at
-       its end, nor where a framing error outside a frame is counted. The
-       decoder drops at byte 2, and the counter checks accept both readings.
-   * - ``tk_xs_model``
-     - Ownership decisions from the pins and the decoded frames. Every claim
-       must come after the listen time, the heartbeat timeout and the
-       holdoff (each less 1 us for the microsecond tick), except the claim of
-       a controller whose last frame said ARMED, which needs the line
-       released for two samples, an OFFER received and an ACCEPT sent after
-       it. A running controller may drop ``drive_oe`` only after it sent an
-       OFFER for a ``CMD.handover`` of its host, and not before the release
-       instant less 1 us. The first arbitration pulse must last 9
-       cycles for ID 0 and 4 for ID 1, and ``drive_oe`` may rise only with
-       the claim and the line. A line left released for the heartbeat
-       timeout plus the holdoff plus 2 us, while a controller has run that
-       long, fails as well. The model also gives the roles that
-       ``XS_STATUS`` may show, and gives none within 2 us of a frame, a claim
-       or a drive change.
-   * - ``tk_xs_checker``
-     - Bound checker in ``dv/sva``, described below
-   * - Per-cycle rules
-     - ``pgood`` of a powered controller without the drive for more than four
-       cycles, and a standby's ``adc_ref_code`` other than the adopted
-       ``ref_mv`` (512 mV without a valid set), checked 2 us after each
-       adoption and 100 us after the controller last drove. Every STATUS
-       frame a controller sends must acknowledge the set and ``set_valid``
-       that the frames it received give, unless a set was adopted within the
-       last 10 us (the length of a STATUS frame and its gap).
-
-``XS_STATUS`` is read over APB and compared with the model: ``owner`` with
-``drive_oe``, ``ctrl_id`` with the strap, ``role`` with the allowed roles,
-``set_valid`` with the decoder's adoption state, ``peer_alive`` against the
-last valid frame (high within the heartbeat timeout less 2 us, low after it
-plus 2 us) and ``peer_role`` with the role of the last valid frame.
-``XS_ERRORS`` and ``XS_COUNTS`` are read raw, since the register model does
-not know them yet. They are cleared and read 16 cycles after the receiver
-model has taken a frame, so that no frame ends while the controller, a few
-synchronizer cycles behind, may not have taken it yet. Addresses and fields
-that the register header lacks (``XS_ERRORS`` at 0x610, ``XS_COUNTS`` at
-0x614, the new ``XS_STATUS`` fields and the ``XS`` timing fields with their
-reset value 0x0A101420) are taken from the redundancy part.
-
-Shared-pin checker
-~~~~~~~~~~~~~~~~~~
-
-``dv/sva/tk_xs_checker.sv`` is instantiated in ``tk_xs_tb_top`` and runs in
-every two-controller test. Overlaps of the two ``drive_oe`` pads are found
-in simulated time, so an overlap of any length above zero fails, whichever
-clock edges it falls between. The pulse bounds are measured in time as well,
-since the pulses at the shared pins may come from either clock.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Assertion
-     - Rule
-   * - ``a_one_drive_oe``, ``a_one_drive_oe_held``
-     - Never both ``drive_oe`` pads high
-   * - ``a_pin_one_driver``
-     - No stage pin enabled by both controllers
-   * - ``a_pin_needs_bias``
-     - No ``stage_pwm_en`` at a shared pin without its bias enable
-   * - ``a_pin_needs_ready``
-     - ``stage_pwm_en`` low within four plant cycles of ready falling (three
-       controller cycles and the clock offset)
-   * - ``a_pin_not_retired``
-     - No ``stage_pwm_en`` on a channel that the driving controller's
-       ``ROLES`` reads RETIRED. The roles are read every 5 us, so the check
-       lags a retirement by up to that time.
-   * - ``a_min_on``
-     - High-side interval at least the reset minimum on-time (4 counts,
-       50 ns) less 1 ns, unless a pad was released or bias or ready lost
-       within 30 ns of its end
-   * - ``a_min_off``
-     - Gap between two high-side intervals at least the reset minimum
-       off-time (4 counts, 50 ns) less 1 ns, also when the two pulses come
-       from different controllers
-
-``tk_top_checker`` stays bound to both controllers.
-
-Tests
-~~~~~
-
-Unless the table says otherwise, a test starts controller 0 alone, which
-takes the drive after it has listened, starts the rail and regulates. Controller 1 is powered 60 us after
-controller 0 took the drive, gets the same configuration, and must stay
-standby and adopt a mirror set. The load is then set and given 150 us. The
-rail band is ±1 % of the 800 mV target (792 to 808 mV) unless the table says
-otherwise. The pulse lost in a handover is counted per channel as the whole
-periods (2.4 us) between the old owner's last and the new owner's first
-turn-on, less one.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 54 20
-
-   * - Test
-     - Stimulus and checks
-     - Window and limits
-   * - ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a``,
-       ``top_xs_handover_small`` (12 A on three phases)
-     - ``CMD.handover`` to the owner. Before it, the standby's adopted image
-       must hold the owner's ``ROLES``, the target as ``ref_mv`` and REGULATE.
-       The rail band, lost pulses, the checker, and the new owner's first
-       duty word of each channel against the old owner's last
-       (``dpwm_all_chan_duty`` at each turn-on). The OFFER must carry the set
-       of the last STATUS frame before it, period 192, 32 periods and a zero
-       byte, and the ACCEPT its set. The owner's ``drive_oe`` must fall within
-       one period after the release instant (the OFFER's start plus 32
-       periods). Afterwards controller 0 is STANDBY with ``handover_result``
-       1 and controller 1 OWNER with 2, and no arbitration pulse was seen.
-     - from the command to 200 us after the new owner's ``drive_oe``; at most
-       one pulse of one channel; 24 duty LSB (1.5 counts)
-   * - ``top_xs_death_1a``, ``_12a``, ``_48a``, ``top_xs_death_bias_lost``
-       (24 A), ``top_xs_death_small`` (12 A)
-     - The owner loses power. Time from the death to the standby's claim,
-       which must fall within 10 to 16.2 us of the part plus 1 us of tick
-       each side, to ``drive_oe`` and to the first pulse. The lowest Vout,
-       the time until Vout stays inside ±1 %, and from the first pulse to
-       ``pgood`` are reported. ``pgood`` must rise within 1.5 ms and not
-       earlier than ``pg_delay_us`` (100 us) less 1 us after the first pulse.
-       Every channel that was ACTIVE must read WAKING on the new owner before
-       the first pulse if bias was lost, and ``handover_result`` must be 6.
-     - 9 to 16.2 us; ±1 % over 50 us at the end
-   * - ``top_xs_takeover_off_image``
-     - Host 0 alone clears ``sw_en``, so the owner soft-stops and its image
-       shows no powered channel, while controller 1 still requests the rail.
-       Then the owner loses power. Controller 1 must take the drive, start
-       the rail and reach ``pgood`` (it waited without end before the start
-       rule for such images).
-     - ``pgood`` within 1.5 ms of the takeover; ±1 % over 50 us after
-   * - ``top_xs_cfg_power_up``, ``_small``
-     - Both controllers power up 60 us apart with the same configuration.
-       Neither may read ``cfg_mismatch`` or have a CFG_MISMATCH event, also
-       not while a scrub engine has no valid CRC before its first pass.
-     - 200 us after the twin's first adopted set
-   * - ``top_xs_cold_twin_hiccup``
-     - A hiccup (ten ADC samples at 690 mV, 200 us delay), and controller 1
-       powered 20 us into it. Controller 0 keeps ``drive_oe`` high, controller
-       1 never claims and reads STANDBY, and controller 0 returns to
-       power-good with one retry counted.
-     - 600 us from power-up; ±1 % over 50 us after
-   * - ``top_xs_race_same_edge``, ``top_xs_race_id1_late3``,
-       ``top_xs_race_power_up``, ``top_xs_race_power_up_small``
-     - Both controllers leave reset on the same edge of one clock, controller
-       1 three edges later, or both powered at once on clocks 300 ppm apart.
-       Exactly one ``drive_oe`` ever rises, the winner reads OWNER and the
-       loser STANDBY, and the ``XS`` register reads its specified reset value.
-     - 100 us after the power-up
-   * - ``top_xs_lost_offer``, ``top_xs_lost_accept``, ``top_xs_late_accept``
-     - The OFFER or the ACCEPT loses its CRC, or the ACCEPT arrives 40 us
-       after it was sent. The owner keeps ``drive_oe``, its
-       ``handover_result`` is 4, the standby never claims, and after ARMED it
-       sends STANDBY again.
-     - 250 us after the command, ±1 %
-   * - ``top_xs_handover_refused_alone``, ``top_xs_handover_refused_cfg``
-     - ``CMD.handover`` with no twin powered, or with a twin whose
-       ``IRQ_MASK`` differs, which must raise ``cfg_mismatch`` and
-       CFG_MISMATCH on the twin. The owner sends no OFFER, keeps the drive
-       and reads ``handover_result`` 3.
-     - 200 us, ±1 %
-   * - ``top_xs_death_armed``
-     - The owner loses power 5 us after the standby sent ARMED. The standby
-       claims within 1 us with no arbitration pulse and takes over with
-       ``handover_result`` 2. The rail during the takeover is reported.
-     - ±1 % over 50 us at the end
-   * - ``top_xs_armed_sync_upset``
-     - One flop in each of two copies of the armed standby's drive-line
-       synchronizer reads released for one cycle. No claim while the owner
-       drives, each flop repaired within two cycles, and the handover
-       completes afterwards.
-     - 
-   * - ``top_xs_retire_before_release``
-     - At 24 A, channel 2 loses ready 5 us before the release instant
-       (the OFFER's start plus 32 periods). Its bias must drop within 8
-       cycles, it is never biased or driven again by either controller, the
-       handover is cancelled (``handover_result`` 5) and the standby never
-       claims.
-     - 250 us; the band is reported at ±3 %
-   * - ``top_xs_link_ber``, ``top_xs_link_ber_small``
-     - 1,000 bit flips per million bit times in both directions for 1 ms. The
-       good frames and adopted sets in ``XS_COUNTS`` must equal the decoder's,
-       and each ``XS_ERRORS`` field must lie between the decoder's count and
-       that count plus the errors whose place the specification leaves open.
-       ``set_valid`` and the standby's reference follow the decoder's
-       adoptions, and nobody claims.
-     - counters read 150 us after the flips stop
-   * - ``top_xs_link_cut``
-     - 30 frames cut from owner to standby and 10 back, one every 20 us,
-       checked as above
-     - 
-   * - ``top_xs_link_stuck``
-     - The owner's line held at 0 for 60 us, then at 1 for 60 us.
-       ``peer_alive`` must fall, XS_LINK must be raised, nobody claims, and
-       the counters are checked as above.
-     - ±1 %
-   * - ``top_xs_reset_owner``, ``top_xs_reset_standby``
-     - ``rst_n`` of one controller low for six cycles at 24 A, with a read of
-       ``VOUT`` starting in the first cycle after it. The read must complete
-       with the reset value, and the controller reads LISTEN 3 us later. The
-       standby takes over within 9 to 16.2 us of the owner's reset and the
-       old owner becomes STANDBY. After a reset of the standby the owner
-       keeps the drive and the rail stays in band.
-     - ±1 %
-   * - ``top_xs_link_model``, ``top_xs_link_model_fast_rx``
-     - Self-test of the testbench with no controller powered. Frames built
-       by the transmit schedule's rules go into the link in place of
-       controller 0's ``xs_tx`` and are decoded on controller 1's clock,
-       300 ppm slow or fast. The CRC must give 0x29B1 for the ASCII digits 1
-       to 9. With a clean link every frame arrives unchanged, and with 5
-       dropped, 5 cut, 3 corrupted or 1 held frames exactly those are
-       missing, counted or late. Under 2,000 flips per million bit times no
-       changed frame is delivered and a flip costs at most two frames. A line
-       held at 0 delivers nothing, and the frames after it all arrive.
-     - exact counts
-   * - ``top_xs_upset_sync``
-     - One flop of one copy of the drive-line synchronizers, two in the
-       owner and two in the standby, in regulation. Each flop is repaired
-       within two cycles and nothing changes owner.
-     - ±1 %
-   * - ``top_xs_handover_standby_reset``
-     - ``CMD.handover`` at 12 A, and the armed standby is reset for six
-       cycles 5 us after its first ARMED frame, after its ACCEPT. No STATUS
-       frame with role ARMED follows, so the owner must keep the drive and
-       read ``handover_result`` 5, and the standby must not claim.
-     - from the command to 250 us after the reset, ±1 %
-   * - ``top_xs_handover_period_change``
-     - ``CMD.handover`` at 12 A, and both hosts raise the period from 192 to
-       255 counts 3 us after the standby's first ARMED frame. The standby
-       must send STANDBY again, the owner must keep the drive with
-       ``handover_result`` 5, and its channel 0 must then switch at 254 to
-       256 cycles.
-     - 250 us after the change; the band is reported
-   * - ``top_xs_handover_fault_at_release``
-     - ``CMD.handover`` at 48 A, and phase 2 loses its ready at the release
-       instant (the OFFER's start plus 32 periods of 192 counts), before the
-       owner's drop. The owner must keep the drive with ``handover_result``
-       5, take the stage's bias away within 8 cycles, and the standby must
-       not claim.
-     - 250 us after the fault, band reported; ±1 % over 50 us after that
-   * - ``top_xs_handover_image_upset``
-     - ``CMD.handover`` at 12 A, and one bit of the armed standby's adopted
-       image (``u_redund.u_mirror.image_q``) flips 5 us after its first
-       ARMED frame. The receiver model then expects ``set_valid`` low and a
-       reference of 512 mV until the next adoption. The standby must send
-       STANDBY again, the owner must keep the drive with ``handover_result``
-       5, and the standby must not claim.
-     - 250 us after the upset, ±1 %
-   * - ``top_xs_handover_pgood``
-     - ``CMD.handover`` at 12 A. In no cycle may a controller drive
-       ``drive_oe`` with its ``pgood`` low, and the longest time in which
-       neither ``pgood`` is high must stay below ``pg_delay_us`` (100 us).
-       The drive gap and the longest low time are reported.
-     - from the command for 300 us
-   * - ``top_xs_takeover_light_pgood``
-     - The owner dies at 1 A, so the output stays in the power-good window
-       through the claim. The new owner's ``pgood`` must rise less than
-       ``pg_delay_us`` (100 us) after its ``drive_oe``, and
-       ``handover_result`` must be 6.
-     - ±1 % over 50 us, 100 us after ``pgood``
-   * - ``top_xs_handover_after_swap``
-     - Phase 2 loses its ready at 24 A, a spare takes its place, and 600 us
-       later ``ROLES`` must show one RETIRED and six ACTIVE channels and the
-       standby's image the owner's roles. Then ``CMD.handover``, checked as
-       ``top_xs_handover_48a`` (band, lost pulses, duty step, results), with
-       phase 2 never biased or driven.
-     - 200 us after the takeover, ±1 %
-   * - ``top_xs_handover_n8_drift``
-     - Both controllers configured for eight active phases and no spare,
-       controller 1's clock 1,000 ppm off, 48 A. ``ROLES`` must show eight
-       ACTIVE channels, then ``CMD.handover`` is checked as
-       ``top_xs_handover_48a``.
-     - 200 us after the takeover, ±1 %; at most one lost pulse
-   * - ``top_xs_handover_load_step``
-     - ``CMD.handover`` at 12 A, and the load steps to 36 A at 10 A/us
-       140 us after the command. With the reset ``XS`` fields the step
-       then falls after the snapshot of the last set that the standby
-       adopts before the release. Both hosts read ``LOOP_STATUS.duty`` at
-       the same time, ten times 1 us apart, starting 11 us before the
-       release instant (the OFFER's start plus 32 periods), and the sixth
-       smallest of the ten differences is taken as the distance between
-       the standby's loop word and the owner's. Afterwards controller 1 is
-       OWNER with ``handover_result`` 2. The rail band is not checked,
-       because the step itself leaves it.
-     - the sixth smallest difference at most 24 duty LSB, the planned
-       handover's duty step
-   * - ``top_xs_takeover_during_swap``
-     - At 24 A phase 2 loses its ready, and phase 3 3 us after phase 2's
-       bias is off, so one spare is waking and a second is demanded. The
-       owner dies 140 us later. 2 ms after the death the new owner's
-       ``ROLES`` must show six ACTIVE and two RETIRED channels, with no
-       retired phase biased or driven, and ``handover_result`` 6.
-     - ±1 % over 50 us at the end
-   * - ``top_xs_handover_skip``
-     - Both controllers with ``skip_en`` and ``shed_en`` at 1 A. The owner
-       must read loop mode 2 (pulse skipping) within 1 ms, and the
-       standby's image must then carry the SKIP flag (bit 7 of byte 9).
-       Then ``CMD.handover``, with ``handover_result`` 1 and 2 and no
-       arbitration pulse. The new owner's loop mode is reported.
-     - from the command to 300 us after the takeover, ±3 %
-   * - ``xs_image_age``
-     - At 12 A one MIRROR frame to the standby is corrupted. The adoptions
-       around it must lie 107 to 152 us apart (the 223 us bound less one set
-       time of 71 us). After a second corrupted frame the owner dies 125 us
-       after the last adoption, when the standby must still read
-       ``set_valid``. It must take over with ``handover_result`` 6.
-     - ±1 % over 50 us, 1.2 ms after the takeover
-   * - ``top_xs_takeover_latched``
-     - Controller 0 starts into an output that its ADC is forced to read
-       at 950 mV until the latch, with 100 us of hiccup delay, so every OV
-       discharge runs into its time limit and the controller latches off
-       after its retries. Once the standby's
-       adopted image shows LATCHED, controller 0 loses power. Controller 1
-       must take the drive, read LATCHED 400 us later and start no pulse
-       until the host writes ``clear_latch``. It must then reach ``pgood``
-       and regulate at 12 A.
-     - ``pgood`` within 2.5 ms of the clear; ±1 % over 50 us
-
-The tests below inject single upsets into the cross-strap unit at the top
-level, at the injection points that the specification lists for the state
-mirror and the redundancy unit (``u_redund.u_own.u_ctrl``, ``u_claim``,
-``u_oe``, ``u_sched.u_ctrl``, ``u_align.u_ctrl``, the framing and byte
-timing registers and the mirror's five voted registers). One copy of a
-register is flipped, with another copy as the reference, by the helper of
-the upset test. The load is 12 A. Every upset must be repaired by the next
-edge of its own controller's clock. The helper counts cycles of controller
-0, so a path of controller 1 may take two. ``XS_STATUS.tmr_count`` of each
-live controller must have risen by exactly its number of upsets, no
-controller may raise its claim while the other one's ``drive_oe`` is high,
-and the shared-pin checker, the ownership model and the per-cycle rules
-(standby reference and acknowledged sets) run as in every test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 54 20
-
-   * - Test
-     - Moment and checks
-     - Window and limits
-   * - ``top_xs_upset_steady``
-     - Steady regulation, six registers of the owner and two of the
-       standby, 5 us apart. The owner keeps the drive, the standby never
-       claims, and the good frames and adopted sets in ``XS_COUNTS`` must
-       equal the receiver model's.
-     - 150 us after the last upset, ±1 %
-   * - ``top_xs_upset_drive_outputs``
-     - Steady regulation, each of the three copies of the owner's
-       ``drive_claim`` and ``drive_oe`` registers, 5 us apart. Checked as
-       above, and the checker must see no pulse cut below ``min_on``.
-     - as above
-   * - ``top_xs_upset_mirror_set``
-     - Each upset right after part 2 of a set was sent: the owner's send
-       and sent registers and framing, the standby's staging, adopted and
-       age registers and receiver framing. Checked as above.
-     - as above
-   * - ``top_xs_upset_armed``
-     - While the standby is ARMED, 2 us apart: its ownership state (low
-       and top bit), claim, ``drive_oe``, alignment and adopted registers,
-       and the handing-over owner's state and schedule. The handover must
-       complete with ``handover_result`` 1 and 2 and no arbitration pulse.
-     - 200 us after the takeover, ±1 %
-   * - ``top_xs_upset_handover``, ``_small``
-     - Eight upsets 2 us apart, the last one 100 ns after the release
-       instant (in the owner's wait in STOP): both controllers' ownership
-       state, claim and ``drive_oe`` registers, the owner's schedule and
-       the standby's alignment. Checked as above.
-     - as above
-   * - ``top_xs_upset_claim``, ``_small``
-     - The owner loses power and the standby's first upset lands in its
-       arbitration pulse, the others in the drain, window and confirm. The
-       standby must claim once, 9 to 16.2 us after the death, and read
-       ``handover_result`` 6, and the rail must regulate within ±1 % over
-       50 us 1.2 ms later.
-     - ±1 %
-   * - ``top_xs_upset_strobe``, ``_copy2``
-     - A phase retires on the owner at 24 A and a set carries it to the
-       standby, then the owner loses power. In the standby's claim, one copy
-       of its ownership state (copy 0 with state bit 0, or copy 2 with
-       state bit 1) is flipped in the cycle before its takeover strobe and
-       in the strobe's cycle, by the two-controller top rather than the
-       helper, because the helper cannot hit two cycles in a row. The
-       copies must agree again one cycle after the strobe and
-       ``tmr_count`` must rise by one. The standby must claim once, read
-       OWNER with ``handover_result`` 6 and keep the retired phase RETIRED
-       and without bias, and the checker's one-driver and retired-channel
-       counts must stay 0.
-     - ±1 % over 50 us 1.2 ms later
-   * - ``top_xs_upset_claim_race``, ``_small``
-     - Both controllers power up together (on the same edge, or 300 ppm
-       apart in the small build) and claim at once. Upsets alternate between
-       the two claimers' ownership state, claim and ``drive_oe`` registers
-       from the first claim on, so they fall into both arbitrations. Exactly
-       one controller may win, the winner reads OWNER and the loser
-       STANDBY, and the rail must reach power-good and regulate.
-     - ±1 % over 50 us, 150 us after power-good
-   * - ``top_xs_reset_claim_death``
-     - The owner loses power, and the standby's ``rst_n`` falls right after
-       its arbitration pulse (in the drain) for six cycles. A read of
-       ``VOUT`` set up in the cycle in which ``rst_n`` rises must complete
-       with the reset value, and the controller reads LISTEN 3 us later. The
-       host configures it again, since the reset cleared its configuration.
-       It must claim between the heartbeat timeout plus the holdoff less
-       1 us and the same plus 2 us after the reset, and regulate.
-     - ±1 % over 50 us 1.2 ms later
-   * - ``top_xs_reset_claim_planned``
-     - The armed standby is reset as it claims after the release instant,
-       with the same read. The old owner must take the drive again within
-       the heartbeat timeout plus the holdoff plus 2 us and regulate. The
-       drop-to-claim times and the rail during the gap are reported.
-     - ±1 % over 50 us after 200 us
-
-Second tests of the retire mask, the transient arming and the drop limit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These tests were written from the specification and the testbench models
-alone, beside the tests of the designers. The ``top_verify_trans_*`` tests
-run a start-rule model of the transient detector next to the design. It
-takes the arming conditions (``transient_en``, REGULATE, ``pgood``, no ramp,
-no pulse skipping, no join), counts the rearm window of in-band samples after
-an override or a disarm, and tests every non-seed sample for the level
-crossing, slope and span of the transient part. Every override start of the
-design must match a start of the model, and the reverse. The comparison
-begins after six samples, so that the model's history is full.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 52 20
-
-   * - Test
-     - Stimulus and checks
-     - Window and limits
-   * - ``top_verify_mask_uncommitted``
-     - ``RETIRE`` written at 24 A without ``COMMIT``: shadow reads 0x4, active
-       0, channel 2 stays ACTIVE and switches. Then the commit retires it and
-       the spare covers.
-     - 18 cycles, 500 us, ±1 %
-   * - ``top_verify_mask_readback_small``
-     - All ones written: the shadow reads 0xFF. Bits 7 to 4 committed on the
-       small build: stored, and the rail starts with its three phases and
-       spare.
-     - ±1 %
-   * - ``top_verify_mask_spare_then_fail`` (also ``_small``)
-     - The first spare masked while the rail runs (RETIRE_MASK entry with
-       the role SPARE, its own ``FAULT_STATUS`` bit and not READY, ``irq``
-       as ``IRQ_MASK`` gives), then a ready
-       fault. The second spare must join and the masked one stay unbiased,
-       and a second fault (the first on the small build) raises
-       SPARE_EXHAUSTED.
-     - 500 us, ±3 %
-   * - ``top_verify_mask_all_but_one``
-     - Every channel but channel 0 masked before the start, a ramp six times
-       slower, 3 A. One phase regulates and the others stay idle.
-     - ±1 %
-   * - ``top_verify_mask_shed``, ``top_verify_mask_last_active``
-     - Shedding on at 2 A. The lowest SHED channel is masked (entry with the
-       role SHED, a spare is woken for the demand), or the last ACTIVE
-       channel is masked and the lowest SHED channel must read ACTIVE at
-       the first ``ROLES`` read after the bias drop.
-     - 18 cycles, ±3 %, ±1 %
-   * - ``top_verify_mask_during_swap``
-     - The first spare masked 40 cycles after its bias rose for a swap. The
-       second spare covers, and the entry has the role WAKING or JOINING.
-     - 500 us, ±3 %
-   * - ``top_verify_trans_reset_step`` (also ``_small``)
-     - Active ``TRANS`` and ``TRANS_TIME`` against their reset words, then
-       2 A to 6 A per phase in 1 us and back, with the reset settings. The
-       handback model of ``top_transient`` checks each preload. The release
-       figures are reported only.
-     - 35 mV, 25 us
-   * - ``top_verify_trans_release_48``
-     - 48 A to 12 A in 1 us, once ``pgood`` is back after the load-on. A
-       blank must start. The figures are reported only.
-     - model
-   * - ``top_verify_trans_ramping``, ``_joining``, ``_skip``
-     - A load step during the soft start, during a margin slew, while a
-       spare joins, and in pulse skipping at 1 A. No override while the
-       condition holds.
-     - model
-   * - ``top_verify_trans_slow_ramp``, ``_double_step``
-     - 2 A to 6 A per phase at 0.05 A/us, and a release 3 us after the end of
-       the step's override. Starts are reported and judged by the model.
-     - model
-   * - ``top_xs_verify_drop_48a``, ``_drop_step_up``, ``_drop_step_down``
-     - Dead time 15 on both controllers, a handover at 48 A, or with 12 A to
-       36 A 0.5 us and 48 A to 12 A 1.5 us before the release instant. A drop
-       must fall in cycles 18 to 54 with no pin high in its cycle, a gap of at
-       most 10 cycles and the OWNER entry 3. A cancel needs a pin high in
-       every cycle from 21 to 49, result 5 and the OWNER entry 4.
-     - 2 cycles for the frame timing
-   * - ``top_xs_verify_drop_repeat``
-     - The handover cancelled at 48 A and dead time 15, then asked again at
-       24 A, where it must complete.
-     - as above
-   * - ``top_xs_verify_reclaim_dead_standby``
-     - The armed standby loses power 4 cycles after the release instant. The
-       old owner drops, and its claim must rise again 128 cycles after the
-       drop at its pad.
-     - 127 to 130 cycles, ±3 %
-   * - ``top_xs_verify_mask_differs``, ``_mask_takeover``
-     - The standby masks a channel. Both read ``cfg_mismatch``, and a
-       handover is refused (result 3, OWNER entry 5, no OFFER). With the
-       owner powered off instead, the new owner never biases the masked
-       channel and reads it RETIRED.
-     - ±1 %
-
-
-Retirements carried to the twin and handovers at the timing limits
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These tests were also written from the specification and the testbench
-models alone. The ``top_xs_retire_twin_*`` tests make a phase fail on the
-owner (``+retire_fault`` short, open or stuck, at ``+load_a`` 12 or 48 A,
-after the MIRROR part ``+retire_part`` has been decoded), take the fall of
-the channel's bias as the owner's retirement, and power the owner off
-``+death_us`` 2, 10 or 50 us later. ``+lose_frame`` corrupts the first RETIRE
-frame, and ``+fresh_standby`` resets the standby and makes the fault once it
-has sent its first STANDBY frame, before it has an image. The retirement
-bounds are those of the redundancy part, Retirements on the link: 26.4 us
-from a retirement to the standby's sticky mask, 40.6 us with one frame lost.
-
-* When the loss comes at or after the bound, the failed channel is in the
-  retired-channel rule from the owner's retirement on, so the new owner must
-  never bias or drive it.
-* When it comes before, the new owner may drive the channel, and the cycles
-  from its first pulse to the fall of its bias must stay within the detector
-  count of the redundancy part (43 cycles for a short, 1,850 for an open
-  phase or a stuck sensor). A short is found while the phase wakes, before
-  its first pulse, and the new owner must then bias it for at most 58 cycles
-  (balance part, Shorted phase).
-* The spare must switch (16 pulses from either controller) within 500 us of
-  the fault, and the new owner must read the failed channel RETIRED and the
-  spare ACTIVE. A new owner that had no valid image at the takeover starts by
-  the start rule and must keep the spare asleep instead.
-* The rail must stay within ±3 % from the fault to the owner's loss. The
-  takeover dip itself is what the ``top_xs_death_*`` tests report, so the
-  ±3 % band and the phase shares (within 10 % of their average over 20
-  periods, as ``top_spare_swap``) are judged from 300 us after the takeover,
-  followed by ±1 % over 50 us.
-
-The ``top_xs_lone_reset_*`` tests retire a phase on a lone owner (the standby
-powered off), reset it, and restart it with the failed phase written into
-``RETIRE`` before the rail is enabled (``_retire_``), where the channel must
-never be biased and the spare stays asleep, or without it (``_forget_``),
-where the detectors must retire it again within their count and the spare
-must then be ACTIVE. A short must lose its bias within 58 cycles, as in the
-``top_xs_retire_twin_*`` tests. In ``top_xs_lone_reset_early_4`` and ``_12``
-(``+early=1``) the reset lasts 4 or 12 cycles, the ``RETIRE`` write starts in
-the first cycle after the release and ``COMMIT`` follows at once, and two
-``STATUS`` reads must have no unknown bit and ``commit_error`` clear.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 52 20
-
-   * - Test
-     - Stimulus and checks
-     - Window and limits
-   * - ``top_xs_handover_dead15_48a``
-     - Dead time 15 on both controllers and a handover at 48 A. It must
-       complete with no pulse lost.
-     - ±1 %, at most 1 lost pulse as ``top_xs_handover_*``
-   * - ``top_xs_handover_period_long``, ``_period_short``
-     - Period 255 and 96 on both controllers at 24 A (``release_periods`` 40
-       at 96 counts). The checker's release instant and the lost-pulse count
-       use the period of the run.
-     - ±1 %
-   * - ``top_xs_handover_clamp``
-     - The plant's input lowered to 1.9 V in 50 mV steps, so the duty word
-       sits just under the reset duty clamp (96 counts), then a handover at
-       12 A. The latched on-time at the release instant is reported.
-     - ±1 %
-   * - ``top_xs_handover_step_release``
-     - 12 A to 36 A in 1 us, 2 us before the release instant. The undershoot,
-       the settling to ±1 % counted from the step, and the lost pulses.
-     - 35 mV, 25 us
-   * - ``top_xs_handover_min_off_standby``
-     - ``min_off`` 10 committed on the standby alone once its ACCEPT has been
-       sent. The owner must keep the drive (no fall of its ``drive_oe``), show
-       result 5, and no channel may miss a pulse from 20 us before to 40 us
-       after the release instant.
-     - ±1 %
-   * - ``top_xs_handover_fault_in_stop``
-     - Dead time 15, 12 A to 48 A 1.5 us before the release instant, and a
-       ready loss on channel 2 in cycle 36 after it. The owner must cancel
-       (result 5), keep the drive and miss no pulse on the other channels,
-       and channel 2 must read RETIRED.
-     - 20 us before to 40 us after
-
-The duty step between the owners is reported by these tests and not judged,
-because it is the known issue of ``top_xs_handover_*``. Every handover test
-that counts lost pulses also counts a first pulse of the new owner that comes
-within half a period of the old owner's last one on the same channel as an
-extra pulse (``*_extra_pulses``, limit 0).
-
-Random event sequences
-~~~~~~~~~~~~~~~~~~~~~~
-
-The random tests (``top_xs_random_1`` to ``_6`` and ``top_xs_random_small_1``
-to ``_3``, ``+test=random``) start as the others and then draw 4 to 10
-events from ``+seed``, each followed by a gap of 20 to 800 us. The drawn
-list is printed first, and each event when it happens. Power events always
-leave one controller powered, and no more phase faults are drawn than the
-build has spares. The gap and duration ranges below are our own choice
-where the specification gives none. Verilator's random generator is not the
-simulator's, so in Verilator a seed draws another sequence.
+   :widths: 24 52 24
+
+   * - Method
+     - What it is
+     - Make target
+   * - Top-level testbench
+     - ``dv/env``, top ``tk_tb_top``, tests in ``dv/tests/tests.txt``.
+       Class-based, with constrained-random stimulus, plant model, reference
+       model checker, scoreboard, bound port checker and upset injection
+       (below).
+     - ``make test``
+   * - Unit testbenches
+     - ``dv/unit/<unit>``, one ``tests.txt`` each. Every unit is driven at
+       its ports and compared in every cycle with a model of its part of the
+       specification. The unit's bound checker from ``dv/sva`` is bound in.
+     - ``make test``
+   * - Two-controller testbench
+     - ``dv/xs``, top ``tk_xs_tb_top``, tests in ``dv/xs/tests.txt``. Two
+       controllers on their own clocks share one plant, one set of stage
+       pins and the drive line, with link, receiver and ownership models.
+     - ``make test``
+   * - Proofs
+     - SymbiYosys tasks in ``dv/formal`` (doc/formal.rst), and Murphi models
+       of the ownership and retirement protocols in ``model/``
+     - ``make formal``, ``make formal-long``, ``make model``
+   * - Mutants
+     - Deliberate test bugs in ``dv/mutants/mutants.tsv``, each applied to a
+       copy of ``rtl/`` and run against its killing test
+     - ``make mutants``, ``make mutants-eqy``
+   * - Coverage
+     - Line and branch coverage of ``rtl/`` in Verilator over every test
+       (doc/coverage.rst)
+     - ``make coverage``
+   * - Gate level
+     - The routed large-build netlist from unknown state, through reset
+       and a load step
+     - ``make gate``
+
+``make test`` runs every ``tests.txt`` under ``dv/``. A line gives the test
+name, the testbench top, its file list and the arguments of the run. The
+large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
+small one (tests named ``*_small``). Tests that fail on this revision are
+listed with their causes in ``dv/known_issues.txt`` and described in
+doc/known_issues.rst. ``make test`` reports them without failing.
+
+Top-level testbench
+-------------------
+
+The testbench drives the controller through its ports only, as a board would.
+It reads two internal nets that the specification names as observation
+points, the channel duty registers ``dpwm_all_chan_duty`` and the clock-gate
+enables. The environment is made of plain SystemVerilog classes in
+``dv/env/tk_tb_pkg.sv``, with no methodology library. Everything that moves
+with the clock is stepped once a cycle on the falling edge, so the models see
+the values the controller held during the cycle.
 
 .. list-table::
    :header-rows: 1
    :widths: 26 74
 
-   * - Event
-     - Stimulus
-   * - Load
-     - A new load of 1 A to full load (48 A, or 24 A in the small build) in
-       0.5 A steps, reached in 1 us
-   * - Handover
-     - ``CMD.handover`` to controller 0 or 1, whichever role it has
-   * - Owner off, standby off, power-up
-     - Power removed from the owner or the standby, and the unpowered
-       controller powered again and configured by its host
-   * - Reset
-     - ``rst_n`` of one controller alone for 1 to 16 cycles, and the host
-       configures it again. When no twin runs, the host first writes the
-       phases it has seen retired into ``RETIRE`` and commits it, and it
-       writes the same mask to a controller it powers up later. In one of
-       three such restarts (by the seed and the event number, so the other
-       draws keep their sequence, ``+forget_every``) the host forgets the
-       mask, and each failed phase must be retired again within the
-       detector count (43 cycles for a short, 1,850 otherwise) from its first
-       pulse. Seed 112 (``top_xs_random_7``) restarts a lone owner after a
-       phase fault, seed 117 (``_8``) draws no lone restart in this revision,
-       and ``top_xs_random_forget_1`` runs seed 112 with the host forgetting
-       the mask. ``top_xs_random_lone_restart_4``
-       and ``_12`` replace the draw with a fixed list (``+script=lone_restart``):
-       an open phase at ``+load_a``, the standby powered off, and a reset of the
-       lone owner for 4 or 12 cycles after which the host writes the mask.
-       ``top_xs_random_lone_restart_two`` adds a shorted phase ahead of the
-       open one (``+short_first=1``)
-   * - Bit errors
-     - 1,000 flips per million bit times in both directions (the rate of
-       ``top_xs_link_ber``) for 100 to 1,000 us
-   * - Dropped, cut frames
-     - One to three frames of one direction
-   * - Stuck link
-     - One direction held at 0 or 1 for 5 to 300 us, both sides of the
-       250 us image age
-   * - Phase fault
-     - An open phase, a shorted high side or a stuck sensor (the value of
-       the moment, seen by both controllers) on an ACTIVE channel of the
-       owner
+   * - Part
+     - Job
+   * - APB agent (``tk_apb_agent.svh``)
+     - APB4 transfers with a random idle gap of 0 to 3 cycles, random
+       ``pprot``, byte strobes, wait-state count and a time-out of 400
+       cycles, and a monitor of completed transfers and errors
+   * - Register model (``tk_reg_model.svh``)
+     - Shadow and active copies of every register from the reset values and
+       write masks of ``tk_pkg``, byte strobes, commit, coefficient words,
+       and the expected ``PSLVERR`` of every access. Every read is checked
+       against it.
+   * - Window ADC (``tk_adc_model.svh``)
+     - One conversion every 16 cycles, round((R - Vout) / 2 mV) clipped to
+       [-256, 255], with R the ``adc_ref_code`` of 16 cycles before.
+       Optional Gaussian noise, added spikes and replaced samples.
+   * - Stages (``tk_stage_model.svh``)
+     - One smart stage per channel. Ready 10 us after bias rises, dropped
+       5 us after it falls, phase current at 50 mA per LSB every 16 cycles
+       (channel k 2k cycles after channel 0), temperature 45 degC plus
+       2.5 degC per ampere every 80 cycles. Faults: open phase, shorted high
+       or low side, stuck sensor, overtemperature (160 degC), ready lost.
+   * - Plant (``tk_plant.svh``)
+     - Averaged per-phase buck at the 12.5 ns step. 5 V in, 220 nH per
+       phase, 3 mF out, 2.6 to 3.5 mOhm per phase, 0.7 V body diodes. The
+       switch node of a tri-stated phase freewheels through the diodes. The
+       load is a current sink with a programmed slew that scales with the
+       output below 0.6 V.
+   * - Monitors (``tk_monitors.svh``)
+     - Pulse widths, off-times, dead time and turn-on instants at every
+       stage pin, Vout minimum, maximum, mean and settling in a window, and
+       per-phase mean currents over whole switching periods
+   * - Model checker (``tk_model_check.svh``)
+     - Predicts every word that reaches the channel duty registers with the
+       bit-exact compensator model (``dv/env/ref/tk_ref_comp.sv``) and every
+       phase-manager decision with the phase-manager model
+       (``dv/env/ref/tk_ref_pm.sv``), in every cycle of every test
+   * - Scoreboard (``tk_scoreboard.svh``)
+     - Collects checks and measurements and prints the verdict
+   * - Upset helper (``tk_upset.sv``)
+     - Flips one bit of up to eight named signals by force and release
+   * - Lockstep reference (``+define+TK_LOCKSTEP``)
+     - A second controller ``dut_ref`` on the same inputs, never upset.
+       Every output of the two is compared on every falling edge.
 
-After a reset or power-up ``XS_STATUS`` is read in the first cycle and must
-read LISTEN with only ``ctrl_id`` set. Every test then checks throughout:
+The soft-start charge current of the 3 mF output is 240 A divided by
+``RAMP.ramp_div``, so the tests start at 10 cycles per mV with six or more
+phases and at 60 / N cycles with N phases. That keeps the charge current near
+4 A per phase, under the per-phase limit.
 
-* the shared-pin checker and the ownership model, as in every test;
-* no owner only from a planned release until the armed standby drives
-  (72 cycles, the 64-cycle claim limit and the confirm) or the old owner
-  reclaims (160 cycles), and from the owner's loss until the first running
-  controller may claim (the later of 16.2 us after the line fell and the
-  listen time plus 1 us after its reset) plus 2 us for the arbitration;
-* ``pgood`` high only with Vout inside the ``pg_window_mv`` window plus one
-  ADC step, allowing 1 us of sample delay;
-* 20 us before each next event, ``XS_STATUS`` of every running controller
-  against the ownership model as in ``check_xs``, and ``handover_result``
-  against the results the events since the last reset allow.
+The model checker takes the ADC samples at the port and the coefficient
+words from the register model, never from the design's store. It reads the
+holds, preloads, trims, roles and join fields that enter the duty words
+from the nets the specification names, through ``tk_obs_if``. A test that
+reached REGULATE fails if it compared no duty word or no phase-manager cycle,
+and it prints the words and cycles it compared. The phase-manager comparison
+ends at the first difference, because the model's state departs from the
+design's from then on. Events and summary outputs of the phase manager are compared
+in its unit testbench only.
 
-The rail is judged against a figure only in the cases the specification
-gives one, from steady regulation (one owner with ``pgood`` for 150 us and
-no event in that time) and with no other event inside the window.
-Everything else is checked for the invariants above only, and the test
-prints that it did so.
+The upset helper takes its signal paths as ``TK_UPSET_PATH<n>`` defines, each
+with an optional reference path. It forces a path with one bit flipped after
+a falling edge and releases it before the rising edge, so the flip stays until
+the logic next writes the path. A bit index past the top of the path flips
+the top bit. A voted copy (``copy0_q`` to ``copy2_q`` of a ``tk_tmr_reg``) is
+named with another copy as its reference and must agree with it again within
+``+upset_repair_max`` cycles. A SECDED word or an offset-table entry is named
+alone and must return to its value. After each voted upset the unit's
+``TMR_STATUS`` nibble must rise by one and no other nibble may move. After a
+SECDED upset ``STORE_STATUS.corrected`` must rise by one, and the word is read
+over APB both while the flip is in it and after the repair.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The checkers in ``dv/sva`` run in every test whose testbench holds their
+module. The port checker ``tk_top_checker`` is bound to every instance of
+``tk_dpc_top``, beside the log and telemetry checkers. Every other checker is
+bound in its unit testbench. The pulse bounds of the port checker are the
+reset values of ``DPWM`` (minimum on-time 4, minimum off-time 4, dead time 2
+counts), so random configurations never set tighter bounds than these.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Case
+   * - Assertion (``tk_top_checker``)
+     - Rule
+   * - ``a_reset_outputs``
+     - During reset and the first two edges after it, every stage output,
+       ``drive_oe``, ``drive_claim``, ``pgood``, ``irq`` and ``pready`` low
+       and ``xs_tx`` high
+   * - ``a_enable_needs_bias``, ``a_enable_needs_ready``
+     - ``stage_pwm_en`` only with ``stage_bias_en``, and low within 3 cycles
+       of ``stage_ready`` falling. A retired phase has no bias, so this also
+       covers a retired phase that switches.
+   * - ``a_no_drive_without_oe``, ``a_drive_starts_released``
+     - No stage enabled one cycle after ``drive_oe`` falls, and none when it
+       rises
+   * - ``a_min_on``, ``a_min_off``
+     - High-side pulse and gap at least the minimum on and off time. A pulse
+       is excused only if bias or drive is lost within two cycles of its end,
+       or the DPWM's negative-limit or shutdown cut is high in its last cycle.
+   * - ``a_no_shoot_through``, ``a_dead_time``
+     - The stage is tri-stated for at least the dead time between a high-side
+       and a low-side interval
+   * - ``a_apb_*``
+     - APB4 protocol at the port: setup then access, stable request in wait
+       states, known request and response, no read strobes, ``pslverr`` only
+       with ``pready``
+
+Two-controller testbench
+------------------------
+
+``tk_xs_tb_top`` holds ``dut0`` (``ctrl_id`` 0) and ``dut1`` (``ctrl_id`` 1)
+on one plant and one set of stages, and reuses the plant, stage, ADC, APB and
+register model classes. Each controller has its own clock, host and ADC.
+Controller 1 runs ``+ppm`` parts per million off controller 0 and starts at a
+random phase, and the plant runs on a third, exact 80 MHz clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Job
+   * - Pads and power
+     - A controller's stage outputs reach the shared pins only while its
+       ``drive_oe`` is high, and a pin driven by both with different values
+       is unknown. ``drive_line`` is the OR of both claims. Power-off
+       releases every output of a controller and holds it in reset.
+   * - Link (``tk_xs_link.sv``)
+     - One per direction. Delay, bit flips at a rate, dropped, cut,
+       corrupted or held frames of a given type, and a stuck line, each on
+       the sender's bit grid
+   * - Receiver model (``tk_xs_frames.svh``)
+     - The receiver of the redundancy part, written from its text, for what
+       each controller sends and receives: sampling, framing, CRC-16-CCITT,
+       heartbeats and the adoption of mirror sets
+   * - Ownership model (``tk_xs_env.svh``)
+     - Every claim after the listen time, the heartbeat timeout and the
+       holdoff, or after an OFFER and ACCEPT for an armed standby, every drop
+       after an OFFER for a host's ``CMD.handover``, arbitration pulses of
+       9 and 4 cycles, and the roles ``XS_STATUS`` may show
+   * - Shared-pin checker (``tk_xs_checker``)
+     - Never both ``drive_oe`` high, measured in time, no pin driven by both,
+       no enable without bias or ready or on a channel the driver reads
+       RETIRED, and the minimum on and off times across the two clocks
+   * - Per-cycle rules
+     - No ``pgood`` without the drive for more than four cycles, a standby's
+       ``adc_ref_code`` equal to its adopted ``ref_mv`` (512 mV without a
+       set), every STATUS frame acknowledging the set received
+
+``XS_STATUS`` is read over APB and compared with the models, and
+``XS_ERRORS`` and ``XS_COUNTS`` are compared with the receiver model's
+counts. ``tk_top_checker`` stays bound to both controllers.
+
+Test plan
+---------
+
+Each table below covers one feature area. The Figure column gives the limit
+that the test asserts, and where the test measures a target of the
+requirements, the figure measured on this revision with the make target that
+measured it. Rows without a measured figure assert their limits and print
+their figures only. Every top-level test also runs the port checker and the
+model checker, and every two-controller test the shared-pin checker, the
+ownership model and the per-cycle rules, so those checks are not repeated in
+the rows. A pattern such as ``dpwm_offsets*`` names every test whose name it
+matches.
+
+Registers and APB
+~~~~~~~~~~~~~~~~~
+
+The configuration testbench (``dv/unit/cfg``) drives ``tk_cfg`` through
+random APB traffic and compares every output in every cycle with a
+scoreboard built from the register part: read data, ``PSLVERR``, wait states,
+host commands, unit configurations, coefficient reads and scrub answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
      - Figure
-   * - Load step up within 12 to 36 A, large build
-     - Vout at most 35 mV under the target for 26 us, then ±1 % over up
-       to 50 us
-   * - Handover to the owner
-     - ±1 % from the command to 200 us after the new owner's ``drive_oe``,
-       at most one pulse lost (counted as in the handover tests), the new
-       owner's ``pgood`` high in its first ``drive_oe`` cycle, both
-       ``pgood`` low together no longer than the drive gap plus 4 cycles,
-       and the handover done within 300 us when the standby read
-       STANDBY with ``set_valid`` and no ``cfg_mismatch`` on a clean link
-   * - Phase fault that the balance part finds (a short, or an open phase
-       or stuck sensor from 12 A, 6 A in the small build)
-     - ±3 %, the channel RETIRED and the active count restored within
-       500 us
-   * - Loss of the owner
-     - Owner's ``pgood`` within 1.5 ms when the gap allows it, times to
-       claim, drive and ``pgood`` printed
-   * - End of the sequence
-     - ``pgood`` within 1.5 ms, then ±1 % over 50 us after 150 us, and
-       every detectable fault RETIRED on the owner
+   * - Reset values
+     - ``cfg_reset_values``, ``cfg_reset_values_small``,
+       ``cfg_reset_codes``, ``cfg_reset_codes_small``
+     - Every register of both builds reads its reset value. The stored
+       codewords after reset are clean, and their data half equals the reset
+       value, undefined bits included.
+     - exact
+   * - Access, strobes and errors
+     - ``cfg_access``, ``cfg_access_small``, ``cfg_slverr``,
+       ``cfg_slverr_small``
+     - Random traffic over the whole map with random strobes, then every
+       word read back. Only telemetry and fault-log reads wait. Reads of
+       ``COMMIT`` and ``CMD`` do nothing. Every error response (read-only,
+       unmapped, coefficient write while the rail runs) leaves every
+       register unchanged.
+     - exact against the model
+   * - Atomic commit
+     - ``cfg_commit_atomic``, ``cfg_commit_busy``, ``top_commit_atomic``
+     - ``COMMIT`` followed at once by shadow writes, with the loop idle and
+       busy. A shadow write waits for the copy, and a commit waits for the
+       loop to go idle and completes in the cycle after. At the top level, a
+       shadow write right behind ``COMMIT`` with the rail off and eight times
+       while it runs, and the active register keeps its old value.
+     - at most 18 wait states (top level)
+   * - Coefficient banks
+     - ``cfg_bank_select``, ``top_bank_switch``, ``top_bank_switch_small``
+     - Bank select committed against coefficient writes and reads, with the
+       loop reading every cycle. At the top level the other bank committed at
+       4 A per phase and back 200 us later, with ``STATUS.active_bank``
+       following and ``pgood`` high.
+     - ±1 % from 10 us before to 100 us after each switch
+   * - Read ports
+     - ``cfg_read_ports``, ``cfg_read_ports_small``
+     - Telemetry window, every fault-log slot and ``LOG_STATUS`` through
+       their read ports, and the telemetry clear of ``CMD``
+     - exact
+   * - Random traffic
+     - ``cfg_random_1``, ``cfg_random_2``, ``cfg_random_small``
+     - 2,500 random transfers from a random initial state, with single
+       errors struck in the stores, scrub walking, loop reads and two resets
+       in mid-transfer. At least 100 commits, 1,000 scrub steps and 10
+       repairs must happen.
+     - exact against the model
+   * - Host traffic beside regulation
+     - ``top_random_s*``, ``top_random_small_s4``
+     - Shadow writes with random strobes, reads checked against the register
+       model, writes to read-only registers, unmapped accesses and
+       coefficient traffic in the inactive bank while the rail regulates
+       (see the voltage loop table)
+     - register model
 
-A takeover with an image adopted more than 80 us after a retirement (a set
-time and a frame) must show the channel RETIRED in that image. A faulted
-channel is held as never to be driven or biased (the environment's retired
-rule) while the owner reads it RETIRED and every running twin holds an image
-younger than 240 us that shows it RETIRED, and for the first 10 us after a
-takeover, before the next poll of ``ROLES``, as it was before the takeover.
+SECDED and scrub
+~~~~~~~~~~~~~~~~
 
-The arguments of ``tk_xs_tb_top`` are these, besides ``+seed`` and
-``+max_cycles``:
+The scrub testbench (``dv/unit/scrub``) runs ``tk_scrub`` against
+behavioural configuration and log stores that hold a true value and an
+injected fault of none, one or two flipped bits for each word.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 18 27 37 18
 
-   * - Plusarg
-     - Meaning
-   * - ``+test=NAME``
-     - ``handover``, ``death``, ``cold_twin``, ``race``, ``token``,
-       ``review``, ``link``, ``reset``, ``refuse``, ``upset``,
-       ``upset_moment``, ``reset_claim``, ``loopback`` or ``random``
-   * - ``+moment=WHEN``, ``+claim=KIND``
-     - ``steady``, ``mirror``, ``armed``, ``handover``, ``claim`` or
-       ``race`` of ``upset_moment``, and ``death`` or ``planned`` of ``reset_claim``
-   * - ``+ppm=N``, ``+phase_ps=N``
-     - Clock of controller 1 against controller 0, and its start phase
-   * - ``+load_a=X``
-     - Load of ``handover`` and ``death``
-   * - ``+race=KIND``
-     - ``same_edge``, ``id1_late`` or ``power_up``
-   * - ``+token=KIND``
-     - ``lost_offer``, ``lost_accept``, ``late_accept`` or ``death_armed``
-   * - ``+review=KIND``
-     - ``armed_sync_upset`` or ``retire_before_release``
-   * - ``+link=KIND``, ``+ber_ppm=N``
-     - ``ber``, ``cut`` or ``stuck``, and the flips per million bit times
-   * - ``+reset_ctrl=N``, ``+refuse=KIND``
-     - Controller reset alone, and ``absent`` or ``cfg``
-   * - ``+upset_paths=N``, ``+upset_bit<n>=N``, ``+upset_ctrl<n>=N``,
-       ``+upset_tmr<n>``, ``+upset_repair_max=N``
-     - As in ``upset`` above, with the controller of each path and the
-       ``XS_STATUS.tmr_count`` check
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Codec
+     - ``lib_secded``
+     - Every single and double flip of every codeword at the three data
+       widths of the design (18, 32 and 57 bits): corrected, flagged or
+       clean as expected
+     - exact
+   * - Register and coefficient stores
+     - ``cfg_upset``, ``cfg_upset_small``, ``cfg_scrub_race``
+     - Single errors in every store and every bit position corrected on
+       read, committed corrected, merged with a partial write and repaired by
+       one scrub step. Double errors reported, and a commit with one
+       abandoned. Host writes and commits against scrub steps on the same
+       word, in the same and the next cycle.
+     - exact against the model
+   * - Scrub walk
+     - ``scrub_walk``, ``scrub_walk_small``
+     - CRC-16-CCITT against the check value 0x29B1 of "123456789" and
+       against the active words after each pass. Single and double errors
+       with 30 % of the steps dropped: every single error repaired within a
+       pass, the corrected and uncorrectable counts exact, the counts cleared,
+       a restart at the first word after reset
+     - pass at most 4,096 cycles, gate enabled in at most 15 % of cycles
+   * - Fault-log store
+     - ``protect_log_ecc``, ``protect_log_ecc_small``,
+       ``protect_log_scrub_write``, ``protect_log_scrub_write_small``,
+       ``protect_log_scrub_empty``, ``protect_log_scrub_empty_small``,
+       ``lib_ram_1p``
+     - Single and double errors corrected on read, repaired by scrub,
+       flagged in word 1 and cleared by a new entry. A scrub step dropped by a
+       write or a host read is retried. Errors in empty slots are repaired
+       without an event. The one-port RAM model against an array.
+     - exact against the port model
+   * - Double error in a store
+     - ``protect_store_ded``
+     - A double error outside the active bank is only logged, and one in the
+       active bank, from configuration or from scrub, starts a hiccup
+     - exact
+   * - Stored words at the top level
+     - ``top_upset_secded*``
+     - See the upsets table
+     - see there
 
-The upset test takes its paths as ``TK_UPSET_PATH<n>`` defines, from
-``tk_xs_tb_top`` (``dut0`` or ``dut1``), with ``+upset_ctrl<n>`` naming the
-controller and ``+upset_tmr<n>`` asking for ``XS_STATUS.tmr_count`` to rise by
-one. The ``upset_moment`` test uses the same paths and arguments.
+Voltage loop and compensator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Until the redundancy unit is merged these tests fail, because today's top
-claims the drive right after reset in both controllers. The first failure
-of each is the overlap of both ``drive_oe`` pads, found by
-``a_one_drive_oe_held`` when controller 1 leaves reset. They are listed in
-``dv/known_issues.txt``.
+The compensator testbench (``dv/unit/comp``) runs ``tk_vloop_comp`` against
+the bit-exact model of the compensator (doc/reference_model.rst). The voltage
+loop testbench (``dv/unit/vloop``) runs the whole ``tk_vloop`` with a
+coefficient store whose read port carries a marker word outside a read, so a
+capture in the wrong cycle shows as a mismatch. The open-loop vectors in
+``dv/tests/cases`` come from a double-precision ``lfilter`` of the
+coefficients.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Accuracy against double precision
+     - ``comp_lfilter_bank0``, ``comp_lfilter_bank1``,
+       ``vloop_open_loop_bank0``, ``vloop_open_loop_bank1``,
+       ``vloop_avp_open_loop``
+     - 100,000 or more open-loop samples per bank against the ``lfilter``
+       reference, also under a constant AVP correction with period ticks. An
+       unparsed vector line fails the test.
+     - 99.9 % within 1 duty LSB, none above 2. Measured 100.000 % within 1,
+       largest 0.781 (bank 0) and 0.883 (bank 1) duty LSB (``make test``)
+   * - Bit-exact arithmetic
+     - ``comp_random_1``, ``comp_random_2``, ``comp_random_3``,
+       ``comp_rounding``, ``comp_clamp``, ``vloop_clamp``,
+       ``vloop_sat_count``
+     - Random segments with new coefficients, reference ramps, feed-forward
+       steps, holds, preloads, bank switches, spikes and resets, every duty
+       word against the model, and a failure if any feature is never
+       reached. Rounding ties that tell round-half-up from truncation.
+       Long drives into both clamps with no wrap and no windup, recovery
+       within 5 samples, and the saturation count holding at 65,535.
+     - exact
+   * - Sample timing
+     - ``comp_latency``, ``comp_offsets``, ``comp_early_sample``,
+       ``vloop_latency``, ``vloop_hold``
+     - ``err_s2`` in cycle 2 and the duty in cycle 6 after ``adc_valid``.
+       Holds and preloads from each source at every offset of a sample, two
+       and three sources in one cycle, sample spacings of 11 (taken) and 10
+       or 8 (skipped), a hold in cycle 4 dropping the update, preload
+       priority
+     - exact cycle
+   * - Spike filter and reseed
+     - ``vloop_reseed``
+     - A reference step discards three samples and takes a seed without a
+       spike test, spikes are replaced twice and the new level then accepted
+     - exact
+   * - AVP
+     - ``comp_avp``, ``vloop_avp``
+     - Correction of 50 LSB at 5 A and gain 0.5, its update cycle, the
+       product slot moved off multiplier B's busy cycle, rounding half up,
+       drop under the phase manager's hold, saturation
+     - exact
+   * - Feed-forward
+     - ``vloop_feed_forward``
+     - Steps between zero-error samples move the duty by exactly their sum,
+       rising and falling, also during a hold
+     - exact
+   * - Clock gate
+     - ``comp_gating``
+     - Enable high in no more cycles than the sample schedule needs, and low
+       under the phase manager's hold except for preloads
+     - nominal schedule
+   * - Load step
+     - ``top_load_step``, ``top_load_step_small``,
+       ``top_load_ramp_0_to_48``
+     - 12 A to 36 A in 1 us after regulation at 12 A and back. The same
+       share per phase on three phases of the small build. 0 A to 48 A at
+       10 A/us right after power-good, with regulation and no fault after it.
+     - undershoot at most 35 mV, ±1 % within 25 us. Measured 11.1 mV and
+       12.4 us (``make test``, ``top_load_step``)
+   * - Latency at the top
+     - ``top_latency``
+     - 24 single samples of ±12 LSB replace ADC codes in regulation, trim
+       and transient path off. Cycles from ``adc_valid`` to every active
+       channel's duty register moving by 50 duty LSB or more.
+     - at most 8 cycles. Measured 7 (``make test``)
+   * - Duty words at the top
+     - model checker in every top-level test
+     - Every duty-register word against the compensator model and the mixer
+       rule, clamp(u + trim, 0, 4095) limited to ``join_duty`` while a
+       channel joins, zero after a cycle with ``run`` low
+     - exact
+   * - Random configurations
+     - ``top_random_s1``, ``top_random_s2``, ``top_random_s3``,
+       ``top_random_small_s4``, ``top_random_uv_margin``
+     - Random active and spare counts, period, dead time, minimum on and off
+       times, target, ramp rate, trim, dither, ADC noise, and four random
+       load levels and slews. ``top_random_uv_margin`` fixes one such draw
+       with OVUV at its reset values, 31 mV under the target.
+     - ±1 % at each load
+
+DPWM
+~~~~
+
+The DPWM testbench (``dv/unit/dpwm``) measures every pulse at the pins and
+computes the expected widths, offsets and pin levels from the DPWM part. The
+tests and their measured figures are tabled in the DPWM part of the
+specification (doc/interface/dpwm.rst), so this table gives the groups only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Pulse width and dither
+     - ``dpwm_width``, ``dpwm_width_no_dither``, ``dpwm_duty_phase``,
+       ``dpwm_example``
+     - Every width against the dither model, 16-pulse means, dead time,
+       limits at ``min_on`` and ``on_max``, duty updates at all 192 phases
+       of the counter, the specification's worked example
+     - exact
+   * - Interleave
+     - ``dpwm_offsets``, ``dpwm_offsets_small``, ``top_interleave_n*``
+     - Mean turn-on over 32 periods for every N at P = 192 and 200. At the
+       top level N = 1 to 8 (N = 1 also small), N = 3 on bank 1, and seven
+       phases at period 160, with no runt.
+     - within 1/16 count. Measured at most 0.035 count for five and seven
+       phases (``make test``, ``top_interleave_n5``, ``top_interleave_n7``)
+   * - Changes of N
+     - ``dpwm_n_change``, ``dpwm_n_change_seed2``, ``dpwm_n_change_small``,
+       ``dpwm_n_change_randcfg``, ``dpwm_n_change_randcfg_small``,
+       ``top_n_change``, ``top_n_change_small``
+     - 60 changes of N at random phases, with a period change, every width
+       exact, table rewrite time and offsets after it. At the top level
+       ``PHASE.n_max`` committed through eight values (six in the small build)
+       while the rail runs, with the switching count and ``STATUS.n_active``
+       checked 400 us after each.
+     - table rewritten within 16 cycles, offsets within 1/16 count, ±1 %
+   * - Roles and the drive gate
+     - ``dpwm_roles``, ``dpwm_roles_small``, ``dpwm_gate_edges``,
+       ``dpwm_gate_edges_small``, ``dpwm_cuts``
+     - Join, shed, add, retire, ready and ownership loss. Every pin level
+       around each gate edge. The exact pin timing of every cut
+       (``neg_limit``, ``oc_fast``, blank, shutdown, OV hold, all-on,
+       ``run``, ready, bias).
+     - exact
+   * - Overrides and skipping
+     - ``dpwm_overrides``, ``dpwm_overrides_seed5``,
+       ``dpwm_overrides_small``, ``dpwm_overrides_randcfg``,
+       ``dpwm_overrides_randcfg_small``, ``dpwm_skip``
+     - Random streams of every override against the pulse bounds and the
+       override rules. A skip pulse in exactly the fired periods, with diode
+       emulation.
+     - no bound broken
+   * - Sample correction
+     - ``dpwm_equalize``, ``dpwm_equalize_small``
+     - Every duty register against the correction rules, each correction
+       against the rounded S / N - w_k, their sum, and the clearing of a
+       shed channel
+     - sum at most N / 2
+   * - Starts and restarts
+     - ``dpwm_first_start``, ``dpwm_first_start_small``,
+       ``dpwm_restart``, ``dpwm_restart_small``, ``top_first_pulse_*``
+     - First pulse of every channel at its offset. No wide word left in the
+       registers at a restart. At the top level the first high interval of
+       every channel after every rise of ``run`` is no wider than the largest
+       word its register held since that start (five starts in the short
+       cases, two in the restart cases).
+     - no excess
+   * - Drive handover path
+     - ``dpwm_xs``, ``dpwm_xs_small``, ``dpwm_stop_cancel``,
+       ``dpwm_stop_cancel_small``
+     - Exported count, ``stop`` with an all-on under it, ``align`` to
+       random counts. A cancel in the stop: every channel whose start came
+       during the stop takes its pulse when the stop falls, and its next
+       pulse comes on its offset unless the off-time rule delays it.
+     - rise at most D + 2 cycles after ``stop``
+   * - Reset
+     - ``dpwm_reset``
+     - See the resets table
+     - see there
+   * - Upsets
+     - ``dpwm_upset_*``
+     - See the upsets table
+     - see there
+
+Phase manager
+~~~~~~~~~~~~~
+
+The phase-manager testbench (``dv/unit/phase_mgr``) runs directed scenarios
+and checks in every cycle that every bias follows its role, that ``N``
+equals the count of ACTIVE and JOINING channels and that
+``pm_seq_phases_ready`` follows the roles of the cycle before. The
+reference-model testbench (``dv/unit/pm_ref``) compares every output with the
+phase-manager model under random traffic, as doc/reference_model.rst
+describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Initial roles
+     - ``pm_init_large``, ``pm_init_small``
+     - Roles from the configuration rule, every bias dropped at OFF, counts
+       beyond the build clamped
+     - exact
+   * - Retirement and spare swap
+     - ``pm_retire_running_*``, ``pm_retire_waking_joining_*``,
+       ``pm_two_faults_*``, ``pm_rescue_*``, ``pm_timeout_*``,
+       ``pm_clear_*``
+     - A running channel retired in one cycle, the lowest spare woken, its
+       join at a tick with the ramp from the pre-bias duty, then ACTIVE.
+       Faults of a waking and of a joining spare, two faults in one cycle
+       with their events in channel order, the pool running dry, a rescue by
+       the lowest ready SHED channel, the ready timeout, and the host clear.
+     - exact cycle
+   * - Phase limit
+     - ``pm_nmax_large``, ``pm_nmax_small``
+     - Highest channels shed at the next tick when ``n_max`` falls, back
+       lowest first one per tick, a limit of 0 keeps one phase
+     - exact
+   * - Shedding, adding and skipping
+     - ``pm_shed_add_*``, ``pm_skip_large``, ``pm_skip_small``,
+       ``pm_skip_threshold_*``, ``pm_skip_after_shed_*``,
+       ``pm_add_during_join_*``
+     - Shed after the dwell, highest first, nothing inside the hysteresis
+       band, an add at once above N * ``i_add``. Skip entry after the dwell,
+       ``skip_fire`` from the error band, exit on consecutive fires or a
+       transient event. The strict skip comparison, the shed to one phase not
+       counting toward the skip dwell, and no SHED channel added in a join
+       decision.
+     - exact
+   * - Join and decision timing
+     - ``pm_join_prebias_*``, ``pm_join_latency_*``,
+       ``pm_decision_timing_*``
+     - Join ramp from the pre-bias duty for corner and random voltages and
+       reciprocals, a sample used from its twelfth cycle, decision outputs
+       two cycles after the tick
+     - exact
+   * - Random faults
+     - ``pm_random_large``, ``pm_random_small``
+     - Random faults, ready losses, limits and clears against the fault rules
+     - exact
+   * - Reference model
+     - ``pm_ref_*``
+     - Every output, or the decisions without events and summaries, against
+       the model on seeds 1 to 3 of each build, with and without retire-mask
+       draws, and two directed cases (exhausted spares with a host clear, an
+       add during a join). A run fails if any of 23 listed behaviours is never
+       reached.
+     - exact
+   * - Host retire mask
+     - ``pm_retire_mask_*``, ``top_retire_mask_*``, ``top_verify_mask_*``
+     - A mask written before the enable keeps the channel RETIRED, unbiased
+       and its spares idle. A mask on an ACTIVE channel drops its bias within
+       18 cycles of ``COMMIT`` with one RETIRE_MASK entry carrying the role,
+       and the spare covers. A cleared bit keeps RETIRED until
+       ``clear_retired``. An uncommitted mask changes nothing, and the
+       read-back keeps bits above ``NUM_CH`` without effect. A masked spare,
+       a SHED channel, the last ACTIVE channel and a spare during a swap. A
+       mask with the last spare gone gives SPARE_EXHAUSTED. A mask written
+       after a reset of a lone controller, also in the first cycle after a
+       4 or 12 cycle reset with ``STATUS`` free of unknown bits.
+     - 18 cycles, spare within 500 us, ±3 % during and ±1 % after
+   * - Spare swap at the top
+     - ``top_spare_swap``, ``top_spare_swap_half_load``,
+       ``top_swap_share_*``
+     - A stage loses ready at 24 to 48 A on each active channel of the large
+       build and each of channels 0 to 2 of the small one. Bias off within
+       8 cycles, the first spare switching, the rail band, and the shares of
+       the switching phases over whole periods in the window ending 500 us
+       after the fault.
+     - spare within 500 us, ±3 %, shares within 10 % of their mean. Measured
+       50.7 us (50.7 to 51.9 us over the share cases), 794.4 to 808.2 mV
+       (786.0 to 811.6 mV), 1.8 % (1.1 to 6.3 %) (``make test``)
+   * - Second fault during a swap
+     - ``top_spare_swap_second_fault``, ``top_spare_swap_joining_fault``
+     - At 24 A a second active channel, or the joining spare, loses ready.
+       Its bias drops and the next spare covers.
+     - 8 cycles, 500 us
+   * - Phase fault in a load step
+     - ``top_phase_fault_ready``, ``top_phase_fault_ot``,
+       ``top_phase_fault_small``
+     - A stage loses ready or overheats half-way through the 12 A to 36 A
+       step. The channel is never biased again, and the rail recovers on the
+       other phases.
+     - bias off within 8 cycles (ready) or 960 cycles (temperature), ±1 %
+       150 us later
+   * - Ready timeout
+     - ``top_ready_timeout``, ``top_ready_timeout_small``
+     - A spare whose stage never raises ready is retired between
+       ``ready_timeout_us`` - 1 and ``ready_timeout_us`` after its bias,
+       with READY logged. The next spare covers, or SPARE_EXHAUSTED is logged
+       in the small build.
+     - ±3 % during, ±1 % after
+   * - Light load
+     - ``top_light_load``, ``top_light_load_aligned``
+     - Shedding and skipping at 1 A, with staggered and with aligned current
+       samples. One phase switching, Vout inside the power-good window.
+     - one phase. Measured one phase switching (``make test``,
+       ``top_light_load``)
+   * - Load sweep
+     - ``top_load_sweep``, ``top_load_sweep_small``
+     - 1 A to full load and back at 0.05 A/us. ``N`` steps through every
+       value up and down with no chatter, adds and sheds at the configured
+       currents, skip entry and exit between 1 A and 5 A, ``pgood`` high.
+     - 2 A on each threshold, ±24 mV
+
+Balance and detectors
+~~~~~~~~~~~~~~~~~~~~~
+
+The balance testbench (``dv/unit/balance``) holds a per-phase buck plant and
+a reference model of the averages, trims, limits and phase fault detectors,
+which predicts every output of the next cycle. The top-level detector tests
+make a phase fail in the plant or its sensor and follow the whole chain at
+the ports: the decision, the retirement, the spare and the fault log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Averages
+     - ``bal_average_large``, ``bal_average_small``,
+       ``bal_average_exact_*``
+     - Averages at ``avg_shift`` 0, 3 and 6 and across a step, a settled
+       average equal to its input, temperatures following the latest
+       sample. Bit for bit against the formula with 10 fraction bits.
+     - within 1 LSB, exact
+   * - Trims
+     - ``bal_trim_open_*``, ``bal_trim_closed_large``,
+       ``bal_trim_closed_small``, ``bal_trim_closed_reset_*``
+     - Trim integrator against a double model, held during ramps, clamped
+       at ``trim_max``, zero when disabled. In closed loop on the plant with
+       ±24 LSB of mismatch, at ``trim_shift`` 13 and at the reset value.
+     - spread within 10 % and halved
+   * - Limits and full scale
+     - ``bal_overcurrent_*``, ``bal_neg_current_*``,
+       ``bal_full_scale_cut_*``, ``bal_full_scale_total_*``
+     - Per-phase level flag and persistence count, ripple peaks that never
+       fault, a sensor pinned at 511 retired with the stuck detector off.
+       One NEG_CURRENT event per period. A full-scale sample cuts the channel
+       and leaves the average and the total alone.
+     - exact against the model
+   * - Clock gate
+     - ``bal_gate_large``, ``bal_gate_small``, ``bal_gate_shed_*``
+     - One powered channel, or one ACTIVE and the rest SHED, at light load
+     - gate enabled in at most 15 % of cycles
+   * - Detectors in the unit
+     - ``bal_detect_modes_*``, ``bal_detect_faults_*``,
+       ``bal_detect_open_light_*``, ``bal_detect_pinned_*``,
+       ``bal_detect_rail_*``, ``bal_detect_override_*``,
+       ``bal_detect_takeover_*``
+     - Healthy phases through every mode of the detector table with no
+       decision. Every fault kind on several channels and loads, with the
+       exact cycle and value from the model. An open phase at the lightest
+       load. Sensors pinned at either end. Rail faults that drive every phase
+       into the limit and retire none. Counts held through an all-on and a
+       blank. A shorted spare woken at a takeover.
+     - exact, and the specification's bound for each kind
+   * - Detectors at the top
+     - ``top_detect_*_12a``, ``top_detect_*_48a``, ``top_detect_*_step``,
+       ``top_detect_*_6a_small``, ``top_detect_*_24a_small``,
+       ``top_detect_*_step_small``
+     - Open phase, shorted high or low side, and sensor stuck at the share,
+       at 0, at 400 or at full scale, at light and full load and in the
+       12 A to 36 A step. Bias and drive low by the kind's bound and never
+       again, the spare switching, exactly one detector log entry with its
+       code, channel, condition bits, value and timestamp, and no
+       SPARE_EXHAUSTED.
+     - spare within 500 us, ±3 %, shares within 10 %. Measured 32 to 1,962
+       cycles from fault to retirement over 42 cases, four small-build cases
+       failing (``make test``)
+   * - Detectors with transient settings
+     - ``top_step_*``
+     - The step cases with ``TRANS.level_thr`` 4 and ``slope_thr`` 1
+       written before the start, and with ``span_thr`` 2 as well
+       (``*_span``)
+     - as above
+   * - Count through an override
+     - ``top_detect_stuck_override_24a``, ``top_detect_open_override_24a``,
+       ``top_detect_stuck_override_small``
+     - A load step a few periods into a stuck or open count starts an
+       all-on. The retirement bound grows by the periods the override
+       touches, at least one all-on cycle must be seen.
+     - count + touched periods + 2 periods
+   * - Spares used up
+     - ``top_detect_exhaust``, ``top_detect_exhaust_small``
+     - Primaries fail one after the other until no spare is left. Each
+       retired in its bound and logged, SPARE_EXHAUSTED after the last and
+       not before, one phase fewer switching.
+     - ±1 % over 50 us
+   * - No false decision
+     - ``top_detect_quiet_*``
+     - Load step, pre-biased starts, light load, soft stop, shedding and
+       adding, and a release with the transient path armed. No detector
+       status bit, log entry or retirement.
+     - none
+   * - Per-phase persistence
+     - ``top_oc_persist_pinned``, ``top_oc_persist_pinned_small``,
+       ``top_oc_persist_pinned_48a``, ``top_oc_persist_pinned_24a_small``
+     - With ``stuck_en`` clear a sensor pinned at 511 is retired by the
+       overcurrent persistence alone, OC_PHASE logged with 0x01FF and no
+       detector entry, then the swap checks of the detector tests
+     - (``oc_persist`` + 1) periods + 3 cycles, 500 us, ±3 %, 10 %
+
+Transient path
+~~~~~~~~~~~~~~
+
+The transient testbench (``dv/unit/transient``) feeds filtered samples and
+compensator duties to ``tk_transient`` and checks the override, the preload
+and the status against the transient part. The top-level cases are held to
+the requirement's step figures, and the ``top_verify_trans_*`` tests run a
+model of the arming and start rules beside the design. Every override start
+of the design must match a start of the model, and the reverse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Start rules
+     - ``trans_drop``, ``trans_drop_zero_cross``, ``trans_rise``,
+       ``trans_thresholds``, ``trans_span``, ``trans_slope_end``
+     - All-on on a drop past the slope and level thresholds, ended by its
+       time limit, a zero crossing or the first sample that stops rising.
+       Blank on a rise. Each threshold one below, at and above, only the
+       crossing sample starting, and the four-sample span.
+     - exact
+   * - Arming
+     - ``trans_rearm``, ``trans_seed``, ``trans_inactive``, ``trans_skip``,
+       ``trans_pgood``, ``trans_join``
+     - The rearm window of in-band samples, seed samples never tested, and
+       disarming outside REGULATE, in pulse skipping, without ``pgood``,
+       while a spare joins, while the reference moves and during a handover
+     - exact
+   * - Handback
+     - ``trans_mean``, ``trans_load_shift``, ``trans_clamp``, ``trans_lost``
+     - Preload from the mean of the last eight duties within its bounds of
+       the eight before, every load shift with rising and falling load,
+       clamping, and the handback after a drop of the phase count
+     - exact
+   * - Load step at the top
+     - ``top_transient``, ``top_transient_small``
+     - ``level_thr`` 4 and ``slope_thr`` 1. The 12 A to 36 A step starts an
+       all-on and the release a blank, each handback preload equals
+       clamp(D0 + floor((I1 - I0) / 2^7), 0, 4095).
+     - exact handback, 35 mV and 25 us in the large build
+   * - Other steps and releases
+     - ``top_transient_6_to_30``, ``top_transient_24_to_48``,
+       ``top_transient_12_to_36_2us``, ``top_transient_release_*``,
+       ``top_transient_small_*``
+     - Steps and releases other than the requirement's step, with the
+       handback formula, no override at constant load, and ±1 % afterwards
+     - 35 mV, ±1 % within 25 us
+   * - Arming at the top
+     - ``top_verify_trans_*``
+     - Reset ``TRANS`` and ``TRANS_TIME``, the requirement's step and a
+       release from 48 A, and steps during the soft start, a margin slew, a
+       join and pulse skipping, a slow load ramp and a double step, each
+       judged by the start-rule model
+     - model, 35 mV and 25 us on the step
+
+Sequencer
+~~~~~~~~~
+
+The sequencer testbench (``dv/unit/seq``) drives ``tk_seq`` with a
+behavioural output, a window ADC and a loop sample stream, and checks every
+cycle against a scoreboard of the state table, the pre-bias average, the
+preload duty, the ramp, diode emulation, power-good, ``ref_step`` and the
+feed-forward steps. The cases are tabled in the sequencer part of the
+specification (doc/interface/seq.rst).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Starts
+     - ``seq_start_0v``, ``seq_prebias_400``, ``seq_prebias_860``,
+       ``seq_prebias_round``, ``seq_prebias_refresh``, ``seq_reseed``,
+       ``seq_prebias_timeout``
+     - Up-ramp in diode emulation from 0 V, pre-biased starts below and
+       above target, the average's rounding and refresh, two ``ref_step``
+       pulses per start, the start time-out
+     - exact against the scoreboard
+   * - Tracking and margining
+     - ``seq_tracking``, ``seq_tracking_step``, ``seq_tracking_sink``,
+       ``seq_margin``
+     - Tracking ignored when off, holding and releasing the ramp, falling
+       steps, sinking an overshoot. Margin slews and every 10-bit target with
+       margin up and down against the exact rounding.
+     - exact
+   * - Power-good, stop, hiccup
+     - ``seq_pgood``, ``seq_soft_stop``, ``seq_hiccup_latch``
+     - Power-good delay and 24 excursions against the timebase, soft stop to
+       OFF, hiccup delay, latch-off, ``clear_latch`` and the enable pin
+     - exact
+   * - Random actions
+     - ``seq_random_1``, ``seq_random_2``, ``seq_random_3``
+     - 400 random actions under the scoreboard and a model of the state table
+     - exact
+   * - Cold start at the top
+     - ``top_startup_large``, ``top_startup_small``,
+       ``top_startup_small_bank1``, ``top_startup_reset_ramp``
+     - Start and then 2, 4 and 8 A per phase. Start peak, regulation,
+       switching count, interleave, idle spares, no fault bit, no transient
+       event. At 4 A per phase the compensator gate high in 10 of 16 cycles
+       plus at most 2 a period, the scrub gate in one of eight.
+     - ±1 %, peak 1 % above target, offsets within 1/16 count
+   * - Pre-biased start
+     - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
+       ``top_prebias_above``, ``top_prebias_above_heavy``,
+       ``top_prebias_above_small``
+     - Starts into 0.4 V or 0.86 V at 0.1 A or 20 A. The output is never
+       pulled down more than 10 mV below a pre-bias under target, never lifted
+       more than 2 mV above one over target, and no phase current passes the
+       negative limit by more than one sample interval of slew.
+     - 10 mV, 2 mV, ``OCP.neg_limit``
+   * - Margining at the top
+     - ``top_margin``, ``top_margin_small``
+     - ``CTRL.margin`` up, down and back at 2 A per phase. The reference
+       moves 1 mV at a time, never early, and stops at the margined target.
+     - exactly 840, 760 and 800 mV. Measured exactly 840 and 760 mV
+       (``make test``, ``top_margin``)
+   * - Tracking at the top
+     - ``top_tracking``, ``top_tracking_small``
+     - Hold at 400 mV in RAMP, rise to 700 mV, release, a falling step with
+       the loop reseeded within 4 cycles and no transient event
+     - exact reference, ±1 %
+   * - Soft stop at the top
+     - ``top_soft_stop``, ``top_soft_stop_small``
+     - ``pgood`` falls, the reference steps down to 0, OFF, no stage biased
+       for 50 us, the negative limit held, NEG_CURRENT logged
+     - ``pgood`` within 20 cycles, 800 ``ramp_div`` ± ``ramp_div`` cycles
+   * - Restart after a hiccup
+     - ``top_restart_zero``, ``top_restart_prebias``
+     - A UV hiccup with the restart from 0 V or about 0.5 V. Power-good with
+       no fault bit, no transient event and no second hiccup, phase currents
+       inside both limits, pre-bias not pulled down by more than 10 mV.
+     - ±1 %
+
+Protection and fault log
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The protection testbench (``dv/unit/protect``) runs ``tk_protect`` with a
+sequencer model that follows its hiccup and latch pulses, and compares the
+event path entry by entry with a model written from the protection part. The
+log storage has its own testbench (``tb_tk_protect_log``) with a cycle model
+of the port rules. The cases are tabled in the protection part of the
+specification (doc/interface/protect.rst).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Fault detection
+     - ``protect_ov``, ``protect_ov_start_fail``, ``protect_ov_discharge``,
+       ``protect_start_timeout``, ``protect_uv``, ``protect_oc_total``,
+       ``protect_ot``, ``protect_small_ot``
+     - OV hold ended below target or by its time limit, OV at a start with
+       nothing switching, the discharge of a parked output, start time-outs,
+       UV masked while ramping and detected on the 8th sample, total current
+       on the 4th sample above the limit, overtemperature after 8 ticks and a
+       hiccup at the last phase
+     - exact
+   * - Retries and latch
+     - ``protect_retry_latch``, ``protect_retry_clear``
+     - Three hiccups, a latch on the fourth request, host clear, retry count
+       kept after 0.9 ms of power-good and cleared after 1 ms
+     - exact
+   * - Event path
+     - ``protect_events_all``, ``protect_small_events_all``,
+       ``protect_events_lost``, ``protect_small_events_lost``,
+       ``protect_events_random_*``, ``protect_small_events_random``,
+       ``protect_sticky_irq``
+     - Events from every source drained in order one a cycle, lost counts
+       per source saturating at 7, 8,000 random cycles entry by entry against
+       the model, sticky bits and the interrupt rule
+     - exact
+   * - Log storage
+     - ``protect_log``, ``protect_small_log``, ``protect_log_wrap*``,
+       ``protect_log_read_wait*``, ``protect_log_read_stream``,
+       ``protect_small_log_read_stream``, ``protect_log_random_*``,
+       ``lib_timebase``
+     - Entries read back with their timestamps, wrap-around with overflow
+       counts, read answer latency behind writes, host reads during a stream
+       that writes every cycle, 20,000 random cycles against the port model,
+       and the timebase tick and timestamp
+     - exact against the port model, stream reads answered within 3 cycles
+   * - Overvoltage at the top
+     - ``top_ov_ccm``, ``top_ov_ccm_hold_timeout``, ``top_ov_ccm_small``,
+       ``top_ov_skip``, ``top_ov_prebias``, ``top_ov_discharge_885``,
+       ``top_ov_discharge_950``
+     - A negative load pushes the output over ``OVUV.ov_mv`` in CCM and in
+       pulse skipping, or the rail starts into 885 or 950 mV. No high-side
+       turn-on in the hold, phase currents above the negative limit less one
+       sample interval of slew, OV and HICCUP logged with one retry, and the
+       rail back.
+     - ``ov_hold_us`` plus the poll interval, ``OCP.neg_limit``, ±1 %
+   * - Overcurrent at the top
+     - ``top_oc_total``, ``top_oc_total_small``, ``top_oc_phase``,
+       ``top_oc_fast``, ``top_neg_limit``
+     - Total limit exceeded by a load step, a shorted high-side FET, a
+       low-resistance phase held by the fast limit, and a negative load
+       against ``neg_limit``. Shutdown or retirement in its bound, the right
+       entries logged, and the rail back.
+     - count * 16 + 4 cycles, 2 periods + 20 cycles, limit + 19 cycles of
+       slew, ±1 %
+   * - Undervoltage and latch at the top
+     - ``top_uv_short``, ``top_uv_short_small``, ``top_hiccup_latch``
+     - An output short or a forced OV reading at every start. Three hiccups
+       of 200 to 201 us counting retries 1 to 3, latch on the fourth with
+       ``irq``, nothing driven for 400 us, regulation after the host clear.
+     - ±1 % after the clear
+   * - Overtemperature of the last phase
+     - ``top_ot_last_phase``, ``top_ot_last_phase_small``
+     - One phase overheats, protection answers with a hiccup, the channel
+       is kept and the rail restarts
+     - (``ot_count`` + 1) us + 84 cycles
+   * - Fault log at the top
+     - ``top_log_telem``, ``top_log_telem_small``
+     - An overtemperature and a lost ready read back oldest first with
+       timestamps in order. A single error in a stored entry repaired within
+       one scrub pass, a double error flagged and logged as STORE_DED.
+     - timestamps in order
+
+Telemetry and clock gating
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The telemetry testbench (``dv/unit/telemetry``) compares every read with a
+model of the telemetry part and checks the gate enable in every cycle. The
+cases are tabled in doc/interface/telemetry.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Averages, extremes, sums
+     - ``telem_average``, ``telem_average_small``, ``telem_extremes``,
+       ``telem_extremes_small``, ``telem_limits``
+     - 600 samples with random reads and ``avg_shift`` changed on the fly,
+       extremes and the 64-bit energy against the testbench's sums, a clear
+       with a sample in its cycle, full-scale and negative inputs
+     - exact
+   * - Gated sampling
+     - ``telem_gate``, ``telem_gate_small``, ``lib_clk_gate``
+     - One gated cycle per sample over 2,000 samples. The clock-gate model
+       gives whole pulses only, with the enable moving in both phases.
+     - exact
+   * - Against the plant
+     - ``top_log_telem``, ``top_log_telem_small``
+     - A 200 us window with a load step against the plant's own
+       measurement
+     - charge and energy 3 %, ``VOUT_AVG`` 5 mV, extremes 4 mV,
+       ``IOUT_AVG`` 5 % + 0.5 A, per phase 10 % + 0.5 A, 1.5 degC
+   * - Gate enables at 1 A
+     - ``top_light_load``, ``top_light_load_aligned``
+     - Share of cycles with each gated group's enable high
+     - at most 15 %. Measured compensator 0 %, balance 8.3 %, scrub 12.5 %,
+       telemetry 6.25 % (``make test``, ``top_light_load``)
+
+Cross-strap redundancy
+~~~~~~~~~~~~~~~~~~~~~~
+
+The link testbench (``dv/unit/xs_link``) runs a transmitter and a receiver
+on their own clocks through a channel with flips, glitches and forced levels.
+The mirror testbench (``dv/unit/xs_mirror``) runs an owner's and a standby's
+mirror with a lossy link and a model of the adoption and retirement rules.
+The core testbench (``dv/unit/xs_core``) cross-connects two ``tk_redund``
+units on their own clocks. The two-controller tests then run the whole
+protocol on the shared rail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Link layer
+     - ``xs_link_crc``, ``xs_link_phy*``, ``xs_link_clean*``,
+       ``xs_link_errors*``, ``xs_link_messy*``, ``xs_link_gap``
+     - CRC bytes, and the byte layer with glitches on the idle line. 500 to
+       1,000 clean frames at clock offsets up to ±2 %. Random frames with
+       flipped bits, drops, cuts, stuck lines, glitches and bad headers, and
+       flipped framing bits, with the receiver's counts compared with the
+       model at checkpoints. Idle gaps inside a frame.
+     - every frame delivered or counted as the model says
+   * - State mirror
+     - ``xs_mirror_clean``, ``xs_mirror_link``, ``xs_mirror_roles``,
+       ``xs_mirror_keep``, ``xs_mirror_age``, ``xs_mirror_random_*``,
+       ``xs_mirror_retire_*``
+     - Snapshots and parts on a clean and a lossy link, a standby ignoring
+       frames while it sends, the kept fields at the release, ageing out,
+       and frequent retirements with the sticky mask and discarded sets
+       against the model in every cycle
+     - exact against the model
+   * - Ownership
+     - ``xs_core_powerup_*``, ``xs_core_claim_race_sweep``,
+       ``xs_core_owner_death``, ``xs_core_holdoff``, ``xs_core_link_cut``,
+       ``xs_core_crc_zero``
+     - Claim timing after the listen time, a race at every offset of the two
+       resets, takeover after a death and the holdoff, no claim on a cut link
+       with the owner alive
+     - exact cycle
+   * - Planned handover in the unit
+     - ``xs_core_handover*``, ``xs_core_offer_lost``,
+       ``xs_core_release_without_accept``, ``xs_core_accept_late``,
+       ``xs_core_release_needs_armed_status``,
+       ``xs_core_armed_image_invalid``, ``xs_core_period_change_*``,
+       ``xs_core_cancel_*``, ``xs_core_handover_rule_refused``,
+       ``xs_core_stale_ack_wrap``, ``xs_core_armed_line_glitch``,
+       ``xs_core_reclaim``, ``xs_core_drop_limit_*``,
+       ``xs_core_standby_*``, ``xs_core_owner_commit_stop``
+     - Handover at ±500 and 1,000 ppm, every fall-back (lost OFFER or
+       ACCEPT, late ACCEPT, reset or invalid image at the standby, period
+       change, state change at or after the release, refusal), a channel high
+       up to cycle L - 1 of the drop limit (drop) and at L (cancel), commits
+       on either side, and the reclaim L + 77 cycles after the drop
+     - exact cycle
+   * - Retirements on the link
+     - ``xs_core_retire*``
+     - A retirement reaches the standby's mask and roles within the bounds
+       of the redundancy part, with frames lost, resets and deaths on either
+       side, two retirements a set apart, and a handover followed by a death
+     - 26.4 us, 40.6 us with one frame lost
+   * - Unit state at a takeover
+     - ``bal_xs_trim_*``, ``pm_xs_*``, ``seq_xs_*``, ``protect_xs_retry``,
+       ``dpwm_xs``, ``dpwm_xs_small``, ``vloop_xs_mirror``,
+       ``vloop_xs_mark``
+     - Each unit's exported state, and what it loads at a planned and an
+       unplanned takeover, with and without a valid image: trims, roles and
+       the sticky retired mask, the sequencer's resume or restart, the retry
+       count, the master count, the loop states and x0 marks
+     - exact
+   * - Planned handover
+     - ``top_xs_handover_1a``, ``top_xs_handover_12a``,
+       ``top_xs_handover_36a``, ``top_xs_handover_48a``,
+       ``top_xs_handover_small``
+     - ``CMD.handover`` to the owner. Image, OFFER and ACCEPT contents, the
+       drop within a period after the release instant, lost pulses per
+       channel, the new owner's first duty word against the old owner's
+       last, results 1 and 2 and no arbitration pulse.
+     - ±1 %, at most one pulse lost, duty step 24 LSB. Measured within band
+       and no pulse lost at 12 to 48 A and in the small build, duty step 0 to
+       1 LSB there and 35 to 39 LSB at 1 A (``make test``)
+   * - Handover at the timing limits
+     - ``top_xs_handover_dead15_48a``, ``top_xs_handover_period_long``,
+       ``top_xs_handover_period_short``,
+       ``top_xs_handover_clamp``, ``top_xs_handover_step_release``,
+       ``top_xs_handover_min_off_standby``,
+       ``top_xs_handover_fault_in_stop``, ``top_xs_drop_limit_*``,
+       ``top_xs_verify_drop_*``
+     - Dead time 15, periods 255 and 96, the duty clamp, a load step at the
+       release, ``min_off`` changed on the standby, a fault in the stop. A
+       drop must fall in cycles 20 to L + 1 after the release instant, L
+       being the drop limit of the owner's fields. The ``top_xs_verify_drop_*``
+       tests also require no pin high in the drop's cycle and an OWNER entry
+       3, or for a cancel a pin high in every cycle of the window and an
+       OWNER entry 4. The duty step is printed only. The first pulse of the new owner within half a period of the
+       old owner's last counts as an extra pulse.
+     - ±2 cycles of frame timing, gap at most 10 cycles, 0 extra pulses,
+       ±1 %
+   * - Handover in other states
+     - ``top_xs_handover_after_swap``, ``top_xs_handover_n8_drift``,
+       ``top_xs_handover_load_step``, ``top_xs_handover_skip``,
+       ``top_xs_handover_pgood``
+     - After a spare swap, with eight phases at 1,000 ppm, with a load step
+       140 us after the command (loop words of both controllers compared
+       before the release), in pulse skipping, and the ``pgood`` hand-off
+     - ±1 % (±3 % in skipping), 24 LSB, ``pgood`` gap under 100 us
+   * - Handover refused or cancelled
+     - ``top_xs_handover_refused_*``, ``top_xs_lost_offer``,
+       ``top_xs_lost_accept``, ``top_xs_late_accept``,
+       ``top_xs_handover_standby_reset``,
+       ``top_xs_handover_period_change``,
+       ``top_xs_handover_fault_at_release``,
+       ``top_xs_retire_before_release``, ``top_xs_verify_mask_differs``
+     - No twin, a configuration mismatch, a lost or late token, a reset
+       standby, a period change, a fault at or before the release and
+       different retire masks. The owner keeps the drive with result 3, 4
+       or 5 and the standby never claims.
+     - ±1 % (±3 % with a fault)
+   * - Unplanned takeover
+     - ``top_xs_death_*``, ``top_xs_takeover_*``, ``xs_image_age``,
+       ``top_xs_verify_reclaim_dead_standby``,
+       ``top_xs_verify_mask_takeover``
+     - The owner loses power at 1 to 48 A, armed, with bias lost, during a
+       swap, with a stopped rail or a latched image, or with an image near
+       its age limit after corrupted MIRROR frames.
+       Claim time, ``pgood`` timing, roles and result 6, the retired and
+       masked channels never driven, and the old owner's reclaim when the
+       armed standby dies.
+     - claim 9 to 16.2 us after the death, ``pgood`` within 1.5 ms, ±1 %
+       at the end. Measured claim 9.5 to 11.5 us, dip 7.1 mV (1 A), 89.1 mV
+       (12 A) and 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us
+       (``make test``, ``top_xs_death_*``)
+   * - Arbitration and power-up
+     - ``top_xs_race_*``, ``top_xs_cold_twin_hiccup``,
+       ``top_xs_cfg_power_up*``
+     - Both leave reset on the same edge, three edges apart, four edges
+       apart with a late sample of ID 0's claim (ID 0 must win), or powered
+       at once on clocks 300 ppm apart. Exactly one ``drive_oe`` ever rises,
+       and ``XS`` reads its reset value. A twin powered in a hiccup stays
+       standby. Equal configurations raise no ``cfg_mismatch``.
+     - one winner
+   * - Link faults at the top
+     - ``top_xs_link_ber``, ``top_xs_link_ber_small``,
+       ``top_xs_link_cut``, ``top_xs_link_stuck``, ``top_xs_link_model*``
+     - 1,000 flips per million bit times, cut frames and a stuck line.
+       ``XS_COUNTS`` and ``XS_ERRORS`` against the receiver model, nobody
+       claims. The link and receiver models themselves checked on known
+       frames.
+     - exact counts, ±1 %
+   * - Retirements carried to the twin
+     - ``top_xs_retire_twin_*``
+     - Short, open or stuck phase at 12 or 48 A, the owner lost 2, 10 or
+       50 us after the retirement, one RETIRE frame lost (``*_lost``) or a
+       standby without an image (``*_fresh``), in both builds. The failed
+       channel never driven after the bound, or retired again within the
+       detector count. The spare switching and RETIRED on the new owner.
+     - 26.4 us (40.6 us lost), 43 cycles (short) or 1,850 cycles,
+       500 us, ±3 %, ±1 %
+   * - Lone controller restart
+     - ``top_xs_lone_reset_*``
+     - A lone owner with a retired phase is reset. With ``RETIRE`` written
+       the channel is never biased, without it the phase is retired again.
+       A 4 or 12 cycle reset with the mask written in the first cycle after
+       it.
+     - 58 cycles (short), 1,850 cycles (open, stuck)
+   * - Random event sequences
+     - ``top_xs_random_*``
+     - 4 to 10 events drawn from the seed (load, handover, power, reset,
+       bit errors, dropped frames, stuck link, phase fault), or a fixed lone
+       restart (``top_xs_random_lone_restart_*``). Every invariant is checked
+       throughout, and the rail is judged where the specification gives a
+       figure.
+     - as the single-event tests
+
+Resets
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Reset at the top
+     - ``top_reset_ramp``, ``top_reset_regulate``, ``top_reset_apb``
+     - Reset part-way into a cycle during the ramp, in regulation at 24 A
+       and in the access phase of a write. A read in the first cycle after
+       it completes, the rail stays off for 50 us, every register reads its
+       reset value, and a restart regulates.
+     - ±1 %
+   * - Reset in mid-traffic
+     - ``top_reset_apb_burst``, ``top_reset_apb_burst_held``,
+       ``top_reset_log_read``, ``top_reset_swap``, ``top_reset_swap_small``
+     - Reset during a burst of writes and reads, a log read and a spare
+       swap. No ``pready`` in reset, the read after it set up in its first
+       cycle or held across it, the log empty.
+     - ±1 % after the restart
+   * - Random start state
+     - ``top_startup_random_init``
+     - The cold start from a random two-state initial state
+     - ±1 %
+   * - Reset in the units
+     - ``cfg_reset_mid``, ``cfg_reset_mid_small``, ``bal_reset_*``,
+       ``pm_reset_*``, ``dpwm_reset``, ``trans_reset``, ``telem_reset*``,
+       ``protect_log_reset*``, ``xs_link_reset*``, ``lib_sync``
+     - A reset in mid-traffic clears every output at once and the first
+       access or sample after it is taken. A held APB write lands after the
+       reset. The reset synchronizer asserts at once and releases after two
+       edges.
+     - exact
+   * - Reset of one of two controllers
+     - ``top_xs_reset_owner``, ``top_xs_reset_standby``,
+       ``top_xs_reset_claim_*``, ``xs_core_reset_*``
+     - A reset of the owner, the standby, and a claimer in its drain or as
+       it claims after the release. The read after it, LISTEN 3 us later,
+       the takeover or the old owner's reclaim within its bound.
+     - ±1 %
+
+Upsets
+~~~~~~
+
+At the top level an upset is injected by the upset helper, and where the
+test builds the lockstep reference (``TK_LOCKSTEP``) every output of the
+upset controller must equal the reference's in every cycle. Such a test also
+reads the whole fault log through the port, so an entry that an upset drops,
+adds or changes shows as a difference. Every top-level upset test checks the
+rail band and the pulse bounds, and the unit's ``TMR_STATUS`` nibble or
+``STORE_STATUS.corrected`` where the specification gives one. In the unit
+testbenches most upset tests compare every output with an undisturbed run of
+the same stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Voted register and synchronizer
+     - ``lib_tmr_reg``, ``lib_sync``, ``lib_timebase``
+     - Random loads and single-copy upsets with the enable low and high,
+       each gone one cycle later, two-cycle latency of the voted
+       synchronizers, prescaler upsets that move no tick
+     - 1 cycle
+   * - Voted registers in the units
+     - ``cfg_tmr``, ``bal_upset_*``, ``bal_detect_upset_*``,
+       ``pm_upset_*``, ``seq_upset``, ``protect_upset``,
+       ``protect_small_upset``, ``protect_upset_events``,
+       ``protect_small_upset_events``, ``trans_upset``,
+       ``dpwm_upset_counter``, ``dpwm_upset_mixer*``, ``xs_core_upsets``,
+       ``xs_link_upset``, ``xs_link_frame_upset``, ``xs_mirror_upset``
+     - One copy of every voted register of the unit upset at chosen points
+       (counts, timers, strobes, pending events, frame bytes between store
+       and strobe). The outputs, logged entries, lost counts and delivered
+       frames equal the undisturbed run or the model, and every upset is
+       flagged.
+     - no output change
+   * - Unvoted state in the units
+     - ``dpwm_upset_table``, ``dpwm_upset_place*``, ``xs_mirror_parity``,
+       ``bal_detect_upset_*``
+     - Offset table entries, offset accumulators and walk state repaired by
+       the table rewrite with the pin bounds kept. Snapshot, staged and
+       adopted image bytes caught by their parity, which clears
+       ``set_valid``. Plain detector registers on a healthy rail.
+     - table repaired within one 4,096-cycle pass
+   * - Voted registers in regulation
+     - ``top_upset_voted``, ``top_upset_voted_seq_protect``,
+       ``top_upset_voted_dpwm_balance``, ``top_upset_voted_vloop_cfg``,
+       ``top_upset_voted_transient_scrub``, ``top_upset_voted_events``,
+       ``top_upset_voted_dpwm_pipe``, ``top_upset_voted_dpwm_mixer``,
+       ``top_upset_voted_dpwm_mixer_small``, ``top_upset_voted_pins``,
+       ``top_upset_voted_transient``
+     - One copy of every voted register that the specification lists, at
+       24 A: the phase manager's, the sequencer's, protection's, the DPWM's
+       channel, pipeline, mixer and pin registers, balance's, the voltage
+       loop's, configuration's, the transient path's, the scrub engine's and
+       the event registers. All but ``top_upset_voted_transient`` run with
+       the lockstep reference. The scrub engine has no ``TMR_STATUS``
+       nibble, so its upsets are checked for repair and outputs only.
+     - repaired in 1 cycle (8 behind the scrub engine's clock gate, within
+       the 4-cycle watch in ``top_upset_voted_transient``), no output change.
+       Measured 1 cycle (``make test``, ``top_upset_*``)
+   * - Voted registers in a swap or hiccup
+     - ``top_upset_voted_swap``, ``top_upset_voted_swap_lockstep``,
+       ``top_upset_voted_swap_small``, ``top_upset_voted_hiccup``,
+       ``top_upset_voted_event_path_swap``,
+       ``top_upset_voted_event_path_hiccup``
+     - The waking spare's ready timer and role, the demand, ``N``, the
+       flags, the bias registers and the event path while a spare covers a
+       lost stage, and the sequencer's and protection's timers and counts
+       during a hiccup. The spare covers, and the hiccup counts one
+       retry and lasts through the upsets. ``top_upset_voted_swap`` runs
+       without the lockstep reference.
+     - repaired in 1 cycle (within the 4-cycle watch without the
+       reference), no output change, spare within 500 us, ±3 %
+   * - Stored words
+     - ``top_upset_secded``, ``top_upset_secded_swap``,
+       ``top_upset_secded_hiccup``, ``top_upset_secded_small``
+     - One data or check bit in shadow, active and coefficient words of both
+       banks, in regulation, a swap, a hiccup and the small build. Each word
+       reads back corrected, is repaired by the scrub engine and raises
+       ``STORE_STATUS.corrected`` by one.
+     - within one 4,096-cycle pass, no output change. Measured at most 1,896
+       cycles, no pulse outside its bounds, log unchanged (``make test``)
+   * - Synchronizers
+     - ``top_upset_sync``, ``top_upset_sync_swap``
+     - One flop of one copy of the ready and drive-line synchronizers, in
+       regulation and on the waking and idle spares in a swap
+     - 2 cycles, no output change
+   * - Unvoted DPWM state
+     - ``top_upset_offset_table``, ``top_upset_offset_table_hiccup``,
+       ``top_upset_dpwm_single``
+     - Offset table entries in a low, middle and top bit, in regulation and
+       a hiccup, without the lockstep reference because a turn-on may move
+       until the rewrite. Rounded sample corrections, an offset start value
+       and the layout select with the lockstep reference.
+     - 4,096 cycles (table), 16 cycles (corrections), ±1 %
+   * - Cross-strap unit at the top
+     - ``top_xs_upset_*``, ``top_xs_armed_sync_upset``,
+       ``top_xs_handover_image_upset``
+     - One copy of the ownership, claim, ``drive_oe``, schedule, alignment,
+       framing and mirror registers in steady regulation, right after a set,
+       while armed, in a handover, in a claim, in a claim race, around the
+       takeover strobe and on the planned-claim path. Each repaired by the
+       next edge of its own clock, ``tmr_count`` up by the number of upsets,
+       no claim beside an owner, no second driver. An upset of the armed
+       standby's image clears ``set_valid`` and cancels the handover.
+     - 1 cycle (2 for controller 1), ±1 %
+
+Gate level
+~~~~~~~~~~
+
+``make gate`` needs the routed large build from ``make pnr`` and is not run
+by ``make test`` or CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 37 18
+
+   * - Feature
+     - Tests
+     - What is checked
+     - Figure
+   * - Reset from unknown state
+     - ``tk_gate_reset_tb`` (``make gate``)
+     - The netlist from unknown register values through reset. Every
+       control output is known after reset.
+     - every output known. Measured every control output known
+       (``make gate``)
+   * - Load step on the netlist
+     - ``load_step`` on ``tk_tb_top`` with ``TK_GATE`` (``make gate``)
+     - The 12 A to 36 A step of ``top_load_step`` on the routed netlist with
+       the port checker bound (``dv/gate/tk_gate_checker_bind.sv``)
+     - the figures of the RTL. Measured 11.07 mV and 12.4 us, equal to the
+       RTL run, 25 checks pass (``make gate``)
 
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
-row changes one line of the RTL with one operator from a fixed list (compare
-inverted, ``<`` to ``<=``, ``+`` to ``-``, AND to OR, a constant or width
-off by one, a negation dropped, a multiplexer's arms swapped, an enable stuck
-at 1) and names the test that must fail on it. ``scripts/mutants.py`` applies
-a row to a copy of ``rtl/`` under ``build/``, never to the design, and
-``make mutants`` runs every row against its test, in parallel over
-``JOBS``. A row passes when the test fails on the copy. A build error or a
-wall-clock time-out is no kill, while a failure that the testbench reports
-itself, its cycle watchdog included, is one.
-
-The table is committed before any run. A row leaves it only if its copy does
-not build or its line is gone, and later draws only add rows. At most two
-rows are waived in ``dv/mutants/waivers.txt``, each with its reason.
-
-Drawing rows
-~~~~~~~~~~~~
-
-``scripts/mutants.py draw --unit all --count N`` pools every line under
-``rtl/`` that takes at least one operator (declarations of ports and
-parameters, comments and reset branches are skipped), so each file receives
-rows in proportion to its mutable lines. This includes the voted registers,
-the SECDED codec, the cross-strap link and the ownership machine. The pool
-is permuted with ``shuf`` from a random source hashed out of
-``scripts/mutants.seed``, so a draw can be repeated, and half of the whole
-table is control logic (conditions, compares, enables and state). A row
-drawn without a test names ``pending`` until the hunt below has run.
-
-Hunting the killing test
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``scripts/mutants.py hunt`` takes the pending rows. It first runs every test
-it may use on the unchanged design, drops those that fail there and orders
-the rest by that run's time. Each row then runs its unit's tests and the
-fixed top-level set, cheapest first, and stops at the first test that fails,
-so the row takes its cheapest killing test. The unit's tests are the
-folders given in ``UNIT_TESTS`` of the script (the package rows use the
-register block's tests). The fixed top-level set was chosen before the first
-run and is ``top_startup_large``, ``top_startup_small``, ``top_load_step``,
-``top_spare_swap``, ``top_ov_ccm``, ``top_uv_short``, ``top_commit_atomic``,
-``top_log_telem``, ``top_upset_voted``, ``top_upset_secded`` and
-``top_xs_death_12a``. ``top_xs_handover_12a`` is not in it because it fails
-on the design itself (``dv/known_issues.txt``). Rows that survive this are
-run with ``--extra`` against a second set of 26 longer top-level and
-two-controller tests (``EXTRA_SET`` in the script). ``scripts/mutants.py
-record`` writes the killing tests into the table.
-
-A row that no test can kill is either proved equivalent with eqy, with its
-``.eqy`` file in ``dv/mutants/`` and ``eqy`` in its test column, or names
-``none`` and is listed with its reason in ``dv/known_issues.txt``. ``make
-mutants-eqy`` re-runs the proofs on fresh copies. ``make mutants`` reports a
-proved row and a listed survivor without failing, and any other row that is
-not killed fails it.
-
-Results
-~~~~~~~
-
-Rows M050 to M209 (160 rows) were drawn over every file at once and
-committed before they were run. Twelve of them did not build (an enum value
-that another name already holds, or a width that no longer fits) and left
-the table. The figures below were measured by ``scripts/mutants.py hunt``
-(both sets) and confirmed by ``make mutants`` on the whole table.
+Mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
+changes one line of the RTL with one operator (a compare inverted, ``<`` to
+``<=``, ``+`` to ``-``, AND to OR, a constant or width off by one, a negation
+dropped, multiplexer arms swapped, an enable stuck at 1) and names the test
+that must fail on it. ``scripts/mutants.py`` applies a row to a copy of
+``rtl/`` under ``build/``, never to the design. A row counts as killed when
+its test fails on the copy, the cycle watchdog included, and a build error or
+a wall-clock time-out is no kill. A row that no test can kill is either
+proved equivalent with eqy (its ``.eqy`` file in ``dv/mutants/``, re-run by
+``make mutants-eqy``) or listed with its reason in ``dv/known_issues.txt``.
+At most two rows may be waived in ``dv/mutants/waivers.txt``, each with its
+reason.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 30 70
 
-   * - Rows
-     - Drawn now
-     - Earlier
-     - Table
-   * - Rows in the table
-     - 148
-     - 43
-     - 191
-   * - Killed by a test of the unit or of the fixed top-level set
-     - 123
-     - 42
-     - 165
-   * - Killed by the second set (``EXTRA_SET``)
-     - 2
-     - 0
-     - 2
-   * - Killed by a new test
-     - 1
-     - 0
-     - 1
-   * - Proved equivalent with eqy (``make mutants-eqy``)
-     - 3
-     - 0
-     - 3
-   * - Waived
-     - 0
-     - 1
-     - 1
-   * - Surviving, listed in ``dv/known_issues.txt``
-     - 19
-     - 0
-     - 19
+   * - Step
+     - Rule
+   * - Draw
+     - ``scripts/mutants.py draw`` pools every line under ``rtl/`` that takes
+       an operator, so each file gets rows in proportion to its mutable
+       lines. The pool is permuted from ``scripts/mutants.seed``, so a draw
+       can be repeated. The table is committed before it is run, and a row
+       leaves it only if its copy does not build or its line is gone.
+   * - Hunt
+     - ``scripts/mutants.py hunt`` runs each row against its unit's tests
+       and a fixed top-level set, cheapest first, then against a second set
+       of longer tests (``EXTRA_SET``), and ``record`` writes the killing
+       test into the table.
+   * - Run
+     - ``make mutants`` runs every row against its named test. A proved row
+       and a listed survivor are reported without failing, and any other row
+       that is not killed fails the target.
 
-The killing tests of the earlier rows were named when those rows were drawn.
-M076 is killed by ``top_xs_handover_load_step`` and M202 by
-``top_xs_link_ber``. M111 (the sequencer's sign extension of the total
-current) is killed by ``seq_xs_resume_full_scale``, which drives a total
-current near both ends of its range during a ramp from the measured output.
-``cfg_reset_codes`` was written for the reset-word rows M087 and M114 and
-checks that the stored codewords after reset hold the specification's reset
-values. It passes on both copies, so those rows still survive.
+Result of ``make mutants`` on this revision: 172 rows, 149 killed, 2 proved
+equivalent with eqy, 1 waived and 20 survivors listed in
+``dv/known_issues.txt``.
 
-M105 and M136 change only the capacity guard of the SECDED encoder, which
-nothing else reads. ``dv/mutants/M105.eqy`` and ``M136.eqy`` prove
-``tk_secded_enc`` equal to the original at the three data widths that the
-design uses (18, 32 and 57 bits, through ``dv/mutants/tk_secded_widths.sv``).
-M199 widens the sequencer's target by one more bit before the sum is cut to
-its width, and ``dv/mutants/M199.eqy`` proves ``tk_seq`` equal to the
-original at its default parameters. Its line later changed and the row left
-the table with its proof.
+Proofs
+------
 
-The surviving rows fall into four groups, each row with its reason in
-``dv/known_issues.txt``:
+The proofs are described with their harnesses and results in
+doc/formal.rst. ``make formal`` fails on any task that fails, stays undecided
+or cannot run, unless ``dv/formal/known_failures.txt`` lists it.
 
-* Likely equivalent but not proved: undefined bits of reset words (M087,
-  M114, M123, M208), data registers loaded in every cycle where they are
-  read only with a valid flag (M093, M135). An eqy run on ``tk_cfg_apb`` for
-  M078 ended undecided.
-* Changes only in a trailing comment (M173, M184, M190). The draw now leaves
-  comments alone.
-* Behaviour that no passing test reaches: the cross-strap re-alignment
-  (M066, M100), the standby's x0 mark (M076, whose killing test now fails on
-  the design itself), the owner's armed age (M086, whose killing test changed
-  meaning with the rule that a period commit no longer disarms the armed
-  standby) and the pre-bias count's seed (M131).
-* Not analysed in the time: M120, M163, M169, M189 and M204.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
 
-Every killing test is a unit test apart from M202, which uses a
-two-controller test. On this revision ``make mutants`` runs 172 rows in about
-2 minutes on 4 jobs: 149 killed, 2 proved equivalent, 1 waived and 20 listed
-survivors, 0 failed. Nineteen rows left the table when later work rewrote
-their lines, M057 and M199 among them.
+   * - Proof
+     - Property
+     - Method
+   * - ``tmr_reg``
+     - A flipped bit of any copy never changes the voted word and is flagged
+       in its cycle
+     - full
+   * - ``dpwm_channel``
+     - Tri-state while the gate is closed, ``min_on``, ``min_off``, dead
+       time
+     - full
+   * - ``drive_gate``
+     - A pin is high only while role, bias, ready and ownership allow it.
+       The ``fault`` task (a phase fault leaves the pins low in the next
+       cycle) fails and is listed.
+     - full
+   * - ``vloop_comp``
+     - Every product, sum, state and the duty equal their 64-bit
+       expression saturated
+     - full
+   * - ``protect``
+     - A followed event is logged once, unchanged, in order, or counted as
+       lost
+     - bounded, 24 cycles
+   * - ``protect_log``, ``cfg_apb``
+     - Read answer latency of the log, APB completion by the third cycle
+     - full
+   * - ``redund_own``
+     - Never two owners, never both ``drive_oe`` high, takeover strobe one
+       cycle before every ``drive_oe`` rise
+     - bounded, 40 cycles
+   * - ``long/redund_own_handover``
+     - The same through a planned handover (``make formal-long``)
+     - bounded, 100 cycles
+   * - Murphi models (``make model``)
+     - Ownership and retirement protocols
+     - model checking
+
+Measured (``make formal``): drive gate and compensator proved in full,
+ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass.
+
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` is measured in Verilator over every test
+by ``make coverage``, with exclusions and cover points as doc/coverage.rst
+gives them. It is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Figure
+     - Target
+     - Measured
+   * - Line coverage
+     - 90 %
+     - 98.9 % on revision 6a16699, not on this one (``make coverage``)
+   * - Branch coverage
+     - 90 %
+     - 97.7 % on revision 6a16699, not on this one (``make coverage``)
+   * - Cover properties of ``dv/sva``
+     - every one hit
+     - every one hit on revision 6a16699 (``make coverage``)
+
+Limits of the plan
+------------------
+
+These are the gaps of the checking itself. Design weaknesses and failing
+tests are in doc/known_issues.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Weakness
+     - Cause
+     - Test, or why there is none
+   * - Trims, handback duty and sample correction are not predicted at the
+       top level
+     - The model checker reads them from the design, since balance, the
+       transient path and the DPWM mixer have no top-level model
+     - ``bal_trim_*``, ``top_transient`` (handback formula), ``dpwm_equalize``
+   * - Phase-manager comparison ends at the first difference
+     - The model's state departs from the design's after it
+     - ``pm_ref_*`` compare every output in the unit
+   * - Offset table upsets run without the lockstep reference
+     - The table is not voted, and a turn-on may move until the rewrite
+     - ``top_upset_offset_table*`` check repair, pulse bounds and the rail
+       band instead
+   * - Scrub engine upsets have no count to check
+     - The specification gives the scrub engine no ``TMR_STATUS`` nibble
+     - ``top_upset_voted_transient_scrub`` checks repair and outputs only
+   * - Figures without a limit in the specification
+     - A switching bump of a bank switch, ``pgood`` drops during a margin
+       slew, and steps and releases other than the requirement's step have
+       no figure of their own
+     - ``top_bank_switch*`` and the ``top_transient_*`` cases use the
+       requirement's band and step figures, ``top_margin`` prints the drops
+   * - Receiver counts where the specification is open
+     - It does not say whether a frame with a bad header is dropped at byte
+       2 or at its end
+     - The counter checks of ``top_xs_link_*`` accept both readings
+   * - Random two-controller draws
+     - The rail is judged only where the specification gives a figure, and
+       the draws depend on the testbench's process order and simulator
+     - ``top_xs_random_*`` check the invariants throughout
+   * - Offsets while N changes
+     - The offsets are measured after N has settled
+     - None, no test measures the two periods in which a channel adopts a
+       new offset
+   * - Closed-loop prediction
+     - ``dv/tests/cases/closed_loop_prediction.txt`` is not read by any test
+     - None, the load-step figures are judged against the requirement
+   * - Gate level
+     - Only the large build, reset and one load step, outside CI
+     - ``make gate``
+   * - Coverage
+     - Not in CI and not measured on this revision
+     - ``make coverage``
+   * - Bounded proofs
+     - The ownership proof reaches 40 cycles and no planned handover, the
+       long set is not run on this revision, the event path reaches 24
+       cycles
+     - doc/formal.rst
