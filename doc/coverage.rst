@@ -13,11 +13,11 @@ Last measured figures
 ---------------------
 
 The figures below come from ``make coverage`` on revision 6a16699, not on
-this revision. Both totals met the target there and every cover point was
-hit. The target still failed on that revision, because ``top_ov_skip`` and
-``top_xs_random_1`` passed in the simulator and failed in Verilator without
-being listed in ``dv/known_issues_verilator.txt``. No run of ``make
-coverage`` on this revision has been made.
+this revision. On that revision both totals meet the target and every cover
+point is hit, and the target fails only because ``top_ov_skip`` and
+``top_xs_random_1`` pass in the simulator and fail in Verilator without a line
+in ``dv/known_issues_verilator.txt``. ``make coverage`` has not been run on
+this revision.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +168,7 @@ at 0 would therefore leave the flops behind it unreset until the first clock
 edge, where the port checker's ``a_reset_outputs`` would see their start
 values. The testbench tops start ``rst_n`` high and force the output flop of
 each reset synchronizer high until ``rst_n`` falls, so the synchronized reset
-falls with an edge in both simulators. A wrong output during reset still
+falls with an edge in both simulators. A wrong output during reset
 fails the assertion at the first clock edge.
 
 The simulator's ``+seed=N`` becomes ``+verilator+seed+N``, and a random start
@@ -242,7 +242,7 @@ When it fails
 * a test passes in Verilator but wrote no coverage file
 * an exclusion cannot be read, its text is not found on exactly one line, or
   it matches no coverage point
-* a cover point is missing from the coverage data or was never hit
+* a cover point is missing from the coverage data or is never hit
 * the total line or branch coverage is below the target
 
 It writes the merged data, a report with the uncovered lines and branches,

@@ -27,7 +27,7 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
    * - Unit testbenches
      - ``dv/unit/<unit>``, one ``tests.txt`` each. Every unit is driven at
        its ports and compared in every cycle with a model of its part of the
-       specification. The unit's bound checker from ``dv/sva`` is bound in.
+       specification, with the unit's checkers from ``dv/sva`` bound in.
      - ``make test``
    * - Two-controller testbench
      - ``dv/xs``, top ``tk_xs_tb_top``, tests in ``dv/xs/tests.txt``. Two
@@ -54,7 +54,7 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
 ``make test`` runs every ``tests.txt`` under ``dv/``. A line gives the test
 name, the testbench top, its file list and the arguments of the run. The
 large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
-small one (tests named ``*_small``). Tests that fail on this revision are
+small one (the tests with ``small`` in their names). Tests that fail on this revision are
 listed with their causes in ``dv/known_issues.txt`` and described in
 doc/known_issues.rst. ``make test`` reports them without failing.
 
@@ -78,12 +78,12 @@ the values the controller held during the cycle.
    * - APB agent (``tk_apb_agent.svh``)
      - APB4 transfers with a random idle gap of 0 to 3 cycles, random
        ``pprot``, byte strobes, wait-state count and a time-out of 400
-       cycles, and a monitor of completed transfers and errors
+       cycles, and a monitor of completed transfers and errors. Reads are
+       checked against the register model.
    * - Register model (``tk_reg_model.svh``)
      - Shadow and active copies of every register from the reset values and
        write masks of ``tk_pkg``, byte strobes, commit, coefficient words,
-       and the expected ``PSLVERR`` of every access. Every read is checked
-       against it.
+       and the expected ``PSLVERR`` of every access
    * - Window ADC (``tk_adc_model.svh``)
      - One conversion every 16 cycles, round((R - Vout) / 2 mV) clipped to
        [-256, 255], with R the ``adc_ref_code`` of 16 cycles before.
@@ -92,8 +92,9 @@ the values the controller held during the cycle.
      - One smart stage per channel. Ready 10 us after bias rises, dropped
        5 us after it falls, phase current at 50 mA per LSB every 16 cycles
        (channel k 2k cycles after channel 0), temperature 45 degC plus
-       2.5 degC per ampere every 80 cycles. Faults: open phase, shorted high
-       or low side, stuck sensor, overtemperature (160 degC), ready lost.
+       2.5 degC per ampere, sampled every 80 cycles. With the plant it makes
+       the stage faults: open phase, shorted high or low side, stuck sensor,
+       overtemperature (160 degC) and ready lost.
    * - Plant (``tk_plant.svh``)
      - Averaged per-phase buck at the 12.5 ns step. 5 V in, 220 nH per
        phase, 3 mF out, 2.6 to 3.5 mOhm per phase, 0.7 V body diodes. The
@@ -129,8 +130,8 @@ from the nets the specification names, through ``tk_obs_if``. A test that
 reached REGULATE fails if it compared no duty word or no phase-manager cycle,
 and it prints the words and cycles it compared. The phase-manager comparison
 ends at the first difference, because the model's state departs from the
-design's from then on. Events and summary outputs of the phase manager are compared
-in its unit testbench only.
+design's from then on. Events and summary outputs of the phase manager are
+compared in its unit testbench only.
 
 The upset helper takes its signal paths as ``TK_UPSET_PATH<n>`` defines, each
 with an optional reference path. It forces a path with one bit flipped after
@@ -139,8 +140,9 @@ the logic next writes the path. A bit index past the top of the path flips
 the top bit. A voted copy (``copy0_q`` to ``copy2_q`` of a ``tk_tmr_reg``) is
 named with another copy as its reference and must agree with it again within
 ``+upset_repair_max`` cycles. A SECDED word or an offset-table entry is named
-alone and must return to its value. After each voted upset the unit's
-``TMR_STATUS`` nibble must rise by one and no other nibble may move. After a
+alone and must return to its value. Where the test names the unit of a
+voted upset, the unit's ``TMR_STATUS`` nibble must rise by one and no other
+nibble may move. After a
 SECDED upset ``STORE_STATUS.corrected`` must rise by one, and the word is read
 over APB both while the flip is in it and after the repair.
 
@@ -171,6 +173,9 @@ counts), so random configurations never set tighter bounds than these.
    * - ``a_no_drive_without_oe``, ``a_drive_starts_released``
      - No stage enabled one cycle after ``drive_oe`` falls, and none when it
        rises
+   * - ``a_takeover_then_drive``, ``a_drive_after_takeover``
+     - ``drive_oe`` rises exactly in the cycle after the cross-strap unit's
+       takeover strobe (RTL only, since the netlist has no such net)
    * - ``a_min_on``, ``a_min_off``
      - High-side pulse and gap at least the minimum on and off time. A pulse
        is excused only if bias or drive is lost within two cycles of its end,
@@ -270,8 +275,9 @@ host commands, unit configurations, coefficient reads and scrub answers.
        ``cfg_slverr_small``
      - Random traffic over the whole map with random strobes, then every
        word read back. Only telemetry and fault-log reads wait. Reads of
-       ``COMMIT`` and ``CMD`` do nothing. Every error response (read-only,
-       unmapped, coefficient write while the rail runs) leaves every
+       ``COMMIT`` and ``CMD`` do nothing. Every error response (a write to a
+       read-only register, an unmapped address, a log slot past the depth, a
+       write to the active coefficient bank while the rail runs) leaves every
        register unchanged.
      - exact against the model
    * - Atomic commit
@@ -326,9 +332,9 @@ injected fault of none, one or two flipped bits for each word.
      - Figure
    * - Codec
      - ``lib_secded``
-     - Every single and double flip of every codeword at the three data
-       widths of the design (18, 32 and 57 bits): corrected, flagged or
-       clean as expected
+     - Every single and double flip of all-zero, all-one and random words
+       at the three data widths of the design (18, 32 and 57 bits), each
+       corrected or flagged as uncorrectable, and clean words passed
      - exact
    * - Register and coefficient stores
      - ``cfg_upset``, ``cfg_upset_small``, ``cfg_scrub_race``
@@ -342,9 +348,9 @@ injected fault of none, one or two flipped bits for each word.
      - ``scrub_walk``, ``scrub_walk_small``
      - CRC-16-CCITT against the check value 0x29B1 of "123456789" and
        against the active words after each pass. Single and double errors
-       with 30 % of the steps dropped: every single error repaired within a
-       pass, the corrected and uncorrectable counts exact, the counts cleared,
-       a restart at the first word after reset
+       with 30 % of the steps dropped, every single error repaired within a
+       pass and the corrected and uncorrectable counts exact. The counts
+       clear, and a reset restarts the walk at the first word.
      - pass at most 4,096 cycles, gate enabled in at most 15 % of cycles
    * - Fault-log store
      - ``protect_log_ecc``, ``protect_log_ecc_small``,
@@ -461,7 +467,8 @@ coefficients.
      - Random active and spare counts, period, dead time, minimum on and off
        times, target, ramp rate, trim, dither, ADC noise, and four random
        load levels and slews. ``top_random_uv_margin`` fixes one such draw
-       with OVUV at its reset values, 31 mV under the target.
+       with OVUV at its reset values, whose UV threshold lies 31 mV under the
+       target.
      - ±1 % at each load
 
 DPWM
@@ -490,8 +497,9 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
    * - Interleave
      - ``dpwm_offsets``, ``dpwm_offsets_small``, ``top_interleave_n*``
      - Mean turn-on over 32 periods for every N at P = 192 and 200. At the
-       top level N = 1 to 8 (N = 1 also small), N = 3 on bank 1, and seven
-       phases at period 160, with no runt.
+       top level N = 1 to 5, 7 and 8 at period 192 (N = 1 also small), N = 3
+       on bank 1, and seven phases at period 160, with no runt. The start-up
+       tests check the interleave of the full phase count.
      - within 1/16 count. Measured at most 0.035 count for five and seven
        phases (``make test``, ``top_interleave_n5``, ``top_interleave_n7``)
    * - Changes of N
@@ -539,7 +547,7 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
      - ``dpwm_xs``, ``dpwm_xs_small``, ``dpwm_stop_cancel``,
        ``dpwm_stop_cancel_small``
      - Exported count, ``stop`` with an all-on under it, ``align`` to
-       random counts. A cancel in the stop: every channel whose start came
+       random counts. At a cancel in the stop every channel whose start came
        during the stop takes its pulse when the stop falls, and its next
        pulse comes on its offset unless the off-time rule delays it.
      - rise at most D + 2 cycles after ``stop``
@@ -681,9 +689,9 @@ describes.
 Balance and detectors
 ~~~~~~~~~~~~~~~~~~~~~
 
-The balance testbench (``dv/unit/balance``) holds a per-phase buck plant and
-a reference model of the averages, trims, limits and phase fault detectors,
-which predicts every output of the next cycle. The top-level detector tests
+The balance testbench (``dv/unit/balance``) holds a per-phase buck plant,
+models of the averages, trims, limits and events, and a reference model of
+the phase fault detectors that predicts their outputs of the next cycle. The top-level detector tests
 make a phase fail in the plant or its sensor and follow the whole chain at
 the ports: the decision, the retirement, the spare and the fault log.
 
@@ -758,7 +766,7 @@ the ports: the decision, the retirement, the spare and the fault log.
      - A load step a few periods into a stuck or open count starts an
        all-on. The retirement bound grows by the periods the override
        touches, at least one all-on cycle must be seen.
-     - count + touched periods + 2 periods
+     - (count + touched periods + 2) periods, the pulse and 3 cycles
    * - Spares used up
      - ``top_detect_exhaust``, ``top_detect_exhaust_small``
      - Primaries fail one after the other until no spare is left. Each
@@ -1040,8 +1048,8 @@ cases are tabled in doc/interface/telemetry.rst.
    * - Against the plant
      - ``top_log_telem``, ``top_log_telem_small``
      - A 200 us window with a load step against the plant's own
-       measurement
-     - charge and energy 3 %, ``VOUT_AVG`` 5 mV, extremes 4 mV,
+       measurement, and the sample count
+     - charge and energy 3 %, 3 samples, ``VOUT_AVG`` 5 mV, extremes 4 mV,
        ``IOUT_AVG`` 5 % + 0.5 A, per phase 10 % + 0.5 A, 1.5 degC
    * - Gate enables at 1 A
      - ``top_light_load``, ``top_light_load_aligned``
@@ -1134,7 +1142,8 @@ protocol on the shared rail.
        last, results 1 and 2 and no arbitration pulse.
      - ±1 %, at most one pulse lost, duty step 24 LSB. Measured within band
        and no pulse lost at 12 to 48 A and in the small build, duty step 0 to
-       1 LSB there and 35 to 39 LSB at 1 A (``make test``)
+       1 LSB there and 35 to 39 LSB at 1 A and in two other cases
+       (``make test``)
    * - Handover at the timing limits
      - ``top_xs_handover_dead15_48a``, ``top_xs_handover_period_long``,
        ``top_xs_handover_period_short``,
@@ -1143,15 +1152,18 @@ protocol on the shared rail.
        ``top_xs_handover_fault_in_stop``, ``top_xs_drop_limit_*``,
        ``top_xs_verify_drop_*``
      - Dead time 15, periods 255 and 96, the duty clamp, a load step at the
-       release, ``min_off`` changed on the standby, a fault in the stop. A
+       release, ``min_off`` changed on the standby, a fault in the stop. The
+       last two cancel, and the owner keeps the drive with result 5 and misses
+       no pulse from 20 us before to 40 us after the release instant. A
        drop must fall in cycles 20 to L + 1 after the release instant, L
        being the drop limit of the owner's fields. The ``top_xs_verify_drop_*``
        tests also require no pin high in the drop's cycle and an OWNER entry
        3, or for a cancel a pin high in every cycle of the window and an
-       OWNER entry 4. The duty step is printed only. The first pulse of the new owner within half a period of the
-       old owner's last counts as an extra pulse.
-     - ±2 cycles of frame timing, gap at most 10 cycles, 0 extra pulses,
-       ±1 %
+       OWNER entry 4. The duty step is printed only. A first pulse of the
+       new owner within half a period of the old owner's last counts as an
+       extra pulse.
+     - drop window ±2 cycles, gap at most 10 cycles, at most one pulse lost,
+       no extra pulse, ±1 % (35 mV and 25 us for the step)
    * - Handover in other states
      - ``top_xs_handover_after_swap``, ``top_xs_handover_n8_drift``,
        ``top_xs_handover_load_step``, ``top_xs_handover_skip``,
@@ -1283,7 +1295,7 @@ upset controller must equal the reference's in every cycle. Such a test also
 reads the whole fault log through the port, so an entry that an upset drops,
 adds or changes shows as a difference. Every top-level upset test checks the
 rail band and the pulse bounds, and the unit's ``TMR_STATUS`` nibble or
-``STORE_STATUS.corrected`` where the specification gives one. In the unit
+``STORE_STATUS.corrected`` where the test names them. In the unit
 testbenches most upset tests compare every output with an undisturbed run of
 the same stimulus.
 
@@ -1307,7 +1319,8 @@ the same stimulus.
        ``protect_small_upset``, ``protect_upset_events``,
        ``protect_small_upset_events``, ``trans_upset``,
        ``dpwm_upset_counter``, ``dpwm_upset_mixer*``, ``xs_core_upsets``,
-       ``xs_link_upset``, ``xs_link_frame_upset``, ``xs_mirror_upset``
+       ``xs_link_upset``, ``xs_link_frame_upset``, ``xs_mirror_upset``,
+       ``scrub_walk``, ``scrub_walk_small``
      - One copy of every voted register of the unit upset at chosen points
        (counts, timers, strobes, pending events, frame bytes between store
        and strobe). The outputs, logged entries, lost counts and delivered
@@ -1318,9 +1331,10 @@ the same stimulus.
      - ``dpwm_upset_table``, ``dpwm_upset_place*``, ``xs_mirror_parity``,
        ``bal_detect_upset_*``
      - Offset table entries, offset accumulators and walk state repaired by
-       the table rewrite with the pin bounds kept. Snapshot, staged and
-       adopted image bytes caught by their parity, which clears
-       ``set_valid``. Plain detector registers on a healthy rail.
+       the table rewrite with the pin bounds kept. A snapshot upset is
+       reported and its set skipped, a set with a bad staged byte is replaced
+       by a later set, and a bad adopted image clears ``set_valid`` until the
+       next adoption. Plain detector registers on a healthy rail.
      - table repaired within one 4,096-cycle pass
    * - Voted registers in regulation
      - ``top_upset_voted``, ``top_upset_voted_seq_protect``,
