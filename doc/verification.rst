@@ -54,9 +54,9 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
 ``make test`` runs every ``tests.txt`` under ``dv/``. A line gives the test
 name, the testbench top, its file list and the arguments of the run. The
 large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
-small one (the tests with ``small`` in their names). Tests that fail on this revision are
-listed with their causes in ``dv/known_issues.txt`` and described in
-doc/known_issues.rst. ``make test`` reports them without failing.
+small one (the tests with ``small`` in their names). ``make test`` reports
+the tests listed in ``dv/known_issues.txt`` without failing (see Known
+failures below).
 
 Top-level testbench
 -------------------
@@ -624,7 +624,7 @@ describes.
    * - Reference model
      - ``pm_ref_*``
      - Every output, or the decisions without events and summaries, against
-       the model on seeds 1 to 3 of each build, with and without retire-mask
+       the model on three seeds of each build, five runs with retire-mask
        draws, and two directed cases (exhausted spares with a host clear, an
        add during a join). A run fails if any of 23 listed behaviours is never
        reached.
@@ -1427,6 +1427,28 @@ by ``make test`` or CI.
      - the figures of the RTL. Measured 11.07 mV and 12.4 us, equal to the
        RTL run, 25 checks pass (``make gate``)
 
+Closed-loop prediction
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/cases/closed_loop_prediction.txt`` holds the undershoot, overshoot
+and settling time of the 12 A to 36 A step that ``dv/model/closed_loop.py``
+predicts with a double-precision model of the loop and an averaged plant
+(doc/reference_model.rst). The tolerance of each figure comes from the model
+alone. The quantization that the model leaves out is put back one piece at a
+time, and the largest move of the figure from the nominal run is its
+tolerance, with no floor:
+
+* the duty word rounded to one duty LSB,
+* whole DPWM counts per period from a 4-bit sigma-delta accumulator per
+  phase, latched at each turn-on,
+* the 18-bit coefficient words of the reset bank,
+* all three together,
+
+each with the load step at eight places in the period. The state and operand
+rounding (2^-10 and 2^-4 duty LSB) is left out, because it lies far below the
+duty LSB. No test reads the file, so ``make test`` does not compare
+``top_load_step`` with the prediction.
+
 Mutants
 -------
 
@@ -1605,3 +1627,11 @@ tests are in doc/known_issues.rst.
        long set is not run on this revision, the event path reaches 24
        cycles
      - doc/formal.rst
+
+Known failures
+--------------
+
+Tests, proofs and mutants that fail on this revision are listed with their
+causes in ``dv/known_issues.txt`` (``dv/known_issues_verilator.txt`` and
+``dv/formal/known_failures.txt`` for Verilator and the proofs) and described
+in doc/known_issues.rst.
