@@ -25,8 +25,8 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
        (below).
      - ``make test``
    * - Unit testbenches
-     - ``dv/unit/<unit>``, one ``tests.txt`` each. Every unit is driven at
-       its ports and compared in every cycle with a model of its part of the
+     - ``dv/unit/<unit>``, one ``tests.txt`` each. Each unit is driven at
+       its ports and compared cycle by cycle with a model of its part of the
        specification, with the unit's checkers from ``dv/sva`` bound in.
      - ``make test``
    * - Two-controller testbench
@@ -43,15 +43,15 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
        copy of ``rtl/`` and run against its killing test
      - ``make mutants``, ``make mutants-eqy``
    * - Coverage
-     - Line and branch coverage of ``rtl/`` in Verilator over every test
-       (doc/coverage.rst)
+     - Line and branch coverage of ``rtl/`` in Verilator over the whole
+       test list (doc/coverage.rst)
      - ``make coverage``
    * - Gate level
      - The routed large-build netlist from unknown state, through reset
        and a load step
      - ``make gate``
 
-``make test`` runs every ``tests.txt`` under ``dv/``. A line gives the test
+``make test`` runs all the ``tests.txt`` files under ``dv/``. A line gives the test
 name, the testbench top, its file list and the arguments of the run. The
 large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
 small one (the tests with ``small`` in their names). ``make test`` reports
@@ -102,21 +102,21 @@ the values the controller held during the cycle.
        load is a current sink with a programmed slew that scales with the
        output below 0.6 V.
    * - Monitors (``tk_monitors.svh``)
-     - Pulse widths, off-times, dead time and turn-on instants at every
-       stage pin, Vout minimum, maximum, mean and settling in a window, and
+     - Pulse widths, off-times, dead time and turn-on instants at the
+       stage pins, Vout minimum, maximum, mean and settling in a window, and
        per-phase mean currents over whole switching periods
    * - Model checker (``tk_model_check.svh``)
      - Predicts every word that reaches the channel duty registers with the
        bit-exact compensator model (``dv/env/ref/tk_ref_comp.sv``) and every
        phase-manager decision with the phase-manager model
-       (``dv/env/ref/tk_ref_pm.sv``), in every cycle of every test
+       (``dv/env/ref/tk_ref_pm.sv``), cycle by cycle in each top-level test
    * - Scoreboard (``tk_scoreboard.svh``)
      - Collects checks and measurements and prints the verdict
    * - Upset helper (``tk_upset.sv``)
      - Flips one bit of up to eight named signals by force and release
    * - Lockstep reference (``+define+TK_LOCKSTEP``)
      - A second controller ``dut_ref`` on the same inputs, never upset.
-       Every output of the two is compared on every falling edge.
+       Their outputs are compared on each falling edge.
 
 The soft-start charge current of the 3 mF output is 240 A divided by
 ``RAMP.ramp_div``, so the tests start at 10 cycles per mV with six or more
@@ -149,10 +149,10 @@ over APB both while the flip is in it and after the repair.
 Bound checkers
 ~~~~~~~~~~~~~~
 
-The checkers in ``dv/sva`` run in every test whose testbench holds their
+The checkers in ``dv/sva`` run in each testbench that holds their
 module. The port checker ``tk_top_checker`` is bound to every instance of
-``tk_dpc_top``, beside the log and telemetry checkers. Every other checker is
-bound in its unit testbench. The pulse bounds of the port checker are the
+``tk_dpc_top``, beside the log and telemetry checkers. The other checkers
+are bound in their unit testbenches. The pulse bounds of the port checker are the
 reset values of ``DPWM`` (minimum on-time 4, minimum off-time 4, dead time 2
 counts), so random configurations never set tighter bounds than these.
 
@@ -241,17 +241,17 @@ Each table below covers one feature area. The Figure column gives the limit
 that the test asserts, and where the test measures a target of the
 requirements, the figure measured on this revision with the make target that
 measured it. Rows without a measured figure assert their limits and print
-their figures only. Every top-level test also runs the port checker and the
-model checker, and every two-controller test the shared-pin checker, the
+their figures only. The top-level tests also run the port checker and the
+model checker, and the two-controller tests the shared-pin checker, the
 ownership model and the per-cycle rules, so those checks are not repeated in
-the rows. A pattern such as ``dpwm_offsets*`` names every test whose name it
+the rows. A pattern such as ``dpwm_offsets*`` names the tests whose names it
 matches.
 
 Registers and APB
 ~~~~~~~~~~~~~~~~~
 
 The configuration testbench (``dv/unit/cfg``) drives ``tk_cfg`` through
-random APB traffic and compares every output in every cycle with a
+random APB traffic and compares its outputs cycle by cycle with a
 scoreboard built from the register part: read data, ``PSLVERR``, wait states,
 host commands, unit configurations, coefficient reads and scrub answers.
 
@@ -273,8 +273,8 @@ host commands, unit configurations, coefficient reads and scrub answers.
    * - Access, strobes and errors
      - ``cfg_access``, ``cfg_access_small``, ``cfg_slverr``,
        ``cfg_slverr_small``
-     - Random traffic over the whole map with random strobes, then every
-       word read back. Only telemetry and fault-log reads wait. Reads of
+     - Random traffic over the whole map with random strobes, then all
+       words read back. Only telemetry and fault-log reads wait. Reads of
        ``COMMIT`` and ``CMD`` do nothing. Every error response (a write to a
        read-only register, an unmapped address, a log slot past the depth, a
        write to the active coefficient bank while the rail runs) leaves every
@@ -338,7 +338,7 @@ injected fault of none, one or two flipped bits for each word.
      - exact
    * - Register and coefficient stores
      - ``cfg_upset``, ``cfg_upset_small``, ``cfg_scrub_race``
-     - Single errors in every store and every bit position corrected on
+     - Single errors in each store and at each bit position corrected on
        read, committed corrected, merged with a partial write and repaired by
        one scrub step. Double errors reported, and a commit with one
        abandoned. Host writes and commits against scrub steps on the same
@@ -405,7 +405,7 @@ coefficients.
        ``comp_rounding``, ``comp_clamp``, ``vloop_clamp``,
        ``vloop_sat_count``
      - Random segments with new coefficients, reference ramps, feed-forward
-       steps, holds, preloads, bank switches, spikes and resets, every duty
+       steps, holds, preloads, bank switches, spikes and resets, each duty
        word against the model, and a failure if any feature is never
        reached. Rounding ties that tell round-half-up from truncation.
        Long drives into both clamps with no wrap and no windup, recovery
@@ -474,7 +474,7 @@ coefficients.
 DPWM
 ~~~~
 
-The DPWM testbench (``dv/unit/dpwm``) measures every pulse at the pins and
+The DPWM testbench (``dv/unit/dpwm``) measures the pulses at the pins and
 computes the expected widths, offsets and pin levels from the DPWM part. The
 tests and their measured figures are tabled in the DPWM part of the
 specification (doc/interface/dpwm.rst), so this table gives the groups only.
@@ -490,7 +490,7 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
    * - Pulse width and dither
      - ``dpwm_width``, ``dpwm_width_no_dither``, ``dpwm_duty_phase``,
        ``dpwm_example``
-     - Every width against the dither model, 16-pulse means, dead time,
+     - Each width against the dither model, 16-pulse means, dead time,
        limits at ``min_on`` and ``on_max``, duty updates at all 192 phases
        of the counter, the specification's worked example
      - exact
@@ -506,7 +506,7 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
      - ``dpwm_n_change``, ``dpwm_n_change_seed2``, ``dpwm_n_change_small``,
        ``dpwm_n_change_randcfg``, ``dpwm_n_change_randcfg_small``,
        ``top_n_change``, ``top_n_change_small``
-     - 60 changes of N at random phases, with a period change, every width
+     - 60 changes of N at random phases, with a period change, each width
        exact, table rewrite time and offsets after it. At the top level
        ``PHASE.n_max`` committed through eight values (six in the small build)
        while the rail runs, with the switching count and ``STATUS.n_active``
@@ -515,8 +515,8 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
    * - Roles and the drive gate
      - ``dpwm_roles``, ``dpwm_roles_small``, ``dpwm_gate_edges``,
        ``dpwm_gate_edges_small``, ``dpwm_cuts``
-     - Join, shed, add, retire, ready and ownership loss. Every pin level
-       around each gate edge. The exact pin timing of every cut
+     - Join, shed, add, retire, ready and ownership loss. The pin levels
+       around each gate edge. The exact pin timing of each cut
        (``neg_limit``, ``oc_fast``, blank, shutdown, OV hold, all-on,
        ``run``, ready, bias).
      - exact
@@ -530,16 +530,16 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
      - no bound broken
    * - Sample correction
      - ``dpwm_equalize``, ``dpwm_equalize_small``
-     - Every duty register against the correction rules, each correction
+     - The duty registers against the correction rules, each correction
        against the rounded S / N - w_k, their sum, and the clearing of a
        shed channel
      - sum at most N / 2
    * - Starts and restarts
      - ``dpwm_first_start``, ``dpwm_first_start_small``,
        ``dpwm_restart``, ``dpwm_restart_small``, ``top_first_pulse_*``
-     - First pulse of every channel at its offset. No wide word left in the
+     - First pulse of each channel at its offset. No wide word left in the
        registers at a restart. At the top level the first high interval of
-       every channel after every rise of ``run`` is no wider than the largest
+       each channel after each rise of ``run`` is no wider than the largest
        word its register held since that start (five starts in the short
        cases, two in the restart cases).
      - no excess
@@ -564,10 +564,10 @@ Phase manager
 ~~~~~~~~~~~~~
 
 The phase-manager testbench (``dv/unit/phase_mgr``) runs directed scenarios
-and checks in every cycle that every bias follows its role, that ``N``
+and checks in each cycle that the biases follow the roles, that ``N``
 equals the count of ACTIVE and JOINING channels and that
 ``pm_seq_phases_ready`` follows the roles of the cycle before. The
-reference-model testbench (``dv/unit/pm_ref``) compares every output with the
+reference-model testbench (``dv/unit/pm_ref``) compares all outputs with the
 phase-manager model under random traffic, as doc/reference_model.rst
 describes.
 
@@ -581,7 +581,7 @@ describes.
      - Figure
    * - Initial roles
      - ``pm_init_large``, ``pm_init_small``
-     - Roles from the configuration rule, every bias dropped at OFF, counts
+     - Roles from the configuration rule, all biases dropped at OFF, counts
        beyond the build clamped
      - exact
    * - Retirement and spare swap
@@ -623,7 +623,7 @@ describes.
      - exact
    * - Reference model
      - ``pm_ref_*``
-     - Every output, or the decisions without events and summaries, against
+     - All outputs, or the decisions without events and summaries, against
        the model on three seeds of each build, five runs with retire-mask
        draws, and two directed cases (exhausted spares with a host clear, an
        add during a join). A run fails if any of 23 listed behaviours is never
@@ -851,7 +851,7 @@ Sequencer
 ~~~~~~~~~
 
 The sequencer testbench (``dv/unit/seq``) drives ``tk_seq`` with a
-behavioural output, a window ADC and a loop sample stream, and checks every
+behavioural output, a window ADC and a loop sample stream, and checks each
 cycle against a scoreboard of the state table, the pre-bias average, the
 preload duty, the ramp, diode emulation, power-good, ``ref_step`` and the
 feed-forward steps. The cases are tabled in the sequencer part of the
@@ -1021,8 +1021,8 @@ specification (doc/interface/protect.rst).
 Telemetry and clock gating
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The telemetry testbench (``dv/unit/telemetry``) compares every read with a
-model of the telemetry part and checks the gate enable in every cycle. The
+The telemetry testbench (``dv/unit/telemetry``) compares each read with a
+model of the telemetry part and checks the gate enable cycle by cycle. The
 cases are tabled in doc/interface/telemetry.rst.
 
 .. list-table::
@@ -1092,7 +1092,7 @@ protocol on the shared rail.
      - Snapshots and parts on a clean and a lossy link, a standby ignoring
        frames while it sends, the kept fields at the release, ageing out,
        and frequent retirements with the sticky mask and discarded sets
-       against the model in every cycle
+       against the model cycle by cycle
      - exact against the model
    * - Ownership
      - ``xs_core_powerup_*``, ``xs_core_claim_race_sweep``,
@@ -1273,7 +1273,7 @@ Resets
      - ``cfg_reset_mid``, ``cfg_reset_mid_small``, ``bal_reset_*``,
        ``pm_reset_*``, ``dpwm_reset``, ``trans_reset``, ``telem_reset*``,
        ``protect_log_reset*``, ``xs_link_reset*``, ``lib_sync``
-     - A reset in mid-traffic clears every output at once and the first
+     - A reset in mid-traffic clears all outputs at once and the first
        access or sample after it is taken. A held APB write lands after the
        reset. The reset synchronizer asserts at once and releases after two
        edges.
@@ -1290,13 +1290,13 @@ Upsets
 ~~~~~~
 
 At the top level an upset is injected by the upset helper, and where the
-test builds the lockstep reference (``TK_LOCKSTEP``) every output of the
-upset controller must equal the reference's in every cycle. Such a test also
+test builds the lockstep reference (``TK_LOCKSTEP``) the upset controller's
+outputs must equal the reference's in each cycle. Such a test also
 reads the whole fault log through the port, so an entry that an upset drops,
-adds or changes shows as a difference. Every top-level upset test checks the
+adds or changes shows as a difference. The top-level upset tests check the
 rail band and the pulse bounds, and the unit's ``TMR_STATUS`` nibble or
 ``STORE_STATUS.corrected`` where the test names them. In the unit
-testbenches most upset tests compare every output with an undisturbed run of
+testbenches most upset tests compare all outputs with an undisturbed run of
 the same stimulus.
 
 .. list-table::
@@ -1546,9 +1546,9 @@ ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass.
 Coverage
 --------
 
-Line and branch coverage of ``rtl/`` is measured in Verilator over every test
-by ``make coverage``, with exclusions and cover points as doc/coverage.rst
-gives them. It is not part of CI.
+Line and branch coverage of ``rtl/`` is measured in Verilator over the whole
+test list by ``make coverage``, with exclusions and cover points as
+doc/coverage.rst gives them. It is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -1587,7 +1587,7 @@ tests are in doc/known_issues.rst.
      - ``bal_trim_*``, ``top_transient`` (handback formula), ``dpwm_equalize``
    * - Phase-manager comparison ends at the first difference
      - The model's state departs from the design's after it
-     - ``pm_ref_*`` compare every output in the unit
+     - ``pm_ref_*`` compare all outputs in the unit
    * - Offset table upsets run without the lockstep reference
      - The table is not voted, and a turn-on may move until the rewrite
      - ``top_upset_offset_table*`` check repair, pulse bounds and the rail
