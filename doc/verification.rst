@@ -51,9 +51,9 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
        and a load step
      - ``make gate``
 
-``make test`` runs all the ``tests.txt`` files under ``dv/``. A line gives the test
-name, the testbench top, its file list and the arguments of the run. The
-large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
+``make test`` runs all the ``tests.txt`` files under ``dv/``. A line gives
+the test name, the testbench top, its file list and the arguments of the run.
+The large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
 small one (the tests with ``small`` in their names). ``make test`` reports
 the tests listed in ``dv/known_issues.txt`` without failing (see Known
 failures below).
@@ -152,8 +152,8 @@ Bound checkers
 The checkers in ``dv/sva`` run in each testbench that holds their
 module. The port checker ``tk_top_checker`` is bound to every instance of
 ``tk_dpc_top``, beside the log and telemetry checkers. The other checkers
-are bound in their unit testbenches. The pulse bounds of the port checker are the
-reset values of ``DPWM`` (minimum on-time 4, minimum off-time 4, dead time 2
+are bound in their unit testbenches. The pulse bounds of the port checker are
+the reset values of ``DPWM`` (minimum on-time 4, minimum off-time 4, dead time 2
 counts), so random configurations never set tighter bounds than these.
 
 .. list-table::
@@ -691,9 +691,10 @@ Balance and detectors
 
 The balance testbench (``dv/unit/balance``) holds a per-phase buck plant,
 models of the averages, trims, limits and events, and a reference model of
-the phase fault detectors that predicts their outputs of the next cycle. The top-level detector tests
-make a phase fail in the plant or its sensor and follow the whole chain at
-the ports: the decision, the retirement, the spare and the fault log.
+the phase fault detectors that predicts their outputs of the next cycle. The
+top-level detector tests make a phase fail in the plant or its sensor and
+follow the whole chain at the ports: the decision, the retirement, the spare
+and the fault log.
 
 .. list-table::
    :header-rows: 1
