@@ -1141,7 +1141,8 @@ protocol on the shared rail.
        drop within a period after the release instant, lost pulses per
        channel, the new owner's first duty word against the old owner's
        last, results 1 and 2 and no arbitration pulse.
-     - ±1 %, at most one pulse lost, duty step 24 LSB. Measured within band
+     - ±1 %, at most one pulse lost, no extra pulse, duty step 24 LSB.
+       Measured within band
        and no pulse lost at 12 to 48 A and in the small build, duty step 0 to
        1 LSB there and 35 to 39 LSB at 1 A and in two other cases
        (``make test``)
