@@ -778,6 +778,7 @@
 `endif
 
   localparam int SCRUB_PASS = 4096;
+  localparam int TABLE_REPAIR = 2027;
   localparam int UPDATE_GAP = 16;
 
   typedef enum int {
@@ -934,7 +935,8 @@
     wait_cycles(20 * 192);
   endtask
 
-  // An upset offset table entry is rewritten within 4,096 cycles
+  // An upset offset table entry is rewritten within 2,027 cycles, the
+  // 2,016-cycle refresh plus the 11 cycles of one walk
   logic [NUM_CH-1:0][CNT_W+DUTY_FRAC_W-1:0] table_word;
 
   task automatic test_upset_table();
@@ -988,7 +990,7 @@
       $display(
           "table upset at ch%0d (position %0d): entry back within 1/16 count of %0.4f after %0d cycles",
           ch, position, expected, repaired);
-      if (repaired < 0 || repaired > 4096) fail("offset table not repaired within 4,096 cycles");
+      if (repaired < 0 || repaired > TABLE_REPAIR) fail("offset table not repaired within 2,027 cycles");
     end
     wait_cycles(6 * 192);
     settled = cycle;
