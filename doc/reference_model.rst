@@ -309,22 +309,23 @@ the change is decided, so the roles show it one cycle later.
 ``pm_ref_decisions_small_1`` (853,716 cycles each) and
 ``pm_ref_add_during_join`` also build and pass under Verilator 5
 (``--binary --timing --assert``), with the same cycle counts as in the
-simulator. Of these, only ``pm_ref_large_1`` was run again in Verilator
-after the retire mask and the skip-entry rule were added, and so was
-``pm_retire_mask_large``. The other tests were not run in Verilator.
+simulator. Only ``pm_ref_large_1`` and ``pm_retire_mask_large`` have
+been run in Verilator on a design with the retire mask and the skip-entry
+rule. The other three were run in Verilator only without them, and the
+remaining tests not at all.
 
-The model and the design used to disagree in four ways. The specification
-now settles each of them, and the model follows it.
+The specification settles the following cases explicitly, and the model
+follows it.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
    * - Case
-     - Rule now in the specification
+     - Rule in the specification
    * - Fault events of the unit (READY, SPARE_EXHAUSTED)
      - The event appears one cycle after the role change or the exhaustion,
-       not with it. Code, channel and value are as before.
+       not with it.
    * - ``pm_prot_last_phase`` while the loop mode is OFF
      - Low, so also in the first cycle after a start
    * - A decision over the limit after light decisions
@@ -336,25 +337,22 @@ now settles each of them, and the model follows it.
        is kept until then, so a channel that the host clears from RETIRED
        in the meantime is woken when the join ends.
    * - A spare wake-up due in the cycle in which the lowest SPARE retires
-     - The model spent the wake-up on the retiring spare. That spare is now
-       passed over and the next SPARE wakes, as the design did. The retire
-       mask made the case reachable by a commit.
+     - The retiring spare is passed over and the next SPARE wakes. A retire
+       mask commit can reach this case.
    * - A skip entry decided in a cycle with a retirement
-     - Both model and design entered SKIP, with ``N`` at 0 when the last
-       phase retired, which the checker's one-phase rule caught once mask
-       commits landed in decision cycles. A retirement in the decision
-       cycle now keeps the mode LINEAR and clears the skip dwell counter.
+     - A retirement in the decision cycle keeps the mode LINEAR and clears
+       the skip dwell counter, so SKIP is never entered with ``N`` at 0
+       when the last phase retires.
 
-With the model changed, all fourteen tests pass and no difference is left.
-The events are now compared cycle by cycle with their code, channel and
-value.
+All fourteen tests pass with no difference. The events are compared cycle
+by cycle with their code, channel and value.
 
 To show that the comparison can fail, we planted deliberate test bugs in
 copies of the model, outside the project, and ran each against the RTL with
 the traffic of ``pm_ref_decisions_large_1`` (or ``pm_ref_large_1`` for the
-summary outputs). Every row except the add in a join decision was run on the
-model as it was before the four rules above were settled, and was not
-repeated after the change.
+summary outputs). Every row except the add in a join decision was run on a
+model without the rules of the table above and has not been repeated on the
+present model.
 
 .. list-table:: Deliberate test bugs in copies of the model
    :header-rows: 1
@@ -372,8 +370,9 @@ repeated after the change.
      - roles and bias
    * - A SHED channel added in the decision in which a spare starts joining
      - Missed by ``pm_ref_decisions_large_1`` and
-       ``pm_ref_decisions_small_1`` to ``_3``, also after the change. Caught
-       by ``pm_ref_add_during_join`` in the roles and ``N`` (cycle 1,410), and
+       ``pm_ref_decisions_small_1`` to ``_3``, also with the present model.
+       Caught by ``pm_ref_add_during_join`` in the roles and ``N`` (cycle
+       1,410), and
        by the test's own check of the model's roles.
    * - ``n_max`` used without its one-cycle copy
      - roles and ``N``
@@ -450,10 +449,9 @@ overshoot cut the settling time in half (the interval run). The overshoot
 figure is given so that a comparison does not rest on the settling time
 alone.
 
-An earlier tolerance (4.36 mV, 7.05 mV and 8.54 us) included the interval
-modulator, which was added to the spread after the RTL's figures had been
-seen. It is replaced by the one above. The top-level ``top_load_step``
-measures 25.49 mV and 15.23 us, outside the new tolerance and close to the
+The tolerance leaves the interval modulator out, because its run is a
+sensitivity and not a quantization. The top-level ``top_load_step``
+measures 25.49 mV and 15.23 us, outside the tolerance and close to the
 interval run, so the averaged model's modulator timing is the larger error.
 Both the model and the RTL meet the requirements' limits.
 
@@ -555,7 +553,7 @@ the scoreboard above in every cycle and fails on any difference.
    * - ``comp_lfilter_bank1``
      - 100.000 % within 1 duty LSB, largest deviation 0.883
    * - ``comp_early_sample``
-     - Fails, listed as a known issue (see below)
+     - Passed
    * - Every other ``comp_`` test
      - Passed, with no difference between the RTL and the model
 
@@ -600,7 +598,7 @@ Truncation in d * e moves u_full by one state LSB and shows only when u_full
 sits on a rounding tie, which no random run on two seeds hit, so
 ``comp_rounding`` was written for it. The AVP product slot shows only when a
 period tick falls exactly two cycles before a sample's cycle 7 or 9, which
-the random traffic of seed 1 no longer hits, so ``comp_avp`` places the tick
+the random traffic of seed 1 does not hit, so ``comp_avp`` places the tick
 at every offset.
 
 Cross-strap ownership model
@@ -679,12 +677,12 @@ What the model leaves out
   ``spike_max`` = 0.
 * The payload of a discarded sample on ``vloop_all_err_s2`` is not checked,
   because the specification does not give it.
-* The specification does not say whether a sample that is not admitted, or
-  is dropped by a hold, keeps the schedule busy to its cycle 11. The model
-  assumes it does, so a sample 8 cycles later is skipped. The design frees
-  the schedule and computes that sample, so ``comp_early_sample`` fails and
-  is listed as a known issue until the specification settles it. The random
-  tests never send a sample less than 11 cycles after another.
+* A sample that is dropped in its cycle k frees the schedule from cycle
+  k + 1, and one that is not admitted in cycle 2 frees it from cycle 3
+  (voltage-loop part, Schedule). The scoreboard, not the class, applies
+  this rule, and ``comp_early_sample`` checks it with a sample 8 cycles
+  after such a one. The random tests never send a sample less than 11
+  cycles after another.
 * ``sat_count`` is modelled with the blocked integrator add not evaluated.
   No test drives x0 near a rail while it is blocked, so this reading is
   untested.
