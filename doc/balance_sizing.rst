@@ -8,8 +8,8 @@ arithmetic of the unit and a double-precision model of the same averaging and
 trim loop on identical sample streams, sweeps the number of fractional bits,
 and keeps the narrowest width that meets a stated bound. Truncation and
 rounding are compared explicitly at every shift in the loop. The same script
-then closes the trim loop on a plant with inductor ripple, which is how we
-found why the shares spread after a spare swap.
+then closes the trim loop on a plant with inductor ripple, which shows why
+the shares spread after a spare swap.
 
 The script is ``scripts/balance_sweep.py``, and no make target runs it yet.
 All figures below are from ``python3 scripts/balance_sweep.py`` with its
@@ -205,7 +205,7 @@ three loops at ``trim_shift`` 11:
      - 2.39 %
      - 2.43 %
      - 2.39 %
-   * - Average ``A`` at the tick, integer trim (earlier design)
+   * - Average ``A`` at the tick, integer trim (alternative)
      - 9.46 %
      - 7.99 %
      - 12.85 %
@@ -216,13 +216,13 @@ three loops at ``trim_shift`` 11:
      - 2.45 %
      - 2.05 %
 
-The fixed-point loop on the averages was four times worse than the
-double-precision loop, and the trim resolution was not the reason. At 8 A a
+The fixed-point loop on the averages is four times worse than the
+double-precision loop, and the trim resolution is not the reason. At 8 A a
 phase has about 7.5 A of ripple, and the average with ``avg_shift`` 3 still
 passes a quarter of the ripple's fundamental. Read at the tick, it is off by
 up to about 0.7 A, by an amount set by where the channel's pulse and samples
-sit against the tick. The loop then equalized the wrong currents, and a swap
-renumbered the interleave and moved every channel's error. With period sums
+sit against the tick. The loop then equalizes the wrong currents, and a swap
+renumbers the interleave and moves every channel's error. With period sums
 the fixed-point loop follows the double-precision one within the trim's
 quantization.
 
@@ -235,8 +235,7 @@ the join and the share spread, measured as the current balance part of the
 specification defines it (Phase shares), over the 20 whole periods that end
 500 us after the fault (the last fault, where there are two). The
 requirement is a cover within 500 us, Vout within 3 % (776 to 824 mV) and a
-spread within 10 %. The figures are from ``make test`` on this revision, with
-the DPWM's sample correction in place.
+spread within 10 %. The figures are from ``make test`` on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -410,63 +409,56 @@ the DPWM's sample correction in place.
      - 780.6 to 809.9 mV
      - 4.69 %
 
-Before the sample correction, the same 27 cases measured in the same way
-spread by 2.3 % to 18.9 %, and four of them failed
-(``top_spare_swap_half_load`` 12.2 %, ``top_swap_share_44a_ch2`` 11.4 %,
-``top_swap_share_36a_ch1`` 10.8 % and ``top_swap_share_36a_ch5`` 18.9 %).
-
 Cause of the spread after a swap
 --------------------------------
 
-The spread was not in the balance loop. In regulation the ADC reads the
-output as 0 in about nine of ten samples and as +1 or -1 LSB in the others,
-and the compensator turns each such sample into a step of about 20 duty LSB,
-so the duty word moves with a standard deviation of about 9 duty LSB around
-its mean. Every channel used to take its on-time from the word at its own
-point of the period. We measured this on ``top_spare_swap_half_load`` with
-the earlier design, over the 178 periods from 60 us after the join to the
-end of the test:
+The spread does not come from the balance loop. In regulation the ADC reads
+the output as 0 in about nine of ten samples and as +1 or -1 LSB in the
+others, and the compensator turns each such sample into a step of about 20
+duty LSB, so the duty word moves with a standard deviation of about 9 duty
+LSB around its mean. Every channel takes its on-time from the word at its own
+point of the period. On ``top_spare_swap_half_load`` without the DPWM's
+sample correction, over the 178 periods from 60 us after the join to the end
+of the test:
 
-- The word a channel latched differed from the mean of the word over the
+- The word a channel latches differs from the mean of the word over the
   same period by 6 to 10 duty LSB (standard deviation) from period to
   period.
-- The means of that difference over the 178 periods lay within 0.7 LSB of
+- The means of that difference over the 178 periods lie within 0.7 LSB of
   zero for every channel, which is what independent samples give
-  (9 / sqrt(178) is about 0.7). A fixed pattern of the word along the period,
-  as an alias of the interleaved output ripple would give, was not needed to
+  (9 / sqrt(178) is about 0.7). No fixed pattern of the word along the
+  period, such as an alias of the interleaved output ripple, is needed to
   explain them.
 - Filtered with a phase's L / R of about 30 periods, the differences between
-  the channels' latched duty followed the measured differences between their
-  currents with a correlation of 0.60. The phase currents moved by 0.15 to
-  0.27 A (standard deviation) about their mean of 4 A, while the trims stayed
+  the channels' latched duty follow the measured differences between their
+  currents with a correlation of 0.60. The phase currents move by 0.15 to
+  0.27 A (standard deviation) about their mean of 4 A, while the trims stay
   between -1 and +1 duty LSB.
 
-Two probes on the five worst cases then separated the candidates. When every
-channel took one word per period at the tick, the spread fell from 3.4 % to
-12.2 % to 0.9 % to 2.5 %, so the latch scheme was the cause, but the
-undershoot of ``top_load_step`` grew from 25.5 mV to 31.3 mV, because the
-later channels then act on an older word. With a trim loop four times faster
-(``trim_shift`` 9 instead of 11) the spread only fell to 2.6 % to 6.5 %.
+On the five worst cases, one word per period taken at the tick for every
+channel brings the spread from 3.4 % to 12.2 % down to 0.9 % to 2.5 %, but
+deepens the undershoot of ``top_load_step`` from 25.5 mV to 31.3 mV, because
+the later channels then act on an older word. A trim loop four times faster
+(``trim_shift`` 9 instead of 11) only brings it to 2.6 % to 6.5 %.
 
 The DPWM therefore keeps each channel's own latch, which keeps the loop's
 delay, and adds a per-channel sample correction that removes the slow part
 of each channel's difference from the mean latched word (see the DPWM part of
-the specification). A first version integrated that difference without a
-leak. With gains of N / 16 to N / 64 per period its corrections ran away to
-as much as 114 duty LSB, and the five worst cases spread by 12 % to 192 %. A
-channel's own pulses leave output ripple in the ADC samples before its next
-latch, and in one of those runs a channel carrying more than the mean current
-latched about 0.24 duty LSB lower per ampere, which closed a positive loop
-through the phase current. The leak bounds it.
+the specification). The correction has a leak. A channel's own pulses leave
+output ripple in the ADC samples before its next latch, and a channel that
+carries more than the mean current can latch about 0.24 duty LSB lower per
+ampere, which closes a positive loop through the phase current. Without the
+leak, gains of N / 16 to N / 64 per period let the corrections run away to
+as much as 114 duty LSB, and the five worst cases spread by 12 % to 192 %.
 
 We chose the gain on the swap cases themselves, so they are not independent
 of the choice. With a gain of N / 16 per period the large build's cases
 spread by at most 4.1 %, the small build's by at most 8.2 %, and the load
-step undershot by 26.3 mV and settled in 15.3 us. With N / 8, the shipped
+step undershoots by 26.3 mV and settles in 15.3 us. With N / 8, the shipped
 gain, the large build spreads by at most 4.8 %, the small build by at most
 6.5 %, and the load step gives 25.8 mV and 15.1 us against 25.5 mV and
-15.2 us before the change. A gain of N / 32 left up to 6.1 % in the large
-build.
+15.2 us without the correction. A gain of N / 32 leaves up to 6.1 % in the
+large build.
 
 Phase fault detector arithmetic
 -------------------------------
