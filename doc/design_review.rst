@@ -1,16 +1,11 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work, by
-working concrete cases through it (R1 to R12). A second reading of the plan
-added six more cases (S1 to S6), and the detailed design of the cross-strap
-unit was worked through the same way before its RTL (X1 to X13). A proof
-added X14 and a test X15, and a review of their proposed fixes added X16 and
-X17. Reading the signed-off RTL added R13 to R16. The changes that answer
-R13 (retirements on the link) and R14 (the drop limit) were worked through
-by hand before their RTL, which added T1 to T6 and D1 to D5. Each row gives
-the failing case, its severity, the fix now in the design, and the test or
-run that covers it.
+The findings below come from working concrete cases through the plan (R1
+to R12, S1 to S6), the cross-strap design (X1 to X17), the RTL (R13 to R16)
+and the fixes for retirements on the link and the drop limit (T1 to T6, D1
+to D5). Each row gives the failing case, its severity, the fix in the
+design, and the test or run that covers it.
 Tests are named as in the ``tests.txt`` files and run by ``make test``, and
 the models by ``make model``.
 
@@ -36,9 +31,9 @@ Findings of the first review
      - ``model/ownership.m`` checks the protocol, ``xs_core_handover`` and
        ``xs_core_handover_m500`` the release instants of both controllers.
        ``top_xs_handover_1a``, ``_12a``, ``_36a``, ``_48a`` and ``_small``
-       lose no pulse and keep the rail inside ±1 %, but all except ``_12a``
-       fail (known issue) because the new owner's first duty is 31 to 52
-       duty LSB off
+       lose no pulse and keep the rail inside ±1 %. ``top_xs_handover_1a``
+       fails (known issue) because the new owner's first duty is 36 duty LSB
+       off against 24
    * - R2
      - Heartbeats 26 us apart force a timeout longer than the 3 mF output can
        hold 48 A, and resuming a collapsed rail from the mirror saturates the
@@ -48,9 +43,7 @@ Findings of the first review
        payload bytes, and the standby resumes from the mirror only inside the
        power-good window
      - ``model/ownership.m``, ``xs_core_owner_death``, ``top_xs_death_1a``,
-       ``top_xs_death_12a``, ``top_xs_death_small``. ``top_xs_death_48a``
-       fails (known issue): the rail collapses before the claim and the
-       restart into 48 A reaches no power-good
+       ``top_xs_death_12a``, ``top_xs_death_48a``, ``top_xs_death_small``
    * - R3
      - At a cold start the step from the 512 mV pre-bias reference to 2 mV
        passes the spike filter as a 510 mV error, and every restart trips
@@ -205,14 +198,11 @@ Cases of the second reading
 Cases of the cross-strap review
 -------------------------------
 
-The detailed design of the cross-strap unit was worked through with the
-stated numbers before its RTL was written. The fixes are in the
-specification, and each row names the unit and top-level tests that cover
-it. ``make model`` passes on the
-unchanged models, which already count the heartbeat timeout and the holdoff
-at the same time (3,725 states for the ownership model, 1,162 for the claim
-model). The ownership model only checks that some controller drives
-eventually, so it cannot show X2.
+The fixes are in the specification, and each row names the unit and
+top-level tests that cover it. The ownership and claim models of ``make
+model`` count the heartbeat timeout and the holdoff at the same time. The
+ownership model only checks that some controller drives eventually, so it
+cannot show X2.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +248,9 @@ eventually, so it cannot show X2.
        release finds nobody armed
      - medium
      - The owner cancels when its period or configuration CRC changes before
-       the release, the standby disarms on a change of its own period, and the
-       release check compares both
+       the release. An armed standby whose period changes withdraws, so its
+       STATUS frames make the owner cancel, and it counts the release instant
+       at the period of the ACCEPT (D1)
      - ``xs_core_period_change_owner``, ``xs_core_period_change_standby``;
        ``top_xs_handover_period_change``
    * - X4
@@ -361,8 +352,7 @@ eventually, so it cannot show X2.
      - One sample of the drive line's synchronizer resolves a cycle late, as a
        metastable first flop can. ID 1 then starts its claim four edges after
        ID 0, its window samples the line only after ID 0's 9-cycle pulse has
-       ended, and both controllers win and enable drive_oe. Found by the
-       bounded ownership proof, not by a review of the plan
+       ended, and both controllers win and enable drive_oe
      - high
      - ID 0's pulse is 10 cycles, and the rule is a pulse difference of at
        least the drain plus the late samples per edge plus two cycles. A
@@ -377,18 +367,16 @@ eventually, so it cannot show X2.
      - After a planned drop the armed standby claims and is reset a cycle
        later. The specification does not say whether that short claim inside
        the old owner's 128-cycle wait stops the reclaim. If it does, the
-       stages are undriven for the 15 us heartbeat timeout. Found by
-       ``top_xs_reset_claim_planned``, whose testbench has no rule for the
-       reclaim
+       stages are undriven for the heartbeat timeout
      - medium
-     - The old owner decides once at the end of the wait and reclaims by
-       arbitration when the line reads released in its last two samples
-       (cycles 126 and 127), whatever it read before. The two-controller
-       testbench's ownership model has the same rule and also fails a
-       reclaim that is missing
-     - ``top_xs_reset_claim_planned`` (the reclaim pulse starts 128 cycles
-       after the drop, ``drive_oe`` returns after 146), ``xs_core_reclaim``,
-       ``make model`` (``ownership``)
+     - The old owner decides once at the end of the reclaim wait W and
+       reclaims by arbitration when the line reads released in its last two
+       samples (cycles W - 2 and W - 1), whatever it read before. The
+       two-controller testbench's ownership model has the same rule and also
+       fails a reclaim that is missing
+     - ``top_xs_reset_claim_planned`` (the reclaim pulse starts W cycles
+       after the drop, ``drive_oe`` returns after W + 18),
+       ``xs_core_reclaim``, ``make model`` (``ownership``)
    * - X16
      - A planned drop comes after the armed standby's 64-cycle limit. The
        owner drops only in the first cycle after its 18 cycles of STOP in
@@ -407,23 +395,21 @@ eventually, so it cannot show X2.
        the drop's wait for the high-side intervals, so it cannot find this
      - medium
      - The owner cancels the handover (result 5, OWNER event 4) when a
-       channel is still in its high-side interval in cycle 51 after the
-       release instant, so the drop lies in cycles 20 to 52 and the standby
-       decides to claim by its cycle 59. The proposed limit of 48 was not
-       taken, because at the largest dead time of 15 it leaves only about 5
-       counts of on-time above the steady state. A cancel costs the pulse of
-       the one or two channels whose period starts in the stop
-     - ``top_xs_drop_limit_step`` (on-time 39.9 counts at a dead time of 15,
-       cancelled), ``top_xs_drop_limit_steady`` (dropped in cycle 43, gap 6
-       cycles), ``xs_core_drop_limit_50`` and ``_51`` (drop and cancel at
-       the limit), ``make model`` (``ownership`` with the limit,
-       ``ownership_drop_late`` finds the disarm after the drop)
+       channel is still in its high-side interval at the drop limit L, so
+       the drop lies in cycles 20 to L + 1 and the standby decides to claim
+       by its cycle L + 8 and disarms in L + 13. L comes with the OFFER
+       (R14)
+     - ``top_xs_drop_limit_step`` and ``top_xs_drop_limit_steady`` (dropped
+       in cycle 43, gap 6 cycles), ``xs_core_drop_limit_inside`` and
+       ``xs_core_drop_limit_at`` (drop and cancel at the limit), ``make
+       model`` (``ownership`` with the limit, ``ownership_drop_late`` finds
+       the disarm after the drop)
    * - X17
      - The claim model lets a first flop take a late sample of any line edge
        since its own previous edge, even one made a whole cycle earlier by
-       the other controller, and it never lets the edge order change. The
-       variant ``claim_pulse10_slip`` (one swap) finds two winners with the
-       10-cycle pulse only through such a sample, and the specification
+       the other controller, and it never lets the edge order change. With
+       one swap it finds two winners with the 10-cycle pulse only through
+       such a sample, and the specification
        reads this as a limit of the 10-cycle pulse. A swap inside a race is
        physical, because at 1,000 ppm the edges pass each other once every
        1,000 cycles, so about 3 % of 30-cycle races hold one, and at a
@@ -472,20 +458,20 @@ Findings of the RTL review
 Review of the proposed claim rule
 ---------------------------------
 
-The fixes proposed for X14 and X15 were worked cycle by cycle against the
+The claim rule of X14 and X15 was worked cycle by cycle against the
 redundancy part of the specification and the assumption of the ownership
 proof (one synchronizer sample a cycle late at any line edge, independently
 in the two controllers). The cases worked were both claims on one edge, ID 1
 starting 1 to 8 edges after ID 0 and ID 0 starting 1 to 8 edges after ID 1,
 each without a late sample and with one late sample at either flop of either
 controller, a standby claim meeting the old owner's reclaim at every offset
-around its decision samples (cycles 126 and 127), a standby reset in its
-claim, a power-up during the other's claim, an upset in one copy of a voted
-claim register, and an owner holding the line while the armed standby's
-synchronizer takes a late or a flipped sample. All of them keep one owner
-with a 10-cycle pulse of ID 0, and a start 5 or more edges apart is not
-possible because the later controller's sample has reset its holdoff. The
-two faults found are X16 and X17.
+around its decision samples, a standby reset in its claim, a power-up during
+the other's claim, an upset in one copy of a voted claim register, and an
+owner holding the line while the armed standby's synchronizer takes a late
+or a flipped sample. All of them keep one owner with a 10-cycle pulse of ID
+0, and a start 5 or more edges apart is not possible because the later
+controller's sample has reset its holdoff. The two faults found are X16 and
+X17, traced below.
 
 In the X16 case we count from the release instant R, with a dead time of 4
 and an on-time of 60 counts in the channel whose period starts at R.
@@ -616,16 +602,14 @@ Fault-event registers
 Cases of the retirement review
 ------------------------------
 
-A takeover soon after a retirement was found to leave the retired phase
-driven by the new owner (R13). The change to the link that answers it (the
-retired mask on every owner frame, the RETIRE frame and the standby's sticky
-mask, redundancy part, Retirements on the link) was worked through before its
-RTL: a retirement while each part of a set is on the line and right after
-the take of parts 0 and 4, each frame lost in turn, the owner dying before,
-during and after the first RETIRE, a standby reset between the copies and
-before a retirement, a host clear followed by a new retirement, and a second
-retirement before the repeat. That gave T1 to T4. The top-level tests
-written from the specification then gave T5 and T6.
+R13 is answered by the retired mask on every owner frame, the RETIRE frame
+and the standby's sticky mask (redundancy part, Retirements on the link).
+T1 to T4 come from working that rule through a retirement while each part
+of a set is on the line and right after the take of parts 0 and 4, each
+frame lost in turn, the owner dying before, during and after the first
+RETIRE, a standby reset between the copies and before a retirement, a host
+clear followed by a new retirement, and a second retirement before the
+repeat. T5 and T6 come from the top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -707,28 +691,24 @@ written from the specification then gave T5 and T6.
      - ``xs_core_retire_death_mask_only``
    * - T6
      - A retirement lost with the owner is found again only by the rules
-       for a waking phase, which took far longer in the top-level
-       retirement tests than the 28 to 43 cycles (short) and 1,850 cycles
-       (open phase, stuck sensor) that the text gave from the balance part
-       for a switching phase. A shorted phase pulled the rail down meanwhile
+       for a waking phase, which take far longer in the top-level
+       retirement tests than the detection on a switching phase. A shorted
+       phase pulls the rail down meanwhile
      - high
-     - None in the retirement change, which cannot know a retirement that
-       died with the owner. The text now states the waking-phase rules
+     - None, because the new owner cannot know a retirement that died with
+       the old one. The redundancy part states the waking-phase rules
        without a figure, and the collapse of the rail is an open weakness
-     - none in this revision
+     - none
 
 Review of the drop limit
 ------------------------
 
-R14 was found at the largest dead time, where a handover at 48 A always
-ran into the fixed drop limit. Its fix (the drop limit sent in the OFFER,
-the cancel rules and the pulses at a cancel) was written into the
-redundancy part and then worked through by hand before its RTL, with
-commits on either controller at each step, a cancel at the first cycle of
-the stop, inside the pulse at offset 0 and at the limit, the longest and
-shortest period, and resets. The cases D1 to D4 came out of that reading,
-and D5 from the two-controller tests written from the specification after
-the RTL.
+R14 is answered by the drop limit sent in the OFFER, the cancel rules and
+the pulses at a cancel (redundancy part). D1 to D4 come from working that
+rule by hand through commits on either controller at each step, a cancel at
+the first cycle of the stop, inside the pulse at offset 0 and at the limit,
+the longest and shortest period, and resets. D5 comes from the
+two-controller tests.
 
 .. list-table::
    :header-rows: 1
