@@ -614,10 +614,6 @@ for a shift of 32 A, and with L / R at about 30 periods it moves by several
 amperes before a slow leak has taken the jump away. Any stage that feeds
 the integrator (the word, a latched word, the sum, count, error or step) can
 give it the same jump.
-Before these registers were voted, ``dpwm_upset_mixer`` saw the duty
-registers differ for 4,867 cycles after an integrator upset at N = 1 and
-P = 192, for 4,956 cycles at N = 2 and P = 255, for 5,119 cycles after a
-step upset at N = 2 and P = 255, and for 638 cycles at N = 6.
 
 The remaining registers are not voted. Each is rewritten often enough that
 the effect of an upset is gone within one scrub pass, and no pulse leaves
@@ -681,7 +677,7 @@ later, and so on.
 If channel 3 is retired, N drops to 5 and the table is rewritten within 11
 cycles. The remaining channels 0, 1, 2, 4 and 5 take positions 0 to 4, with
 offsets 0, 38.375, 76.8125, 115.1875 and 153.625 counts (rounded from
-k * 38.4). Channel 1 now alternates its start value between 38 and 39 so that
+k * 38.4). Channel 1 then alternates its start value between 38 and 39 so that
 its mean is 38.375. Each channel adopts its new offset at its next period
 start by lengthening that period's off-time, and no pulse is cut except the
 one channel 3 was driving when it was retired.
@@ -747,8 +743,7 @@ computes the expected values from the rules above. Its tests run in the
        spacing with a preload of 4 two cycles later, as at a hiccup
        restart. Every pulse in the two periods after each restart
      - 24 restarts (48 in the small build), 94 (73) pulses checked, none
-       above 4 counts. Before the clear, 96-count pulses came 4 to 8
-       cycles after ``run``
+       above 4 counts
    * - ``dpwm_reset``
      - Four resets asserted between clock edges in mid-traffic, a duty
        update in the first cycle after each, every later width exact
