@@ -188,8 +188,8 @@ samples a period, so ``P_k`` is 12 times the mean sampled current.
 We use the sum because the inductor ripple is several amperes peak to peak
 at full load, and an exponential average read at the tick still holds part of
 it. That part depends on where the channel's pulse sits against the tick, so
-every phase got a fixed share error of its own, and the error moved whenever
-a swap renumbered the interleave. A sum over exactly one period contains
+every phase would get a fixed share error of its own, and the error would move
+whenever a swap renumbers the interleave. A sum over exactly one period contains
 whole ripple cycles and has no such error.
 
 The set of ACTIVE channels is taken at the period tick. In the cycle after
@@ -231,11 +231,11 @@ We hold the trims through a ramp because its shares say nothing about the
 phases. The duty word moves on purpose, the phases run in diode emulation
 below the target, and in the first period after ``run`` rises every channel
 may start at its own offset. In the small build at 6 A the channel at offset
-0 carried most of the charge current of the up-ramp for about 80 periods,
-and the integrator learnt a trim of -6 duty LSB from it. At the reset gain
-such a trim takes about a millisecond to unwind, and one duty LSB moves a
-phase by about 0.5 A, so a spare swap in that time ended with the shares
-13 % apart. The DPWM's sample correction skips the same periods for the
+0 carries most of the charge current of the up-ramp for about 80 periods,
+and without the hold the integrator would learn a trim of -6 duty LSB from
+it. At the reset gain such a trim takes about a millisecond to unwind, and one
+duty LSB moves a phase by about 0.5 A, so a spare swap in that time would end
+with the shares 13 % apart. The DPWM's sample correction skips the same periods for the
 same reason.
 
 Held through the ramp, the trims start from zero when the rail begins to
@@ -244,7 +244,7 @@ time constant to reach the phases' mismatch. The faster start halves that,
 and its gain lies within the range of ``trim_shift`` (4 to 12) that the
 balance sizing sweep ran. The factor of two and the 128 periods were chosen
 on the small build's shorted low side cases at 6 A and 24 A, which a fourfold
-gain over 64 or 128 periods did not both pass.
+gain over 64 or 128 periods does not both pass.
 
 The fractional width of ``T`` and the rounding were chosen by the sweep
 described in the balance sizing note. The sums are exact, so they need no
@@ -583,7 +583,7 @@ average read at the tick keeps about a quarter of the ripple's fundamental,
 up to about 0.75 A at 0.8 V out, and which phase reads low depends on where
 its pulse sits against the tick. After a phase opens, the remaining phases
 also share unequally until the trims catch up, so one of them can carry well
-under the mean for tens of periods. A test on every phase alone missed open
+under the mean for tens of periods. A test on every phase alone would miss open
 phases at 12 A for both reasons. The sum over the phases and over the period
 has neither problem and still answers the question whether the rail carries
 current.
