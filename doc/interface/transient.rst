@@ -244,56 +244,35 @@ therefore keeps their answer in the integrator and the rail overshoots after
 the all-on. The mean over eight samples (1.6 us) is weighted towards the duty
 before the step and also smooths the duty ripple of light load. As an example,
 in ``top_transient`` (``level_thr`` 4) with the last duty as ``D0``, the
-12 A to 36 A step in 1 us moved the duty from about 464 to 552 before the
-all-on, the duty settled near 510 at 36 A, and the handback loaded 552. With
-the mean and a shift of 7 the handback loaded 502.
+12 A to 36 A step in 1 us moves the duty from about 464 to 552 before the
+all-on, the duty settles near 510 at 36 A, and the handback loads 552. With
+the mean and a shift of 7 the handback loads 502.
 
 The recent mean still holds the loop's answer, and the limits keep the part
 of it that stands for the load change, because the load term adds only a few
 LSB (see the results below). The rail's duty rises by about 57 LSB from no
 load to full load in the large build and 54 in the small one (table above),
 so a step never needs much more of the loop's answer than that. We chose the
-two limits from runs of the transient and phase-fault tests, and the table
-gives the cases that failed with other values. The rows for no limit, 0
-and 32 were run before the handback after a lost phase was added, and the
-row for no limit also before the arming rules and the level crossing.
-``top_detect_open_12a`` fails on its share spread after the fault, 700 us
-after a blank that the test's own release of 24 A to 12 A starts during its
-set-up, and without that blank its spread is 5.1 %.
-
-.. list-table:: Handback limits tried
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Limits
-     - Cases that failed
-   * - None
-     - ``top_step_pinned_span_small``, 825.4 mV (see `Reset settings`_)
-   * - 0
-     - ``top_load_step``, settling 28.7 us against 25 us
-   * - 32
-     - ``top_transient_6_to_30``, settling 41.5 us
-   * - 48
-     - ``top_transient_6_to_30``, settling 28.8 us
-   * - 64
-     - ``top_transient_small_release_18_to_6``, settling 34.8 us, and
-       ``top_detect_open_12a``, share spread 10.3 % against 10 %
-   * - 48 down, 64 up
-     - None of the transient, step and phase-fault tests (see the results
-       below)
+two limits on runs of the transient and phase-fault tests, so these tests
+are not independent of them. Without a limit ``top_step_pinned_span_small``
+leaves the band (see `Reset settings`_). An upper limit of 48 or less makes
+``top_transient_6_to_30`` settle too slowly, and so does a limit of 0 for
+``top_load_step``. A lower limit of 64 makes
+``top_transient_small_release_18_to_6`` settle too slowly and lets a blank
+during the set-up of ``top_detect_open_12a`` spread its shares past 10 %.
 
 After a lost phase the loop's answer is its answer to the missing current,
 which the spare takes over when it joins, so the handback keeps none of it.
 In ``top_swap_share_small_ch2`` channel 2 is retired at 24 A on three phases.
 The output then creeps down, and 3.5 us after the retirement the error
-crossed ``level_thr`` with a span of 2 and started an all-on with two phases.
-With ``D0`` from the recent mean the handback loaded 574, and when the spare
-joined the output rose to 827.1 mV (826.8 mV with a limit of 64 both ways)
-against 824 mV. The same happened 5.7 us after the retirement in
-``top_detect_short_24a_small`` (825.3 mV). When the phase fails in the middle
+crosses ``level_thr`` with a span of 2 and starts an all-on with two phases.
+With ``D0`` from the recent mean the handback would load 574, and when the
+spare joins the output would rise to 827.1 mV (826.8 mV with a limit of 64
+both ways) against 824 mV. ``top_detect_short_24a_small`` would do the same
+5.7 us after the retirement (825.3 mV). When the phase fails in the middle
 of a step the retirement can come before the all-on, as in
 ``top_detect_short_step_small``, and a detector disarmed by the retirement
-let that case fall to 765.8 mV. The lost phase therefore bounds the handback
+would let that case fall to 765.8 mV. The lost phase therefore bounds the handback
 and not the arming.
 
 After a normal end the unit waits in REARM and ignores steps until
@@ -321,21 +300,19 @@ settled operating point, and the output is not settled when the detector
 arms. At the end of a soft start it still trails the reference by the ramp
 lag (about 20 mV at zero load), and in pulse skipping it is held near
 ``skip_band`` below the reference (791.1 mV in ``top_light_load_aligned``),
-right at the level of the reset settings. We measured the
-detector without this rule, on a copy of the design whose ``TRANS`` reset
-word held ``slope_thr`` 1 and ``level_thr`` 4. The end of the soft start then started an
-all-on at zero load in every run we traced, a start into a pre-bias of
-860 mV at 20 A started one that drove the output to 886 mV and on into
+right at the level of the reset settings. Without this rule the end of the
+soft start starts an all-on at zero load, a start into a pre-bias of
+860 mV at 20 A starts one that drives the output to 886 mV and on into
 overvoltage and a hiccup (``top_prebias_high_heavy``), and the skip ripple
-started an all-on every few microseconds, so six phases switched at 1 A
-(``top_light_load_aligned``). With the rule none of these happen.
+starts an all-on every few microseconds, so six phases switch at 1 A
+(``top_light_load_aligned``).
 
 Power-good, ``ramping`` and a joining spare disarm the detector too, and the
 window then starts again when they clear. Power-good rises ``pg_delay_us``
 after the output first enters its window, and a host can change the load as
 soon as it sees ``pgood``. Without ``pgood`` in the rule, the release of the
 20 A pre-bias load to 2 A that ``top_prebias_high_heavy`` applies at
-power-good started a blank 188 cycles after ``pgood`` rose. With it, the
+power-good starts a blank 188 cycles after ``pgood`` rises. With it, the
 detector arms 64 samples in the band after ``pgood`` rises. After a takeover
 the new owner's ``pgood`` can be high from its first cycle in REGULATE
 (sequencer part, Standby and takeover), and the window keeps the first
@@ -350,21 +327,17 @@ the owner drops the drive or cancels (redundancy part, Planned handover).
 The standby's tracked loop runs the linear loop only. It sees neither the
 owner's hold nor its handback, and a handback moves the owner's ``x0`` by a
 step that stays between the two integrators until the standby adopts a set
-taken after it. We traced both cases with the detector armed in the
-handover. In ``top_xs_handover_load_step`` the owner's all-on started 45.8 us
-before the release instant and its handback loaded 498 over an ``x0`` of
-464. The last set that the standby adopted before the release had been taken
-before the step, so the two loop words differed by 33 duty LSB at the
-release. In ``top_xs_drop_limit_step`` the step to 48 A started an all-on
-35 cycles before the release instant, which still held every channel on at
-the release instant. No channel started a pulse there, the stop ended the
-all-on in cycle 1 and the owner dropped in cycle 19 with its loop still held
-by the all-on, so the handover went ahead in the middle of the step. With the detector disarmed a step in the handover gets
+taken after it. With the detector armed in the handover, the all-on of
+``top_xs_handover_load_step`` starts 45.8 us before the release instant and
+its handback loads 498 over an ``x0`` of 464. The last set that the standby
+adopts before the release is taken before the step, so the two loop words
+differ by 33 duty LSB at the release. In ``top_xs_drop_limit_step`` the step
+to 48 A starts an all-on 35 cycles before the release instant, which still
+holds every channel on at the release instant, and the owner drops in cycle
+19 with its loop still held by the all-on. With the detector disarmed a step in the handover gets
 the linear loop alone, which meets the step figure but takes a 12 A to 36 A
-step below the plus or minus 3 % band (see `Reset settings`_). A step that
-leaves a long on-time at the release instant then cancels the handover by
-the drop limit, and after a cancel the owner arms through the rearm window
-as after any disarm.
+step below the plus or minus 3 % band (see `Reset settings`_). After a
+cancel the owner arms through the rearm window as after any disarm.
 
 Reset settings
 ~~~~~~~~~~~~~~
@@ -374,8 +347,8 @@ The reset ``TRANS`` holds the settings for the reference rail (six phases,
 edge of the plus or minus 1 % band at 800 mV) and ``span_thr`` 2, with
 ``TRANS_TIME`` at its reset value. A load step of 24 A in 1 us moves the
 error by at most about 1 LSB per sample, and the error peaks at about 13 LSB
-under the linear loop alone, so the earlier reset thresholds (``slope_thr``
-12, ``level_thr`` 20) never started an override on this rail.
+under the linear loop alone, so thresholds such as ``slope_thr`` 12 and
+``level_thr`` 20 never start an override on this rail.
 
 The phases fall behind a fast step by a charge that only the capacitor can
 supply, because the plant has no ESR and the linear loop raises the phase
@@ -398,51 +371,27 @@ after a lost phase still reaches a span of 2 on the ADC's steps, as in the
 errors 2, 3, 3, 3, 3, 4, 4, 5 of ``top_detect_stuck_high_24a_small``, and
 the level crossing keeps that case from starting an all-on at the 5.
 
-With the earlier inert reset, the reference settings were a host write, and
-as the reset word they failed fifteen of the top tests that involve load
-steps, starts and swaps. We traced them on a copy of the design whose reset
-word held the reference settings, with the arming of the previous revision
-(``enable``, REGULATE and no pulse skipping):
-
-* In every start-up test (``top_startup_*``, ``top_prebias_*``,
-  ``top_detect_quiet_prebias_*``) the all-on starts in REGULATE with
-  ``pgood`` high, 202 us and 402 us after power-good in ``top_startup_large``,
-  on the test's own load steps of 2 A to 24 A and 24 A to 48 A at 10 A/us
-  (2 A to 12 A and 12 A to 24 A in the small build). The errors before the
-  starting sample were 3, 2, 2, 1 (and 3, 3, 2, 2), against 3, 2, 1, 1 for the
-  12 A to 36 A step in 1 us, and the all-on ends after one or two samples.
-  It gives every channel a rising edge at the same instant and drops the
-  compensator's samples during the hold, so the interleave offsets came out
-  at 0.14 to 1.16 counts against 1/16 and the clock-enable share at 62.4 %
-  against 62.5 %. In ``top_prebias_high_heavy`` a blank also started 188 cycles after
-  power-good, on the release of the 20 A pre-bias load. Neither the soft
-  start nor the end of the ramp started an override in these runs.
-* At full load in the small build the all-on started on the creep of a
-  failing phase (``top_detect_short_low_24a_small`` and
-  ``top_detect_stuck_high_24a_small``, errors 2, 3, 3, 3, 3, 4, 4, 5) or on
-  the creep after the retirement (``top_swap_share_small_ch2`` and
-  ``top_detect_short_24a_small``), and the handback then held the loop's
-  answer to the missing phase until the spare joined. The output rose to
-  825.3 to 827.1 mV, and in ``top_detect_stuck_high_24a_small`` the rail
-  collapsed and no spare joined within 500 us, which we did not trace
-  further.
-
-The level crossing and the handback after a lost phase remove the second
-group. The first group cannot be removed in the detector. A step of 22 A at
+The start-up tests (``top_startup_*``, ``top_prebias_*``,
+``top_detect_quiet_prebias_*``) apply their own load steps after power-good,
+2 A to 24 A and 24 A to 48 A at 10 A/us (2 A to 12 A and 12 A to 24 A in the
+small build), and the reset settings start an all-on on them. The detector
+cannot tell these steps from the transient figure's step. A step of 22 A at
 10 A/us and one of 24 A at 24 A/us dip to the same depth under the linear
 loop (22 to 25 mV against 25.2 mV) and give the same errors to within one
 ADC step, before and after the level is crossed, and on the small build the
 start-up step (12 A at 10 A/us) is nearly the same event as the 6 A to 18 A
-step. The start-up tests measure the interleave offsets and the loop's
-clock-enable share of linear mode in windows that start with those steps, so
-they turn the transient path off after power-good (``CTRL.transient_en``),
-and they check that no override started before it.
+step. An all-on gives every channel a rising edge at the same instant and
+drops the compensator's samples during the hold, which moves the interleave
+offsets and the loop's clock-enable share of linear mode that these tests
+measure in windows that start with those steps. The start-up tests
+therefore turn the transient path off after power-good
+(``CTRL.transient_en``), and they check that no override started before it.
 
 The tables give the lowest and highest output for a phase fault half-way
 through the step, from the start of the step to 500 us after the fault, from
 one run each of ``top_detect_*_step`` with the reset settings, with the
 runner that ``make test`` uses. The ``top_step_*`` and ``top_step_*_span``
-cases now write the reset thresholds and give the same figures. Every case
+cases write the reset thresholds and give the same figures. Every case
 stays inside plus or minus 3 %, the shorted high side of the large build with
 the least margin (1.3 mV).
 
@@ -492,15 +441,15 @@ the least margin (1.3 mV).
      - 779.8
      - 811.9
 
-In ``top_step_pinned_span_small`` (the same case with the settings written
-by the host) the output rose to 825.4 mV before the limit on the loop's
-answer was added. The all-on started in the dip and lasted one sample, and
-the handback loaded 541 from the recent mean, where the rail needs about 508
-at 18 A. The balance loop then trimmed the pinned channel down, the output
-sank to 776.1 mV, and after the retirement the spare joined and the output
-rose to 825.4 mV about 17 us later, with the integrator still holding the
-excess. With the limits the handback loads the earlier mean plus at most
-64 LSB.
+In a run of ``top_step_pinned_span_small`` (the same case with the settings
+written by the host) without the limits on the handback and without the
+arming rules, the output rises to 825.4 mV. The all-on starts in the dip and
+lasts one sample, and the handback loads 541 from the recent mean, where the
+rail needs about 508 at 18 A. The balance loop then trims the pinned channel
+down, the output sinks to 776.1 mV, and after the retirement the spare joins
+and the output rises to 825.4 mV about 17 us later, with the integrator still
+holding the excess. With the limits the handback loads the earlier mean plus
+at most 64 LSB.
 
 A higher ``level_thr`` is a poor choice on this rail. The all-on then starts
 only near the bottom of the dip, when even the mean duty before the event
@@ -509,8 +458,8 @@ rail overshoots after the all-on. The settling of the step depends strongly on
 the loop state at the event, and a lower threshold is not better either. The
 table gives the settling time of the step to within plus or minus 1 % from
 one run of ``top_transient`` for each ``level_thr`` (``+trans_level``), with
-``D0`` taken as the last duty and as the mean of the last eight, measured
-before the arming rules and the limit on the loop's answer were added.
+``D0`` taken as the last duty and as the mean of the last eight, without the
+arming rules and the limits on the handback.
 
 .. list-table::
    :header-rows: 1
@@ -540,8 +489,11 @@ rest at reset, so they run with the reset settings. The table gives, from one
 run each with the runner that ``make test`` uses, the handback of the first
 override (``D0``, ``I1 - I0`` and the preload), the undershoot of a step or
 the overshoot of a release, and the settling time to within plus or minus
-1 %. Every case passes. ``top_load_step`` undershoots by 11.5 mV and settles
-in 5.4 us, where the linear loop alone gave 25.2 mV and 15.4 us.
+1 %. Every case passes in these runs, but ``top_transient_small_6_to_18``
+misses its settling time in ``make test`` on this revision (33.2 us against
+25 us, listed in ``dv/known_issues.txt``). ``top_load_step`` undershoots by
+11.5 mV and settles in 5.4 us, against 25.2 mV and 15.4 us under the linear
+loop alone.
 
 .. list-table::
    :header-rows: 1
@@ -591,76 +543,13 @@ in 5.4 us, where the linear loop alone gave 25.2 mV and 15.4 us.
 ``top_transient_small`` states no settling limit, so its 32.8 us is reported
 only.
 
-Results with the derived load shift
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures in this section were measured before the arming rules, the level
-crossing and the limit on the loop's answer were added, and they are kept as
-the record of the load-term change.
-
-The transient tests were run only after the reset shifts had been fixed from
-the load runs above, once each, with the test runner that ``make test``
-uses. They write
-``slope_thr`` 1 and ``level_thr`` 4 and leave ``load_shift`` at its reset
-value. The table gives the handback of the first override (duty LSB and
-current LSB), the undershoot of a step or the overshoot of a release, and the
-settling time to within plus or minus 1 %.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 38 22 20 20
-
-   * - Test
-     - D0, I1 - I0, preload
-     - Excursion (mV)
-     - Settling (us)
-   * - ``top_transient``
-     - 493, 73, 497
-     - 11.4
-     - 10.7
-   * - ``top_transient_12_to_36_2us``
-     - 498, 73, 502
-     - 11.1
-     - 13.1
-   * - ``top_transient_6_to_30``
-     - 505, 183, 516
-     - 11.2
-     - 14.5
-   * - ``top_transient_24_to_48``
-     - 545, 176, 556
-     - 11.3
-     - 16.8
-   * - ``top_transient_release_48_to_24``
-     - 485, -20, 483
-     - 15.1
-     - 6.6
-   * - ``top_transient_release_30_to_6``
-     - 477, -18, 475
-     - 16.8
-     - 8.7
-   * - ``top_transient_small``
-     - 528, 14, 529
-     - 9.4
-     - 28.3
-   * - ``top_transient_small_6_to_18``
-     - 512, 9, 513
-     - 11.9
-     - 8.3
-   * - ``top_transient_small_release_18_to_6``
-     - 458, -6, 457
-     - 11.8
-     - 8.2
-
-Every one of them passes, and ``top_transient`` settled in 37.7 us with a
-shift of 7. ``top_transient_small`` states no settling limit, so its 28.3 us
-is reported only. Note that the load term adds only 1 to 11 LSBs in these runs,
-far less than the table of duty at constant load asks for. The all-on ends
-within one or two samples, before the phase currents have caught up with the
-load, so ``I1 - I0`` is 3.7 A for the 24 A step of ``top_transient`` and
-0.3 to 1 A for the releases. The change from 37.7 us to 10.7 us therefore
-rests on 4 LSBs of preload and is as sensitive to the loop state as before.
-Taking ``I1`` later, or sizing the term from the load estimate rather than
-the phase current, is the next step for the handback.
+The load term adds only -3 to 11 LSB in these runs, far less than the table
+of duty at constant load asks for. The all-on ends within one or two
+samples, before the phase currents have caught up with the load, so
+``I1 - I0`` stays well below the step. Taking ``I1`` later, or sizing the
+term from the load estimate rather than the phase current, would let the
+term carry the load change, and the settling still depends on the loop
+state at the event.
 
 Voted state
 ~~~~~~~~~~~
