@@ -391,14 +391,14 @@ The up-ramp of a start in diode emulation gives no steps, and its last step
 lossless duty change, which holds only in CCM. In diode emulation at a light
 charging current the phases run discontinuous and need far less duty than
 Vout / Vin, and the feed-forward also holds the integrator, the only part of
-the loop that could learn the difference. In the revision that sent steps
-on this ramp, the start test at the reset ``ramp_div`` of 100 (0.8 mV/us,
-2.4 A into 3 mF, now ``top_startup_reset_ramp``) ran the output up to 98 mV
-above the reference and into the overvoltage limit. At 8 mV/us (24 A,
-``top_startup_large``) the ramp ended with x0 at the lossless 491 duty LSB,
-30 above the 461 that the rail needs at no load, and with the 24 A carried by
-the proportional path 6 mV behind the reference, so the output peaked at
-820.6 mV. The integrator
+the loop that could learn the difference. With steps on this ramp, the
+start at the reset ``ramp_div`` of 100 (0.8 mV/us, 2.4 A into 3 mF, as in
+``top_startup_reset_ramp``) would run the output up to 98 mV above the
+reference and into the overvoltage limit. At 8 mV/us (24 A,
+``top_startup_large``) the ramp would end with x0 at the lossless 491 duty
+LSB, 30 above the 461 that the rail needs at no load, and with the 24 A
+carried by the proportional path 6 mV behind the reference, so the output
+would peak at 820.6 mV. The integrator
 therefore carries the up-ramp of a start, and the output trails the ramp by
 the integrator's lag, which brings the charging current down before the
 output reaches the target. Once tracking has ended diode emulation, the steps
@@ -574,10 +574,9 @@ in RAMP after such a start, until the next start through PREBIAS:
 
 Neither rule moves the reference by more than 1 mV in a cycle, so neither
 pulses ``ref_step``. RAMP ends at the goal, and power-good follows the normal
-rule from there. For example, a probe of the sequencer in
-``top_xs_death_48a`` showed the ramp starting from 480 mV, holding near
-490 mV while the phases built up their current, and reaching 800 mV about
-99 us later.
+rule from there. For example, in ``top_xs_death_48a`` the ramp starts from
+480 mV, holds near 490 mV while the phases build up their current, and
+reaches 800 mV about 99 us later.
 
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
