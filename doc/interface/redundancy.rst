@@ -71,8 +71,8 @@ depth plus the late sample plus one). Its first window sample reads the line
 5 cycles after its own start, and that sample must fall inside the pulse of
 ID 0. A claim of ID 0 that starts after ID 1 starts at most 4 cycles later,
 and the last window sample of ID 1 reads the line 6 cycles after ID 1's start,
-so ID 1 sees it. The earlier rule of the synchronizer depth plus the window
-plus one (9 and 4 cycles) holds only without late samples. With one late
+so ID 1 sees it. Pulses of the synchronizer depth plus the window plus one
+(9 and 4 cycles) are enough only without late samples. With one late
 sample ID 1 starts 4 cycles after ID 0, its window reads the line in cycle 9
 after ID 0's start, after a 9-cycle pulse has ended, and both controllers win.
 
@@ -826,7 +826,7 @@ from the start of the OFFER until it drops the drive or cancels (transient
 path part, Detection), and an override that is running when the OFFER starts
 ends at once without a handback. A load step in the handover then gets the
 linear loop alone, on the owner as on the standby. The drop limit covers
-the longest on-time, so such a step no longer cancels the handover. After
+the longest on-time, so such a step does not cancel the handover. After
 any cancel the owner keeps the drive and arms its transient path again
 through the rearm window. An override that ends
 before the OFFER is not followed by the standby until it adopts a set whose
@@ -1511,7 +1511,7 @@ consecutive-sample rule.
 Test cases for the redundancy unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each counterexample found while the models were written is a directed test:
+Each counterexample of the models is a directed test:
 
 * Claim race with ID 1 starting three edges after ID 0 and the pulse
   difference one cycle short of the rule. The test uses the shipped pulse
