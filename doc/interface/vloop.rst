@@ -303,7 +303,7 @@ integrator pole is exactly 1 because x0 only adds.
 For one sample with error e and states x0, x1, x2 (all before the update),
 the bit-exact computation is:
 
-.. code-block:: none
+.. code-block:: text
 
    pd      = sat24(rnd(KD * e, s_d))                      cycle 4
    xs      = add(add(x0, x1), x2)                         before cycle 4
@@ -458,7 +458,7 @@ A step ``{1, step}`` in cycle t is registered and applied at the end of cycle
 t + 1, where a pending sum F (reset 0) takes ``add(F, step)`` with the step
 sign-extended. F is folded into x0 at the next commit:
 
-.. code-block:: none
+.. code-block:: text
 
    x0 = (clamp_hi and F > 0) or (clamp_lo and F < 0) ? x0' : add(x0', F)
 
@@ -541,13 +541,11 @@ falls at the takeover, the first admitted sample computes its duty from the
 loaded states exactly as after a commit.
 
 A tracking standby keeps its own fast branches because they are current,
-while the snapshot's are a set time old. In ``top_xs_handover_load_step``,
-with the image's x1 and x2 loaded, the adoption 11 us before the release
-instant came after the load step and brought in the branches of a snapshot
-taken before it. The standby's duty word rose from 513 to 580 and came back
-to within 2 LSB of the owner's about 3 us later, and the largest of the
-test's ten loop word differences was 34 duty LSB. With its own branches kept
-the largest was 19 duty LSB.
+while the snapshot's are a set time old. In a run of
+``top_xs_handover_load_step`` with the image's x1 and x2 loaded, an adoption
+after the load step brought in the branches of a snapshot taken before it,
+and the standby's duty word rose from 513 to 580 and came back to within
+2 LSB of the owner's about 3 us later.
 
 The snapshot in an adopted image was taken at least one set time (71 us)
 before the adoption, and after a load step or a reference move the owner's
@@ -661,5 +659,5 @@ Each bank has 100,000 samples in three groups: 250 vectors of 200 samples
 30 LSB held for 1 to 59 samples), 23 vectors of 2,000 samples (the same with
 amplitudes up to 15 and levels up to 8) and four vectors of 1,000 samples
 with a constant error of +1, -1, +3 and -3 LSB. The target is met when
-|duty - reference| <= 1 duty LSB for at least 99.9 % of the samples of a bank
+``|duty - reference| <= 1`` duty LSB for at least 99.9 % of the samples of a bank
 and <= 2 for every sample.
