@@ -1,5 +1,5 @@
 Tikopia-DPC interface specification
-============================
+===================================
 Tikopia-DPC regulates one 0.8 V rail from up to eight smart power stages. A
 window ADC reports the output error every 200 ns, the voltage loop turns it
 into a common duty word, and the DPWM spreads that duty over the switching
