@@ -321,9 +321,9 @@ A controller drives its stage pins only while it owns the drive: it holds
 ``drive_claim`` and reads ``drive_line`` asserted, and then ``drive_oe`` is
 high. The cross-strap unit (``u_redund``) decides ownership with the twin over
 the shared line and the cross-strap link, as the redundancy part describes.
-After reset a controller listens for ``hb_timeout_us`` + ``holdoff_us`` (25 us
-with the reset configuration) before it may claim. A controller with no twin
-therefore becomes owner about 25 us after the reset is released, once its
+After reset a controller listens for ``hb_timeout_us`` + ``holdoff_us`` before
+it may claim (redundancy part, Rules). A controller with no twin therefore
+becomes owner shortly after that time, once its
 arbitration pulse and confirm step are done, and it then sends heartbeats on
 ``xs_tx`` that nobody answers.
 

@@ -1032,8 +1032,8 @@ released again, and in cycles W - 2 and W - 1 as well. It pulses from cycle
 W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
 stages are undriven for W + 18 cycles, 3.54 us at the reset fields (W = 265,
 ``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped
-the reclaim, the old owner would have waited for its heartbeat timeout, 15
-us with the reset fields, and the reset standby listens for 25 us. When the
+the reclaim, the old owner would have waited for its heartbeat timeout, 16
+us with the reset fields, and the reset standby listens for 26 us. When the
 standby is reset after it has become owner and before cycle W - 4, the line
 again reads released at the decision, and the old owner takes the drive back
 the same way. When the new owner keeps the line, the old owner reads it
