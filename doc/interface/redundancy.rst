@@ -1443,7 +1443,7 @@ sample only makes the line look asserted longer. The 10-cycle pulse of ID 0
 covers late samples together with changes of the edge order, and 9 cycles
 do not, with or without a change. A 2-cycle drain lets a lone claimer back
 off on its own release, which the liveness property catches. ``make model``
-runs these cases as variants that must fail, together with the old values.
+runs these cases as variants that must fail, together with shorter pulses.
 The model also leaves out the pad failure and the owner's
 consecutive-sample rule.
 
