@@ -191,16 +191,17 @@ count 0 and the standby can place its own count from the frame's arrival
 alone. The unit testbench (``dv/unit/xs_core``) runs two units on clocks a few
 hundred ppm apart through a channel that drops, cuts and flips frames.
 
-We model-checked the protocol before writing any of its RTL, with two small
-Murphi models that ``make model`` runs. The message-level model has two
-controllers, a link that loses any frame, deaths and power-ups at any moment
-and the planned handover. The cycle-level model has the claim race through
-two-flop synchronizers on clocks that drift by up to one edge. Writing them
-settled several rules that the plan left open:
+Three small Murphi models, run by ``make model``, check the protocol. The
+message-level model has two controllers, a link that loses any frame, deaths
+and power-ups at any moment and the planned handover. The cycle-level model
+has the claim race through two-flop synchronizers, with late samples and
+changes of the edge order between the two clocks. The retirement model has
+the RETIRE frames and the standby's sticky mask. The models give these
+rules:
 
-* The claim pulse of ID 0 must exceed that of ID 1 by the synchronizer depth
-  plus the sampling window plus one cycle. One cycle less and the model finds
-  a race in which both controllers win.
+* The claim pulse of ID 0 must exceed that of ID 1 by the drain plus the
+  late samples per edge plus two cycles (10 and 4 cycles). With a 9-cycle
+  pulse the model finds a race in which both controllers win.
 * A claimer ignores the first samples after its own pulse, until its
   synchronizer has drained, and only then samples its window.
 * An armed standby claims only after several consecutive released samples, so
