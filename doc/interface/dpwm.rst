@@ -165,7 +165,7 @@ gap takes it in the first cycle in which the new owner's ``run`` is high,
 and without this rule it would compute its on-time from a cleared register
 and give no pulse. Only updates that arrive while ``pending`` is high are
 written, so a standby whose loop is held (an image in SKIP, for example)
-keeps the registers at 0 and its delayed starts give no pulse, as before.
+keeps the registers at 0 and its delayed starts give no pulse.
 
 The timing works out as follows. ``pending`` rises in the cycle after the
 standby's release instant, and the next update follows within one ADC
