@@ -267,7 +267,7 @@ lasts at most 512 cycles, so the channel starts at its own offset again
 within 3,051 cycles of the upset, inside one 4,096-cycle scrub pass. The
 sequencer's state, its refresh timer and its copies of N, P and the channel
 set are voted. The table and the walk's reciprocal, step and running sum
-are not (see `Voted state`_).
+are not (see Voted state).
 
 Channel period
 ~~~~~~~~~~~~~~

@@ -129,8 +129,8 @@ Ports
      - Uses ``event_pulse`` (ends pulse skipping) and ``hold`` (status only)
    * - ``xs_all_ctrl``
      - in
-     - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see `Standby
-       and takeover`_)
+     - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see Standby
+       and takeover)
    * - ``xs_all_mirror``
      - in
      - Uses the mirrored roles

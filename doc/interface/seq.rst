@@ -64,7 +64,7 @@ Ports
    * - ``xs_all_ctrl``
      - in
      - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see
-       `Standby and takeover`_)
+       Standby and takeover)
    * - ``xs_all_mirror``
      - in
      - Uses ``set_valid`` and the sequencer part of the adopted image
@@ -82,7 +82,7 @@ Ports
    * - ``seq_vloop_ff``
      - out
      - Feed-forward step, a one-cycle valid with the duty change of a 1 mV
-       reference step (see `Reference feed-forward`_)
+       reference step (see Reference feed-forward)
    * - ``seq_all_status``
      - out
      - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
@@ -186,8 +186,8 @@ STANDBY is where a controller that does not own the drive waits with its
 rail requested. A controller that loses the drive can no longer ramp the
 output down, so it goes straight to STANDBY (or OFF when the rail is not
 requested) from every running state. The OFF and
-STANDBY rows above apply unless a takeover decides otherwise (see `Standby
-and takeover`_).
+STANDBY rows above apply unless a takeover decides otherwise (see Standby
+and takeover).
 
 Pre-bias start
 ~~~~~~~~~~~~~~
@@ -195,7 +195,7 @@ Pre-bias start
 In every state outside RAMP, REGULATE and STOP the reference is 512 mV, so
 the ADC window covers 0 to 1024 mV and the output is measured whatever it is.
 A standby and a takeover in progress are the exceptions described in
-`Standby and takeover`_.
+Standby and takeover.
 On every entry to PREBIAS, ``ref_step`` pulses. The voltage loop then
 discards its settling samples and flags the first sample against the new
 reference as the seed. The sequencer ignores the seed sample and adds up the
@@ -430,7 +430,7 @@ Control outputs
      - One cycle, on entry to PREBIAS, on entry to RAMP from PREBIAS, and
        in RAMP, REGULATE and STOP when ``adc_ref_code`` changes by more than
        1 mV from the previous cycle, and when a mirrored or held reference
-       moves ``adc_ref_code`` by more than 1 mV (see `Standby and takeover`_)
+       moves ``adc_ref_code`` by more than 1 mV (see Standby and takeover)
    * - ``run``
      - State is RAMP, REGULATE or STOP
    * - ``hold``

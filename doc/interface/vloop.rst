@@ -58,7 +58,7 @@ Ports
    * - ``seq_vloop_ff``
      - in
      - One-cycle feed-forward step, a valid bit and the signed duty change
-       of a 1 mV reference step (see `Reference feed-forward`_)
+       of a 1 mV reference step (see Reference feed-forward)
    * - ``bal_all_itotal``
      - in
      - Total current, 13-bit signed, 50 mA per LSB
@@ -68,7 +68,7 @@ Ports
    * - ``xs_all_ctrl``
      - in
      - Uses ``standby``, ``adopt``, ``peer_frame`` and ``set_start`` (see
-       `Standby and takeover`_)
+       Standby and takeover)
    * - ``xs_all_mirror``
      - in
      - Uses the compensator states of the adopted image
@@ -328,7 +328,7 @@ of the sample feed its own integrator update. That is the anti-windup rule
 (conditional integration): while the output sits on a clamp, the integrator
 never moves further into it, and it is free to move back out at once.
 
-M is the hold timer of `Reference feed-forward`_ as it is in cycle 6. The
+M is the hold timer of Reference feed-forward as it is in cycle 6. The
 states x0', x1', x2' are written together at the end of cycle 10 (the
 commit), and x0 then also takes the pending feed-forward (see below). The state sum xs is a register that is recomputed from the states
 in every cycle in which the compensator clock runs, so after a commit or a
@@ -399,7 +399,7 @@ Hold
 
 The hold condition is ``((seq_all_ctrl.hold | xs_all_ctrl.standby) &
 !track) | trans_all_ctrl.hold | pm_vloop_hold``, where ``track`` is the
-standby tracking of `Standby and takeover`_. A hold, a mirror load or any
+standby tracking of Standby and takeover. A hold, a mirror load or any
 preload request in one of cycles 1 to 10 of a sample drops that sample at
 the end of that cycle:
 
@@ -414,7 +414,7 @@ So while a hold is high the states never change (a preload excepted) and no
 new duty update appears from the cycle after the hold rises. A feed-forward
 step is no hold and drops no sample. A duty update
 already emitted in the cycle of the rise stands. ``pm_vloop_hold`` also
-drops the clock enable (see `Clock gating`_).
+drops the clock enable (see Clock gating).
 
 Preload
 ~~~~~~~
