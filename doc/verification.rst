@@ -1337,7 +1337,8 @@ the same stimulus.
        reported and its set skipped, a set with a bad staged byte is replaced
        by a later set, and a bad adopted image clears ``set_valid`` until the
        next adoption. Plain detector registers on a healthy rail.
-     - table repaired within one 4,096-cycle pass
+     - table entry repaired within 2,027 cycles (``dpwm_upset_table``),
+       after a placement upset within one 4,096-cycle pass
    * - Voted registers in regulation
      - ``top_upset_voted``, ``top_upset_voted_seq_protect``,
        ``top_upset_voted_dpwm_balance``, ``top_upset_voted_vloop_cfg``,
