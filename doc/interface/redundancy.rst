@@ -1094,6 +1094,12 @@ image with no powered channel, from an owner whose rail was off, gives the
 configured start roles instead, with the image's RETIRED channels kept, so
 the new owner does not wait for phases that nobody wakes.
 
+A phase that failed on the old owner too late for the standby to know of it
+is woken with the others. The woken phases become ACTIVE while ``run`` is
+low and a ramp from the measured output runs in CCM, so the stuck or open
+count of such a phase can start in the period after its first pulse, and it
+is retired within the bound given under Reset.
+
 When the phases are ready the sequencer decides from the last sample, which
 it has taken against the adopted reference all along. If the adopted state
 was REGULATE and the sample is inside the power-good window, it resumes in
@@ -1361,10 +1367,93 @@ with the others, and only its detectors or the rules for a waking phase
 retire it again (see the phase manager and balance parts). A shorted phase
 is found while it wakes, before its first pulse, and loses its bias at most
 58 cycles after the takeover, and a spare then covers as after any
-retirement. A stuck or open phase is driven until its detectors decide. The
+retirement. A stuck or open phase is driven until its detectors decide,
+within the bound below. The
 mask is not mirrored. Each controller
 applies its own at a takeover on top of the image, whose RETIRED channels
 are kept.
+
+A phase that a new owner or a restarted controller wakes in this way, or
+that a takeover wakes before the standby knew of its retirement (see
+Retirements on the link), is retired again by the stuck and open counts,
+which run only in regular periods of the channel (balance part, Phase fault
+detectors). We bound the time from the channel's first high-side pulse after
+the takeover or restart to the first cycle in which its role reads RETIRED,
+which is also the first cycle with its bias low. The count cannot start
+before the latest of these events, which we call S:
+
+* the channel's first pulse,
+* the end of the diode emulation of an up-ramp, the first cycle with
+  ``seq_all_ctrl.diode_emul`` low after it was high. Only a start through
+  PREBIAS below the target has one (a lone restart, or a takeover without a
+  valid image). A ramp from the measured output runs in CCM and has none,
+* the end of a join ramp, the first cycle in which the channel is ACTIVE,
+  when the channel joins a running rail as a spare,
+* for an open phase, the tick that ends the last period in which the other
+  ACTIVE phases were not loaded (their samples of the period averaged below
+  ``open_current``).
+
+The count reaches n (``stuck_periods`` or ``open_periods``, 0 counting as 1)
+at the n-th tick after the period that holds S, which is at most
+(n + 1) P - 1 cycles after S for a period of P cycles. The pending fault is
+released at the end of the channel's next high-side interval, or at the next
+tick when the channel has none, so at most P + ``on_max`` + 1 cycles after
+that tick (``on_max`` as in the DPWM part, and one count of dither). The role
+reads RETIRED two cycles after the release. The channel is therefore RETIRED
+at most
+
+   (n + 2) P + ``on_max`` + 2 cycles
+
+after S. Every period in between that a transient override touches holds the
+count and adds P. A period that is not regular for another reason (pulse
+skipping, a shed of the channel) clears the count, and S moves to its tick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 28 28
+
+   * - Fault
+     - n
+     - Bound after S
+     - With P = 192, ``on_max`` = 182
+   * - Stuck sensor (frozen)
+     - 4
+     - 6 P + ``on_max`` + 2
+     - 1,336 cycles (16.7 us)
+   * - Open phase, or a sensor stuck within ``open_band``
+     - 8
+     - 10 P + ``on_max`` + 2
+     - 2,104 cycles (26.3 us)
+
+Counted from the first pulse, S adds the following, and here the load
+enters.
+
+* An up-ramp in diode emulation lasts ``ramp_div`` (V_target - V_start)
+  cycles, with the voltages in millivolts, and the first pulse comes after
+  its start. V_start is the sensed output at the restart, so it depends on
+  how far the output fell while the controller was reset and the stages
+  woke, that is on the load, the output capacitance and the stages' ready
+  delay, which this specification does not give. A restart from 0 V to
+  800 mV with the reset ``ramp_div`` of 100 adds 80,000 cycles (1 ms).
+* A join ramp adds ceil((u - d) / ``join_rate``) + 1 periods, with u the
+  common duty and d the pre-bias duty (4 periods in the example of the phase
+  manager part, Join ramp). u - d grows with the load.
+* An open phase is found only while the other ACTIVE phases average at
+  least ``open_current``. Below that load it is not found at all, and above
+  it the loop's recovery from a ramp can still take their share below
+  ``open_current`` for some periods. How long that lasts depends on the load
+  and the loop, and this specification gives no figure for it.
+
+The two-controller tests measure on the shared stage pins, in cycles of
+12.5 ns, from the first high-side interval of the channel driven by the new
+owner to the first cycle with its bias low. They take S from the same pins
+and from the new owner's ``dpwm_all_period_tick``,
+``seq_all_ctrl.diode_emul``, ``trans_all_ctrl``, ``pm_all_role`` and current
+samples, with the loaded condition computed by the testbench from the
+samples as the balance part defines it. Apart from the first pulse, only
+events at least n P + 4 cycles before the retirement count toward S, because
+the deciding tick comes at least n periods after S and at least four cycles
+before the retirement. The bound is applied with no tolerance.
 
 What the models check
 ~~~~~~~~~~~~~~~~~~~~~
