@@ -1391,7 +1391,8 @@ before the latest of these events, which we call S:
   when the channel joins a running rail as a spare,
 * for an open phase, the tick that ends the last period in which the other
   ACTIVE phases were not loaded (their samples of the period averaged below
-  ``open_current``).
+  ``open_current``), or in which the channel's duty word was below
+  ``open_duty`` in some cycle.
 
 The count reaches n (``stuck_periods`` or ``open_periods``, 0 counting as 1)
 at the n-th tick after the period that holds S, which is at most
@@ -1439,18 +1440,21 @@ enters.
   common duty and d the pre-bias duty (4 periods in the example of the phase
   manager part, Join ramp). u - d grows with the load.
 * An open phase is found only while the other ACTIVE phases average at
-  least ``open_current``. Below that load it is not found at all, and above
-  it the loop's recovery from a ramp can still take their share below
-  ``open_current`` for some periods. How long that lasts depends on the load
-  and the loop, and this specification gives no figure for it.
+  least ``open_current`` and its own duty word stays at ``open_duty`` or
+  above. Below that load it is not found at all. Above it, the loop's
+  recovery from a ramp can still take the others' share below
+  ``open_current``, and a ramp from the measured output that backs off near
+  the overcurrent limit can take the duty below ``open_duty``, each for some
+  periods. How long that lasts depends on the load and the loop, and this
+  specification gives no figure for it.
 
 The two-controller tests measure on the shared stage pins, in cycles of
 12.5 ns, from the first high-side interval of the channel driven by the new
 owner to the first cycle with its bias low. They take S from the same pins
 and from the new owner's ``dpwm_all_period_tick``,
-``seq_all_ctrl.diode_emul``, ``trans_all_ctrl``, ``pm_all_role`` and current
-samples, with the loaded condition computed by the testbench from the
-samples as the balance part defines it. Apart from the first pulse, only
+``seq_all_ctrl.diode_emul``, ``trans_all_ctrl``, ``pm_all_role``,
+``dpwm_all_chan_duty`` and current samples, with the loaded condition
+computed by the testbench from the samples as the balance part defines it. Apart from the first pulse, only
 events at least n P + 4 cycles before the retirement count toward S, because
 the deciding tick comes at least n periods after S and at least four cycles
 before the retirement. The bound is applied with no tolerance.
