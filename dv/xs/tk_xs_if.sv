@@ -115,6 +115,16 @@ interface tk_xs_board_if (
   // Roles read back over APB, RETIRED per channel and controller
   logic [MAX_CH-1:0] retired_read[2];
 
+  // Each controller's period ticks with their overrides, the channels whose other phases were not
+  // loaded and those whose duty word fell below open_duty, ends of up-ramp diode emulation and the
+  // cycles in which channels became ACTIVE
+  realtime tick_at[2][$];
+  bit tick_override[2][$];
+  logic [MAX_CH-1:0] tick_unloaded[2][$];
+  logic [MAX_CH-1:0] tick_low_duty[2][$];
+  realtime diode_end_at[2][$];
+  realtime active_from[2][MAX_CH][$];
+
   // Checker results
   int unsigned contention;
   int unsigned double_driven;

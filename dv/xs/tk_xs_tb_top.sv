@@ -169,6 +169,41 @@ module tk_xs_tb_top;
       .irq(rail1.irq)
   );
 
+  // Detector terms of each controller for the re-detection bound
+  tk_xs_detect_terms #(
+      .NUM_CH(NUM_CH),
+      .CTRL  (0)
+  ) u_detect_terms0 (
+      .clk(clk0),
+      .rst_n(rail0.rst_n),
+      .period_tick(dut0.dpwm_all_period_tick),
+      .diode_emul(dut0.seq_all_ctrl.diode_emul),
+      .allon(dut0.trans_all_ctrl.allon),
+      .blank(dut0.trans_all_ctrl.blank),
+      .role(dut0.pm_all_role),
+      .isense_valid(rail0.stage_isense_valid[NUM_CH-1:0]),
+      .isense(isense0),
+      .chan_duty(dut0.dpwm_all_chan_duty),
+      .board(board)
+  );
+
+  tk_xs_detect_terms #(
+      .NUM_CH(NUM_CH),
+      .CTRL  (1)
+  ) u_detect_terms1 (
+      .clk(clk1),
+      .rst_n(rail1.rst_n),
+      .period_tick(dut1.dpwm_all_period_tick),
+      .diode_emul(dut1.seq_all_ctrl.diode_emul),
+      .allon(dut1.trans_all_ctrl.allon),
+      .blank(dut1.trans_all_ctrl.blank),
+      .role(dut1.pm_all_role),
+      .isense_valid(rail1.stage_isense_valid[NUM_CH-1:0]),
+      .isense(isense1),
+      .chan_duty(dut1.dpwm_all_chan_duty),
+      .board(board)
+  );
+
   // Pads: an unpowered controller releases every pin, and drive_oe gates its stage pins
   assign board.pad_oe[0] = board.power[0] === 1'b1 && rail0.drive_oe === 1'b1;
   assign board.pad_oe[1] = board.power[1] === 1'b1 && rail1.drive_oe === 1'b1;

@@ -14,5 +14,6 @@
 ../sva/tk_xs_checker.sv
 tk_xs_if.sv
 tk_xs_link.sv
+tk_xs_detect_terms.sv
 tk_xs_tb_pkg.sv
 tk_xs_tb_top.sv

@@ -99,6 +99,102 @@ class tk_xs_test;
     join_none
   endtask
 
+  // Re-detection bound of a stuck or open phase that a new or restarted owner wakes (redundancy
+  // part, Reset)
+  function automatic int unsigned redetect_periods(bit open);
+    reg_detect_time_t detect_time;
+    int unsigned n;
+    detect_time = env.side[0].regs.get(REG_DETECT_TIME);
+    n = open ? detect_time.open_periods : detect_time.stuck_periods;
+    return n == 0 ? 1 : n;
+  endfunction
+
+  function automatic int unsigned dpwm_period(int c);
+    reg_dpwm_t dpwm;
+    dpwm = env.side[c].regs.get(REG_DPWM);
+    return dpwm.period < 96 ? 96 : int'(dpwm.period);
+  endfunction
+
+  function automatic int unsigned redetect_bound_cycles(int c, bit open);
+    reg_dpwm_t dpwm;
+    int unsigned period;
+    int unsigned min_off_eff;
+    int unsigned on_max;
+    dpwm = env.side[c].regs.get(REG_DPWM);
+    period = dpwm_period(c);
+    min_off_eff = dpwm.min_off > dpwm.dead_time ? dpwm.min_off : dpwm.dead_time;
+    on_max = period - 2 * dpwm.dead_time - min_off_eff - 2;
+    return (redetect_periods(open) + 2) * period + on_max + 2;
+  endfunction
+
+  // The latest event before which the count cannot start, from the first pulse, the end of
+  // diode emulation, the channel becoming ACTIVE and, for an open phase, a period whose other
+  // phases were not loaded or in which the channel's duty word fell below open_duty. Events later
+  // than n periods and four cycles before the retirement cannot have started the deciding count
+  // and are left out.
+  function automatic realtime redetect_start(int c, int k, realtime first_pulse, realtime retired_at, bit open,
+                                             output int unsigned overridden, output int unsigned cause);
+    realtime start;
+    realtime latest;
+    start = first_pulse;
+    cause = 0;
+    latest = retired_at - real'(redetect_periods(open) * dpwm_period(c) + 4) * 12.5ns;
+    for (int i = 0; i < env.bif.diode_end_at[c].size(); i++) begin
+      realtime t = env.bif.diode_end_at[c][i];
+      if (t > start && t <= latest) begin
+        start = t;
+        cause = 1;
+      end
+    end
+    for (int i = 0; i < env.bif.active_from[c][k].size(); i++) begin
+      realtime t = env.bif.active_from[c][k][i];
+      if (t > start && t <= latest) begin
+        start = t;
+        cause = 2;
+      end
+    end
+    if (open) begin
+      for (int i = 0; i < env.bif.tick_at[c].size(); i++) begin
+        realtime t = env.bif.tick_at[c][i];
+        if (t > start && t <= latest && (env.bif.tick_unloaded[c][i][k] || env.bif.tick_low_duty[c][i][k])) begin
+          start = t;
+          cause = env.bif.tick_unloaded[c][i][k] ? 3 : 4;
+        end
+      end
+    end
+    overridden = 0;
+    for (int i = 0; i < env.bif.tick_at[c].size(); i++)
+    if (env.bif.tick_override[c][i] && env.bif.tick_at[c][i] > start && env.bif.tick_at[c][i] <= retired_at)
+      overridden++;
+    return start;
+  endfunction
+
+  // A sensor stuck within open_band is found by the open detector
+  function automatic bit found_as_open(stage_fault_e kind, int frozen);
+    reg_detect_t detect;
+    detect = env.side[0].regs.get(REG_DETECT);
+    if (kind == STAGE_FAULT_OPEN) return 1'b1;
+    return kind == STAGE_FAULT_STUCK_SENSOR && (frozen < 0 ? -frozen : frozen) <= int'(detect.open_band);
+  endfunction
+
+  // Judges the retirement of a woken stuck or open phase against the bound, in cycles from S. The
+  // start event is 0 for the first pulse, 1 for the end of diode emulation, 2 for the channel
+  // becoming ACTIVE, 3 for a period whose other phases were not loaded and 4 for one with the duty
+  // word below open_duty.
+  function automatic void check_redetect(string name, int c, int k, realtime first_pulse, realtime retired_at,
+                                         bit open);
+    realtime start;
+    int unsigned overridden;
+    int unsigned cause;
+    start = redetect_start(c, k, first_pulse, retired_at, open, overridden, cause);
+    sb.info({name, "_start_event"}, real'(cause), "");
+    sb.info({name, "_from_first_pulse_cycles"}, (retired_at - first_pulse) / 12.5ns, "cycles");
+    sb.info({name, "_start_after_first_pulse_cycles"}, (start - first_pulse) / 12.5ns, "cycles");
+    sb.info({name, "_overridden_periods"}, real'(overridden), "periods");
+    sb.measure_max({name, "_cycles"}, (retired_at - start) / 12.5ns,
+                   real'(redetect_bound_cycles(c, open) + overridden * dpwm_period(c)), "cycles");
+  endfunction
+
   task automatic wait_drive(int c, real timeout_us, output bit ok);
     realtime start;
     start = $realtime;

@@ -674,21 +674,19 @@ class tk_xs_test_random extends tk_xs_test;
         fork
           automatic int k = fault_channel[i];
           automatic stage_fault_e kind = fault_kind[i];
-          redetect(c, k, kind, n);
+          automatic int frozen = fault_frozen[i];
+          redetect(c, k, kind, n, frozen);
         join_none
       end
     end
     configure(c);
   endtask
 
-  // Cycles from the channel's first pulse after the restart until its bias falls, against the
-  // detector counts of the balance part (a short within 43 cycles, an open phase or a stuck
-  // sensor within about 1,850)
-  task automatic redetect(int c, int k, stage_fault_e kind, int n);
+  // Cycles from the channel's first pulse after the restart until its bias falls, a short within
+  // 43 cycles of the balance part, an open phase or a stuck sensor within the re-detection bound
+  task automatic redetect(int c, int k, stage_fault_e kind, int n, int frozen);
     realtime start;
     realtime first_pulse;
-    int unsigned limit;
-    limit = kind == STAGE_FAULT_SHORT ? 43 : 1850;
     start = $realtime;
     first_pulse = -1.0;
     while ($realtime - start < XS_SWAP_US * 1us && running(c)) begin
@@ -703,8 +701,12 @@ class tk_xs_test_random extends tk_xs_test;
       $display("EVENT %0d channel %0d not driven after the restart, no re-detection judged", n, k);
       return;
     end
-    sb.measure_max($sformatf("event%0d_redetect_ch%0d_cycles", n, k), ($realtime - first_pulse) / 12.5ns,
-                   real'(limit), "cycles");
+    if (kind == STAGE_FAULT_SHORT)
+      sb.measure_max($sformatf("event%0d_redetect_ch%0d_cycles", n, k), ($realtime - first_pulse) / 12.5ns, 43.0,
+                     "cycles");
+    else
+      check_redetect($sformatf("event%0d_redetect_ch%0d", n, k), c, k, first_pulse, $realtime,
+                     found_as_open(kind, frozen));
   endtask
 
   task automatic do_link(tk_xs_event e, realtime next_at);

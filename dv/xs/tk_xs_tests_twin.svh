@@ -8,9 +8,9 @@ class tk_xs_test_retire_twin extends tk_xs_test;
   localparam int unsigned SHARE_PERIODS = 20;
   localparam int unsigned JOIN_PULSES = 16;
 
-  // Detector counts of the balance part, from the channel's first pulse
+  // Short count of the balance part, from the channel's first pulse. A stuck or open phase is
+  // judged against the re-detection bound of the redundancy part (check_redetect).
   localparam int unsigned SHORT_DETECT_CYCLES = 43;
-  localparam int unsigned SLOW_DETECT_CYCLES = 1850;
 
   // Bias of a shorted phase that the new owner wakes, found before its first pulse (balance part,
   // Shorted phase)
@@ -105,8 +105,21 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     endcase
   endfunction
 
-  function int unsigned detect_cycles();
-    return fault == "short" ? SHORT_DETECT_CYCLES : SLOW_DETECT_CYCLES;
+  function stage_fault_e fault_kind();
+    case (fault)
+      "open": return STAGE_FAULT_OPEN;
+      "stuck": return STAGE_FAULT_STUCK_SENSOR;
+      default: return STAGE_FAULT_SHORT;
+    endcase
+  endfunction
+
+  // Judges a woken channel from its first pulse to the cycle its bias fell
+  function void judge_redetect(int c, realtime first_pulse, realtime unbiased_at);
+    if (fault == "short")
+      sb.measure_max("redetect_cycles", (unbiased_at - first_pulse) / 12.5ns, real'(SHORT_DETECT_CYCLES), "cycles");
+    else
+      check_redetect("redetect", c, channel, first_pulse, unbiased_at,
+                     found_as_open(fault_kind(), int'(env.side[c].sense.stuck_value[channel])));
   endfunction
 
   // First rise of the channel from the given driver after a time
@@ -213,8 +226,7 @@ class tk_xs_test_retire_twin extends tk_xs_test;
     sb.info("new_owner_biased_failed_channel_cycles", real'(rebiased_cycles), "cycles");
     if (!strict && rebias_start > 0.0) begin
       new_first = first_pulse_by(channel, 1, rebias_start);
-      if (new_first > 0.0)
-        sb.measure_max("redetect_cycles", (rebias_end - new_first) / 12.5ns, real'(detect_cycles()), "cycles");
+      if (new_first > 0.0) judge_redetect(1, new_first, rebias_end + 12.5ns);
       else begin
         sb.info("failed_channel_biased_without_pulse", 1.0, "");
         if (fault == "short")
@@ -375,8 +387,7 @@ class tk_xs_test_lone_reset extends tk_xs_test_retire_twin;
     sb.info("failed_channel_biased_cycles", real'(biased), "cycles");
     // A short is found while the phase wakes, before its first pulse
     if (forget) begin
-      if (first_pulse >= 0.0)
-        sb.measure_max("redetect_cycles", ($realtime - first_pulse) / 12.5ns, real'(detect_cycles()), "cycles");
+      if (first_pulse >= 0.0) judge_redetect(0, first_pulse, $realtime);
       else if (fault == "short")
         sb.measure_max("waking_short_biased_cycles", real'(biased), real'(WAKING_SHORT_BIAS_CYCLES), "cycles");
       else sb.check(1'b0, "failed_channel_driven", "the forgotten phase was never driven");
