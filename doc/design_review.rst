@@ -713,8 +713,9 @@ written from the specification then gave T5 and T6.
        for a switching phase. A shorted phase pulled the rail down meanwhile
      - high
      - None in the retirement change, which cannot know a retirement that
-       died with the owner. The text now states the waking-phase rules
-       without a figure, and the collapse of the rail is an open weakness
+       died with the owner. The redundancy part (Reset) now bounds a woken
+       stuck or open phase from the latest event that starts its count, and
+       the collapse of the rail is an open weakness
      - none in this revision
 
 Review of the drop limit

@@ -2233,11 +2233,14 @@ from a retirement to the standby's sticky mask, 40.6 us with one frame lost.
   retired-channel rule from the owner's retirement on, so the new owner must
   never bias or drive it.
 * When it comes before, the new owner may drive the channel, and the cycles
-  from its first pulse to the fall of its bias must stay within the detector
-  count of the redundancy part (43 cycles for a short, 1,850 for an open
-  phase or a stuck sensor). A short is found while the phase wakes, before
-  its first pulse, and the new owner must then bias it for at most 58 cycles
-  (balance part, Shorted phase).
+  from its first pulse to the fall of its bias must stay within 43 cycles for
+  a short. A stuck or open phase must lose its bias within the re-detection
+  bound of the redundancy part (Reset), counted from the latest event that
+  starts its count, which the test takes from the new owner's period ticks,
+  diode emulation, roles, duty words and current samples. The cycles from the
+  first pulse are reported as well. A short is found while the phase wakes,
+  before its first pulse, and the new owner must then bias it for at most 58
+  cycles (balance part, Shorted phase).
 * The spare must switch (16 pulses from either controller) within 500 us of
   the fault, and the new owner must read the failed channel RETIRED and the
   spare ACTIVE. A new owner that had no valid image at the takeover starts by
@@ -2336,10 +2339,11 @@ simulator's, so in Verilator a seed draws another sequence.
        writes the same mask to a controller it powers up later. In one of
        three such restarts (by the seed and the event number, so the other
        draws keep their sequence, ``+forget_every``) the host forgets the
-       mask, and each failed phase must be retired again within the
-       detector count (43 cycles for a short, 1,850 otherwise) from its first
-       pulse. Seed 112 (``top_xs_random_7``) restarts a lone owner after a
-       phase fault, seed 117 (``_8``) draws no lone restart in this revision,
+       mask, and each failed phase must be retired again, a short within
+       43 cycles of its first pulse and a stuck or open phase within the
+       re-detection bound of the redundancy part (Reset). Seed 112
+       (``top_xs_random_7``) restarts a lone owner after a phase fault,
+       seed 117 (``_8``) draws no lone restart in this revision,
        and ``top_xs_random_forget_1`` runs seed 112 with the host forgetting
        the mask. ``top_xs_random_lone_restart_4``
        and ``_12`` replace the draw with a fixed list (``+script=lone_restart``):
