@@ -53,16 +53,6 @@ Small-build cases moved by the start-up timing
   25 us, with a deeper undershoot from another loop state before the step.
   These four were not traced further.
 
-Re-detection time after a takeover or a lone restart
-  An open phase or a stuck sensor that a new or restarted owner wakes is
-  retired again 3,490 to 5,990 cycles after its first pulse
-  (``top_xs_retire_twin_open_12a_2us``, ``_12a_10us``, ``_48a_10us``,
-  ``top_xs_lone_reset_forget_stuck``, ``_forget_open_small``,
-  ``top_xs_random_7``, ``top_xs_random_forget_1``). These tests check the
-  1,850 cycles that an earlier text of the redundancy part gave. The
-  specification now gives no figure for a phase that a new owner wakes,
-  because the counts start only in regular periods after the join ramp.
-
 Small-build swap dip with the longer heartbeat timeout
   ``top_retire_mask_last_spare_small`` reaches 775.9 mV against the 776 mV
   edge of the ±3 % band. The heartbeat timeout's reset value of 16 us, which
@@ -143,6 +133,20 @@ Cross-strap
     order of the testbench's processes. The specification states no bit
     error rate for the link, and the tests use 1,000 flips per million bit
     times.
+  * A stuck or open phase that a new or restarted owner wakes meets the
+    bound of the redundancy part (Reset) after the event that starts its
+    count, but for an open phase the specification gives no figure for how
+    late that event can come after the first pulse. In ``make test`` the
+    open phase lost its bias 3,681 to 3,870 cycles after its first pulse at
+    12 A after a takeover (``top_xs_retire_twin_open_12a_2us``,
+    ``_12a_10us``), because the loop's recovery from the ramp took the other
+    phases below ``open_current`` for several periods, and 5,783 cycles at
+    48 A (``_48a_10us``), because the channel's duty word fell below
+    ``open_duty`` while the ramp from the measured output backed off near
+    the overcurrent limit. A lone restart adds the diode emulation of its
+    up-ramp, and there the phase lost its bias 3,681 to 5,988 cycles after
+    its first pulse (``top_xs_lone_reset_forget_stuck``,
+    ``_forget_open_small``, ``top_xs_random_7``, ``top_xs_random_forget_1``).
 
 Transient path and loop
   * The transient detector is disarmed while ``pgood`` is low and for the

@@ -117,6 +117,7 @@ measured again on this one.
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `_n7`) |
 | Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB there and 35 to 39 LSB at 1 A and in two other cases (known issues) | `make test` (`top_xs_handover_*`) |
 | Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
+| Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | 872 to 987 cycles (stuck), 1,595 to 1,766 cycles (open) over 12 cases | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
 | Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.450 ns, 161,716 cells, 24,065 flops; small +0.738 ns, 123,294 cells, 18,801 flops | `make synth` |
 | Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
 | Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 149 killed, 2 proved equivalent with eqy, 1 waived, 20 survivors listed with their reasons | `make mutants` |
@@ -144,9 +145,11 @@ Each of these is described with its cause and its test in
 - A planned handover's first duty step is 35 to 39 duty LSB against the 24
   the tests allow at 1 A, after a swap and with eight drifting phases, with
   the rail inside ±1 % and no pulse lost.
-- An open phase or stuck sensor woken by a new owner is retired again after
-  3,500 to 6,000 cycles, against a figure that the specification no longer
-  states. A standby just out of reset that takes over at 48 A without an
+- An open phase or stuck sensor woken by a new or restarted owner is retired
+  within the specification's bound after the start of its count, but that
+  start came up to 4,400 cycles after the phase's first pulse in the
+  tests, and for an open phase the specification gives no figure for it. A
+  standby just out of reset that takes over at 48 A without an
   image does not bring the rail up within 500 us.
 - A DPWM channel shed for less than a period shows a one-count width error
   afterwards (`dpwm_n_change_randcfg_small`).
