@@ -1454,10 +1454,11 @@ owner to the first cycle with its bias low. They take S from the same pins
 and from the new owner's ``dpwm_all_period_tick``,
 ``seq_all_ctrl.diode_emul``, ``trans_all_ctrl``, ``pm_all_role``,
 ``dpwm_all_chan_duty`` and current samples, with the loaded condition
-computed by the testbench from the samples as the balance part defines it. Apart from the first pulse, only
-events at least n P + 4 cycles before the retirement count toward S, because
-the deciding tick comes at least n periods after S and at least four cycles
-before the retirement. The bound is applied with no tolerance.
+computed by the testbench from the samples as the balance part defines it.
+Apart from the first pulse, only events at least n P + 4 cycles before the
+retirement count toward S, because the deciding tick comes at least n
+periods after S and at least four cycles before the retirement. The bound is
+applied with no tolerance.
 
 What the models check
 ~~~~~~~~~~~~~~~~~~~~~
