@@ -22,11 +22,14 @@ module tk_xs_checker
     input logic [NUM_CH-1:0] stage_ready,
     input logic [NUM_CH-1:0] retired0,
     input logic [NUM_CH-1:0] retired1,
+    input logic [NUM_CH-1:0] role_retired0,
+    input logic [NUM_CH-1:0] role_retired1,
     output int unsigned contention,
     output int unsigned double_driven,
     output int unsigned no_bias,
     output int unsigned no_ready,
     output int unsigned retired_driven,
+    output int unsigned role_retired_driven,
     output int unsigned runt_on,
     output int unsigned runt_off,
     output int unsigned cut_pulses
@@ -43,6 +46,7 @@ module tk_xs_checker
     no_bias = 0;
     no_ready = 0;
     retired_driven = 0;
+    role_retired_driven = 0;
     runt_on = 0;
     runt_off = 0;
     cut_pulses = 0;
@@ -117,6 +121,15 @@ module tk_xs_checker
       else begin
         retired_driven++;
         if (retired_driven <= 5) $error("channel %0d driven while its driver reads it RETIRED", k);
+      end
+
+      // The driver's own role in the same cycle, which the DPWM gate and the bias follow at once
+      a_pin_not_role_retired :
+      assert (!((pin_pwm_en[k] === 1'b1 || pin_bias_en[k] === 1'b1) &&
+                ((pad_oe[0] && role_retired0[k]) || (pad_oe[1] && role_retired1[k]))))
+      else begin
+        role_retired_driven++;
+        if (role_retired_driven <= 5) $error("channel %0d biased or driven while its driver's role is RETIRED", k);
       end
     end
     pad_oe_q = pad_oe;

@@ -131,6 +131,7 @@ interface tk_xs_board_if (
   int unsigned no_bias;
   int unsigned no_ready;
   int unsigned retired_driven;
+  int unsigned role_retired_driven;
   int unsigned runt_on;
   int unsigned runt_off;
   int unsigned cut_pulses;

@@ -287,6 +287,14 @@ module tk_xs_tb_top;
       .ctl(link10)
   );
 
+  logic [NUM_CH-1:0] role_retired0;
+  logic [NUM_CH-1:0] role_retired1;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_role_retired
+    assign role_retired0[ch] = dut0.pm_all_role[ch] === ROLE_RETIRED;
+    assign role_retired1[ch] = dut1.pm_all_role[ch] === ROLE_RETIRED;
+  end
+
   tk_xs_checker #(
       .NUM_CH(NUM_CH)
   ) u_xs_checker (
@@ -300,11 +308,14 @@ module tk_xs_tb_top;
       .stage_ready(board.stage_ready[NUM_CH-1:0]),
       .retired0(board.retired_read[0][NUM_CH-1:0]),
       .retired1(board.retired_read[1][NUM_CH-1:0]),
+      .role_retired0(role_retired0),
+      .role_retired1(role_retired1),
       .contention(board.contention),
       .double_driven(board.double_driven),
       .no_bias(board.no_bias),
       .no_ready(board.no_ready),
       .retired_driven(board.retired_driven),
+      .role_retired_driven(board.role_retired_driven),
       .runt_on(board.runt_on),
       .runt_off(board.runt_off),
       .cut_pulses(board.cut_pulses)

@@ -384,6 +384,7 @@ class tk_xs_test;
     sb.measure_max("driven_without_bias", real'(env.bif.no_bias), 0.0, "cycles");
     sb.measure_max("driven_without_ready", real'(env.bif.no_ready), 0.0, "count");
     sb.measure_max("driven_while_retired", real'(env.bif.retired_driven), 0.0, "cycles");
+    sb.measure_max("driven_while_role_retired", real'(env.bif.role_retired_driven), 0.0, "cycles");
     sb.measure_max("pulse_below_min_on", real'(env.bif.runt_on), 0.0, "count");
     sb.measure_max("gap_below_min_off", real'(env.bif.runt_off), 0.0, "count");
     sb.info("pulses_cut_by_release", real'(env.bif.cut_pulses), "count");
