@@ -1778,6 +1778,10 @@ since the pulses at the shared pins may come from either clock.
      - No ``stage_pwm_en`` on a channel that the driving controller's
        ``ROLES`` reads RETIRED. The roles are read every 5 us, so the check
        lags a retirement by up to that time.
+   * - ``a_pin_not_role_retired``
+     - No ``stage_pwm_en`` and no bias enable at a shared pin on a channel
+       whose role in the driving controller (``pm_all_role``) is RETIRED in
+       the same cycle (``driven_while_role_retired`` in every test's log)
    * - ``a_min_on``
      - High-side interval at least the reset minimum on-time (4 counts,
        50 ns) less 1 ns, unless a pad was released or bias or ready lost
