@@ -696,9 +696,10 @@ repeat. T5 and T6 come from the top-level tests.
        phase pulls the rail down meanwhile
      - high
      - None, because the new owner cannot know a retirement that died with
-       the old one. The redundancy part states the waking-phase rules
-       without a figure, and the collapse of the rail is an open weakness
-     - none
+       the old one. The redundancy part (Reset) bounds a woken stuck or open
+       phase from the latest event that starts its count, and the collapse
+       of the rail is an open weakness
+     - ``top_xs_retire_twin_*``, ``top_xs_lone_reset_forget_*``
 
 Review of the drop limit
 ------------------------

@@ -220,11 +220,14 @@ random phase, and the plant runs on a third, exact 80 MHz clock.
      - Every claim after the listen time, the heartbeat timeout and the
        holdoff, or after an OFFER and ACCEPT for an armed standby, every drop
        after an OFFER for a host's ``CMD.handover``, arbitration pulses of
-       9 and 4 cycles, and the roles ``XS_STATUS`` may show
+       10 and 4 cycles, and the roles ``XS_STATUS`` may show
    * - Shared-pin checker (``tk_xs_checker``)
      - Never both ``drive_oe`` high, measured in time, no pin driven by both,
        no enable without bias or ready or on a channel the driver reads
-       RETIRED, and the minimum on and off times across the two clocks
+       RETIRED (``ROLES`` polled every 5 us, and the sticky mask at a
+       takeover), no bias or enable on a channel whose role in the driving
+       controller is RETIRED in the same cycle, and the minimum on and off
+       times across the two clocks
    * - Per-cycle rules
      - No ``pgood`` without the drive for more than four cycles, a standby's
        ``adc_ref_code`` equal to its adopted ``ref_mv`` (512 mV without a
@@ -1222,17 +1225,21 @@ protocol on the shared rail.
      - Short, open or stuck phase at 12 or 48 A, the owner lost 2, 10 or
        50 us after the retirement, one RETIRE frame lost (``*_lost``) or a
        standby without an image (``*_fresh``), in both builds. The failed
-       channel never driven after the bound, or retired again within the
-       detector count. The spare switching and RETIRED on the new owner.
-     - 26.4 us (40.6 us lost), 43 cycles (short) or 1,850 cycles,
-       500 us, ±3 %, ±1 %
+       channel never driven after the bound, or retired again: a short
+       within 43 cycles of its first pulse, a stuck or open phase within the
+       re-detection bound of the redundancy part (Reset), counted from the
+       latest event that starts its count. The spare switching and RETIRED
+       on the new owner.
+     - 26.4 us (40.6 us lost), 43 cycles (short), 1,336 cycles (stuck) or
+       2,104 cycles (open) after the count's start, 500 us, ±3 %, ±1 %
    * - Lone controller restart
      - ``top_xs_lone_reset_*``
      - A lone owner with a retired phase is reset. With ``RETIRE`` written
        the channel is never biased, without it the phase is retired again.
        A 4 or 12 cycle reset with the mask written in the first cycle after
        it.
-     - 58 cycles (short), 1,850 cycles (open, stuck)
+     - 58 cycles (short), 1,336 cycles (stuck) or 2,104 cycles (open)
+       after the count's start
    * - Random event sequences
      - ``top_xs_random_*``
      - 4 to 10 events drawn from the seed (load, handover, power, reset,

@@ -169,6 +169,41 @@ module tk_xs_tb_top;
       .irq(rail1.irq)
   );
 
+  // Detector terms of each controller for the re-detection bound
+  tk_xs_detect_terms #(
+      .NUM_CH(NUM_CH),
+      .CTRL  (0)
+  ) u_detect_terms0 (
+      .clk(clk0),
+      .rst_n(rail0.rst_n),
+      .period_tick(dut0.dpwm_all_period_tick),
+      .diode_emul(dut0.seq_all_ctrl.diode_emul),
+      .allon(dut0.trans_all_ctrl.allon),
+      .blank(dut0.trans_all_ctrl.blank),
+      .role(dut0.pm_all_role),
+      .isense_valid(rail0.stage_isense_valid[NUM_CH-1:0]),
+      .isense(isense0),
+      .chan_duty(dut0.dpwm_all_chan_duty),
+      .board(board)
+  );
+
+  tk_xs_detect_terms #(
+      .NUM_CH(NUM_CH),
+      .CTRL  (1)
+  ) u_detect_terms1 (
+      .clk(clk1),
+      .rst_n(rail1.rst_n),
+      .period_tick(dut1.dpwm_all_period_tick),
+      .diode_emul(dut1.seq_all_ctrl.diode_emul),
+      .allon(dut1.trans_all_ctrl.allon),
+      .blank(dut1.trans_all_ctrl.blank),
+      .role(dut1.pm_all_role),
+      .isense_valid(rail1.stage_isense_valid[NUM_CH-1:0]),
+      .isense(isense1),
+      .chan_duty(dut1.dpwm_all_chan_duty),
+      .board(board)
+  );
+
   // Pads: an unpowered controller releases every pin, and drive_oe gates its stage pins
   assign board.pad_oe[0] = board.power[0] === 1'b1 && rail0.drive_oe === 1'b1;
   assign board.pad_oe[1] = board.power[1] === 1'b1 && rail1.drive_oe === 1'b1;
@@ -252,6 +287,14 @@ module tk_xs_tb_top;
       .ctl(link10)
   );
 
+  logic [NUM_CH-1:0] role_retired0;
+  logic [NUM_CH-1:0] role_retired1;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_role_retired
+    assign role_retired0[ch] = dut0.pm_all_role[ch] === ROLE_RETIRED;
+    assign role_retired1[ch] = dut1.pm_all_role[ch] === ROLE_RETIRED;
+  end
+
   tk_xs_checker #(
       .NUM_CH(NUM_CH)
   ) u_xs_checker (
@@ -265,11 +308,14 @@ module tk_xs_tb_top;
       .stage_ready(board.stage_ready[NUM_CH-1:0]),
       .retired0(board.retired_read[0][NUM_CH-1:0]),
       .retired1(board.retired_read[1][NUM_CH-1:0]),
+      .role_retired0(role_retired0),
+      .role_retired1(role_retired1),
       .contention(board.contention),
       .double_driven(board.double_driven),
       .no_bias(board.no_bias),
       .no_ready(board.no_ready),
       .retired_driven(board.retired_driven),
+      .role_retired_driven(board.role_retired_driven),
       .runt_on(board.runt_on),
       .runt_off(board.runt_off),
       .cut_pulses(board.cut_pulses)
