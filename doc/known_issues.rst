@@ -78,13 +78,6 @@ Random test at a low target
   1.1 mV in Verilator. With ADC noise or the balance trims off the draw stays
   inside the band, and the cause in the loop has not been found.
 
-DPWM dither after a short shed
-  ``dpwm_n_change_randcfg_small`` shows a channel shed for less than a period
-  and back to ACTIVE whose later pulse widths fit a dither accumulator that
-  did not move at its first period start, against `On-time and dither` of the
-  DPWM part. The widths differ by one count. The testbench model follows the
-  specification, so the DPWM is wrong, and the cause has not been found.
-
 Mutants without a killing test
   19 rows of ``dv/mutants/mutants.tsv`` survive and are listed with their
   reasons: undefined bits of reset words and data registers loaded in every

@@ -337,7 +337,8 @@ accumulator and f = d[3:0] when ``dither_en`` is set (0 otherwise):
   max(raw, ``min_on``) and then to at most ``on_max``
 
 The accumulator is reset to 0 and moves only at period starts at which the
-channel switches and is not pulse skipping. Over any 16 consecutive such
+channel switches and is not pulse skipping. A start whose raw on-time is 0
+moves it too, although it gives no pulse. Over any 16 consecutive such
 periods with the same d the on-times add up to exactly 16 d[11:4] + f, so
 the average is d / 16 counts.
 
@@ -713,8 +714,7 @@ computes the expected values from the rules above. Its tests run in the
        P from 192 to 200, every pulse width exact, table rewrite time,
        then offsets
      - No shortened pulse, table rewritten within 11 cycles, offsets
-       within 0.027 count. ``dpwm_n_change_randcfg_small`` fails (see
-       `Known limitations`_)
+       within 0.027 count
    * - ``dpwm_duty_phase``
      - Duty updates at all 192 phases of the channel counter, every
        width exact
@@ -820,12 +820,3 @@ Known limitations
 - The offsets are measured after N has settled. The phase error of a
   channel during the two periods in which it adopts a new offset is not
   measured.
-- ``dpwm_n_change_randcfg_small`` fails because the DPWM's dither
-  accumulator departs from `On-time and dither`_. Channel 3 (P = 225,
-  D = 12, ``on_max`` 187) is shed for less than a period and comes back
-  ACTIVE. Its first period start after that (cycle 14551) fires a pulse
-  from the duty word 0xEFF, so the accumulator must go from 7 to 6. The
-  pulse is cut to ``on_max`` and hides the carry, but every later width of
-  the run fits only an accumulator of 7 after that start, one step ahead of
-  the specification. The first wrong width follows at the next start
-  (0x409 gives 65 counts against 64).

@@ -114,6 +114,8 @@ module tk_dpwm_tb;
   int check_level[NUM_CH];
   int checked_pulses[NUM_CH];
   int sd_acc[NUM_CH];
+  longint quiet_start[NUM_CH][$];
+  int quiet_duty[NUM_CH][$];
   bit loop_auto;
   bit loop_random;
   int loop_duty;
@@ -146,6 +148,7 @@ module tk_dpwm_tb;
   // Snapshot history, one entry per cycle
   int duty_hist[HIST][NUM_CH];
   int level_hist[HIST][NUM_CH];
+  bit skip_hist[HIST];
   int on_max_hist[HIST];
   int min_on_hist[HIST];
   longint tick_cycles[$];
@@ -180,6 +183,14 @@ module tk_dpwm_tb;
   int eq_corr[NUM_CH];
   int eq_corr_max;
   bit eq_disturbed;
+
+  // Period start instants, taken from the channels. Starts with a pulse are
+  // checked at the pins, and the ones without move the model's accumulator.
+  logic [NUM_CH-1:0] chan_start;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_start
+    assign chan_start[ch] = u_dut.g_chan[ch].u_channel.start;
+  end
 
   function automatic void fail(string what);
     failures++;
@@ -327,6 +338,15 @@ module tk_dpwm_tb;
     min_on = min_on_hist[idx];
     on_max = on_max_hist[idx];
     if (check_level[ch] == CHECK_EXACT) begin
+      // Earlier starts of the channel gave no pulse, because their raw
+      // on-time was 0, and each of them still moved the accumulator.
+      while (quiet_start[ch].size() > 0 && quiet_start[ch][0] <= p.rise - spec_dead - 1) begin
+        if (quiet_start[ch][0] < p.rise - spec_dead - 1) begin
+          sd_acc[ch] = (sd_acc[ch] + (spec_dither ? (quiet_duty[ch][0] & 15) : 0)) & 15;
+        end
+        void'(quiet_start[ch].pop_front());
+        void'(quiet_duty[ch].pop_front());
+      end
       // A cut pulse still moved the accumulator at its period start.
       sum = sd_acc[ch] + (spec_dither ? (d & 15) : 0);
       sd_acc[ch] = sum & 15;
@@ -360,6 +380,8 @@ module tk_dpwm_tb;
         model_duty[ch] = 0;
         model_next[ch] = 0;
         sd_acc[ch] = 0;
+        quiet_start[ch].delete();
+        quiet_duty[ch].delete();
       end
       equalize_clear();
       model_write = 0;
@@ -372,6 +394,7 @@ module tk_dpwm_tb;
 
       on_max_hist[idx] = spec_on_max();
       min_on_hist[idx] = spec_min_on;
+      skip_hist[idx] = pm_ctrl.skip_mode;
 
       // Duty registers
       // Cleared while run is low unless a claim is pending, written from an
@@ -417,6 +440,23 @@ module tk_dpwm_tb;
       equalize_clock(duty_s6.valid, int'(duty_s6.duty), period_tick, u_dut.chan_latched,
                      seq.run && !seq.ramping && !seq.hold);
       if (tmr_err) tmr_err_seen++;
+
+      // Period starts with the channel switching in linear mode, each with
+      // the word three cycles before it
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bit counts;
+        int back;
+        back = int'((cycle + HIST - 2) % HIST);
+        counts = (role_q[ch] == ROLE_ACTIVE || role_q[ch] == ROLE_JOINING) && seq.run;
+        counts = counts && allowed_now(ch) && !prot.shutdown && !skip_hist[back];
+        if (check_level[ch] != CHECK_EXACT) begin
+          quiet_start[ch].delete();
+          quiet_duty[ch].delete();
+        end else if (chan_start[ch] && counts) begin
+          quiet_start[ch].push_back(cycle + 1);
+          quiet_duty[ch].push_back(duty_hist[back][ch]);
+        end
+      end
 
       // Pins
       for (int ch = 0; ch < NUM_CH; ch++) begin

@@ -148,8 +148,6 @@ Each of these is described with its cause and its test in
   3,500 to 6,000 cycles, against a figure that the specification no longer
   states. A standby just out of reset that takes over at 48 A without an
   image does not bring the rail up within 500 us.
-- A DPWM channel shed for less than a period shows a one-count width error
-  afterwards (`dpwm_n_change_randcfg_small`).
 - Coverage is not in CI and was not run on this revision. The ownership
   proof is bounded and a phase fault in the takeover cycle can be lost
   (`drive_gate_fault`).
