@@ -719,6 +719,10 @@ computes the expected values from the rules above. Its tests run in the
      - Duty updates at all 192 phases of the channel counter, every
        width exact
      - 196 pulses, all as specified
+   * - ``dpwm_low_duty``
+     - One channel at duty words 0x001 to 0x00F, every width exact, and
+       the pulses in 16 periods from a tick at each word
+     - Exactly d pulses in each window, 156 pulses checked
    * - ``dpwm_roles``, ``dpwm_roles_small``
      - Join, shed, add, retire, ready loss and ownership loss
      - Join and add give full first pulses, retirement cuts at once

@@ -682,6 +682,7 @@ module tk_dpwm_tb;
       "offsets": test_offsets();
       "n_change": test_n_change();
       "duty_phase": test_duty_phase();
+      "low_duty": test_low_duty();
       "roles": test_roles();
       "overrides": test_overrides();
       "cuts": test_cuts();

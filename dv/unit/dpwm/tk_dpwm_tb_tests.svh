@@ -215,6 +215,42 @@
              changes, table_worst);
   endtask
 
+  // Duty words below one count, where only the dither carry gives a pulse.
+  // In 16 period starts with the same word the carry comes exactly f times,
+  // whatever the accumulator held before.
+  task automatic test_low_duty();
+    int windows;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    run_with('0 | 1);
+    set_checks(CHECK_EXACT);
+    loop_auto = 1;
+    windows = 0;
+    for (int d = 1; d < 16; d++) begin
+      longint from_cycle;
+      int count;
+      loop_duty = d;
+      wait_cycles(4 * 192 + rng.range(0, 191));
+      do @(negedge clk); while (!period_tick);
+      from_cycle = cycle;
+      wait_cycles(16 * 192 + 8);
+      count = 0;
+      foreach (monitor[0].pulses[i]) begin
+        if (monitor[0].pulses[i].rise >= from_cycle &&
+            monitor[0].pulses[i].rise < from_cycle + 16 * 192) begin
+          count++;
+        end
+      end
+      windows++;
+      if (count != d) begin
+        fail($sformatf("duty 0x%03h: %0d pulses in 16 periods, expected %0d", d, count, d));
+      end
+    end
+    $display("duty words 0x001 to 0x00f: %0d windows of 16 periods, %0d pulses checked", windows,
+             checked_pulses[0]);
+    if (checked_pulses[0] < 120) fail("too few pulses checked");
+  endtask
+
   // Duty updates at every phase of the channel counter
   task automatic test_duty_phase();
     int phases;
