@@ -100,7 +100,7 @@ mutants:
 
 # Equivalence proofs of the mutants that no test can kill, one .eqy file each
 mutants-eqy:
-	python3 scripts/mutant_eqy.py --build $(BUILD)/mutants_eqy
+	python3 scripts/mutant_eqy.py --build $(BUILD)/mutants_eqy --jobs $(JOBS)
 
 # Line and branch coverage, measured in Verilator because the simulator
 # measures none. Every test runs in both, and a test that passes in the

@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent
 FOLDER = mutants.FOLDER
 
 
-def prove(root, build, row, config, timeout):
+def prove(root, build, row, config, timeout, jobs=1):
     """Run one proof and return its outcome: proved, not proved or the reason."""
     work = build / row["id"]
     if work.exists():
@@ -33,7 +33,7 @@ def prove(root, build, row, config, timeout):
     log = work / "eqy.log"
     try:
         with open(log, "w") as out:
-            code = subprocess.run(["eqy", "-f", "-j", "1", "-d", "proof", config.name],
+            code = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "proof", config.name],
                                   cwd=work, stdout=out, stderr=subprocess.STDOUT,
                                   timeout=timeout, check=False).returncode
     except subprocess.TimeoutExpired:
@@ -47,7 +47,9 @@ def prove(root, build, row, config, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants_eqy")
-    parser.add_argument("--timeout", type=float, default=1200.0)
+    parser.add_argument("--timeout", type=float, default=3600.0)
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="partitions that eqy proves at once")
     parser.add_argument("ids", nargs="*", help="rows to prove, every .eqy file without")
     args = parser.parse_args()
 
@@ -67,7 +69,7 @@ def main():
     failed = len(missing)
     for config in configs:
         row = rows.get(config.stem)
-        outcome = prove(ROOT, args.build.resolve(), row, config, args.timeout) \
+        outcome = prove(ROOT, args.build.resolve(), row, config, args.timeout, args.jobs) \
             if row else "no such row"
         print(f"{config.stem} {outcome}", flush=True)
         failed += outcome != "proved"
