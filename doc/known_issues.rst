@@ -83,7 +83,7 @@ Mutants without a killing test
   reasons: undefined bits of reset words and data registers loaded in every
   cycle (likely equivalent, not proved), three rows that change only a
   comment, cross-strap re-alignment rows that no passing test reaches, and
-  five rows not analysed. M039 is waived as equivalent by reasoning. Rows
+  four rows not analysed. M039 is waived as equivalent by reasoning. Rows
   M001 to M007 were drawn from a biased random source and stay by the
   table's rule.
 

@@ -2582,6 +2582,19 @@ its width, and ``dv/mutants/M199.eqy`` proves ``tk_seq`` equal to the
 original at its default parameters. Its line later changed and the row left
 the table with its proof.
 
+M163 loads the sample correction's step in every cycle instead of only in
+the cycle after ``tick_d[3]``. The integrator reads the step only when
+``tick_d[4]`` is set, and that is always the cycle after ``tick_d[3]``, so it
+reads the same value, and an upset in one copy of the step is repaired at
+the next edge in both. No test can kill it. ``dv/mutants/M163.eqy`` proves
+``tk_dpwm_mixer`` of the large build equal to the original. It leaves the
+step bits and ``tick_d[4]`` unmatched, so that one partition holds both as
+its own state. SAT induction proved all 3,159 partitions in 11 min 36 s
+(``scripts/mutant_eqy.py --jobs 2 M163`` on a shared machine), and
+SymbiYosys stays behind it for a partition that SAT leaves open. As a check that the unmatched state is not vacuous, the same rules at
+``NUM_CH`` = 1 were run against a copy that loads the step after
+``tick_d[2]``, and SymbiYosys found that partition not equivalent.
+
 The surviving rows fall into four groups, each row with its reason in
 ``dv/known_issues.txt``:
 
@@ -2596,7 +2609,7 @@ The surviving rows fall into four groups, each row with its reason in
   the design itself), the owner's armed age (M086, whose killing test changed
   meaning with the rule that a period commit no longer disarms the armed
   standby) and the pre-bias count's seed (M131).
-* Not analysed in the time: M120, M163, M169, M189 and M204.
+* Not analysed in the time: M120, M169, M189 and M204.
 
 Every killing test is a unit test apart from M202, which uses a
 two-controller test. On this revision ``make mutants`` runs 172 rows in about
