@@ -179,9 +179,15 @@ Voting and pins
   * ``pm_all_role`` is a plain register copy of the voted roles. An upset
     in it closes the channel's internal gate, and the guard cuts the pulse a
     cycle later.
-  * The DPWM's offset table, rounded sample corrections and offset fraction
-    accumulators are not voted, so single period starts can differ by one
-    count until the next scrub pass.
+  * The DPWM's offset table and walk, each channel's offset accumulator and
+    start value, and the rounded sample corrections are not voted. An upset
+    there can move one channel's period starts by up to 128 counts for at
+    most 3,051 cycles (``dpwm_upset_table``, ``dpwm_upset_place``), or set
+    one duty register up to 64 LSB off until the next update, at most 16
+    cycles later (``dpwm_upset_mixer``). A flipped offset accumulator bit also leaves the
+    offset fraction's carry pattern in another phase for good, so single
+    period starts then differ by one count from those of a controller
+    without the upset, with the same mean.
 
 Testbench
   * The top-level model checker reads the balance trims and the DPWM sample
