@@ -68,19 +68,12 @@ Random test at a low target
   1.1 mV in Verilator. With ADC noise or the balance trims off the draw stays
   inside the band, and the cause in the loop has not been found.
 
-DPWM dither after a short shed
-  ``dpwm_n_change_randcfg_small`` shows a channel shed for less than a period
-  and back to ACTIVE whose later pulse widths fit a dither accumulator that
-  did not move at its first period start, against `On-time and dither` of the
-  DPWM part. The widths differ by one count. The testbench model follows the
-  specification, so the DPWM is wrong, and the cause has not been found.
-
 Mutants without a killing test
   19 rows of ``dv/mutants/mutants.tsv`` survive and are listed with their
   reasons: undefined bits of reset words and data registers loaded in every
   cycle (likely equivalent, not proved), three rows that change only a
   comment, cross-strap re-alignment rows that no passing test reaches, and
-  five rows not analysed. M039 is waived as equivalent by reasoning. Rows
+  four rows not analysed. M039 is waived as equivalent by reasoning. Rows
   M001 to M007 were drawn from a biased random source and stay by the
   table's rule.
 
@@ -190,9 +183,15 @@ Voting and pins
   * ``pm_all_role`` is a plain register copy of the voted roles. An upset
     in it closes the channel's internal gate, and the guard cuts the pulse a
     cycle later.
-  * The DPWM's offset table, rounded sample corrections and offset fraction
-    accumulators are not voted, so single period starts can differ by one
-    count until the next scrub pass.
+  * The DPWM's offset table and walk, each channel's offset accumulator and
+    start value, and the rounded sample corrections are not voted. An upset
+    there can move one channel's period starts by up to 128 counts for at
+    most 3,051 cycles (``dpwm_upset_table``, ``dpwm_upset_place``), or set
+    one duty register up to 64 LSB off until the next update, at most 16
+    cycles later (``dpwm_upset_mixer``). A flipped offset accumulator bit also leaves the
+    offset fraction's carry pattern in another phase for good, so single
+    period starts then differ by one count from those of a controller
+    without the upset, with the same mean.
 
 Testbench
   * The top-level model checker reads the balance trims and the DPWM sample

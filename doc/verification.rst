@@ -492,10 +492,11 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
      - Figure
    * - Pulse width and dither
      - ``dpwm_width``, ``dpwm_width_no_dither``, ``dpwm_duty_phase``,
-       ``dpwm_example``
+       ``dpwm_example``, ``dpwm_low_duty``
      - Each width against the dither model, 16-pulse means, dead time,
        limits at ``min_on`` and ``on_max``, duty updates at all 192 phases
-       of the counter, the specification's worked example
+       of the counter, the specification's worked example, duty words 0x001
+       to 0x00F whose starts without a pulse move the accumulator
      - exact
    * - Interleave
      - ``dpwm_offsets``, ``dpwm_offsets_small``, ``top_interleave_n*``
@@ -1472,6 +1473,10 @@ its test fails on the copy, the cycle watchdog included, and a build error or
 a wall-clock time-out is no kill. A row that no test can kill is either
 proved equivalent with eqy (its ``.eqy`` file in ``dv/mutants/``, re-run by
 ``make mutants-eqy``) or listed with its reason in ``dv/known_issues.txt``.
+An eqy proof compares the smallest module that holds the line at its ports,
+and may leave a register unmatched so that one partition holds the original
+and the mutant state (M163 leaves the sample correction's step and
+``tick_d[4]`` unmatched).
 At most two rows may be waived in ``dv/mutants/waivers.txt``, each with its
 reason.
 
