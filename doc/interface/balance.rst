@@ -159,9 +159,11 @@ cycle later.
 ``bal_all_iavg[k]`` is ``A`` rounded to the current LSB (half up, saturated
 at 511) and follows ``A`` by one cycle. ``bal_all_itotal`` is the sum of
 ``bal_all_iavg`` over the powered channels and follows by one more cycle.
-Since WAKING and SHED averages are zero, this is the current of the
-switching channels. During a transient all-on, SHED channels carry current
-that is not counted.
+An average above ``oc_phase_limit`` enters the sum as ``oc_phase_limit``,
+unless the average of every ACTIVE channel is above it (with no ACTIVE
+channel nothing is clipped). Since WAKING and SHED averages are zero, this is the
+current of the switching channels. During a transient all-on, SHED channels
+carry current that is not counted.
 
 Because a full-scale sample does not move the average, a channel whose
 sensor is pinned enters the total with the average it had before, which is
@@ -173,6 +175,29 @@ because the current of a phase passes through the samples below full scale
 on its way up, and in a short every phase is cut at full scale and decays
 through them again every period. The total then follows the phases at the
 average's time constant, as it does for any overcurrent below full scale.
+
+A sensor stuck between ``oc_phase_limit`` and full scale does move the
+average, and the stuck detector reports it as SHORT only at the end of its
+first whole period (see Stuck sensor). In the small build at 24 A a sensor
+stuck at 400 (20 A) takes its average from 8 A toward 20 A within that
+time, and the unclipped total would pass the reset ``oc_total_limit`` of
+36 A and start a hiccup before the verdict. With the clip the stuck channel
+counts 14 A at most. The clip cannot hide a real overcurrent, for these
+reasons.
+
+* The DPWM cuts a healthy phase pulse by pulse at ``oc_phase_limit``, so its
+  average stays below the limit, and a rail overload with every phase under
+  its limit reaches the total unchanged.
+* An average above the limit belongs to a phase that the DPWM cannot hold,
+  a shorted stage or a sensor that no longer follows its current. The level
+  flags, the overcurrent persistence and the detectors work on the samples,
+  so such a phase is still cut, counted and retired.
+* In a short of the output every ACTIVE average goes above the limit, the
+  clip ends and the total follows the phases as before.
+
+The unit tests ``bal_phase_limit_total_large`` and ``_small`` check the
+clip against the averages, and ``top_detect_stuck_high_24a_small`` requires
+the SHORT retirement without a hiccup.
 
 Trims
 ~~~~~
