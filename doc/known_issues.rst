@@ -35,18 +35,8 @@ Small-build cases moved by the start-up timing
   The heartbeat timeout's reset value went from 15 to 16 us, which the
   14-byte mirror frames need, and a lone controller now listens 1 us longer
   before it claims. That moves every later event to another point of the
-  switching period, and five small-build tests that passed before fail.
-  ``top_detect_stuck_high_24a_small`` shows a gap in the specification: a
-  sensor stuck at 400 (above ``oc_phase_limit``, below full scale) adds a
-  phantom 20 A to the total, which reaches the total overcurrent limit and
-  starts a hiccup in the one whole period whose minimum-duty verdict would
-  retire the phase. That period is left to protection, so the phase is
-  retired only by the overcurrent persistence after 1,710 cycles and the
-  1 ms hiccup outlasts the test. The balance part's promise that one bad
-  sensor cannot start a hiccup before its retirement holds only for
-  full-scale samples. Holding a channel's average on samples over the limit
-  closes this case but breaks the reset and full-scale unit cases, so no
-  rule has been chosen yet. ``top_detect_stuck_6a_small`` and
+  switching period, and four small-build tests that passed before fail.
+  ``top_detect_stuck_6a_small`` and
   ``top_detect_short_low_6a_small`` miss the 10 % share spread by 0.7 and
   0.2 points, ``top_detect_short_low_24a_small`` peaks at 830.2 mV against
   824 mV and ``top_transient_small_6_to_18`` settles in 33.2 us against

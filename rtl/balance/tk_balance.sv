@@ -433,13 +433,34 @@ module tk_balance
   end
 
   // Integer averages, total and trims
+  //
+  // An average over oc_phase_limit enters the total at the limit unless every
+  // ACTIVE average is over it. One sensor stuck between the limit and full
+  // scale must not start a hiccup before its phase is retired, while a rail
+  // overcurrent, which takes every phase over, still reaches the total.
   itot_t itotal;
+  logic [NUM_CH-1:0] iavg_over;
+  logic rail_over;
+
+  always_comb begin
+    rail_over = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      iavg_over[ch] = 11'($signed(bal_all_iavg[ch])) > $signed({1'b0, cfg_bal_cfg.oc_phase_limit});
+      if ((pm_all_role[ch] == ROLE_ACTIVE) && !iavg_over[ch]) begin
+        rail_over = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     itotal = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (is_powered(pm_all_role[ch])) begin
-        itotal = itotal + itot_t'(bal_all_iavg[ch]);
+        if (iavg_over[ch] && !rail_over) begin
+          itotal = itotal + itot_t'(cfg_bal_cfg.oc_phase_limit);
+        end else begin
+          itotal = itotal + itot_t'(bal_all_iavg[ch]);
+        end
       end
     end
   end

@@ -261,23 +261,45 @@ module tb_balance;
     #1;
   endtask
 
-  // itotal is the sum of the powered channels' averages, one cycle later
+  // itotal is the sum of the powered channels' averages, one cycle later. An
+  // average over oc_phase_limit counts as the limit unless every ACTIVE
+  // average is over it.
   isense_t [NUM_CH-1:0] iavg_d;
   role_e   [NUM_CH-1:0] role_d;
+  int unsigned phase_limit_d;
+
+  function automatic int expected_total(input isense_t [NUM_CH-1:0] averages,
+                                        input role_e [NUM_CH-1:0] roles, input int limit);
+    bit every_over;
+    int sum;
+    every_over = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (roles[ch] == ROLE_ACTIVE && int'($signed(averages[ch])) <= limit) every_over = 1'b0;
+    end
+    sum = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (roles[ch] inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}) begin
+        if (int'($signed(averages[ch])) > limit && !every_over) begin
+          sum += limit;
+        end else begin
+          sum += $signed(averages[ch]);
+        end
+      end
+    end
+    return sum;
+  endfunction
 
   always @(posedge clk) begin
     iavg_d <= iavg;
     role_d <= role;
+    phase_limit_d <= cfg.oc_phase_limit;
   end
 
   always @(negedge clk) begin
     if (rst_n && cycle > 4) begin
       int sum;
-      sum = 0;
+      sum = expected_total(iavg_d, role_d, int'(phase_limit_d));
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        if (role_d[ch] inside {ROLE_WAKING, ROLE_JOINING, ROLE_ACTIVE, ROLE_SHED}) begin
-          sum += $signed(iavg_d[ch]);
-        end
         if (!cfg.trim_en || role[ch] != ROLE_ACTIVE) begin
           if (trim[ch] !== '0 && role_d[ch] != ROLE_ACTIVE && role[ch] == role_d[ch]) begin
             fail($sformatf("trim %0d on channel %0d that is not ACTIVE", trim[ch], ch));
@@ -790,6 +812,70 @@ module tb_balance;
     end
   endtask
 
+  // A sensor stuck between oc_phase_limit and full scale moves its average,
+  // and the total takes that average at the limit while another ACTIVE
+  // average is under it. Over every ACTIVE phase the total follows again.
+  task automatic wait_settled(input int unsigned samples);
+    repeat (samples) begin
+      @(posedge clk iff isense_valid[0]);
+      step(3);
+      compare_averages("settling", 1.0);
+    end
+  endtask
+
+  task automatic check_total(input string tag, input int expected);
+    if ($signed(itotal) != expected) begin
+      fail($sformatf("%s: total %0d, expected %0d", tag, $signed(itotal), expected));
+    end
+  endtask
+
+  task automatic test_phase_limit_total();
+    int stuck_values[3] = '{281, 400, 510};
+    int limit;
+    noise_lsb = 0.0;
+    limit = int'(cfg.oc_phase_limit);
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 160.0;
+    wait_settled(64);
+    check_total("healthy", 160 * NUM_CH);
+
+    // One sensor stuck over the limit, the others at their share
+    foreach (stuck_values[i]) begin
+      force_sample[0] = stuck_values[i];
+      force_en[0] = 1'b1;
+      wait_settled(64);
+      if ($signed(iavg[0]) != stuck_values[i]) begin
+        fail($sformatf("stuck at %0d: average %0d", stuck_values[i], $signed(iavg[0])));
+      end
+      check_total($sformatf("stuck at %0d", stuck_values[i]), limit + 160 * (NUM_CH - 1));
+    end
+
+    // A SHED channel does not lift the clip, an ACTIVE one under the limit does
+    current[NUM_CH-1] = 0.0;
+    role[NUM_CH-1] = ROLE_SHED;
+    for (int ch = 1; ch < NUM_CH - 1; ch++) current[ch] = 400.0;
+    force_sample[0] = 400;
+    wait_settled(64);
+    check_total("every ACTIVE phase over", 400 * (NUM_CH - 1));
+    role[NUM_CH-1] = ROLE_ACTIVE;
+    wait_settled(64);
+    check_total("one ACTIVE phase under", limit * (NUM_CH - 1));
+    force_en[0] = 1'b0;
+
+    // Rail overcurrent over every phase, and a rail overload under the limit
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = 400.0;
+    wait_settled(64);
+    check_total("rail over the limit", 400 * NUM_CH);
+    for (int ch = 0; ch < NUM_CH; ch++) current[ch] = real'(limit - 10);
+    wait_settled(64);
+    check_total("rail under the limit", (limit - 10) * NUM_CH);
+
+    // A limit of 511 or more never clips
+    cfg.oc_phase_limit = 10'd511;
+    current[0] = 500.0;
+    wait_settled(64);
+    check_total("limit 511", 500 + (limit - 10) * (NUM_CH - 1));
+  endtask
+
   task automatic test_upset();
     // An upset count copy is masked and the fault time is unchanged
     noise_lsb = 0.0;
@@ -1121,6 +1207,7 @@ module tb_balance;
       "neg_current": test_neg_current();
       "full_scale_cut": test_full_scale_cut();
       "full_scale_total": test_full_scale_total();
+      "phase_limit_total": test_phase_limit_total();
       "detect_modes": test_detect_modes();
       "detect_faults": test_detect_faults();
       "detect_takeover": test_detect_takeover();
