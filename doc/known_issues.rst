@@ -36,12 +36,40 @@ Small-build cases moved by the start-up timing
   14-byte mirror frames need, and a lone controller now listens 1 us longer
   before it claims. That moves every later event to another point of the
   switching period, and four small-build tests that passed before fail.
-  ``top_detect_stuck_6a_small`` and
-  ``top_detect_short_low_6a_small`` miss the 10 % share spread by 0.7 and
-  0.2 points, ``top_detect_short_low_24a_small`` peaks at 830.2 mV against
-  824 mV and ``top_transient_small_6_to_18`` settles in 33.2 us against
-  25 us, with a deeper undershoot from another loop state before the step.
-  These four were not traced further.
+  The first three sit close to their limits for the causes below, and the
+  start-up shift only moved them across.
+
+  ``top_detect_stuck_6a_small`` and ``top_detect_short_low_6a_small`` miss
+  the 10 % share spread by 0.7 and 0.2 points. At 2 A per phase one duty LSB
+  of trim moves a phase by about 0.5 A, and the testbench's phases need
+  trims near half an LSB, so the trim rounded to a whole LSB leaves the
+  shares up to about 12 % apart, depending on where each integrator stands.
+  After a shorted low side the trims also learn from the currents that
+  circulate between the remaining phases for about 30 periods, and at the
+  reset gain they have not unlearnt that 500 us after the fault. With the
+  fault moved to five points of the switching period, the stuck case misses
+  at one point, ``top_detect_open_6a_small`` at another and the shorted low
+  side case at four. A trim output whose mean over the periods equals the
+  integrator closes all of them, but it moves the 24 A cases below across
+  their limits, so it waits for the loop to be fixed.
+
+  ``top_detect_short_low_24a_small`` peaks at 830.2 mV against 824 mV.
+  After the retirement two phases carry the 24 A, their ripple peaks pass
+  ``oc_phase_limit`` and the DPWM ends their pulses early, so the output
+  sits near 781 mV for about 30 us while the compensator's integrator winds
+  up. Its conditional integration acts only on the duty clamps. Once the
+  spare has joined, the integrator holds the output near 830 mV for about
+  10 us while it unwinds. An integrator that does not rise while a phase is
+  at its current limit would take this case to about 810 mV, and it needs
+  the compensator's specification and reference model to change. The other
+  small-build fault cases at 24 A sit within a few millivolts of their
+  limits for the same reason (``top_detect_short_24a_small`` and
+  ``top_detect_short_step_small`` miss at one and two of the five fault
+  points).
+
+  ``top_transient_small_6_to_18`` settles in 33.2 us against 25 us, with a
+  deeper undershoot from another loop state before the step. It was not
+  traced further.
 
 Re-detection time after a takeover or a lone restart
   An open phase or a stuck sensor that a new or restarted owner wakes is
@@ -167,6 +195,13 @@ Detectors
     and open-phase detection need another ACTIVE phase. With ``stuck_en``
     cleared a sensor pinned at -512 is cut every period and never retired.
   * The detector override tests cover all-ons of one period only.
+  * The total takes an average over ``oc_phase_limit`` at the limit while
+    any ACTIVE average is under it. In a short of the output with one
+    sensor stuck low or open, the other phases then count at most
+    ``oc_phase_limit`` each, which with the reset fields stays under
+    ``oc_total_limit`` (5 x 280 = 1,400 against 1,440 in the large build,
+    2 x 280 = 560 against 720 in the small build), so undervoltage rather
+    than OC_TOTAL starts the hiccup. No test runs this double fault.
 
 Voting and pins
   * The pin flops decide ready from the synchronizers' first flops, so the
