@@ -182,8 +182,8 @@ first whole period (see Stuck sensor). In the small build at 24 A a sensor
 stuck at 400 (20 A) takes its average from 8 A toward 20 A within that
 time, and the unclipped total would pass the reset ``oc_total_limit`` of
 36 A and start a hiccup before the verdict. With the clip the stuck channel
-counts 14 A at most. The clip cannot hide a real overcurrent, for these
-reasons.
+counts 14 A at most. The clip hides no real overcurrent of a single fault,
+for these reasons.
 
 * The DPWM cuts a healthy phase pulse by pulse at ``oc_phase_limit``, so its
   average stays below the limit, and a rail overload with every phase under
@@ -193,7 +193,10 @@ reasons.
   flags, the overcurrent persistence and the detectors work on the samples,
   so such a phase is still cut, counted and retired.
 * In a short of the output every ACTIVE average goes above the limit, the
-  clip ends and the total follows the phases as before.
+  clip ends and the total follows the phases. If a second fault holds one
+  sensor under the limit, the other phases count at most
+  ``oc_phase_limit`` each, which with the reset fields stays under
+  ``oc_total_limit``, and undervoltage ends the short instead.
 
 The unit tests ``bal_phase_limit_total_large`` and ``_small`` check the
 clip against the averages, and ``top_detect_stuck_high_24a_small`` requires
