@@ -109,7 +109,7 @@ measured again on this one.
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within ±3 % | 794.4 to 808.2 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, phase shares | within 10 % of average | 1.8 % (1.1 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over 42 cases; four small-build cases fail (known issues) | `make test` (`top_detect_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over 42 cases; three small-build cases fail (known issues) | `make test` (`top_detect_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
@@ -117,10 +117,10 @@ measured again on this one.
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `_n7`) |
 | Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB there and 35 to 39 LSB at 1 A and in two other cases (known issues) | `make test` (`top_xs_handover_*`) |
 | Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
-| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.450 ns, 161,716 cells, 24,065 flops; small +0.738 ns, 123,294 cells, 18,801 flops | `make synth` |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.414 ns, 162,208 cells, 24,065 flops; small +0.790 ns, 123,286 cells, 18,801 flops | `make synth` |
 | Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
 | Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 149 killed, 2 proved equivalent with eqy, 1 waived, 20 survivors listed with their reasons | `make mutants` |
-| Tests | every test passes or is listed | 756 tests: 736 pass, 20 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
+| Tests | every test passes or is listed | 758 tests: 739 pass, 19 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
 | Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
 | Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
 | Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.486 ns (slow) and +5.974 ns (fast), hold +0.397 ns (slow) and +0.102 ns (fast); 4.78 mm2 core at 45.8 %, 146,307 cells, 18,801 flops; equivalence proved from a reset | `make pnr PNR_BUILDS=small` |
@@ -136,11 +136,13 @@ Each of these is described with its cause and its test in
   meets timing from the netlist built under the 20 % synthesis margin; from
   a netlist built without it an earlier layout missed by 0.456 ns on the SRAM
   macro's scrub write-back path.
-- Five small-build tests that passed before fail since the heartbeat
+- Four small-build tests that passed before fail since the heartbeat
   timeout's reset value went to 16 us, which moves every event to another
-  point of the switching period. One of them shows a gap in the
-  specification: a current sensor stuck between the per-phase limit and
-  full scale can start a hiccup before its phase is retired.
+  point of the switching period. Three of them sit close to their limits
+  for causes in the design: at 2 A per phase the balance trims' whole-LSB
+  output leaves the shares up to about 12 % apart, and at 24 A the
+  compensator's integrator winds up while two phases run at their current
+  limit after a retirement.
 - A planned handover's first duty step is 35 to 39 duty LSB against the 24
   the tests allow at 1 A, after a swap and with eight drifting phases, with
   the rail inside ±1 % and no pulse lost.
