@@ -307,6 +307,11 @@ module tk_tb_top;
         t = new(env);
         test = t;
       end
+      "telem_phases": begin
+        tk_test_telem_phases t;
+        t = new(env);
+        test = t;
+      end
       "load_step": begin
         tk_test_load_step t;
         t = new(env);

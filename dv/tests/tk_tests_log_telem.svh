@@ -321,3 +321,31 @@ class tk_test_log_telem extends tk_test;
   endtask
 
 endclass
+
+// Telemetry with every channel switching, so that the PHASE word of the last
+// channel is read against the plant as well
+class tk_test_telem_phases extends tk_test_log_telem;
+
+  function new(tk_env env);
+    super.new(env);
+    name = "telem_phases";
+  endfunction
+
+  virtual task run();
+    real took_us;
+
+    fork
+      measure_loop();
+    join_none
+
+    write_field_phase(env.num_ch, 0);
+    env.wait_us(2.0);
+    start_rail();
+    wait_pgood(2000.0, took_us);
+    env.plant.set_load(2.0 * active_count, 10.0);
+    env.wait_us(150.0);
+    check_telemetry();
+    check_pins("telem_phases");
+  endtask
+
+endclass
