@@ -1126,6 +1126,7 @@ module tb_balance;
       "detect_takeover": test_detect_takeover();
       "detect_open_light": test_detect_open_light();
       "detect_override": test_detect_override();
+      "detect_diode_frozen": test_detect_diode_frozen();
       "detect_pinned": test_detect_pinned();
       "detect_rail": test_detect_rail();
       "detect_upset": test_detect_upset();

@@ -1020,6 +1020,50 @@
     det_override_len = 0;
   endtask
 
+  // A sensor frozen while the rail runs in diode emulation. Such a period is
+  // not regular, so the stuck count clears at every tick and nothing fires.
+  // Once diode emulation ends the same sensor must be found within the plain
+  // bound, which shows that the frozen value was one the detector can see.
+  task automatic test_detect_diode_frozen();
+    int unsigned start;
+    int unsigned stuck_bound;
+    int unsigned waited;
+    det_setup();
+    set_load(4.0);
+    wait_tick(20);
+
+    seq_ctrl.diode_emul = 1'b1;
+    wait_tick(2);
+    det_fires.delete();
+    start_fault(1, "stuck", start);
+    wait_tick(4 * int'(SPEC_STUCK_PERIODS) + 4);
+    if (role[1] == ROLE_RETIRED || detector_events() != 0 || phase_fault != '0) begin
+      fail($sformatf("frozen sensor in diode emulation: %0d detector events, role %s",
+                     detector_events(), role[1].name()));
+    end
+
+    seq_ctrl.diode_emul = 1'b0;
+    start = cycle;
+    stuck_bound = (int'(SPEC_STUCK_PERIODS) + 2) * PERIOD + 4;
+    waited = 0;
+    while (role[1] != ROLE_RETIRED && waited < stuck_bound + 2 * PERIOD) begin
+      step();
+      waited++;
+    end
+    if (role[1] != ROLE_RETIRED) begin
+      fail($sformatf("frozen sensor not found %0d cycles after diode emulation ended", waited));
+    end else if (det_last_code[1] != FLT_STUCK) begin
+      fail($sformatf("frozen sensor raised %s", det_last_code[1].name()));
+    end else begin
+      $display("frozen sensor found %0d cycles after diode emulation ended",
+               det_last_fire_cycle[1] - start);
+    end
+    step(4);
+    clear_faults();
+    wait_tick(12);
+    expect_quiet("after diode emulation");
+  endtask
+
   // An open phase at the lightest specified load, 12 A in the large build,
   // where the five phases left carry 1.2 times the reset open_current. The
   // plant's phases cannot run that low in CCM, because the leading dead time
