@@ -43,6 +43,7 @@ interface tk_rail_if (
 
   // Internal observation points named by the specification
   duty_t [MAX_CH-1:0] chan_duty;
+  trim_t [MAX_CH-1:0] chan_trim;
   logic vloop_gate_en;
   logic bal_gate_en;
   logic scrub_gate_en;

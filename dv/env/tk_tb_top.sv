@@ -87,6 +87,7 @@ module tk_tb_top;
       assign rail_if.pad_bias_en[ch] = rail_if.drive_oe === 1'b1 ? stage_bias_en[ch] : 1'b0;
 `ifndef TK_GATE
       assign rail_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
+      assign rail_if.chan_trim[ch] = dut.bal_dpwm_trim[ch];
       assign obs_if.chan_duty[ch] = dut.dpwm_all_chan_duty[ch];
       assign obs_if.trim[ch] = dut.bal_dpwm_trim[ch];
       assign obs_if.correction[ch] = dut.u_dpwm.u_mixer.equal_corr[ch];
@@ -98,6 +99,7 @@ module tk_tb_top;
       assign obs_if.neg_limit[ch] = dut.bal_dpwm_neg_limit[ch];
 `else
       assign rail_if.chan_duty[ch] = '0;
+      assign rail_if.chan_trim[ch] = '0;
 `endif
     end else begin : g_unused
       assign rail_if.stage_pwm[ch] = 1'b0;
@@ -107,6 +109,7 @@ module tk_tb_top;
       assign rail_if.pad_pwm_en[ch] = 1'b0;
       assign rail_if.pad_bias_en[ch] = 1'b0;
       assign rail_if.chan_duty[ch] = '0;
+      assign rail_if.chan_trim[ch] = '0;
       assign obs_if.chan_duty[ch] = '0;
       assign obs_if.trim[ch] = '0;
       assign obs_if.correction[ch] = '0;

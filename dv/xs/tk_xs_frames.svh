@@ -390,6 +390,13 @@ class tk_xs_decoder;
     return sticky[ch] ? 6 : roles[3*ch+:3];
   endfunction
 
+  // Channel trim of the adopted image, bytes 17 to 29
+  function int image_trim(int unsigned ch);
+    logic [103:0] trims;
+    for (int i = 0; i < 13; i++) trims[8*i+:8] = image[17+i];
+    return int'($signed(trims[13*ch+:13]));
+  endfunction
+
   function int unsigned dropped_in_frame();
     return crc_errors + framing_errors + cut_frames + header_errors + role_errors;
   endfunction
