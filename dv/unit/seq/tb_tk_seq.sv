@@ -164,6 +164,11 @@ module tb_tk_seq;
   bit ready_forced;
   bit ready_force_value;
   int err_script[$];
+  // With pass_inflight a sample that the loop decided before a reference step
+  // arrives, valid and unseeded, when it falls due in the step's cycle
+  bit pass_inflight;
+  bit inflight;
+  int inflight_seen;
 
   always @(negedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +183,8 @@ module tb_tk_seq;
     end else begin
       plant.step(ctrl.run, ctrl.diode_emul, int'(adc_ref_code));
 
+      inflight = pass_inflight && ctrl.ref_step && adc_queue_due.size() > 0 &&
+          adc_queue_due[0] == cycle;
       if (ctrl.ref_step) begin
         discard_left = SETTLE_SAMPLES;
         seed_next = 1'b1;
@@ -194,7 +201,10 @@ module tb_tk_seq;
         int code;
         code = adc_queue_code.pop_front();
         void'(adc_queue_due.pop_front());
-        if (discard_left > 0) begin
+        if (inflight) begin
+          err_s2 <= '{valid: 1'b1, seed: 1'b0, err: adc_err_t'(code)};
+          inflight_seen++;
+        end else if (discard_left > 0) begin
           discard_left--;
         end else begin
           if (ctrl.state == SEQ_PREBIAS && err_script.size() > 0) code = err_script.pop_front();
@@ -1044,6 +1054,34 @@ module tb_tk_seq;
     end
   endtask
 
+  // A sample decided before the pre-bias step arrives in the step's cycle,
+  // valid and not the seed. The average must start after the seed all the
+  // same. The rail starts at every offset within the sample interval, so one
+  // entry into PREBIAS meets a sample.
+  task automatic test_prebias_inflight();
+    int entries_hit;
+    ready_delay_cycles = 0;
+    pass_inflight = 1'b1;
+    entries_hit = 0;
+    for (int offset = 0; offset < ADC_SAMPLE_CYCLES; offset++) begin
+      int seen_before;
+      while (cycle % ADC_SAMPLE_CYCLES != offset) @(negedge clk);
+      seen_before = inflight_seen;
+      plant.vout_mv = 400.0;
+      cfg.sw_en = 1'b1;
+      wait_state(SEQ_RAMP, 5000);
+      if (inflight_seen != seen_before) entries_hit++;
+      if (int'(adc_ref_code) != exp_vout) begin
+        fail($sformatf("offset %0d: ramp from %0d mV, model %0d", offset, adc_ref_code, exp_vout));
+      end
+      wait_state(SEQ_REGULATE, 100_000);
+      cfg.sw_en = 1'b0;
+      wait_state(SEQ_OFF, 100_000);
+    end
+    if (entries_hit == 0) fail("no entry into PREBIAS met a sample");
+    $display("%0d of %0d entries into PREBIAS met a sample", entries_hit, ADC_SAMPLE_CYCLES);
+  endtask
+
   // Margining: slew at the ramp rate, then every target exhaustively
   task automatic test_margin();
     int mismatches;
@@ -1868,6 +1906,7 @@ module tb_tk_seq;
       "reseed": test_reseed();
       "tracking": test_tracking();
       "prebias_round": test_prebias_round();
+      "prebias_inflight": test_prebias_inflight();
       "margin": test_margin();
       "pgood": test_pgood();
       "soft_stop": test_soft_stop();
