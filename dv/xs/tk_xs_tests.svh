@@ -919,6 +919,10 @@ function automatic tk_xs_test tk_xs_make_test(string name, tk_xs_env env);
       tk_xs_test_trim_mirror t = new(env);
       return t;
     end
+    "armed_silent": begin
+      tk_xs_test_armed_silent t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction

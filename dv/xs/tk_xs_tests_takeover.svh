@@ -211,3 +211,39 @@ class tk_xs_test_trim_mirror extends tk_xs_test;
   endtask
 
 endclass
+
+// The standby's frames stop reaching the owner right after its ACCEPT, so no
+// STATUS frame with role ARMED arrives within 10 us of the release instant.
+// The owner must cancel and keep the drive, and its next heartbeat disarms
+// the standby.
+class tk_xs_test_armed_silent extends tk_xs_test;
+
+  function new(tk_xs_env env);
+    super.new(env, "armed_silent");
+  endfunction
+
+  virtual task run();
+    realtime t_cmd;
+    int unsigned accepts;
+    standard_start(12.0);
+    band_start(0.01);
+    accepts = env.lnk[1].type_count[XS_ACCEPT_FRAME];
+    t_cmd = $realtime;
+    handover_command(0);
+    while (env.lnk[1].type_count[XS_ACCEPT_FRAME] == accepts && $realtime - t_cmd < 200us) begin
+      env.wait_cycles(1);
+    end
+    sb.check(env.lnk[1].type_count[XS_ACCEPT_FRAME] != accepts, "accept_sent",
+             "controller 1 sent no ACCEPT within 200 us");
+    env.lnk[1].drop_next = 1000;
+    env.wait_us(200.0);
+    env.lnk[1].drop_next = 0;
+    band_check("armed_silent", 0.01);
+    sb.check(env.model.oe_fall[0] < t_cmd, "owner_kept_drive", "controller 0 released the drive");
+    check_xs(0, "after_ctrl0", 5, 1 << XS_OWNER);
+    env.wait_us(100.0);
+    check_owner(0, "after");
+    check_xs(1, "after_ctrl1", -1, 1 << XS_STANDBY);
+  endtask
+
+endclass
