@@ -818,15 +818,27 @@ class tk_xs_test_handover_load_step extends tk_xs_test_handover;
     realtime t_cmd;
     realtime release_at;
     int differences[$];
+    real after_offer_us;
+    bit step_after_offer;
+    step_after_offer = $value$plusargs("step_after_offer_us=%f", after_offer_us);
     standard_start(12.0);
     check_xs(1, "before_ctrl1", -1, 1 << XS_STANDBY);
     check_image("before");
 
+    // The step comes 140 us after the command, or with +step_after_offer_us
+    // that long after the OFFER started
     t_cmd = $realtime;
     handover_command(0);
     fork
       begin
-        env.wait_us(140.0);
+        if (step_after_offer) begin
+          while (env.lnk[0].type_start[XS_OFFER_FRAME] <= t_cmd && $realtime - t_cmd < 300us) begin
+            env.wait_cycles(1);
+          end
+          env.wait_us(after_offer_us);
+        end else begin
+          env.wait_us(140.0);
+        end
         env.plant.set_load(36.0, 10.0);
       end
     join_none
