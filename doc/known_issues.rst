@@ -85,14 +85,22 @@ DPWM dither after a short shed
   DPWM part. The widths differ by one count. The testbench model follows the
   specification, so the DPWM is wrong, and the cause has not been found.
 
+Short pulse after an unplanned takeover
+  In Verilator, ``top_xs_trim_mirror`` (all eight phases switching at 48 A,
+  then the owner dies) shows a high pulse of 2 cycles on channel 3 after the
+  takeover, below ``min_on``, which ``tk_xs_checker`` reports. The
+  simulator's run of the same test has no such pulse, but it reported a
+  1-cycle pulse on channel 3 on the copy of mutant M189. The two simulators
+  draw different plant and ADC noise, so this looks like a weakness of the
+  takeover rather than of Verilator. It has not been traced.
+
 Mutants without a killing test
-  19 rows of ``dv/mutants/mutants.tsv`` survive and are listed with their
-  reasons: undefined bits of reset words and data registers loaded in every
-  cycle (likely equivalent, not proved), three rows that change only a
-  comment, cross-strap re-alignment rows that no passing test reaches, and
-  five rows not analysed. M039 is waived as equivalent by reasoning. Rows
-  M001 to M007 were drawn from a biased random source and stay by the
-  table's rule.
+  Two rows of ``dv/mutants/mutants.tsv`` survive and are listed with their
+  reasons: M100, whose backward wrap of the armed standby's release count no
+  planned handover reaches at the specified clock difference, and M163, not
+  analysed. Thirteen rows are proved equivalent with eqy, and M039 is waived
+  as equivalent by reasoning. Rows M001 to M007 were drawn from a biased
+  random source and stay by the table's rule.
 
 Features not finished
 ---------------------

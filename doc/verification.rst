@@ -567,6 +567,12 @@ overcurrent limit, as it should.
        within one scrub pass, the second is flagged in word 1 and logged as
        STORE_DED of the log
      - tolerances in the telemetry part, timestamps in order
+   * - ``top_telem_phases``, ``top_telem_phases_small``
+     - Every channel ACTIVE and no spare, 2 A per phase and a step to 5 A
+       per phase, and the telemetry window read as in ``top_log_telem``, so
+       that the ``PHASE`` word of the last channel is read against the plant
+       as well
+     - tolerances in the telemetry part
    * - ``top_ov_ccm``, ``top_ov_ccm_hold_timeout``, ``top_ov_ccm_small``
      - Overvoltage in CCM regulation at 1 A per phase: a load of -80 A
        (-45 A in the small build) for 10 us pushes the output over
@@ -1995,6 +2001,27 @@ turn-on, less one.
        because the step itself leaves it.
      - the sixth smallest difference at most 24 duty LSB, the planned
        handover's duty step
+   * - ``top_xs_handover_load_step_after_offer``
+     - As ``top_xs_handover_load_step``, with the load step 20 us after the
+       OFFER started (``+step_after_offer_us=20``), so that the standby
+       adopts sets taken after the step before the release
+     - as ``top_xs_handover_load_step``
+   * - ``top_xs_armed_silent``
+     - ``CMD.handover`` at 12 A, and every frame of controller 1 after its
+       ACCEPT is dropped for 200 us, so no STATUS frame with role ARMED
+       reaches the owner before the release instant. Controller 0 must keep
+       the drive and show ``handover_result`` 5, and controller 1 must be
+       STANDBY again.
+     - ±1 % through the window
+   * - ``top_xs_trim_mirror``, ``_small``
+     - Every channel ACTIVE and no spare, 6 A per phase, and the last
+       channel's resistance set to 1 mOhm, so that its trim is well off
+       zero. For 1.2 ms every set that controller 1 adopts must carry, for
+       every channel, a trim that the owner's ``bal_dpwm_trim`` showed in
+       the 400 us before, within one LSB. Then the owner dies, and each
+       channel whose image trim is at least 2 LSB off zero must show that
+       trim, within one LSB, as its first non-zero trim on the new owner.
+     - at least 10 sets checked, the last channel's trim at least 4 LSB
    * - ``top_xs_takeover_during_swap``
      - At 24 A phase 2 loses its ready, and phase 3 3 us after phase 2's
        bias is off, so one spare is waking and a second is demanded. The
@@ -2524,82 +2551,132 @@ Results
 Rows M050 to M209 (160 rows) were drawn over every file at once and
 committed before they were run. Twelve of them did not build (an enum value
 that another name already holds, or a width that no longer fits) and left
-the table. The figures below were measured by ``scripts/mutants.py hunt``
-(both sets) and confirmed by ``make mutants`` on the whole table.
+the table, and nineteen more left when later work rewrote their lines, M057
+and M199 among them. The killing tests were found by ``scripts/mutants.py
+hunt`` (both sets) and, for the rows that survived the hunt, by tests written
+for them. The figures below are those of ``make mutants`` with ``JOBS=1`` on
+this revision, and the proofs are those of ``make mutants-eqy``, which proved
+all 13.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 70 30
 
    * - Rows
-     - Drawn now
-     - Earlier
-     - Table
+     - Count
    * - Rows in the table
-     - 148
-     - 43
-     - 191
-   * - Killed by a test of the unit or of the fixed top-level set
-     - 123
-     - 42
-     - 165
-   * - Killed by the second set (``EXTRA_SET``)
-     - 2
-     - 0
-     - 2
-   * - Killed by a new test
-     - 1
-     - 0
-     - 1
+     - 172
+   * - Killed
+     - 156
    * - Proved equivalent with eqy (``make mutants-eqy``)
-     - 3
-     - 0
-     - 3
+     - 13
    * - Waived
-     - 0
-     - 1
      - 1
    * - Surviving, listed in ``dv/known_issues.txt``
-     - 19
+     - 2
+   * - Failed
      - 0
-     - 19
 
-The killing tests of the earlier rows were named when those rows were drawn.
-M076 is killed by ``top_xs_handover_load_step`` and M202 by
-``top_xs_link_ber``. M111 (the sequencer's sign extension of the total
-current) is killed by ``seq_xs_resume_full_scale``, which drives a total
-current near both ends of its range during a ramp from the measured output.
-``cfg_reset_codes`` was written for the reset-word rows M087 and M114 and
-checks that the stored codewords after reset hold the specification's reset
-values. It passes on both copies, so those rows still survive.
+Rows that the hunt left alive are killed by these tests, each of which
+passes on the design:
 
-M105 and M136 change only the capacity guard of the SECDED encoder, which
-nothing else reads. ``dv/mutants/M105.eqy`` and ``M136.eqy`` prove
-``tk_secded_enc`` equal to the original at the three data widths that the
-design uses (18, 32 and 57 bits, through ``dv/mutants/tk_secded_widths.sv``).
-M199 widens the sequencer's target by one more bit before the sum is cut to
-its width, and ``dv/mutants/M199.eqy`` proves ``tk_seq`` equal to the
-original at its default parameters. Its line later changed and the row left
-the table with its proof.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 56
 
-The surviving rows fall into four groups, each row with its reason in
-``dv/known_issues.txt``:
+   * - Row
+     - Test
+     - What it checks
+   * - M111
+     - ``seq_xs_resume_full_scale``
+     - A total current near both ends of its range during a ramp from the
+       measured output
+   * - M131
+     - ``seq_prebias_inflight``
+     - A sample that the loop decided before the pre-bias step arrives in the
+       step's cycle, valid and not the seed, and the average must still start
+       after the seed. The start is repeated at every offset within the
+       sample interval, so that one entry into PREBIAS meets a sample.
+   * - M204
+     - ``bal_detect_diode_frozen_large``, ``_small``
+     - A sensor frozen while the rail runs in diode emulation must not be
+       counted, because no such period is regular, and must be found within
+       the plain bound once diode emulation ends
+   * - M169
+     - ``top_telem_phases``, ``_small``
+     - The ``PHASE`` word of every channel with all phases switching,
+       against the plant, with the bands of ``top_log_telem``
+   * - M189
+     - ``top_xs_trim_mirror``, ``_small``
+     - Every phase switches and the last has a third of the others'
+       resistance. Each adopted image must carry trims that the owner showed
+       in the 400 us before it, and after the owner dies the first non-zero
+       trim of each channel on the new owner must be the image's, within one
+       LSB.
+   * - M086
+     - ``top_xs_armed_silent``
+     - The standby's frames are dropped after its ACCEPT, so the owner must
+       cancel (result 5) and keep the drive
+   * - M076
+     - ``top_xs_handover_load_step_after_offer``
+     - A load step 20 us after the OFFER, and both loop words read before
+       the release. The median difference is 0 LSB on the design and 37 on
+       the copy, against 24.
 
-* Likely equivalent but not proved: undefined bits of reset words (M087,
-  M114, M123, M208), data registers loaded in every cycle where they are
-  read only with a valid flag (M093, M135). An eqy run on ``tk_cfg_apb`` for
-  M078 ended undecided.
-* Changes only in a trailing comment (M173, M184, M190). The draw now leaves
-  comments alone.
-* Behaviour that no passing test reaches: the cross-strap re-alignment
-  (M066, M100), the standby's x0 mark (M076, whose killing test now fails on
-  the design itself), the owner's armed age (M086, whose killing test changed
-  meaning with the rule that a period commit no longer disarms the armed
-  standby) and the pre-bias count's seed (M131).
-* Not analysed in the time: M120, M163, M169, M189 and M204.
+M066 is killed by ``top_xs_handover_step_release``, which the hunt sets did
+not hold. The copy settles after the load step in 25.45 us against the 25 us
+limit (15.4 us on the design), so that kill has little margin.
 
-Every killing test is a unit test apart from M202, which uses a
-two-controller test. On this revision ``make mutants`` runs 172 rows in about
-2 minutes on 4 jobs: 149 killed, 2 proved equivalent, 1 waived and 20 listed
-survivors, 0 failed. Nineteen rows left the table when later work rewrote
-their lines, M057 and M199 among them.
+Every proof runs eqy on fresh copies of ``rtl/`` and compares the outputs at
+the ports of the module it names. A partition that stays undecided fails the
+proof. Internal registers that differ between the two sides by design of the
+row are left unmatched, so that the proof follows them to the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rows
+     - Proof
+   * - M087, M114, M123, M208
+     - Each sets an undefined bit of a reset word, which ``cfg_reset_value``
+       masks with the register's write mask. ``dv/mutants/tk_reset_words.sv``
+       gives every reset word of both builds at its ports.
+   * - M173, M184, M190
+     - Each changes only a comment of ``rtl/pkg/tk_coef_pkg.sv``.
+       ``dv/mutants/tk_coef_words.sv`` gives both reset coefficient banks.
+   * - M078
+     - ``tk_cfg_apb``. The global decode differs only at 0x040, where the
+       shadow decode holds as well. Cut at the matched nets, the shadow decode
+       would be a free input, so the module is proved as one partition.
+   * - M120
+     - ``tk_protect_log``, with the SRAM macro as a black box
+       (``dv/mutants/tk_sram_stub.sv``) and the host-read registers and the
+       busy flag unmatched
+   * - M135
+     - The scheduler's preload register differs while its valid bit is low,
+       which ``tk_vloop_sched``'s own ports show. The proof therefore takes
+       ``tk_vloop``, the smallest module that also holds the register's
+       readers, and compares its ports.
+   * - M093
+     - The sequencer's feed-forward step register differs while its valid
+       bit is low. The sequencer part gives ``seq_vloop_ff`` as a one-cycle
+       valid with the step, so ``dv/mutants/tk_seq_ff_view.sv`` passes every
+       port of ``tk_seq`` through and shows the step only with its valid bit.
+   * - M105, M136
+     - Each changes only the capacity guard of the SECDED encoder.
+       ``dv/mutants/tk_secded_widths.sv`` gives ``tk_secded_enc`` at the
+       three data widths that the design uses (18, 32 and 57 bits).
+
+Two rows survive, each with its reason in ``dv/known_issues.txt``. M100
+counts a backward wrap of the armed standby's release count the wrong way.
+By the alignment rule, the MIRROR parts that a handing-over owner sends never
+re-align the count just under the period end at any period from 96 to 255
+counts, except where the standby would be two cycles ahead. Only a RETIRE
+during the handover or an owner STATUS without a part would do it, at 242 or
+182 counts. Plain planned handovers at 162, 182, 226 and 242 counts with
++-1,000 ppm all completed on the copy, and no test was added. M163 (an enable of the DPWM mixer stuck at 1) has not
+been analysed.
+
+On this revision ``make mutants`` runs the 172 rows in about 8 minutes on one
+job.

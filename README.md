@@ -119,7 +119,7 @@ measured again on this one.
 | Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
 | Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.450 ns, 161,716 cells, 24,065 flops; small +0.738 ns, 123,294 cells, 18,801 flops | `make synth` |
 | Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
-| Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 149 killed, 2 proved equivalent with eqy, 1 waived, 20 survivors listed with their reasons | `make mutants` |
+| Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 156 killed, 13 proved equivalent with eqy, 1 waived, 2 survivors listed with their reasons | `make mutants` |
 | Tests | every test passes or is listed | 756 tests: 736 pass, 20 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
 | Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
 | Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
@@ -153,6 +153,7 @@ Each of these is described with its cause and its test in
 - Coverage is not in CI and was not run on this revision. The ownership
   proof is bounded and a phase fault in the takeover cycle can be lost
   (`drive_gate_fault`).
-- 20 mutants survive without a killing test or a proof.
+- 2 mutants survive without a killing test or a proof (M100, which no planned
+  handover reaches at the specified clock difference, and M163, not analysed).
 - RETIRED roles are lost on a reset of a lone controller unless the host
   writes `RETIRE` again.
