@@ -724,11 +724,14 @@ and the fault log.
      - spread within 10 % and halved
    * - Limits and full scale
      - ``bal_overcurrent_*``, ``bal_neg_current_*``,
-       ``bal_full_scale_cut_*``, ``bal_full_scale_total_*``
+       ``bal_full_scale_cut_*``, ``bal_full_scale_total_*``,
+       ``bal_phase_limit_total_*``
      - Per-phase level flag and persistence count, ripple peaks that never
        fault, a sensor pinned at 511 retired with the stuck detector off.
        One NEG_CURRENT event per period. A full-scale sample cuts the channel
-       and leaves the average and the total alone.
+       and leaves the average and the total alone. An average over
+       ``oc_phase_limit`` counts as the limit in the total unless every
+       ACTIVE average is over it.
      - exact against the model
    * - Clock gate
      - ``bal_gate_large``, ``bal_gate_small``, ``bal_gate_shed_*``
@@ -738,9 +741,10 @@ and the fault log.
      - ``bal_detect_modes_*``, ``bal_detect_faults_*``,
        ``bal_detect_open_light_*``, ``bal_detect_pinned_*``,
        ``bal_detect_rail_*``, ``bal_detect_override_*``,
-       ``bal_detect_takeover_*``
+       ``bal_detect_takeover_*``, ``bal_detect_diode_frozen_*``
      - Healthy phases through every mode of the detector table with no
-       decision. Every fault kind on several channels and loads, with the
+       decision. A sensor frozen in diode emulation is not counted until
+       the regular periods resume. Every fault kind on several channels and loads, with the
        exact cycle and value from the model. An open phase at the lightest
        load. Sensors pinned at either end. Rail faults that drive every phase
        into the limit and retire none. Counts held through an all-on and a
@@ -873,10 +877,11 @@ specification (doc/interface/seq.rst).
    * - Starts
      - ``seq_start_0v``, ``seq_prebias_400``, ``seq_prebias_860``,
        ``seq_prebias_round``, ``seq_prebias_refresh``, ``seq_reseed``,
-       ``seq_prebias_timeout``
+       ``seq_prebias_timeout``, ``seq_prebias_inflight``
      - Up-ramp in diode emulation from 0 V, pre-biased starts below and
        above target, the average's rounding and refresh, two ``ref_step``
-       pulses per start, the start time-out
+       pulses per start, the start time-out, a valid sample that is not the
+       seed arriving in the pre-bias step's cycle
      - exact against the scoreboard
    * - Tracking and margining
      - ``seq_tracking``, ``seq_tracking_step``, ``seq_tracking_sink``,
@@ -1051,9 +1056,11 @@ cases are tabled in doc/interface/telemetry.rst.
        gives whole pulses only, with the enable moving in both phases.
      - exact
    * - Against the plant
-     - ``top_log_telem``, ``top_log_telem_small``
+     - ``top_log_telem``, ``top_log_telem_small``, ``top_telem_phases``,
+       ``top_telem_phases_small``
      - A 200 us window with a load step against the plant's own
-       measurement, and the sample count
+       measurement, and the sample count. With every channel ACTIVE and no
+       spare, the ``PHASE`` word of every channel.
      - charge and energy 3 %, 3 samples, ``VOUT_AVG`` 5 mV, extremes 4 mV,
        ``IOUT_AVG`` 5 % + 0.5 A, per phase 10 % + 0.5 A, 1.5 degC
    * - Gate enables at 1 A
@@ -1173,10 +1180,11 @@ protocol on the shared rail.
    * - Handover in other states
      - ``top_xs_handover_after_swap``, ``top_xs_handover_n8_drift``,
        ``top_xs_handover_load_step``, ``top_xs_handover_skip``,
-       ``top_xs_handover_pgood``
+       ``top_xs_handover_pgood``, ``top_xs_handover_load_step_after_offer``
      - After a spare swap, with eight phases at 1,000 ppm, with a load step
-       140 us after the command (loop words of both controllers compared
-       before the release), in pulse skipping, and the ``pgood`` hand-off
+       140 us after the command or 20 us after the OFFER (loop words of both
+       controllers compared before the release), in pulse skipping, and the
+       ``pgood`` hand-off
      - ±1 % (±3 % in skipping), 24 LSB, ``pgood`` gap under 100 us
    * - Handover refused or cancelled
      - ``top_xs_handover_refused_*``, ``top_xs_lost_offer``,
@@ -1184,19 +1192,23 @@ protocol on the shared rail.
        ``top_xs_handover_standby_reset``,
        ``top_xs_handover_period_change``,
        ``top_xs_handover_fault_at_release``,
-       ``top_xs_retire_before_release``, ``top_xs_verify_mask_differs``
-     - No twin, a configuration mismatch, a lost or late token, a reset
-       standby, a period change, a fault at or before the release and
-       different retire masks. The owner keeps the drive with result 3, 4
+       ``top_xs_retire_before_release``, ``top_xs_verify_mask_differs``,
+       ``top_xs_armed_silent``
+     - No twin, a configuration mismatch, a lost or late token, no ARMED
+       STATUS from the standby after its ACCEPT, a reset standby, a period
+       change, a fault at or before the release and different retire masks. The owner keeps the drive with result 3, 4
        or 5 and the standby never claims.
      - ±1 % (±3 % with a fault)
    * - Unplanned takeover
      - ``top_xs_death_*``, ``top_xs_takeover_*``, ``xs_image_age``,
        ``top_xs_verify_reclaim_dead_standby``,
-       ``top_xs_verify_mask_takeover``
+       ``top_xs_verify_mask_takeover``, ``top_xs_trim_mirror``,
+       ``top_xs_trim_mirror_small``
      - The owner loses power at 1 to 48 A, armed, with bias lost, during a
        swap, with a stopped rail or a latched image, or with an image near
-       its age limit after corrupted MIRROR frames.
+       its age limit after corrupted MIRROR frames. With every phase
+       switching, the trims of each adopted image and the new owner's first
+       trims against the owner's.
        Claim time, ``pgood`` timing, roles and result 6, the retired and
        masked channels never driven, and the old owner's reclaim when the
        armed standby dies.
@@ -1502,9 +1514,92 @@ reason.
        and a listed survivor are reported without failing, and any other row
        that is not killed fails the target.
 
-Result of ``make mutants`` on this revision: 172 rows, 149 killed, 2 proved
-equivalent with eqy, 1 waived and 20 survivors listed in
+Result of ``make mutants`` on this revision: 172 rows, 156 killed, 14 proved
+equivalent with eqy, 1 waived and 1 survivor listed in
 ``dv/known_issues.txt``.
+
+Rows that the hunt left alive are killed by tests written for them, each of
+which passes on the design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Row
+     - Test
+     - What it reaches
+   * - M066
+     - ``top_xs_handover_step_release``
+     - A load step just before the release, which moves the standby's
+       re-alignment on the frames after the OFFER
+   * - M076
+     - ``top_xs_handover_load_step_after_offer``
+     - A load step after the OFFER, so the standby's x0 mark decides its
+       loop word at the release
+   * - M086
+     - ``top_xs_armed_silent``
+     - No ARMED STATUS reaches the owner, which must cancel
+   * - M111
+     - ``seq_xs_resume_full_scale``
+     - A total current near both ends of its range during a ramp from the
+       measured output
+   * - M131
+     - ``seq_prebias_inflight``
+     - A valid sample that is not the seed arrives in the pre-bias step's
+       cycle
+   * - M169
+     - ``top_telem_phases``, ``_small``
+     - The ``PHASE`` word of every channel with all phases switching
+   * - M189
+     - ``top_xs_trim_mirror``, ``_small``
+     - The trims of every channel in each adopted image and on the new
+       owner
+   * - M204
+     - ``bal_detect_diode_frozen_large``, ``_small``
+     - A sensor frozen in diode emulation, not counted until it ends
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rows
+     - Proof with eqy
+   * - M087, M114, M123, M208
+     - Each sets an undefined bit of a reset word, which ``cfg_reset_value``
+       masks with the register's write mask. ``dv/mutants/tk_reset_words.sv``
+       gives every reset word of both builds at its ports.
+   * - M173, M184, M190
+     - Each changes only a comment of ``rtl/pkg/tk_coef_pkg.sv``.
+       ``dv/mutants/tk_coef_words.sv`` gives both reset coefficient banks.
+   * - M078
+     - ``tk_cfg_apb``, as one partition, because cut at the matched nets the
+       shadow decode would be a free input
+   * - M120
+     - ``tk_protect_log``, with the SRAM macro as a black box
+       (``dv/mutants/tk_sram_stub.sv``) and the host-read registers and the
+       busy flag unmatched
+   * - M135
+     - ``tk_vloop``, the smallest module that holds the scheduler's preload
+       register and its readers, because the scheduler's own ports show the
+       register while its valid bit is low
+   * - M093
+     - ``tk_seq`` through ``dv/mutants/tk_seq_ff_view.sv``, which passes
+       every port through and shows the feed-forward step only with its
+       valid bit, as the sequencer part defines ``seq_vloop_ff``
+   * - M105, M136
+     - ``tk_secded_enc`` at the three data widths of the design (18, 32 and
+       57 bits, ``dv/mutants/tk_secded_widths.sv``), because each changes
+       only the encoder's capacity guard
+   * - M163
+     - ``tk_dpwm_mixer`` of the large build, with the sample correction's
+       step and ``tick_d[4]`` unmatched
+
+M100, the survivor, counts a backward wrap of the armed standby's release
+count the wrong way. By the alignment rule the MIRROR parts that a
+handing-over owner sends never re-align the count just under the period end
+at any period from 96 to 255 counts, and only a RETIRE during the handover
+or an owner STATUS without a part would. Planned handovers at 162, 182, 226
+and 242 counts with ±1,000 ppm all completed on the copy.
 
 Proofs
 ------
