@@ -17,12 +17,16 @@ module tk_redund_own_formal
     parameter int unsigned TICK_GAP = 2,
     // A synchronizer sample may resolve to the old line level
     parameter bit META = 1'b0,
-    // Cover the states of a planned handover too, which need the owner's
-    // 656-cycle acknowledgement wait
+    // Cover every state, the planned handover's included, which need the
+    // owner's 656-cycle acknowledgement wait
     parameter bit COVER_HANDOVER = 1'b0,
+    // Cover the drop, the stop limit and the disarm instead
+    parameter bit COVER_DROP = 1'b0,
     // Cycles a frame may stay in flight before it is delivered or lost, or
     // no bound when zero
-    parameter int unsigned FLIGHT_MAX = 0
+    parameter int unsigned FLIGHT_MAX = 0,
+    // Shortest period the unit passes to the ownership machine
+    parameter int unsigned PERIOD_MIN = 96
 ) (
     input logic clk,
     input logic [1:0] rst_n,
@@ -90,6 +94,9 @@ module tk_redund_own_formal
   logic [1:0] dropped;
   logic [1:0] stop_limit;
   logic [1:0] armed_claim;
+  logic [1:0] disarm;
+  logic [1:0] ack_free;
+  logic [1:0] armed_free;
 
   // Every trace starts with both twins in reset
   always_ff @(posedge clk) begin
@@ -136,6 +143,11 @@ module tk_redund_own_formal
       if (tick_us[twin]) begin
         a_tick_gap : assume (tick_gap_q >= 8'(TICK_GAP - 1));
       end
+    end
+
+    // Period as clamped by the unit
+    always_comb begin
+      a_period_min : assume (period[twin] >= 8'(PERIOD_MIN));
     end
 
     // A line edge seen at once or one cycle late
@@ -284,6 +296,13 @@ module tk_redund_own_formal
     assign dropped[twin] = own_state[twin] == 4'd1 && u_own.ctrl_q.reclaim;
     assign stop_limit[twin] = own_state[twin] == 4'd13 && u_own.ctrl_q.step == u_own.drop_limit - 9'd1;
     assign armed_claim[twin] = own_state[twin] == 4'd7 && u_own.ctrl_q.planned;
+    assign disarm[twin] = own_state[twin] == 4'd2 && u_own.ctrl_q.passed &&
+        u_own.ctrl_q.step == u_own.drop_limit + 9'd12;
+
+    // Ages that a trace shorter than the wait cannot count to, so they show
+    // that the long set frees the right bits
+    assign ack_free[twin] = u_own.ctrl_q.ack_age >= 10'd656;
+    assign armed_free[twin] = u_own.ctrl_q.armed_age >= 10'd800;
   end
 
   // At most one owner, at most one driver
@@ -297,7 +316,7 @@ module tk_redund_own_formal
     return state[0] == value || state[1] == value;
   endfunction
 
-  if (!COVER_HANDOVER) begin : g_claim
+  if (!COVER_HANDOVER && !COVER_DROP) begin : g_claim
     always_comb begin
       c_listen : cover (started_q && rst_n == 2'b11 && either_in(own_state, 4'd0));
       c_standby : cover (either_in(own_state, 4'd1));
@@ -316,13 +335,31 @@ module tk_redund_own_formal
 
   if (COVER_HANDOVER) begin : g_handover
     always_comb begin
+      c_ack_free : cover (ack_free != 2'b00);
+      c_armed_free : cover (armed_free != 2'b00);
+      c_listen : cover (started_q && rst_n == 2'b11 && either_in(own_state, 4'd0));
+      c_standby : cover (either_in(own_state, 4'd1));
       c_armed : cover (either_in(own_state, 4'd2));
+      c_pulse : cover (either_in(own_state, 4'd3));
+      c_drain : cover (either_in(own_state, 4'd4));
+      c_window : cover (either_in(own_state, 4'd5));
+      c_confirm : cover (either_in(own_state, 4'd6));
+      c_owner_state : cover (either_in(own_state, 4'd7));
+      c_check : cover (either_in(own_state, 4'd8));
+      c_send_set : cover (either_in(own_state, 4'd9));
+      c_wait_ack : cover (either_in(own_state, 4'd10));
       c_offer : cover (either_in(own_state, 4'd11));
       c_handing : cover (either_in(own_state, 4'd12));
       c_stop : cover (either_in(own_state, 4'd13));
-      c_dropped : cover (dropped != 2'b00);
-      c_stop_limit : cover (stop_limit != 2'b00);
       c_armed_claim : cover (armed_claim != 2'b00);
+    end
+  end
+
+  if (COVER_DROP) begin : g_drop
+    always_comb begin
+      c_stop_limit : cover (stop_limit != 2'b00);
+      c_dropped : cover (dropped != 2'b00);
+      c_disarm : cover (disarm != 2'b00);
     end
   end
 
