@@ -11,7 +11,11 @@ import sys
 from pathlib import Path
 
 # Tools the proofs call, through SymbiYosys
-TOOLS = ("sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2", "bitwuzla")
+TOOLS = ("sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2", "bitwuzla", "btormc")
+
+# A known failure whose reason starts with "undecided" excuses only these, so
+# a counterexample found by that task still fails the run
+UNDECIDED = ("TIMEOUT", "UNKNOWN")
 
 
 def parse_args():
@@ -115,7 +119,7 @@ def main():
                 failed.append(name)
             else:
                 print(f"PASS  {name}")
-        elif name in known:
+        elif name in known and (status in UNDECIDED or not known[name].startswith("undecided")):
             print(f"{status:5} {name}{note}, known failure: {known[name]}")
         else:
             print(f"{status:5} {name}{note}")
