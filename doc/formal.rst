@@ -19,9 +19,13 @@ machine and the registers of the compensator).
 through ``scripts/formal.py``. A task that fails, ends undecided, times out
 or cannot run because a tool is missing fails the target. The one exception
 is a task listed with its reason in ``dv/formal/known_failures.txt``, which
-is run and reported but does not fail the target. A full proof uses the PDR
-engine of ABC, which finds an inductive invariant by itself, or k-induction
-when the property relates each register to its value one cycle earlier.
+is run and reported but does not fail the target. A listed reason that
+starts with "undecided" excuses only a time-out or an unknown result, so a
+counterexample from that task still fails the target. ``make formal-long``
+runs the tasks of ``dv/formal/long`` in the same way, with their own list.
+A full proof uses the PDR engine of ABC, which finds an inductive invariant
+by itself, or k-induction when the property relates each register to its
+value one cycle earlier.
 Where neither converged, the task is a bounded model check from reset, and
 its depth is given below. A ``cover`` task runs next to every proof and must
 reach each cover statement, so that no property holds only because its
@@ -102,11 +106,10 @@ Proofs
      - The same properties through a planned handover, with the
        acknowledgement and armed ages free and frames delivered within 4
        cycles
-     - Bounded, 100 cycles (``make formal-long``)
-     - No counterexample (``bmc`` in 650 s, ``meta`` in 452 s) on the RTL
-       before the drop limit was taken from the stop span. Not run on this
-       revision, whose ownership state has another layout than the free
-       bits of the long set name
+     - Bounded, 170 cycles (``make formal-long``), and PDR
+     - Undecided. No counterexample in cycles 0 to 120 when the 40-minute
+       limit stopped the bounded check, PDR stopped after 21 minutes. One
+       late sample checked to 100 cycles (see Drive ownership)
 
 Run times
 ---------
@@ -187,29 +190,65 @@ limit, and it stops once every cover statement is reached.
    * - ``redund_own_bmc``
      - No counterexample
      - 40
-     - 30
+     - 38
    * - ``redund_own_meta``
      - No counterexample
      - 40
-     - 37
+     - 50
    * - ``redund_own_cover``
      - Reached
      - 30
-     - 103
+     - 99
 
 The 18 tasks took 2 minutes 16 seconds of wall time in all. On a machine
-loaded by other jobs the same run took 8 minutes 18 seconds. The
-compensator's proof spends most of its time on the two multipliers.
+loaded by other jobs the same run took 8 minutes 18 seconds. The three
+``redund_own`` rows come from a serial run (``make formal JOBS=1``) on a
+machine loaded by other jobs, in which the 18 tasks took 7 minutes 35
+seconds. The compensator's proof spends most of its time on the two
+multipliers.
+
+The long set's tasks were run one by one with SymbiYosys, at most two at a
+time, on the same loaded machine (a load average of 60 to 80 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 12 24
+
+   * - Task
+     - Result
+     - Depth
+     - Time (s)
+   * - ``redund_own_handover_bmc``
+     - Undecided, no counterexample to cycle 120
+     - 170
+     - 2,400 (limit)
+   * - ``redund_own_handover_prove``
+     - Undecided, stopped at frame 95
+     - Full
+     - 1,256 (stopped)
+   * - ``redund_own_handover_meta``
+     - No counterexample
+     - 100
+     - 458
+   * - ``redund_own_handover_cover``
+     - Reached
+     - 40
+     - 1,169
+   * - ``redund_own_handover_cover_drop``
+     - Reached
+     - 72
+     - 747
+   * - ``redund_own_handover_bmc_any_delay``
+     - Fails (known), two owners in step 72
+     - 100
+     - 141
 
 Sizes and what is cut
 ---------------------
 
 The voted register is proved at 3 bits. The script inverts the output of
 each copy flop, one bit at a time, under a free select input, which is what
-an upset between two clock edges does to every reader of the copy. Because
-that proof covers the voter in full, the ownership harness replaces every
-voted register with a single flop (``tk_tmr_reg_single.sv``, a module of the
-same name), which keeps its state a third of the size.
+an upset between two clock edges does to every reader of the copy.
 
 The DPWM channel has every input free in every cycle, the master count and
 the duty word included, because the guard must hold its bounds whatever its
@@ -303,17 +342,56 @@ accept when the frame starts and delivers it any number of cycles later or
 loses it. A frame is delivered at its end, so a reset of its sender before
 then cuts it and it is lost, as a short frame fails its check at the
 receiver. Resets, microsecond ticks (at least two cycles apart), the
-handover request and every other input of the state machines are free, and
-the timing fields are small (holdoff 1, heartbeat timeout 2 and offer
-time-out 2 ticks, ``release_periods`` 8, the smallest value that passes the
-handover rule with an 8-bit period). The link layer, the mirror and the
-scheduler are cut, together with the frame contents other than type, role
-and set number, a clock difference between the twins, and a pad that
-fails. The other payload bytes of a frame are free, so the period and the
-``release_periods`` byte of the OFFER take any value, while the OFFER's stop
-span is the one its sender computed. Each twin's dead time, minimum times
-and duty clamp are free in every cycle, so a commit of them can fall into
-any step of a handover.
+handover request and every other input of the state machines are free. The
+link layer, the mirror and the scheduler are cut, together with the frame
+contents other than type, role, set number and stop span, a clock
+difference between the twins, and a pad that fails. The other payload bytes
+of a frame are free, so the period and the ``release_periods`` byte of the
+OFFER take any value, while the OFFER's stop span is the one its sender
+computed at the acknowledgement.
+
+The timing fields are held to these values and ranges:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Field
+     - Harness
+     - Why
+   * - ``period``
+     - 96 to 255, free in every cycle (``a_period_min``)
+     - The unit passes a lower register value on as 96
+   * - ``dead_time``, ``min_on``, ``min_off``, ``duty_min``, ``duty_max``
+     - Any value of the field, free in every cycle
+     - A commit can fall into any step of a handover
+   * - ``holdoff_us``, ``hb_timeout_us``, ``offer_timeout_us``
+     - 1, 2 and 2 ticks
+     - Below the chip's smallest safe heartbeat timeout of 16 us, to keep
+       the traces short. Frames may be lost anyway, and ticks come at least
+       two cycles apart, so the heartbeat timeout can run out at any time
+       from four cycles after the last heartbeat
+   * - ``release_periods``
+     - 8
+     - Passes the handover rule from a period of 130 counts
+   * - Stop span, drop limit L
+     - 16 to 253, L = 20 to 257
+     - Follow from the period and dead time. The smallest span has a period
+       of 96, dead time 15 and ``min_off`` 63
+
+The handover rule is checked at the request, so a trace can request at a
+period of 130 and commit a period of 96 before the acknowledgement, which
+gives the smallest drop limit of 20.
+
+Inside this harness each voted register of the ownership machine (the state
+``u_ctrl``, ``u_claim``, ``u_oe`` and ``u_takeover``) is a single flop per
+bit (``tk_tmr_reg_single.sv``, a module of the same name), which keeps its
+state a third of the size. This is sound because the harness injects no
+upsets, so the three copies of a voted register always agree and the
+voter's output equals any one of them, and the ``tmr_reg`` proof shows in
+full that one upset in a copy never changes the voter's output. The line
+synchronizers keep their three copies, because the late sample is modelled
+at their input.
 
 In ``make formal`` the pair is checked to 40 cycles from reset. That covers
 a claim race from reset to the confirm step of the winner and the owner's
@@ -323,30 +401,204 @@ It does not reach the OFFER, the armed standby, HANDING_OVER, the stop or
 the drop, because the owner waits at least 656 cycles for the
 acknowledgement.
 
+Planned handover
+^^^^^^^^^^^^^^^^
+
 The planned handover is checked by ``dv/formal/long/redund_own_handover.sby``
-(``make formal-long``), on the same harness with the acknowledgement age and
-the armed age of the ownership state made free in every cycle. Those two
-timers only enable a transition, so freeing them adds behaviour and keeps
-every trace of the real timers. Its ``bmc`` and ``meta`` tasks run 100
-cycles from reset with ABC, with frames delivered within 4 cycles of their
-start (``FLIGHT_MAX``). The small timing fields make the handover short. Bounded
-checks of the negated states with the same settings (on a copy of the
-harness, not kept as tasks) found the owner in HANDING_OVER
-in cycle 28, its planned drop in cycle 55 and its stop in step 50, where the
-drop limit cancels, in cycle 86. An armed standby that claims when the owner
-is reset during the handover owns in cycle 36. So the 100 cycles hold the
-OFFER, the armed standby, the stop up to its drop limit and the drop, but
-not the old owner's reclaim, which comes 128 cycles after the drop. The
-set's ``cover`` task, which must reach the same states with the SMT engine,
-had reached only the OFFER when it was stopped after 15 minutes, so it has
-no result yet.
+(``make formal-long``) on the same harness, with the acknowledgement age and
+the armed age of the ownership state made free in every cycle (bits 134 to
+153 of the 216-bit state, named by ``TK_FREE_W``, ``TK_FREE_LSB`` and
+``TK_FREE_BITS``). Those two timers only enable a transition, so freeing
+them adds behaviour and keeps every trace of the real timers. Frames are
+delivered within 4 cycles of their start (``FLIGHT_MAX``). The cover task
+reaches both ages at values that its 40 cycles cannot count to
+(``c_ack_free``, ``c_armed_free``), so a layout of the state that the free
+bits no longer follow fails that task.
+
+The table counts the shortest planned handover of the harness, with its drop
+and the old owner's reclaim. Cycle 0 is the reset cycle. ID 1 wins the first
+claim, because its pulse is the shorter one, and hands over to ID 0. Up to
+the stop the cycles are those in which the cover task first reaches each
+state, and from there they follow from the rules of the redundancy part,
+with the old owner's release instant in cycle 35 and L = 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Step
+     - Rule
+     - Cycle
+   * - Listen
+     - ``hb_timeout_us`` + ``holdoff_us``, 3 ticks, from cycle 1
+     - Pulse from 7
+   * - Claim of ID 1
+     - Pulse 4, drain 3, window 2, confirm until the line reads asserted
+     - OWNER in 18
+   * - Request
+     - CHECK for a cycle, then a fresh set from part 0 to its end
+     - WAIT_ACK in 26
+   * - Acknowledgement
+     - STATUS frame of the standby naming the set
+     - OFFER in 27
+   * - OFFER
+     - Starts at a period start, and the owner is HANDING_OVER
+     - 28
+   * - Armed standby
+     - OFFER delivered, ACCEPT and an ARMED STATUS back
+     - ARMED in 29
+   * - Release instant
+     - 8 period starts after the OFFER's
+     - STOP in 36
+   * - Drop
+     - 18 cycles of settling, then no channel high
+     - Pads released in 55
+   * - Stop limit
+     - Step L - 1 of the stop, where a channel still high cancels
+     - 55
+   * - Armed claim
+     - Two released samples, then confirm, a drive gap of 7 cycles
+     - OWNER in 62
+   * - Disarm
+     - L + 13 after the release instant, when the standby has not claimed
+     - 68
+   * - Reclaim
+     - Decision in cycle W - 1 after the drop, W = L + 77 = 97, then the
+       pulse of ID 1 (``drive_oe`` in W + 12)
+     - Pulse from 152, OWNER in 164
+
+The drop limit at the harness's fields lies between 20 and 257 cycles. A
+handover with a larger L reaches its stop limit and its disarm L - 20 cycles
+later, and its reclaim up to 2 (L - 20) cycles later, when the drop comes
+at the limit, so a depth of 170 holds the complete handover only at the
+smallest L.
+
+The ``bmc`` task checks the pair for 170 cycles from reset with ABC's
+``bmc3``, the depth that holds the shortest handover with its reclaim and
+the old owner's new ``drive_oe``. The task stops itself after 40 minutes. In
+its run on this revision it found no counterexample in cycles 0 to 120 and
+was stopped there by that limit, with the machine's 8 cores loaded by other
+jobs (a load average of 70 to 80), so it is undecided and listed in the long
+set's ``known_failures.txt``. Cycles 0 to 120 hold the handover up to the
+armed claim, the standby's disarm and the reclaim wait up to its cycle 65,
+but not the reclaim decision in its cycle 96.
+
+The ``prove`` task runs ABC's PDR on the same harness, also with a 40-minute
+limit. Its run on this revision was stopped after 21 minutes, to free a core
+for the cover tasks, with no invariant found and its deepest frame at 95, so
+it is undecided and listed as well. A full proof by k-induction would need
+the invariants of the claim race and the handover written as assertions of
+the harness (the step of each claimer against the synchronizer contents and
+the other twin's state, and the armed standby against the old owner's stop
+and reclaim), which are not written. So on this revision the ownership
+property has neither a full proof nor a bounded check that holds a complete
+handover with its reclaim.
+
+The ``meta`` task lets either synchronizer take an edge of the line a cycle
+late (see below) and finds no counterexample in 100 cycles from reset,
+which hold the handover up to the armed claim, the disarm and the reclaim
+wait up to its cycle 44.
+
+The cover tasks reach every state of the ownership machine and the steps of
+the handover, at the cycles below (the first cycle in which some trace
+reaches the state, with cycle 0 the reset cycle). Both use the BMC of
+``btormc``. The ``cover_drop`` task looks from cycle 50 on only
+(``skip``), which saves the solver calls of the cycles before any drop can
+come. Its disarm comes before cycle 68 of the table above, because the
+harness leaves the standby's count of the release instant free (the OFFER's
+``release_periods`` byte and the alignment inputs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Cover
+     - State or step
+     - Task
+     - Cycle
+   * - ``c_ack_free``, ``c_armed_free``
+     - Both free ages at values a trace this short cannot count to
+     - ``cover``
+     - 0
+   * - ``c_listen``
+     - LISTEN, both out of reset
+     - ``cover``
+     - 1
+   * - ``c_pulse``
+     - PULSE
+     - ``cover``
+     - 7
+   * - ``c_drain``
+     - DRAIN
+     - ``cover``
+     - 11
+   * - ``c_window``
+     - WINDOW
+     - ``cover``
+     - 14
+   * - ``c_standby``
+     - STANDBY
+     - ``cover``
+     - 15
+   * - ``c_confirm``
+     - CONFIRM
+     - ``cover``
+     - 16
+   * - ``c_owner_state``
+     - OWNER
+     - ``cover``
+     - 18
+   * - ``c_check``
+     - CHECK
+     - ``cover``
+     - 19
+   * - ``c_send_set``
+     - SEND_SET
+     - ``cover``
+     - 23
+   * - ``c_wait_ack``
+     - WAIT_ACK
+     - ``cover``
+     - 26
+   * - ``c_offer``
+     - OFFER
+     - ``cover``
+     - 27
+   * - ``c_handing``
+     - HANDING_OVER
+     - ``cover``
+     - 28
+   * - ``c_armed``
+     - ARMED
+     - ``cover``
+     - 29
+   * - ``c_stop``
+     - STOP
+     - ``cover``
+     - 36
+   * - ``c_armed_claim``
+     - OWNER by an armed claim (the owner reset in its handover)
+     - ``cover``
+     - 36
+   * - ``c_dropped``
+     - STANDBY after a planned drop
+     - ``cover_drop``
+     - 55
+   * - ``c_stop_limit``
+     - Step L - 1 of the stop
+     - ``cover_drop``
+     - 55
+   * - ``c_disarm``
+     - The armed standby's disarm step
+     - ``cover_drop``
+     - 63
 
 The frame bound matters. With frames held in the link without bound, the
 ``bmc_any_delay`` task finds two owners in step 72. ID 1 owns from cycle 18
 and stays in its OFFER step for three cycles, and because the scheduler is
 cut, two OFFER frames leave in that time. The first arms ID 0 in cycle 29,
-the second stays in the link. ID 0 disarms in cycle 50 (its count of the
-release instant is free in the harness), ID 1 drops in cycle 57 and pulses
+the second stays in the link. ID 0 disarms in cycle 40, when its
+``set_valid`` falls (a free input here), ID 1 drops in cycle 57 and pulses
 again by its heartbeat timeout from cycle 61, and the stale OFFER arms ID 0
 in cycle 67, during that arbitration. ID 0 claims without a pulse while the
 window of ID 1 reads the line released, and both own in cycle 72. On the
@@ -356,25 +608,6 @@ arrival, and the heartbeat timeout is at least 15 us, so no OFFER can arrive
 that late. The harness's small timing fields and free scheduler do not
 carry those relations, so the task is a listed known failure of the long
 set, and a check with the chip's timing remains open.
-
-PDR did not converge on the pair in runs of 15 to 40 minutes (with frames
-bounded and not, with and without the late sample, and after ABC's signal
-correspondence), all of them made while ``release_periods`` was 4 and the
-handover could not start. No PDR run was made on the harness as it is. A
-full proof would need the invariants of the claim race written as
-assertions of the harness (the step of each claimer against the
-synchronizer contents and the other twin's state), which are not written.
-
-The harness is built for the planned handover that derives the drop limit
-from the configuration. The limit then arrives in a payload byte of the
-OFFER, which is free here. When that change lands, the harness needs an
-assumption that bounds that byte to the specification's range, and the
-positions of the two free timers in ``TK_FREE_LSB`` and ``TK_FREE_BITS``
-(and the state width in ``TK_FREE_W``) must follow the new layout of the
-ownership state. The commit that cancels a handover arrives as a new input
-of the state machine, which the harness leaves free. A changed state width
-that is not followed frees nothing, and the long cover task then fails to
-reach the handover, so the mistake shows.
 
 The late synchronizer sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -404,6 +637,11 @@ Known failures
    * - ``redund_own_handover_bmc_any_delay`` (long set)
      - Two owners in step 72 through a second OFFER frame held in the link
        longer than the chip's frame timing allows (see Drive ownership)
+   * - ``redund_own_handover_bmc`` (long set)
+     - Undecided. Stopped by its 40-minute limit with no counterexample in
+       cycles 0 to 120 of the 170 (see Planned handover)
+   * - ``redund_own_handover_prove`` (long set)
+     - Undecided. PDR found no invariant of the pair (see Planned handover)
 
 Assertions in simulation
 ------------------------
