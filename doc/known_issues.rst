@@ -100,11 +100,12 @@ Features not finished
 * Line and branch coverage (``make coverage``) is not in CI and was not run
   on this revision. Its last run, on an earlier revision, measured 98.9 % of
   the lines and 97.7 % of the branches (doc/coverage.rst).
-* The ownership proof is bounded to 40 cycles in ``make formal`` and to 100
-  cycles in ``make formal-long``, which reaches a planned handover and its
-  drop but not the reclaim, and the long set was run only on the RTL before
-  the stop-span drop limit. Neither converged as a full proof. The fault
-  event path proof is bounded to 24 cycles (doc/formal.rst).
+* The ownership proof is bounded to 40 cycles in ``make formal``. In
+  ``make formal-long`` the 170-cycle check that holds a complete planned
+  handover with its reclaim stopped at its 40-minute limit after cycle 120
+  without a counterexample, and PDR found no invariant, so both are
+  undecided. The late-sample task passes to 100 cycles. The fault event
+  path proof is bounded to 24 cycles (doc/formal.rst).
   ``drive_gate_fault`` finds that a phase fault in the takeover cycle is
   replaced by the mirrored role, so the channel can switch in the next
   cycle, and a one-cycle fault there is never retired.
