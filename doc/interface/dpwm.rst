@@ -566,13 +566,28 @@ order of priority:
      - JOINING with ``join_valid``
      - Duty limited to ``join_duty`` by the mixer
 
-An ``allon`` or ``blank`` seen at any time in a period, and an ``oc_fast``
-seen in the cycle before the period start or during the period, block the
-channel's own pulse for the rest of that period. The channel returns to its
-own phase at its next period start, so an override never leaves a runt.
-After ``allon`` ends, a channel that does not switch in the period is
-tri-stated and a switching channel is low (tri-stated in diode emulation once
-the current reaches zero) until its next period start.
+A ``blank`` seen at any time in a period, and an ``oc_fast`` seen in the
+cycle before the period start or during the period, block the channel's own
+pulse for the rest of that period. The channel returns to its own phase at
+its next period start, so an override never leaves a runt.
+
+An ``allon`` blocks no pulse. At its period start C a channel latches k,
+the number of cycles in a row up to and including C in which ``allon``
+reaches it (0 if it does not reach it in C). If the channel has a pulse
+latched and sees ``allon`` in that period, it skips the leading dead time and
+stays high after the all-on up to cycle C + D + t - k of the table above. A
+pulse that is running when the all-on starts therefore keeps its own end,
+and a period that starts during an all-on gets a high interval of D + t
+cycles from the all-on's first cycle, or the all-on itself where that is
+longer. So an all-on never shortens or removes a pulse. For example, on three
+phases a one-sample all-on (16 cycles) that covers a channel's period start
+with k = 5 and a pulse of t = 34 leaves that channel high for about
+D + 34 cycles in all. Cut at the end of the all-on, the channel would lose
+the pulse of that whole period, one third of the phases' charge in that
+period. After an ``allon`` that ends past the
+high interval, a channel that does not switch in the period is tri-stated
+and a switching channel is low (tri-stated in diode emulation once the
+current reaches zero) until its next period start.
 
 Reset
 ~~~~~
@@ -590,7 +605,7 @@ Voted state
 ~~~~~~~~~~~
 
 The master counter, the derived limits, the period tick, every channel's
-period counter, latched compare values and flags, both stages of every
+period counter, latched compare values, flags and all-on counts, both stages of every
 channel's on-time pipeline with its dither accumulator, every guard's level
 and run counters, the bias history of every drive gate and the offset
 sequencer live in ``tk_tmr_reg``. So do the duty registers and the whole
