@@ -101,7 +101,12 @@ slope ``e[n] - e[n-1]`` and span ``e[n] - e[n-4]``:
 
 With ``span_thr`` of 0 the span test always passes. Otherwise it needs four
 samples since the last seed and ``span >= span_thr`` for an all-on or
-``span <= -span_thr`` for a blank. A positive error means the output is
+``span <= -span_thr`` for a blank, and the four samples before ``e[n]`` must
+not turn against the event: ``e[n-4] <= e[n-3] <= e[n-2] <= e[n-1]`` for an
+all-on and ``e[n-4] >= e[n-3] >= e[n-2] >= e[n-1]`` for a blank. A load step
+drains or fills the output capacitor steadily, so its error does not fall
+on its way to the level, while ADC noise on a standing error mostly does. A
+positive error means the output is
 below the reference, so a drop of the output raises the error and starts
 all-on. Only the sample that crosses the level can start an override. An
 error that is already past the level without an event is a drift that the
@@ -113,7 +118,14 @@ With the reset values (``slope_thr`` 1, ``level_thr`` 4, ``span_thr`` 2) the
 errors 0, 1, 1, 2, 3, 4 start all-on at the 4, with a slope of 1, a span of
 3 and the sample before it at 3. The errors 3, 3, 3, 3, 4 start nothing,
 because the span is only 1, and neither does a 5 that follows, because the
-4 before it is already at the level.
+4 before it is already at the level. The errors 2, 3, 2, 3, 4 start nothing
+either, because the error fell on its way up. Such samples come from ADC
+noise on a standing error of 2 LSB. In ``top_random_uv_margin`` (751 mV,
+three phases, 19 A, 1.5 mV of noise) they started an all-on at a constant
+load, and the handback loaded the loop's answer to the standing error into
+the integrator (511 against an integrator of 477), which took the output to
+765 mV. Noise can still give a run without a fall, such as 2, 2, 3, 3, 4,
+so the rule makes such false starts rarer but does not rule them out.
 
 An all-on ends at the first sample in which the error no longer rises,
 because the phase current has then caught up with the load and every further
