@@ -73,7 +73,10 @@ module tk_dpwm_channel
     logic neg_cut;
     logic oc_cut;
     logic diode_tri;
-    logic override_seen;
+    logic blank_seen;
+    logic allon_seen;
+    logic [COUNT_W-1:0] allon_run;
+    logic [COUNT_W-1:0] allon_pre;
     logic pulse_now;
     logic pulse_last;
     logic ramp_first;
@@ -168,7 +171,7 @@ module tk_dpwm_channel
   assign enable_next = role_runs && seq_dpwm_run && gate_open && !prot_dpwm_shutdown;
   assign allon_go = trans_dpwm_allon && role_allows && seq_dpwm_run && !trans_dpwm_blank &&
       !bal_dpwm_oc_fast && !state_q.oc_cut && !xs_dpwm_stop;
-  assign block = bal_dpwm_oc_fast || state_q.oc_cut || state_q.override_seen || trans_dpwm_blank;
+  assign block = bal_dpwm_oc_fast || state_q.oc_cut || state_q.blank_seen || trans_dpwm_blank;
   assign diode_mode = seq_dpwm_diode_emul || pm_dpwm_skip_mode || (pm_dpwm_role == ROLE_JOINING);
 
   // A stop for the handover lets no new pulse start
@@ -176,9 +179,16 @@ module tk_dpwm_channel
 
   assign start_fire = mod_fire && !xs_dpwm_stop;
 
+  // All-on cycles in a row, up to and including this one
+  logic [COUNT_W-1:0] allon_run_next;
+
+  assign allon_run_next = !allon_go ? '0 : (&state_q.allon_run) ? state_q.allon_run :
+      state_q.allon_run + 1'b1;
+
   // Next state
   always_comb begin
     state_d = state_q;
+    state_d.allon_run = allon_run_next;
     if (start) begin
       state_d.count = '0;
       state_d.on_end = mod_on_end;
@@ -193,7 +203,9 @@ module tk_dpwm_channel
       // A period without a pulse keeps a tri-stated low side, so diode
       // emulation never turns the low FET on into zero current.
       state_d.diode_tri = !start_fire && (state_q.diode_tri || !state_q.switching);
-      state_d.override_seen = trans_dpwm_allon || trans_dpwm_blank;
+      state_d.blank_seen = trans_dpwm_blank;
+      state_d.allon_seen = allon_go;
+      state_d.allon_pre = allon_run_next;
       state_d.pulse_now = stage_pwm;
       state_d.pulse_last = state_q.pulse_now;
       state_d.ramp_first = !seq_dpwm_run;
@@ -214,7 +226,8 @@ module tk_dpwm_channel
       state_d.oc_cut = state_q.oc_cut || bal_dpwm_oc_fast;
       state_d.diode_tri = state_q.diode_tri ||
           (diode_mode && bal_dpwm_izero && guard_level == LEVEL_LOW);
-      state_d.override_seen = state_q.override_seen || trans_dpwm_allon || trans_dpwm_blank;
+      state_d.blank_seen = state_q.blank_seen || trans_dpwm_blank;
+      state_d.allon_seen = state_q.allon_seen || allon_go;
       state_d.pulse_now = state_q.pulse_now || stage_pwm;
       state_d.ramp_first = state_q.ramp_first || !seq_dpwm_run;
     end
@@ -258,6 +271,8 @@ module tk_dpwm_channel
       .chan_mod_switching(state_q.switching),
       .chan_mod_block(block),
       .chan_mod_allon(allon_go),
+      .chan_mod_allon_seen(state_q.allon_seen),
+      .chan_mod_allon_pre(state_q.allon_pre),
       .chan_mod_low_hold(prot_dpwm_ov_hold),
       .chan_mod_role_runs(role_runs),
       .chan_mod_diode_tri(diode_mode && state_q.diode_tri),

@@ -1306,6 +1306,34 @@
     expect_levels(t + 144, t + 192, LEVEL_LOW, "all-on rest of period");
     expect_pulse(t + 192 + rise, on, "after all-on");
 
+    // Short all-on inside the high interval: the pulse keeps its own end
+    wait_tick();
+    t = cycle;
+    wait_cycles(10);
+    trans.allon = 1'b1;
+    wait_cycles(8);
+    trans.allon = 1'b0;
+    expect_pulse(t + rise, on, "all-on inside the pulse");
+    expect_levels(t + rise + on + spec_dead, t + 193, LEVEL_LOW, "all-on inside the pulse, low side");
+    expect_pulse(t + 192 + rise, on, "after all-on inside the pulse");
+
+    // All-on over a period start: allon reaches the channel in cycles t + 182 to t + 197, the
+    // period starts in t + 193 with k = 11, so the joined high interval ends in C + D + on - k
+    wait_tick();
+    t = cycle;
+    wait_cycles(182);
+    trans.allon = 1'b1;
+    wait_cycles(16);
+    trans.allon = 1'b0;
+    expect_levels(t + 183, t + 185, LEVEL_TRI, "all-on over a period start, dead time");
+    expect_levels(t + 186, t + 193 + spec_dead + on - 11, LEVEL_HIGH,
+                  "all-on over a period start, joined high");
+    expect_levels(t + 194 + spec_dead + on - 11, t + 193 + 2 * spec_dead + on - 11, LEVEL_TRI,
+                  "all-on over a period start, dead time after");
+    expect_levels(t + 194 + 2 * spec_dead + on - 11, t + 385, LEVEL_LOW,
+                  "all-on over a period start, low side");
+    expect_pulse(t + 384 + rise, on, "after all-on over a period start");
+
     // run low before the pulse: this period still switches, the next is
     // tri-stated, and run back inside the high window waits a period
     wait_tick();
