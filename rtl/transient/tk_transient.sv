@@ -179,8 +179,18 @@ module tk_transient
   assign level_thr = slope_t'({1'b0, cfg_trans_cfg.level_thr});
 
   // The rise over four samples keeps a slow drift, such as a lost phase, from starting an override
-  assign span_drop = (cfg_trans_cfg.span_thr == '0) || (full_span && (span >= span_thr));
-  assign span_rise = (cfg_trans_cfg.span_thr == '0) || (full_span && (span <= -span_thr));
+  // ADC noise on a standing error mostly reaches the level after a turn, a load step does not
+  logic history_rising;
+  logic history_falling;
+
+  assign history_rising = (prev_q[3] <= prev_q[2]) && (prev_q[2] <= prev_q[1]) &&
+      (prev_q[1] <= prev_q[0]);
+  assign history_falling = (prev_q[3] >= prev_q[2]) && (prev_q[2] >= prev_q[1]) &&
+      (prev_q[1] >= prev_q[0]);
+  assign span_drop = (cfg_trans_cfg.span_thr == '0) ||
+      (full_span && (span >= span_thr) && history_rising);
+  assign span_rise = (cfg_trans_cfg.span_thr == '0) ||
+      (full_span && (span <= -span_thr) && history_falling);
 
   // Only the sample that crosses the level starts an override, because an error that is already
   // past it without an event is a drift that the loop is answering

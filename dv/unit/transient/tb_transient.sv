@@ -459,6 +459,39 @@ module tb_transient;
     repeat (2) send(0);
     send(-40);
     if (event_pulses != 1) fail("blank with fewer than four samples after the seed");
+    send(1);
+
+    // The four samples before the crossing must already move the event's way without a turn
+    repeat (cfg.rearm_samples) send(0);
+    clear_counts();
+    send(0);
+    send(6);
+    send(2);
+    send(4);
+    send(34);
+    if (event_pulses != 0) fail("all-on after a fall before the crossing");
+    send(0);
+    send(1);
+    send(2);
+    send(4);
+    send(34);
+    if (event_pulses != 1) fail("no all-on after a steady rise");
+    send(-1);
+
+    repeat (cfg.rearm_samples) send(0);
+    clear_counts();
+    send(0);
+    send(-6);
+    send(-2);
+    send(-4);
+    send(-34);
+    if (event_pulses != 0) fail("blank after a rise before the crossing");
+    send(0);
+    send(-1);
+    send(-2);
+    send(-4);
+    send(-34);
+    if (event_pulses != 1) fail("no blank after a steady fall");
   endtask
 
   // Pulse skipping disarms the detector like leaving REGULATE
