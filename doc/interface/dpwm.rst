@@ -286,7 +286,7 @@ at the start of a ramp, for example) never share a first pulse.
 The next period start is the cycle after the first cycle in which both hold:
 
 - the master count equals s and either the channel's counter is at least
-  P / 2 (rounded down) or the channel is in its first period of a start
+  (P - 1) / 2 (rounded down) or the channel is in its first period of a start
   (see below), or such a match has already happened in this period
 - the channel's counter has reached its earliest restart value, which is the
   latched on-time plus ``min_off_eff`` (``min_off_eff`` alone in a period
@@ -296,7 +296,12 @@ A counter that reaches 511 restarts as well, which can only happen after an
 upset of the offset table or when PERIOD drops below the latched start
 value. The P / 2 rule takes every change of offset the nearer way, so a new
 offset is adopted at the next period start by stretching or shortening that
-period's off-time by up to P / 2. The on-time is never cut, and the earliest restart value keeps the gap
+period's off-time by up to P / 2. A change of exactly P / 2 shortens the
+period. This is the change of the remaining phase when two phases drop to
+one, and stretching there would leave the rail without a pulse for one and
+a half periods right after the loss. In ``top_retire_mask_last_spare_small``
+the lowest output after the loss is 798.0 mV with the shorter period and was
+781.5 mV with the longer one. The on-time is never cut, and the earliest restart value keeps the gap
 to the next pulse at or above ``min_off_eff``. In steady state the channel
 therefore starts its period in the cycle after the master count equals s, and
 a channel at offset 0 starts in the cycle after ``dpwm_all_period_tick``.
