@@ -55,7 +55,7 @@ module tk_dpwm_master
   localparam limits_t LIMITS_RESET = '{
       period: PERIOD_RESET,
       last: PERIOD_RESET - 8'd1,
-      half: PERIOD_RESET >> 1,
+      half: (PERIOD_RESET - 8'd1) >> 1,
       dead: '0,
       min_on: '0,
       min_off: '0,
@@ -71,7 +71,8 @@ module tk_dpwm_master
   always_comb begin
     limits_d.period = period_in;
     limits_d.last = period_in - 8'd1;
-    limits_d.half = period_in >> 1;
+    // An offset change of exactly P / 2 takes the shorter period
+    limits_d.half = limits_d.last >> 1;
     limits_d.dead = cfg_dpwm_cfg.dead_time;
     limits_d.min_on = cfg_dpwm_cfg.min_on;
     limits_d.min_off = min_off_in;
