@@ -645,6 +645,7 @@ module tk_dpwm_tb;
       "roles": test_roles();
       "overrides": test_overrides();
       "cuts": test_cuts();
+      "half_step": test_half_step();
       "gate_edges": test_gate_edges();
       "example": test_example();
       "first_start": test_first_start();

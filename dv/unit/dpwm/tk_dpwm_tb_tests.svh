@@ -215,6 +215,48 @@
              changes, table_worst);
   endtask
 
+  // Two phases drop to one with the remaining channel at position 1, whose offset moves by exactly
+  // P / 2, and back. Every such change shortens one period to P / 2, so no gap between two turn-ons
+  // of channel 1 exceeds P.
+  task automatic test_half_step();
+    longint since;
+    int shortened;
+    int changes;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b0);
+    loop_auto = 1;
+    loop_duty = 26 * 16;
+    run_with(2'b11);
+    wait_cycles(6 * 192);
+    shortened = 0;
+    changes = 0;
+    repeat (8) begin
+      since = cycle;
+      wait_cycles(rng.range(1, 191));
+      run_with(2'b10);
+      wait_cycles(6 * 192);
+      wait_cycles(rng.range(1, 191));
+      run_with(2'b11);
+      wait_cycles(6 * 192);
+      changes += 2;
+      foreach (monitor[1].pulses[i]) begin
+        longint gap;
+        if (i == 0 || monitor[1].pulses[i-1].rise < since) continue;
+        gap = monitor[1].pulses[i].rise - monitor[1].pulses[i-1].rise;
+        if (gap == 96) begin
+          shortened++;
+        end else if (gap != 192) begin
+          fail($sformatf("ch1 turn-ons %0d cycles apart at cycle %0d, expected 192 or 96", gap,
+                         monitor[1].pulses[i].rise));
+        end
+      end
+    end
+    if (shortened != changes) begin
+      fail($sformatf("%0d periods of P / 2 for %0d offset changes of P / 2", shortened, changes));
+    end
+    $display("%0d offset changes of P / 2, %0d shortened periods", changes, shortened);
+  endtask
+
   // Duty updates at every phase of the channel counter
   task automatic test_duty_phase();
     int phases;
