@@ -752,9 +752,14 @@ computes the expected values from the rules above. Its tests run in the
      - 72 cases, every level as specified
    * - ``dpwm_cuts``
      - Exact pin timing of ``neg_limit``, ``oc_fast``, ``blank``,
-       ``shutdown``, ``ov_hold``, ``allon``, ``run``, ready and bias,
-       bias rising in the cycle of the period start decision
+       ``shutdown``, ``ov_hold``, ``allon`` (from the low interval, inside
+       a pulse and over a period start), ``run``, ready and bias, bias
+       rising in the cycle of the period start decision
      - All as specified
+   * - ``dpwm_half_step``
+     - Two phases to one and back at random points of the period, with the
+       remaining channel at position 1, so its offset moves by P / 2
+     - 16 changes, each with one period of 96 cycles and no gap over 192
    * - ``dpwm_first_start``, ``dpwm_first_start_small``
      - Every channel turned from WAKING to ACTIVE in the cycle after a
        tick, ``run`` raised three cycles later

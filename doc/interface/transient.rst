@@ -120,12 +120,12 @@ errors 0, 1, 1, 2, 3, 4 start all-on at the 4, with a slope of 1, a span of
 because the span is only 1, and neither does a 5 that follows, because the
 4 before it is already at the level. The errors 2, 3, 2, 3, 4 start nothing
 either, because the error fell on its way up. Such samples come from ADC
-noise on a standing error of 2 LSB. In ``top_random_uv_margin`` (751 mV,
-three phases, 19 A, 1.5 mV of noise) they started an all-on at a constant
-load, and the handback loaded the loop's answer to the standing error into
-the integrator (511 against an integrator of 477), which took the output to
-765 mV. Noise can still give a run without a fall, such as 2, 2, 3, 3, 4,
-so the rule makes such false starts rarer but does not rule them out.
+noise on a standing error of 2 LSB, as in ``top_random_uv_margin`` (751 mV,
+three phases, 19 A, 1.5 mV of noise). An all-on started there at a constant
+load hands back the loop's answer to the standing error into the integrator
+(511 against an integrator of 477) and takes the output to 765 mV. Noise can
+still give a run without a fall, such as 2, 2, 3, 3, 4, so the rule makes
+such false starts rarer but does not rule them out.
 
 An all-on ends at the first sample in which the error no longer rises,
 because the phase current has then caught up with the load and every further
@@ -455,8 +455,8 @@ through the step, from the start of the step to 500 us after the fault, from
 one run each of ``top_detect_*_step`` with the reset settings, with the
 runner that ``make test`` uses. The ``top_step_*`` and ``top_step_*_span``
 cases now write the reset thresholds and give the same figures. Every case
-stays inside plus or minus 3 %, the shorted high side of the large build with
-the least margin (1.3 mV).
+stays inside plus or minus 3 %, the shorted high side of the small build with
+the least margin (3.1 mV).
 
 .. list-table:: Large build, 12 A to 36 A
    :header-rows: 1
@@ -466,20 +466,20 @@ the least margin (1.3 mV).
      - Lowest (mV)
      - Highest (mV)
    * - Stuck sensor
-     - 785.3
-     - 804.5
+     - 788.8
+     - 805.1
    * - Pinned sensor
-     - 788.1
-     - 806.6
+     - 787.0
+     - 804.2
    * - Open phase
-     - 788.0
-     - 806.4
+     - 787.0
+     - 805.2
    * - Shorted high side
-     - 777.3
+     - 784.4
      - 801.2
    * - Shorted low side
      - 780.0
-     - 803.8
+     - 805.2
 
 .. list-table:: Small build, 6 A to 18 A
    :header-rows: 1
@@ -489,20 +489,20 @@ the least margin (1.3 mV).
      - Lowest (mV)
      - Highest (mV)
    * - Stuck sensor
-     - 791.4
-     - 809.6
+     - 791.9
+     - 806.2
    * - Pinned sensor
-     - 787.5
-     - 814.8
+     - 785.9
+     - 814.7
    * - Open phase
-     - 788.4
-     - 812.3
+     - 785.9
+     - 814.6
    * - Shorted high side
-     - 779.6
+     - 779.1
      - 801.4
    * - Shorted low side
-     - 779.8
-     - 811.9
+     - 784.9
+     - 810.2
 
 In ``top_step_pinned_span_small`` (the same case with the settings written
 by the host) the output rose to 825.4 mV before the limit on the loop's
@@ -552,8 +552,8 @@ rest at reset, so they run with the reset settings. The table gives, from one
 run each with the runner that ``make test`` uses, the handback of the first
 override (``D0``, ``I1 - I0`` and the preload), the undershoot of a step or
 the overshoot of a release, and the settling time to within plus or minus
-1 %. Every case passes. ``top_load_step`` undershoots by 11.5 mV and settles
-in 5.4 us, where the linear loop alone gave 25.2 mV and 15.4 us.
+1 %. Every case passes. ``top_load_step`` undershoots by 11.1 mV and settles
+in 12.4 us, where the linear loop alone gave 25.2 mV and 15.4 us.
 
 .. list-table::
    :header-rows: 1
@@ -564,43 +564,43 @@ in 5.4 us, where the linear loop alone gave 25.2 mV and 15.4 us.
      - Excursion (mV)
      - Settling (us)
    * - ``top_transient``
-     - 500, 75, 504
-     - 10.9
-     - 12.7
-   * - ``top_transient_12_to_36_2us``
-     - 508, 190, 519
-     - 11.1
-     - 12.5
-   * - ``top_transient_6_to_30``
-     - 501, 183, 512
-     - 11.2
-     - 14.2
-   * - ``top_transient_24_to_48``
-     - 533, 66, 537
-     - 10.7
-     - 16.0
-   * - ``top_transient_release_48_to_24``
-     - 483, -42, 480
-     - 14.6
-     - 17.9
-   * - ``top_transient_release_30_to_6``
-     - 484, -16, 483
-     - 16.8
-     - 9.5
-   * - ``top_transient_small``
-     - 518, 5, 518
-     - 13.0
-     - 32.8
-   * - ``top_transient_small_6_to_18``
-     - 520, 14, 521
-     - 8.9
-     - 5.4
-   * - ``top_transient_small_release_18_to_6``
-     - 457, -1, 456
-     - 15.2
+     - 495, 68, 499
+     - 10.5
      - 11.9
+   * - ``top_transient_12_to_36_2us``
+     - 508, 75, 512
+     - 11.0
+     - 13.7
+   * - ``top_transient_6_to_30``
+     - 491, 69, 495
+     - 10.5
+     - 12.5
+   * - ``top_transient_24_to_48``
+     - 533, 7, 533
+     - 11.8
+     - 17.2
+   * - ``top_transient_release_48_to_24``
+     - 483, -19, 481
+     - 17.1
+     - 23.4
+   * - ``top_transient_release_30_to_6``
+     - 484, -2, 483
+     - 16.8
+     - 8.5
+   * - ``top_transient_small``
+     - 518, 7, 518
+     - 10.8
+     - 6.0
+   * - ``top_transient_small_6_to_18``
+     - 519, 5, 519
+     - 10.7
+     - 6.1
+   * - ``top_transient_small_release_18_to_6``
+     - 462, -3, 461
+     - 15.7
+     - 12.2
 
-``top_transient_small`` states no settling limit, so its 32.8 us is reported
+``top_transient_small`` states no settling limit, so its 6.0 us is reported
 only.
 
 Results with the derived load shift
