@@ -35,7 +35,7 @@ Small-build cases moved by the start-up timing
   The heartbeat timeout's reset value went from 15 to 16 us, which the
   14-byte mirror frames need, and a lone controller now listens 1 us longer
   before it claims. That moves every later event to another point of the
-  switching period, and five small-build tests that passed before fail.
+  switching period, and three small-build tests that passed before fail.
   ``top_detect_stuck_high_24a_small`` shows a gap in the specification: a
   sensor stuck at 400 (above ``oc_phase_limit``, below full scale) adds a
   phantom 20 A to the total, which reaches the total overcurrent limit and
@@ -46,12 +46,9 @@ Small-build cases moved by the start-up timing
   sensor cannot start a hiccup before its retirement holds only for
   full-scale samples. Holding a channel's average on samples over the limit
   closes this case but breaks the reset and full-scale unit cases, so no
-  rule has been chosen yet. ``top_detect_stuck_6a_small`` and
-  ``top_detect_short_low_6a_small`` miss the 10 % share spread by 0.7 and
-  0.2 points, ``top_detect_short_low_24a_small`` peaks at 830.2 mV against
-  824 mV and ``top_transient_small_6_to_18`` settles in 33.2 us against
-  25 us, with a deeper undershoot from another loop state before the step.
-  These four were not traced further.
+  rule has been chosen yet. ``top_detect_stuck_6a_small`` misses the 10 %
+  share spread by 0.7 points and ``top_detect_short_low_24a_small`` peaks
+  at 828.3 mV against 824 mV. These two were not traced further.
 
 Re-detection time after a takeover or a lone restart
   An open phase or a stuck sensor that a new or restarted owner wakes is
@@ -63,20 +60,31 @@ Re-detection time after a takeover or a lone restart
   specification now gives no figure for a phase that a new owner wakes,
   because the counts start only in regular periods after the join ramp.
 
-Small-build swap dip with the longer heartbeat timeout
-  ``top_retire_mask_last_spare_small`` reaches 775.9 mV against the 776 mV
-  edge of the ±3 % band. The heartbeat timeout's reset value of 16 us, which
-  the 14-byte mirror frames need, moves the fault to another point of the
-  switching period, and the same dip follows from that value alone.
-
 Random test at a low target
   ``top_random_uv_margin`` keeps Verilator's seed-3 draw (3 phases, 751 mV,
   a first step to 19 A) with the reset OV and UV thresholds, which the host
   rule of 90 % of the target does not allow. It trips UV in Verilator and in
-  the simulator with seed 5. With the thresholds from the rule
-  (``top_random_s3``) it passes in the simulator and leaves the ±1 % band by
-  1.1 mV in Verilator. With ADC noise or the balance trims off the draw stays
-  inside the band, and the cause in the loop has not been found.
+  the simulator with seed 5. With seed 3 in the simulator the output reaches
+  763.7 mV, against the 758.5 mV edge of the ±1 % band, in the window 150
+  to 180 us after the first step, at a constant load. The loop answers the step alone,
+  because the detector is still in its rearm window, and the output then
+  sits 1 to 3 ADC LSB low for tens of microseconds while the integrator
+  catches up. With 1.5 mV of ADC noise on that standing error the samples
+  2, 2, 3, 3, 4 start an all-on that no load change called for. The
+  handback loads 493 into an integrator that held 478, because the duty
+  mean before the event holds the loop's answer to the standing error, and
+  the branches restart from zero with the error still at 2 to 3 LSB, so
+  branch 2 answers before branch 1 and the duty word rises to 591 for a few
+  samples. The total current then overshoots the 19 A load by about 8 A.
+  Without ADC noise no override starts and the test passes. The balance
+  trims are not the cause: with them off the draw still starts all-ons at
+  the constant load and reaches 761.4 mV. The detector's turn rule removes
+  the false starts whose errors fall on the way to the level, but noise on a
+  standing error also gives runs without a fall (2, 2, 2, 2, 4 with the
+  trims off). ``top_random_s3`` in Verilator draws the same configuration
+  with other noise and reaches 762.7 mV after the first step. Neither the
+  standing error after a step that the linear loop answers alone nor the
+  handback of an all-on that found no load change has been fixed.
 
 DPWM dither after a short shed
   ``dpwm_n_change_randcfg_small`` shows a channel shed for less than a period
@@ -153,9 +161,9 @@ Transient path and loop
     it cannot tell their slower load steps from the 12 A to 36 A step, so an
     override during their interleave and clock-enable windows is not
     covered.
-  * ``span_thr`` 2, the level-crossing start and the handback limits (64 duty
-    LSB above and 48 below the earlier mean) were chosen on the cases they
-    fix, and the balance trims' doubled gain for the first 128 regulated
+  * ``span_thr`` 2, the level-crossing start, the turn rule and the handback
+    limits (64 duty LSB above and 48 below the earlier mean) were chosen on
+    the cases they fix, and the balance trims' doubled gain for the first 128 regulated
     periods likewise. Several figures sit within 1 to 2 mV or a few percent
     of their limits.
   * The share spread after an open phase or a pinned sensor at 2 A per phase
