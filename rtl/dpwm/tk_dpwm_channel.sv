@@ -69,14 +69,14 @@ module tk_dpwm_channel
     logic fire;
     logic switching;
     logic late;
+    logic [COUNT_W-1:0] allon_run;
+    logic [COUNT_W-1:0] allon_pre;
+    logic allon_seen;
     logic due;
     logic neg_cut;
     logic oc_cut;
     logic diode_tri;
     logic blank_seen;
-    logic allon_seen;
-    logic [COUNT_W-1:0] allon_run;
-    logic [COUNT_W-1:0] allon_pre;
     logic pulse_now;
     logic pulse_last;
     logic ramp_first;
