@@ -107,9 +107,9 @@ measured again on this one.
 | Same step, settling to within ±1 % | at most 25 us | 12.4 us | `make test` (`top_load_step`) |
 | ADC sample to every channel's duty register | at most 8 cycles | 7 cycles | `make test` (`top_latency`) |
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Same, rail during the swap | within ±3 % | 794.4 to 808.2 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Same, phase shares | within 10 % of average | 1.8 % (1.1 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over 42 cases; four small-build cases fail (known issues) | `make test` (`top_detect_*`) |
+| Same, rail during the swap | within ±3 % | 794.6 to 807.8 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, phase shares | within 10 % of average | 1.7 % (1.2 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over 42 cases; three small-build cases fail (known issues) | `make test` (`top_detect_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
@@ -136,11 +136,15 @@ Each of these is described with its cause and its test in
   meets timing from the netlist built under the 20 % synthesis margin; from
   a netlist built without it an earlier layout missed by 0.456 ns on the SRAM
   macro's scrub write-back path.
-- Five small-build tests that passed before fail since the heartbeat
+- Three small-build tests that passed before fail since the heartbeat
   timeout's reset value went to 16 us, which moves every event to another
   point of the switching period. One of them shows a gap in the
   specification: a current sensor stuck between the per-phase limit and
   full scale can start a hiccup before its phase is retired.
+- A random draw at 751 mV with 1.5 mV of ADC noise leaves the ±1 % band by
+  about 5 mV (`top_random_uv_margin`, and `top_random_s3` in Verilator):
+  noise on a standing error starts an all-on at a constant load, and its
+  handback drives the current over the load.
 - A planned handover's first duty step is 35 to 39 duty LSB against the 24
   the tests allow at 1 A, after a swap and with eight drifting phases, with
   the rail inside ±1 % and no pulse lost.
