@@ -577,17 +577,17 @@ pulse for the rest of that period. The channel returns to its own phase at
 its next period start, so an override never leaves a runt.
 
 An ``allon`` blocks no pulse. At its period start C a channel latches k,
-the number of cycles in a row up to and including C in which ``allon``
-reaches it (0 if it does not reach it in C). If the channel has a pulse
+the number of cycles in a row up to and including C - 1 in which ``allon``
+reaches it (0 if it does not reach it in C - 1). If the channel has a pulse
 latched and sees ``allon`` in that period, it skips the leading dead time and
 stays high after the all-on up to cycle C + D + t - k of the table above. A
 pulse that is running when the all-on starts therefore keeps its own end,
-and a period that starts during an all-on gets a high interval of D + t
-cycles from the all-on's first cycle, or the all-on itself where that is
-longer. So an all-on never shortens or removes a pulse. For example, on three
-phases a one-sample all-on (16 cycles) that covers a channel's period start
-with k = 5 and a pulse of t = 34 leaves that channel high for about
-D + 34 cycles in all. Cut at the end of the all-on, the channel would lose
+and a period that starts during an all-on gets a high interval of t cycles,
+its own on-time, from the all-on's first high cycle, or the all-on itself
+where that is longer. So an all-on never shortens or removes a pulse. For
+example, on three phases a one-sample all-on (16 cycles) that covers a
+channel's period start with k = 5 and a pulse of t = 34 leaves that channel
+high for 34 cycles in all. Cut at the end of the all-on, the channel would lose
 the pulse of that whole period, one third of the phases' charge in that
 period. After an ``allon`` that ends past the
 high interval, a channel that does not switch in the period is tri-stated
