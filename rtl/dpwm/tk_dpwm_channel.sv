@@ -70,7 +70,6 @@ module tk_dpwm_channel
     logic switching;
     logic late;
     logic [COUNT_W-1:0] allon_run;
-    logic [COUNT_W-1:0] allon_pre;
     logic allon_seen;
     logic due;
     logic neg_cut;
@@ -191,7 +190,9 @@ module tk_dpwm_channel
     state_d.allon_run = allon_run_next;
     if (start) begin
       state_d.count = '0;
-      state_d.on_end = mod_on_end;
+      // A period that starts during an all-on counts the all-on cycles before it as on-time
+      state_d.on_end = (allon_go && (allon_run_next < mod_on_end)) ? mod_on_end - allon_run_next :
+          allon_go ? '0 : mod_on_end;
       state_d.earliest = mod_earliest;
       state_d.start_at = place_start_q;
       state_d.fire = start_fire;
@@ -205,7 +206,6 @@ module tk_dpwm_channel
       state_d.diode_tri = !start_fire && (state_q.diode_tri || !state_q.switching);
       state_d.blank_seen = trans_dpwm_blank;
       state_d.allon_seen = allon_go;
-      state_d.allon_pre = allon_run_next;
       state_d.pulse_now = stage_pwm;
       state_d.pulse_last = state_q.pulse_now;
       state_d.ramp_first = !seq_dpwm_run;
@@ -272,7 +272,6 @@ module tk_dpwm_channel
       .chan_mod_block(block),
       .chan_mod_allon(allon_go),
       .chan_mod_allon_seen(state_q.allon_seen),
-      .chan_mod_allon_pre(state_q.allon_pre),
       .chan_mod_low_hold(prot_dpwm_ov_hold),
       .chan_mod_role_runs(role_runs),
       .chan_mod_diode_tri(diode_mode && state_q.diode_tri),

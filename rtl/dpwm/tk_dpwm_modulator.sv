@@ -41,7 +41,6 @@ module tk_dpwm_modulator
     input logic chan_mod_block,
     input logic chan_mod_allon,
     input logic chan_mod_allon_seen,
-    input logic [COUNT_W-1:0] chan_mod_allon_pre,
     input logic chan_mod_low_hold,
     input logic chan_mod_role_runs,
     input logic chan_mod_diode_tri,
@@ -137,20 +136,13 @@ module tk_dpwm_modulator
   // Request
   logic lead;
   logic window;
-  logic [COUNT_W:0] joined_count;
-  logic window_end;
 
-  // A pulse that an all-on joins skips its dead time and lasts the channel's own on-time from the
-  // start of the joined high interval, so the all-on never shortens it. allon_pre holds the all-on
-  // cycles before the period start.
-  assign joined_count = {1'b0, chan_mod_count} + {1'b0, chan_mod_allon_pre};
-  assign window_end = chan_mod_allon_seen ? (joined_count < {1'b0, chan_mod_on_end}) :
-      (chan_mod_count < chan_mod_on_end);
+  // A pulse that an all-on joins skips its dead time
   assign lead = chan_mod_fire && (chan_mod_count < COUNT_W'(master_all_dead)) && !chan_mod_block &&
       !chan_mod_allon_seen;
   assign window = chan_mod_fire &&
-      ((chan_mod_count >= COUNT_W'(master_all_dead)) || chan_mod_allon_seen) && window_end &&
-      !chan_mod_block;
+      ((chan_mod_count >= COUNT_W'(master_all_dead)) || chan_mod_allon_seen) &&
+      (chan_mod_count < chan_mod_on_end) && !chan_mod_block;
 
   always_comb begin
     if (chan_mod_cut) begin
