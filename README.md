@@ -117,14 +117,14 @@ measured again on this one.
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `_n7`) |
 | Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB there and 35 to 39 LSB at 1 A and in two other cases (known issues) | `make test` (`top_xs_handover_*`) |
 | Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
-| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.450 ns, 161,716 cells, 24,065 flops; small +0.738 ns, 123,294 cells, 18,801 flops | `make synth` |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.704 ns, 163,071 cells, 24,305 flops; small +0.654 ns, 124,693 cells, 18,921 flops | `make synth` |
 | Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
 | Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 149 killed, 2 proved equivalent with eqy, 1 waived, 20 survivors listed with their reasons | `make mutants` |
 | Tests | every test passes or is listed | 756 tests: 736 pass, 20 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
-| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
-| Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
-| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.486 ns (slow) and +5.974 ns (fast), hold +0.397 ns (slow) and +0.102 ns (fast); 4.78 mm2 core at 45.8 %, 146,307 cells, 18,801 flops; equivalence proved from a reset | `make pnr PNR_BUILDS=small` |
-| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known after reset; 11.07 mV undershoot and 12.4 us settling, equal to the RTL run, 25 checks pass | `make gate` |
+| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | earlier revision, before the DPWM's all-on and half-period rules: every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
+| Equivalence of the routed large build with its RTL | proved | earlier revision, before the DPWM's all-on and half-period rules: proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
+| Layout of the whole small build, same corners | as above, and equivalence proved | earlier revision, before the DPWM's all-on and half-period rules: every net routed, 0 DRC, 0 antenna; setup +2.486 ns (slow) and +5.974 ns (fast), hold +0.397 ns (slow) and +0.102 ns (fast); 4.78 mm2 core at 45.8 %, 146,307 cells, 18,801 flops; equivalence proved from a reset | `make pnr PNR_BUILDS=small` |
+| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | earlier revision, before the DPWM's all-on and half-period rules: every control output known after reset; 11.07 mV undershoot and 12.4 us settling, equal to the RTL run, 25 checks pass | `make gate` |
 | KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not finished: stopped at their time limits on an earlier layout (small build DRC 4,200 s, large build DRC 1,613 s); not run on this revision | `pnr/signoff.sh` |
 
 ## Known issues
