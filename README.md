@@ -120,7 +120,7 @@ measured again on this one.
 | Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.704 ns, 163,071 cells, 24,305 flops; small +0.654 ns, 124,693 cells, 18,921 flops | `make synth` |
 | Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
 | Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 149 killed, 2 proved equivalent with eqy, 1 waived, 20 survivors listed with their reasons | `make mutants` |
-| Tests | every test passes or is listed | 756 tests: 736 pass, 20 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
+| Tests | every test passes or is listed | 757 tests: 740 pass, 17 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
 | Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | earlier revision, before the DPWM's all-on and half-period rules: every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
 | Equivalence of the routed large build with its RTL | proved | earlier revision, before the DPWM's all-on and half-period rules: proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
 | Layout of the whole small build, same corners | as above, and equivalence proved | earlier revision, before the DPWM's all-on and half-period rules: every net routed, 0 DRC, 0 antenna; setup +2.486 ns (slow) and +5.974 ns (fast), hold +0.397 ns (slow) and +0.102 ns (fast); 4.78 mm2 core at 45.8 %, 146,307 cells, 18,801 flops; equivalence proved from a reset | `make pnr PNR_BUILDS=small` |
