@@ -47,8 +47,14 @@ Small-build cases moved by the start-up timing
   full-scale samples. Holding a channel's average on samples over the limit
   closes this case but breaks the reset and full-scale unit cases, so no
   rule has been chosen yet. ``top_detect_stuck_6a_small`` misses the 10 %
-  share spread by 0.7 points and ``top_detect_short_low_24a_small`` peaks
-  at 828.3 mV against 824 mV. These two were not traced further.
+  share spread by 0.7 points, which was not traced further.
+  ``top_detect_short_low_24a_small`` peaks at 828.3 mV against 824 mV. The
+  creep of the failing phase (errors 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4) starts
+  an all-on about 1 us before the phase is retired, so no phase is lost yet
+  at the handback, and it loads the recent mean of 570 over an integrator of
+  513. That answer to the missing phase stays in the integrator, and the
+  output overshoots when the spare joins. The lost-phase rule of the
+  handback (transient part) covers only a loss before the handback.
 
 Re-detection time after a takeover or a lone restart
   An open phase or a stuck sensor that a new or restarted owner wakes is
