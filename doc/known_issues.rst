@@ -32,59 +32,60 @@ Start without an image into 48 A
   delay outlasts the test's 500 us window.
 
 Small-build cases moved by the start-up timing
-  The heartbeat timeout's reset value went from 15 to 16 us, which the
-  14-byte mirror frames need, and a lone controller now listens 1 us longer
-  before it claims. That moves every later event to another point of the
-  switching period, and four small-build tests that passed before fail.
-  The first three sit close to their limits for the causes below, and the
-  start-up shift only moved them across.
+  The heartbeat timeout's reset value is 16 us, which the 14-byte mirror
+  frames need, and a lone controller listens 26 us before it claims. That
+  moves every later event to another point of the switching period than
+  with 15 us, and two small-build tests that passed with 15 us fail.
 
-  ``top_detect_stuck_6a_small`` and ``top_detect_short_low_6a_small`` miss
-  the 10 % share spread by 0.7 and 0.2 points. At 2 A per phase one duty LSB
-  of trim moves a phase by about 0.5 A, and the testbench's phases need
-  trims near half an LSB, so the trim rounded to a whole LSB leaves the
-  shares up to about 12 % apart, depending on where each integrator stands.
-  After a shorted low side the trims also learn from the currents that
-  circulate between the remaining phases for about 30 periods, and at the
-  reset gain they have not unlearnt that 500 us after the fault. With the
-  fault moved to five points of the switching period, the stuck case misses
-  at one point, ``top_detect_open_6a_small`` at another and the shorted low
-  side case at four. A trim output whose mean over the periods equals the
-  integrator closes all of them, but it moves the 24 A cases below across
-  their limits, so it waits for the loop to be fixed.
+  ``top_detect_stuck_6a_small`` misses the 10 % share spread by 0.7 points.
+  At 2 A per phase one duty LSB of trim moves a phase by about 0.5 A, and
+  the testbench's phases need trims near half an LSB, so the trim rounded
+  to a whole LSB leaves the shares up to about 12 % apart, depending on
+  where each integrator stands. With the fault moved to five points of the
+  switching period, the stuck case misses at one point and
+  ``top_detect_open_6a_small`` at another. A trim output whose mean over the
+  periods equals the integrator closes them, but it moves small-build 24 A
+  fault cases across their limits, so it was not kept.
 
-  ``top_detect_short_low_24a_small`` peaks at 830.2 mV against 824 mV.
-  After the retirement two phases carry the 24 A, their ripple peaks pass
-  ``oc_phase_limit`` and the DPWM ends their pulses early, so the output
-  sits near 781 mV for about 30 us while the compensator's integrator winds
-  up. Its conditional integration acts only on the duty clamps. Once the
-  spare has joined, the integrator holds the output near 830 mV for about
-  10 us while it unwinds. An integrator that does not rise while a phase is
-  at its current limit would take this case to about 810 mV, and it needs
-  the compensator's specification and reference model to change. The other
-  small-build fault cases at 24 A sit within a few millivolts of their
-  limits for the same reason (``top_detect_short_24a_small`` and
-  ``top_detect_short_step_small`` miss at one and two of the five fault
-  points).
-
-  ``top_transient_small_6_to_18`` settles in 33.2 us against 25 us, with a
-  deeper undershoot from another loop state before the step. It was not
-  traced further.
-
-Small-build swap dip with the longer heartbeat timeout
-  ``top_retire_mask_last_spare_small`` reaches 775.9 mV against the 776 mV
-  edge of the ±3 % band. The heartbeat timeout's reset value of 16 us, which
-  the 14-byte mirror frames need, moves the fault to another point of the
-  switching period, and the same dip follows from that value alone.
+  ``top_detect_short_low_24a_small`` peaks at 828.3 mV against 824 mV. The
+  creep of the failing phase (errors 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4) starts
+  an all-on about 1 us before the phase is retired, so no phase is lost yet
+  at the handback, and it loads the recent mean of 570 over an integrator of
+  513. That answer to the missing phase stays in the integrator, and the
+  output overshoots when the spare joins. The lost-phase rule of the
+  handback (transient part) covers only a loss before the handback. After
+  the retirement the two remaining phases also run into ``oc_phase_limit``,
+  and the compensator's conditional integration acts only on the duty
+  clamps, so the integrator winds up meanwhile. The other small-build fault
+  cases at 24 A sit within a few millivolts of their limits for these
+  reasons (``top_detect_short_24a_small`` and ``top_detect_short_step_small``
+  miss at one and two of five fault points in a probe).
 
 Random test at a low target
   ``top_random_uv_margin`` keeps Verilator's seed-3 draw (3 phases, 751 mV,
   a first step to 19 A) with the reset OV and UV thresholds, which the host
   rule of 90 % of the target does not allow. It trips UV in Verilator and in
-  the simulator with seed 5. With the thresholds from the rule
-  (``top_random_s3``) it passes in the simulator and leaves the ±1 % band by
-  1.1 mV in Verilator. With ADC noise or the balance trims off the draw stays
-  inside the band, and the cause in the loop has not been found.
+  the simulator with seed 5. With seed 3 in the simulator the output reaches
+  763.7 mV, against the 758.5 mV edge of the ±1 % band, in the window 150
+  to 180 us after the first step, at a constant load. The loop answers the step alone,
+  because the detector is still in its rearm window, and the output then
+  sits 1 to 3 ADC LSB low for tens of microseconds while the integrator
+  catches up. With 1.5 mV of ADC noise on that standing error the samples
+  2, 2, 3, 3, 4 start an all-on that no load change called for. The
+  handback loads 493 into an integrator that held 478, because the duty
+  mean before the event holds the loop's answer to the standing error, and
+  the branches restart from zero with the error still at 2 to 3 LSB, so
+  branch 2 answers before branch 1 and the duty word rises to 591 for a few
+  samples. The total current then overshoots the 19 A load by about 8 A.
+  Without ADC noise no override starts and the test passes. The balance
+  trims are not the cause: with them off the draw still starts all-ons at
+  the constant load and reaches 761.4 mV. The detector's turn rule removes
+  the false starts whose errors fall on the way to the level, but noise on a
+  standing error also gives runs without a fall (2, 2, 2, 2, 4 with the
+  trims off). ``top_random_s3`` in Verilator draws the same configuration
+  with other noise and reaches 762.7 mV after the first step. Neither the
+  standing error after a step that the linear loop answers alone nor the
+  handback of an all-on that found no load change has been fixed.
 
 Short pulse after an unplanned takeover
   In Verilator, ``top_xs_trim_mirror`` (all eight phases switching at 48 A,
@@ -177,9 +178,9 @@ Transient path and loop
     it cannot tell their slower load steps from the 12 A to 36 A step, so an
     override during their interleave and clock-enable windows is not
     covered.
-  * ``span_thr`` 2, the level-crossing start and the handback limits (64 duty
-    LSB above and 48 below the earlier mean) were chosen on the cases they
-    fix, and the balance trims' doubled gain for the first 128 regulated
+  * ``span_thr`` 2, the level-crossing start, the turn rule and the handback
+    limits (64 duty LSB above and 48 below the earlier mean) were chosen on
+    the cases they fix, and the balance trims' doubled gain for the first 128 regulated
     periods likewise. Several figures sit within 1 to 2 mV or a few percent
     of their limits.
   * The share spread after an open phase or a pinned sensor at 2 A per phase

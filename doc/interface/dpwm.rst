@@ -286,7 +286,7 @@ at the start of a ramp, for example) never share a first pulse.
 The next period start is the cycle after the first cycle in which both hold:
 
 - the master count equals s and either the channel's counter is at least
-  P / 2 (rounded down) or the channel is in its first period of a start
+  (P - 1) / 2 (rounded down) or the channel is in its first period of a start
   (see below), or such a match has already happened in this period
 - the channel's counter has reached its earliest restart value, which is the
   latched on-time plus ``min_off_eff`` (``min_off_eff`` alone in a period
@@ -296,7 +296,12 @@ A counter that reaches 511 restarts as well, which can only happen after an
 upset of the offset table or when PERIOD drops below the latched start
 value. The P / 2 rule takes every change of offset the nearer way, so a new
 offset is adopted at the next period start by stretching or shortening that
-period's off-time by up to P / 2. The on-time is never cut, and the earliest restart value keeps the gap
+period's off-time by up to P / 2. A change of exactly P / 2 shortens the
+period. This is the change of the remaining phase when two phases drop to
+one, and stretching there would leave the rail without a pulse for one and
+a half periods right after the loss. In ``top_retire_mask_last_spare_small``
+the lowest output after the loss is 798.0 mV with the shorter period and was
+781.5 mV with the longer one. The on-time is never cut, and the earliest restart value keeps the gap
 to the next pulse at or above ``min_off_eff``. In steady state the channel
 therefore starts its period in the cycle after the master count equals s, and
 a channel at offset 0 starts in the cycle after ``dpwm_all_period_tick``.
@@ -567,13 +572,28 @@ order of priority:
      - JOINING with ``join_valid``
      - Duty limited to ``join_duty`` by the mixer
 
-An ``allon`` or ``blank`` seen at any time in a period, and an ``oc_fast``
-seen in the cycle before the period start or during the period, block the
-channel's own pulse for the rest of that period. The channel returns to its
-own phase at its next period start, so an override never leaves a runt.
-After ``allon`` ends, a channel that does not switch in the period is
-tri-stated and a switching channel is low (tri-stated in diode emulation once
-the current reaches zero) until its next period start.
+A ``blank`` seen at any time in a period, and an ``oc_fast`` seen in the
+cycle before the period start or during the period, block the channel's own
+pulse for the rest of that period. The channel returns to its own phase at
+its next period start, so an override never leaves a runt.
+
+An ``allon`` blocks no pulse. At its period start C a channel latches k,
+the number of cycles in a row up to and including C - 1 in which ``allon``
+reaches it (0 if it does not reach it in C - 1). If the channel has a pulse
+latched and sees ``allon`` in that period, it skips the leading dead time and
+stays high after the all-on up to cycle C + D + t - k of the table above. A
+pulse that is running when the all-on starts therefore keeps its own end,
+and a period that starts during an all-on gets a high interval of t cycles,
+its own on-time, from the all-on's first high cycle, or the all-on itself
+where that is longer. So an all-on never shortens or removes a pulse. For
+example, on three phases a one-sample all-on (16 cycles) that covers a
+channel's period start with k = 5 and a pulse of t = 34 leaves that channel
+high for 34 cycles in all. Cut at the end of the all-on, the channel would lose
+the pulse of that whole period, one third of the phases' charge in that
+period. After an ``allon`` that ends past the
+high interval, a channel that does not switch in the period is tri-stated
+and a switching channel is low (tri-stated in diode emulation once the
+current reaches zero) until its next period start.
 
 Reset
 ~~~~~
@@ -591,7 +611,7 @@ Voted state
 ~~~~~~~~~~~
 
 The master counter, the derived limits, the period tick, every channel's
-period counter, latched compare values and flags, both stages of every
+period counter, latched compare values, flags and all-on counts, both stages of every
 channel's on-time pipeline with its dither accumulator, every guard's level
 and run counters, the bias history of every drive gate and the offset
 sequencer live in ``tk_tmr_reg``. So do the duty registers and the whole
@@ -732,9 +752,14 @@ computes the expected values from the rules above. Its tests run in the
      - 72 cases, every level as specified
    * - ``dpwm_cuts``
      - Exact pin timing of ``neg_limit``, ``oc_fast``, ``blank``,
-       ``shutdown``, ``ov_hold``, ``allon``, ``run``, ready and bias,
-       bias rising in the cycle of the period start decision
+       ``shutdown``, ``ov_hold``, ``allon`` (from the low interval, inside
+       a pulse and over a period start), ``run``, ready and bias, bias
+       rising in the cycle of the period start decision
      - All as specified
+   * - ``dpwm_half_step``
+     - Two phases to one and back at random points of the period, with the
+       remaining channel at position 1, so its offset moves by P / 2
+     - 16 changes, each with one period of 96 cycles and no gap over 192
    * - ``dpwm_first_start``, ``dpwm_first_start_small``
      - Every channel turned from WAKING to ACTIVE in the cycle after a
        tick, ``run`` raised three cycles later

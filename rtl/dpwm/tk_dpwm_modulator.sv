@@ -40,6 +40,7 @@ module tk_dpwm_modulator
     input logic chan_mod_switching,
     input logic chan_mod_block,
     input logic chan_mod_allon,
+    input logic chan_mod_allon_seen,
     input logic chan_mod_low_hold,
     input logic chan_mod_role_runs,
     input logic chan_mod_diode_tri,
@@ -136,8 +137,11 @@ module tk_dpwm_modulator
   logic lead;
   logic window;
 
-  assign lead = chan_mod_fire && (chan_mod_count < COUNT_W'(master_all_dead)) && !chan_mod_block;
-  assign window = chan_mod_fire && (chan_mod_count >= COUNT_W'(master_all_dead)) &&
+  // A pulse that an all-on joins skips its dead time
+  assign lead = chan_mod_fire && (chan_mod_count < COUNT_W'(master_all_dead)) && !chan_mod_block &&
+      !chan_mod_allon_seen;
+  assign window = chan_mod_fire &&
+      ((chan_mod_count >= COUNT_W'(master_all_dead)) || chan_mod_allon_seen) &&
       (chan_mod_count < chan_mod_on_end) && !chan_mod_block;
 
   always_comb begin

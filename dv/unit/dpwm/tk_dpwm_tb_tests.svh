@@ -251,6 +251,48 @@
     if (checked_pulses[0] < 120) fail("too few pulses checked");
   endtask
 
+  // Two phases drop to one with the remaining channel at position 1, whose offset moves by exactly
+  // P / 2, and back. Every such change shortens one period to P / 2, so no gap between two turn-ons
+  // of channel 1 exceeds P.
+  task automatic test_half_step();
+    longint since;
+    int shortened;
+    int changes;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b0);
+    loop_auto = 1;
+    loop_duty = 26 * 16;
+    run_with(2'b11);
+    wait_cycles(6 * 192);
+    shortened = 0;
+    changes = 0;
+    repeat (8) begin
+      since = cycle;
+      wait_cycles(rng.range(1, 191));
+      run_with(2'b10);
+      wait_cycles(6 * 192);
+      wait_cycles(rng.range(1, 191));
+      run_with(2'b11);
+      wait_cycles(6 * 192);
+      changes += 2;
+      foreach (monitor[1].pulses[i]) begin
+        longint gap;
+        if (i == 0 || monitor[1].pulses[i-1].rise < since) continue;
+        gap = monitor[1].pulses[i].rise - monitor[1].pulses[i-1].rise;
+        if (gap == 96) begin
+          shortened++;
+        end else if (gap != 192) begin
+          fail($sformatf("ch1 turn-ons %0d cycles apart at cycle %0d, expected 192 or 96", gap,
+                         monitor[1].pulses[i].rise));
+        end
+      end
+    end
+    if (shortened != changes) begin
+      fail($sformatf("%0d periods of P / 2 for %0d offset changes of P / 2", shortened, changes));
+    end
+    $display("%0d offset changes of P / 2, %0d shortened periods", changes, shortened);
+  endtask
+
   // Duty updates at every phase of the channel counter
   task automatic test_duty_phase();
     int phases;
@@ -1343,6 +1385,34 @@
     expect_levels(t + 141, t + 143, LEVEL_TRI, "all-on dead time after");
     expect_levels(t + 144, t + 192, LEVEL_LOW, "all-on rest of period");
     expect_pulse(t + 192 + rise, on, "after all-on");
+
+    // Short all-on inside the high interval: the pulse keeps its own end
+    wait_tick();
+    t = cycle;
+    wait_cycles(10);
+    trans.allon = 1'b1;
+    wait_cycles(8);
+    trans.allon = 1'b0;
+    expect_pulse(t + rise, on, "all-on inside the pulse");
+    expect_levels(t + rise + on + spec_dead, t + 193, LEVEL_LOW, "all-on inside the pulse, low side");
+    expect_pulse(t + 192 + rise, on, "after all-on inside the pulse");
+
+    // All-on over a period start: allon reaches the channel in cycles t + 182 to t + 197, the
+    // period starts in t + 193 with k = 11, so the joined high interval ends in C + D + on - k
+    wait_tick();
+    t = cycle;
+    wait_cycles(182);
+    trans.allon = 1'b1;
+    wait_cycles(16);
+    trans.allon = 1'b0;
+    expect_levels(t + 183, t + 185, LEVEL_TRI, "all-on over a period start, dead time");
+    expect_levels(t + 186, t + 193 + spec_dead + on - 11, LEVEL_HIGH,
+                  "all-on over a period start, joined high");
+    expect_levels(t + 194 + spec_dead + on - 11, t + 193 + 2 * spec_dead + on - 11, LEVEL_TRI,
+                  "all-on over a period start, dead time after");
+    expect_levels(t + 194 + 2 * spec_dead + on - 11, t + 385, LEVEL_LOW,
+                  "all-on over a period start, low side");
+    expect_pulse(t + 384 + rise, on, "after all-on over a period start");
 
     // run low before the pulse: this period still switches, the next is
     // tri-stated, and run back inside the high window waits a period
