@@ -57,7 +57,7 @@ Ports
    * - ``bal_all_itotal``
      - in
      - Total current of the switching phases, 50 mA per LSB (see
-       `Ramp from the measured output`_)
+       `Ramp under load`_)
    * - ``cfg_seq_oc_limit``
      - in
      - ``OCT.oc_total_limit`` of protection
@@ -291,6 +291,56 @@ emulation up to 400 mV and in CCM from the first ramp step that tracking holds
 back. A start into 500 mV with the same tracking input stays in diode
 emulation while the reference is held at 400 mV, and with ``trk_code`` above
 the target a start runs as if tracking were off.
+
+Ramp under load
+~~~~~~~~~~~~~~~
+
+A start into a loaded rail needs the load current plus the charging current
+of the ramp. At the testbench's ramp rate of 8 mV per microsecond, 48 A on
+3 mF already needs 72 A, the reset ``oc_total_limit``, and five phases at the
+reset ``oc_phase_limit`` of 14 A cannot deliver even that. A ramp that runs
+on regardless leaves the output behind, and the loop winds up on the growing
+error. The start then trips the total overcurrent limit, or the ramp reaches
+the goal far ahead of the output and undervoltage trips as soon as REGULATE
+is entered. Two rules therefore bound the ramp in RAMP:
+
+* Back-off. While ``bal_all_itotal`` is above ``oc_total_limit`` -
+  floor(``oc_total_limit`` / 8), the ramp value steps down by 1 mV every
+  ``ramp_div`` cycles instead of toward the goal. With the reset limit of
+  1440 the threshold is 1260 (63 A). This applies in every RAMP.
+* Pacing. While the ramp is paced, the ramp value does not step while the
+  last sample is below the power-good window (``2 * err > pg_window_mv``, a
+  sample at the converter's positive full scale not counted). The ramp
+  divider keeps counting up to ``ramp_div`` - 1 and stops there, so the first
+  step after the hold comes in the cycle after the hold ends. A ramp from the
+  measured output after a takeover is paced from its first cycle (see `Ramp
+  from the measured output`_). Every other ramp is paced from the first cycle
+  in which the back-off acts. Either way the ramp stays paced to the end of
+  RAMP.
+
+The back-off wins over the hold. Neither rule moves the reference by more
+than 1 mV in a cycle, so neither pulses ``ref_step``. A ramp whose total
+stays below the threshold is never paced, so a start at light load keeps its
+timing and its lag behind the reference.
+
+The back-off acts on the filtered total, which lags the phase currents by
+the averaging time constant, so on its own it lets the current swing past the
+threshold and back. The pacing keeps the reference within the window of the
+output, so the loop does not wind up on a large error and the total turns
+before it reaches the limit. A paced ramp also takes its last step to the
+goal only from a sample that is not below the window, so REGULATE, where
+protection arms its undervoltage check, is entered with the output within
+about ``pg_window_mv`` of the target.
+
+The rail must come up without a fault in both of these cases, with power-good
+and with no OC_TOTAL, UV or hiccup:
+
+* A start from 0 V into a 48 A load at 8 mV per microsecond on eight
+  channels (top-level test ``top_startup_load_48a``), which must also keep
+  the start overshoot limit of `Ramp`_.
+* A new owner without an image that restarts through PREBIAS with five
+  phases into 48 A (``top_xs_retire_twin_short_48a_50us_fresh``), whose rail
+  must be within ±1 % over 50 us from 500 us after the fault.
 
 Start above target
 ~~~~~~~~~~~~~~~~~~
@@ -558,23 +608,10 @@ below the target, so this is a start into a loaded rail, and it runs in CCM
 
 Such a start needs the load current plus the charging current of the ramp,
 and the loop, which starts from no inductor current, overshoots on top of
-both. At the testbench's ramp rate of 8 mV per microsecond, 48 A on 3 mF
-already needs 72 A, the reset ``oc_total_limit``. Two rules therefore apply
-in RAMP after such a start, until the next start through PREBIAS:
-
-* The ramp value does not step while the last sample is below the
-  power-good window (``2 * err > pg_window_mv``, a full-scale sample not
-  counted, as in the table above). The ramp divider keeps
-  counting up to ``ramp_div`` - 1 and stops there, so the first step after
-  the hold comes in the cycle after the hold ends.
-* While ``bal_all_itotal`` is above ``oc_total_limit`` -
-  floor(``oc_total_limit`` / 8), the ramp value steps down by 1 mV every
-  ``ramp_div`` cycles instead of up. With the reset limit of 1440 the
-  threshold is 1260 (63 A). This rule wins over the first.
-
-Neither rule moves the reference by more than 1 mV in a cycle, so neither
-pulses ``ref_step``. RAMP ends at the goal, and power-good follows the normal
-rule from there. For example, a probe of the sequencer in
+both. The rules of `Ramp under load`_ apply, and the ramp is paced from its
+first cycle because the output is known to have fallen. RAMP ends at the
+goal, and power-good follows the normal rule from there. For example, a
+probe of the sequencer in
 ``top_xs_death_48a`` showed the ramp starting from 480 mV, holding near
 490 mV while the phases built up their current, and reaching 800 mV about
 99 us later.
@@ -588,7 +625,7 @@ flags (waiting, mirrored REGULATE, last sample inside, last sample below) are ea
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
 (``u_first_reg``) and the ramp start value with the end of diode emulation
-and the flag of a ramp from the measured output (``u_diode_reg``), so an
+and the pacing flag (``u_diode_reg``), so an
 upset in one copy is
 masked at once and written over at the next edge. The 16-sample sum, the
 margined target, the window of the 16 latest pre-bias samples, the full duty
@@ -661,6 +698,11 @@ test.
      - Soft stop to 0 mV and OFF
    * - ``seq_hiccup_latch``
      - Hiccup delay, latch-off, ``clear_latch``, enable pin and STANDBY
+   * - ``seq_start_under_load``
+     - Start from 0 V at 8 mV per microsecond with the output lagging the
+       ramp by more than the window: no hold before the total passes the
+       threshold, the back-off, the pacing to the end of RAMP, and REGULATE
+       entered from a sample inside the window
    * - ``seq_prebias_timeout``
      - Phases never ready: ``start_fail`` exactly at the limit, once, the
        hiccup from protection's model, the timer restarted in the next
