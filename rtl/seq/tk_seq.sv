@@ -78,9 +78,9 @@ module tk_seq
   } first_period_t;
 
   // Ramp start value, diode emulation over for the rest of RAMP, and a ramp
-  // that resumes a takeover
+  // paced by the output
   typedef struct packed {
-    logic    resume;
+    logic    paced;
     logic    done;
     ref_mv_t start_mv;
   } diode_state_t;
@@ -339,21 +339,18 @@ module tk_seq
       .avg_seq_vout_mv(prebias_vout_mv)
   );
 
-  // A takeover ramp holds its value while the last sample is below the
-  // power-good window, and steps back down while the phases carry more than
-  // 7/8 of the total overcurrent limit. A rail that has fallen under full
-  // load needs the load current plus the charging current of the ramp, and
-  // the loop overshoots on top of both when it starts from no inductor
-  // current, so we trade ramp time for headroom to the limit.
-  logic resume_ramp;
+  // A ramp steps back down while the phases carry more than 7/8 of the total
+  // overcurrent limit. From then on, and from the start of a takeover ramp,
+  // it also holds while the last sample is below the power-good window. The
+  // total is filtered and lags the phases, so the back-off alone lets the
+  // loop wind up on an output that the phases cannot charge at the ramp rate.
   logic output_hold;
   logic current_back;
   logic [ITOT_W-1:0] hold_limit;
 
   assign hold_limit = ITOT_W'(cfg_seq_oc_limit) - ITOT_W'(cfg_seq_oc_limit >> 3);
-  assign resume_ramp = state_q == SEQ_RAMP && diode_q.resume;
-  assign output_hold = resume_ramp && xs_q.last_low;
-  assign current_back = resume_ramp &&
+  assign output_hold = state_q == SEQ_RAMP && diode_q.paced && xs_q.last_low;
+  assign current_back = state_q == SEQ_RAMP &&
       $signed({bal_all_itotal[ITOT_W-1], bal_all_itotal}) > $signed({1'b0, hold_limit});
 
   // Ramp step
@@ -665,17 +662,20 @@ module tk_seq
   always_comb begin
     diode_d = diode_q;
     if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
-      diode_d.resume = 1'b0;
+      diode_d.paced = 1'b0;
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
     end
     if (xs_reseed) begin
-      diode_d.resume = 1'b1;
+      diode_d.paced = 1'b1;
       diode_d.done = 1'b1;
       diode_d.start_mv = ramp_next;
     end
     if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;
+    end
+    if (current_back) begin
+      diode_d.paced = 1'b1;
     end
   end
 

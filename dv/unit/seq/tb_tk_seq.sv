@@ -299,7 +299,7 @@ module tb_tk_seq;
   int m_held_ref;
   bit resumed;
   bit reseeded;
-  bit m_resume_ramp;
+  bit m_paced;
   int resume_ref;
   int takeover_reseeds;
   bit reseed_due;
@@ -568,7 +568,7 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
-        m_resume_ramp = 1'b0;
+        m_paced = 1'b0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -605,7 +605,7 @@ module tb_tk_seq;
         model_ref = resume_ref;
         model_start = resume_ref;
         model_diode_done = 1'b1;
-        m_resume_ramp = 1'b1;
+        m_paced = 1'b1;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
         end
@@ -656,16 +656,17 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (ctrl.state == SEQ_RAMP && m_resume_ramp &&
-            int'(itotal_in) > 1440 - 1440 / 8) begin
-          // Above 7/8 of the total current limit the ramp steps back down
+        if (ctrl.state == SEQ_RAMP && int'(itotal_in) > 1440 - 1440 / 8) begin
+          // Above 7/8 of the total current limit the ramp steps back down, and
+          // the output paces it from then on
+          m_paced = 1'b1;
           if (model_div < rate - 1) begin
             model_div++;
           end else if (model_ref > 0) begin
             model_ref--;
             model_div = 0;
           end
-        end else if (ctrl.state == SEQ_RAMP && m_resume_ramp && m_last_low) begin
+        end else if (ctrl.state == SEQ_RAMP && m_paced && m_last_low) begin
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
@@ -773,7 +774,7 @@ module tb_tk_seq;
     m_last_in = 1'b0;
     m_last_low = 1'b0;
     m_sensed = 0;
-    m_resume_ramp = 1'b0;
+    m_paced = 1'b0;
     reseeded = 1'b0;
     reseed_due = 1'b0;
     m_wait = 0;
@@ -872,6 +873,70 @@ module tb_tk_seq;
     end
     wait_cycles(40 * CLK_PER_US);
     if (!pgood) fail("pgood low in regulation");
+  endtask
+
+  // Millivolts that the ramp moves up in the next cycles, and the largest lag
+  // of the output behind the reference meanwhile
+  task automatic ramp_advance(int cycles, output int rise_mv, output real lag_mv);
+    int start_mv;
+    start_mv = int'(adc_ref_code);
+    lag_mv = 0.0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (real'(adc_ref_code) - plant.vout_mv > lag_mv) lag_mv = real'(adc_ref_code) - plant.vout_mv;
+    end
+    rise_mv = int'(adc_ref_code) - start_mv;
+  endtask
+
+  // A start at 8 mV/us behind an output that lags by 40 mV. The ramp runs at
+  // its rate until the total passes 7/8 of the limit, steps back while it is
+  // there, and is then paced by the output to the end of RAMP.
+  task automatic test_start_under_load();
+    int rise;
+    int ref_before;
+    real lag;
+    cfg.ramp_div = 16'd10;
+    start_rail_held(0.0);
+    wait_cycles(2000);
+
+    ramp_advance(1000, rise, lag);
+    if (rise < 99 || lag < 30.0) begin
+      fail($sformatf("unpaced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
+                     rise, lag));
+    end
+
+    ref_before = int'(adc_ref_code);
+    itotal_in = itot_t'(1261);
+    wait_cycles(20 * int'(cfg.ramp_div));
+    if (int'(adc_ref_code) > ref_before - 19) begin
+      fail($sformatf("ramp at %0d mV with the current above the threshold, %0d mV before",
+                     adc_ref_code, ref_before));
+    end
+    itotal_in = '0;
+
+    // The window is 24 mV, and the lag may pass it by one step and the
+    // converter's delay
+    wait_cycles(1000);
+    ramp_advance(1000, rise, lag);
+    if (rise > 80 || rise < 20 || lag > 30.0) begin
+      fail($sformatf("paced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
+                     rise, lag));
+    end
+    wait_state(SEQ_REGULATE, 200_000);
+    if (plant.vout_mv < 800.0 - 30.0) begin
+      fail($sformatf("REGULATE entered with the output at %0.1f mV", plant.vout_mv));
+    end
+    wait_cycles(20 * CLK_PER_US + 2000);
+    if (!pgood) fail("pgood low after a paced start");
+    leave_to_off();
+
+    // The next start is not paced until its own back-off
+    start_rail_held(0.0);
+    wait_cycles(2000);
+    ramp_advance(1000, rise, lag);
+    if (rise < 99) fail($sformatf("second start rose %0d mV in 1000 cycles", rise));
+    wait_state(SEQ_REGULATE, 200_000);
+    leave_to_off();
   endtask
 
   // Hiccup restart: both ref_step pulses again, first sample seeded
@@ -1865,6 +1930,7 @@ module tb_tk_seq;
       "start_0v": test_start_0v();
       "prebias_400": test_prebias_400();
       "prebias_860": test_prebias_860();
+      "start_under_load": test_start_under_load();
       "reseed": test_reseed();
       "tracking": test_tracking();
       "prebias_round": test_prebias_round();
