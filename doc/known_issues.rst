@@ -24,13 +24,6 @@ Planned handover, first duty of the new owner
   because the longer mirror sets now place its load step just before the
   OFFER.
 
-Start without an image into 48 A
-  ``top_xs_retire_twin_short_48a_50us_fresh``: a standby just out of reset
-  takes over at 48 A with no image, keeps the failed channel RETIRED from its
-  sticky mask and starts by the start rule with five phases into the load.
-  It enters REGULATE at 698 mV, UV trips 1.4 us later, and the 1 ms hiccup
-  delay outlasts the test's 500 us window.
-
 Small-build cases moved by the start-up timing
   The heartbeat timeout's reset value went from 15 to 16 us, which the
   14-byte mirror frames need, and a lone controller now listens 1 us longer
@@ -164,9 +157,18 @@ Transient path and loop
     charging current on the proportional path (846.2 and 737.7 mV at the ends
     of the margin slews, 811.4 mV after tracking is released, in traced runs
     with no limit). A pre-biased start at 860 mV under 20 A dips to 765 mV.
-  * The takeover ramp backs off on the filtered total current, which lags
-    the phase currents (65.5 A against the 72 A limit at 48 A), and a start
-    through PREBIAS into 48 A at 8 mV/us trips the total overcurrent limit.
+  * The ramp backs off on the filtered total current, which lags the phase
+    currents. In probes of the sequencer the filtered total peaked in RAMP at
+    64.8 A in ``top_startup_load_48a``, 66.1 A in
+    ``top_xs_retire_twin_short_48a_50us_fresh`` and 69.2 A in the takeover
+    ramp of ``top_xs_death_48a``, against the 72 A limit. The takeover ramp
+    was paced from its start before this revision too and peaks at the same
+    value, 46 us into the ramp, and its margin was not traced further.
+  * A ramp is paced by the output only once its total has passed 7/8 of the
+    total limit. Phases that cannot carry that much, such as four phases at
+    48 A with the reset ``oc_phase_limit``, leave the ramp unpaced, so it can
+    still reach the target ahead of the output and trip UV at the start of
+    REGULATE. No test covers that case.
   * The OV discharge of an output parked above the threshold runs down to
     512 mV or to its time limit, and the lowest phase current in it was
     -10.87 A against the -11.03 A bound.

@@ -146,8 +146,7 @@ Each of these is described with its cause and its test in
   the rail inside ±1 % and no pulse lost.
 - An open phase or stuck sensor woken by a new owner is retired again after
   3,500 to 6,000 cycles, against a figure that the specification no longer
-  states. A standby just out of reset that takes over at 48 A without an
-  image does not bring the rail up within 500 us.
+  states.
 - A DPWM channel shed for less than a period shows a one-count width error
   afterwards (`dpwm_n_change_randcfg_small`).
 - Coverage is not in CI and was not run on this revision. The ownership
