@@ -1106,7 +1106,9 @@ the measured output). Otherwise it starts through PREBIAS. A new owner whose
 image shows LATCHED stays in LATCHED until the host clears it, so a takeover
 never restarts a rail that protection had latched off. With no valid adopted
 image the new owner starts as a controller that was never standby, through
-PREBIAS with its configured roles.
+PREBIAS with its configured roles. Into a loaded rail that start backs off
+and is paced by the output like any other (see the sequencer part, Ramp under
+load).
 
 Only the owner drives ``pgood`` high, and a controller that is not owner
 holds it low. A new owner that resumes in REGULATE with the mirrored
