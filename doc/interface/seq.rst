@@ -344,9 +344,10 @@ and with no OC_TOTAL, UV or hiccup:
 * A start from 0 V into a 48 A load at 8 mV per microsecond on eight
   channels (top-level test ``top_startup_load_48a``), which must also keep
   the start overshoot limit of `Ramp`_.
-* The same start on four phases (``top_startup_load_48a_n4``), which cannot
-  carry 48 A and the charging current at the reset ``oc_phase_limit`` and
-  never reach the back-off threshold, so the phase limit paces the ramp.
+* The same start into 36 A on four phases (``top_startup_load_36a_n4``),
+  which cannot carry the load and the charging current at the reset
+  ``oc_phase_limit`` and never reach the back-off threshold, so the phase
+  limit paces the ramp.
 * A new owner without an image that restarts through PREBIAS with five
   phases into 48 A (``top_xs_retire_twin_short_48a_50us_fresh``), whose rail
   must be within ±1 % over 50 us from 500 us after the fault.
