@@ -24,6 +24,16 @@ Planned handover, first duty of the new owner
   because the longer mirror sets now place its load step just before the
   OFFER.
 
+Start into an overload on four phases
+  ``top_startup_load_48a_n4`` starts four phases into 48 A, 12 A per phase
+  against the 9 A stage rating. The phase limit paces the ramp and REGULATE
+  is entered at 774 mV without UV, but the output goes on rising to
+  823.5 mV against the 808 mV start limit, and the test's step down to 2 A
+  then ends in OV and a hiccup. The phases run at ``oc_phase_limit`` through
+  the ramp and after it, which points to the loop winding up while they are
+  cut. This was not traced further. The same start into 36 A
+  (``top_startup_load_36a_n4``) passes.
+
 Small-build cases moved by the start-up timing
   The heartbeat timeout's reset value went from 15 to 16 us, which the
   14-byte mirror frames need, and a lone controller now listens 1 us longer
@@ -164,11 +174,6 @@ Transient path and loop
     ramp of ``top_xs_death_48a``, against the 72 A limit. The takeover ramp
     was paced from its start before this revision too and peaks at the same
     value, 46 us into the ramp, and its margin was not traced further.
-  * A ramp is paced by the output only once its total has passed 7/8 of the
-    total limit. Phases that cannot carry that much, such as four phases at
-    48 A with the reset ``oc_phase_limit``, leave the ramp unpaced, so it can
-    still reach the target ahead of the output and trip UV at the start of
-    REGULATE. No test covers that case.
   * The OV discharge of an output parked above the threshold runs down to
     512 mV or to its time limit, and the lowest phase current in it was
     -10.87 A against the -11.03 A bound.
