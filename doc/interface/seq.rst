@@ -338,12 +338,12 @@ goal only from a sample that is not below the window, so REGULATE, where
 protection arms its undervoltage check, is entered with the output within
 about ``pg_window_mv`` of the target.
 
-The rail must come up without a fault in both of these cases, with power-good
-and with no OC_TOTAL, UV or hiccup:
+The rail must come up without a fault in these cases, with power-good and
+with no OC_TOTAL, UV or hiccup, and the two starts from 0 V must also keep
+the start overshoot limit of `Ramp`_:
 
-* A start from 0 V into a 48 A load at 8 mV per microsecond on eight
-  channels (top-level test ``top_startup_load_48a``), which must also keep
-  the start overshoot limit of `Ramp`_.
+* A start from 0 V into a 48 A load at 8 mV per microsecond on the six
+  phases of the large build (top-level test ``top_startup_load_48a``).
 * The same start into 36 A on four phases (``top_startup_load_36a_n4``),
   which cannot carry the load and the charging current at the reset
   ``oc_phase_limit`` and never reach the back-off threshold, so the phase
