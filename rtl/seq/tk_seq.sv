@@ -28,7 +28,6 @@ module tk_seq
     input logic own_all_drive,
     input itot_t bal_all_itotal,
     input logic [12:0] cfg_seq_oc_limit,
-    input logic bal_seq_phase_limit,
     /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads its own part of the image
     input xs_ctrl_t xs_all_ctrl,
     input xs_mirror_t xs_all_mirror,
@@ -341,11 +340,10 @@ module tk_seq
   );
 
   // A ramp steps back down while the phases carry more than 7/8 of the total
-  // overcurrent limit. From then on, from the first phase at its own limit,
-  // and from the start of a takeover ramp, it also holds while the last
-  // sample is below the power-good window. The total is filtered and lags the
-  // phases, so the back-off alone lets the loop wind up on an output that the
-  // phases cannot charge at the ramp rate.
+  // overcurrent limit. From then on, and from the start of a takeover ramp,
+  // it also holds while the last sample is below the power-good window. The
+  // total is filtered and lags the phases, so the back-off alone lets the
+  // loop wind up on an output that the phases cannot charge at the ramp rate.
   logic output_hold;
   logic current_back;
   logic [ITOT_W-1:0] hold_limit;
@@ -676,7 +674,7 @@ module tk_seq
     if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;
     end
-    if (current_back || (state_q == SEQ_RAMP && bal_seq_phase_limit)) begin
+    if (current_back) begin
       diode_d.paced = 1'b1;
     end
   end

@@ -436,10 +436,6 @@ module tk_dpc_top
   assign stage_bias_en = pm_all_bias_en;
 
   // Sequencer
-  logic bal_seq_phase_limit;
-
-  assign bal_seq_phase_limit = |(bal_dpwm_oc_fast & dpwm_all_switching);
-
   tk_seq u_seq (
     .clk(clk),
     .rst_n(rst_sync_n),
@@ -455,7 +451,6 @@ module tk_dpc_top
     .own_all_drive(own_all_drive),
     .bal_all_itotal(bal_all_itotal),
     .cfg_seq_oc_limit(cfg_prot_cfg.oc_total_limit),
-    .bal_seq_phase_limit(bal_seq_phase_limit),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),
     .adc_ref_code(adc_ref_code),

@@ -93,10 +93,8 @@ module tb_tk_seq;
           resume_ok: xs_resume_ok
       };
 
-  // Total phase current and a phase at its limit, driven by the tests of the
-  // ramp under load
+  // Total phase current, driven by the tests of the takeover ramp
   itot_t itotal_in;
-  logic phase_limit_in;
 
   tk_seq dut (
       .clk(clk),
@@ -113,7 +111,6 @@ module tb_tk_seq;
       .own_all_drive(own),
       .bal_all_itotal(itotal_in),
       .cfg_seq_oc_limit(13'd1440),
-      .bal_seq_phase_limit(phase_limit_in),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
       .adc_ref_code(adc_ref_code),
@@ -681,7 +678,6 @@ module tb_tk_seq;
         end else begin
           model_div = 0;
         end
-        if (ctrl.state == SEQ_RAMP && phase_limit_in) m_paced = 1'b1;
         model_limit_next = 1'b0;
         if (cfg.track_en && s_trk_valid && int'(s_trk_code) < model_ref) begin
           model_limit_next = ctrl.state == SEQ_RAMP && expected >= model_start;
@@ -743,7 +739,6 @@ module tb_tk_seq;
     cfg.target_mv = 10'd800;
     cfg.ramp_div = 16'd100;
     itotal_in = '0;
-    phase_limit_in = 1'b0;
     cfg.pg_window_mv = 8'd24;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
@@ -935,25 +930,12 @@ module tb_tk_seq;
     if (!pgood) fail("pgood low after a paced start");
     leave_to_off();
 
-    // The next start is not paced until a limit is reached, here one phase's
+    // The next start is not paced until its own back-off
     start_rail_held(0.0);
     wait_cycles(2000);
     ramp_advance(1000, rise, lag);
     if (rise < 99) fail($sformatf("second start rose %0d mV in 1000 cycles", rise));
-    @(negedge clk);
-    phase_limit_in = 1'b1;
-    @(negedge clk);
-    phase_limit_in = 1'b0;
-    wait_cycles(1000);
-    ramp_advance(1000, rise, lag);
-    if (rise > 80 || rise < 20 || lag > 30.0) begin
-      fail($sformatf("ramp paced by a phase limit rose %0d mV in 1000 cycles, lag up to %0.1f mV",
-                     rise, lag));
-    end
     wait_state(SEQ_REGULATE, 200_000);
-    if (plant.vout_mv < 800.0 - 30.0) begin
-      fail($sformatf("REGULATE entered with the output at %0.1f mV", plant.vout_mv));
-    end
     leave_to_off();
   endtask
 
