@@ -61,11 +61,6 @@ Ports
    * - ``cfg_seq_oc_limit``
      - in
      - ``OCT.oc_total_limit`` of protection
-   * - ``bal_seq_phase_limit``
-     - in
-     - A switching channel's latest current sample is above
-       ``oc_phase_limit`` (``bal_dpwm_oc_fast`` of the channels in
-       ``dpwm_all_switching``, ORed in the top)
    * - ``xs_all_ctrl``
      - in
      - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see
@@ -320,14 +315,15 @@ is entered. Two rules therefore bound the ramp in RAMP:
   step after the hold comes in the cycle after the hold ends. A ramp from the
   measured output after a takeover is paced from its first cycle (see `Ramp
   from the measured output`_). Every other ramp is paced from the first cycle
-  of RAMP in which the back-off acts or ``bal_seq_phase_limit`` is high,
-  which is when the total or one phase has reached its limit. Either way the
-  ramp stays paced to the end of RAMP.
+  in which the back-off acts. Either way the ramp stays paced to the end of
+  RAMP.
 
 The back-off wins over the hold. Neither rule moves the reference by more
-than 1 mV in a cycle, so neither pulses ``ref_step``. A ramp whose currents
-stay below both limits is never paced, so a start at light load keeps its
-timing and its lag behind the reference.
+than 1 mV in a cycle, so neither pulses ``ref_step``. A ramp whose total
+stays below the threshold is never paced, so a start at light load keeps its
+timing and its lag behind the reference. So is a start on phases that cannot
+bring the total to the threshold, such as four phases into 36 A, and its ramp
+can still run ahead of the output.
 
 The back-off acts on the filtered total, which lags the phase currents by
 the averaging time constant, so on its own it lets the current swing past the
@@ -339,15 +335,11 @@ protection arms its undervoltage check, is entered with the output within
 about ``pg_window_mv`` of the target.
 
 The rail must come up without a fault in these cases, with power-good and
-with no OC_TOTAL, UV or hiccup, and the two starts from 0 V must also keep
-the start overshoot limit of `Ramp`_:
+with no OC_TOTAL, UV or hiccup, and a start from 0 V must also keep the start
+overshoot limit of `Ramp`_:
 
 * A start from 0 V into a 48 A load at 8 mV per microsecond on the six
   phases of the large build (top-level test ``top_startup_load_48a``).
-* The same start into 36 A on four phases (``top_startup_load_36a_n4``),
-  which cannot carry the load and the charging current at the reset
-  ``oc_phase_limit`` and never reach the back-off threshold, so the phase
-  limit paces the ramp.
 * A new owner without an image that restarts through PREBIAS with five
   phases into 48 A (``top_xs_retire_twin_short_48a_50us_fresh``), whose rail
   must be within ±1 % over 50 us from 500 us after the fault.
@@ -712,8 +704,8 @@ test.
      - Start from 0 V at 8 mV per microsecond with the output lagging the
        ramp by more than the window: no hold before the total passes the
        threshold, the back-off, the pacing to the end of RAMP, and REGULATE
-       entered from a sample inside the window. A second start is paced by
-       ``bal_seq_phase_limit``
+       entered from a sample inside the window, and a second start that
+       is not paced
    * - ``seq_prebias_timeout``
      - Phases never ready: ``start_fail`` exactly at the limit, once, the
        hiccup from protection's model, the timer restarted in the next
