@@ -24,15 +24,22 @@ Planned handover, first duty of the new owner
   because the longer mirror sets now place its load step just before the
   OFFER.
 
-Start into an overload on four phases
-  ``top_startup_load_48a_n4`` starts four phases into 48 A, 12 A per phase
-  against the 9 A stage rating. The phase limit paces the ramp and REGULATE
-  is entered at 774 mV without UV, but the output goes on rising to
-  823.5 mV against the 808 mV start limit, and the test's step down to 2 A
-  then ends in OV and a hiccup. The phases run at ``oc_phase_limit`` through
-  the ramp and after it, which points to the loop winding up while they are
-  cut. This was not traced further. The same start into 36 A
-  (``top_startup_load_36a_n4``) passes.
+Start on four phases into a heavy load
+  Four phases at the reset ``oc_phase_limit`` cannot carry 36 A and the
+  24 A of charging current at 8 mV/us, and their filtered total stays below
+  the 63 A back-off threshold, so the ramp is never paced
+  (``top_startup_load_36a_n4``). In a probe of the sequencer it reached the
+  target with the output at 683 mV, and UV and hiccups followed for the whole
+  test. ``top_startup_load_48a_n4`` does the same from 586 mV, at 12 A per
+  phase against the 9 A stage rating. Pacing the ramp from the first sample
+  of a switching phase above ``oc_phase_limit`` brought the 36 A start up,
+  but these flags are set by single samples, and a no-load start on the
+  small build's three phases set them at about 100 mV with the total at
+  14 A, most likely on the peaks of the discontinuous currents in diode
+  emulation. That paced no-load starts, moved
+  ``top_detect_short_step_small`` and ``top_detect_stuck_zero_24a_small``
+  out of their band, and was taken back. A per-phase signal from the
+  averages would avoid the single samples, and no rule has been chosen yet.
 
 Small-build cases moved by the start-up timing
   The heartbeat timeout's reset value went from 15 to 16 us, which the

@@ -346,12 +346,12 @@ overcurrent limit, as it should.
        current goes below the negative limit by more than one current-sample
        interval of low-side slew (0.73 A), since the limit acts on samples.
      - ``OCP.neg_limit``
-   * - ``top_startup_load_48a``, ``top_startup_load_36a_n4``
+   * - ``top_startup_load_48a``
      - As ``top_startup_large``, from 0 V into a 48 A load, so the ramp backs
-       off on the total current and is paced by the output, and into 36 A on
-       four phases at 8 mV/us, paced by the phase limit (see the sequencer
-       part, ramp under load). ``top_startup_load_48a_n4`` overloads four
-       phases and is a known issue
+       off on the total current and is paced by the output (see the
+       sequencer part, ramp under load). The same start into 36 A and 48 A
+       on four phases (``top_startup_load_36a_n4``, ``_48a_n4``) is a known
+       issue
      - no OC_TOTAL, UV or hiccup, start peak 1 % above target
    * - ``top_prebias_above``, ``_heavy``, ``_small``
      - Start into 0.86 V at 0.1 A or 20 A, large and small build. The output

@@ -147,9 +147,9 @@ Each of these is described with its cause and its test in
 - An open phase or stuck sensor woken by a new owner is retired again after
   3,500 to 6,000 cycles, against a figure that the specification no longer
   states.
-- A start into 48 A on four phases, above their stage rating, overshoots the
-  start limit by 15.5 mV and ends in a hiccup at the test's step to 2 A
-  (`top_startup_load_48a_n4`).
+- A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
+  the output, because their total stays below the back-off threshold, and
+  trips UV at the end of the ramp (`top_startup_load_36a_n4`, `_48a_n4`).
 - A DPWM channel shed for less than a period shows a one-count width error
   afterwards (`dpwm_n_change_randcfg_small`).
 - Coverage is not in CI and was not run on this revision. The ownership
