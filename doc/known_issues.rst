@@ -65,13 +65,15 @@ Small-build cases moved by the start-up timing
 
 Re-detection time after a takeover or a lone restart
   An open phase or a stuck sensor that a new or restarted owner wakes is
-  retired again 3,490 to 5,990 cycles after its first pulse
+  retired again 3,490 to 8,100 cycles after its first pulse
   (``top_xs_retire_twin_open_12a_2us``, ``_12a_10us``, ``_48a_10us``,
   ``top_xs_lone_reset_forget_stuck``, ``_forget_open_small``,
   ``top_xs_random_7``, ``top_xs_random_forget_1``). These tests check the
   1,850 cycles that an earlier text of the redundancy part gave. The
   specification now gives no figure for a phase that a new owner wakes,
-  because the counts start only in regular periods after the join ramp.
+  because the counts start only in regular periods after the join ramp. The
+  two random tests went from 5,988 to 8,100 cycles when their restart into
+  42 A became paced by the output (sequencer part, Ramp under load).
 
 Small-build swap dip with the longer heartbeat timeout
   ``top_retire_mask_last_spare_small`` reaches 775.9 mV against the 776 mV

@@ -145,7 +145,7 @@ Each of these is described with its cause and its test in
   the tests allow at 1 A, after a swap and with eight drifting phases, with
   the rail inside ±1 % and no pulse lost.
 - An open phase or stuck sensor woken by a new owner is retired again after
-  3,500 to 6,000 cycles, against a figure that the specification no longer
+  3,500 to 8,100 cycles, against a figure that the specification no longer
   states.
 - A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
   the output, because their total stays below the back-off threshold, and
