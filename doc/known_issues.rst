@@ -24,12 +24,22 @@ Planned handover, first duty of the new owner
   because the longer mirror sets now place its load step just before the
   OFFER.
 
-Start without an image into 48 A
-  ``top_xs_retire_twin_short_48a_50us_fresh``: a standby just out of reset
-  takes over at 48 A with no image, keeps the failed channel RETIRED from its
-  sticky mask and starts by the start rule with five phases into the load.
-  It enters REGULATE at 698 mV, UV trips 1.4 us later, and the 1 ms hiccup
-  delay outlasts the test's 500 us window.
+Start on four phases into a heavy load
+  Four phases at the reset ``oc_phase_limit`` cannot carry 36 A and the
+  24 A of charging current at 8 mV/us, and their filtered total stays below
+  the 63 A back-off threshold, so the ramp is never paced
+  (``top_startup_load_36a_n4``). In a probe of the sequencer it reached the
+  target with the output at 683 mV, and UV and hiccups followed for the whole
+  test. ``top_startup_load_48a_n4`` does the same from 586 mV, at 12 A per
+  phase against the 9 A stage rating. Pacing the ramp from the first sample
+  of a switching phase above ``oc_phase_limit`` brought the 36 A start up,
+  but these flags are set by single samples, and a no-load start on the
+  small build's three phases set them at about 100 mV with the total at
+  14 A, most likely on the peaks of the discontinuous currents in diode
+  emulation. That paced no-load starts, moved
+  ``top_detect_short_step_small`` and ``top_detect_stuck_zero_24a_small``
+  out of their band, and was taken back. A per-phase signal from the
+  averages would avoid the single samples, and no rule has been chosen yet.
 
 Small-build cases moved by the start-up timing
   The heartbeat timeout's reset value is 16 us, which the 14-byte mirror
@@ -189,9 +199,13 @@ Transient path and loop
     charging current on the proportional path (846.2 and 737.7 mV at the ends
     of the margin slews, 811.4 mV after tracking is released, in traced runs
     with no limit). A pre-biased start at 860 mV under 20 A dips to 765 mV.
-  * The takeover ramp backs off on the filtered total current, which lags
-    the phase currents (65.5 A against the 72 A limit at 48 A), and a start
-    through PREBIAS into 48 A at 8 mV/us trips the total overcurrent limit.
+  * The ramp backs off on the filtered total current, which lags the phase
+    currents. In probes of the sequencer the filtered total peaked in RAMP at
+    64.8 A in ``top_startup_load_48a``, 66.1 A in
+    ``top_xs_retire_twin_short_48a_50us_fresh`` and 69.2 A in the takeover
+    ramp of ``top_xs_death_48a``, against the 72 A limit. The takeover ramp
+    was paced from its start before this revision too and peaks at the same
+    value, 46 us into the ramp, and its margin was not traced further.
   * The OV discharge of an output parked above the threshold runs down to
     512 mV or to its time limit, and the lowest phase current in it was
     -10.87 A against the -11.03 A bound.

@@ -509,9 +509,10 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
    * - Changes of N
      - ``dpwm_n_change``, ``dpwm_n_change_seed2``, ``dpwm_n_change_small``,
        ``dpwm_n_change_randcfg``, ``dpwm_n_change_randcfg_small``,
-       ``top_n_change``, ``top_n_change_small``
+       ``top_n_change``, ``top_n_change_small``, ``dpwm_half_step``
      - 60 changes of N at random phases, with a period change, each width
-       exact, table rewrite time and offsets after it. At the top level
+       exact, table rewrite time and offsets after it. Offset changes of
+       exactly half a period shorten the period. At the top level
        ``PHASE.n_max`` committed through eight values (six in the small build)
        while the rail runs, with the switching count and ``STATUS.n_active``
        checked 400 us after each.
@@ -907,6 +908,14 @@ specification (doc/interface/seq.rst).
        event. At 4 A per phase the compensator gate high in 10 of 16 cycles
        plus at most 2 a period, the scrub gate in one of eight.
      - ±1 %, peak 1 % above target, offsets within 1/16 count
+   * - Start under load
+     - ``seq_start_under_load``, ``top_startup_load_48a``,
+       ``top_startup_load_36a_n4``, ``top_startup_load_48a_n4``
+     - A start from 0 V into 36 or 48 A at 8 mV/us on six or four phases.
+       The ramp backs off on the total current and is paced by the output
+       (sequencer part, Ramp under load). The four-phase cases are known
+       issues.
+     - no OC_TOTAL, UV or hiccup, start peak 1 % above target
    * - Pre-biased start
      - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
        ``top_prebias_above``, ``top_prebias_above_heavy``,

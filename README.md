@@ -152,10 +152,11 @@ Each of these is described with its cause and its test in
   the rail inside ±1 % and no pulse lost.
 - An open phase or stuck sensor woken by a new or restarted owner is retired
   within the specification's bound after the start of its count, but that
-  start came up to 4,400 cycles after the phase's first pulse in the
-  tests, and for an open phase the specification gives no figure for it. A
-  standby just out of reset that takes over at 48 A without an
-  image does not bring the rail up within 500 us.
+  start came up to about 6,400 cycles after the phase's first pulse in the
+  tests, and for an open phase the specification gives no figure for it.
+- A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
+  the output, because their total stays below the back-off threshold, and
+  trips UV at the end of the ramp (`top_startup_load_36a_n4`, `_48a_n4`).
 - Coverage is not in CI and was not run on this revision. The ownership
   proof is bounded and a phase fault in the takeover cycle can be lost
   (`drive_gate_fault`).
