@@ -129,6 +129,15 @@ module tb_tk_seq;
   longint cycle;
   string test_name;
 
+  // Cycle count and watchdog. The count moves at the rising edge so that the
+  // falling-edge processes all read the same value, in whatever order they run.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
   task automatic fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
@@ -329,9 +338,6 @@ module tb_tk_seq;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
-
       if (trace_on) begin
         state_trace.push_back(int'(ctrl.state));
         ref_trace.push_back({int'(adc_ref_code), ctrl.ref_step, pgood, ctrl.diode_emul, ctrl.ramping
@@ -800,7 +806,10 @@ module tb_tk_seq;
     avg_active = 1'b0;
     exp_vout_valid = 1'b0;
     repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+
+    // Release with a nonblocking write, so that no falling-edge process acts
+    // on the release edge and the first stimulus cycle is the same in any order
+    rst_n <= 1'b1;
     repeat (2) @(negedge clk);
   endtask
 
