@@ -175,9 +175,12 @@ Cross-strap
     48 A (``_48a_10us``), because the channel's duty word fell below
     ``open_duty`` while the ramp from the measured output backed off near
     the overcurrent limit. A lone restart adds the diode emulation of its
-    up-ramp, and there the phase lost its bias 3,681 to 5,988 cycles after
+    up-ramp, and there the phase lost its bias 3,681 to 8,098 cycles after
     its first pulse (``top_xs_lone_reset_forget_stuck``,
     ``_forget_open_small``, ``top_xs_random_7``, ``top_xs_random_forget_1``).
+    The longest is a restart into 42 A whose ramp is paced by the output
+    (sequencer part, Ramp under load), where the count started 6,466 cycles
+    after the first pulse.
 
 Transient path and loop
   * The transient detector is disarmed while ``pgood`` is low and for the

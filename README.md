@@ -152,7 +152,7 @@ Each of these is described with its cause and its test in
   the rail inside ±1 % and no pulse lost.
 - An open phase or stuck sensor woken by a new or restarted owner is retired
   within the specification's bound after the start of its count, but that
-  start came up to about 6,400 cycles after the phase's first pulse in the
+  start came up to 6,470 cycles after the phase's first pulse in the
   tests, and for an open phase the specification gives no figure for it.
 - A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
   the output, because their total stays below the back-off threshold, and
