@@ -226,7 +226,17 @@ With ``resume_ok`` the spare demand is the mirrored one, so a swap that was
 under way goes on, and a planned takeover also takes the mirrored
 ``join_duty``, so a joining channel continues its ramp. Otherwise, and when
 the start rule applies, both are cleared. ``N`` is counted from the loaded roles. Ready faults are ignored in that cycle too, so
-the roles from before the load cause no retirement.
+the roles from before the load cause no retirement. A phase fault from
+balance or protection in that cycle is taken as in any other cycle, under
+the rule of `Phase faults`_ on the roles at the start of the cycle. The
+channel is RETIRED after the load whatever its row in the table, it does not
+count in ``N``, and if its row would have given a powered role (WAKING,
+JOINING, ACTIVE or SHED) it raises the loaded spare demand by one,
+counting from 0 where the demand is cleared. The spare is then woken by the
+usual rule. For example, a phase fault on channel 0 in the cycle of a planned
+takeover of an image with channels 0 to 5 ACTIVE, 6 and 7 SPARE and a demand
+of 0 loads channel 0 RETIRED, ``N`` of 5 and a demand of 1, and channel 6
+shows WAKING one cycle later.
 
 .. list-table::
    :header-rows: 1
