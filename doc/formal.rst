@@ -62,7 +62,7 @@ Proofs
      - A phase fault seen by the phase manager leaves the channel's pins
        low in the next cycle
      - Full (PDR)
-     - Fails, known (see below)
+     - Proved
    * - ``vloop_comp``
      - Every product, accumulator, state sum, operand, feed-forward sum,
        mark and the duty output equal the same expression evaluated in 64
@@ -145,9 +145,10 @@ limit, and it stops once every cover statement is reached.
      - Full
      - 15
    * - ``drive_gate_fault``
-     - Fails (known)
+     - Proved
      - Full
-     - 15
+     - 9 (run with the other ``drive_gate`` tasks alone, not in
+       ``make formal``)
    * - ``drive_gate_cover``
      - Reached
      - 12
@@ -237,16 +238,10 @@ property is written over the gate's inputs of the pin's own cycle
 (``PIN_DELAY`` 0): the pin is high only while the role, the bias and its
 history, ready and the drive permission allow it.
 
-The ``fault`` task finds that a fault in the cycle of a takeover is lost. In
-the cycle in which ``xs_all_ctrl.takeover`` loads the mirrored roles, those
-roles replace the merged ones, so a channel that faults in that very cycle
-(a ready that drops, or a phase fault from balance or protection) takes
-the image's role, ACTIVE for example, instead of RETIRED. With ready back
-high in the next cycle, the counterexample switches the channel in the next
-cycle. A fault that persists is caught one cycle later, but a one-cycle
-phase fault event is not retired at all. The task is listed in
-``known_failures.txt`` until the phase manager merges faults into the
-loaded roles.
+The ``fault`` task covers the takeover cycle as well. There the phase
+manager loads the mirrored roles, and a channel that faults in that very
+cycle must still come out RETIRED rather than with the image's role, which
+is what the proof shows.
 
 Compensator
 ~~~~~~~~~~~
@@ -398,9 +393,6 @@ Known failures
 
    * - Task
      - Reason
-   * - ``drive_gate_fault``
-     - A phase fault in the takeover cycle is replaced by the mirrored role,
-       so the channel can switch in the next cycle (see Drive gate)
    * - ``redund_own_handover_bmc_any_delay`` (long set)
      - Two owners in step 72 through a second OFFER frame held in the link
        longer than the chip's frame timing allows (see Drive ownership)

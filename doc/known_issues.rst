@@ -114,9 +114,6 @@ Features not finished
   drop but not the reclaim, and the long set was run only on the RTL before
   the stop-span drop limit. Neither converged as a full proof. The fault
   event path proof is bounded to 24 cycles (doc/formal.rst).
-  ``drive_gate_fault`` finds that a phase fault in the takeover cycle is
-  replaced by the mirrored role, so the channel can switch in the next
-  cycle, and a one-cycle fault there is never retired.
 * RETIRED roles are lost on a reset of a controller that has no twin to take
   them from, and the fault log with them. The host must write the failed
   phases into ``RETIRE`` before it enables the rail again, otherwise the

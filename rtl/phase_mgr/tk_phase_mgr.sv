@@ -366,21 +366,51 @@ module tk_phase_mgr
     end
   end
 
+  // Phase faults
+  logic [NUM_CH-1:0] fault;
+  logic [NUM_CH-1:0] ready_event;
+  logic [NUM_CH-1:0] ready_timeout;
+  logic [NUM_CH-1:0] mask_event;
+  logic any_fault;
+  logic ready_ignored;
+  num_t demand_added;
+
+  assign ready_ignored = xs_all_ctrl.standby || xs_all_ctrl.takeover;
+
+  always_comb begin
+    demand_added = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ready_timeout[ch] = (role_q[ch] == ROLE_WAKING) && !sync_all_ready[ch] &&
+          (timer_q[ch] >= ready_timeout_q);
+      ready_event[ch] = (mode_q != LOOP_OFF) && rail_on && !ready_ignored &&
+          (ready_timeout[ch] || ((role_q[ch] == ROLE_JOINING) || (role_q[ch] == ROLE_ACTIVE) ||
+                                 (role_q[ch] == ROLE_SHED)) && !sync_all_ready[ch]);
+      mask_event[ch] = (mode_q != LOOP_OFF) && rail_on && masked[ch] &&
+          (role_q[ch] != ROLE_OFF) && (role_q[ch] != ROLE_RETIRED);
+      fault[ch] = ready_event[ch] || mask_event[ch] || ((mode_q != LOOP_OFF) && rail_on &&
+          (bal_pm_phase_fault[ch] || prot_pm_phase_fault[ch]) &&
+          (role_q[ch] != ROLE_OFF) && (role_q[ch] != ROLE_RETIRED));
+      demand_added = demand_added + num_t'(fault[ch] && powered_q[ch]);
+    end
+    any_fault = |fault;
+  end
+
   // Takeover roles. A planned takeover keeps the mirrored roles. After an
   // unplanned one the stages have lost their bias, so every powered phase
   // wakes again. Without a valid image the start is the configured one, and
   // so is an unplanned start from an image with no powered phase (an owner
-  // whose rail was off), which keeps the image's retired channels.
+  // whose rail was off), which keeps the image's retired channels. A phase
+  // fault of the takeover cycle retires the loaded role, and a powered one
+  // adds to the loaded spare demand.
   logic xs_load;
-  logic ready_ignored;
   logic xs_image_powered;
   logic xs_fresh;
   role_e [NUM_CH-1:0] xs_role;
   num_t xs_count;
+  num_t xs_added;
   logic xs_joining;
 
   assign xs_load = xs_all_ctrl.takeover && rail_on;
-  assign ready_ignored = xs_all_ctrl.standby || xs_all_ctrl.takeover;
 
   always_comb begin
     xs_image_powered = 1'b0;
@@ -392,7 +422,8 @@ module tk_phase_mgr
   assign xs_fresh = !xs_all_ctrl.resume_ok || (!xs_all_ctrl.planned && !xs_image_powered);
 
   always_comb begin
-    xs_count = '0;
+    xs_count   = '0;
+    xs_added   = '0;
     xs_joining = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (masked[ch] || xs_all_mirror.retired[ch]) begin
@@ -415,35 +446,15 @@ module tk_phase_mgr
       end else begin
         xs_role[ch] = xs_all_mirror.pm.role[ch];
       end
-      xs_count = xs_count + num_t'((xs_role[ch] == ROLE_ACTIVE) || (xs_role[ch] == ROLE_JOINING));
+
+      if (fault[ch]) begin
+        xs_added = xs_added + num_t'(is_powered(xs_role[ch]));
+        xs_role[ch] = ROLE_RETIRED;
+      end
+
+      xs_count   = xs_count + num_t'((xs_role[ch] == ROLE_ACTIVE) || (xs_role[ch] == ROLE_JOINING));
       xs_joining = xs_joining || (xs_role[ch] == ROLE_JOINING);
     end
-  end
-
-  // Phase faults
-  logic [NUM_CH-1:0] fault;
-  logic [NUM_CH-1:0] ready_event;
-  logic [NUM_CH-1:0] ready_timeout;
-  logic [NUM_CH-1:0] mask_event;
-  logic any_fault;
-  num_t demand_added;
-
-  always_comb begin
-    demand_added = '0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      ready_timeout[ch] = (role_q[ch] == ROLE_WAKING) && !sync_all_ready[ch] &&
-          (timer_q[ch] >= ready_timeout_q);
-      ready_event[ch] = (mode_q != LOOP_OFF) && rail_on && !ready_ignored &&
-          (ready_timeout[ch] || ((role_q[ch] == ROLE_JOINING) || (role_q[ch] == ROLE_ACTIVE) ||
-                                 (role_q[ch] == ROLE_SHED)) && !sync_all_ready[ch]);
-      mask_event[ch] = (mode_q != LOOP_OFF) && rail_on && masked[ch] &&
-          (role_q[ch] != ROLE_OFF) && (role_q[ch] != ROLE_RETIRED);
-      fault[ch] = ready_event[ch] || mask_event[ch] || ((mode_q != LOOP_OFF) && rail_on &&
-          (bal_pm_phase_fault[ch] || prot_pm_phase_fault[ch]) &&
-          (role_q[ch] != ROLE_OFF) && (role_q[ch] != ROLE_RETIRED));
-      demand_added = demand_added + num_t'(fault[ch] && powered_q[ch]);
-    end
-    any_fault = |fault;
   end
 
   // Period decision, from the roles at the start of the cycle
@@ -625,10 +636,10 @@ module tk_phase_mgr
       skip_dwell_next = '0;
       skip_run_next = '0;
       if (xs_fresh) begin
-        demand_next = '0;
+        demand_next = xs_added;
         join_duty_next = '0;
       end else begin
-        demand_next = xs_all_mirror.pm.demand;
+        demand_next = xs_all_mirror.pm.demand + xs_added;
         join_duty_next = xs_all_ctrl.planned ? xs_all_mirror.pm.join_duty : '0;
       end
 

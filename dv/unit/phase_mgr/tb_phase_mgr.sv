@@ -1493,6 +1493,82 @@ module tb_phase_mgr;
     expect_roles("takeover with the rail off", expected);
   endtask
 
+  // A phase fault in the takeover cycle itself. Expected roles, N and demand
+  // follow the takeover paragraph of the phase manager's specification.
+  logic [NUM_CH-1:0] watch_retired = '0;
+
+  always @(negedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (watch_retired[ch] && (role[ch] !== ROLE_RETIRED || bias[ch] !== 1'b0)) begin
+        fail($sformatf("channel %0d faulted at the takeover is %s with bias %b", ch,
+                       role_text(role[ch]), bias[ch]));
+      end
+    end
+  end
+
+  task automatic test_xs_fault();
+    role_e expected[NUM_CH];
+    int unsigned active;
+    int unsigned spare;
+
+    active = cfg.active_count;
+    spare  = FIRST_SPARE;
+
+    // Planned, ACTIVE primaries and spares, no demand: a balance fault on channel 0
+    for (int run = 0; run < 2; run++) begin
+      logic planned;
+      int unsigned faulted;
+      planned = run == 0;
+      faulted = planned ? 0 : 1;
+      enter_standby();
+      set_mirror();
+      xs_mirror.pm.demand = '0;
+      xs_mirror.pm.join_duty = '0;
+      initial_roles(expected, active, cfg.spare_count, '0, ROLE_ACTIVE);
+      for (int ch = 0; ch < NUM_CH; ch++) xs_mirror.pm.role[ch] = expected[ch];
+      if (planned) bal_fault[faulted] = 1'b1;
+      else prot_fault[faulted] = 1'b1;
+      takeover(planned, 1'b1);
+      bal_fault = '0;
+      prot_fault = '0;
+      watch_retired[faulted] = 1'b1;
+
+      if (!planned) begin
+        for (int ch = 0; ch < active; ch++) expected[ch] = ROLE_WAKING;
+      end
+      expected[faulted] = ROLE_RETIRED;
+      expect_roles(planned ? "planned takeover with a fault" : "unplanned takeover with a fault",
+                   expected);
+      expect_n("takeover with a fault", planned ? active - 1 : 0);
+      if (dut.demand_q !== 4'd1)
+        fail($sformatf("demand %0d after a fault at the takeover", dut.demand_q));
+
+      // Planned: the spare wakes in the next cycle. Unplanned: once the
+      // primaries are ACTIVE again.
+      if (planned) begin
+        step();
+        expect_role("spare after the takeover fault", spare, ROLE_WAKING);
+      end else begin
+        for (int k = 0; k < READY_DELAY + 3 * PERIOD && role[spare] != ROLE_WAKING; k++) step();
+        for (int ch = 0; ch < active; ch++) begin
+          if (ch != faulted) expect_role("woken before the spare", ch, ROLE_ACTIVE);
+        end
+        expect_role("spare after the woken primaries", spare, ROLE_WAKING);
+      end
+      step(READY_DELAY + 2 * PERIOD);
+      expect_role("spare in service", spare, ROLE_ACTIVE);
+      expect_n("spare in service", active);
+
+      watch_retired = '0;
+      seq.state = SEQ_OFF;
+      step(READY_HOLD + 2);
+      cmd.clear_retired[faulted] = 1'b1;
+      step();
+      cmd = '0;
+      step();
+    end
+  endtask
+
   // The standby's sticky retired mask at a takeover, with and without an
   // image and with the rail off
   task automatic test_xs_retired();
@@ -1663,6 +1739,7 @@ module tb_phase_mgr;
       "xs_standby": test_xs_standby();
       "xs_retired": test_xs_retired();
       "xs_takeover": test_xs_takeover();
+      "xs_fault": test_xs_fault();
       "retire_mask": test_retire_mask();
       default: fail("unknown test");
     endcase

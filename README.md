@@ -154,8 +154,7 @@ Each of these is described with its cause and its test in
   standby just out of reset that takes over at 48 A without an
   image does not bring the rail up within 500 us.
 - Coverage is not in CI and was not run on this revision. The ownership
-  proof is bounded and a phase fault in the takeover cycle can be lost
-  (`drive_gate_fault`).
+  proof is bounded.
 - 1 mutant survives without a killing test or a proof (M100, which no planned
   handover reaches at the specified clock difference).
 - RETIRED roles are lost on a reset of a lone controller unless the host
