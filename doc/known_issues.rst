@@ -210,9 +210,6 @@ Voting and pins
     path from the first synchronizer stage through the gate to the pin flop
     has one cycle less that logic's delay to resolve a metastable sample.
     The layout must keep that path short.
-  * ``pm_all_role`` is a plain register copy of the voted roles. An upset
-    in it closes the channel's internal gate, and the guard cuts the pulse a
-    cycle later.
   * The DPWM's offset table and walk, each channel's offset accumulator and
     start value, and the rounded sample corrections are not voted. An upset
     there can move one channel's period starts by up to 128 counts for at

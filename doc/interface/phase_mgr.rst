@@ -136,7 +136,7 @@ Ports
      - Uses the mirrored roles
    * - ``pm_all_role[k]``
      - out
-     - Role, ``role_e``
+     - Role, ``role_e``, the output of the voted role register
    * - ``pm_all_bias_en[k]``
      - out
      - Stage bias enable, a voted register

@@ -5,10 +5,11 @@
 // and skip dwell, skip exit count, spare demand, join ramp, period decision).
 // Faults retire a channel in the cycle they are seen. Everything that depends
 // on load is decided once per switching period, in the cycle after
-// dpwm_all_period_tick, from load comparisons registered at the tick. Roles
-// and N are registered copies of the next state, and the bias enables, which
-// leave the chip, are a voted copy. The DPWM reads the next roles and bias
-// too, to decide its pin flops in the same cycle as its own gate.
+// dpwm_all_period_tick, from load comparisons registered at the tick. The
+// role outputs are the voted role registers, N is a registered copy of the
+// next state, and the bias enables, which leave the chip, are a voted copy.
+// The DPWM reads the next roles and bias too, to decide its pin flops in the
+// same cycle as its own gate.
 module tk_phase_mgr
   import tk_pkg::*;
 #(
@@ -827,6 +828,10 @@ module tk_phase_mgr
 
   assign pm_dpwm_role_next = role_next;
 
+  // The roles leave through the voter, so an upset of one flop cannot close a
+  // channel's gate
+  assign pm_all_role = role_q;
+
   tk_tmr_reg #(
       .W(NUM_CH),
       .RESET('0)
@@ -841,7 +846,6 @@ module tk_phase_mgr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pm_all_role <= '{default: ROLE_OFF};
       pm_dpwm_n_active <= '0;
       pm_dpwm_ctrl <= '0;
       pm_vloop_hold <= 1'b0;
@@ -849,7 +853,6 @@ module tk_phase_mgr
       pm_vloop_preload <= '0;
       pm_scrub_tmr_err <= 1'b0;
     end else begin
-      pm_all_role <= role_next;
       pm_dpwm_n_active <= n_out;
       pm_dpwm_ctrl.skip_mode <= mode_next == LOOP_SKIP;
       pm_dpwm_ctrl.skip_fire <= skip_fire_q;

@@ -738,6 +738,27 @@ module tb_phase_mgr;
     step();
     if (tmr_err) fail("tmr error stays after repair");
 
+    // The role output is the vote, so no single flop moves it. Each copy in
+    // turn is held wrong for two cycles.
+    for (int copy = 0; copy < 3; copy++) begin
+      case (copy)
+        0: force dut.g_chan[1].u_role.copy0_q = 3'(ROLE_RETIRED);
+        1: force dut.g_chan[1].u_role.copy1_q = 3'(ROLE_OFF);
+        default: force dut.g_chan[1].u_role.copy2_q = 3'(ROLE_SPARE);
+      endcase
+      repeat (2) begin
+        #1;
+        expect_role("role output with one copy upset", 1, ROLE_ACTIVE);
+        if (bias[1] !== 1'b1) fail("bias dropped with one role copy upset");
+        step();
+      end
+      release dut.g_chan[1].u_role.copy0_q;
+      release dut.g_chan[1].u_role.copy1_q;
+      release dut.g_chan[1].u_role.copy2_q;
+      step(2);
+      expect_role("role copy repaired", 1, ROLE_ACTIVE);
+    end
+
     // One copy of a waking spare's ready timer
     spare_ch = cfg.active_count;
     bal_fault[0] = 1'b1;
