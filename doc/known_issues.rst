@@ -88,12 +88,21 @@ Random test at a low target
 
 Short pulse after an unplanned takeover
   In Verilator, ``top_xs_trim_mirror`` (all eight phases switching at 48 A,
-  then the owner dies) shows a high pulse of 2 cycles on channel 3 after the
-  takeover, below ``min_on``, which ``tk_xs_checker`` reports. The
-  simulator's run of the same test has no such pulse, but it reported a
-  1-cycle pulse on channel 3 on the copy of mutant M189. The two simulators
-  draw different plant and ADC noise, so this looks like a weakness of the
-  takeover rather than of Verilator. It has not been traced.
+  then the owner dies) shows a high pulse of 2 cycles on channel 3 at
+  1,918.3 us, below ``min_on``, which ``tk_xs_checker`` reports. A trace of
+  the new owner shows the cause. The new owner starts its ramp at 1,879 us
+  from a sensed output of about 440 mV, and 39 us into the ramp (51 us
+  after its claim) the total current reaches 1,455 LSB against
+  ``oc_total_limit`` of 1,440 (72 A) for ``oc_total_count`` samples in a
+  row. Protection raises OC_TOTAL and ``shutdown``, which cuts the pulse
+  that channel 3 had started a cycle earlier and starts a hiccup. The guard
+  lists ``shutdown`` as a cut cause (DPWM part, Output guard), so the design
+  keeps its specification, but ``tk_xs_checker`` counts only a released pad,
+  lost bias or lost ready as a cut and reports a runt. In the simulator the
+  same run peaks at 1,443 LSB for two samples and does not trip. The
+  weakness is therefore the small margin between the recovery ramp after an
+  unplanned takeover at 48 A and the total current limit, for which the
+  specification gives no figure.
 
 Mutants without a killing test
   One row of ``dv/mutants/mutants.tsv`` survives and is listed with its
