@@ -99,12 +99,21 @@ Random test at a low target
 
 Short pulse after an unplanned takeover
   In Verilator, ``top_xs_trim_mirror`` (all eight phases switching at 48 A,
-  then the owner dies) shows a high pulse of 2 cycles on channel 3 after the
-  takeover, below ``min_on``, which ``tk_xs_checker`` reports. The
-  simulator's run of the same test has no such pulse, but it reported a
-  1-cycle pulse on channel 3 on the copy of mutant M189. The two simulators
-  draw different plant and ADC noise, so this looks like a weakness of the
-  takeover rather than of Verilator. It has not been traced.
+  then the owner dies) shows a high pulse of 2 cycles on channel 3 at
+  1,918.3 us, below ``min_on``, which ``tk_xs_checker`` reports. A trace of
+  the new owner shows the cause. The new owner starts its ramp at 1,879 us
+  from a sensed output of about 440 mV, and 39 us into the ramp (51 us
+  after its claim) the total current reaches 1,455 LSB against
+  ``oc_total_limit`` of 1,440 (72 A) for ``oc_total_count`` samples in a
+  row. Protection raises OC_TOTAL and ``shutdown``, which cuts the pulse
+  that channel 3 had started a cycle earlier and starts a hiccup. The guard
+  lists ``shutdown`` as a cut cause (DPWM part, Output guard), so the design
+  keeps its specification, but ``tk_xs_checker`` counts only a released pad,
+  lost bias or lost ready as a cut and reports a runt. In the simulator the
+  same run peaks at 1,443 LSB for two samples and does not trip. The
+  weakness is therefore the small margin between the recovery ramp after an
+  unplanned takeover at 48 A and the total current limit, for which the
+  specification gives no figure.
 
 Mutants without a killing test
   One row of ``dv/mutants/mutants.tsv`` survives and is listed with its
@@ -126,9 +135,10 @@ Features not finished
   without a counterexample, and PDR found no invariant, so both are
   undecided. The late-sample task passes to 100 cycles. The fault event
   path proof is bounded to 24 cycles (doc/formal.rst).
-  ``drive_gate_fault`` finds that a phase fault in the takeover cycle is
-  replaced by the mirrored role, so the channel can switch in the next
-  cycle, and a one-cycle fault there is never retired.
+* A phase fault in the takeover cycle is taken only on a channel whose own
+  role in that cycle is neither OFF nor RETIRED. A fault on a channel that
+  is OFF in the standby but powered in the image is not taken at the
+  takeover, and no test or proof covers that case.
 * RETIRED roles are lost on a reset of a controller that has no twin to take
   them from, and the fault log with them. The host must write the failed
   phases into ``RETIRE`` before it enables the rail again, otherwise the
@@ -232,9 +242,6 @@ Voting and pins
     path from the first synchronizer stage through the gate to the pin flop
     has one cycle less that logic's delay to resolve a metastable sample.
     The layout must keep that path short.
-  * ``pm_all_role`` is a plain register copy of the voted roles. An upset
-    in it closes the channel's internal gate, and the guard cuts the pulse a
-    cycle later.
   * The DPWM's offset table and walk, each channel's offset accumulator and
     start value, and the rounded sample corrections are not voted. An upset
     there can move one channel's period starts by up to 128 counts for at

@@ -158,8 +158,7 @@ Each of these is described with its cause and its test in
   the output, because their total stays below the back-off threshold, and
   trips UV at the end of the ramp (`top_startup_load_36a_n4`, `_48a_n4`).
 - Coverage is not in CI and was not run on this revision. The ownership
-  proof is bounded and a phase fault in the takeover cycle can be lost
-  (`drive_gate_fault`).
+  proof is bounded.
 - 1 mutant survives without a killing test or a proof (M100, which no planned
   handover reaches at the specified clock difference).
 - RETIRED roles are lost on a reset of a lone controller unless the host
