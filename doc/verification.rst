@@ -1150,7 +1150,8 @@ protocol on the shared rail.
        ``vloop_xs_mark``
      - Each unit's exported state, and what it loads at a planned and an
        unplanned takeover, with and without a valid image: trims, roles and
-       the sticky retired mask, the sequencer's resume or restart, the retry
+       the sticky retired mask, a phase fault in the takeover cycle itself
+       (``pm_xs_fault_*``), the sequencer's resume or restart, the retry
        count, the master count, the loop states and x0 marks
      - exact
    * - Planned handover
@@ -1634,8 +1635,8 @@ or cannot run, unless ``dv/formal/known_failures.txt`` lists it.
      - full
    * - ``drive_gate``
      - A pin is high only while role, bias, ready and ownership allow it.
-       The ``fault`` task (a phase fault leaves the pins low in the next
-       cycle) fails and is listed.
+       The ``fault`` task proves that a phase fault, one in the takeover
+       cycle included, leaves the pins low from the next cycle.
      - full
    * - ``vloop_comp``
      - Every product, sum, state and the duty equal their 64-bit
@@ -1653,14 +1654,16 @@ or cannot run, unless ``dv/formal/known_failures.txt`` lists it.
        cycle before every ``drive_oe`` rise
      - bounded, 40 cycles
    * - ``long/redund_own_handover``
-     - The same through a planned handover (``make formal-long``)
-     - bounded, 100 cycles
+     - The same through a planned handover, its drop and the reclaim
+       (``make formal-long``), and a cover of every ownership state
+     - bounded to 170 cycles and PDR, both undecided at 40 minutes (no
+       counterexample through cycle 120), late samples to 100 cycles
    * - Murphi models (``make model``)
      - Ownership and retirement protocols
      - model checking
 
 Measured (``make formal``): drive gate and compensator proved in full,
-ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass.
+ownership pair to 40 cycles, event path to 24 cycles, every task passes.
 
 Coverage
 --------
@@ -1738,13 +1741,11 @@ tests are in doc/known_issues.rst.
    * - Gate level
      - Only the large build, reset and one load step, outside CI
      - ``make gate``
-   * - Coverage
-     - Not in CI and not measured on this revision
-     - ``make coverage``
    * - Bounded proofs
-     - The ownership proof reaches 40 cycles and no planned handover, the
-       long set is not run on this revision, the event path reaches 24
-       cycles
+     - The ownership proof reaches 40 cycles in ``make formal``. The long
+       set's check through a complete planned handover and its reclaim
+       (170 cycles) and its PDR run are undecided, and the event path
+       reaches 24 cycles
      - doc/formal.rst
 
 Known failures
