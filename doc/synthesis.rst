@@ -6,23 +6,22 @@ the standard cells (1.08 V, 125 °C) and timed against the single 80 MHz clock
 of ``syn/tk_dpc.sdc`` (12.5 ns, 0.25 ns uncertainty, port delays of 4 ns).
 ``make synth`` runs the large build (eight channels, 64-entry fault log) and
 the small build (four channels, 16-entry fault log) one after the other, and
-fails if either misses timing or loses a register that must stay. Each table
-says which run measured it. ``tools/README.rst`` says which tool runs each
-step and what each output file holds.
+fails if either misses timing or loses a register that must stay.
+``tools/README.rst`` says which tool runs each step and what each output file
+holds.
 
 How a run is set up
 -------------------
 
 Synthesis reads the PDK's technology and cell LEF, so that wire loads come
 from the process layers and a rough placement. Without them it falls back on
-the Liberty file's wire load model. On an earlier state of the RTL, ``make
-synth`` without the LEF gave 161,784 cells and a worst slack of -239 ns, and a worst path that missed by so
-much that synthesis gave up on the clock and let the whole netlist grow.
+the Liberty file's wire load model, which is far too pessimistic for this
+design and makes synthesis give up on the clock.
 
 Registers keep the polarity of the source, so that an equivalence check can
-pair registers by name. The library has no flip-flop with a set pin, so a register
-that resets to one is stored inverted in a flip-flop with a clear pin. That is
-the only inversion allowed, and the run fails on any other.
+pair registers by name. The library has no flip-flop with a set pin, so a
+register that resets to one is stored inverted in a flip-flop with a clear
+pin. That is the only inversion allowed, and the run fails on any other.
 
 The copies of every voted register (``tk_tmr_reg``) carry keep attributes. The
 run reads the register record and fails if any copy bit was merged or removed,
@@ -34,15 +33,11 @@ picoseconds, and a static timing of the same netlist, with ideal clocks and
 wires estimated by fan-out, then misses by 1.3 ns to 1.8 ns. We therefore
 build the netlist under a margin (``syn/tk_dpc_margin.sdc``, a 20 % late
 derate on data paths) and clear it again before any report. The margin was
-first set to 12 % from the gap that runs without it showed. Once the fault log
-and telemetry were added, the large build missed by 0.46 ns on the 18x18
-multiply of the compensator with 12 %, so the margin was raised to 20 %. Both
-values were chosen from results. The clock is never relaxed, and every slack
-in this document is against ``syn/tk_dpc.sdc`` alone.
-``make synth SYNTH_MARGIN=`` runs without the margin.
+chosen from results, and the clock is never relaxed. Every slack in this
+document is against ``syn/tk_dpc.sdc`` alone. ``make synth SYNTH_MARGIN=``
+runs without the margin.
 
-A run under the margin passes when both of these are zero or positive (a run
-without it is judged by the layout estimate alone):
+A run under the margin passes when both of these are zero or positive:
 
 * the worst setup slack of static timing on the netlist, at 12.5 ns;
 * the least slack of the layout estimate, which also counts the clock tree and
@@ -51,101 +46,51 @@ without it is judged by the layout estimate alone):
 Results
 -------
 
+``make synth`` on this revision:
+
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              168,127           115,806
-Flip-flops                         25,322            16,644
-Worst setup slack                  +0.695 ns         +0.735 ns
-Least slack of the layout estimate +0.493 ns         +0.416 ns
-Failing endpoints                  0 of 46,472       0 of 32,203
-Voted registers                    141               105
-Flip-flops in their copies         10,962            7,089
+Cells                              163,428           124,988
+Flip-flops                         24,281            18,909
+Worst setup slack                  +0.520 ns         +0.966 ns
+Least slack of the layout estimate +0.142 ns         +0.648 ns
+Failing endpoints                  0 of 48,336       0 of 36,494
+Voted registers                    163               123
+Flip-flops in their copies         14,799            9,846
 ================================== ================= =================
 
-These figures come from ``make synth`` on the RTL of this revision. The
-previous run (166,270 cells, 25,044 flip-flops and +0.352 ns in the large
-build) came before the host retire mask, the transient path's arming and
-bounded handback, the standby's x0 marks, the 10-cycle claim pulse with the
-planned-drop limit and the takeover strobe from the ownership machine, which
-together add about 1,900 cells and 280 flip-flops.
+The large build holds its fault log in one SG13G2 SRAM macro, the small
+build in flip-flops. The worst path of the large build runs in the current
+balance, from the ACTIVE mask ``u_balance.active_mask_q`` through the sum of
+the clipped averages to ``active_sum_q``. In the small build it runs in the
+compensator, from the voted schedule step ``u_vloop.u_sched.u_step`` to the
+product register ``product_b_q``. The figures of a run move by a few tenths
+of a nanosecond with small changes of the RTL.
 
-The table above was measured while the large build held its 64 fault-log
-entries of 64 bits in flip-flops. The fault log now sits in one SG13G2 SRAM
-macro (see the library part of the specification), and ``make synth`` was not
-run again on this revision. The synthesis script, run by hand with the
-arguments that ``make synth`` gives it, took the large build with the macro
-to 150,173 cells and 21,163 flip-flops, with a worst setup slack of +0.775 ns
-and a least estimate slack of +0.312 ns. That run came before the change to
-the scrub write-back below, which removes about 1,200 cells.
-
-The worst path of the large build now runs from the unpacked sequencer
-configuration ``u_cfg.u_unpack.unit_cfg_q`` to the voted takeover flags
-``u_seq.u_xs_reg``. In the small build it runs in the compensator, from a
-coefficient register ``u_vloop.u_comp.coef_a_q`` to the product register
-``product_a_q``. The transient path's bounded handback, from the total
-current into the preload, came down from +1.218 ns to +0.735 ns. The
-figures of a run move by a few tenths of a nanosecond with small changes of
-the RTL.
-
-In an earlier run the worst path of the large build (+0.025 ns) ran in the
-sequencer, from the voted pre-bias sample counter ``u_seq.u_sample_cnt_reg``
-through the pre-bias average, the ramp value and the reference step to the
-voted takeover flags ``u_seq.u_xs_reg``. The average loads the ramp register
-only in PREBIAS cycles that stay in PREBIAS or leave it for a state other than
-RAMP, and in those cycles neither the reference nor the reference step reads
-the next ramp value. The average now goes straight into the ramp register
-beside that value instead of through it, which changes no cycle of the
-sequencer. A run of the equivalence checker by hand, outside any make target,
-proved the previous sequencer RTL equal to a unit netlist synthesized from the
-new RTL, from a reset and with registers not paired.
-
-The worst slack under each instance of the top is given below. The rows in
-brackets hold the endpoints that lie in no unit: output ports, and the top's
-own synchronizers, whose reset pins are timed from the reset synchronizer.
+The worst slack under each instance of the top, from the same run, is given
+below. The rows in brackets hold the endpoints that lie in no unit: output
+ports, and the top's own synchronizers, whose reset pins are timed from the
+reset synchronizer.
 
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_seq``           +0.695 ns   +0.781 ns   ``u_cfg.u_unpack.unit_cfg_q`` to ``u_xs_reg`` (voted)
-``u_vloop``         +0.709 ns   +0.735 ns   ``u_comp.shift_q`` to ``u_comp.x0_next_q``
-``u_transient``     +0.735 ns   +1.480 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_dpwm``          +0.920 ns   +1.054 ns   ``u_mixer`` voted correction to the voted common word
-``u_telemetry``     +1.007 ns   +1.069 ns   ``avg_shift_q`` to ``iout_avg_q``
-``u_cfg``           +1.312 ns   +1.408 ns   ``paddr`` to a shadow codeword, the host write
-``u_timebase``      +1.318 ns   +1.600 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_balance``       +1.382 ns   +1.465 ns   ``stage_isense_valid`` to ``share_q``
-``u_phase_mgr``     +1.530 ns   +3.023 ns   ``g_chan[0].u_role`` (voted) to ``pm_dpwm_n_active``
-``u_protect``       +2.269 ns   +2.370 ns   the log RAM model's read data to a log word
-``u_redund``        +3.158 ns   +3.195 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +4.245 ns   +3.515 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +5.435 ns   +5.546 ns   ``u_redund.u_own.u_oe`` (voted) to ``stage_pwm``
-(synchronizers)     +9.031 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
+``u_balance``       +0.520 ns   +1.361 ns   ``active_mask_q`` to ``active_sum_q``
+``u_vloop``         +0.557 ns   +0.966 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_b_q``
+``u_cfg``           +0.943 ns   +1.499 ns   ``paddr`` to a coefficient codeword, the host write
+``u_dpwm``          +0.946 ns   +1.343 ns   ``u_mixer`` voted correction to the voted common word
+``u_transient``     +1.018 ns   +1.499 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_seq``           +1.098 ns   +1.377 ns   ``u_state_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_telemetry``     +1.146 ns   +1.137 ns   ``avg_shift_q`` to ``iout_avg_q``
+``u_protect``       +1.886 ns   +2.740 ns   the SRAM macro's read data to the voted event register
+``u_redund``        +2.273 ns   +2.566 ns   ``u_own.u_ctrl`` (voted) to itself
+``u_timebase``      +2.273 ns   +1.074 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_phase_mgr``     +2.304 ns   +2.660 ns   ``g_chan[0].u_role`` (voted) to another channel's role
+``u_scrub``         +4.229 ns   +3.596 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +7.040 ns   +7.144 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
+(synchronizers)     +9.032 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
 =================== =========== =========== ===========================================================
-
-Without the margin
-------------------
-
-The netlists that were laid out below were synthesized without the margin,
-by the synthesis script run by hand with the arguments of ``make synth
-SYNTH_MARGIN=``. Static timing of these netlists, with wires estimated by
-fan-out, misses the clock, while the layout estimate just meets it:
-
-================================== ================= =================
-Figure                             Large build       Small build
-================================== ================= =================
-Cells                              148,920           114,871
-Flip-flops                         21,163            16,644
-Worst setup slack                  -2.120 ns         -2.256 ns
-Failing endpoints                  280 of 42,387     212 of 32,203
-Least slack of the layout estimate +0.064 ns         +0.006 ns
-================================== ================= =================
-
-The worst paths run in the compensator (``u_vloop.u_comp.shift_q`` to
-``x0_next_q`` in the large build, ``sched_comp_sel_q`` to ``product_a_q`` in
-the small one) and in the telemetry charge accumulator. The small build's
-netlist was synthesized before the change to the scrub write-back, and the
-large build's after it. The layout section gives what routing made of them.
 
 Compensator rounding
 --------------------
@@ -153,15 +98,11 @@ Compensator rounding
 The compensator rounds a product by an arithmetic shift with round half up and
 then saturates it to the 24-bit accumulator, before it adds the result to a
 state. Written directly, a 37-bit rounding adder sits ahead of the saturation
-compare and the state adder. We now shift first, take the bit below the cut as
+compare and the state adder. We shift first, take the bit below the cut as
 the round bit, decide the saturation on the shifted value, and let the round
 bit enter the state adder as a carry (``round_sat`` in ``tk_vloop_pkg``). The
 values are the same bit for bit. A formal comparison of the helper with the
-direct form, over every 36-bit product and every shift, found no difference,
-and the compensator and voltage loop tests pass unchanged. With the margin in place, the branch update
-(``x1_next_q``) of the small build went from -0.115 ns before the change to
-+0.382 ns in the run above. Other units changed between those two runs as
-well.
+direct form, over every 36-bit product and every shift, found no difference.
 
 Layout
 ------
@@ -215,115 +156,4 @@ router reports no DRC violation, no net violates an antenna rule, the worst
 setup and hold slack at both corners are zero or more, and the equivalence
 checker proves the routed netlist equal to the RTL.
 
-Results
-~~~~~~~
-
-These figures were measured by the layout script of ``make pnr``
-(``tools/pnr_top.sh``), run by hand for each build as ``make pnr
-PNR_MARGIN=`` runs it, with the netlists of the table above taken over
-through ``PNR_SYNTH``. Cells are those of the routed design,
-buffers, clock tree and antenna diodes included, without fill and tap cells.
-Utilization is the cell area, macro included, over the core area. Slack is in
-nanoseconds, from the extracted parasitics and the propagated clock tree, with
-no derate.
-
-=============================== ============== ==============
-Figure                          Large build    Small build
-=============================== ============== ==============
-Every net routed                yes            yes
-Router DRC violations           0              0
-Nets with antenna violations    0              0
-Setup WNS, slow                 +0.175         +2.486
-Hold WNS, slow                  +0.528         +0.397
-Setup WNS, fast                 +5.345         +5.974
-Hold WNS, fast                  +0.141         +0.102
-Core area                       6.31 mm²       4.78 mm²
-Utilization                     45.1 %         45.8 %
-Cells                           188,385        146,307
-Flip-flops                      24,065         18,801
-SRAM macros                     1              0
-=============================== ============== ==============
-
-Both builds were laid out from netlists built under the synthesis margin
-(``make pnr``, the default). Setup and hold TNS are zero at both corners in
-both builds. Hold repair aims at 0.2 ns, and both builds end below that at
-the fast corner, while still above zero.
-
-The path to watch in the large build is the scrub write-back of the fault
-log. The macro's read data leaves it about 5.6 ns after its clock, passes
-the SECDED decoder and encoder of ``tk_protect_log`` and the write-back
-select, and goes back to the macro's data pins, where hold repair adds a
-delay cell because the macro asks for about 1 ns of hold. A layout from a
-netlist built without the margin missed setup on this path by 0.456 ns. A
-fix belongs in ``tk_protect_log``: register the decoded word and write it
-back one cycle later, which makes a scrub step three cycles long and changes
-the scrub port's timing. It was not made, so ``make synth`` and ``make pnr``
-keep the margin.
-
-Equivalence
-~~~~~~~~~~~
-
-``make pnr`` proves the routed netlist of each build equal to the RTL with
-the equivalence checker, from two cycles of reset and with the SRAM macro
-compared at its pins (``tools/README.rst`` gives the job). Both builds'
-routed netlists were proved equal to the RTL of this revision (exit 0, in
-mode reset with registers free, not paired one to one).
-
-KLayout DRC and LVS
-~~~~~~~~~~~~~~~~~~~
-
-``pnr/signoff.sh BUILD build/pnr/BUILD`` runs the kit's KLayout DRC
-(``run_drc.py`` with the full deck, 4 parts) and LVS (``run_lvs.py`` in deep
-mode, against the routed netlist written as CDL by OpenROAD from the final
-DEF) on the GDS of a build, each under a wall-clock limit. It is not part of
-``make pnr``. On the layouts of an earlier revision the small build's DRC
-was stopped at its limit of 4,200 s without a result and its LVS did not end
-under the same limit, and the large build's DRC and LVS were stopped at
-1,613 s. Neither check has a verdict on either build, and neither was run on
-the layouts of this revision, so both count as not passed.
-
-Gate-level simulation
-~~~~~~~~~~~~~~~~~~~~~
-
-``make gate`` runs the routed netlist of the large build in the simulator with
-the kit's cell models (without timing) and the SRAM model, from unknown
-register values. ``tk_gate_reset_tb`` checks that every control output is
-known after reset. The top-level testbench then runs the load step of
-``top_load_step`` on the netlist (``TK_GATE``): reset, the soft start at the
-test's own ramp setting into regulation at 12 A, and the step to 36 A on the
-plant model. The port checker ``tk_top_checker`` is bound to the netlist
-(``dv/gate/tk_gate_checker_bind.sv``). Its two takeover rules read an internal
-strobe and are left out, and its cut causes (negative limit and shutdown) are
-tied low, so the minimum on-time rule holds every pulse to the full minimum.
-The model checker, the observation points, the upset helpers and the unit
-checkers reach into the RTL hierarchy and are not run on the netlist.
-
-On the routed netlist of the large build, ``tk_gate_reset_tb`` found no
-unknown control output in the 64 cycles after reset. The load step gave the
-same figures as ``top_load_step`` on the RTL, and all 25 checks of the test
-passed:
-
-=============================== ============= =============
-Figure                          RTL           Routed netlist
-=============================== ============= =============
-Undershoot of the 12 A to 36 A  11.07 mV      11.07 mV
-step
-Settling to 1 %                 12.38 us      12.38 us
-Mean output before the step     799.78 mV     799.78 mV
-Overshoot of the release        17.81 mV      17.81 mV
-=============================== ============= =============
-
-The RTL figures come from ``make test`` (``top_load_step``), those of the
-netlist from ``make gate``, both on this revision.
-
-What was not run
-----------------
-
-* A layout of the large build from a netlist built without the synthesis
-  margin on this revision, and the fix of its write-back path (see above).
-* A complete KLayout DRC or LVS of either build (see above).
-* The typical corner.
-* Signal integrity, IR drop and electromigration.
-* A timed gate-level simulation. ``make gate`` runs without the cells'
-  timing.
-* A gate-level simulation of the small build.
+@@LAYOUT@@

@@ -92,13 +92,13 @@ make sweep       # compensator word-width sweep and coefficient table (needs Sci
 ```
 
 CI runs `.ci/run`, which installs what it needs and runs
-`make lint elab formal mutants test`.
+`make lint elab formal mutants test coverage`.
 
 ## Measured results
 
-Every figure below comes from the make target named in its row. The targets
-are the customer's figures. Rows marked with an earlier revision were not
-measured again on this one.
+This is release 1.0. Every figure below was measured on the release revision
+by the make target named in its row, and the targets are the customer's
+figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -109,57 +109,58 @@ measured again on this one.
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within ±3 % | 794.6 to 807.8 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, phase shares | within 10 % of average | 1.7 % (1.2 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over 42 cases; three small-build cases fail (known issues) | `make test` (`top_detect_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; two small-build cases miss their share or overshoot limits (known issues) | `make test` (`top_detect_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, stored words at most 1,896 cycles, no pulse outside the on and off bounds, log unchanged | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `_n7`) |
-| Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB there and 35 to 39 LSB at 1 A and in two other cases (known issues) | `make test` (`top_xs_handover_*`) |
+| Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB at 12 to 48 A, in the small build and at both period limits, 35 to 36 LSB at 1 A and after a swap and 39 LSB with eight drifting phases (known issues), and 39 LSB at the duty clamp, where the test sets no limit | `make test` (`top_xs_handover_*`) |
 | Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
-| Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | 872 to 987 cycles (stuck), 1,595 to 1,766 cycles (open) over 12 cases | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
-| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.704 ns, 163,071 cells, 24,305 flops; small +0.654 ns, 124,693 cells, 18,921 flops | `make synth` |
-| Proofs | full where possible | drive gate and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
-| Mutants | every row killed, proved or listed | 172 rows (160 drawn on this revision, 19 left when their lines changed): 156 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
-| Tests | every test passes or is listed | 757 tests: 740 pass, 17 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
-| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | earlier revision, before the DPWM's all-on and half-period rules: every net routed, 0 DRC, 0 antenna; setup +0.175 ns (slow) and +5.345 ns (fast), hold +0.528 ns (slow) and +0.141 ns (fast); 6.31 mm2 core at 45.1 %, 188,385 cells, 24,065 flops, one SRAM macro | `make pnr PNR_BUILDS=large` |
-| Equivalence of the routed large build with its RTL | proved | earlier revision, before the DPWM's all-on and half-period rules: proved from a reset, registers not paired | `make pnr PNR_BUILDS=large` |
-| Layout of the whole small build, same corners | as above, and equivalence proved | earlier revision, before the DPWM's all-on and half-period rules: every net routed, 0 DRC, 0 antenna; setup +2.486 ns (slow) and +5.974 ns (fast), hold +0.397 ns (slow) and +0.102 ns (fast); 4.78 mm2 core at 45.8 %, 146,307 cells, 18,801 flops; equivalence proved from a reset | `make pnr PNR_BUILDS=small` |
-| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | earlier revision, before the DPWM's all-on and half-period rules: every control output known after reset; 11.07 mV undershoot and 12.4 us settling, equal to the RTL run, 25 checks pass | `make gate` |
-| KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not finished: stopped at their time limits on an earlier layout (small build DRC 4,200 s, large build DRC 1,613 s); not run on this revision | `pnr/signoff.sh` |
+| Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | within both in every case | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
+| Tests | every test passes or is listed | 775 tests: 766 pass, 9 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
+@@COV@@
+| Proofs | full where possible | @@FORMAL@@ | `make formal` |
+| Mutants | every row killed, proved or listed | @@MUT@@ | `make mutants` |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.520 ns, 163,428 cells, 24,281 flops; small +0.966 ns, 124,988 cells, 18,909 flops | `make synth` |
+| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.975 ns (slow) and +5.505 ns (fast), hold +0.479 ns (slow) and +0.085 ns (fast); 6.38 mm2 core at 45.0 %, 188,601 cells, 24,281 flops, one SRAM macro | `make pnr` |
+| Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr` |
+@@SMALL@@
+| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known in the 64 cycles after reset; 11.07 mV undershoot and 12.38 us settling, equal to the RTL run, 25 checks pass | `make gate` |
+| KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not run on the release layouts; on an earlier layout both were stopped at their time limits without a verdict (small build DRC 4,200 s, large build DRC 1,613 s) | `pnr/signoff.sh` |
 
 ## Known issues
 
 Each of these is described with its cause and its test in
 `doc/known_issues.rst`.
 
-- KLayout DRC and LVS did not finish within their time limits. The large build
-  meets timing from the netlist built under the 20 % synthesis margin; from
-  a netlist built without it an earlier layout missed by 0.456 ns on the SRAM
-  macro's scrub write-back path.
-- Three small-build tests that passed before fail since the heartbeat
-  timeout's reset value went to 16 us, which moves every event to another
-  point of the switching period. At 2 A per phase the balance trims'
-  whole-LSB output leaves the shares up to about 12 % apart, and at 24 A an
-  all-on that starts just before a phase's retirement keeps the loop's
-  answer to the missing phase in its handback.
-- A random draw at 751 mV with 1.5 mV of ADC noise leaves the ±1 % band by
-  about 5 mV (`top_random_uv_margin`, and `top_random_s3` in Verilator):
-  noise on a standing error starts an all-on at a constant load, and its
-  handback drives the current over the load.
+- KLayout DRC and LVS have no verdict. The large build meets timing from the
+  netlist built under the 20 % synthesis margin; from a netlist built
+  without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
+  write-back path.
 - A planned handover's first duty step is 35 to 39 duty LSB against the 24
   the tests allow at 1 A, after a swap and with eight drifting phases, with
-  the rail inside ±1 % and no pulse lost.
+  the rail inside ±1 % and no pulse lost, and the two loop words differ by
+  34 LSB after a load step just before the OFFER.
+- Two small-build fault cases miss their limits: at 2 A per phase the
+  balance trims' whole-LSB output leaves the shares 10.7 % apart, and at
+  24 A an all-on that starts just before a phase's retirement keeps the
+  loop's answer to the missing phase in its handback (828.3 mV against
+  824 mV).
+- A random draw at 751 mV with 1.5 mV of ADC noise leaves the ±1 % band
+  (`top_random_uv_margin`, and `top_random_s3` in Verilator): noise on a
+  standing error starts an all-on at a constant load, and its handback
+  drives the current over the load.
+- A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
+  the output, because their total stays below the back-off threshold, and
+  trips UV at the end of the ramp (`top_startup_load_36a_n4`, `_48a_n4`).
 - An open phase or stuck sensor woken by a new or restarted owner is retired
   within the specification's bound after the start of its count, but that
   start came up to 6,470 cycles after the phase's first pulse in the
   tests, and for an open phase the specification gives no figure for it.
-- A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
-  the output, because their total stays below the back-off threshold, and
-  trips UV at the end of the ramp (`top_startup_load_36a_n4`, `_48a_n4`).
-- Coverage is not in CI and was not run on this revision. The ownership
-  proof is bounded.
-- 1 mutant survives without a killing test or a proof (M100, which no planned
-  handover reaches at the specified clock difference).
+- The ownership proof is bounded to 40 cycles in `make formal`. The long
+  set's check through a whole planned handover and its reclaim, and its PDR
+  run, are undecided.
+- One mutant survives without a killing test or a proof (M100).
 - RETIRED roles are lost on a reset of a lone controller unless the host
   writes `RETIRE` again.
