@@ -156,4 +156,111 @@ router reports no DRC violation, no net violates an antenna rule, the worst
 setup and hold slack at both corners are zero or more, and the equivalence
 checker proves the routed netlist equal to the RTL.
 
-@@LAYOUT@@
+Results
+~~~~~~~
+
+``make pnr`` on this revision, from the netlists built under the synthesis
+margin. Cells are those of the routed design, buffers, clock tree and
+antenna diodes included, without fill and tap cells. Utilization is the cell
+area, macro included, over the core area. Slack is in nanoseconds, from the
+extracted parasitics and the propagated clock tree, with no derate.
+
+=============================== ============== ==============
+Figure                          Large build    Small build
+=============================== ============== ==============
+Every net routed                yes            yes
+Router DRC violations           0              0
+Nets with antenna violations    0              0
+Setup WNS, slow                 +0.975         +2.221
+Hold WNS, slow                  +0.479         +0.454
+Setup WNS, fast                 +5.505         +5.823
+Hold WNS, fast                  +0.085         +0.121
+Core area                       6.38 mm²       4.83 mm²
+Utilization                     45.0 %         45.6 %
+Cells                           188,601        146,587
+Flip-flops                      24,281         18,909
+SRAM macros                     1              0
+Equivalence with the RTL        proved         proved
+=============================== ============== ==============
+
+Setup and hold TNS are zero at both corners in both builds. Hold repair aims
+at 0.2 ns, and both builds end below that at the fast corner, while still above
+zero.
+
+The path to watch in the large build is the scrub write-back of the fault
+log. The macro's read data leaves it about 5.6 ns after its clock, passes
+the SECDED decoder and encoder of ``tk_protect_log`` and the write-back
+select, and goes back to the macro's data pins, where hold repair adds a
+delay cell because the macro asks for about 1 ns of hold. A layout from a
+netlist built without the margin missed setup on this path by 0.456 ns. The
+fix belongs in ``tk_protect_log``: register the decoded word and write it
+back one cycle later, which makes a scrub step three cycles long and changes
+the scrub port's timing. It is not made, so ``make synth`` and ``make pnr``
+keep the margin.
+
+Equivalence
+~~~~~~~~~~~
+
+``make pnr`` proves the routed netlist of each build equal to the RTL with
+the equivalence checker, from two cycles of reset and with the SRAM macro
+compared at its pins (``tools/README.rst`` gives the job). Registers are free
+and not paired one to one.
+
+KLayout DRC and LVS
+~~~~~~~~~~~~~~~~~~~
+
+``pnr/signoff.sh BUILD build/pnr/BUILD`` runs the kit's KLayout DRC
+(``run_drc.py`` with the full deck, 4 parts) and LVS (``run_lvs.py`` in deep
+mode, against the routed netlist written as CDL by OpenROAD from the final
+DEF) on the GDS of a build, each under a wall-clock limit. It is not part of
+``make pnr``. It was not run on the layouts of this revision. On an earlier
+layout the small build's DRC was stopped at its limit of 4,200 s without a
+result and its LVS did not end under the same limit, and the large build's
+DRC and LVS were stopped at 1,613 s. Neither check has a verdict, so both
+count as not passed.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` runs the routed netlist of the large build in the simulator with
+the kit's cell models (without timing) and the SRAM model, from unknown
+register values. ``tk_gate_reset_tb`` checks that every control output is
+known after reset. The top-level testbench then runs the load step of
+``top_load_step`` on the netlist (``TK_GATE``): reset, the soft start at the
+test's own ramp setting into regulation at 12 A, and the step to 36 A on the
+plant model. The port checker ``tk_top_checker`` is bound to the netlist
+(``dv/gate/tk_gate_checker_bind.sv``). Its two takeover rules read an internal
+strobe and are left out, and its cut causes (negative limit and shutdown) are
+tied low, so the minimum on-time rule holds every pulse to the full minimum.
+The model checker, the observation points, the upset helpers and the unit
+checkers reach into the RTL hierarchy and are not run on the netlist.
+
+On this revision's routed large netlist, ``tk_gate_reset_tb`` found no
+unknown control output in the 64 cycles after reset. The load step gave the
+same figures as ``top_load_step`` on the RTL, and all 25 checks of the test
+passed:
+
+=============================== ============= =============
+Figure                          RTL           Routed netlist
+=============================== ============= =============
+Undershoot of the 12 A to 36 A  11.07 mV      11.07 mV
+step
+Settling to 1 %                 12.38 us      12.38 us
+Mean output before the step     799.78 mV     799.78 mV
+Overshoot of the release        17.81 mV      17.81 mV
+=============================== ============= =============
+
+The RTL figures come from ``make test`` (``top_load_step``), those of the
+netlist from ``make gate``, both on this revision.
+
+What was not run
+----------------
+
+* A layout from a netlist built without the synthesis margin on this
+  revision, and the fix of the write-back path (see above).
+* A complete KLayout DRC or LVS of either build (see above).
+* The typical corner.
+* Signal integrity, IR drop and electromigration.
+* A timed gate-level simulation. ``make gate`` runs without the cells'
+  timing.
+* A gate-level simulation of the small build.

@@ -120,12 +120,12 @@ figures.
 | Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | within both in every case | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
 | Tests | every test passes or is listed | 775 tests: 766 pass, 9 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
 @@COV@@
-| Proofs | full where possible | @@FORMAL@@ | `make formal` |
-| Mutants | every row killed, proved or listed | @@MUT@@ | `make mutants` |
+| Proofs | full where possible | drive gate (the takeover-cycle fault included) and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
+| Mutants | every row killed, proved or listed | 171 rows: 155 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
 | Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.520 ns, 163,428 cells, 24,281 flops; small +0.966 ns, 124,988 cells, 18,909 flops | `make synth` |
 | Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.975 ns (slow) and +5.505 ns (fast), hold +0.479 ns (slow) and +0.085 ns (fast); 6.38 mm2 core at 45.0 %, 188,601 cells, 24,281 flops, one SRAM macro | `make pnr` |
 | Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr` |
-@@SMALL@@
+| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.221 ns (slow) and +5.823 ns (fast), hold +0.454 ns (slow) and +0.121 ns (fast); 4.83 mm2 core at 45.6 %, 146,587 cells, 18,909 flops; equivalence proved from a reset | `make pnr` |
 | Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known in the 64 cycles after reset; 11.07 mV undershoot and 12.38 us settling, equal to the RTL run, 25 checks pass | `make gate` |
 | KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not run on the release layouts; on an earlier layout both were stopped at their time limits without a verdict (small build DRC 4,200 s, large build DRC 1,613 s) | `pnr/signoff.sh` |
 
