@@ -1524,9 +1524,10 @@ reason.
        and a listed survivor are reported without failing, and any other row
        that is not killed fails the target.
 
-Result of ``make mutants`` on this revision: 172 rows, 156 killed, 14 proved
+Result of ``make mutants`` on this revision: 171 rows, 155 killed, 14 proved
 equivalent with eqy, 1 waived and 1 survivor listed in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``. The table's header lists the rows that left it
+when their lines were rewritten.
 
 Rows that the hunt left alive are killed by tests written for them, each of
 which passes on the design:
