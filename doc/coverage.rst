@@ -7,17 +7,19 @@ simulator measures none. ``make coverage`` runs every test listed in a
 merges the coverage of the tests that pass and reports it per unit folder of
 ``rtl/``. The target is 90 % of the lines and 90 % of the branches of the
 RTL, every exclusion with a written reason, and every cover property of the
-bound checkers hit. Coverage is not part of CI.
+bound checkers hit.
 
-Last measured figures
----------------------
+Coverage is not part of CI. Its run on this revision meets both totals and
+hits every cover point, but it failed its target because 11 tests that pass
+in the simulator failed in Verilator without a line in
+``dv/known_issues_verilator.txt``. They are listed there now, with their
+causes not traced, and coverage joins CI once a full run passes.
 
-The figures below come from ``make coverage`` on revision 6a16699, not on
-this revision. On that revision both totals meet the target and every cover
-point is hit, and the target fails only because ``top_ov_skip`` and
-``top_xs_random_1`` pass in the simulator and fail in Verilator without a line
-in ``dv/known_issues_verilator.txt``. ``make coverage`` has not been run on
-this revision.
+Measured figures
+----------------
+
+``make coverage`` on this revision, with the simulator's summary of
+``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -29,50 +31,50 @@ this revision.
      - Branches
      - %
    * - ``rtl/balance``
-     - 469 of 471
+     - 490 of 492
      - 99.6
-     - 109 of 112
-     - 97.3
+     - 117 of 120
+     - 97.5
    * - ``rtl/cfg``
-     - 394 of 394
+     - 395 of 395
      - 100.0
-     - 54 of 54
+     - 50 of 50
      - 100.0
    * - ``rtl/dpwm``
-     - 268 of 282
-     - 95.0
-     - 94 of 96
-     - 97.9
+     - 279 of 291
+     - 95.9
+     - 102 of 104
+     - 98.1
    * - ``rtl/lib``
      - 50 of 50
      - 100.0
      - 24 of 24
      - 100.0
    * - ``rtl/phase_mgr``
-     - 398 of 398
+     - 391 of 391
      - 100.0
-     - 131 of 132
-     - 99.2
-   * - ``rtl/protect``
-     - 319 of 319
-     - 100.0
-     - 96 of 100
-     - 96.0
-   * - ``rtl/redund``
-     - 773 of 780
-     - 99.1
-     - 223 of 228
-     - 97.8
-   * - ``rtl/scrub``
-     - 70 of 79
-     - 88.6
-     - 30 of 32
-     - 93.8
-   * - ``rtl/seq``
-     - 271 of 273
+     - 133 of 134
      - 99.3
-     - 93 of 94
-     - 98.9
+   * - ``rtl/protect``
+     - 321 of 321
+     - 100.0
+     - 93 of 96
+     - 96.9
+   * - ``rtl/redund``
+     - 878 of 890
+     - 98.7
+     - 259 of 266
+     - 97.4
+   * - ``rtl/scrub``
+     - 69 of 78
+     - 88.5
+     - 28 of 30
+     - 93.3
+   * - ``rtl/seq``
+     - 273 of 275
+     - 99.3
+     - 95 of 96
+     - 99.0
    * - ``rtl/telemetry``
      - 114 of 115
      - 99.1
@@ -89,9 +91,9 @@ this revision.
      - 106 of 108
      - 98.1
    * - Total
-     - 3,559 of 3,598
+     - 3,693 of 3,735
      - 98.9
-     - 1,030 of 1,054
+     - 1,077 of 1,102
      - 97.7
 
 The low figures of ``rtl/scrub`` and ``rtl/telemetry`` are mostly function
