@@ -97,9 +97,12 @@ Verilator run fails tests that pass in the simulator (doc/coverage.rst).
 
 ## Measured results
 
-This is release 1.0. Every figure below was measured on the release revision
-by the make target named in its row, and the targets are the customer's
-figures.
+Every figure below was measured on this revision by the make target named
+in its row, and the targets are the customer's figures. This revision is
+not marked as release 1.0: eleven tests that pass in the simulator fail in
+Verilator with their causes not traced, one of them a mirror set adopted
+despite a staging parity error (`xs_mirror_parity`), and until they are
+traced a release cannot rule out a data fault behind them.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
