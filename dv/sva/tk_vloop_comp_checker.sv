@@ -82,36 +82,49 @@ module tk_vloop_comp_checker
     x0_commit_ref = ff_blocked ? big_t'(x0_next) : acc_sat(big_t'(x0_next) + big_t'(ff_sum));
   end
 
+  // Reset since the last tick. The clock is gated off through reset, so no
+  // tick falls inside it, and Verilator, unlike the standard, does not let a
+  // disable iff between two ticks cut an attempt; this flag cuts it instead.
+  logic reset_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_gap <= 1'b1;
+    end else begin
+      reset_gap <= 1'b0;
+    end
+  end
+
   // Every sum equals its saturated wide value
   a_sum_s5_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) step == 4'd4 |=> big_t'(sum_s5) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) step == 4'd4 |=> reset_gap || big_t'(sum_s5) == $past(
       path_ref
   ));
 
   a_x0_next_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) step == 4'd6 |=> big_t'(x0_next) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) step == 4'd6 |=> reset_gap || big_t'(x0_next) == $past(
       x0_next_ref
   ));
 
   a_x1_next_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) step == 4'd8 |=> big_t'(x1_next) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) step == 4'd8 |=> reset_gap || big_t'(x1_next) == $past(
       branch_ref
   ));
 
   a_state_sum_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 big_t'(state_sum) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 reset_gap || big_t'(state_sum) == $past(
       state_sum_ref
   ));
 
   a_ff_sum_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ff.valid && !(preload_valid || xs_load || commit) |=> big_t'(ff_sum) == $past(
+    ff.valid && !(preload_valid || xs_load || commit) |=> reset_gap || big_t'(ff_sum) == $past(
       ff_sum_ref
   ));
 
   a_commit_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit && !preload_valid && !xs_load |=>
+    commit && !preload_valid && !xs_load |=> reset_gap ||
         big_t'(x0) == $past(
       x0_commit_ref
   ) && big_t'(x2) == $past(
