@@ -12,8 +12,11 @@ bound checkers hit.
 Coverage is not part of CI. Its run on this revision meets both totals and
 hits every cover point, but it failed its target because 11 tests that pass
 in the simulator failed in Verilator without a line in
-``dv/known_issues_verilator.txt``. They are listed there now, with their
-causes not traced, and coverage joins CI once a full run passes.
+``dv/known_issues_verilator.txt``. Two of them (``comp_random_1`` and
+``comp_random_3``) came from a checker whose attempts Verilator does not
+cancel at a reset between two gated clock ticks, and the checker now skips
+exactly those attempts. The other nine are listed there with their causes
+not traced, and coverage joins CI once a full run passes.
 
 Measured figures
 ----------------

@@ -129,10 +129,10 @@ Features not finished
 * Line and branch coverage (``make coverage``) is not in CI. Its run on
   this revision measured 98.9 % of the lines and 97.7 % of the branches with
   every cover point hit, but 11 tests that pass in the simulator failed in
-  Verilator (doc/coverage.rst). They are listed in
-  ``dv/known_issues_verilator.txt`` with their failing checks, and their
-  causes are not traced. Four of them fail the same way on the revision
-  before this release's changes.
+  Verilator (doc/coverage.rst). Two were a checker fault and pass now. The
+  other nine are listed in ``dv/known_issues_verilator.txt`` with their
+  failing checks, and their causes are not traced. Two of them fail the
+  same way on the revision before this release's changes.
 * The ownership proof is bounded to 40 cycles in ``make formal``. In
   ``make formal-long`` the 170-cycle check that holds a complete planned
   handover with its reclaim stopped at its 40-minute limit after cycle 120

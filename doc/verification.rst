@@ -1671,7 +1671,7 @@ Coverage
 
 Line and branch coverage of ``rtl/`` is measured in Verilator over the whole
 test list by ``make coverage``, with exclusions and cover points as
-doc/coverage.rst gives them. It is not part of CI, because 11 tests that
+doc/coverage.rst gives them. It is not part of CI, because nine tests that
 pass in the simulator fail in Verilator with their causes not traced
 (``dv/known_issues_verilator.txt``).
 
