@@ -465,13 +465,13 @@ module tb_xs_mirror;
     if (rst_n) begin
       frame_t frame;
       logic [34:0][7:0] value;
+      // A staged upset is held until its set is judged (see ACT_FLIP_STAGE)
       case (forced)
         1: release u_owner.snap_q;
-        2: release u_standby.stage_q;
         3: release u_standby.image_q;
         default: ;
       endcase
-      forced = 0;
+      if (forced != 2) forced = 0;
       suppress_take = 1'b0;
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
@@ -538,6 +538,10 @@ module tb_xs_mirror;
         s = adopt_serial.pop_front();
         if (skip_stage_set) begin
           skip_stage_set = 1'b0;
+          if (forced == 2) begin
+            release u_standby.stage_q;
+            forced = 0;
+          end
           if (adopt) fail("a set with a staging parity error was adopted");
           if (!parity_err) fail("no parity error for a bad staged set");
         end else begin
@@ -632,6 +636,10 @@ module tb_xs_mirror;
           suppress_take = 1'b1;
         end
         ACT_FLIP_STAGE: begin
+          // Held until the set is judged: on release the simulator keeps the
+          // forced value but Verilator goes back to the stored one. The held
+          // force also hides the bytes of parts 3 and 4, which can only add
+          // parity errors.
           value = u_standby.stage_q;
           value[action_byte][action_bit] = !value[action_byte][action_bit];
           force u_standby.stage_q = value;
@@ -867,11 +875,15 @@ module tb_xs_mirror;
   endtask
 
   task automatic test_clean();
+    // A retirement costs two RETIRE slots and the set in flight, so the
+    // count of sets below is taken without one
+    gen.retire_permille = 0;
     start_sending();
     wait_cycles(60 * 5 * FRAME_CYCLES);
     if (adoptions < 55) fail($sformatf("only %0d sets adopted on a clean link", adoptions));
     if (adoptions != expected_adoptions) fail("adoptions differ from the receiver rule");
     if (set_starts < adoptions) fail($sformatf("%0d set starts for %0d adoptions", set_starts, adoptions));
+    gen.retire_permille = 1;
 
     // No idle cycle, no snapshot and no part
     idle_pct = 0;
@@ -979,9 +991,12 @@ module tb_xs_mirror;
 
   // An image without a new set ages out, and comes back with the next set
   task automatic test_age();
+    // No retirement before the pause, so that a set completes just before it
+    gen.retire_permille = 0;
     start_sending();
     wait_cycles(5 * 5 * FRAME_CYCLES);
     taking = 1'b0;
+    gen.retire_permille = 1;
     wait_cycles(AGE_LIMIT + 50);
     if (mirror.set_valid) fail("image did not age out");
     if (cycle - last_adopt_cycle > AGE_LIMIT + 60) fail("no adoption before the pause");
