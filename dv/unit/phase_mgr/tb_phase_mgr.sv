@@ -1595,6 +1595,9 @@ module tb_phase_mgr;
   task automatic test_xs_retired();
     role_e expected[NUM_CH];
     logic [NUM_CH-1:0] retired;
+    int unsigned mask_ch;
+    // ACTIVE in the image; the small build has only channel 0
+    mask_ch = (NUM_CH == SMALL_NUM_CH) ? 0 : 4;
 
     // No valid image: the configured start without the channel in the mask
     enter_standby();
@@ -1619,10 +1622,11 @@ module tb_phase_mgr;
     // Planned, with an image that still shows the channel ACTIVE
     enter_standby();
     set_mirror();
-    xs_mirror.retired[4] = 1'b1;
+    xs_mirror.retired[mask_ch] = 1'b1;
     takeover(1'b1, 1'b1);
     for (int ch = 0; ch < NUM_CH; ch++) expected[ch] = mirror_pattern(ch);
-    expected[4] = ROLE_RETIRED;
+    if (mirror_pattern(mask_ch) != ROLE_ACTIVE) fail("masked channel not ACTIVE in the image");
+    expected[mask_ch] = ROLE_RETIRED;
     expect_roles("planned takeover with the mask", expected);
     xs_mirror.retired = '0;
     seq.state = SEQ_OFF;
