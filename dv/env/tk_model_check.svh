@@ -353,10 +353,12 @@ class tk_model_check #(
     emit = !blocked_range(c0 + 1, c0 + 5);
     commit = !blocked_range(c0 + 1, c0 + 10);
 
-    // Coefficients as the host left them; the bank in use cannot be written while the rail runs
+    // Coefficients as the host left them; the bank in use cannot be written while the rail runs.
+    // The coefficient port follows the active CTRL, a cycle ahead of cfg_vloop, so a commit in
+    // the capture cycle already sets the bank of this sample: cfg_vloop shows it in c0 + 2.
     for (int b = 0; b < COEF_BANKS; b++)
     for (int w = 0; w < COEF_WORDS; w++) comp.coef[b][w] = int'(coef_t'(regs.coef[b][w]));
-    result = comp.compensate(s.error, int'(history[c0+1].cfg.bank_sel), history[c0+5].cfg, emit,
+    result = comp.compensate(s.error, int'(history[c0+2].cfg.bank_sel), history[c0+5].cfg, emit,
                              commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
     if (emit) begin
       emission_t e;
