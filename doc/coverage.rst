@@ -12,11 +12,17 @@ bound checkers hit.
 Coverage is not part of CI. Its run on this revision meets both totals and
 hits every cover point, but it failed its target because 11 tests that pass
 in the simulator failed in Verilator without a line in
-``dv/known_issues_verilator.txt``. Two of them (``comp_random_1`` and
-``comp_random_3``) came from a checker whose attempts Verilator does not
-cancel at a reset between two gated clock ticks, and the checker now skips
-exactly those attempts. The other nine are listed there with their causes
-not traced, and coverage joins CI once a full run passes.
+``dv/known_issues_verilator.txt``. Seven of them were faults of the
+testbench or a checker and pass in both simulators now: a checker whose
+attempts Verilator does not cancel at a reset between two gated clock ticks
+(``comp_random_1``, ``comp_random_3``), a parity upset that Verilator undoes
+at the release of a one-cycle force and two counts that assumed the
+simulator's random draws (``xs_mirror_parity``, ``_clean``, ``_age``), a
+channel index outside the small build (``pm_xs_retired_small``) and a model
+checker that took a sample's coefficient bank one cycle too early
+(``top_bank_switch_small``). The other four are listed there with their
+causes not traced in full. No full run has passed since, and coverage joins
+CI once one does.
 
 Measured figures
 ----------------

@@ -129,10 +129,13 @@ Features not finished
 * Line and branch coverage (``make coverage``) is not in CI. Its run on
   this revision measured 98.9 % of the lines and 97.7 % of the branches with
   every cover point hit, but 11 tests that pass in the simulator failed in
-  Verilator (doc/coverage.rst). Two were a checker fault and pass now. The
-  other nine are listed in ``dv/known_issues_verilator.txt`` with their
-  failing checks, and their causes are not traced. Two of them fail the
-  same way on the revision before this release's changes.
+  Verilator (doc/coverage.rst). Seven were testbench or checker faults and
+  pass now. The other four are listed in ``dv/known_issues_verilator.txt``:
+  three miss the 10 % share spread after a retirement by 1.4 to 2.1 points
+  with Verilator's noise draws, and in one a lone restart with two retired
+  phases into 34.5 A gives no power-good in 1,500 us, likely the start under
+  load on fewer phases (``top_startup_load_36a_n4``). None is traced in
+  full.
 * The ownership proof is bounded to 40 cycles in ``make formal``. In
   ``make formal-long`` the 170-cycle check that holds a complete planned
   handover with its reclaim stopped at its 40-minute limit after cycle 120

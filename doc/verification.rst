@@ -1671,9 +1671,9 @@ Coverage
 
 Line and branch coverage of ``rtl/`` is measured in Verilator over the whole
 test list by ``make coverage``, with exclusions and cover points as
-doc/coverage.rst gives them. It is not part of CI, because nine tests that
-pass in the simulator fail in Verilator with their causes not traced
-(``dv/known_issues_verilator.txt``).
+doc/coverage.rst gives them. It is not part of CI, because no full run has
+passed since its run on this revision found tests that pass in the
+simulator and fail in Verilator (``dv/known_issues_verilator.txt``).
 
 .. list-table::
    :header-rows: 1
