@@ -16,18 +16,25 @@ localparam int unsigned XS_DROP_FIRST = 20;
 localparam int unsigned XS_DROP_GAP_MAX = 10;
 localparam int unsigned XS_RECLAIM_EXTRA = 77;
 
-// Stop span of the OFFER, the longest on-time plus the dead time
-function automatic int unsigned xs_stop_span(reg_dpwm_t dpwm);
-  int period;
+// Period in counts, at least the DPWM's shortest
+function automatic int unsigned xs_period(reg_dpwm_t dpwm);
+  return dpwm.period < 96 ? 96 : int'(dpwm.period);
+endfunction
+
+// Longest on-time of a pulse, in counts
+function automatic int unsigned xs_on_max(reg_dpwm_t dpwm);
   int dead;
   int min_off;
   int on_max;
-  period = dpwm.period < 96 ? 96 : int'(dpwm.period);
   dead = int'(dpwm.dead_time);
   min_off = int'(dpwm.min_off) < dead ? dead : int'(dpwm.min_off);
-  on_max = period - 2 * dead - min_off - 2;
-  if (on_max < 0) on_max = 0;
-  return on_max + dead;
+  on_max = int'(xs_period(dpwm)) - 2 * dead - min_off - 2;
+  return on_max < 0 ? 0 : on_max;
+endfunction
+
+// Stop span of the OFFER, the longest on-time plus the dead time
+function automatic int unsigned xs_stop_span(reg_dpwm_t dpwm);
+  return xs_on_max(dpwm) + int'(dpwm.dead_time);
 endfunction
 
 function automatic int unsigned xs_drop_limit(reg_dpwm_t dpwm);

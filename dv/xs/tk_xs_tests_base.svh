@@ -118,21 +118,11 @@ class tk_xs_test;
   endfunction
 
   function automatic int unsigned dpwm_period(int c);
-    reg_dpwm_t dpwm;
-    dpwm = env.side[c].regs.get(REG_DPWM);
-    return dpwm.period < 96 ? 96 : int'(dpwm.period);
+    return xs_period(env.side[c].regs.get(REG_DPWM));
   endfunction
 
   function automatic int unsigned redetect_bound_cycles(int c, bit open);
-    reg_dpwm_t dpwm;
-    int unsigned period;
-    int unsigned min_off_eff;
-    int unsigned on_max;
-    dpwm = env.side[c].regs.get(REG_DPWM);
-    period = dpwm_period(c);
-    min_off_eff = dpwm.min_off > dpwm.dead_time ? dpwm.min_off : dpwm.dead_time;
-    on_max = period - 2 * dpwm.dead_time - min_off_eff - 2;
-    return (redetect_periods(open) + 2) * period + on_max + 2;
+    return (redetect_periods(open) + 2) * dpwm_period(c) + xs_on_max(env.side[c].regs.get(REG_DPWM)) + 2;
   endfunction
 
   // The latest event before which the count cannot start, from the first pulse, the end of
