@@ -124,6 +124,11 @@ values, where P is the period and D the dead time:
 ``on_max`` leaves room in every period for both dead times, the minimum
 off-time and one count of dither on the turn-on.
 
+A ``period`` change while the rail runs keeps the loop's duty word, and with
+it the on-time, so the duty ratio steps by the ratio of the periods (by half
+for 192 to 128 counts) and the output moves until the loop answers. To avoid
+it, the host changes ``period`` and ``vin_recip`` with the rail off.
+
 Duty mixer
 ~~~~~~~~~~
 

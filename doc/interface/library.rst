@@ -72,7 +72,8 @@ also the addressed word (every word if the address is unknown).
 
 The first ``tb_all_tick_us`` comes 80 cycles after reset is released, and
 ``tb_all_timestamp`` counts the ticks and wraps. The prescaler is a
-``tk_tmr_reg``, so a single upset never moves a tick.
+``tk_tmr_reg``. The tick itself comes from a single flop behind it, and an
+upset of that flop adds or drops one tick in every microsecond timer.
 
 Voted register
 --------------
@@ -183,7 +184,7 @@ The same ``cfg_crc`` leaves the engine as ``scrub_xs_crc`` for the
 cross-strap state mirror, which compares it with the twin's.
 
 ``cfg_crc`` is CRC-16-CCITT with polynomial 0x1021, initial value 0xffff and
-no final inversion, over the 25 corrected active words from 0x20 to 0x38, each
+no final inversion, over the 28 corrected active words from 0x20 to 0x3b, each
 taken most significant bit first. It equals the usual byte-wise CRC over the
 words written big-endian. A commit in the middle of the walk over
 the active words mixes old and new words for that one pass.

@@ -410,7 +410,9 @@ SHED. The start rule, the takeover table, the spare wake-ups and ``N``
 treat it as any other RETIRED channel. For example, in the large build with
 the reset configuration and channel 2 masked before the rail is enabled,
 the start wakes channels 0, 1, 3, 4 and 5, and channels 6 and 7 are spares,
-as in the example of `Start and stop`_.
+as in the example of `Start and stop`_. One case differs. A channel masked
+only on the new owner is RETIRED at a takeover without raising the spare
+demand, so its spare stays SPARE until the next phase fault.
 
 When a bit is set while the rail runs (the sequencer not in OFF and the
 loop mode not OFF), a channel that is neither OFF nor RETIRED is retired as

@@ -369,7 +369,7 @@ The host reads the log through the configuration unit:
        that does not exist in the build reads 0.
 
 Slot i exists for i below ``LOG_DEPTH``. In the small build the slots from
-0x480 to 0x5FC answer PSLVERR, as do 0x610 to 0x6FC and every write to the
+0x480 to 0x5FC answer PSLVERR, as do 0x618 to 0x6FC and every write to the
 log window. A slot that holds no entry reads zero in both words. A single
 error is corrected on every read. ``LOG_STATUS`` is taken from
 ``prot_cfg_status.log``, which follows a write two cycles later.

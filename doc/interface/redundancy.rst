@@ -358,7 +358,9 @@ below).
    * - 17 to 29
      - trims
      - Channel k trim, 13-bit two's complement, in bits [13k+12:13k] of the
-       104-bit field, low byte first
+       104-bit field, low byte first. A period's trim update shows from
+       ``dpwm_count`` 6, so a snapshot whose count is 0 to 5 holds the trims
+       from before that period's update
    * - 30
      - ``dpwm_count``
      - The owner's DPWM master count in the snapshot cycle
@@ -451,12 +453,14 @@ live inputs, so it shows a change in the cycle after the unit's register
 changed.
 
 Each controller compares the peer's configuration CRC, from its last STATUS
-frame or adopted image, with its own from its scrub engine. A difference
+frame or adopted image, with its own from its scrub engine. It keeps the
+peer's last CRC after the peer has gone silent, so a commit on a new owner
+after an unplanned takeover raises CFG_MISMATCH. A difference
 refuses a planned handover, but it never blocks an unplanned takeover,
 because a rail with a differently configured controller is better than no
 rail at all.
 
-The scrub engine has no CRC from reset until its first pass is done, about
+The scrub engine has no CRC from reset until its first pass is done, within
 51 us, and it marks its CRC valid (``scrub_xs_crc_valid``) from the end of
 that pass. Each controller sends the flag with its CRC, as ``crc_valid`` in
 its STATUS frames and in the image. ``XS_STATUS.cfg_mismatch`` and the
@@ -738,9 +742,10 @@ one in its last STATUS frame or adopted image.
    within ``offer_timeout_us`` after the set was sent, the handover is
    cancelled.
 3. A STANDBY (not LISTEN) controller that receives an OFFER naming the set
-   it acknowledged in its last STATUS frame, with ``set_valid`` high and a
-   period equal to its own, sends an ACCEPT as its next frame and becomes
-   ARMED. Its STATUS frames then carry the role ARMED. It aligns its DPWM master counter to the
+   it acknowledged in its last STATUS frame, with ``set_valid`` high, a
+   period equal to its own and both configuration CRCs valid and equal (the
+   owner's from its last STATUS frame or adopted image), sends an ACCEPT as
+   its next frame and becomes ARMED. Its STATUS frames then carry the role ARMED. It aligns its DPWM master counter to the
    owner's, to within 2 cycles, from the OFFER's arrival (the OFFER started
    at the owner's count 0 and its length and the receive latency are fixed),
    and finds the release instant in its own count (see the alignment below).
@@ -817,7 +822,9 @@ loop needs to raise the duty. In the
 same cycle every switching channel of the new owner turns its low side on,
 so no inductor current runs through the body diodes until the channel's
 first pulse. A phase left tri-stated for up to a period would lose most of
-its current through the diode.
+its current through the diode. A planned handover between two of these
+controllers keeps the rail within ±1 % and loses no pulse (top-level tests
+``top_xs_handover_*``).
 
 The standby's loop follows the owner's linear loop only, and the transient
 path's all-on or blank with its hold and handback would move the owner's
@@ -1117,7 +1124,8 @@ and is paced by the output like any other (see the sequencer part, Ramp under
 load).
 
 Only the owner drives ``pgood`` high, and a controller that is not owner
-holds it low. A new owner that resumes in REGULATE with the mirrored
+holds it low. When the drive is lost, ``pgood`` falls one cycle after
+``drive_oe``. A new owner that resumes in REGULATE with the mirrored
 power-good high and its first sample inside the window starts with ``pgood``
 high, so a handover does not drop power-good for the power-good delay.
 

@@ -109,6 +109,7 @@ so a transfer normally completes with zero wait states:
      - next setup or idle
      - Decides the next transfer, if any
 
+``pready`` is low in every cycle that does not complete a transfer.
 ``prdata`` is zero for writes and for transfers that end with ``pslverr``.
 
 APB wait states
@@ -398,7 +399,8 @@ STATUS
      - Overvoltage low-side hold running
 
 After reset ``STATUS`` reads ``commit_pending`` and ``commit_error`` as zero,
-``active_bank`` as zero, and the other fields as their sources show them.
+``active_bank`` as the reset ``CTRL.bank_sel``, and the other fields as their
+sources show them.
 
 COMMIT, CMD and FAULT_STATUS
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1231,7 +1233,7 @@ Pulse skipping.
    * - ``skip_exit``
      - [30:27]
      - 4
-     - Consecutive samples outside the band that end pulse skipping
+     - Consecutive fired periods that end pulse skipping (0 counts as 1)
    * - ``skip_band``
      - [26:18]
      - 4
@@ -1423,7 +1425,10 @@ Hiccup and retries.
    * - ``retry_clear_ms``
      - [31:20]
      - 2
-     - Power-good time that clears the retry count, ms
+     - Power-good time that clears the retry count, ms. 0 is not allowed,
+       because the count would then clear in every cycle with ``pgood``
+       high, including the cycle after a hiccup request, and faults from
+       REGULATE would never latch
    * - ``retry_limit``
      - [19:16]
      - 3

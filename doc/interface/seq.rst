@@ -396,7 +396,9 @@ the phases run in CCM once tracking has limited the ramp. From
 tracking input, taken as the mean, minimum and maximum over a 50 us window
 (top-level tests ``top_tracking`` and ``top_tracking_small``, at 1 A per
 active phase, with ``trk_code`` held at 400 mV and after a rise to 700 mV at
-half the ramp rate).
+half the ramp rate). For a tracking input held from before the start, the
+20 us count from the first time the output reaches it, because the output
+trails a diode-emulation ramp by the integrator's lag.
 
 A falling tracking input can move the reference by more than the 1 mV of a
 ramp step in one cycle. Every such step is treated like the step at the ramp
@@ -413,7 +415,10 @@ floor((target + 10) * 1639 / 2^15), which is exact for every 10-bit target.
 Margin up gives target + m, saturated at 1023, and margin down gives
 target - m. A target of 800 mV is margined to 840 or 760 mV, and 810 mV to
 851 or 769 mV. A change of target or margin reaches the ramp one cycle later
-and is slewed at the ramp rate.
+and is slewed at the ramp rate. The output trails the reference by the loop's
+lag, and a margin change at 8 mV per microsecond or slower, from up to down
+included, raises no UV or OV (top-level tests ``top_margin`` and
+``top_margin_small``).
 
 Reference feed-forward
 ~~~~~~~~~~~~~~~~~~~~~~
