@@ -54,9 +54,11 @@ that checked nothing fails, and so does a test that hits its cycle watchdog.
 ``make test`` runs all the ``tests.txt`` files under ``dv/``. A line gives
 the test name, the testbench top, its file list and the arguments of the run.
 The large build is the default, and ``-GNUM_CH=4 -GLOG_DEPTH=16`` selects the
-small one (the tests with ``small`` in their names). ``make test`` reports
-the tests listed in ``dv/known_issues.txt`` without failing (see Known
-failures below).
+small one (the tests with ``small`` in their names). ``make test`` excuses a
+failed test only when every check that failed in it is listed for it in
+``dv/known_issues.txt`` and stays within the bound given there. Any other
+failed check, assertion, ``$error`` or ``$fatal``, a watchdog, a time-out or
+a build error fails the run (see Known failures below).
 
 Top-level testbench
 -------------------
