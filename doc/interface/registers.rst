@@ -1344,7 +1344,10 @@ OVUV (shadow 0x088, active 0x188)
 
 Output voltage limits. The host sets them from ``VOUT.target_mv``, with
 ``ov_mv`` at 110 % and ``uv_mv`` at 90 % of the target, each rounded to the
-nearest millivolt, and writes OVUV whenever it changes the target. The reset
+nearest millivolt. When the target goes up, both are committed with it. When
+it goes down, the new ``uv_mv`` is committed with the target and the new
+``ov_mv`` once ``VOUT_STATUS.ref_mv`` has reached the target, because OV acts
+at once while the reference slews at the ramp rate. The reset
 values are this rule applied to the reset target of 800 mV. For example, a
 target of 751 mV takes an ``ov_mv`` of 826 and a ``uv_mv`` of 676.
 
