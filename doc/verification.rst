@@ -153,8 +153,16 @@ The checkers in ``dv/sva`` run in each testbench that holds their
 module. The port checker ``tk_top_checker`` is bound to every instance of
 ``tk_dpc_top``, beside the log and telemetry checkers. The other checkers
 are bound in their unit testbenches. The pulse bounds of the port checker are
-the reset values of ``DPWM`` (minimum on-time 4, minimum off-time 4, dead time 2
-counts), so random configurations never set tighter bounds than these.
+the fields of the active ``DPWM`` word as the unit sees them
+(``cfg_dpwm_cfg``). A committed value reaches the pins through the DPWM's
+own configuration register, the guard and the pin flop, so for four cycles
+after a change of that net the checker takes the lower of the old and new
+values. With a dead time of 0 the stage may switch
+straight between its high and low side. The netlist has no such net, and its
+checker uses the reset values (minimum on-time 4, minimum off-time 4, dead
+time 2 counts). The pulse monitor of the top-level testbench takes its bounds
+from the register model's active word, a lower value at once and a higher
+one 24 cycles after the commit.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +477,9 @@ coefficients.
        ``top_random_small_s4``, ``top_random_uv_margin``
      - Random active and spare counts, period, dead time, minimum on and off
        times, target, ramp rate, trim, dither, ADC noise, and four random
-       load levels and slews. ``top_random_uv_margin`` fixes one such draw
+       load levels and slews. The dead time and the minimum on and off times
+       are drawn over their whole fields (0 to 15 and 0 to 63 counts), with
+       the ends drawn more often. ``top_random_uv_margin`` fixes one such draw
        with OVUV at its reset values, whose UV threshold lies 31 mV under the
        target.
      - ±1 % at each load

@@ -139,6 +139,7 @@ class tk_env;
     if (model != null) model.observe(longint'(cycle), rif.rst_n, valid, code);
 
     // Pins as the stages see them
+    pulses.set_bounds(cycle, regs.active[REG_DPWM]);
     for (int k = 0; k < num_ch; k++) begin
       released = rif.rst_n !== 1'b1 || (prev_bias[k] && !bias[k]) || (prev_drive_oe && rif.drive_oe !== 1'b1);
       cut = prev_cut[k];

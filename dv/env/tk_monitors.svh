@@ -15,6 +15,12 @@ class tk_pulse_monitor;
   int unsigned dead_time;
   int unsigned cut_window = 2;
 
+  // A raised bound waits out the commit and the DPWM's pipeline before it applies
+  int unsigned raise_delay = 24;
+  int unsigned pending_bound[3];
+  longint unsigned pending_cycle[3];
+  bit bound_pending[3];
+
   pin_state_e state[MAX_CH];
   int unsigned run_length[MAX_CH];
   pin_state_e before_tri[MAX_CH];
@@ -42,6 +48,30 @@ class tk_pulse_monitor;
     min_off = dpwm.min_off;
     dead_time = dpwm.dead_time;
     clear();
+  endfunction
+
+  // Bounds of the active DPWM word. A lower value applies at once, a higher one raise_delay cycles later.
+  function void set_bounds(longint unsigned cycle, reg_dpwm_t dpwm);
+    int unsigned wanted[3];
+    int unsigned now[3];
+    wanted = '{dpwm.min_on, dpwm.min_off, dpwm.dead_time};
+    now = '{min_on, min_off, dead_time};
+    for (int i = 0; i < 3; i++) begin
+      if (wanted[i] <= now[i]) begin
+        now[i] = wanted[i];
+        bound_pending[i] = 1'b0;
+      end else if (!bound_pending[i] || pending_bound[i] != wanted[i]) begin
+        bound_pending[i] = 1'b1;
+        pending_bound[i] = wanted[i];
+        pending_cycle[i] = cycle + raise_delay;
+      end else if (cycle >= pending_cycle[i]) begin
+        now[i] = wanted[i];
+        bound_pending[i] = 1'b0;
+      end
+    end
+    min_on = now[0];
+    min_off = now[1];
+    dead_time = now[2];
   endfunction
 
   function void clear();
@@ -126,7 +156,7 @@ class tk_pulse_monitor;
         note($sformatf("ch%0d dead time %0d counts at cycle %0d", ch, run_length[ch], cycle));
       end
     end
-    if ((last == PIN_HIGH && now == PIN_LOW) || (last == PIN_LOW && now == PIN_HIGH)) begin
+    if (dead_time != 0 && ((last == PIN_HIGH && now == PIN_LOW) || (last == PIN_LOW && now == PIN_HIGH))) begin
       dead_time_violations[ch]++;
       note($sformatf("ch%0d switched without dead time at cycle %0d", ch, cycle));
     end

@@ -614,17 +614,18 @@ class tk_random_setup;
   rand int unsigned noise_uv;
   rand int unsigned spikes;
 
-  // The checker's bounds are the reset values, so the random bounds never go below them
   constraint c_phases {
     active inside {[2 : num_ch]};
     spares <= 2;
     active + spares <= num_ch;
   }
+  // Whole field ranges with the ends drawn often. Every draw leaves min_on under on_max, because
+  // the period is at least 160.
   constraint c_dpwm {
     period inside {[160 : 224]};
-    dead_time inside {[2 : 4]};
-    min_on inside {[4 : 8]};
-    min_off inside {[4 : 8]};
+    dead_time dist {0 := 2, [1 : 14] :/ 8, 15 := 2};
+    min_on dist {0 := 1, [1 : 8] :/ 6, [9 : 62] :/ 4, 63 := 1};
+    min_off dist {0 := 1, [1 : 8] :/ 6, [9 : 62] :/ 4, 63 := 1};
   }
   constraint c_rail {
     target_mv inside {[750 : 850]};

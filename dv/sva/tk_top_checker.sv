@@ -30,6 +30,9 @@ module tk_top_checker
     input logic pgood,
     input logic irq,
 
+    // Active DPWM configuration, which sets the pulse bounds
+    input cfg_dpwm_t dpwm_cfg,
+
     // Cut causes of the DPWM that are not seen at the ports
     input logic [NUM_CH-1:0] bal_dpwm_neg_limit,
     input logic prot_all_shutdown,
@@ -39,10 +42,54 @@ module tk_top_checker
 );
 
   localparam reg_dpwm_t DPWM_RESET = cfg_reset_value(REG_DPWM, NUM_CH);
-  localparam int unsigned MIN_ON = DPWM_RESET.min_on;
-  localparam int unsigned MIN_OFF = DPWM_RESET.min_off;
-  localparam int unsigned DEAD_TIME = DPWM_RESET.dead_time;
   localparam int unsigned RUN_W = 16;
+  localparam int unsigned BOUND_LAG = 4;
+
+  // Pulse bounds. A committed value reaches the pins through the unit's config register, the guard and
+  // the pin flop, so around a change we take the lower of the values of the last BOUND_LAG cycles. A
+  // netlist has no config net and runs at the reset values.
+  cfg_dpwm_t dpwm_now;
+  cfg_dpwm_t dpwm_seen[BOUND_LAG];
+  logic [5:0] min_on_bound;
+  logic [5:0] min_off_bound;
+  logic [3:0] dead_bound;
+
+  always_comb begin
+    if (INTERNALS) begin
+      dpwm_now = dpwm_cfg;
+    end else begin
+      dpwm_now = '0;
+      dpwm_now.period = DPWM_RESET.period;
+      dpwm_now.dead_time = DPWM_RESET.dead_time;
+      dpwm_now.min_on = DPWM_RESET.min_on;
+      dpwm_now.min_off = DPWM_RESET.min_off;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < BOUND_LAG; i++) begin
+        dpwm_seen[i] <= '0;
+        dpwm_seen[i].dead_time <= DPWM_RESET.dead_time;
+        dpwm_seen[i].min_on <= DPWM_RESET.min_on;
+        dpwm_seen[i].min_off <= DPWM_RESET.min_off;
+      end
+    end else begin
+      dpwm_seen[0] <= dpwm_now;
+      for (int i = 1; i < BOUND_LAG; i++) dpwm_seen[i] <= dpwm_seen[i-1];
+    end
+  end
+
+  always_comb begin
+    min_on_bound = dpwm_now.min_on;
+    min_off_bound = dpwm_now.min_off;
+    dead_bound = dpwm_now.dead_time;
+    for (int i = 0; i < BOUND_LAG; i++) begin
+      if (dpwm_seen[i].min_on < min_on_bound) min_on_bound = dpwm_seen[i].min_on;
+      if (dpwm_seen[i].min_off < min_off_bound) min_off_bound = dpwm_seen[i].min_off;
+      if (dpwm_seen[i].dead_time < dead_bound) dead_bound = dpwm_seen[i].dead_time;
+    end
+  end
 
   // Edges since reset release, saturating
   logic [1:0] edges_since_reset;
@@ -235,10 +282,12 @@ module tk_top_checker
     // The timing rules are checked in the clocked block, because a $past inside a multi-cycle
     // property is not evaluated alike by every simulator we run.
     logic [1:0] short_left;
+    logic [5:0] short_bound;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         short_left <= '0;
+        short_bound <= '0;
       end else begin
         a_enable_needs_bias :
         assert (!(stage_pwm_en[ch] && !stage_bias_en[ch]))
@@ -252,27 +301,29 @@ module tk_top_checker
         // end, or by a negative limit or shutdown seen in the cycle before its end
         a_min_on :
         assert (!(short_left == 2'd1 && !released))
-        else $error("channel %0d high pulse shorter than %0d counts", ch, MIN_ON);
+        else $error("channel %0d high pulse shorter than %0d counts", ch, short_bound);
 
         if (short_left != 2'd0) begin
           short_left <= released ? 2'd0 : short_left - 2'd1;
         end
-        if (high_ends && !released && !cut_q && high_run < RUN_W'(MIN_ON)) begin
-          short_left <= 2'd2;
+        if (high_ends && !released && !cut_q && high_run < RUN_W'(min_on_bound)) begin
+          short_left  <= 2'd2;
+          short_bound <= min_on_bound;
         end
 
         a_min_off :
-        assert (!(high_starts && had_pulse && gap_run < RUN_W'(MIN_OFF)))
-        else $error("channel %0d off-time %0d shorter than %0d counts", ch, gap_run, MIN_OFF);
+        assert (!(high_starts && had_pulse && gap_run < RUN_W'(min_off_bound)))
+        else $error("channel %0d off-time %0d shorter than %0d counts", ch, gap_run, min_off_bound);
 
+        // A dead time of 0 lets the stage switch straight between the two sides
         a_no_shoot_through :
-        assert (!(!tri_state && !tri_q && high != high_q))
+        assert (!(dead_bound != 4'd0 && !tri_state && !tri_q && high != high_q))
         else $error("channel %0d switched between high and low side without dead time", ch);
 
         a_dead_time :
         assert (!(!tri_state && tri_q && last_driven_valid && last_driven_high != high &&
-                  tri_run < RUN_W'(DEAD_TIME)))
-        else $error("channel %0d dead time %0d shorter than %0d counts", ch, tri_run, DEAD_TIME);
+                  tri_run < RUN_W'(dead_bound)))
+        else $error("channel %0d dead time %0d shorter than %0d counts", ch, tri_run, dead_bound);
       end
     end
   end

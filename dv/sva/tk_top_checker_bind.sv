@@ -23,6 +23,7 @@ bind tk_dpc_top tk_top_checker #(
     .xs_tx(xs_tx),
     .pgood(pgood),
     .irq(irq),
+    .dpwm_cfg(cfg_dpwm_cfg),
     .bal_dpwm_neg_limit(bal_dpwm_neg_limit),
     .prot_all_shutdown(prot_all_ctrl.shutdown),
     .xs_takeover(xs_all_ctrl.takeover)
