@@ -91,7 +91,8 @@ the values the controller held during the cycle.
    * - Stages (``tk_stage_model.svh``)
      - One smart stage per channel. Ready 10 us after bias rises, dropped
        5 us after it falls, phase current at 50 mA per LSB every 16 cycles
-       (channel k 2k cycles after channel 0), temperature 45 degC plus
+       (channel k 2k cycles after channel 0, all shifted by an offset that a
+       test can draw), temperature 45 degC plus
        2.5 degC per ampere, sampled every 80 cycles. With the plant it makes
        the stage faults: open phase, shorted high or low side, stuck sensor,
        overtemperature (160 degC) and ready lost.
@@ -100,7 +101,7 @@ the values the controller held during the cycle.
        phase, 3 mF out, 2.6 to 3.5 mOhm per phase, 0.7 V body diodes. The
        switch node of a tri-stated phase freewheels through the diodes. The
        load is a current sink with a programmed slew that scales with the
-       output below 0.6 V.
+       output below a knee, 0.6 V unless the test sets it.
    * - Monitors (``tk_monitors.svh``)
      - Pulse widths, off-times, dead time and turn-on instants at the
        stage pins, Vout minimum, maximum, mean and settling in a window, and
@@ -474,7 +475,8 @@ coefficients.
      - exact
    * - Random configurations
      - ``top_random_s1``, ``top_random_s2``, ``top_random_s3``,
-       ``top_random_small_s4``, ``top_random_uv_margin``
+       ``top_random_small_s4``, ``top_random_uv_margin``, ``top_random_s5``,
+       ``top_random_s6``, ``top_random_small_s7``
      - Random active and spare counts, period, dead time, minimum on and off
        times, target, ramp rate, trim, dither, ADC noise, and four random
        load levels and slews. The dead time and the minimum on and off times
@@ -516,6 +518,13 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
        tests check the interleave of the full phase count.
      - within 1/16 count. Measured at most 0.035 count for five and seven
        phases (``make test``, ``top_interleave_n5``, ``top_interleave_n7``)
+   * - Timing fields below reset
+     - ``top_dpwm_bounds_low``, ``top_dpwm_bounds_zero``
+     - A normal start with dead time 1 and minimum on and off times of 2
+       counts, and with all three at 0, then 1 A and 4 and 8 A per phase.
+       The port checker and the pulse monitor judge every pulse against the
+       active fields.
+     - ±1 %, no pulse violation
    * - Changes of N
      - ``dpwm_n_change``, ``dpwm_n_change_seed2``, ``dpwm_n_change_small``,
        ``dpwm_n_change_randcfg``, ``dpwm_n_change_randcfg_small``,
@@ -694,6 +703,16 @@ describes.
        samples. One phase switching, Vout inside the power-good window.
      - one phase. Measured one phase switching (``make test``,
        ``top_light_load``)
+   * - Step out of pulse skipping
+     - ``top_skip_step_20a_4apus_d1`` to ``_d4``,
+       ``top_skip_step_20a_24apus_d1`` to ``_d4``,
+       ``top_skip_step_small_10a_4apus``, ``top_skip_step_small_10a_24apus``
+     - Shedding and skipping on, 1 A. 100 us after ``STATUS.loop_mode``
+       reads pulse skipping, the load steps to 20 A (10 A in the small
+       build) at 4 or 24 A/us. The draws (``+seed``) move the ADC phase, the
+       current-sample phase and the enable within the switching period.
+     - no fault bit, ``pgood`` high, ±1 % (mean, minimum and maximum) over
+       50 us from 100 us after the step
    * - Load sweep
      - ``top_load_sweep``, ``top_load_sweep_small``
      - 1 A to full load and back at 0.05 A/us. ``N`` steps through every
@@ -926,6 +945,34 @@ specification (doc/interface/seq.rst).
        (sequencer part, Ramp under load). The four-phase cases are known
        issues.
      - no OC_TOTAL, UV or hiccup, start peak 1 % above target
+   * - Start under load, timing draws
+     - ``top_start_48a_knee_d1`` to ``_d8``
+     - The six-phase start into 48 A with the load drawn in full from
+       50 mV up (a resistor below), at ``ramp_div`` 10 and the other
+       registers at reset, at eight draws of the ADC phase, the
+       current-sample phase and the enable within the switching period
+     - power-good within 1.5 ms, no fault bit, start peak 1 % above target
+   * - Light starts of the small build
+     - ``top_start_small_p255``, ``_p255_d2``, ``top_start_small_p192``,
+       ``_p192_d2``, ``top_start_small_margin_down_701``
+     - Bank 1 at ``ramp_div`` 10 into 2 A, at period 255 (``vin_recip``
+       53477) and 192, and a start to a margined target of 701 mV (738 mV
+       with margin down) at ``ramp_div`` 14 into 7.5 A with UV at 631 mV
+     - power-good within 2 ms, no fault bit, start peak 1 % above target,
+       ±1 % over 50 us from 50 us after power-good
+   * - Enable pin glitch
+     - ``top_pin_glitch_rail_en``, ``top_pin_glitch_rail_en_small``
+     - ``CTRL.en_pin_sel`` 1 and ``rail_en`` high in regulation at 2 A per
+       phase, then ``rail_en`` low for one rising edge. Over the next 100 us
+       ``pgood`` stays high, the reference stays at the target and the
+       sequencer in REGULATE.
+     - 0 cycles, no fault bit, ±1 %
+   * - Pre-biased start with ``settle_samples`` 0
+     - ``top_settle_zero_prebias_790``, ``_800``, ``_809``
+     - ``LOOP.settle_samples`` 0, the other registers at reset, pre-bias of
+       790, 800 and 809 mV at 0.1 A
+     - power-good within 2 ms, no fault bit, start peak 1 % above target
+       (below it) or 2 mV above the pre-bias (at or above it)
    * - Pre-biased start
      - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
        ``top_prebias_above``, ``top_prebias_above_heavy``,
@@ -946,6 +993,15 @@ specification (doc/interface/seq.rst).
      - Hold at 400 mV in RAMP, rise to 700 mV, release, a falling step with
        the loop reseeded within 4 cycles and no transient event
      - exact reference, ±1 %
+   * - Tracking rise, timing draws
+     - ``top_tracking_small_div10_d1`` to ``_d4``,
+       ``top_tracking_small_div40_d1`` to ``_d4``
+     - Small build at 3 A with ``trk_code`` at 400 mV from before the
+       enable. Once Vout has stayed within 1 % of 400 mV for 20 us,
+       ``trk_code`` rises by 1 mV every 2 ``ramp_div`` cycles (``ramp_div``
+       10 and 40) to 700 mV and holds.
+     - ±1 % of 700 mV (mean, minimum and maximum) over 50 us from 20 us
+       after the last step
    * - Soft stop at the top
      - ``top_soft_stop``, ``top_soft_stop_small``
      - ``pgood`` falls, the reference steps down to 0, OFF, no stage biased

@@ -17,6 +17,9 @@ class tk_plant;
   real load_target_a;
   real load_slew_a_per_s;
 
+  // Output voltage below which the load acts as a resistor
+  real load_knee_v = 0.6;
+
   // Output short to ground, 0 when absent
   real short_ohm;
 
@@ -52,10 +55,10 @@ class tk_plant;
     load_slew_a_per_s = slew_a_per_us * 1.0e6;
   endfunction
 
-  // Below 0.6 V the load behaves as a resistor, so a cold start sees no fixed current
+  // Below the knee the load behaves as a resistor, so a cold start sees no fixed current
   function real load_current();
     real scale;
-    scale = vout_v >= 0.6 ? 1.0 : (vout_v > 0.0 ? vout_v / 0.6 : 0.0);
+    scale = vout_v >= load_knee_v ? 1.0 : (vout_v > 0.0 ? vout_v / load_knee_v : 0.0);
     return load_a * scale;
   endfunction
 

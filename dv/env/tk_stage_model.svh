@@ -17,6 +17,7 @@ class tk_stage_model;
   int unsigned hold_up_cycles = 5 * CLK_PER_US;
   int unsigned isense_period = ADC_SAMPLE_CYCLES;
   int unsigned isense_stagger = 2;
+  int unsigned isense_offset = 0;
   int unsigned temp_period = 80;
   real ambient_c = 45.0;
   real thermal_c_per_a = 2.5;
@@ -94,7 +95,7 @@ class tk_stage_model;
       if (fault[k] == STAGE_FAULT_READY_LOST) ready[k] = 1'b0;
 
       // Current sense, channels spread over the sample period unless the stagger is zero
-      isense_valid[k] = ((cycle + isense_stagger * k) % isense_period) == 0;
+      isense_valid[k] = ((cycle + isense_offset + isense_stagger * k) % isense_period) == 0;
       if (isense_valid[k]) begin
         isense[k] = fault[k] == STAGE_FAULT_STUCK_SENSOR ? stuck_value[k] :
             current_code(plant.phase_a[k]);
