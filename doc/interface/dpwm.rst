@@ -124,6 +124,12 @@ values, where P is the period and D the dead time:
 ``on_max`` leaves room in every period for both dead times, the minimum
 off-time and one count of dither on the turn-on.
 
+The host keeps ``min_on`` at or below half the steady on-time, which is
+Vout / Vin x P (15 counts at 800 mV, 5 V and 192 counts). Every shorter pulse
+is raised to ``min_on``, so a larger value leaves the loop too little room to
+cut the duty after a load release and, above the steady on-time, drives the
+output over its target.
+
 A ``period`` change while the rail runs keeps the loop's duty word, and with
 it the on-time, so the duty ratio steps by the ratio of the periods (by half
 for 192 to 128 counts) and the output moves until the loop answers. To avoid

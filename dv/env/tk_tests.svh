@@ -619,13 +619,16 @@ class tk_random_setup;
     spares <= 2;
     active + spares <= num_ch;
   }
-  // Whole field ranges with the ends drawn often. Every draw leaves min_on under on_max, because
-  // the period is at least 160.
+  // Whole field ranges with the ends drawn often
   constraint c_dpwm {
     period inside {[160 : 224]};
     dead_time dist {0 := 2, [1 : 14] :/ 8, 15 := 2};
-    min_on dist {0 := 1, [1 : 8] :/ 6, [9 : 62] :/ 4, 63 := 1};
+    min_on dist {0 := 1, [1 : 8] :/ 6, [9 : 63] :/ 4};
     min_off dist {0 := 1, [1 : 8] :/ 6, [9 : 62] :/ 4, 63 := 1};
+  }
+  // The host's limit on min_on, half the steady on-time at the 5 V input
+  constraint c_min_on {
+    2 * min_on * 5000 <= target_mv * period;
   }
   constraint c_rail {
     target_mv inside {[750 : 850]};
