@@ -742,14 +742,17 @@ and the fault log.
      - ``bal_detect_modes_*``, ``bal_detect_faults_*``,
        ``bal_detect_open_light_*``, ``bal_detect_pinned_*``,
        ``bal_detect_rail_*``, ``bal_detect_override_*``,
-       ``bal_detect_takeover_*``, ``bal_detect_diode_frozen_*``
+       ``bal_detect_takeover_*``, ``bal_detect_diode_frozen_*``,
+       ``bal_detect_short_start_*``
      - Healthy phases through every mode of the detector table with no
        decision. A sensor frozen in diode emulation is not counted until
        the regular periods resume. Every fault kind on several channels and loads, with the
        exact cycle and value from the model. An open phase at the lightest
        load. Sensors pinned at either end. Rail faults that drive every phase
        into the limit and retire none. Counts held through an all-on and a
-       blank. A shorted spare woken at a takeover.
+       blank. A shorted spare woken at a takeover. Shorted high sides placed
+       at each of the 48 cycles before a channel's period start, at 8, 10
+       and 14 A per phase.
      - exact, and the specification's bound for each kind
    * - Detectors at the top
      - ``top_detect_*_12a``, ``top_detect_*_48a``, ``top_detect_*_step``,

@@ -471,15 +471,17 @@ Shorted phase
 A sample of a powered channel counts toward a short when either of these
 holds:
 
-* *Rise while off*: the sample is off, ``x >= short_rise`` and
-  ``x - x' >= short_rise``.
+* *Rise while off*: the sample is off, and either ``x`` is below 511 with
+  ``x >= short_rise`` and ``x - x' >= short_rise``, or ``x`` is 511 and the
+  short count of the channel is above zero.
 * *Negative runaway*: ``x < -neg_limit``, ``x' < -neg_limit``, ``x < x'``
   and ``x`` is not -512.
 
 The short count of the channel rises by one with every counting sample and
-clears with every other sample of the channel and in every cycle with
-``xs_all_ctrl.standby`` or ``xs_all_ctrl.takeover`` high. When a counting sample brings
-it to ``short_count`` (0 counts as 1), the count clears and
+clears with every off sample that does not count, and in every cycle with
+``xs_all_ctrl.standby`` or ``xs_all_ctrl.takeover`` high. A sample that is
+neither off nor counting leaves the count as it is. When a counting sample
+brings it to ``short_count`` (0 counts as 1), the count clears and
 ``bal_pm_phase_fault[k]`` pulses two cycles after that sample (sample in
 cycle ``s``, pulse in ``s + 2``), together with the SHORT event.
 
@@ -497,14 +499,39 @@ the limit gives equal samples and is left to the stuck detector.
 A shorted high side raises the current by about 76 LSB per sample with the
 reset plant (5 V in, 220 nH), and ``bal_dpwm_oc_fast`` stops the next pulses
 once the current passes ``oc_phase_limit``. With the reset fields the short
-is therefore decided by the second of two consecutive off samples taken at
-least one sample interval after it starts (the first sample may see only a
-few cycles of the rise), as long as the current has not clipped at 511 for
-two samples by then. A sample that has clipped still counts when it rose by
-``short_rise``. The first off sample comes at most 24 + 15 cycles after the
-end of the pulse that was running when the short started, so with a pulse of
-36 counts (12 A per phase at 0.8 V) the pulse on ``bal_pm_phase_fault``
-follows the start by at most about 110 cycles (1.4 us).
+is therefore decided by the second counting off sample taken at least one
+sample interval after it starts (the first sample may see only a few cycles
+of the rise). A sample taken while the channel is high, or within 24 cycles
+after, cannot tell the rise of a short from that of a pulse, so it holds the
+count. When a short starts shortly before the channel's period start, its
+pulse runs on top of the short, and an off sample that saw the rise before
+the pulse keeps its count through it. The first off sample after the pulse
+then decides.
+
+The current of such a short can pass full scale within one sample of the end
+of the pulse. A clipped sensor cannot show the rest of the rise, so a sample
+of 511 counts while the count is above zero. For example, with the samples
+201, 276, 352 and 428 taken while the channel is high and then 503 and 511
+off, the 503 counts as a rise of 75 and the 511 decides. A sample of 511 never starts a count,
+because a sensor that jumps to full scale and stays there looks the same.
+Such a sensor is left to the pinned condition and reported as STUCK (see
+Stuck sensor). Both events retire the phase and call the spare in the same
+way, and only the log entry and the time differ. Note that a short whose
+current is already clipped at its first counting sample is not decided by
+the samples either. Its phase is cut at full scale in every period and it
+is retired by the pinned condition as STUCK.
+
+The first off sample comes at most 24 + 15 cycles after the end of the pulse
+that runs during the short, and a short that starts more than about 35
+cycles ahead of the pulse is decided by two off samples before it. With a
+pulse of 36 counts (12 A per phase at 0.8 V) the pulse on
+``bal_pm_phase_fault`` therefore follows the start of the short by at most
+about 110 cycles (1.4 us), wherever in the period the short starts. The
+unit tests ``bal_detect_short_start_8a``, ``_10a`` and ``_14a`` (both
+builds) place a short on every ACTIVE channel at each of the 48 cycles before
+the channel's period start, and on channel 0 at every fifth cycle of the rest
+of the period, at that current per phase. They require SHORT within 110
+cycles and check every cycle against the model.
 
 After an unplanned takeover the new owner biases a shorted phase as WAKING
 in the cycle after the takeover. The first sample that can count comes 24 to
@@ -818,8 +845,9 @@ reasons.
 
 * The latest and previous samples (``sample_value_q``, ``previous_value_q``).
   A changed sample is judged once as ``x`` and once as ``x'``. A short needs
-  ``short_count`` consecutive counting samples (2 at reset), and one changed
-  value cannot make both of its judgements count on a healthy phase. As
+  ``short_count`` counting samples (2 at reset) with no off sample between
+  them that does not count, and one changed value cannot make both of its
+  judgements count on a healthy phase. As
   ``x`` it needs to stand ``short_rise`` above the sample before while off,
   and as ``x'`` ``short_rise`` below the sample after, but a healthy phase
   that is off only falls, so the sample after is below the sample before. A
@@ -841,7 +869,12 @@ reasons.
   high, or to the next pulse end.
 
 Because the sample registers are plain flops, a short still needs
-``short_count`` of 2 or more to be safe from a single upset. The test ``bal_detect_upset`` flips each
+``short_count`` of 2 or more to be safe from a single upset. Note that a
+count which an upset starts in the last off sample before a pulse is held
+through the pulse. In a short of the output a healthy pulse can end at full
+scale, and the first off sample of 511 after it then completes the count, so
+one upset in that sample interval can retire one healthy phase during a rail
+fault that protection answers anyway. The test ``bal_detect_upset`` flips each
 of these registers on every channel of a healthy rail and requires no
 detector event.
 

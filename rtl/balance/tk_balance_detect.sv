@@ -1,15 +1,16 @@
 // Stuck-sensor, open-phase and shorted-phase detectors of the current balance
 //
 // Every sample is registered with the pin history of its channel and judged
-// one cycle later. A short counts consecutive samples in which the current
-// rises while the channel is off or keeps falling below the negative limit,
-// and fires at once. Stuck and open phases are judged per period from flags
-// collected over it, and a decided fault waits for the end of the running
-// pulse before it fires, so a healthy pulse is never cut short. A period in
-// which every ACTIVE phase reaches full scale or its limit, or in which the
-// rail is stopped or ramping up, is left to protection, and the pinned and
-// minimum-duty verdicts skip it, except that a pinned count already running
-// goes on through a rail overcurrent.
+// one cycle later. A short counts samples in which the current rises while
+// the channel is off or keeps falling below the negative limit, holds the
+// count through samples taken around a pulse, and fires at once. Stuck and
+// open phases are judged per period from flags collected over it, and a
+// decided fault waits for the end of the running pulse before it fires, so a
+// healthy pulse is never cut short. A period in which every ACTIVE phase
+// reaches full scale or its limit, or in which the rail is stopped or ramping
+// up, is left to protection, and the pinned and minimum-duty verdicts skip
+// it, except that a pinned count already running goes on through a rail
+// overcurrent.
 module tk_balance_detect
   import tk_pkg::*;
 #(
@@ -357,8 +358,12 @@ module tk_balance_detect
       step = step_t'(value) - step_t'(previous);
       magnitude = (value < 0) ? -step_t'(value) : step_t'(value);
 
-      short_sample[ch] = state_q[ch].sample_off && (step_t'(value) >= short_rise_q) &&
-          (step >= short_rise_q);
+      // A sensor clipped at full scale cannot show the rest of a rise, so an
+      // off sample of 511 counts while a count is running. It never starts
+      // one, which leaves a sensor that jumps to 511 to the pinned condition.
+      short_sample[ch] = state_q[ch].sample_off &&
+          ((value == FULL_SCALE_HIGH) ? (state_q[ch].short_count != '0) :
+              ((step_t'(value) >= short_rise_q) && (step >= short_rise_q)));
       negative_sample[ch] = (value < neg_threshold_q) && (previous < neg_threshold_q) &&
           (value < previous) && (value != FULL_SCALE_LOW);
 
@@ -478,10 +483,15 @@ module tk_balance_detect
             (32'(state_q[ch].quiet) + 1 >= OFF_WINDOW);
       end
 
-      // Shorts, sample by sample
+      // Shorts, sample by sample. A sample taken while the pins may still
+      // show in the current says nothing either way and leaves the count, so
+      // a pulse that starts on top of a short does not throw away the rise
+      // seen before it.
       if (sample_q[ch]) begin
-        if (!short_en_q || !powered_q[ch] || !(short_sample[ch] || negative_sample[ch])) begin
+        if (!short_en_q || !powered_q[ch]) begin
           next.short_count = '0;
+        end else if (!(short_sample[ch] || negative_sample[ch])) begin
+          if (state_q[ch].sample_off) next.short_count = '0;
         end else if (state_q[ch].short_count >= short_last_q) begin
           next.short_count = '0;
           fire = 1'b1;

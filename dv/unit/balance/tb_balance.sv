@@ -1217,6 +1217,7 @@ module tb_balance;
       "detect_pinned": test_detect_pinned();
       "detect_rail": test_detect_rail();
       "detect_upset": test_detect_upset();
+      "detect_short_start": test_detect_short_start();
       "xs_trim": test_xs_trim();
       default: fail("unknown test");
     endcase

@@ -349,7 +349,8 @@
         near = ((x < 0) ? -x : x) <= int'(cfg.open_band);
         pinned = (x == 511) || (x == -512) || (x < neg_threshold);
         over = (x > oc_limit) && (x != 511);
-        rise = model_off[ch] && (x >= int'(cfg.short_rise)) && (step >= int'(cfg.short_rise));
+        rise = model_off[ch] && ((x == 511) ? (model_short[ch] != 0) :
+            ((x >= int'(cfg.short_rise)) && (step >= int'(cfg.short_rise))));
         negative = (x < neg_threshold) && (x_prev < neg_threshold) && (x < x_prev) &&
             (x != -512);
 
@@ -378,8 +379,10 @@
         short_fire[ch] = 1'b0;
         short_cause[ch] = rise ? 0 : 1;
         if (prev_sample[ch]) begin
-          if (!cfg.short_en || !prev_powered[ch] || !(rise || negative)) begin
+          if (!cfg.short_en || !prev_powered[ch]) begin
             model_short[ch] = 0;
+          end else if (!(rise || negative)) begin
+            if (model_off[ch]) model_short[ch] = 0;
           end else if (int'(model_short[ch]) >= last_of(cfg.short_count)) begin
             model_short[ch] = 0;
             short_fire[ch] = 1'b1;
@@ -1421,4 +1424,77 @@
     pinned_overload("pinned sensor that overloads the others, stuck_en low");
     cfg.stuck_en = 1'b1;
     cfg.oc_persist = 8'd255;
+  endtask
+
+  // Shorted high sides placed at every cycle of the period, counted back from
+  // the channel's own period start. The pulse that follows a short taken just
+  // before the start runs on top of it, so the current can clip at full scale
+  // by the first off sample. Every placement must end in SHORT within the
+  // bound, with the model checked in every cycle.
+  localparam int unsigned SPEC_SHORT_BOUND_CYCLES = 110;
+
+  task automatic short_placement(input int unsigned ch, input int unsigned lead,
+                                 input real amps, inout int unsigned worst,
+                                 inout int unsigned misses);
+    int unsigned start;
+    int unsigned waited;
+    string trace[$];
+    while ((cycle + lead) % PERIOD != det_offset[ch] % PERIOD) step();
+    det_fires.delete();
+    det_short_high[ch] = 1'b1;
+    start = cycle;
+    waited = 0;
+    while (role[ch] != ROLE_RETIRED && waited < 12 * PERIOD) begin
+      if (isense_valid[ch]) begin
+        trace.push_back($sformatf("%0d:%0d%s", cycle - start, $signed(isense[ch]),
+                                  (det_quiet[ch] + 1 >= SPEC_OFF_WINDOW) ? "off" : ""));
+      end
+      step();
+      waited++;
+    end
+    if (role[ch] != ROLE_RETIRED || det_last_code[ch] != FLT_SHORT ||
+        det_last_fire_cycle[ch] - start > SPEC_SHORT_BOUND_CYCLES || detector_events() != 1) begin
+      string line;
+      misses++;
+      line = "";
+      foreach (trace[i]) if (i < 10) line = {line, " ", trace[i]};
+      fail($sformatf({"short %0d cycles ahead of the period start of channel %0d at %0.1f A: ",
+                      "%s after %0d cycles, %0d events, samples%s"}, lead, ch, amps,
+                     det_last_code[ch].name(), det_last_fire_cycle[ch] - start, detector_events(),
+                     line));
+    end else if (det_last_fire_cycle[ch] - start > worst) begin
+      worst = det_last_fire_cycle[ch] - start;
+    end
+    step(4);
+    det_short_high[ch] = 1'b0;
+    role[ch] = ROLE_ACTIVE;
+    det_amps[ch] = amps;
+    det_fires.delete();
+    wait_tick(3);
+    expect_quiet("after a placed short");
+  endtask
+
+  task automatic test_detect_short_start();
+    int unsigned worst;
+    int unsigned misses;
+    real amps;
+    if (!$value$plusargs("short_amps=%f", amps)) amps = 8.0;
+    det_setup();
+
+    // Each channel sees its samples at its own point of the period
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      det_offset[ch] = ch * PERIOD / active_channels() + (5 * ch) % SAMPLE_CYCLES;
+    end
+    set_load(amps);
+    for (int k = 0; k < NUM_CH; k++) if (role[k] == ROLE_ACTIVE) det_amps[k] = amps;
+    wait_tick(15);
+
+    worst = 0;
+    misses = 0;
+    for (int ch = 0; ch < active_channels(); ch++) begin
+      for (int lead = 1; lead <= 48; lead++) short_placement(ch, lead, amps, worst, misses);
+    end
+    for (int lead = 49; lead <= PERIOD; lead += 5) short_placement(0, lead, amps, worst, misses);
+    $display("placed shorts at %0.1f A: %0d missed, slowest SHORT after %0d cycles", amps, misses,
+             worst);
   endtask
