@@ -526,8 +526,9 @@ that runs during the short, and a short that starts more than about 35
 cycles ahead of the pulse is decided by two off samples before it. With a
 pulse of 36 counts (12 A per phase at 0.8 V) the pulse on
 ``bal_pm_phase_fault`` therefore follows the start of the short by at most
-about 110 cycles (1.4 us), wherever in the period the short starts. The
-unit tests ``bal_detect_short_start_8a``, ``_10a`` and ``_14a`` (both
+about 110 cycles (1.4 us), wherever in the period the short starts. A
+transient all-on that overlaps the short holds every pin high, so it adds
+its length to that time. The unit tests ``bal_detect_short_start_8a``, ``_10a`` and ``_14a`` (both
 builds) place a short on every ACTIVE channel at each of the 48 cycles before
 the channel's period start, and on channel 0 at every fifth cycle of the rest
 of the period, at that current per phase. They require SHORT within 110
