@@ -189,7 +189,8 @@ is low and until the first clock edge after the internal reset is released.
      - in
      - 1
      -
-     - Enable pin, asynchronous, two-flop synchronizer
+     - Enable pin, asynchronous, voted synchronizer. The low time that
+       stops the rail is given in the sequencer part (Enable pin).
    * - ``trk_valid``, ``trk_code``
      - in
      - 1, 10
@@ -438,10 +439,12 @@ bits in one word must raise a STORE_DED event.
    * - Sequencer
      - ``u_seq.u_state_reg``, ``u_seq.u_ramp_ref_reg``, ``u_seq.u_div_reg``,
        ``u_seq.u_pg_reg``, ``u_seq.u_hiccup_reg``, ``u_seq.u_sample_cnt_reg``,
-       ``u_seq.u_xs_reg``, ``u_seq.u_prebias_reg``, ``u_seq.u_first_reg``
+       ``u_seq.u_xs_reg``, ``u_seq.u_prebias_reg``, ``u_seq.u_first_reg``,
+       ``u_seq.u_diode_reg``, ``u_seq.u_pin_reg``
      - State, ramp reference, ramp divider, power-good timer, hiccup delay,
        pre-bias sample count, takeover flags, pre-bias time limit,
-       first-period count
+       first-period count, ramp start value and end of diode emulation,
+       low count of the enable pin
    * - Protection
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
        ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``,
@@ -541,11 +544,13 @@ flipped bit must raise ``mirror_parity_err``, skip the set in the snapshot or
 the staging image, and clear ``set_valid`` in the adopted image until the
 next set is adopted.
 
-The synchronizers of ``stage_ready[k]`` and ``drive_line`` are three
-two-flop synchronizers behind a voter. Their flops are
+The synchronizers of ``stage_ready[k]``, ``drive_line`` and ``rail_en`` are
+three two-flop synchronizers behind a voter. Their flops are
 ``g_ready_sync[k].u_ready_sync.g_copy[c].u_sync.meta_q`` and ``.sync_q``
-(c = 0 to 2) and ``u_drive_line_sync.g_copy[c].u_sync.meta_q`` and
-``.sync_q``. An upset in one of them must cut no pulse and change no role.
+(c = 0 to 2), ``u_drive_line_sync.g_copy[c].u_sync.meta_q`` and ``.sync_q``,
+and ``u_rail_en_sync.g_copy[c].u_sync.meta_q`` and ``.sync_q``. An upset in
+one of them must cut no pulse, change no role and change no sequencer
+state.
 
 The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every

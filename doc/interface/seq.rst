@@ -35,7 +35,7 @@ Ports
      - Uses ``clear_latch``
    * - ``sync_seq_rail_en``
      - in
-     - Synchronized enable pin
+     - Enable pin after its voted synchronizer (see `Enable pin`_)
    * - ``trk_valid``, ``trk_code``
      - in
      - Tracking input, 1 mV per LSB, registered once inside
@@ -61,6 +61,9 @@ Ports
    * - ``cfg_seq_oc_limit``
      - in
      - ``OCT.oc_total_limit`` of protection
+   * - ``cfg_seq_avg_shift``
+     - in
+     - ``BAL.avg_shift`` of the balance unit (see `Ramp under load`_)
    * - ``xs_all_ctrl``
      - in
      - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see
@@ -102,7 +105,7 @@ States
 ~~~~~~
 
 The rail is requested by ``CTRL.sw_en``, or by the enable pin when
-``CTRL.en_pin_sel`` is set. It is enabled while it is requested and this
+``CTRL.en_pin_sel`` is set (see `Enable pin`_). It is enabled while it is requested and this
 controller owns the drive (``own_all_drive``) or is in the cycle of
 ``xs_all_ctrl.takeover``. A latch pulse from protection
 takes the sequencer to LATCHED from every state. A hiccup pulse takes it to
@@ -188,6 +191,21 @@ output down, so it goes straight to STANDBY (or OFF when the rail is not
 requested) from every running state. The OFF and
 STANDBY rows above apply unless a takeover decides otherwise (see Standby
 and takeover).
+
+Enable pin
+~~~~~~~~~~
+
+``rail_en`` passes through three two-flop synchronizers behind a voter in
+``tk_dpc_top`` (``u_rail_en_sync``), so an upset in one synchronizer flop
+never reaches the sequencer. A glitch on the pin itself reaches all three,
+so the sequencer also ignores short lows. With ``en_pin_sel`` set, the rail
+counts as requested in every cycle in which ``sync_seq_rail_en`` is high and
+in the first seven cycles of a low, and it stops being requested in the
+eighth low cycle in a row. The state table then acts at the end of that
+cycle (STOP from RAMP or REGULATE). The count of low cycles is voted
+(``u_pin_reg``). At the pin, a low of 100 ns (8 cycles) or more always stops
+the rail, and a low shorter than 87.5 ns (7 cycles) never does. A rise is
+taken at once, in the first high cycle. ``sw_en`` acts without a delay.
 
 Pre-bias start
 ~~~~~~~~~~~~~~
@@ -298,48 +316,71 @@ Ramp under load
 A start into a loaded rail needs the load current plus the charging current
 of the ramp. At the testbench's ramp rate of 8 mV per microsecond, 48 A on
 3 mF already needs 72 A, the reset ``oc_total_limit``, and five phases at the
-reset ``oc_phase_limit`` of 14 A cannot deliver even that. A ramp that runs
-on regardless leaves the output behind, and the loop winds up on the growing
-error. The start then trips the total overcurrent limit, or the ramp reaches
-the goal far ahead of the output and undervoltage trips as soon as REGULATE
-is entered. Two rules therefore bound the ramp in RAMP:
+reset ``oc_phase_limit`` of 14 A cannot deliver even that. A light start has
+the opposite problem. Its up-ramp runs in diode emulation and is carried by
+the integrator (see Reference feed-forward), so the output trails the
+reference by the loop's lag, which is about 90 mV at 8 mV per microsecond
+with the small build's coefficient bank 1. A ramp that runs on regardless
+reaches the goal far ahead of the output, and undervoltage trips as soon as
+REGULATE is entered, or the loop winds up on the growing error and the start
+trips the total overcurrent limit. Two rules therefore bound every ramp from
+its first cycle in RAMP:
 
-* Back-off. While ``bal_all_itotal`` is above ``oc_total_limit`` -
+* Pacing. The ramp value does not step while the last sample is below the
+  power-good window (``2 * err > pg_window_mv``, a sample at the converter's
+  positive full scale not counted). The ramp divider keeps counting up to
+  ``ramp_div`` - 1 and stops there, so the first step after the hold comes in
+  the cycle after the hold ends.
+* Back-off. While the phase total below is above ``oc_total_limit`` -
   floor(``oc_total_limit`` / 8), the ramp value steps down by 1 mV every
   ``ramp_div`` cycles instead of toward the goal. With the reset limit of
-  1440 the threshold is 1260 (63 A). This applies in every RAMP.
-* Pacing. While the ramp is paced, the ramp value does not step while the
-  last sample is below the power-good window (``2 * err > pg_window_mv``, a
-  sample at the converter's positive full scale not counted). The ramp
-  divider keeps counting up to ``ramp_div`` - 1 and stops there, so the first
-  step after the hold comes in the cycle after the hold ends. A ramp from the
-  measured output after a takeover is paced from its first cycle (see `Ramp
-  from the measured output`_). Every other ramp is paced from the first cycle
-  in which the back-off acts. Either way the ramp stays paced to the end of
-  RAMP.
+  1440 the threshold is 1260 (63 A).
 
 The back-off wins over the hold. Neither rule moves the reference by more
-than 1 mV in a cycle, so neither pulses ``ref_step``. A ramp whose total
-stays below the threshold is never paced, so a start at light load keeps its
-timing and its lag behind the reference. So is a start on phases that cannot
-bring the total to the threshold, such as four phases into 36 A, and its ramp
-can still run ahead of the output.
+than 1 mV in a cycle, so neither pulses ``ref_step``. The ramp therefore
+waits for the output, and a start takes as long as the slower of the two.
+A start whose output stays within the window keeps the timing of the
+`Ramp`_ section.
 
-The back-off acts on the filtered total, which lags the phase currents by
-the averaging time constant, so on its own it lets the current swing past the
-threshold and back. The pacing keeps the reference within the window of the
-output, so the loop does not wind up on a large error and the total turns
-before it reaches the limit. A paced ramp also takes its last step to the
-goal only from a sample that is not below the window, so REGULATE, where
-protection arms its undervoltage check, is entered with the output within
-about ``pg_window_mv`` of the target.
+``bal_all_itotal`` is the sum of the phase averages, and each average lags
+its phase by 2^``avg_shift`` samples (1.6 us at the reset ``avg_shift`` of
+3), so we do not compare it directly. The sequencer counts 16-cycle windows
+from reset, and in the last cycle of each window it forms
+
+   phase_total = T + 2^avg_shift * (T - T_prev)
+
+where T is ``bal_all_itotal`` in that cycle, T_prev is its value in the last
+cycle of the window before, and ``avg_shift`` is ``BAL.avg_shift``
+(``cfg_seq_avg_shift``). Every phase average moves once in a window, by
+2^-avg_shift of its distance to the new sample, so phase_total is the sum of
+the latest samples. The comparison is registered, and the result holds for
+the next 16 cycles. Because the total is built from averages rounded to the
+current LSB, phase_total can be off by up to 2^avg_shift + 1 LSB per phase
+(0.45 A per phase at the reset value). It also carries the ripple of the
+samples, which the averages do not.
+
+For example, with the phase currents rising at 1 LSB per cycle toward 80 A,
+the first step back comes within two windows and one ``ramp_div`` of the
+phases passing 63 A, while ``bal_all_itotal`` passes 63 A about 128 cycles
+later (unit test ``seq_backoff_lead``). Pacing keeps the reference within
+the window of the output, so the loop does not wind up on a large error, and
+the back-off turns the current well before the averaged total, which
+protection compares with ``oc_total_limit``, gets there. The ramp also takes
+its last step to the goal only from a sample that is not below the window,
+so REGULATE, where protection arms its undervoltage check, is entered with
+the output within about ``pg_window_mv`` of the target.
 
 The rail must come up without a fault in these cases, with power-good and
 with no OC_TOTAL, UV or hiccup, and a start from 0 V must also keep the start
 overshoot limit of `Ramp`_:
 
 * A start from 0 V into a 48 A load at 8 mV per microsecond on the six
-  phases of the large build (top-level test ``top_startup_load_48a``).
+  phases of the large build (top-level test ``top_startup_load_48a``), also
+  when the load draws its full 48 A from 50 mV on.
+* A start from 0 V into 36 A at 8 mV per microsecond on four phases of the
+  large build (``top_startup_load_36a_n4``).
+* A start at 5 to 8 mV per microsecond at 2 A on the small build with its
+  reset coefficient bank 1.
 * A new owner without an image that restarts through PREBIAS with five
   phases into 48 A (``top_xs_retire_twin_short_48a_50us_fresh``), whose rail
   must be within ±1 % over 50 us from 500 us after the fault.
@@ -453,7 +494,8 @@ carried by the proportional path 6 mV behind the reference, so the output
 would peak at 820.6 mV. The integrator
 therefore carries the up-ramp of a start, and the output trails the ramp by
 the integrator's lag, which brings the charging current down before the
-output reaches the target. Once tracking has ended diode emulation, the steps
+output reaches the target. The lag is bounded by the pacing of `Ramp under
+load`_. Once tracking has ended diode emulation, the steps
 start with the next 1 mV step.
 
 Power-good
@@ -610,13 +652,8 @@ below the target, so this is a start into a loaded rail, and it runs in CCM
 
 Such a start needs the load current plus the charging current of the ramp,
 and the loop, which starts from no inductor current, overshoots on top of
-both. The rules of `Ramp under load`_ apply, and the ramp is paced from its
-first cycle because the output is known to have fallen. RAMP ends at the
-goal, and power-good follows the normal rule from there. For example, a
-probe of the sequencer in
-``top_xs_death_48a`` showed the ramp starting from 480 mV, holding near
-490 mV while the phases built up their current, and reaching 800 mV about
-99 us later.
+both. The rules of `Ramp under load`_ apply as to every ramp. RAMP ends at
+the goal, and power-good follows the normal rule from there.
 
 Voted state and reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -626,14 +663,16 @@ in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
 flags (waiting, mirrored REGULATE, last sample inside, last sample below) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
-(``u_first_reg``) and the ramp start value with the end of diode emulation
-and the pacing flag (``u_diode_reg``), so an
-upset in one copy is
-masked at once and written over at the next edge. The 16-sample sum, the
-margined target, the window of the 16 latest pre-bias samples, the full duty
-held for the second preload and the output
-registers are plain registers that are recomputed or reloaded from voted
-values.
+(``u_first_reg``), the ramp start value with the end of diode emulation
+(``u_diode_reg``) and the count of low cycles of the enable pin
+(``u_pin_reg``), so an upset in one copy is masked at once and written over
+at the next edge. The 16-sample sum, the margined target, the window of the
+16 latest pre-bias samples, the full duty held for the second preload and
+the output registers are plain registers that are recomputed or reloaded
+from voted values. The back-off's window count, the total at the end of the
+last window and the registered comparison are plain as well. An upset in
+them falsifies phase_total for at most two windows, which moves the ramp by
+a few 1 mV steps.
 
 During reset the state is OFF, ``adc_ref_code`` is 0, ``hold`` is high and
 every other output is low. In the first cycle after reset the reference
@@ -702,18 +741,31 @@ test.
      - Hiccup delay, latch-off, ``clear_latch``, enable pin and STANDBY
    * - ``seq_start_under_load``
      - Start from 0 V at 8 mV per microsecond with the output lagging the
-       ramp by more than the window: no hold before the total passes the
-       threshold, the back-off, the pacing to the end of RAMP, and REGULATE
-       entered from a sample inside the window, and a second start that
-       is not paced
+       ramp by more than the window: pacing from the first cycle, the
+       back-off, REGULATE entered from a sample inside the window, and a
+       second start paced the same way
+   * - ``seq_start_lag``
+     - Light starts at 8 and 5 mV per microsecond behind an output that
+       trails the reference by 90 and 56 mV unpaced: the reference at most
+       30 mV ahead of the output in RAMP, REGULATE entered with the output
+       above 770 mV, and power-good
+   * - ``seq_backoff_lead``
+     - A model of the balance averages (six phases, ``avg_shift`` 3) fed
+       with a total rising at 1 LSB per cycle from 40 A: no step back at
+       40 A, and the first step back at most 60 cycles after the phases pass
+       63 A and not before they reach 1260 - 54 LSB
+   * - ``seq_pin_low_time``
+     - Enable pin lows of 1 to 7 cycles in REGULATE leave the state and
+       power-good alone, and a low of 8 cycles enters STOP exactly at the
+       end of the eighth
    * - ``seq_prebias_timeout``
      - Phases never ready: ``start_fail`` exactly at the limit, once, the
        hiccup from protection's model, the timer restarted in the next
        PREBIAS, a limit of 0 waiting without end, and a start that finishes
        before the limit
    * - ``seq_upset``
-     - One-copy upsets in every voted register, compared cycle by cycle
-       with an undisturbed run
+     - One-copy upsets in the voted registers, compared cycle by cycle with
+       an undisturbed run
    * - ``seq_random_1`` to ``_3``
      - 400 random actions on fixed seeds (enable, drive ownership, hiccup,
        latch and clear, margin, target, output steps) under the scoreboard

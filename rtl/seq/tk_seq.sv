@@ -28,6 +28,7 @@ module tk_seq
     input logic own_all_drive,
     input itot_t bal_all_itotal,
     input logic [12:0] cfg_seq_oc_limit,
+    input logic [3:0] cfg_seq_avg_shift,
     /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads its own part of the image
     input xs_ctrl_t xs_all_ctrl,
     input xs_mirror_t xs_all_mirror,
@@ -48,6 +49,10 @@ module tk_seq
   localparam int unsigned SAMPLE_CNT_W = 5;
   localparam int unsigned TIMER_W = 16;
   localparam adc_err_t ERR_FULL = {1'b0, {(ADC_W - 1) {1'b1}}};
+
+  // The pin request falls in the eighth low cycle in a row
+  localparam int unsigned PIN_LOW_W = 3;
+  localparam logic [PIN_LOW_W-1:0] PIN_LOW_LAST = '1;
 
   // Sample counter: 0 waits for the seed, 1..16 fill the window, 17 means the
   // window is full and every further sample replaces the oldest one
@@ -77,10 +82,8 @@ module tk_seq
     count_t count;
   } first_period_t;
 
-  // Ramp start value, diode emulation over for the rest of RAMP, and a ramp
-  // paced by the output
+  // Ramp start value and diode emulation over for the rest of RAMP
   typedef struct packed {
-    logic    paced;
     logic    done;
     ref_mv_t start_mv;
   } diode_state_t;
@@ -110,7 +113,10 @@ module tk_seq
   diode_state_t diode_q;
   diode_state_t diode_d;
 
-  logic [9:0] tmr_err;
+  logic [PIN_LOW_W-1:0] pin_low_q;
+  logic [PIN_LOW_W-1:0] pin_low_d;
+
+  logic [10:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -234,13 +240,41 @@ module tk_seq
       .err(tmr_err[9])
   );
 
+  tk_tmr_reg #(
+      .W(PIN_LOW_W),
+      .RESET(PIN_LOW_LAST)
+  ) u_pin_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(pin_low_d),
+      .q(pin_low_q),
+      .err(tmr_err[10])
+  );
+
+  // Enable pin low time. A glitch on the pin reaches every copy of the
+  // synchronizer, so we ignore lows shorter than eight cycles.
+  logic pin_request;
+
+  always_comb begin
+    if (sync_seq_rail_en) begin
+      pin_low_d = '0;
+    end else if (pin_low_q != PIN_LOW_LAST) begin
+      pin_low_d = pin_low_q + PIN_LOW_W'(1);
+    end else begin
+      pin_low_d = pin_low_q;
+    end
+  end
+
+  assign pin_request = sync_seq_rail_en || pin_low_q != PIN_LOW_LAST;
+
   // Enable
   logic request;
   logic enable;
 
   // The takeover strobe comes one cycle before the drive, so a resume is
   // already in REGULATE in the new owner's first drive cycle
-  assign request = cfg_seq_cfg.en_pin_sel ? sync_seq_rail_en : cfg_seq_cfg.sw_en;
+  assign request = cfg_seq_cfg.en_pin_sel ? pin_request : cfg_seq_cfg.sw_en;
   assign enable  = request & (own_all_drive | xs_all_ctrl.takeover);
 
   // Takeover from the mirror, decided in OFF or STANDBY
@@ -339,19 +373,49 @@ module tk_seq
       .avg_seq_vout_mv(prebias_vout_mv)
   );
 
-  // A ramp steps back down while the phases carry more than 7/8 of the total
-  // overcurrent limit. From then on, and from the start of a takeover ramp,
-  // it also holds while the last sample is below the power-good window. The
-  // total is filtered and lags the phases, so the back-off alone lets the
-  // loop wind up on an output that the phases cannot charge at the ramp rate.
-  logic output_hold;
-  logic current_back;
+  // Phase current without the average's lag. Each phase average moves by
+  // 2^-avg_shift of its distance to the new sample, once every 16 cycles, so
+  // the total plus 2^avg_shift times its change over 16 cycles is the sum of
+  // the latest samples.
+  localparam int unsigned WINDOW_W = $clog2(ADC_SAMPLE_CYCLES);
+  localparam int unsigned LEAD_W = ITOT_W + 17;
+
+  logic [WINDOW_W-1:0] window_q;
+  itot_t window_total_q;
+  logic signed [LEAD_W-1:0] total_now;
+  logic signed [LEAD_W-1:0] total_change;
+  logic signed [LEAD_W-1:0] phase_total;
   logic [ITOT_W-1:0] hold_limit;
+  logic phases_over_q;
 
   assign hold_limit = ITOT_W'(cfg_seq_oc_limit) - ITOT_W'(cfg_seq_oc_limit >> 3);
-  assign output_hold = state_q == SEQ_RAMP && diode_q.paced && xs_q.last_low;
-  assign current_back = state_q == SEQ_RAMP &&
-      $signed({bal_all_itotal[ITOT_W-1], bal_all_itotal}) > $signed({1'b0, hold_limit});
+  assign total_now = {{(LEAD_W - ITOT_W) {bal_all_itotal[ITOT_W-1]}}, bal_all_itotal};
+  assign total_change = total_now -
+      {{(LEAD_W - ITOT_W) {window_total_q[ITOT_W-1]}}, window_total_q};
+  assign phase_total = total_now + (total_change <<< cfg_seq_avg_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      window_total_q <= '0;
+      phases_over_q <= 1'b0;
+    end else begin
+      window_q <= window_q + WINDOW_W'(1);
+      if (window_q == '1) begin
+        window_total_q <= bal_all_itotal;
+        phases_over_q <= phase_total > $signed({{(LEAD_W - ITOT_W) {1'b0}}, hold_limit});
+      end
+    end
+  end
+
+  // Every ramp holds while the last sample is below the power-good window,
+  // and steps back down while the phases carry more than 7/8 of the total
+  // overcurrent limit
+  logic output_hold;
+  logic current_back;
+
+  assign output_hold = state_q == SEQ_RAMP && xs_q.last_low;
+  assign current_back = state_q == SEQ_RAMP && phases_over_q;
 
   // Ramp step
   logic running;
@@ -662,20 +726,15 @@ module tk_seq
   always_comb begin
     diode_d = diode_q;
     if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
-      diode_d.paced = 1'b0;
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
     end
     if (xs_reseed) begin
-      diode_d.paced = 1'b1;
       diode_d.done = 1'b1;
       diode_d.start_mv = ramp_next;
     end
     if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;
-    end
-    if (current_back) begin
-      diode_d.paced = 1'b1;
     end
   end
 

@@ -91,7 +91,7 @@ module tk_dpc_top
     .sync_next()
   );
 
-  tk_sync u_rail_en_sync (
+  tk_sync_voted u_rail_en_sync (
     .clk(clk),
     .rst_n(rst_sync_n),
     .async_in(rail_en),
@@ -451,6 +451,7 @@ module tk_dpc_top
     .own_all_drive(own_all_drive),
     .bal_all_itotal(bal_all_itotal),
     .cfg_seq_oc_limit(cfg_prot_cfg.oc_total_limit),
+    .cfg_seq_avg_shift(cfg_bal_cfg.avg_shift),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),
     .adc_ref_code(adc_ref_code),

@@ -111,6 +111,7 @@ module tb_tk_seq;
       .own_all_drive(own),
       .bal_all_itotal(itotal_in),
       .cfg_seq_oc_limit(13'd1440),
+      .cfg_seq_avg_shift(4'd3),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
       .adc_ref_code(adc_ref_code),
@@ -238,6 +239,31 @@ module tb_tk_seq;
     end
   end
 
+  // Balance model for the back-off tests: six phases, one sample each every 16
+  // cycles two cycles apart, averaged over 2^3 samples with 10 fractional
+  // bits, rounded to the LSB and summed, as the balance unit's total
+  localparam int unsigned BAL_PHASES = 6;
+  localparam int unsigned BAL_SHIFT = 3;
+  bit bal_model_on;
+  int bal_raw_total;
+  longint bal_average[BAL_PHASES];
+
+  always @(negedge clk) begin
+    if (rst_n && bal_model_on) begin
+      int total;
+      total = 0;
+      for (int k = 0; k < BAL_PHASES; k++) begin
+        if ((cycle + 2 * k) % ADC_SAMPLE_CYCLES == 0) begin
+          longint difference;
+          difference = longint'(bal_raw_total) * 1024 / BAL_PHASES - bal_average[k];
+          bal_average[k] += (difference + (1 << (BAL_SHIFT - 1))) >>> BAL_SHIFT;
+        end
+        total += int'((bal_average[k] + 512) >>> 10);
+      end
+      itotal_in = itot_t'(total);
+    end
+  end
+
   // Inputs as the DUT samples them at each rising edge
   cfg_seq_t s_cfg;
   cfg_seq_t s1_cfg;
@@ -271,6 +297,27 @@ module tb_tk_seq;
     s_trk_valid <= trk_valid;
     s1_trk_code <= s_trk_code;
     s_trk_code <= trk_code;
+  end
+
+  // Back-off flag: at the end of every 16-cycle window from reset, the total
+  // plus 2^avg_shift times its change since the last window end, against 7/8
+  // of the limit
+  int m_window;
+  int m_window_total;
+  bit m_over;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_window <= 0;
+      m_window_total <= 0;
+      m_over <= 1'b0;
+    end else begin
+      m_window <= (m_window + 1) % ADC_SAMPLE_CYCLES;
+      if (m_window == ADC_SAMPLE_CYCLES - 1) begin
+        m_window_total <= int'(itotal_in);
+        m_over <= int'(itotal_in) + 8 * (int'(itotal_in) - m_window_total) > 1440 - 1440 / 8;
+      end
+    end
   end
 
   // Scoreboard: pre-bias average, ramp model, power-good timing
@@ -318,7 +365,7 @@ module tb_tk_seq;
   int m_held_ref;
   bit resumed;
   bit reseeded;
-  bit m_paced;
+  int m_pin_low;
   int resume_ref;
   int takeover_reseeds;
   bit reseed_due;
@@ -351,7 +398,7 @@ module tb_tk_seq;
         bit checked;
         bit image;
         seq_state_e expected;
-        requested = s_cfg.en_pin_sel ? s_rail_en : s_cfg.sw_en;
+        requested = s_cfg.en_pin_sel ? (s_rail_en || m_pin_low < 7) : s_cfg.sw_en;
         enabled   = requested && (s_own || s_xs_ctrl.takeover);
         checked   = 1'b1;
         expected  = prev_state;
@@ -456,6 +503,7 @@ module tb_tk_seq;
           m_wait++;
         end
         m_pending = pending_next;
+        m_pin_low = s_rail_en ? 0 : (m_pin_low < 7 ? m_pin_low + 1 : 7);
       end
 
       // Reference outside RAMP, REGULATE and STOP: held while a takeover
@@ -584,7 +632,6 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
-        m_paced = 1'b0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -621,7 +668,6 @@ module tb_tk_seq;
         model_ref = resume_ref;
         model_start = resume_ref;
         model_diode_done = 1'b1;
-        m_paced = 1'b1;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
         end
@@ -672,17 +718,15 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (ctrl.state == SEQ_RAMP && int'(itotal_in) > 1440 - 1440 / 8) begin
-          // Above 7/8 of the total current limit the ramp steps back down, and
-          // the output paces it from then on
-          m_paced = 1'b1;
+        if (ctrl.state == SEQ_RAMP && m_over) begin
+          // Above 7/8 of the total current limit the ramp steps back down
           if (model_div < rate - 1) begin
             model_div++;
           end else if (model_ref > 0) begin
             model_ref--;
             model_div = 0;
           end
-        end else if (ctrl.state == SEQ_RAMP && m_paced && m_last_low) begin
+        end else if (ctrl.state == SEQ_RAMP && m_last_low) begin
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
@@ -755,6 +799,9 @@ module tb_tk_seq;
     cfg.target_mv = 10'd800;
     cfg.ramp_div = 16'd100;
     itotal_in = '0;
+    bal_model_on = 1'b0;
+    bal_raw_total = 0;
+    foreach (bal_average[k]) bal_average[k] = 0;
     cfg.pg_window_mv = 8'd24;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
@@ -790,7 +837,7 @@ module tb_tk_seq;
     m_last_in = 1'b0;
     m_last_low = 1'b0;
     m_sensed = 0;
-    m_paced = 1'b0;
+    m_pin_low = 7;
     reseeded = 1'b0;
     reseed_due = 1'b0;
     m_wait = 0;
@@ -907,9 +954,9 @@ module tb_tk_seq;
     rise_mv = int'(adc_ref_code) - start_mv;
   endtask
 
-  // A start at 8 mV/us behind an output that lags by 40 mV. The ramp runs at
-  // its rate until the total passes 7/8 of the limit, steps back while it is
-  // there, and is then paced by the output to the end of RAMP.
+  // A start at 8 mV/us behind an output that lags by 40 mV. The output paces
+  // the ramp from its start, the ramp steps back while the total is above 7/8
+  // of the limit, and REGULATE is entered from a sample inside the window.
   task automatic test_start_under_load();
     int rise;
     int ref_before;
@@ -918,23 +965,24 @@ module tb_tk_seq;
     start_rail_held(0.0);
     wait_cycles(2000);
 
+    // The window is 24 mV, and the lag may pass it by one step and the
+    // converter's delay
     ramp_advance(1000, rise, lag);
-    if (rise < 99 || lag < 30.0) begin
-      fail($sformatf("unpaced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
+    if (rise > 80 || rise < 20 || lag > 30.0) begin
+      fail($sformatf("paced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
                      rise, lag));
     end
 
+    // The back-off acts from the end of the next 16-cycle window
     ref_before = int'(adc_ref_code);
     itotal_in = itot_t'(1261);
-    wait_cycles(20 * int'(cfg.ramp_div));
+    wait_cycles(20 * int'(cfg.ramp_div) + 2 * ADC_SAMPLE_CYCLES);
     if (int'(adc_ref_code) > ref_before - 19) begin
       fail($sformatf("ramp at %0d mV with the current above the threshold, %0d mV before",
                      adc_ref_code, ref_before));
     end
     itotal_in = '0;
 
-    // The window is 24 mV, and the lag may pass it by one step and the
-    // converter's delay
     wait_cycles(1000);
     ramp_advance(1000, rise, lag);
     if (rise > 80 || rise < 20 || lag > 30.0) begin
@@ -949,16 +997,142 @@ module tb_tk_seq;
     if (!pgood) fail("pgood low after a paced start");
     leave_to_off();
 
-    // The next start is not paced until its own back-off
+    // The next start is paced as well, with no back-off before it
     start_rail_held(0.0);
     wait_cycles(2000);
     ramp_advance(1000, rise, lag);
-    if (rise < 99) fail($sformatf("second start rose %0d mV in 1000 cycles", rise));
+    if (rise > 80 || lag > 30.0) begin
+      fail($sformatf("second start rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
+                     rise, lag));
+    end
     wait_state(SEQ_REGULATE, 200_000);
     leave_to_off();
   endtask
 
-  // Hiccup restart: both ref_step pulses again, first sample seeded
+  // A light start behind an output that trails the reference by about 90 mV
+  // at 8 mV/us and 56 mV at 5 mV/us, as when the integrator carries the
+  // up-ramp. With no current near the limit the ramp must still wait for the
+  // output from its first step and enter REGULATE from a sample inside the
+  // window.
+  task automatic test_start_lag();
+    int rates[2] = '{10, 16};
+    plant.tau_cycles = 900.0;
+    foreach (rates[i]) begin
+      real lag;
+      cfg.ramp_div = 16'(rates[i]);
+      start_rail_held(0.0);
+      lag = 0.0;
+      while (ctrl.state == SEQ_RAMP) begin
+        @(negedge clk);
+        if (real'(adc_ref_code) - plant.vout_mv > lag) lag = real'(adc_ref_code) - plant.vout_mv;
+      end
+      if (ctrl.state != SEQ_REGULATE) fail($sformatf("RAMP left for %s", ctrl.state.name()));
+      if (lag > 30.0) begin
+        fail($sformatf("ramp_div %0d: reference up to %0.1f mV ahead of the output in RAMP",
+                       rates[i], lag));
+      end
+      if (plant.vout_mv < 800.0 - 30.0) begin
+        fail($sformatf("ramp_div %0d: REGULATE entered with the output at %0.1f mV", rates[i],
+                       plant.vout_mv));
+      end
+      wait_cycles(20 * CLK_PER_US + 2000);
+      if (!pgood) fail($sformatf("ramp_div %0d: pgood low after the start", rates[i]));
+      leave_to_off();
+    end
+  endtask
+
+  // Back-off on the phase currents themselves. The total rises at 1 LSB per
+  // cycle from 40 A, and the balance average lags it by 128 cycles, so the
+  // first step back must come within two windows and one ramp step of the
+  // moment the phases pass 63 A, long before the average does. It may come a
+  // little earlier, by the rounding of the averages.
+  task automatic test_backoff_lead();
+    longint crossed;
+    longint stepped;
+    int highest;
+    cfg.ramp_div = 16'd20;
+    start_rail_held(400.0);
+    bal_raw_total = 800;
+    bal_model_on = 1'b1;
+
+    // Steady 40 A: the ramp rises without a step back
+    highest = int'(adc_ref_code);
+    repeat (2000) begin
+      @(negedge clk);
+      if (int'(adc_ref_code) < highest) fail($sformatf("step back at 40 A, ramp at %0d", adc_ref_code));
+      if (int'(adc_ref_code) > highest) highest = int'(adc_ref_code);
+    end
+
+    crossed = 0;
+    stepped = 0;
+    while (stepped == 0 && bal_raw_total < 1600) begin
+      @(negedge clk);
+      bal_raw_total++;
+      if (crossed == 0 && bal_raw_total > 1260) crossed = cycle;
+      if (int'(adc_ref_code) < highest) stepped = cycle;
+      if (int'(adc_ref_code) > highest) highest = int'(adc_ref_code);
+    end
+    if (stepped == 0) begin
+      fail("no step back with the phases at 80 A");
+    end else if (crossed == 0) begin
+      // Each rounded average can move the sum by 2^3 + 1 LSB
+      if (bal_raw_total <= 1260 - 9 * BAL_PHASES) begin
+        fail($sformatf("step back with the phases at %0d LSB", bal_raw_total));
+      end else begin
+        $display("first step back with the phases at %0d LSB", bal_raw_total);
+      end
+    end else if (stepped - crossed > 2 * ADC_SAMPLE_CYCLES + int'(cfg.ramp_div) + 8) begin
+      fail($sformatf("first step back %0d cycles after the phases passed 63 A (average %0d A)",
+                     stepped - crossed, int'(itotal_in) / 20));
+    end else begin
+      $display("first step back %0d cycles after the phases passed 63 A", stepped - crossed);
+    end
+    bal_raw_total = 800;
+    wait_cycles(2000);
+    bal_model_on = 1'b0;
+    itotal_in = '0;
+    wait_state(SEQ_REGULATE, 200_000);
+    leave_to_off();
+  endtask
+
+  // Enable pin: lows of one to seven cycles leave a regulating rail alone, and
+  // the eighth low cycle in a row starts the soft stop
+  task automatic test_pin_low_time();
+    bit pgood_dropped;
+    cfg.en_pin_sel = 1'b1;
+    rail_en = 1'b1;
+    plant.vout_mv = 0.0;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_state(SEQ_REGULATE, 200_000);
+    wait_cycles(20 * CLK_PER_US + 2000);
+    if (!pgood) fail("pgood low before the glitches");
+    pgood_dropped = 1'b0;
+    for (int length = 1; length <= 7; length++) begin
+      rail_en = 1'b0;
+      repeat (length) begin
+        @(negedge clk);
+        if (!pgood) pgood_dropped = 1'b1;
+      end
+      rail_en = 1'b1;
+      repeat (50) begin
+        @(negedge clk);
+        if (!pgood) pgood_dropped = 1'b1;
+      end
+      if (ctrl.state != SEQ_REGULATE) begin
+        fail($sformatf("a low of %0d cycles on the pin left REGULATE for %s", length,
+                       ctrl.state.name()));
+        return;
+      end
+    end
+    if (pgood_dropped) fail("pgood dropped on a short low of the pin");
+    rail_en = 1'b0;
+    wait_cycles(7);
+    if (ctrl.state != SEQ_REGULATE) fail("STOP before the eighth low cycle");
+    wait_cycles(1);
+    if (ctrl.state != SEQ_STOP) fail($sformatf("%s after eight low cycles", ctrl.state.name()));
+    wait_state(SEQ_OFF, 200_000);
+  endtask
+
   task automatic test_reseed();
     int steps;
     start_rail(0.0);
@@ -1275,8 +1449,10 @@ module tb_tk_seq;
     wait_cycles(2);
     if (ctrl.state != SEQ_STANDBY) fail("lost drive did not enter STANDBY at once");
     rail_en = 1'b0;
-    wait_cycles(2);
-    if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF");
+    wait_cycles(7);
+    if (ctrl.state != SEQ_STANDBY) fail("STANDBY left before the eighth low cycle");
+    wait_cycles(1);
+    if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF after eight low cycles");
   endtask
 
   int seeds_seen;
@@ -1535,6 +1711,11 @@ module tb_tk_seq;
     #1;
     if (inject) release dut.u_hiccup_reg.copy1_q;
     @(negedge clk);
+    if (inject) force dut.u_pin_reg.copy0_q = 3'd0;
+    #1;
+    if (inject) release dut.u_pin_reg.copy0_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the pin low count");
     if (inject) force dut.u_xs_reg.copy2_q = 3'b111;
     #1;
     if (inject) release dut.u_xs_reg.copy2_q;
@@ -1780,7 +1961,7 @@ module tb_tk_seq;
 
     ref_before = int'(adc_ref_code);
     itotal_in = itot_t'(3000);
-    wait_cycles(20 * int'(cfg.ramp_div));
+    wait_cycles(20 * int'(cfg.ramp_div) + 2 * ADC_SAMPLE_CYCLES);
     if (int'(adc_ref_code) > ref_before - 19) begin
       fail($sformatf("ramp at %0d mV with a total of 3000, %0d mV before", adc_ref_code,
                      ref_before));
@@ -1829,7 +2010,7 @@ module tb_tk_seq;
       measured_ramp_700();
       ref_before = int'(adc_ref_code);
       itotal_in = itot_t'(1261);
-      wait_cycles(20 * int'(cfg.ramp_div));
+      wait_cycles(20 * int'(cfg.ramp_div) + 2 * ADC_SAMPLE_CYCLES);
       if (int'(adc_ref_code) > ref_before - 19) begin
         fail($sformatf("ramp at %0d mV with the current above the limit, %0d mV before", adc_ref_code,
                        ref_before));
@@ -1979,6 +2160,9 @@ module tb_tk_seq;
       "prebias_860": test_prebias_860();
       "start_under_load": test_start_under_load();
       "reseed": test_reseed();
+      "start_lag": test_start_lag();
+      "backoff_lead": test_backoff_lead();
+      "pin_low_time": test_pin_low_time();
       "tracking": test_tracking();
       "prebias_round": test_prebias_round();
       "prebias_inflight": test_prebias_inflight();
