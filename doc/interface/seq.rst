@@ -326,11 +326,13 @@ REGULATE is entered, or the loop winds up on the growing error and the start
 trips the total overcurrent limit. Two rules therefore bound every ramp from
 its first cycle in RAMP:
 
-* Pacing. The ramp value does not step while the last sample is below the
-  power-good window (``2 * err > pg_window_mv``, a sample at the converter's
-  positive full scale not counted). The ramp divider keeps counting up to
-  ``ramp_div`` - 1 and stops there, so the first step after the hold comes in
-  the cycle after the hold ends.
+* Pacing. The ramp value does not step while the last sample is more than
+  twice ``pg_window_mv`` below the reference (``err > pg_window_mv``), and
+  it takes its last step up to the goal only from a sample that is not below
+  the power-good window (``2 * err > pg_window_mv`` holds it). A sample at
+  the converter's positive full scale counts for neither. The ramp divider
+  keeps counting up to ``ramp_div`` - 1 and stops there, so the first step
+  after the hold comes in the cycle after the hold ends.
 * Back-off. While the phase total below is above ``oc_total_limit`` -
   floor(``oc_total_limit`` / 8), the ramp value steps down by 1 mV every
   ``ramp_div`` cycles instead of toward the goal. With the reset limit of
@@ -339,8 +341,8 @@ its first cycle in RAMP:
 The back-off wins over the hold. Neither rule moves the reference by more
 than 1 mV in a cycle, so neither pulses ``ref_step``. The ramp therefore
 waits for the output, and a start takes as long as the slower of the two.
-A start whose output stays within the window keeps the timing of the
-`Ramp`_ section.
+A start whose output stays within twice the window keeps the timing of the
+`Ramp`_ section up to its last step.
 
 ``bal_all_itotal`` is the sum of the phase averages, and each average lags
 its phase by 2^``avg_shift`` samples (1.6 us at the reset ``avg_shift`` of
@@ -363,7 +365,8 @@ For example, with the phase currents rising at 1 LSB per cycle toward 80 A,
 the first step back comes within two windows and one ``ramp_div`` of the
 phases passing 63 A, while ``bal_all_itotal`` passes 63 A about 128 cycles
 later (unit test ``seq_backoff_lead``). Pacing keeps the reference within
-the window of the output, so the loop does not wind up on a large error, and
+twice the window of the output, so the loop does not wind up on a large
+error, and
 the back-off turns the current well before the averaged total, which
 protection compares with ``oc_total_limit``, gets there. The ramp also takes
 its last step to the goal only from a sample that is not below the window,
@@ -660,7 +663,8 @@ Voted state and reset
 
 The state, the ramp value, the ramp divider, the power-good timer and its
 in-window flag, the hiccup timer, the pre-bias sample counter and the takeover
-flags (waiting, mirrored REGULATE, last sample inside, last sample below) are each held in a
+flags (waiting, mirrored REGULATE, last sample inside, below the window,
+below twice the window) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
 (``u_first_reg``), the ramp start value with the end of diode emulation
@@ -741,13 +745,13 @@ test.
      - Hiccup delay, latch-off, ``clear_latch``, enable pin and STANDBY
    * - ``seq_start_under_load``
      - Start from 0 V at 8 mV per microsecond with the output lagging the
-       ramp by more than the window: pacing from the first cycle, the
+       ramp by more than twice the window: pacing from the first cycle, the
        back-off, REGULATE entered from a sample inside the window, and a
        second start paced the same way
    * - ``seq_start_lag``
      - Light starts at 8 and 5 mV per microsecond behind an output that
        trails the reference by 90 and 56 mV unpaced: the reference at most
-       30 mV ahead of the output in RAMP, REGULATE entered with the output
+       58 mV ahead of the output in RAMP, REGULATE entered with the output
        above 770 mV, and power-good
    * - ``seq_backoff_lead``
      - A model of the balance averages (six phases, ``avg_shift`` 3) fed

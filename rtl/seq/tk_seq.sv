@@ -67,13 +67,15 @@ module tk_seq
   } pg_state_t;
 
   // Takeover resume: waiting for the phases, mirrored state was REGULATE,
-  // mirrored power-good, last sample inside the window, last sample below it
+  // mirrored power-good, last sample inside the window, last sample below it,
+  // last sample below twice the window
   typedef struct packed {
     logic pending;
     logic regulate;
     logic pgood;
     logic last_in;
     logic last_low;
+    logic last_far;
   } xs_state_t;
 
   // First switching period of a start in CCM, counted down to the full preload
@@ -349,11 +351,14 @@ module tk_seq
       {2'b00, cfg_seq_cfg.pg_window_mv}
   ));
 
-  // Below the window and inside the converter's range, so the sample still
-  // measures the output
+  // Below the window, or below twice the window, and inside the converter's
+  // range, so the sample still measures the output
   logic below_window;
+  logic below_far;
 
   assign below_window = (err_x2 > $signed({2'b00, cfg_seq_cfg.pg_window_mv})) &&
+      (vloop_all_err_s2.err != ERR_FULL);
+  assign below_far = (err_x2 > $signed({1'b0, cfg_seq_cfg.pg_window_mv, 1'b0})) &&
       (vloop_all_err_s2.err != ERR_FULL);
 
   // Average of the 16 latest samples
@@ -408,13 +413,16 @@ module tk_seq
     end
   end
 
-  // Every ramp holds while the last sample is below the power-good window,
-  // and steps back down while the phases carry more than 7/8 of the total
-  // overcurrent limit
+  // Every ramp holds while the last sample is below twice the power-good
+  // window, takes its last step up to the goal only from a sample that is
+  // not below the window, and steps back down while the phases carry more
+  // than 7/8 of the total overcurrent limit
   logic output_hold;
   logic current_back;
+  logic last_step_up;
 
-  assign output_hold = state_q == SEQ_RAMP && xs_q.last_low;
+  assign last_step_up = {1'b0, ramp_ref_q} + (REF_W + 1)'(1) == {1'b0, goal_q};
+  assign output_hold = state_q == SEQ_RAMP && (xs_q.last_far || (last_step_up && xs_q.last_low));
   assign current_back = state_q == SEQ_RAMP && phases_over_q;
 
   // Ramp step
@@ -793,12 +801,15 @@ module tk_seq
     if (ref_step_d) begin
       xs_d.last_in  = 1'b0;
       xs_d.last_low = 1'b0;
+      xs_d.last_far = 1'b0;
     end else if (sample_valid) begin
       xs_d.last_in  = inside_window;
       xs_d.last_low = below_window;
+      xs_d.last_far = below_far;
     end else begin
       xs_d.last_in  = xs_q.last_in;
       xs_d.last_low = xs_q.last_low;
+      xs_d.last_far = xs_q.last_far;
     end
   end
 

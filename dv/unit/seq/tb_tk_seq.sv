@@ -361,6 +361,7 @@ module tb_tk_seq;
   bit m_regulate;
   bit m_last_in;
   bit m_last_low;
+  bit m_last_far;
   int m_sensed;
   int m_held_ref;
   bit resumed;
@@ -571,10 +572,12 @@ module tb_tk_seq;
         if (ctrl.ref_step) begin
           m_last_in  = 1'b0;
           m_last_low = 1'b0;
+          m_last_far = 1'b0;
         end else if (s_err.valid) begin
           m_last_in = 2 * int'(s_err.err) <= int'(s_cfg.pg_window_mv) &&
               2 * int'(s_err.err) >= -int'(s_cfg.pg_window_mv);
           m_last_low = 2 * int'(s_err.err) > int'(s_cfg.pg_window_mv) && int'(s_err.err) != 255;
+          m_last_far = int'(s_err.err) > int'(s_cfg.pg_window_mv) && int'(s_err.err) != 255;
         end
         if (s_err.valid && m_pending) begin
           m_sensed = m_held_ref - 2 * int'(s_err.err);
@@ -726,7 +729,8 @@ module tb_tk_seq;
             model_ref--;
             model_div = 0;
           end
-        end else if (ctrl.state == SEQ_RAMP && m_last_low) begin
+        end else if (ctrl.state == SEQ_RAMP && (m_last_far || (model_ref + 1 == goal && m_last_low)))
+            begin
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
@@ -836,6 +840,7 @@ module tb_tk_seq;
     m_regulate = 1'b0;
     m_last_in = 1'b0;
     m_last_low = 1'b0;
+    m_last_far = 1'b0;
     m_sensed = 0;
     m_pin_low = 7;
     reseeded = 1'b0;
@@ -954,21 +959,23 @@ module tb_tk_seq;
     rise_mv = int'(adc_ref_code) - start_mv;
   endtask
 
-  // A start at 8 mV/us behind an output that lags by 40 mV. The output paces
-  // the ramp from its start, the ramp steps back while the total is above 7/8
-  // of the limit, and REGULATE is entered from a sample inside the window.
+  // A start at 8 mV/us behind an output that would lag by 90 mV. The output
+  // paces the ramp from its start, the ramp steps back while the total is
+  // above 7/8 of the limit, and REGULATE is entered from a sample inside the
+  // window.
   task automatic test_start_under_load();
     int rise;
     int ref_before;
     real lag;
     cfg.ramp_div = 16'd10;
+    plant.tau_cycles = 900.0;
     start_rail_held(0.0);
     wait_cycles(2000);
 
-    // The window is 24 mV, and the lag may pass it by one step and the
-    // converter's delay
+    // The hold starts at twice the 24 mV window, and the lag may pass that by
+    // the converter's step and delay and one ramp step
     ramp_advance(1000, rise, lag);
-    if (rise > 80 || rise < 20 || lag > 30.0) begin
+    if (rise > 80 || rise < 20 || lag > 58.0) begin
       fail($sformatf("paced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
                      rise, lag));
     end
@@ -985,7 +992,7 @@ module tb_tk_seq;
 
     wait_cycles(1000);
     ramp_advance(1000, rise, lag);
-    if (rise > 80 || rise < 20 || lag > 30.0) begin
+    if (rise > 80 || rise < 20 || lag > 58.0) begin
       fail($sformatf("paced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
                      rise, lag));
     end
@@ -1001,7 +1008,7 @@ module tb_tk_seq;
     start_rail_held(0.0);
     wait_cycles(2000);
     ramp_advance(1000, rise, lag);
-    if (rise > 80 || lag > 30.0) begin
+    if (rise > 80 || lag > 58.0) begin
       fail($sformatf("second start rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
                      rise, lag));
     end
@@ -1012,7 +1019,8 @@ module tb_tk_seq;
   // A light start behind an output that trails the reference by about 90 mV
   // at 8 mV/us and 56 mV at 5 mV/us, as when the integrator carries the
   // up-ramp. With no current near the limit the ramp must still wait for the
-  // output from its first step and enter REGULATE from a sample inside the
+  // output from its first step, staying within twice the window and the
+  // converter's step and delay, and enter REGULATE from a sample inside the
   // window.
   task automatic test_start_lag();
     int rates[2] = '{10, 16};
@@ -1027,7 +1035,9 @@ module tb_tk_seq;
         if (real'(adc_ref_code) - plant.vout_mv > lag) lag = real'(adc_ref_code) - plant.vout_mv;
       end
       if (ctrl.state != SEQ_REGULATE) fail($sformatf("RAMP left for %s", ctrl.state.name()));
-      if (lag > 30.0) begin
+      $display("ramp_div %0d: reference at most %0.1f mV ahead, REGULATE entered at %0.1f mV",
+               rates[i], lag, plant.vout_mv);
+      if (lag > 58.0) begin
         fail($sformatf("ramp_div %0d: reference up to %0.1f mV ahead of the output in RAMP",
                        rates[i], lag));
       end
