@@ -383,7 +383,8 @@ overshoot limit of `Ramp`_:
 * A start from 0 V into 36 A at 8 mV per microsecond on four phases of the
   large build (``top_startup_load_36a_n4``).
 * A start at 5 to 8 mV per microsecond at 2 A on the small build with its
-  reset coefficient bank 1.
+  reset coefficient bank 1 (``top_startup_small_bank1_8mv`` and ``_5mv``,
+  at the reset period of 192 counts).
 * A new owner without an image that restarts through PREBIAS with five
   phases into 48 A (``top_xs_retire_twin_short_48a_50us_fresh``), whose rail
   must be within ±1 % over 50 us from 500 us after the fault.
