@@ -892,9 +892,11 @@ specification (doc/interface/seq.rst).
        margin up and down against the exact rounding.
      - exact
    * - Power-good, stop, hiccup
-     - ``seq_pgood``, ``seq_soft_stop``, ``seq_hiccup_latch``
+     - ``seq_pgood``, ``seq_soft_stop``, ``seq_hiccup_latch``,
+       ``seq_pin_low_time``
      - Power-good delay and 24 excursions against the timebase, soft stop to
-       OFF, hiccup delay, latch-off, ``clear_latch`` and the enable pin
+       OFF, hiccup delay, latch-off, ``clear_latch``, the enable pin and its
+       low time of eight cycles
      - exact
    * - Random actions
      - ``seq_random_1``, ``seq_random_2``, ``seq_random_3``
@@ -909,12 +911,15 @@ specification (doc/interface/seq.rst).
        plus at most 2 a period, the scrub gate in one of eight.
      - ±1 %, peak 1 % above target, offsets within 1/16 count
    * - Start under load
-     - ``seq_start_under_load``, ``top_startup_load_48a``,
-       ``top_startup_load_36a_n4``, ``top_startup_load_48a_n4``
-     - A start from 0 V into 36 or 48 A at 8 mV/us on six or four phases.
-       The ramp backs off on the total current and is paced by the output
-       (sequencer part, Ramp under load). The four-phase cases are known
-       issues.
+     - ``seq_start_under_load``, ``seq_start_lag``, ``seq_backoff_lead``,
+       ``top_startup_load_48a``, ``top_startup_load_36a_n4``,
+       ``top_startup_load_48a_n4``, ``top_startup_small_bank1_8mv``,
+       ``top_startup_small_bank1_5mv``
+     - A start from 0 V into 36 or 48 A at 8 mV/us on six or four phases,
+       and light starts at 5 and 8 mV/us on the small build's bank 1. The
+       ramp backs off on the sum of the latest phase samples and is paced by
+       the output from its first cycle (sequencer part, Ramp under load).
+       ``top_startup_load_48a_n4`` is a known issue.
      - no OC_TOTAL, UV or hiccup, start peak 1 % above target
    * - Pre-biased start
      - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
@@ -1409,9 +1414,11 @@ the same stimulus.
      - within one 4,096-cycle pass, no output change. Measured at most 1,896
        cycles, no pulse outside its bounds, log unchanged (``make test``)
    * - Synchronizers
-     - ``top_upset_sync``, ``top_upset_sync_swap``
-     - One flop of one copy of the ready and drive-line synchronizers, in
-       regulation and on the waking and idle spares in a swap
+     - ``top_upset_sync``, ``top_upset_sync_swap``,
+       ``top_upset_sync_rail_en``
+     - One flop of one copy of the ready, drive-line and ``rail_en``
+       synchronizers, in regulation and on the waking and idle spares in a
+       swap
      - 2 cycles, no output change
    * - Unvoted DPWM state
      - ``top_upset_offset_table``, ``top_upset_offset_table_hiccup``,
