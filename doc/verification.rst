@@ -912,6 +912,7 @@ specification (doc/interface/seq.rst).
      - ±1 %, peak 1 % above target, offsets within 1/16 count
    * - Start under load
      - ``seq_start_under_load``, ``seq_start_lag``, ``seq_backoff_lead``,
+       ``seq_start_stall``, ``top_first_pulse_short``,
        ``top_startup_load_48a``, ``top_startup_load_36a_n4``,
        ``top_startup_load_48a_n4``, ``top_startup_small_bank1_8mv``,
        ``top_startup_small_bank1_5mv``
@@ -919,6 +920,8 @@ specification (doc/interface/seq.rst).
        and light starts at 5 and 8 mV/us on the small build's bank 1. The
        ramp backs off on the sum of the latest phase samples and is paced by
        the output from its first cycle (sequencer part, Ramp under load).
+       Pacing and back-off give up after 256 ramp steps' time without a step,
+       so a start into a short still ends in undervoltage.
        ``top_startup_load_48a_n4`` is a known issue.
      - no OC_TOTAL, UV or hiccup, start peak 1 % above target
    * - Pre-biased start

@@ -341,6 +341,17 @@ its first cycle in RAMP:
 The back-off wins over the hold. Neither rule moves the reference by more
 than 1 mV in a cycle, so neither pulses ``ref_step``. The ramp therefore
 waits for the output, and a start takes as long as the slower of the two.
+
+Both rules give up once they have held the ramp back for 256 *
+``ramp_div`` cycles (256 cycles with a ``ramp_div`` of 0) since its last
+step toward the goal. A voted counter (``u_stall_reg``) counts the cycles in
+which the hold or the back-off acts and restarts at every step toward the
+goal, and from the cycle after it reaches the limit the ramp moves at its
+own rate to the end of RAMP. Otherwise a start into a shorted output, whose
+samples never leave the hold, or one whose phases stay above the threshold
+would stay in RAMP, where undervoltage is masked. With the limit such a
+start reaches REGULATE and ends in undervoltage, or it trips OC_TOTAL on the
+way. At 8 mV per microsecond the limit is 32 us.
 A start whose output stays within twice the window keeps the timing of the
 `Ramp`_ section up to its last step.
 
@@ -668,8 +679,9 @@ flags (waiting, mirrored REGULATE, last sample inside, below the window,
 below twice the window) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
-(``u_first_reg``), the ramp start value with the end of diode emulation
-(``u_diode_reg``) and the count of low cycles of the enable pin
+(``u_first_reg``), the ramp start value with the end of diode emulation and
+the end of pacing (``u_diode_reg``), the count of cycles the ramp was held
+back (``u_stall_reg``) and the count of low cycles of the enable pin
 (``u_pin_reg``), so an upset in one copy is masked at once and written over
 at the next edge. The 16-sample sum, the margined target, the window of the
 16 latest pre-bias samples, the full duty held for the second preload and
@@ -754,6 +766,10 @@ test.
        trails the reference by 90 and 56 mV unpaced: the reference at most
        58 mV ahead of the output in RAMP, REGULATE entered with the output
        above 770 mV, and power-good
+   * - ``seq_start_stall``
+     - A start into a shorted output and one with the total held above the
+       threshold at 8 mV per microsecond: both reach REGULATE once the ramp
+       has been held back for 256 ramp steps' time
    * - ``seq_backoff_lead``
      - A model of the balance averages (six phases, ``avg_shift`` 3) fed
        with a total rising at 1 LSB per cycle from 40 A: no step back at

@@ -48,6 +48,7 @@ module tk_seq
   localparam int unsigned AVG_SAMPLES = 16;
   localparam int unsigned SAMPLE_CNT_W = 5;
   localparam int unsigned TIMER_W = 16;
+  localparam int unsigned STALL_W = 24;
   localparam adc_err_t ERR_FULL = {1'b0, {(ADC_W - 1) {1'b1}}};
 
   // The pin request falls in the eighth low cycle in a row
@@ -84,8 +85,10 @@ module tk_seq
     count_t count;
   } first_period_t;
 
-  // Ramp start value and diode emulation over for the rest of RAMP
+  // Ramp start value, diode emulation over for the rest of RAMP, and pacing
+  // and back-off given up for the rest of RAMP
   typedef struct packed {
+    logic    free;
     logic    done;
     ref_mv_t start_mv;
   } diode_state_t;
@@ -117,8 +120,10 @@ module tk_seq
 
   logic [PIN_LOW_W-1:0] pin_low_q;
   logic [PIN_LOW_W-1:0] pin_low_d;
+  logic [STALL_W-1:0] stall_q;
+  logic [STALL_W-1:0] stall_d;
 
-  logic [10:0] tmr_err;
+  logic [11:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -252,6 +257,18 @@ module tk_seq
       .d(pin_low_d),
       .q(pin_low_q),
       .err(tmr_err[10])
+  );
+
+  tk_tmr_reg #(
+      .W(STALL_W),
+      .RESET('0)
+  ) u_stall_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(stall_d),
+      .q(stall_q),
+      .err(tmr_err[11])
   );
 
   // Enable pin low time. A glitch on the pin reaches every copy of the
@@ -422,8 +439,19 @@ module tk_seq
   logic last_step_up;
 
   assign last_step_up = {1'b0, ramp_ref_q} + (REF_W + 1)'(1) == {1'b0, goal_q};
-  assign output_hold = state_q == SEQ_RAMP && (xs_q.last_far || (last_step_up && xs_q.last_low));
-  assign current_back = state_q == SEQ_RAMP && phases_over_q;
+  assign output_hold = state_q == SEQ_RAMP && !diode_q.free &&
+      (xs_q.last_far || (last_step_up && xs_q.last_low));
+  assign current_back = state_q == SEQ_RAMP && !diode_q.free && phases_over_q;
+
+  // A shorted output never rises and a stuck current never falls, and either
+  // would hold the rail in RAMP, where undervoltage is masked. We count the
+  // cycles of hold and back-off since the last step toward the goal, and at
+  // 256 ramp steps' time the ramp runs free to the end of RAMP.
+  logic [STALL_W-1:0] stall_limit;
+  logic stall_done;
+
+  assign stall_limit = (cfg_seq_cfg.ramp_div == '0) ? STALL_W'(256) : {cfg_seq_cfg.ramp_div, 8'h00};
+  assign stall_done = stall_q >= stall_limit;
 
   // Ramp step
   logic running;
@@ -551,6 +579,16 @@ module tk_seq
       end else if (sample_cnt_q != CNT_DONE) begin
         sample_cnt_d = sample_cnt_q + SAMPLE_CNT_W'(1);
       end
+    end
+  end
+
+  always_comb begin
+    if (state_q != SEQ_RAMP || ramp_step || diode_q.free) begin
+      stall_d = '0;
+    end else if (output_hold || current_back) begin
+      stall_d = stall_q + STALL_W'(1);
+    end else begin
+      stall_d = stall_q;
     end
   end
 
@@ -734,12 +772,17 @@ module tk_seq
   always_comb begin
     diode_d = diode_q;
     if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
+      diode_d.free = 1'b0;
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
     end
     if (xs_reseed) begin
+      diode_d.free = 1'b0;
       diode_d.done = 1'b1;
       diode_d.start_mv = ramp_next;
+    end
+    if (state_q == SEQ_RAMP && stall_done) begin
+      diode_d.free = 1'b1;
     end
     if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;

@@ -10,6 +10,7 @@ class tk_seq_plant;
   real leak_mv;
   bit twin_on;
   real twin_mv;
+  bit shorted;
 
   function new();
     vout_mv = 0.0;
@@ -17,12 +18,16 @@ class tk_seq_plant;
     leak_mv = 0.0004;
     twin_on = 1'b0;
     twin_mv = 0.0;
+    shorted = 1'b0;
   endfunction
 
-  // A twin that owns the drive holds the output at its own reference
+  // A twin that owns the drive holds the output at its own reference, and a
+  // shorted output stays at 0 V
   function void step(logic run, logic diode_emul, int ref_mv);
     real dv;
-    if (!run && twin_on) begin
+    if (shorted) begin
+      dv = -vout_mv;
+    end else if (!run && twin_on) begin
       dv = (twin_mv - vout_mv) / tau_cycles;
     end else if (run) begin
       dv = (real'(ref_mv) - vout_mv) / tau_cycles;
@@ -362,6 +367,8 @@ module tb_tk_seq;
   bit m_last_in;
   bit m_last_low;
   bit m_last_far;
+  int m_stall;
+  bit m_free;
   int m_sensed;
   int m_held_ref;
   bit resumed;
@@ -635,6 +642,8 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
+        m_free = 1'b0;
+        m_stall = 0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -671,6 +680,8 @@ module tb_tk_seq;
         model_ref = resume_ref;
         model_start = resume_ref;
         model_diode_done = 1'b1;
+        m_free = 1'b0;
+        m_stall = 0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
         end
@@ -692,6 +703,7 @@ module tb_tk_seq;
         int expected;
         int rate;
         int goal;
+        bit free_next;
         expected = model_ref;
         if (int'(adc_ref_code) != expected) begin
           fail($sformatf(
@@ -721,27 +733,33 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (ctrl.state == SEQ_RAMP && m_over) begin
+        free_next = m_free || m_stall >= 256 * rate;
+        if (ctrl.state == SEQ_RAMP && m_over && !m_free) begin
           // Above 7/8 of the total current limit the ramp steps back down
+          m_stall++;
           if (model_div < rate - 1) begin
             model_div++;
           end else if (model_ref > 0) begin
             model_ref--;
             model_div = 0;
           end
-        end else if (ctrl.state == SEQ_RAMP && (m_last_far || (model_ref + 1 == goal && m_last_low)))
-            begin
+        end else if (ctrl.state == SEQ_RAMP && !m_free &&
+                     (m_last_far || (model_ref + 1 == goal && m_last_low))) begin
+          m_stall++;
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
             model_ref += (model_ref < goal) ? 1 : -1;
             model_div = 0;
+            m_stall = 0;
           end else begin
             model_div++;
           end
         end else begin
           model_div = 0;
         end
+        if (ctrl.state != SEQ_RAMP || m_free) m_stall = 0;
+        if (ctrl.state == SEQ_RAMP) m_free = free_next;
         model_limit_next = 1'b0;
         if (cfg.track_en && s_trk_valid && int'(s_trk_code) < model_ref) begin
           model_limit_next = ctrl.state == SEQ_RAMP && expected >= model_start;
@@ -827,6 +845,8 @@ module tb_tk_seq;
     model_start = 0;
     model_diode_done = 1'b0;
     model_limit_next = 1'b0;
+    m_free = 1'b0;
+    m_stall = 0;
     prev_state = SEQ_OFF;
     prev_ref = 0;
     xs_adopt = 1'b0;
@@ -1141,6 +1161,35 @@ module tb_tk_seq;
     wait_cycles(1);
     if (ctrl.state != SEQ_STOP) fail($sformatf("%s after eight low cycles", ctrl.state.name()));
     wait_state(SEQ_OFF, 200_000);
+  endtask
+
+  // A start into a shorted output holds the ramp, and one whose phases stay
+  // above the back-off threshold backs it off to 0 mV. Neither may keep the
+  // rail in RAMP, where undervoltage is masked: after 256 ramp steps' time
+  // without a step toward the goal the ramp runs to the goal at its rate.
+  task automatic test_start_stall();
+    longint started;
+    cfg.ramp_div = 16'd10;
+    plant.shorted = 1'b1;
+    start_rail_held(0.0);
+    started = cycle;
+    wait_state(SEQ_REGULATE, 256 * 10 + 1000 * 10 + 4000);
+    if (ctrl.state == SEQ_REGULATE) begin
+      $display("shorted start: REGULATE %0d cycles after the ramp start", cycle - started);
+    end
+    leave_to_off();
+    plant.shorted = 1'b0;
+
+    start_rail_held(0.0);
+    wait_cycles(3000);
+    itotal_in = itot_t'(1261);
+    started = cycle;
+    wait_state(SEQ_REGULATE, 300 * 10 + 256 * 10 + 1000 * 10 + 4000);
+    if (ctrl.state == SEQ_REGULATE) begin
+      $display("start over the current threshold: REGULATE %0d cycles later", cycle - started);
+    end
+    itotal_in = '0;
+    leave_to_off();
   endtask
 
   task automatic test_reseed();
@@ -1704,6 +1753,11 @@ module tb_tk_seq;
     if (inject) release dut.u_diode_reg.copy0_q;
     @(negedge clk);
     if (inject && !tmr_err) fail("no disagreement flagged for the diode emulation state");
+    if (inject) force dut.u_stall_reg.copy1_q = '1;
+    #1;
+    if (inject) release dut.u_stall_reg.copy1_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the stall count");
 
     // Power-good timer
     wait_state(SEQ_REGULATE, 200_000);
@@ -2171,6 +2225,7 @@ module tb_tk_seq;
       "start_under_load": test_start_under_load();
       "reseed": test_reseed();
       "start_lag": test_start_lag();
+      "start_stall": test_start_stall();
       "backoff_lead": test_backoff_lead();
       "pin_low_time": test_pin_low_time();
       "tracking": test_tracking();
