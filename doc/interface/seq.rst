@@ -203,8 +203,10 @@ counts as requested in every cycle in which ``sync_seq_rail_en`` is high and
 in the first seven cycles of a low, and it stops being requested in the
 eighth low cycle in a row. The state table then acts at the end of that
 cycle (STOP from RAMP or REGULATE). The count of low cycles is voted
-(``u_pin_reg``). At the pin, a low of 100 ns (8 cycles) or more always stops
-the rail, and a low shorter than 87.5 ns (7 cycles) never does. A rise is
+(``u_pin_reg``). At the pin, a low of 112.5 ns (9 cycles) or more always
+stops the rail, and a low shorter than 87.5 ns (7 cycles) never does. A low
+in between stops it when eight clock edges sample it, which depends on
+where the edges fall and on how a sample near an edge resolves. A rise is
 taken at once, in the first high cycle. ``sw_en`` acts without a delay.
 
 Pre-bias start
