@@ -343,6 +343,8 @@ its first cycle in RAMP:
 The back-off wins over the hold. Neither rule moves the reference by more
 than 1 mV in a cycle, so neither pulses ``ref_step``. The ramp therefore
 waits for the output, and a start takes as long as the slower of the two.
+A start whose output stays within twice the window keeps the timing of the
+`Ramp`_ section up to its last step.
 
 Both rules give up once they have held the ramp back for 256 *
 ``ramp_div`` cycles (256 cycles with a ``ramp_div`` of 0) since its last
@@ -354,12 +356,10 @@ samples never leave the hold, or one whose phases stay above the threshold
 would stay in RAMP, where undervoltage is masked. With the limit such a
 start reaches REGULATE and ends in undervoltage, or it trips OC_TOTAL on the
 way. At 8 mV per microsecond the limit is 32 us.
-A start whose output stays within twice the window keeps the timing of the
-`Ramp`_ section up to its last step.
 
 ``bal_all_itotal`` is the sum of the phase averages, and each average lags
-its phase by 2^``avg_shift`` samples (1.6 us at the reset ``avg_shift`` of
-3), so we do not compare it directly. The sequencer counts 16-cycle windows
+its phase by 2^avg_shift samples (1.6 us at the reset ``avg_shift`` of 3),
+so we do not compare it directly. The sequencer counts 16-cycle windows
 from reset, and in the last cycle of each window it forms
 
    phase_total = T + 2^avg_shift * (T - T_prev)
@@ -379,9 +379,8 @@ the first step back comes within two windows and one ``ramp_div`` of the
 phases passing 63 A, while ``bal_all_itotal`` passes 63 A about 128 cycles
 later (unit test ``seq_backoff_lead``). Pacing keeps the reference within
 twice the window of the output, so the loop does not wind up on a large
-error, and
-the back-off turns the current well before the averaged total, which
-protection compares with ``oc_total_limit``, gets there. The ramp also takes
+error, and the back-off turns the current well before the averaged total,
+which protection compares with ``oc_total_limit``, gets there. The ramp also takes
 its last step to the goal only from a sample that is not below the window,
 so REGULATE, where protection arms its undervoltage check, is entered with
 the output within about ``pg_window_mv`` of the target.
