@@ -28,6 +28,7 @@ module tk_seq
     input logic own_all_drive,
     input itot_t bal_all_itotal,
     input logic [12:0] cfg_seq_oc_limit,
+    input logic [3:0] cfg_seq_avg_shift,
     /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads its own part of the image
     input xs_ctrl_t xs_all_ctrl,
     input xs_mirror_t xs_all_mirror,
@@ -47,7 +48,12 @@ module tk_seq
   localparam int unsigned AVG_SAMPLES = 16;
   localparam int unsigned SAMPLE_CNT_W = 5;
   localparam int unsigned TIMER_W = 16;
+  localparam int unsigned STALL_W = 24;
   localparam adc_err_t ERR_FULL = {1'b0, {(ADC_W - 1) {1'b1}}};
+
+  // The pin request falls in the eighth low cycle in a row
+  localparam int unsigned PIN_LOW_W = 3;
+  localparam logic [PIN_LOW_W-1:0] PIN_LOW_LAST = '1;
 
   // Sample counter: 0 waits for the seed, 1..16 fill the window, 17 means the
   // window is full and every further sample replaces the oldest one
@@ -62,13 +68,15 @@ module tk_seq
   } pg_state_t;
 
   // Takeover resume: waiting for the phases, mirrored state was REGULATE,
-  // mirrored power-good, last sample inside the window, last sample below it
+  // mirrored power-good, last sample inside the window, last sample below it,
+  // last sample below twice the window
   typedef struct packed {
     logic pending;
     logic regulate;
     logic pgood;
     logic last_in;
     logic last_low;
+    logic last_far;
   } xs_state_t;
 
   // First switching period of a start in CCM, counted down to the full preload
@@ -77,10 +85,10 @@ module tk_seq
     count_t count;
   } first_period_t;
 
-  // Ramp start value, diode emulation over for the rest of RAMP, and a ramp
-  // paced by the output
+  // Ramp start value, diode emulation over for the rest of RAMP, and pacing
+  // and back-off given up for the rest of RAMP
   typedef struct packed {
-    logic    paced;
+    logic    free;
     logic    done;
     ref_mv_t start_mv;
   } diode_state_t;
@@ -110,7 +118,12 @@ module tk_seq
   diode_state_t diode_q;
   diode_state_t diode_d;
 
-  logic [9:0] tmr_err;
+  logic [PIN_LOW_W-1:0] pin_low_q;
+  logic [PIN_LOW_W-1:0] pin_low_d;
+  logic [STALL_W-1:0] stall_q;
+  logic [STALL_W-1:0] stall_d;
+
+  logic [11:0] tmr_err;
 
   tk_tmr_reg #(
       .W($bits(seq_state_e)),
@@ -234,13 +247,53 @@ module tk_seq
       .err(tmr_err[9])
   );
 
+  tk_tmr_reg #(
+      .W(PIN_LOW_W),
+      .RESET(PIN_LOW_LAST)
+  ) u_pin_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(pin_low_d),
+      .q(pin_low_q),
+      .err(tmr_err[10])
+  );
+
+  tk_tmr_reg #(
+      .W(STALL_W),
+      .RESET('0)
+  ) u_stall_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(stall_d),
+      .q(stall_q),
+      .err(tmr_err[11])
+  );
+
+  // Enable pin low time. A glitch on the pin reaches every copy of the
+  // synchronizer, so we ignore lows shorter than eight cycles.
+  logic pin_request;
+
+  always_comb begin
+    if (sync_seq_rail_en) begin
+      pin_low_d = '0;
+    end else if (pin_low_q != PIN_LOW_LAST) begin
+      pin_low_d = pin_low_q + PIN_LOW_W'(1);
+    end else begin
+      pin_low_d = pin_low_q;
+    end
+  end
+
+  assign pin_request = sync_seq_rail_en || pin_low_q != PIN_LOW_LAST;
+
   // Enable
   logic request;
   logic enable;
 
   // The takeover strobe comes one cycle before the drive, so a resume is
   // already in REGULATE in the new owner's first drive cycle
-  assign request = cfg_seq_cfg.en_pin_sel ? sync_seq_rail_en : cfg_seq_cfg.sw_en;
+  assign request = cfg_seq_cfg.en_pin_sel ? pin_request : cfg_seq_cfg.sw_en;
   assign enable  = request & (own_all_drive | xs_all_ctrl.takeover);
 
   // Takeover from the mirror, decided in OFF or STANDBY
@@ -315,11 +368,14 @@ module tk_seq
       {2'b00, cfg_seq_cfg.pg_window_mv}
   ));
 
-  // Below the window and inside the converter's range, so the sample still
-  // measures the output
+  // Below the window, or below twice the window, and inside the converter's
+  // range, so the sample still measures the output
   logic below_window;
+  logic below_far;
 
   assign below_window = (err_x2 > $signed({2'b00, cfg_seq_cfg.pg_window_mv})) &&
+      (vloop_all_err_s2.err != ERR_FULL);
+  assign below_far = (err_x2 > $signed({1'b0, cfg_seq_cfg.pg_window_mv, 1'b0})) &&
       (vloop_all_err_s2.err != ERR_FULL);
 
   // Average of the 16 latest samples
@@ -339,19 +395,63 @@ module tk_seq
       .avg_seq_vout_mv(prebias_vout_mv)
   );
 
-  // A ramp steps back down while the phases carry more than 7/8 of the total
-  // overcurrent limit. From then on, and from the start of a takeover ramp,
-  // it also holds while the last sample is below the power-good window. The
-  // total is filtered and lags the phases, so the back-off alone lets the
-  // loop wind up on an output that the phases cannot charge at the ramp rate.
-  logic output_hold;
-  logic current_back;
+  // Phase current without the average's lag. Each phase average moves by
+  // 2^-avg_shift of its distance to the new sample, once every 16 cycles, so
+  // the total plus 2^avg_shift times its change over 16 cycles is the sum of
+  // the latest samples.
+  localparam int unsigned WINDOW_W = $clog2(ADC_SAMPLE_CYCLES);
+  localparam int unsigned LEAD_W = ITOT_W + 17;
+
+  logic [WINDOW_W-1:0] window_q;
+  itot_t window_total_q;
+  logic signed [LEAD_W-1:0] total_now;
+  logic signed [LEAD_W-1:0] total_change;
+  logic signed [LEAD_W-1:0] phase_total;
   logic [ITOT_W-1:0] hold_limit;
+  logic phases_over_q;
 
   assign hold_limit = ITOT_W'(cfg_seq_oc_limit) - ITOT_W'(cfg_seq_oc_limit >> 3);
-  assign output_hold = state_q == SEQ_RAMP && diode_q.paced && xs_q.last_low;
-  assign current_back = state_q == SEQ_RAMP &&
-      $signed({bal_all_itotal[ITOT_W-1], bal_all_itotal}) > $signed({1'b0, hold_limit});
+  assign total_now = {{(LEAD_W - ITOT_W) {bal_all_itotal[ITOT_W-1]}}, bal_all_itotal};
+  assign total_change = total_now -
+      {{(LEAD_W - ITOT_W) {window_total_q[ITOT_W-1]}}, window_total_q};
+  assign phase_total = total_now + (total_change <<< cfg_seq_avg_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      window_total_q <= '0;
+      phases_over_q <= 1'b0;
+    end else begin
+      window_q <= window_q + WINDOW_W'(1);
+      if (window_q == '1) begin
+        window_total_q <= bal_all_itotal;
+        phases_over_q <= phase_total > $signed({{(LEAD_W - ITOT_W) {1'b0}}, hold_limit});
+      end
+    end
+  end
+
+  // Every ramp holds while the last sample is below twice the power-good
+  // window, takes its last step up to the goal only from a sample that is
+  // not below the window, and steps back down while the phases carry more
+  // than 7/8 of the total overcurrent limit
+  logic output_hold;
+  logic current_back;
+  logic last_step_up;
+
+  assign last_step_up = {1'b0, ramp_ref_q} + (REF_W + 1)'(1) == {1'b0, goal_q};
+  assign output_hold = state_q == SEQ_RAMP && !diode_q.free &&
+      (xs_q.last_far || (last_step_up && xs_q.last_low));
+  assign current_back = state_q == SEQ_RAMP && !diode_q.free && phases_over_q;
+
+  // A shorted output never rises and a stuck current never falls, and either
+  // would hold the rail in RAMP, where undervoltage is masked. We count the
+  // cycles of hold and back-off since the last step toward the goal, and at
+  // 256 ramp steps' time the ramp runs free to the end of RAMP.
+  logic [STALL_W-1:0] stall_limit;
+  logic stall_done;
+
+  assign stall_limit = (cfg_seq_cfg.ramp_div == '0) ? STALL_W'(256) : {cfg_seq_cfg.ramp_div, 8'h00};
+  assign stall_done = stall_q >= stall_limit;
 
   // Ramp step
   logic running;
@@ -479,6 +579,16 @@ module tk_seq
       end else if (sample_cnt_q != CNT_DONE) begin
         sample_cnt_d = sample_cnt_q + SAMPLE_CNT_W'(1);
       end
+    end
+  end
+
+  always_comb begin
+    if (state_q != SEQ_RAMP || ramp_step || diode_q.free) begin
+      stall_d = '0;
+    end else if (output_hold || current_back) begin
+      stall_d = stall_q + STALL_W'(1);
+    end else begin
+      stall_d = stall_q;
     end
   end
 
@@ -662,20 +772,20 @@ module tk_seq
   always_comb begin
     diode_d = diode_q;
     if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
-      diode_d.paced = 1'b0;
+      diode_d.free = 1'b0;
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
     end
     if (xs_reseed) begin
-      diode_d.paced = 1'b1;
+      diode_d.free = 1'b0;
       diode_d.done = 1'b1;
       diode_d.start_mv = ramp_next;
     end
+    if (state_q == SEQ_RAMP && stall_done) begin
+      diode_d.free = 1'b1;
+    end
     if (state_q == SEQ_RAMP && track_limit && ramp_ref_q >= diode_q.start_mv) begin
       diode_d.done = 1'b1;
-    end
-    if (current_back) begin
-      diode_d.paced = 1'b1;
     end
   end
 
@@ -734,12 +844,15 @@ module tk_seq
     if (ref_step_d) begin
       xs_d.last_in  = 1'b0;
       xs_d.last_low = 1'b0;
+      xs_d.last_far = 1'b0;
     end else if (sample_valid) begin
       xs_d.last_in  = inside_window;
       xs_d.last_low = below_window;
+      xs_d.last_far = below_far;
     end else begin
       xs_d.last_in  = xs_q.last_in;
       xs_d.last_low = xs_q.last_low;
+      xs_d.last_far = xs_q.last_far;
     end
   end
 

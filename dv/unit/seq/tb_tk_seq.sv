@@ -10,6 +10,7 @@ class tk_seq_plant;
   real leak_mv;
   bit twin_on;
   real twin_mv;
+  bit shorted;
 
   function new();
     vout_mv = 0.0;
@@ -17,12 +18,16 @@ class tk_seq_plant;
     leak_mv = 0.0004;
     twin_on = 1'b0;
     twin_mv = 0.0;
+    shorted = 1'b0;
   endfunction
 
-  // A twin that owns the drive holds the output at its own reference
+  // A twin that owns the drive holds the output at its own reference, and a
+  // shorted output stays at 0 V
   function void step(logic run, logic diode_emul, int ref_mv);
     real dv;
-    if (!run && twin_on) begin
+    if (shorted) begin
+      dv = -vout_mv;
+    end else if (!run && twin_on) begin
       dv = (twin_mv - vout_mv) / tau_cycles;
     end else if (run) begin
       dv = (real'(ref_mv) - vout_mv) / tau_cycles;
@@ -111,6 +116,7 @@ module tb_tk_seq;
       .own_all_drive(own),
       .bal_all_itotal(itotal_in),
       .cfg_seq_oc_limit(13'd1440),
+      .cfg_seq_avg_shift(4'd3),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
       .adc_ref_code(adc_ref_code),
@@ -238,6 +244,31 @@ module tb_tk_seq;
     end
   end
 
+  // Balance model for the back-off tests: six phases, one sample each every 16
+  // cycles two cycles apart, averaged over 2^3 samples with 10 fractional
+  // bits, rounded to the LSB and summed, as the balance unit's total
+  localparam int unsigned BAL_PHASES = 6;
+  localparam int unsigned BAL_SHIFT = 3;
+  bit bal_model_on;
+  int bal_raw_total;
+  longint bal_average[BAL_PHASES];
+
+  always @(negedge clk) begin
+    if (rst_n && bal_model_on) begin
+      int total;
+      total = 0;
+      for (int k = 0; k < BAL_PHASES; k++) begin
+        if ((cycle + 2 * k) % ADC_SAMPLE_CYCLES == 0) begin
+          longint difference;
+          difference = longint'(bal_raw_total) * 1024 / BAL_PHASES - bal_average[k];
+          bal_average[k] += (difference + (1 << (BAL_SHIFT - 1))) >>> BAL_SHIFT;
+        end
+        total += int'((bal_average[k] + 512) >>> 10);
+      end
+      itotal_in = itot_t'(total);
+    end
+  end
+
   // Inputs as the DUT samples them at each rising edge
   cfg_seq_t s_cfg;
   cfg_seq_t s1_cfg;
@@ -271,6 +302,27 @@ module tb_tk_seq;
     s_trk_valid <= trk_valid;
     s1_trk_code <= s_trk_code;
     s_trk_code <= trk_code;
+  end
+
+  // Back-off flag: at the end of every 16-cycle window from reset, the total
+  // plus 2^avg_shift times its change since the last window end, against 7/8
+  // of the limit
+  int m_window;
+  int m_window_total;
+  bit m_over;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_window <= 0;
+      m_window_total <= 0;
+      m_over <= 1'b0;
+    end else begin
+      m_window <= (m_window + 1) % ADC_SAMPLE_CYCLES;
+      if (m_window == ADC_SAMPLE_CYCLES - 1) begin
+        m_window_total <= int'(itotal_in);
+        m_over <= int'(itotal_in) + 8 * (int'(itotal_in) - m_window_total) > 1440 - 1440 / 8;
+      end
+    end
   end
 
   // Scoreboard: pre-bias average, ramp model, power-good timing
@@ -314,11 +366,14 @@ module tb_tk_seq;
   bit m_regulate;
   bit m_last_in;
   bit m_last_low;
+  bit m_last_far;
+  int m_stall;
+  bit m_free;
   int m_sensed;
   int m_held_ref;
   bit resumed;
   bit reseeded;
-  bit m_paced;
+  int m_pin_low;
   int resume_ref;
   int takeover_reseeds;
   bit reseed_due;
@@ -351,7 +406,7 @@ module tb_tk_seq;
         bit checked;
         bit image;
         seq_state_e expected;
-        requested = s_cfg.en_pin_sel ? s_rail_en : s_cfg.sw_en;
+        requested = s_cfg.en_pin_sel ? (s_rail_en || m_pin_low < 7) : s_cfg.sw_en;
         enabled   = requested && (s_own || s_xs_ctrl.takeover);
         checked   = 1'b1;
         expected  = prev_state;
@@ -456,6 +511,7 @@ module tb_tk_seq;
           m_wait++;
         end
         m_pending = pending_next;
+        m_pin_low = s_rail_en ? 0 : (m_pin_low < 7 ? m_pin_low + 1 : 7);
       end
 
       // Reference outside RAMP, REGULATE and STOP: held while a takeover
@@ -523,10 +579,12 @@ module tb_tk_seq;
         if (ctrl.ref_step) begin
           m_last_in  = 1'b0;
           m_last_low = 1'b0;
+          m_last_far = 1'b0;
         end else if (s_err.valid) begin
           m_last_in = 2 * int'(s_err.err) <= int'(s_cfg.pg_window_mv) &&
               2 * int'(s_err.err) >= -int'(s_cfg.pg_window_mv);
           m_last_low = 2 * int'(s_err.err) > int'(s_cfg.pg_window_mv) && int'(s_err.err) != 255;
+          m_last_far = int'(s_err.err) > int'(s_cfg.pg_window_mv) && int'(s_err.err) != 255;
         end
         if (s_err.valid && m_pending) begin
           m_sensed = m_held_ref - 2 * int'(s_err.err);
@@ -584,7 +642,8 @@ module tb_tk_seq;
         model_ref = exp_vout;
         model_start = exp_vout;
         model_diode_done = 1'b0;
-        m_paced = 1'b0;
+        m_free = 1'b0;
+        m_stall = 0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -621,7 +680,8 @@ module tb_tk_seq;
         model_ref = resume_ref;
         model_start = resume_ref;
         model_diode_done = 1'b1;
-        m_paced = 1'b1;
+        m_free = 1'b0;
+        m_stall = 0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
         end
@@ -643,6 +703,7 @@ module tb_tk_seq;
         int expected;
         int rate;
         int goal;
+        bit free_next;
         expected = model_ref;
         if (int'(adc_ref_code) != expected) begin
           fail($sformatf(
@@ -672,28 +733,33 @@ module tb_tk_seq;
         goal = (ctrl.state == SEQ_STOP) ? 0 : goal_of(int'(s_cfg.target_mv), s_cfg.margin);
         expect_regulate = ctrl.state == SEQ_RAMP && model_ref == goal;
         rate = (cfg.ramp_div == 0) ? 1 : int'(cfg.ramp_div);
-        if (ctrl.state == SEQ_RAMP && int'(itotal_in) > 1440 - 1440 / 8) begin
-          // Above 7/8 of the total current limit the ramp steps back down, and
-          // the output paces it from then on
-          m_paced = 1'b1;
+        free_next = m_free || m_stall >= 256 * rate;
+        if (ctrl.state == SEQ_RAMP && m_over && !m_free) begin
+          // Above 7/8 of the total current limit the ramp steps back down
+          m_stall++;
           if (model_div < rate - 1) begin
             model_div++;
           end else if (model_ref > 0) begin
             model_ref--;
             model_div = 0;
           end
-        end else if (ctrl.state == SEQ_RAMP && m_paced && m_last_low) begin
+        end else if (ctrl.state == SEQ_RAMP && !m_free &&
+                     (m_last_far || (model_ref + 1 == goal && m_last_low))) begin
+          m_stall++;
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
             model_ref += (model_ref < goal) ? 1 : -1;
             model_div = 0;
+            m_stall = 0;
           end else begin
             model_div++;
           end
         end else begin
           model_div = 0;
         end
+        if (ctrl.state != SEQ_RAMP || m_free) m_stall = 0;
+        if (ctrl.state == SEQ_RAMP) m_free = free_next;
         model_limit_next = 1'b0;
         if (cfg.track_en && s_trk_valid && int'(s_trk_code) < model_ref) begin
           model_limit_next = ctrl.state == SEQ_RAMP && expected >= model_start;
@@ -755,6 +821,9 @@ module tb_tk_seq;
     cfg.target_mv = 10'd800;
     cfg.ramp_div = 16'd100;
     itotal_in = '0;
+    bal_model_on = 1'b0;
+    bal_raw_total = 0;
+    foreach (bal_average[k]) bal_average[k] = 0;
     cfg.pg_window_mv = 8'd24;
     cfg.pg_delay_us = 16'd20;
     cfg.vin_recip = 16'd40265;
@@ -776,6 +845,8 @@ module tb_tk_seq;
     model_start = 0;
     model_diode_done = 1'b0;
     model_limit_next = 1'b0;
+    m_free = 1'b0;
+    m_stall = 0;
     prev_state = SEQ_OFF;
     prev_ref = 0;
     xs_adopt = 1'b0;
@@ -789,8 +860,9 @@ module tb_tk_seq;
     m_regulate = 1'b0;
     m_last_in = 1'b0;
     m_last_low = 1'b0;
+    m_last_far = 1'b0;
     m_sensed = 0;
-    m_paced = 1'b0;
+    m_pin_low = 7;
     reseeded = 1'b0;
     reseed_due = 1'b0;
     m_wait = 0;
@@ -907,37 +979,40 @@ module tb_tk_seq;
     rise_mv = int'(adc_ref_code) - start_mv;
   endtask
 
-  // A start at 8 mV/us behind an output that lags by 40 mV. The ramp runs at
-  // its rate until the total passes 7/8 of the limit, steps back while it is
-  // there, and is then paced by the output to the end of RAMP.
+  // A start at 8 mV/us behind an output that would lag by 90 mV. The output
+  // paces the ramp from its start, the ramp steps back while the total is
+  // above 7/8 of the limit, and REGULATE is entered from a sample inside the
+  // window.
   task automatic test_start_under_load();
     int rise;
     int ref_before;
     real lag;
     cfg.ramp_div = 16'd10;
+    plant.tau_cycles = 900.0;
     start_rail_held(0.0);
     wait_cycles(2000);
 
+    // The hold starts at twice the 24 mV window, and the lag may pass that by
+    // the converter's step and delay and one ramp step
     ramp_advance(1000, rise, lag);
-    if (rise < 99 || lag < 30.0) begin
-      fail($sformatf("unpaced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
+    if (rise > 80 || rise < 20 || lag > 58.0) begin
+      fail($sformatf("paced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
                      rise, lag));
     end
 
+    // The back-off acts from the end of the next 16-cycle window
     ref_before = int'(adc_ref_code);
     itotal_in = itot_t'(1261);
-    wait_cycles(20 * int'(cfg.ramp_div));
+    wait_cycles(20 * int'(cfg.ramp_div) + 2 * ADC_SAMPLE_CYCLES);
     if (int'(adc_ref_code) > ref_before - 19) begin
       fail($sformatf("ramp at %0d mV with the current above the threshold, %0d mV before",
                      adc_ref_code, ref_before));
     end
     itotal_in = '0;
 
-    // The window is 24 mV, and the lag may pass it by one step and the
-    // converter's delay
     wait_cycles(1000);
     ramp_advance(1000, rise, lag);
-    if (rise > 80 || rise < 20 || lag > 30.0) begin
+    if (rise > 80 || rise < 20 || lag > 58.0) begin
       fail($sformatf("paced ramp rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
                      rise, lag));
     end
@@ -949,16 +1024,174 @@ module tb_tk_seq;
     if (!pgood) fail("pgood low after a paced start");
     leave_to_off();
 
-    // The next start is not paced until its own back-off
+    // The next start is paced as well, with no back-off before it
     start_rail_held(0.0);
     wait_cycles(2000);
     ramp_advance(1000, rise, lag);
-    if (rise < 99) fail($sformatf("second start rose %0d mV in 1000 cycles", rise));
+    if (rise > 80 || lag > 58.0) begin
+      fail($sformatf("second start rose %0d mV in 1000 cycles with the output up to %0.1f mV behind",
+                     rise, lag));
+    end
     wait_state(SEQ_REGULATE, 200_000);
     leave_to_off();
   endtask
 
-  // Hiccup restart: both ref_step pulses again, first sample seeded
+  // A light start behind an output that trails the reference by about 90 mV
+  // at 8 mV/us and 56 mV at 5 mV/us, as when the integrator carries the
+  // up-ramp. With no current near the limit the ramp must still wait for the
+  // output from its first step, staying within twice the window and the
+  // converter's step and delay, and enter REGULATE from a sample inside the
+  // window.
+  task automatic test_start_lag();
+    int rates[2] = '{10, 16};
+    plant.tau_cycles = 900.0;
+    foreach (rates[i]) begin
+      real lag;
+      cfg.ramp_div = 16'(rates[i]);
+      start_rail_held(0.0);
+      lag = 0.0;
+      while (ctrl.state == SEQ_RAMP) begin
+        @(negedge clk);
+        if (real'(adc_ref_code) - plant.vout_mv > lag) lag = real'(adc_ref_code) - plant.vout_mv;
+      end
+      if (ctrl.state != SEQ_REGULATE) fail($sformatf("RAMP left for %s", ctrl.state.name()));
+      $display("ramp_div %0d: reference at most %0.1f mV ahead, REGULATE entered at %0.1f mV",
+               rates[i], lag, plant.vout_mv);
+      if (lag > 58.0) begin
+        fail($sformatf("ramp_div %0d: reference up to %0.1f mV ahead of the output in RAMP",
+                       rates[i], lag));
+      end
+      if (plant.vout_mv < 800.0 - 30.0) begin
+        fail($sformatf("ramp_div %0d: REGULATE entered with the output at %0.1f mV", rates[i],
+                       plant.vout_mv));
+      end
+      wait_cycles(20 * CLK_PER_US + 2000);
+      if (!pgood) fail($sformatf("ramp_div %0d: pgood low after the start", rates[i]));
+      leave_to_off();
+    end
+  endtask
+
+  // Back-off on the phase currents themselves. The total rises at 1 LSB per
+  // cycle from 40 A, and the balance average lags it by 128 cycles, so the
+  // first step back must come within two windows and one ramp step of the
+  // moment the phases pass 63 A, long before the average does. It may come a
+  // little earlier, by the rounding of the averages.
+  task automatic test_backoff_lead();
+    longint crossed;
+    longint stepped;
+    int highest;
+    cfg.ramp_div = 16'd20;
+    start_rail_held(400.0);
+    bal_raw_total = 800;
+    bal_model_on = 1'b1;
+
+    // Steady 40 A: the ramp rises without a step back
+    highest = int'(adc_ref_code);
+    repeat (2000) begin
+      @(negedge clk);
+      if (int'(adc_ref_code) < highest) fail($sformatf("step back at 40 A, ramp at %0d", adc_ref_code));
+      if (int'(adc_ref_code) > highest) highest = int'(adc_ref_code);
+    end
+
+    crossed = 0;
+    stepped = 0;
+    while (stepped == 0 && bal_raw_total < 1600) begin
+      @(negedge clk);
+      bal_raw_total++;
+      if (crossed == 0 && bal_raw_total > 1260) crossed = cycle;
+      if (int'(adc_ref_code) < highest) stepped = cycle;
+      if (int'(adc_ref_code) > highest) highest = int'(adc_ref_code);
+    end
+    if (stepped == 0) begin
+      fail("no step back with the phases at 80 A");
+    end else if (crossed == 0) begin
+      // Each rounded average can move the sum by 2^3 + 1 LSB
+      if (bal_raw_total <= 1260 - 9 * BAL_PHASES) begin
+        fail($sformatf("step back with the phases at %0d LSB", bal_raw_total));
+      end else begin
+        $display("first step back with the phases at %0d LSB", bal_raw_total);
+      end
+    end else if (stepped - crossed > 2 * ADC_SAMPLE_CYCLES + int'(cfg.ramp_div) + 8) begin
+      fail($sformatf("first step back %0d cycles after the phases passed 63 A (average %0d A)",
+                     stepped - crossed, int'(itotal_in) / 20));
+    end else begin
+      $display("first step back %0d cycles after the phases passed 63 A", stepped - crossed);
+    end
+    bal_raw_total = 800;
+    wait_cycles(2000);
+    bal_model_on = 1'b0;
+    itotal_in = '0;
+    wait_state(SEQ_REGULATE, 200_000);
+    leave_to_off();
+  endtask
+
+  // Enable pin: lows of one to seven cycles leave a regulating rail alone, and
+  // the eighth low cycle in a row starts the soft stop
+  task automatic test_pin_low_time();
+    bit pgood_dropped;
+    cfg.en_pin_sel = 1'b1;
+    rail_en = 1'b1;
+    plant.vout_mv = 0.0;
+    wait_state(SEQ_PREBIAS, 10);
+    wait_state(SEQ_REGULATE, 200_000);
+    wait_cycles(20 * CLK_PER_US + 2000);
+    if (!pgood) fail("pgood low before the glitches");
+    pgood_dropped = 1'b0;
+    for (int length = 1; length <= 7; length++) begin
+      rail_en = 1'b0;
+      repeat (length) begin
+        @(negedge clk);
+        if (!pgood) pgood_dropped = 1'b1;
+      end
+      rail_en = 1'b1;
+      repeat (50) begin
+        @(negedge clk);
+        if (!pgood) pgood_dropped = 1'b1;
+      end
+      if (ctrl.state != SEQ_REGULATE) begin
+        fail($sformatf("a low of %0d cycles on the pin left REGULATE for %s", length,
+                       ctrl.state.name()));
+        return;
+      end
+    end
+    if (pgood_dropped) fail("pgood dropped on a short low of the pin");
+    rail_en = 1'b0;
+    wait_cycles(7);
+    if (ctrl.state != SEQ_REGULATE) fail("STOP before the eighth low cycle");
+    wait_cycles(1);
+    if (ctrl.state != SEQ_STOP) fail($sformatf("%s after eight low cycles", ctrl.state.name()));
+    wait_state(SEQ_OFF, 200_000);
+  endtask
+
+  // A start into a shorted output holds the ramp, and one whose phases stay
+  // above the back-off threshold backs it off to 0 mV. Neither may keep the
+  // rail in RAMP, where undervoltage is masked: after 256 ramp steps' time
+  // without a step toward the goal the ramp runs to the goal at its rate.
+  task automatic test_start_stall();
+    longint started;
+    cfg.ramp_div = 16'd10;
+    plant.shorted = 1'b1;
+    start_rail_held(0.0);
+    started = cycle;
+    wait_state(SEQ_REGULATE, 256 * 10 + 1000 * 10 + 4000);
+    if (ctrl.state == SEQ_REGULATE) begin
+      $display("shorted start: REGULATE %0d cycles after the ramp start", cycle - started);
+    end
+    leave_to_off();
+    plant.shorted = 1'b0;
+
+    start_rail_held(0.0);
+    wait_cycles(3000);
+    itotal_in = itot_t'(1261);
+    started = cycle;
+    wait_state(SEQ_REGULATE, 300 * 10 + 256 * 10 + 1000 * 10 + 4000);
+    if (ctrl.state == SEQ_REGULATE) begin
+      $display("start over the current threshold: REGULATE %0d cycles later", cycle - started);
+    end
+    itotal_in = '0;
+    leave_to_off();
+  endtask
+
   task automatic test_reseed();
     int steps;
     start_rail(0.0);
@@ -1275,8 +1508,10 @@ module tb_tk_seq;
     wait_cycles(2);
     if (ctrl.state != SEQ_STANDBY) fail("lost drive did not enter STANDBY at once");
     rail_en = 1'b0;
-    wait_cycles(2);
-    if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF");
+    wait_cycles(7);
+    if (ctrl.state != SEQ_STANDBY) fail("STANDBY left before the eighth low cycle");
+    wait_cycles(1);
+    if (ctrl.state != SEQ_OFF) fail("STANDBY did not return to OFF after eight low cycles");
   endtask
 
   int seeds_seen;
@@ -1518,6 +1753,11 @@ module tb_tk_seq;
     if (inject) release dut.u_diode_reg.copy0_q;
     @(negedge clk);
     if (inject && !tmr_err) fail("no disagreement flagged for the diode emulation state");
+    if (inject) force dut.u_stall_reg.copy1_q = '1;
+    #1;
+    if (inject) release dut.u_stall_reg.copy1_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the stall count");
 
     // Power-good timer
     wait_state(SEQ_REGULATE, 200_000);
@@ -1535,6 +1775,11 @@ module tb_tk_seq;
     #1;
     if (inject) release dut.u_hiccup_reg.copy1_q;
     @(negedge clk);
+    if (inject) force dut.u_pin_reg.copy0_q = 3'd0;
+    #1;
+    if (inject) release dut.u_pin_reg.copy0_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the pin low count");
     if (inject) force dut.u_xs_reg.copy2_q = 3'b111;
     #1;
     if (inject) release dut.u_xs_reg.copy2_q;
@@ -1780,7 +2025,7 @@ module tb_tk_seq;
 
     ref_before = int'(adc_ref_code);
     itotal_in = itot_t'(3000);
-    wait_cycles(20 * int'(cfg.ramp_div));
+    wait_cycles(20 * int'(cfg.ramp_div) + 2 * ADC_SAMPLE_CYCLES);
     if (int'(adc_ref_code) > ref_before - 19) begin
       fail($sformatf("ramp at %0d mV with a total of 3000, %0d mV before", adc_ref_code,
                      ref_before));
@@ -1829,7 +2074,7 @@ module tb_tk_seq;
       measured_ramp_700();
       ref_before = int'(adc_ref_code);
       itotal_in = itot_t'(1261);
-      wait_cycles(20 * int'(cfg.ramp_div));
+      wait_cycles(20 * int'(cfg.ramp_div) + 2 * ADC_SAMPLE_CYCLES);
       if (int'(adc_ref_code) > ref_before - 19) begin
         fail($sformatf("ramp at %0d mV with the current above the limit, %0d mV before", adc_ref_code,
                        ref_before));
@@ -1979,6 +2224,10 @@ module tb_tk_seq;
       "prebias_860": test_prebias_860();
       "start_under_load": test_start_under_load();
       "reseed": test_reseed();
+      "start_lag": test_start_lag();
+      "start_stall": test_start_stall();
+      "backoff_lead": test_backoff_lead();
+      "pin_low_time": test_pin_low_time();
       "tracking": test_tracking();
       "prebias_round": test_prebias_round();
       "prebias_inflight": test_prebias_inflight();
