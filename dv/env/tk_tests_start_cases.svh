@@ -239,7 +239,7 @@ class tk_test_pin_glitch extends tk_start_case;
     wait_pgood(2000.0, took_us);
     env.plant.set_load(2.0 * active_count, 10.0);
     measure_regulation("before_glitch", 100.0, 50.0, 0.01);
-    target_mv = int'(target_v * 1000.0 + 0.5);
+    target_mv = int'(target_v * 1000.0);
 
     // Low for exactly one rising edge
     env.wait_cycles($urandom_range(ADC_SAMPLE_CYCLES - 1, 0));
