@@ -56,6 +56,9 @@ REF_MARGIN = 16
 BOUND_FRACTION = 0.999
 BOUND_MAX = 2.0
 
+# Phase counts on which each bank's margins are printed
+MARGIN_PHASES = (1, 2, 3, 4, 6)
+
 BANKS = [
     # name, phases, zero, pole 1, pole 2, crossover
     ("bank0", 6, 12e3, 250e3, 1e6, 50e3),
@@ -92,9 +95,47 @@ def design(name, phases, f_zero, f_pole1, f_pole2, f_cross):
     a = a / a[0]
     poles = [(2 * FS - w) / (2 * FS + w) for w in (w_pole1, w_pole2)]
     bank = dict(name=name, phases=phases, f_zero=f_zero, f_pole1=f_pole1, f_pole2=f_pole2,
-                f_cross=f_cross, margin=margin, b=b, a=a)
+                f_cross=f_cross, margin=margin, gain=gain, b=b, a=a)
     bank.update(to_parallel(b, a, poles))
     return bank
+
+
+def loop_margins(bank, phases):
+    """Crossover, phase margin and gain margin of the continuous loop on a phase count."""
+    w_zero = 2 * np.pi * bank["f_zero"]
+    w_pole1 = 2 * np.pi * bank["f_pole1"]
+    w_pole2 = 2 * np.pi * bank["f_pole2"]
+    num = np.polymul([1 / w_zero, 1], [1 / w_zero, 1])
+    den = np.polymul([1, 0], np.polymul([1 / w_pole1, 1], [1 / w_pole2, 1]))
+    plant_num, plant_den = plant(phases)
+    w = 2 * np.pi * np.logspace(2, 6.5, 20000)
+    _, comp = signal.freqs(bank["gain"] * num, den, w)
+    _, conv = signal.freqs(plant_num, plant_den, w)
+    loop = comp * conv * np.exp(-1j * w * LOOP_DELAY)
+    magnitude = np.abs(loop)
+    phase = np.unwrap(np.angle(loop))
+    cross = np.nonzero((magnitude[:-1] >= 1) & (magnitude[1:] < 1))[0]
+    flip = np.nonzero((phase[:-1] > -np.pi) & (phase[1:] <= -np.pi))[0]
+    if cross.size != 1 or flip.size == 0:
+        raise SystemExit(f"{bank['name']}: no single crossover on {phases} phases")
+    f_cross = w[cross[0]] / (2 * np.pi)
+    margin = 180 + np.degrees(phase[cross[0]])
+    gain_margin = -20 * np.log10(magnitude[flip[0]])
+    return f_cross, margin, gain_margin
+
+
+def noise_gain(bank):
+    """RMS duty response to one ADC LSB of white noise, without the integrator.
+
+    Every channel latches the duty word at its own point of the period, so the
+    sample-to-sample movement of the word that ADC flicker causes spreads the
+    phase currents. The integrator moves too slowly to matter and is left out.
+    """
+    n = np.arange(400)
+    impulse = np.zeros(n.size)
+    impulse[0] = 1
+    h = signal.lfilter(bank["b"], bank["a"], impulse)
+    return float(np.sqrt(np.sum((h - bank["ki"] * (n >= 1)) ** 2)))
 
 
 def to_parallel(b, a, poles):
@@ -403,6 +444,11 @@ def main():
         print(f"  d {bank['d']:.6f} ki {bank['ki']:.6f} p1 {bank['p1']:.6f} r1 {bank['r1']:.6f} "
               f"p2 {bank['p2']:.6f} r2 {bank['r2']:.6f} cascade {bank['cascade']} "
               f"fit {bank['fit_error']:.1e}")
+        print(f"  duty noise gain {noise_gain(bank):.1f} duty LSB rms per ADC LSB rms")
+        for count in MARGIN_PHASES:
+            f_loop, margin, gain_margin = loop_margins(bank, count)
+            print(f"  on {count} phase{'s' if count > 1 else ''}: crossover {f_loop / 1e3:.1f} kHz, "
+                  f"phase margin {margin:.1f} deg, gain margin {gain_margin:.1f} dB")
         groups = make_vectors(bank, rng)
         if not args.no_sweep:
             rows = sweep_bank(bank, groups)

@@ -321,13 +321,43 @@ def write_prediction(path, bank_index, results):
     return nominal, undershoot_tol, settle_tol
 
 
+def phase_count_runs(bank_index, counts):
+    """The step at 2 A to 6 A per phase on each phase count, averaged and fully quantized.
+
+    A run that is still outside 800 mV +-1 % at its end counts as unstable.
+    """
+    b, a = design_bank(*BANK_DESIGN[bank_index])
+    b_words, a_words = reset_word_tf(bank_index)
+    stable = True
+    for phases in counts:
+        plant = Plant(phases=phases, r_phase=[testbench_resistance(k) for k in range(phases)])
+        step = Step(i_start=2.0 * phases, i_end=6.0 * phases, t_end=300e-6)
+        for name, (num, den), quantize in (("averaged", (b, a), ()),
+                                           ("coefficient words, DPWM counts", (b_words, a_words),
+                                            ("dpwm",))):
+            result = simulate(DoubleComp(num, den), plant, step, quantize=quantize)
+            settled = math.isfinite(result.settle_us)
+            stable = stable and settled
+            label = f"{phases} phase" + ("s" if phases > 1 else "")
+            print(f"bank {bank_index}, {label}, {2 * phases} A to {6 * phases} A, {name:31s} "
+                  f"undershoot {result.undershoot_mv:6.2f} mV  overshoot {result.overshoot_mv:6.2f} mV  "
+                  f"settling {result.settle_us:6.2f} us{'' if settled else '  NOT SETTLED'}")
+    print("settles on every phase count" if stable else "does NOT settle on every phase count")
+    return 0 if stable else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     root = pathlib.Path(__file__).resolve().parents[2]
     parser.add_argument("--out", type=pathlib.Path,
                         default=root / "dv/tests/cases/closed_loop_prediction.txt")
     parser.add_argument("--bank", type=int, default=0)
+    parser.add_argument("--phase-counts", type=int, nargs="+", default=None,
+                        help="run the per-phase step on these phase counts instead of the prediction")
     args = parser.parse_args()
+
+    if args.phase_counts:
+        return phase_count_runs(args.bank, args.phase_counts)
 
     b, a = design_bank(*BANK_DESIGN[args.bank])
     plant = Plant()
