@@ -44,7 +44,7 @@ the 8-cycle path and the modulator.
      - Poles
      - Crossover
      - Phase margin
-   * - 0 (reset active)
+   * - 0
      - 6
      - 12 kHz, double
      - 250 kHz, 1 MHz
@@ -56,6 +56,121 @@ the 8-cycle path and the modulator.
      - 400 kHz, double
      - 30 kHz
      - 51.2 deg
+
+Bank 0 is the large build's reset bank and bank 1 the small build's
+(``CTRL.bank_sel`` resets to 0 and 1).
+
+Phase counts
+~~~~~~~~~~~~
+
+The plant gain above the LC resonance is proportional to the number of
+switching phases, because the phase inductors are in parallel, so a bank
+crosses over lower on fewer phases and higher on more. The small build runs
+on four phases while its spare joins after a retirement, and either build
+can drop to one phase after retirements, shedding or a host setting of
+``PHASE``. The sweep therefore prints each bank's margins on one to four
+phases and on six, with the plant and delay of the design.
+
+.. list-table:: Continuous loop margins (``make sweep``)
+   :header-rows: 1
+
+   * - Bank
+     - Phases
+     - Crossover
+     - Phase margin
+     - Gain margin
+   * - 0
+     - 1
+     - 14.7 kHz
+     - 15.5 deg
+     - 30.6 dB
+   * - 0
+     - 2
+     - 22.2 kHz
+     - 29.9 deg
+     - 24.6 dB
+   * - 0
+     - 3
+     - 29.3 kHz
+     - 37.0 deg
+     - 21.1 dB
+   * - 0
+     - 4
+     - 36.3 kHz
+     - 40.7 deg
+     - 18.6 dB
+   * - 0
+     - 6
+     - 50.0 kHz
+     - 42.8 deg
+     - 15.0 dB
+   * - 1
+     - 1
+     - 13.7 kHz
+     - 35.0 deg
+     - 29.2 dB
+   * - 1
+     - 2
+     - 21.9 kHz
+     - 46.9 deg
+     - 23.1 dB
+   * - 1
+     - 3
+     - 30.0 kHz
+     - 51.2 deg
+     - 19.6 dB
+   * - 1
+     - 4
+     - 38.0 kHz
+     - 52.4 deg
+     - 17.1 dB
+
+Note that bank 0 keeps only 15.5 deg on one phase and 29.9 deg on two, so
+the large build is poorly damped once it runs on fewer than three phases.
+
+The sweep also prints a duty noise gain, the RMS of the compensator's impulse
+response without the integrator, in duty LSB per ADC LSB. Every channel
+latches the duty word at its own point of the period, so the word's jumps on
+a flicker of the ADC code spread the phase currents (see the balance sizing
+document, Cause of the spread after a swap). Bank 0 has 30.3 and bank 1
+29.8. Raising a bank's crossover by its gain alone raises this figure by the
+same factor, and lowering the poles to hold it down lowers the gain margin.
+
+As a check in the time domain, the closed-loop model (``python3
+dv/model/closed_loop.py --bank 1 --phase-counts 1 2 3 4``) runs a load step
+from 2 A to 6 A per phase in 1 us on each phase count, with the testbench
+plant's per-phase resistance and the real sample and turn-on timing, once in
+double precision and once with the coefficient words and whole DPWM counts
+with dither. The script fails if a run is still outside 800 mV +-1 % at its
+end.
+
+.. list-table:: Bank 1 in the closed-loop model, 2 A to 6 A per phase in 1 us
+   :header-rows: 1
+
+   * - Phases
+     - Undershoot
+     - Overshoot after the dip
+     - Settling to +-1 %
+   * - 1
+     - 12.27 mV (11.41 mV)
+     - 7.36 mV (7.54 mV)
+     - 26.5 us (23.4 us)
+   * - 2
+     - 16.19 mV (16.92 mV)
+     - 5.66 mV (6.45 mV)
+     - 20.5 us (21.4 us)
+   * - 3
+     - 20.23 mV (20.23 mV)
+     - 4.90 mV (5.16 mV)
+     - 17.0 us (17.0 us)
+   * - 4
+     - 23.29 mV (22.41 mV)
+     - 3.52 mV (3.73 mV)
+     - 14.1 us (14.2 us)
+
+The figures in parentheses are the quantized runs. Every run settles. The
+model leaves out the transient path, which answers the first microseconds of
+a large step in the RTL.
 
 After the transform the filter is split into the parallel form. The poles
 are known exactly from the transform, so the sweep fits d, ki, r1 and r2 to
