@@ -554,8 +554,8 @@ A spare that joins a running rail starts switching in diode emulation with
 its duty limited to ``join_duty`` (``pm_dpwm_ctrl``), which ramps from the
 pre-bias duty to the common duty. At the decision that makes a channel
 JOINING, ``join_duty`` is set to the pre-bias duty. At every later decision
-that starts with a channel JOINING it rises by ``join_rate``, saturating at
-4095. We do not step it at the decision that starts it, so the first period
+that starts with a channel JOINING it rises by ``join_rate`` (0 counts as
+1, so the ramp always ends), saturating at 4095. We do not step it at the decision that starts it, so the first period
 in which the channel switches uses the pre-bias duty itself, which is the
 duty that keeps its current near zero. The channel becomes ACTIVE at the
 first decision whose tick cycle sees ``join_duty`` at or above the common

@@ -1261,7 +1261,7 @@ Spare join.
    * - ``join_rate``
      - [7:0]
      - 8
-     - Duty ramp of a joining spare, duty LSB per period
+     - Duty ramp of a joining spare, duty LSB per period (0 counts as 1)
 
 BAL (shadow 0x07C, active 0x17C)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

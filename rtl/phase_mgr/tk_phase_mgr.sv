@@ -610,6 +610,11 @@ module tk_phase_mgr
     exhausted_event = wake_due && (wake_pick == '0);
   end
 
+  // A join rate of 0 would hold the ramp at the pre-bias duty for ever
+  duty_t join_step;
+
+  assign join_step = (cfg_pm_cfg.join_rate == '0) ? duty_t'(1) : duty_t'(cfg_pm_cfg.join_rate);
+
   // Next state
   logic skip_exit;
   logic skip_preload;
@@ -736,8 +741,8 @@ module tk_phase_mgr
 
         // Join ramp
         if (any_joining_q) begin
-          join_duty_next = (32'(join_duty_q) + 32'(cfg_pm_cfg.join_rate) > 32'(duty_t'('1))) ?
-              duty_t'('1) : join_duty_q + duty_t'(cfg_pm_cfg.join_rate);
+          join_duty_next = (32'(join_duty_q) + 32'(join_step) > 32'(duty_t'('1))) ?
+              duty_t'('1) : join_duty_q + join_step;
         end
       end
 

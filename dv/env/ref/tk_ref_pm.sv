@@ -434,7 +434,7 @@ class tk_ref_pm #(
           end
         end
       end
-      join_duty = join_duty + in.cfg.join_rate;
+      join_duty = join_duty + ((in.cfg.join_rate == 0) ? 1 : in.cfg.join_rate);
       if (join_duty > DUTY_MAX) join_duty = DUTY_MAX;
     end
     if (started_join) join_duty = prebias;

@@ -447,6 +447,49 @@ module tb_phase_mgr;
     if (dpwm_ctrl.join_valid) fail("join_valid high after the join");
   endtask
 
+  // A join rate of 0 ramps by 1 duty LSB per decision and the join ends
+  task automatic test_join_rate_zero();
+    int unsigned spare_ch;
+    int unsigned fault_ch;
+    int unsigned start;
+    int unsigned common;
+    int unsigned done_at;
+
+    cfg.join_rate = 8'd0;
+    start_rail();
+    run_rail();
+    spare_ch = cfg.active_count;
+    fault_ch = 1;
+    bal_fault[fault_ch] = 1'b1;
+    step();
+    bal_fault = '0;
+    step();
+    expect_role("spare wakes", spare_ch, ROLE_WAKING);
+
+    start  = prebias_duty(800, 100, cfg.vin_recip);
+    common = start + 5;
+    send_sample(100, common);
+    wait (ready[spare_ch] === 1'b1);
+    wait_tick();
+    expect_role("spare joins", spare_ch, ROLE_JOINING);
+    if (dpwm_ctrl.join_duty !== duty_t'(start))
+      fail($sformatf("join ramp starts at %0d, expected %0d", dpwm_ctrl.join_duty, start));
+
+    done_at = join_decisions(start, 1, common);
+    for (int unsigned k = 1; k <= done_at; k++) begin
+      wait_tick();
+      if (k < done_at) begin
+        expect_role("ramping", spare_ch, ROLE_JOINING);
+        if (dpwm_ctrl.join_duty !== duty_t'(start + k)) begin
+          fail($sformatf("join duty %0d after %0d decisions, expected %0d", dpwm_ctrl.join_duty, k,
+                         start + k));
+        end
+      end
+    end
+    expect_role("join done", spare_ch, ROLE_ACTIVE);
+    if (dpwm_ctrl.join_valid) fail("join_valid high after the join");
+  endtask
+
   task automatic test_retire_waking_joining();
     int unsigned n_before;
     int unsigned first_spare;
@@ -1744,6 +1787,7 @@ module tb_phase_mgr;
     case (test_name)
       "init": test_init();
       "retire_running": test_retire_running();
+      "join_rate_zero": test_join_rate_zero();
       "retire_waking_joining": test_retire_waking_joining();
       "two_faults": test_two_faults();
       "nmax": test_nmax();
