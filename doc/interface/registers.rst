@@ -1020,7 +1020,9 @@ ADC sample filter.
    * - ``settle_samples``
      - [19:16]
      - 3
-     - Samples discarded after a reference step
+     - Samples discarded after a reference step. A sample converted against
+       the old reference is always discarded and counts as one of them, so
+       with 0 the first sample converted after the step becomes the seed
    * - ``spike_max``
      - [15:12]
      - 2

@@ -241,15 +241,16 @@ Capture and spike filter
 In cycle 1 the filter decides, and at the end of cycle 1 it writes
 ``vloop_all_err_s2``, which is therefore valid in cycle 2 for exactly one
 cycle. The filter keeps the last accepted value L (s9), the count of
-consecutive replaced samples S (4 bits), a settle count T (4 bits) and a seed
-flag P. All four are 0 after reset.
+consecutive replaced samples S (4 bits), a settle count T (4 bits), a stale
+count C (5 bits) and a seed flag P. All five are 0 after reset.
 
 For a sample s in cycle 1 the rules apply in this order:
 
 #. If ``seq_all_ctrl.ref_step`` is high in that cycle, the sample is
    discarded (``valid`` = 0) and T and P are loaded as in the next
    paragraph. This sample does not count as a settle sample.
-#. Else, if T > 0, the sample is discarded and T decrements.
+#. Else, if T > 0 or C > 0, the sample is discarded, and T decrements if
+   it is above 0.
 #. Else, if P = 1, the sample is accepted without a spike test as the seed:
    ``err`` = s, ``seed`` = 1, L = s, S = 0, P = 0.
 #. Else, if ``|s - L| > spike_thr`` and ``S < spike_max``, the sample is
@@ -259,12 +260,23 @@ For a sample s in cycle 1 the rules apply in this order:
 ``|s - L|`` is taken on 10 bits and compared unsigned with the 9-bit
 ``spike_thr``. With ``spike_max`` = 0 no sample is ever replaced.
 
-A ``ref_step`` pulse in any cycle loads T = ``settle_samples`` and P = 1 at
-the end of that cycle, whether or not a sample is in cycle 1. So with the
-reset value of 3, the three samples after the step are discarded and the
-fourth becomes the seed. Discarded samples reach nothing downstream, so the
-compensator does not move until the seed arrives, and the seed itself is a
-normal sample for the compensator.
+A ``ref_step`` pulse in any cycle loads T = ``settle_samples``, C = 16 and
+P = 1 at the end of that cycle, whether or not a sample is in cycle 1. In
+every later cycle without a ``ref_step``, C decrements while it is above 0.
+So with the reset value of 3, the three samples after the step are
+discarded and the fourth becomes the seed. Discarded samples reach nothing
+downstream, so the compensator does not move until the seed arrives, and the
+seed itself is a normal sample for the compensator.
+
+The stale count is there because the converter samples 16 cycles before it
+delivers (see the window ADC in the interface part), so a sample that reaches
+cycle 1 within 16 cycles after ``ref_step`` was converted against the old
+``adc_ref_code``. No sample converted before a reference step reaches the
+loop or protection, whatever ``settle_samples`` is, and this holds for every
+``ref_step`` (the ramp start from pre-bias, a falling tracking input and the
+moves of the standby's reference). With ``settle_samples`` = 0, for example,
+a step in cycle t discards a sample in cycle 1 at t + 5, and the next one at
+t + 21 becomes the seed.
 
 AVP and the error e[n]
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -246,6 +246,7 @@ class tk_model_check #(
     // Spike filter in cycle 1, or a reference step without a sample there
     if (samples.exists(c - 1)) samples[c-1].filtered = comp.filter(samples[c-1].value, o.ref_step, o.cfg);
     else if (o.ref_step) comp.step_reference(o.cfg);
+    comp.end_cycle();
 
     // e[n] with the AVP correction of cycle 2
     if (samples.exists(c - 2) && samples[c-2].filtered.valid)

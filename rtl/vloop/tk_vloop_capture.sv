@@ -2,8 +2,9 @@
 //
 // The sample is registered in cycle 1 and judged against the last accepted
 // value. A step larger than the threshold is replaced by the last accepted
-// value for at most spike_max samples in a row. After a reference step the
-// next settle_samples samples are discarded and the one after them seeds the
+// value for at most spike_max samples in a row. After a reference step every
+// sample converted against the old reference is discarded, the next
+// settle_samples samples are discarded too, and the one after them seeds the
 // filter without a spike test.
 module tk_vloop_capture
   import tk_pkg::*;
@@ -22,6 +23,7 @@ module tk_vloop_capture
 
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned DIFF_W = ADC_W + 1;
+  localparam int unsigned STALE_W = $clog2(ADC_SAMPLE_CYCLES + 1);
 
   // Sample register
   logic sample_valid_q;
@@ -53,7 +55,10 @@ module tk_vloop_capture
   logic seed_pending;
   logic seed_pending_next;
   logic seed_pending_en;
-  logic [2:0] vote_err;
+  logic [STALE_W-1:0] stale_count;
+  logic [STALE_W-1:0] stale_count_next;
+  logic stale_count_en;
+  logic [3:0] vote_err;
 
   tk_tmr_reg #(
       .W(COUNT_W),
@@ -91,6 +96,24 @@ module tk_vloop_capture
       .err(vote_err[2])
   );
 
+  // The converter samples ADC_SAMPLE_CYCLES before it delivers, so a sample
+  // that reaches cycle 1 within that many cycles after a step was converted
+  // against the old reference.
+  tk_tmr_reg #(
+      .W(STALE_W),
+      .RESET('0)
+  ) u_stale_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(stale_count_en),
+      .d(stale_count_next),
+      .q(stale_count),
+      .err(vote_err[3])
+  );
+
+  assign stale_count_en   = seq_ref_step || (stale_count != '0);
+  assign stale_count_next = seq_ref_step ? STALE_W'(ADC_SAMPLE_CYCLES) : stale_count - 1'b1;
+
   // Spike decision
   adc_err_t last_q;
   logic signed [DIFF_W-1:0] step_diff;
@@ -105,7 +128,7 @@ module tk_vloop_capture
   assign step_size = step_diff[DIFF_W-1] ? DIFF_W'(-step_diff) : DIFF_W'(step_diff);
   assign is_spike = (step_size > DIFF_W'(cfg_spike_thr)) && (spike_count < cfg_spike_max);
 
-  assign discard = sample_valid_q && (seq_ref_step || (settle_count != '0));
+  assign discard = sample_valid_q && (seq_ref_step || (settle_count != '0) || (stale_count != '0));
   assign seed = sample_valid_q && !discard && seed_pending;
   assign replace = sample_valid_q && !discard && !seed_pending && is_spike;
   assign accept = sample_valid_q && !discard && !replace;
@@ -121,7 +144,8 @@ module tk_vloop_capture
       seed_pending_en   = 1'b1;
       seed_pending_next = 1'b1;
     end else if (discard) begin
-      settle_count_en   = 1'b1;
+      // A stale sample counts as a settle sample, and with none left it is dropped alone
+      settle_count_en   = settle_count != '0;
       settle_count_next = settle_count - 1'b1;
     end else if (seed) begin
       seed_pending_en   = 1'b1;

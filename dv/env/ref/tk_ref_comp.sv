@@ -36,6 +36,7 @@ class tk_ref_comp;
   int last_accepted;
   int replaced_count;
   int settle_count;
+  int stale_cycles;
   logic seed_pending;
 
   // AVP correction
@@ -67,6 +68,7 @@ class tk_ref_comp;
     last_accepted = 0;
     replaced_count = 0;
     settle_count = 0;
+    stale_cycles = 0;
     seed_pending = 1'b0;
     avp_corr = 0;
     x0 = 0;
@@ -121,8 +123,9 @@ class tk_ref_comp;
       return out;
     end
 
-    if (settle_count > 0) begin
-      settle_count--;
+    // A sample delivered within a conversion time of the step was converted against the old reference
+    if (settle_count > 0 || stale_cycles > 0) begin
+      if (settle_count > 0) settle_count--;
       return out;
     end
 
@@ -153,7 +156,13 @@ class tk_ref_comp;
   // A reference step loads the settle count and the seed flag
   function void step_reference(tk_pkg::cfg_vloop_t cfg);
     settle_count = int'(cfg.settle_samples);
+    stale_cycles = tk_pkg::ADC_SAMPLE_CYCLES + 1;
     seed_pending = 1'b1;
+  endfunction
+
+  // End of every clock cycle, after the filter of that cycle
+  function void end_cycle();
+    if (stale_cycles > 0) stale_cycles--;
   endfunction
 
   // AVP update from one product

@@ -239,6 +239,7 @@ package tb_comp_pkg;
       end else if (o.ref_step) begin
         model.step_reference(o.cfg);
       end
+      model.end_cycle();
 
       // e[n] from the AVP correction of cycle 2
       if (samples.exists(c - 2) && samples[c-2].filtered.valid) begin

@@ -6,6 +6,7 @@ module tk_vloop_tb;
   import tk_coef_pkg::*;
 
   localparam int SAMPLE_CYCLES = 16;
+  localparam int STALE_GAPS[2] = '{1, 15};
   localparam int OUT_LATENCY = 6;
   localparam int ERR_LATENCY = 2;
   localparam int PRELOAD_LATENCY = 2;
@@ -431,6 +432,50 @@ module tk_vloop_tb;
     expect_err(51, 1'b0, 1'b0, 0, 1'b0);
     expect_err(52, 1'b0, 1'b0, 0, 1'b0);
     expect_err(53, 1'b0, 1'b0, 0, 1'b0);
+    expect_err(-250, 1'b1, 1'b1, -250, 1'b1);
+    drain();
+  endtask
+
+  // With no settle samples, a sample converted before the step still never seeds the filter
+  task automatic step_reference();
+    seq_ctrl.ref_step = 1'b1;
+    @(negedge clk);
+    seq_ctrl.ref_step = 1'b0;
+  endtask
+
+  task automatic test_reseed_stale();
+    cfg.spike_thr = 9'd60;
+    cfg.spike_max = 4'd2;
+    cfg.settle_samples = 4'd0;
+    preload(768);
+    idle_cycles(4);
+    expect_err(0, 1'b1, 1'b0, 0, 1'b1);
+
+    // Delivered 1 and 15 cycles after the step: converted against the old reference
+    foreach (STALE_GAPS[i]) begin
+      step_reference();
+      idle_cycles(STALE_GAPS[i] - 1);
+      expect_err(-200, 1'b0, 1'b0, 0, 1'b0);
+      expect_err(100 + i, 1'b1, 1'b1, 100 + i, 1'b1);
+      expect_err(101 + i, 1'b1, 1'b0, 101 + i, 1'b1);
+    end
+
+    // Delivered 16 cycles after the step: converted against the new one
+    step_reference();
+    idle_cycles(15);
+    expect_err(-150, 1'b1, 1'b1, -150, 1'b1);
+
+    // A step in the cycle of a registered sample, and the next sample 15 cycles later
+    fork
+      send_sample(50, 1'b0);
+      begin
+        @(negedge clk);
+        step_reference();
+        if (err_s2.valid) fail("sample under a reference step was not discarded");
+      end
+    join
+    idle_cycles(SAMPLE_CYCLES - 2);
+    expect_err(51, 1'b0, 1'b0, 0, 1'b0);
     expect_err(-250, 1'b1, 1'b1, -250, 1'b1);
     drain();
   endtask
@@ -1002,6 +1047,7 @@ module tk_vloop_tb;
       "latency": test_latency();
       "clamp": test_clamp();
       "reseed": test_reseed();
+      "reseed_stale": test_reseed_stale();
       "hold": test_hold();
       "avp": test_avp();
       "avp_open_loop": test_avp_open_loop(bank);
