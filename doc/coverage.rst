@@ -177,8 +177,8 @@ Verilator models two states and starts every variable at 0, and an
 asynchronous reset acts only on an edge in simulation. A reset that starts
 at 0 would therefore leave the flops behind it unreset until the first clock
 edge, where the port checker's ``a_reset_outputs`` would see their start
-values. The testbench tops start ``rst_n`` high and force the output flop of
-each reset synchronizer high until ``rst_n`` falls, so the synchronized reset
+values. The testbench tops start ``rst_n`` high and force the output flops
+of the three copies of each reset synchronizer high until ``rst_n`` falls, so the synchronized reset
 falls with an edge in both simulators. A wrong output during reset
 fails the assertion at the first clock edge.
 

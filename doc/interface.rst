@@ -65,8 +65,8 @@ is low and until the first clock edge after the internal reset is released.
      - in
      - 1
      -
-     - Asynchronous active-low reset, released inside through a two-flop
-       reset synchronizer
+     - Asynchronous active-low reset, released inside through a voted
+       two-flop reset synchronizer
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1
@@ -545,7 +545,9 @@ The synchronizers of ``stage_ready[k]`` and ``drive_line`` are three
 two-flop synchronizers behind a voter. Their flops are
 ``g_ready_sync[k].u_ready_sync.g_copy[c].u_sync.meta_q`` and ``.sync_q``
 (c = 0 to 2) and ``u_drive_line_sync.g_copy[c].u_sync.meta_q`` and
-``.sync_q``. An upset in one of them must cut no pulse and change no role.
+``.sync_q``. The reset synchronizer is voted the same way, and its flops are
+``u_rst_sync.g_copy[c].meta_q`` and ``.sync_q`` (c = 0 to 2). An upset in
+any of these flops must cut no pulse, change no role and reset nothing.
 
 The interleave offset table ``u_dpwm.u_offset.table_q[k]`` is neither voted
 nor SECDED. It is rewritten from the voted configuration at least once every

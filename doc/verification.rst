@@ -1308,7 +1308,7 @@ Resets
      - A reset in mid-traffic clears all outputs at once and the first
        access or sample after it is taken. A held APB write lands after the
        reset. The reset synchronizer asserts at once and releases after two
-       edges.
+       edges (also ``lib_rst_sync``).
      - exact
    * - Reset of one of two controllers
      - ``top_xs_reset_owner``, ``top_xs_reset_standby``,
@@ -1409,9 +1409,14 @@ the same stimulus.
      - within one 4,096-cycle pass, no output change. Measured at most 1,896
        cycles, no pulse outside its bounds, log unchanged (``make test``)
    * - Synchronizers
-     - ``top_upset_sync``, ``top_upset_sync_swap``
+     - ``top_upset_sync``, ``top_upset_sync_swap``, ``top_upset_rst_sync``,
+       ``lib_rst_sync``
      - One flop of one copy of the ready and drive-line synchronizers, in
-       regulation and on the waking and idle spares in a swap
+       regulation and on the waking and idle spares in a swap. Each of the
+       six flops of the reset synchronizer cleared for one cycle in
+       regulation, with the lockstep reference. In the unit, random single
+       clears with the output watched for any change, a copy that releases
+       a cycle late and a copy set during reset
      - 2 cycles, no output change
    * - Unvoted DPWM state
      - ``top_upset_offset_table``, ``top_upset_offset_table_hiccup``,

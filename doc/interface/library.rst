@@ -20,7 +20,8 @@ Module            Ports                                         Behaviour
 ``tk_sync``       ``clk rst_n async_in sync_out sync_next``,    Two flops, ``sync_out`` follows the input two edges later
                   ``#(RESET)``                                  and ``sync_next`` is the first flop
 ``tk_sync_voted`` as ``tk_sync``                                Three ``tk_sync`` and a majority voter on each output
-``tk_rst_sync``   ``clk rst_async_n rst_sync_n``                Asserts at once, releases at the second rising edge
+``tk_rst_sync``   ``clk rst_async_n rst_sync_n``                Three two-flop copies and a majority voter, asserts at
+                                                                once, releases at the second rising edge
 ``tk_clk_gate``   ``clk en test_en gclk``                       Latch open while ``clk`` is low, ``gclk = clk & latch``
 ``tk_ram_1p``     ``clk en we addr wdata rdata``                One access a cycle, read data in the next cycle
 ``tk_timebase``   ``clk rst_n tb_all_tick_us tb_all_timestamp`` One-cycle tick every 80 cycles, 32-bit tick count
@@ -69,6 +70,20 @@ stores the words in ``memory`` of each macro instance
 the flop version keeps them in ``u_ram.g_flop.mem``. A control or address pin
 that is unknown at a clock edge makes the output unknown, and for a write
 also the addressed word (every word if the address is unknown).
+
+The output of ``tk_rst_sync`` is the asynchronous clear of every flop of the
+design, so its flops are voted like the other synchronizers. Each copy
+(``g_copy[c].meta_q`` and ``.sync_q``, c = 0 to 2) is cleared by
+``rst_async_n`` and loads 1 at every edge, and ``rst_sync_n`` is the
+majority of the three ``sync_q``. An upset that clears one flop is outvoted
+and gone within two edges, and one set while ``rst_async_n`` is low is
+outvoted as well. The voter is a sum of the three pair terms, kept as nets
+so that synthesis cannot restructure it. With two copies at 1 their own
+term holds the output while the third flips, so the voter cannot glitch on
+a single upset. Assertion and release move every copy the same way, so the
+output only falls at an assertion and only rises at a release. A copy whose
+first flop resolves late delays nothing, because the other two release at
+the second edge.
 
 The first ``tb_all_tick_us`` comes 80 cycles after reset is released, and
 ``tb_all_timestamp`` counts the ticks and wraps. The prescaler is a

@@ -264,21 +264,29 @@ module tk_tb_top;
 
     // A real falling edge, so asynchronous resets act before the first clock. Verilator starts the
     // reset synchronizer at 0 rather than X, so its output would not fall with rst_n and the flops
-    // behind it would keep their start values until the first clock edge. We hold it high until
-    // rst_n falls, which gives those flops the same edge in both simulators.
+    // behind it would keep their start values until the first clock edge. We hold its three copies
+    // high until rst_n falls, which gives those flops the same edge in both simulators.
     rail_if.rst_n = 1'b1;
 `ifndef TK_GATE
-    force dut.u_rst_sync.sync_q = 1'b1;
+    force dut.u_rst_sync.g_copy[0].sync_q = 1'b1;
+    force dut.u_rst_sync.g_copy[1].sync_q = 1'b1;
+    force dut.u_rst_sync.g_copy[2].sync_q = 1'b1;
 `endif
 `ifdef TK_LOCKSTEP
-    force dut_ref.u_rst_sync.sync_q = 1'b1;
+    force dut_ref.u_rst_sync.g_copy[0].sync_q = 1'b1;
+    force dut_ref.u_rst_sync.g_copy[1].sync_q = 1'b1;
+    force dut_ref.u_rst_sync.g_copy[2].sync_q = 1'b1;
 `endif
     #1ns;
 `ifndef TK_GATE
-    release dut.u_rst_sync.sync_q;
+    release dut.u_rst_sync.g_copy[0].sync_q;
+    release dut.u_rst_sync.g_copy[1].sync_q;
+    release dut.u_rst_sync.g_copy[2].sync_q;
 `endif
 `ifdef TK_LOCKSTEP
-    release dut_ref.u_rst_sync.sync_q;
+    release dut_ref.u_rst_sync.g_copy[0].sync_q;
+    release dut_ref.u_rst_sync.g_copy[1].sync_q;
+    release dut_ref.u_rst_sync.g_copy[2].sync_q;
 `endif
     rail_if.rst_n = 1'b0;
     env = new(rail_if, apb_if, NUM_CH);

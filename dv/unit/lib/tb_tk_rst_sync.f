@@ -1,0 +1,2 @@
+-F common.f
+tb_tk_rst_sync.sv
