@@ -424,9 +424,11 @@ coefficients.
        priority
      - exact cycle
    * - Spike filter and reseed
-     - ``vloop_reseed``
+     - ``vloop_reseed``, ``vloop_reseed_stale``
      - A reference step discards three samples and takes a seed without a
-       spike test, spikes are replaced twice and the new level then accepted
+       spike test, spikes are replaced twice and the new level then accepted.
+       With ``settle_samples`` 0, samples delivered 1 and 15 cycles after the
+       step are discarded and one delivered 16 cycles after it seeds
      - exact
    * - AVP
      - ``comp_avp``, ``vloop_avp``
@@ -607,9 +609,10 @@ describes.
    * - Shedding, adding and skipping
      - ``pm_shed_add_*``, ``pm_skip_large``, ``pm_skip_small``,
        ``pm_skip_threshold_*``, ``pm_skip_after_shed_*``,
-       ``pm_add_during_join_*``
+       ``pm_add_during_join_*``, ``pm_allon_restore_*``
      - Shed after the dwell, highest first, nothing inside the hysteresis
-       band, an add at once above N * ``i_add``. Skip entry after the dwell,
+       band, an add at once above N * ``i_add``, and every SHED channel up to
+       the limit at the first decision after an all-on. Skip entry after the dwell,
        ``skip_fire`` from the error band, exit on consecutive fires or a
        transient event. The strict skip comparison, the shed to one phase not
        counting toward the skip dwell, and no SHED channel added in a join
@@ -617,10 +620,11 @@ describes.
      - exact
    * - Join and decision timing
      - ``pm_join_prebias_*``, ``pm_join_latency_*``,
-       ``pm_decision_timing_*``
+       ``pm_decision_timing_*``, ``pm_join_rate_zero_*``
      - Join ramp from the pre-bias duty for corner and random voltages and
        reciprocals, a sample used from its twelfth cycle, decision outputs
-       two cycles after the tick
+       two cycles after the tick, a join rate of 0 stepping by 1 to the end
+       of the join
      - exact
    * - Random faults
      - ``pm_random_large``, ``pm_random_small``
@@ -825,10 +829,13 @@ of the design must match a start of the model, and the reverse.
      - exact
    * - Arming
      - ``trans_rearm``, ``trans_seed``, ``trans_inactive``, ``trans_skip``,
-       ``trans_pgood``, ``trans_join``
+       ``trans_skip_allon``, ``trans_pgood``, ``trans_join``
      - The rearm window of in-band samples, seed samples never tested, and
-       disarming outside REGULATE, in pulse skipping, without ``pgood``,
-       while a spare joins, while the reference moves and during a handover
+       disarming outside REGULATE, without ``pgood``, while a spare joins,
+       while the reference moves and during a handover. In pulse skipping
+       the levels from ``skip_band``, no start from the skip ripple or a
+       rise, an all-on shown once ``skip_mode`` falls, and the window after
+       a skip exit
      - exact
    * - Handback
      - ``trans_mean``, ``trans_load_shift``, ``trans_clamp``, ``trans_lost``

@@ -126,7 +126,8 @@ Ports
      - Common duty, the end point of the join ramp
    * - ``trans_all_ctrl``
      - in
-     - Uses ``event_pulse`` (ends pulse skipping) and ``hold`` (status only)
+     - Uses ``event_pulse`` (ends pulse skipping), ``allon`` (brings back
+       the SHED channels) and ``hold`` (status only)
    * - ``xs_all_ctrl``
      - in
      - ``standby``, ``takeover``, ``planned``, ``resume_ok`` (see Standby
@@ -149,7 +150,8 @@ Ports
      - ``N``, ACTIVE plus JOINING channels
    * - ``pm_dpwm_ctrl``
      - out
-     - ``skip_mode``, ``skip_fire``, ``skip_on``, ``join_valid``,
+     - ``skip_mode``, ``skip_fire``, ``skip_on``, ``skip_band`` (the
+       configured band, for the transient path), ``join_valid``,
        ``join_duty``
    * - ``pm_vloop_hold``
      - out
@@ -493,9 +495,11 @@ starts joining.
        above the rank limit become SHED.
    * - Add
      - If no channel takes a slot, ``N`` is below the limit, the mode is
-       LINEAR and either ``shed_en`` is low, ``N`` is 0 or the add comparison
-       holds, the lowest-numbered SHED channel with ready becomes ACTIVE. One
-       channel per period.
+       LINEAR and either ``shed_en`` is low, ``N`` is 0, the add comparison
+       holds or an all-on was seen since the last decision, the
+       lowest-numbered SHED channel with ready becomes ACTIVE. After an
+       all-on every SHED channel with ready becomes ACTIVE instead, lowest
+       first, up to the limit.
    * - Shed
      - If nothing was added and no channel takes a slot, with ``shed_en``, in
        LINEAR mode, with the sequencer in REGULATE and not ramping, nothing
@@ -546,6 +550,18 @@ The two thresholds form the hysteresis band. For example, with six phases,
 ready at the same decision at which the load would add a SHED channel, the
 spare becomes JOINING and the SHED channel becomes ACTIVE at the next
 decision, if the add comparison still holds then.
+
+An all-on means the load has jumped by more than the linear loop can follow,
+and the add comparison, taken on the filtered total of the phases that
+switch, would bring the shed phases back one per period while the remaining
+phase runs at its current limit. So ``u_allon_seen`` remembers any cycle
+with ``trans_all_ctrl.allon`` high, and the next decision in LINEAR mode
+adds every ready SHED channel up to the limit. If the load is still light
+they are shed again one at a time through the dwell. For example, with six
+phases shed to one at 1 A, a step to 20 A starts an all-on, and the decision
+after it returns channels 1 to 5 together. A load step from pulse skipping
+works the same way, because the all-on ends skipping first (transient part,
+Pulse skipping).
 
 Join ramp
 ~~~~~~~~~
@@ -608,7 +624,8 @@ At each decision in SKIP, the registered comparison (the value that
 ``pm_dpwm_ctrl.skip_fire`` shows one cycle later) counts as a fired period
 when it is high. The
 mode returns to LINEAR at the decision that completes ``skip_exit``
-consecutive fired periods (0 counts as 1), or at once on a transient event,
+consecutive fired periods (0 counts as 1), or at once on a transient event
+(an all-on from the detector, which stays armed in SKIP),
 any retirement, the sequencer leaving REGULATE or starting to ramp, or
 ``skip_en`` going low. ``skip_mode`` drops with the mode, and one cycle later
 ``pm_vloop_preload`` pulses and ``pm_vloop_hold`` drops together, so the loop
@@ -664,6 +681,10 @@ Voted state
    * - ``u_flags``
      - 5
      - Decision due, the add, shed and skip load comparisons, join done
+   * - ``u_allon_seen``
+     - 1
+     - An ``allon`` seen since the last decision, cleared by the decision
+       and while the mode is OFF
 
 An upset in one copy of any of these is outvoted in the same cycle and
 repaired at the next edge, and ``pm_scrub_tmr_err`` reports it one cycle

@@ -8,7 +8,8 @@ holds its states during the override, and on the way out the integrator is
 preloaded so the first linear duty is the mean duty before the event plus the
 change in total current. The detector is armed only in steady regulation, so
 it stays out of the soft start, a margin slew, a spare's join, a planned
-handover and the first microseconds after power-good or a takeover. The state, the override timer,
+handover and the first microseconds after power-good or a takeover. It stays
+armed in pulse skipping, where a load step ends the skipping with an all-on. The state, the override timer,
 the rearm count and the sample history are voted. The unit is never clock
 gated.
 
@@ -44,7 +45,7 @@ Ports
      - Uses ``pgood``
    * - ``pm_dpwm_ctrl``
      - in
-     - Uses ``skip_mode`` and ``join_valid``
+     - Uses ``skip_mode``, ``skip_band`` and ``join_valid``
    * - ``bal_all_itotal``
      - in
      - Total current, 50 mA per LSB
@@ -71,9 +72,10 @@ Detection
 ~~~~~~~~~
 
 The detector is armed when ``enable`` is set, the sequencer is in REGULATE
-with ``pgood`` high and ``ramping`` low, the phase manager is neither pulse
-skipping (``skip_mode``) nor joining a spare (``join_valid``), and the
-controller is not handing the drive over (``xs_trans_handover``). The unit
+with ``pgood`` high and ``ramping`` low, the phase manager is not joining a
+spare (``join_valid``), and the controller is not handing the drive over
+(``xs_trans_handover``). Pulse skipping (``skip_mode``) does not disarm it
+but moves its levels (see Pulse skipping below). The unit
 keeps the last four samples ``e[n-1]`` to ``e[n-4]`` and how many of them
 came after the last seed (0 to 4). Every valid sample enters this history, in
 every state and whether armed or not. A sample flagged ``seed`` restarts the
@@ -139,11 +141,42 @@ next sample of 26 keeps it on and a sample of 26 after that ends it.
 An override lasts at most its limit in cycles (a limit of 0 counts as 1).
 When a sample ends it, the override outputs drop in the cycle after that
 sample. If the detector is disarmed during an override (``enable`` low, the
-sequencer leaves REGULATE or raises ``ramping``, pulse skipping starts, a
-spare starts joining or a handover starts), the override ends in the next
-cycle without a handback. A drop of ``pgood`` does not end an override,
+sequencer leaves REGULATE or raises ``ramping``, a spare starts joining or a
+handover starts), or pulse skipping starts (``skip_mode`` rises), the
+override ends in the next cycle without a handback. A drop of ``pgood`` does not end an override,
 because a dip deep enough to leave the power-good window is exactly what the
 all-on is for.
+
+Pulse skipping
+~~~~~~~~~~~~~~
+
+In pulse skipping the phase manager fires a pulse of ``skip_on`` in each
+period that starts with the error above ``skip_band``, so the error rides
+near ``skip_band`` instead of around 0. After each pulse it falls a few LSB
+and climbs back steadily, which a band around 0 would take for a small load
+step every few microseconds and answer by switching every phase at 1 A
+(``top_light_load_aligned``). While ``skip_mode`` is high we therefore centre
+the level band on ``skip_band``.
+An all-on starts when ``e[n] - skip_band`` crosses ``level_thr`` with the
+slope and span tests as usual, and ``-level_thr < e[n] - skip_band <
+level_thr`` is the band of the rearm count. No blank starts in pulse
+skipping, because the pulses already stop while the output is high. With the
+reset settings an all-on starts at an error of 8 LSB, 16 mV below the
+reference and 8 mV below the skip level.
+
+``event_pulse`` comes as usual in the cycle after the starting sample, and
+the phase manager ends pulse skipping on it, so ``skip_mode`` drops one cycle
+later. The override outputs (``allon``, ``hold`` and the status bits) stay
+low in every cycle after one in which ``skip_mode`` was high, so the DPWM
+never sees an all-on in diode emulation. The override time starts with the
+outputs, so the all-on shows one or two cycles after ``event_pulse`` and
+lasts as any other. The phase manager then brings back every ready SHED
+channel at its next decision (phase manager part, Period decision).
+
+Pulse skipping that ends without an override (on the skip exit count, a
+retirement, the sequencer or ``skip_en``) sends the detector to REARM with
+the count at 0, so it arms through the window again, because the loop
+restarts from the pre-bias duty.
 
 Handback and rearm
 ~~~~~~~~~~~~~~~~~~
@@ -312,12 +345,11 @@ settled operating point, and the output is not settled when the detector
 arms. At the end of a soft start it still trails the reference by the ramp
 lag (about 20 mV at zero load), and in pulse skipping it is held near
 ``skip_band`` below the reference (791.1 mV in ``top_light_load_aligned``),
-right at the level of the reset settings. Without this rule the end of the
-soft start starts an all-on at zero load, a start into a pre-bias of
-860 mV at 20 A starts one that drives the output to 886 mV and on into
-overvoltage and a hiccup (``top_prebias_high_heavy``), and the skip ripple
-starts an all-on every few microseconds, so six phases switch at 1 A
-(``top_light_load_aligned``).
+right at the level of the reset settings, which is why the band moves there
+in pulse skipping. Without this rule the end of the soft start starts an
+all-on at zero load, and a start into a pre-bias of 860 mV at 20 A starts one
+that drives the output to 886 mV and on into overvoltage and a hiccup
+(``top_prebias_high_heavy``).
 
 Power-good, ``ramping`` and a joining spare disarm the detector too, and the
 window then starts again when they clear. Power-good rises ``pg_delay_us``
@@ -583,8 +615,9 @@ Voted state
      - 39
      - History depth and ``e[n-1]`` to ``e[n-4]``
    * - ``u_lost``
-     - 5
-     - ``pm_dpwm_n_active`` of the last cycle and the lost-phase flag
+     - 6
+     - ``pm_dpwm_n_active`` and ``skip_mode`` of the last cycle, and the
+       lost-phase flag
 
 The sixteen duties, their two means, the latched ``I0`` and the output
 registers are not voted.

@@ -365,6 +365,12 @@ class tk_test_verify extends tk_test_transient;
         reg_trans_t trans;
         reg_trans_time_t times;
         reg_ctrl_t ctrl;
+        reg_skip_t skip;
+        bit skip_last;
+        int base;
+        int deferred;
+        skip_last = 1'b0;
+        deferred = 0;
         depth = 0;
         observed = 0;
         rearm_count = 0;
@@ -379,8 +385,27 @@ class tk_test_verify extends tk_test_transient;
           trans = env.regs.active[REG_TRANS];
           times = env.regs.active[REG_TRANS_TIME];
           ctrl = env.regs.active[REG_CTRL];
+          skip = env.regs.active[REG_SKIP];
           hold_now = env.oif.trans_ctrl.hold === 1'b1;
           started = hold_now && !hold_last;
+
+          // A start in pulse skipping shows within three cycles, once skip_mode has dropped
+          if (deferred != 0) begin
+            if (started) begin
+              design_starts++;
+              model_starts++;
+              if (env.oif.trans_ctrl.allon !== 1'b1) start_mismatches++;
+              deferred = 0;
+              started = 1'b0;
+            end else if (deferred >= 3) begin
+              model_starts++;
+              start_mismatches++;
+              $display("[%0t] ARMING MISMATCH: model start in pulse skipping never shown", $time);
+              deferred = 0;
+            end else begin
+              deferred++;
+            end
+          end
 
           // The sample of the last cycle decides this cycle's outputs
           if (pending || started) begin
@@ -399,9 +424,18 @@ class tk_test_verify extends tk_test_transient;
           end
           pending = 1'b0;
 
+          // Pulse skipping leaves the detector armed with its levels taken from skip_band, and
+          // its end without an override rearms through the window. An all-on started there
+          // shows once skip_mode has dropped.
           armed = ctrl.transient_en && env.oif.seq_ctrl.state == SEQ_REGULATE &&
               env.oif.seq_status.pgood === 1'b1 && env.oif.seq_ctrl.ramping !== 1'b1 &&
-              env.oif.pm_ctrl.skip_mode !== 1'b1 && env.oif.pm_ctrl.join_valid !== 1'b1;
+              env.oif.pm_ctrl.join_valid !== 1'b1;
+          base = (env.oif.pm_ctrl.skip_mode === 1'b1) ? int'(skip.skip_band) : 0;
+          if (skip_last && env.oif.pm_ctrl.skip_mode !== 1'b1 && !hold_now) begin
+            idle = 1'b0;
+            rearm_count = 0;
+          end
+          skip_last = env.oif.pm_ctrl.skip_mode === 1'b1;
           if (armed) armed_cycles++;
           if (env.oif.seq_ctrl.state != SEQ_REGULATE) disarm_cycles[0]++;
           if (env.oif.seq_status.pgood !== 1'b1) disarm_cycles[1]++;
@@ -434,18 +468,24 @@ class tk_test_verify extends tk_test_transient;
                     (depth >= 4 && e - history[3] >= int'(trans.span_thr));
                 span_ok_down = trans.span_thr == 0 ||
                     (depth >= 4 && e - history[3] <= -int'(trans.span_thr));
-                if (slope >= int'(trans.slope_thr) && e >= int'(trans.level_thr) &&
-                    history[0] < int'(trans.level_thr) && span_ok_up) begin
+                if (slope >= int'(trans.slope_thr) && e - base >= int'(trans.level_thr) &&
+                    history[0] - base < int'(trans.level_thr) && span_ok_up) begin
                   pending = 1'b1;
                   expect_allon = 1'b1;
-                end else if (slope <= -int'(trans.slope_thr) && e <= -int'(trans.level_thr) &&
+                end else if (base == 0 && env.oif.pm_ctrl.skip_mode !== 1'b1 &&
+                             slope <= -int'(trans.slope_thr) && e <= -int'(trans.level_thr) &&
                              history[0] > -int'(trans.level_thr) && span_ok_down) begin
                   pending = 1'b1;
                   expect_allon = 1'b0;
                 end
                 if (pending) idle = 1'b0;
+                if (pending && base != 0) begin
+                  pending  = 1'b0;
+                  deferred = 1;
+                end
               end else if (armed && !hold_now && !idle) begin
-                if (e > -int'(trans.level_thr) && e < int'(trans.level_thr)) rearm_count++;
+                if (e - base > -int'(trans.level_thr) && e - base < int'(trans.level_thr))
+                  rearm_count++;
                 else rearm_count = 0;
               end
               for (int i = 3; i > 0; i--) history[i] = history[i-1];

@@ -14,6 +14,20 @@ module tk_transient_checker
 
   int unsigned override_cycles;
 
+  // An event while skip_mode was high, one and two cycles back
+  logic skip_q;
+  logic [1:0] skip_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= 1'b0;
+      skip_event_q <= '0;
+    end else begin
+      skip_q <= pm_dpwm_ctrl.skip_mode;
+      skip_event_q <= {skip_event_q[0], trans_all_ctrl.event_pulse && skip_q};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       override_cycles <= 0;
@@ -32,16 +46,21 @@ module tk_transient_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     trans_all_ctrl.hold == (trans_all_ctrl.allon || trans_all_ctrl.blank));
 
+  // An all-on that starts in pulse skipping shows once skip_mode has dropped, within two cycles
   a_event_starts_override :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trans_all_ctrl.event_pulse |-> (trans_all_ctrl.hold && !$past(
+    (trans_all_ctrl.event_pulse && !skip_q) |-> (trans_all_ctrl.hold && !$past(
       trans_all_ctrl.hold
   )));
+
+  a_skip_event_starts_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skip_event_q[1] |-> (trans_all_ctrl.allon || $past(trans_all_ctrl.allon)));
 
   a_override_has_event :
   assert property (@(posedge clk) disable iff (!rst_n) (trans_all_ctrl.hold && !$past(
       trans_all_ctrl.hold
-  )) |-> trans_all_ctrl.event_pulse);
+  )) |-> (trans_all_ctrl.event_pulse || (skip_event_q != '0)));
 
   // Bounded override, with the limit taken as 1 when programmed 0
   a_allon_bounded :

@@ -38,7 +38,7 @@ module tk_phase_mgr
     input err_sample_t vloop_all_err_s2,
     /* verilator lint_on UNUSEDSIGNAL */
     input duty_preload_t vloop_dpwm_duty_s6,
-    /* verilator lint_off UNUSEDSIGNAL */  // allon and blank act in the DPWM, not here
+    /* verilator lint_off UNUSEDSIGNAL */  // blank acts in the DPWM, not here
     input trans_ctrl_t trans_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // the phase manager reads its own part of the image
@@ -344,6 +344,23 @@ module tk_phase_mgr
       .err(flags_err)
   );
 
+  // An all-on since the last decision means the load has jumped, so the next
+  // decision brings back every ready SHED channel rather than one
+  logic allon_seen_q;
+  logic allon_seen_err;
+
+  tk_tmr_reg #(
+      .W(1),
+      .RESET(1'b0)
+  ) u_allon_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d((mode_q != LOOP_OFF) && (trans_all_ctrl.allon || (allon_seen_q && !decide_q))),
+      .q(allon_seen_q),
+      .err(allon_seen_err)
+  );
+
   // Role summaries at the start of the cycle
   logic [NUM_CH-1:0] active_q;
   logic [NUM_CH-1:0] waking_ready_q;
@@ -467,6 +484,8 @@ module tk_phase_mgr
   num_t slots;
   num_t taken;
   num_t excess;
+  num_t add_limit;
+  num_t added;
   logic light_ok;
 
   num_t [NUM_CH-1:0] active_above;
@@ -494,9 +513,11 @@ module tk_phase_mgr
     period_skip = 1'b0;
     join_start = 1'b0;
     taken = '0;
+    added = '0;
     excess = (n_q > n_limit) ? n_q - n_limit : '0;
     slots = (n_q < n_limit) ? n_limit - n_q : '0;
     light_ok = regulating && (mode_q == LOOP_LINEAR) && !any_waking_q && !any_joining_q;
+    add_limit = allon_seen_q ? slots : num_t'(1);
 
     if (decide_q) begin
       if (excess != '0) begin
@@ -525,13 +546,14 @@ module tk_phase_mgr
           taken = (slots != '0) ? num_t'(1) : '0;
         end
 
-        // Add back the lowest ready SHED channel
+        // Add back the lowest ready SHED channel, or after an all-on as many as fit
         if ((taken == '0) && (slots != '0) && (mode_q == LOOP_LINEAR) &&
-            (!cfg_pm_cfg.shed_en || add_load_q || (n_q == '0))) begin
+            (!cfg_pm_cfg.shed_en || add_load_q || (n_q == '0) || allon_seen_q)) begin
           for (int ch = 0; ch < NUM_CH; ch++) begin
-            if (!period_add && shed_ready_q[ch]) begin
+            if ((added < add_limit) && shed_ready_q[ch]) begin
               period_role[ch] = ROLE_ACTIVE;
               period_add = 1'b1;
+              added = added + num_t'(1);
             end
           end
         end
@@ -862,6 +884,7 @@ module tk_phase_mgr
       pm_dpwm_ctrl.skip_mode <= mode_next == LOOP_SKIP;
       pm_dpwm_ctrl.skip_fire <= skip_fire_q;
       pm_dpwm_ctrl.skip_on <= cfg_pm_cfg.skip_on;
+      pm_dpwm_ctrl.skip_band <= cfg_pm_cfg.skip_band;
       pm_dpwm_ctrl.join_valid <= any_joining_next;
       pm_dpwm_ctrl.join_duty <= join_duty_next;
       // The loop leaves skip in continuous conduction, so it restarts from the
@@ -872,7 +895,7 @@ module tk_phase_mgr
       pm_vloop_preload.duty <= prebias_duty_q;
       pm_scrub_tmr_err <= (|role_err) || (|timer_err) || mode_err || shed_dwell_err ||
           skip_dwell_err || skip_run_err || demand_err || join_err || count_err || flags_err ||
-          events_err || bias_err;
+          allon_seen_err || events_err || bias_err;
     end
   end
 

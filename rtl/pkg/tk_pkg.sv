@@ -747,6 +747,7 @@ package tk_pkg;
     logic skip_mode;
     logic skip_fire;
     count_t skip_on;
+    logic [8:0] skip_band;
     logic join_valid;
     duty_t join_duty;
   } pm_dpwm_t;

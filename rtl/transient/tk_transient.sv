@@ -8,7 +8,8 @@
 // override, and whenever the detector arms (regulation with power-good reached,
 // enable set, or pulse skipping, a join, a reference slew or a planned handover
 // ended), no override can start until the error has stayed inside the level band
-// for the rearm count of samples.
+// for the rearm count of samples. In pulse skipping the levels are taken from
+// skip_band, and only an all-on can start, which also ends the skipping.
 module tk_transient
   import tk_pkg::*;
 (
@@ -24,7 +25,7 @@ module tk_transient
     /* verilator lint_off UNUSEDSIGNAL */  // only pgood arms the detector
     input seq_status_t seq_all_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // only skip_mode and join_valid disarm the detector
+    /* verilator lint_off UNUSEDSIGNAL */  // skip_mode, skip_band and join_valid are used here
     input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [3:0] pm_dpwm_n_active,
@@ -48,10 +49,12 @@ module tk_transient
   localparam int unsigned SPAN = 4;
   localparam int unsigned DEPTH_W = $clog2(SPAN + 1);
   localparam int unsigned SLOPE_W = ADC_W + 1;
+  localparam int unsigned LEVEL_W = ADC_W + 2;
   localparam int unsigned PRELOAD_W = DUTY_W + 3;
   localparam int unsigned COUNT_W = 16;
 
   typedef logic signed [SLOPE_W-1:0] slope_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [PRELOAD_W-1:0] preload_t;
 
   // Voted state
@@ -66,6 +69,7 @@ module tk_transient
   logic [DEPTH_W-1:0] depth_q;
   logic [DEPTH_W-1:0] depth_next;
   logic [3:0] phases_q;
+  logic skip_q;
   logic lost_q;
   logic lost_next;
 
@@ -127,27 +131,33 @@ module tk_transient
   );
 
   tk_tmr_reg #(
-      .W(5),
+      .W(6),
       .RESET('0)
   ) u_lost (
       .clk(clk),
       .rst_n(rst_n),
       .en(1'b1),
-      .d({pm_dpwm_n_active, lost_next}),
-      .q({phases_q, lost_q}),
+      .d({pm_dpwm_n_active, pm_dpwm_ctrl.skip_mode, lost_next}),
+      .q({phases_q, skip_q, lost_q}),
       .err(lost_err)
   );
 
   // Arming
   logic active;
   logic armed;
+  logic skip_start;
+  logic skip_end;
 
   // A joining spare, a moving reference or a handover ends an override at once, a drop of pgood
   // does not. The standby's tracked loop follows no override, so none may run while we hand over.
   assign active = cfg_trans_cfg.enable && (seq_all_ctrl.state == SEQ_REGULATE) &&
-      !seq_all_ctrl.ramping && !pm_dpwm_ctrl.skip_mode && !pm_dpwm_ctrl.join_valid &&
-      !xs_trans_handover;
+      !seq_all_ctrl.ramping && !pm_dpwm_ctrl.join_valid && !xs_trans_handover;
   assign armed = active && seq_all_status.pgood;
+
+  // Skipping that starts during an override ends it, and skipping that ends without an override
+  // rearms through the window, because the loop restarts from the pre-bias duty
+  assign skip_start = pm_dpwm_ctrl.skip_mode && !skip_q;
+  assign skip_end = !pm_dpwm_ctrl.skip_mode && skip_q;
 
   // Slope and level tests
   logic sample;
@@ -159,7 +169,8 @@ module tk_transient
   slope_t span_thr;
   logic span_drop;
   logic span_rise;
-  slope_t level_thr;
+  level_t level_high;
+  level_t level_low;
   slope_t err_wide;
   slope_t last_err;
   logic fast_drop;
@@ -176,7 +187,14 @@ module tk_transient
   assign span = err_wide - slope_t'(prev_q[SPAN-1]);
   assign slope_thr = slope_t'({1'b0, cfg_trans_cfg.slope_thr});
   assign span_thr = slope_t'({1'b0, cfg_trans_cfg.span_thr});
-  assign level_thr = slope_t'({1'b0, cfg_trans_cfg.level_thr});
+
+  // Pulse skipping holds the output near skip_band below the reference, so the level band is
+  // centred there while skipping
+  level_t level_base;
+
+  assign level_base = pm_dpwm_ctrl.skip_mode ? level_t'({1'b0, pm_dpwm_ctrl.skip_band}) : '0;
+  assign level_high = level_base + level_t'({1'b0, cfg_trans_cfg.level_thr});
+  assign level_low  = level_base - level_t'({1'b0, cfg_trans_cfg.level_thr});
 
   // The rise over four samples keeps a slow drift, such as a lost phase, from starting an override
   // ADC noise on a standing error mostly reaches the level after a turn, a load step does not
@@ -193,13 +211,14 @@ module tk_transient
       (full_span && (span <= -span_thr) && history_falling);
 
   // Only the sample that crosses the level starts an override, because an error that is already
-  // past it without an event is a drift that the loop is answering
+  // past it without an event is a drift that the loop is answering. A skip pulse fires only while
+  // the output is low, so a blank has nothing to do in pulse skipping.
   assign last_err = slope_t'(prev_q[0]);
-  assign fast_drop = sample && history && (slope >= slope_thr) && (err_wide >= level_thr) &&
-      (last_err < level_thr) && span_drop;
-  assign fast_rise = sample && history && (slope <= -slope_thr) && (err_wide <= -level_thr) &&
-      (last_err > -level_thr) && span_rise;
-  assign in_band = (err_wide < level_thr) && (err_wide > -level_thr);
+  assign fast_drop = sample && history && (slope >= slope_thr) &&
+      (level_t'(err_wide) >= level_high) && (level_t'(last_err) < level_high) && span_drop;
+  assign fast_rise = sample && history && !pm_dpwm_ctrl.skip_mode && (slope <= -slope_thr) &&
+      (level_t'(err_wide) <= level_low) && (level_t'(last_err) > level_low) && span_rise;
+  assign in_band = (level_t'(err_wide) < level_high) && (level_t'(err_wide) > level_low);
 
   always_comb begin
     override_max = (state_q == TR_BLANK) ? cfg_trans_cfg.blank_max : cfg_trans_cfg.allon_max;
@@ -247,7 +266,7 @@ module tk_transient
     // A disarmed detector waits in REARM, so it arms only once the error has settled in the band
     case (state_q)
       TR_IDLE: begin
-        if (!armed) begin
+        if (!armed || skip_end) begin
           state_next = TR_REARM;
           rearm_next = '0;
         end else if (fast_drop) begin
@@ -259,9 +278,12 @@ module tk_transient
         end
       end
       TR_ALLON, TR_BLANK: begin
-        if (!active) begin
+        if (!active || skip_start) begin
           state_next = TR_REARM;
           rearm_next = '0;
+        end else if (pm_dpwm_ctrl.skip_mode) begin
+          // The outputs wait for skip_mode to drop, and the override's time starts then
+          timer_next = '0;
         end else if (override_end) begin
           handback = 1'b1;
           if (cfg_trans_cfg.rearm_samples == '0) begin
@@ -275,7 +297,7 @@ module tk_transient
         end
       end
       TR_REARM: begin
-        if (!armed) begin
+        if (!armed || skip_end) begin
           rearm_next = '0;
         end else if (cfg_trans_cfg.rearm_samples == '0) begin
           state_next = TR_IDLE;
@@ -416,14 +438,17 @@ module tk_transient
       trans_cfg_status <= '0;
       trans_scrub_tmr_err <= 1'b0;
     end else begin
-      trans_all_ctrl.allon <= state_next == TR_ALLON;
-      trans_all_ctrl.blank <= state_next == TR_BLANK;
-      trans_all_ctrl.hold <= (state_next == TR_ALLON) || (state_next == TR_BLANK);
+      // An all-on that starts in pulse skipping waits until skip_mode has dropped, so the DPWM
+      // never sees it during diode emulation
+      trans_all_ctrl.allon <= (state_next == TR_ALLON) && !pm_dpwm_ctrl.skip_mode;
+      trans_all_ctrl.blank <= (state_next == TR_BLANK) && !pm_dpwm_ctrl.skip_mode;
+      trans_all_ctrl.hold <= ((state_next == TR_ALLON) || (state_next == TR_BLANK)) &&
+          !pm_dpwm_ctrl.skip_mode;
       trans_all_ctrl.event_pulse <= start;
       trans_vloop_preload.valid <= handback;
       trans_vloop_preload.duty <= handback_clamped;
-      trans_cfg_status.allon_active <= state_next == TR_ALLON;
-      trans_cfg_status.blank_active <= state_next == TR_BLANK;
+      trans_cfg_status.allon_active <= (state_next == TR_ALLON) && !pm_dpwm_ctrl.skip_mode;
+      trans_cfg_status.blank_active <= (state_next == TR_BLANK) && !pm_dpwm_ctrl.skip_mode;
       if (trans_all_ctrl.event_pulse && (trans_cfg_status.event_count != '1)) begin
         trans_cfg_status.event_count <= trans_cfg_status.event_count + COUNT_W'(1);
       end

@@ -50,6 +50,7 @@ class tk_ref_pm #(
   int unsigned join_duty;
   logic due;
   logic add_light;
+  logic allon_seen;
   logic shed_light;
   logic skip_light;
   logic join_done;
@@ -92,6 +93,7 @@ class tk_ref_pm #(
     clear_counters();
     due = 1'b0;
     add_light = 1'b0;
+    allon_seen = 1'b0;
     shed_light = 1'b0;
     skip_light = 1'b0;
     join_done = 1'b0;
@@ -380,15 +382,16 @@ class tk_ref_pm #(
           count_stat("wake_shed");
         end
       end
-    end else if (n < lim && linear && (!in.cfg.shed_en || n == 0 || add_light)) begin
-      // Add
+    end else if (n < lim && linear && (!in.cfg.shed_en || n == 0 || add_light || allon_seen)) begin
+      // Add one, or after an all-on every ready SHED channel up to the limit
+      int unsigned room = allon_seen ? lim - n : 1;
       foreach (start_role[k]) begin
-        if (start_role[k] == tk_pkg::ROLE_SHED && in.ready[k]) begin
+        if (room != 0 && start_role[k] == tk_pkg::ROLE_SHED && in.ready[k]) begin
           role[k] = tk_pkg::ROLE_ACTIVE;
           added   = 1'b1;
+          room--;
           note($sformatf("add %0d", k));
-          count_stat("add");
-          break;
+          count_stat(allon_seen ? "add_after_allon" : "add");
         end
       end
     end
@@ -517,6 +520,9 @@ class tk_ref_pm #(
       else if (start_role[k] != tk_pkg::ROLE_WAKING) timer[k] = 0;
       else if (in.tick_us && timer[k] < TIMER_MAX) timer[k]++;
     end
+
+    // An all-on is remembered until the next decision
+    allon_seen = start_mode != tk_pkg::LOOP_OFF && (in.trans.allon || (allon_seen && !due));
 
     // Comparisons registered in the tick cycle
     due = in.period_tick && in.seq.state != tk_pkg::SEQ_OFF && start_mode != tk_pkg::LOOP_OFF;

@@ -872,6 +872,41 @@ module tb_phase_mgr;
     expect_n("add", n_before);
   endtask
 
+  // After an all-on the next decision brings back every ready SHED channel up to the limit
+  task automatic test_allon_restore();
+    int unsigned active;
+    start_rail();
+    run_rail();
+    active = cfg.active_count;
+    cfg.shed_en = 1'b1;
+    cfg.dwell_periods = 8'd0;
+    itotal = itot_t'(cfg.i_shed / 2);
+    for (int t = 0; t < 4 * NUM_CH && n_active != 4'd1; t++) wait_tick();
+    expect_n("shed to one phase", 1);
+
+    // The load stays below the add threshold, so only the all-on adds
+    itotal = itot_t'(cfg.i_add - 1);
+    wait_tick();
+    expect_n("no add without an all-on", 1);
+    cfg.n_max = 4'(active - 1);
+    step(2);
+    trans.allon = 1'b1;
+    trans.hold  = 1'b1;
+    step(3);
+    trans = '0;
+    wait_tick();
+    expect_n("all-on restore up to the limit", active - 1);
+    for (int ch = 0; ch < active - 1; ch++) expect_role("restored", ch, ROLE_ACTIVE);
+    expect_role("over the limit", active - 1, ROLE_SHED);
+
+    // Without another all-on, the next decision adds nothing (load inside the hysteresis band)
+    cfg.n_max = 4'(NUM_CH);
+    itotal = itot_t'((active - 2) * cfg.i_shed + 1);
+    step(2);
+    wait_tick();
+    expect_n("one all-on restores once", active - 1);
+  endtask
+
   task automatic test_skip();
     int unsigned fires;
     int unsigned expected;
@@ -1797,6 +1832,7 @@ module tb_phase_mgr;
       "upset": test_upset();
       "shed_add": test_shed_add();
       "skip": test_skip();
+      "allon_restore": test_allon_restore();
       "skip_threshold": test_skip_threshold();
       "reset": test_reset();
       "random": test_random();

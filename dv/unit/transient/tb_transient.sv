@@ -494,13 +494,15 @@ module tb_transient;
     if (event_pulses != 1) fail("no blank after a steady fall");
   endtask
 
-  // Pulse skipping disarms the detector like leaving REGULATE
+  // In pulse skipping the levels are taken from skip_band and no blank starts, and the end of
+  // skipping rearms through the window
   task automatic test_skip();
     settle();
     clear_counts();
     pm_ctrl.skip_mode = 1'b1;
+    pm_ctrl.skip_band = 9'd40;
     send(1);
-    send(60);
+    send(50);
     send(1);
     send(-60);
     if (event_pulses != 0) fail("event while pulse skipping");
@@ -520,6 +522,50 @@ module tb_transient;
     step();
     if (ctrl.allon || ctrl.hold) fail("override kept while pulse skipping");
     if (preloads != 0) fail("handback when pulse skipping started");
+  endtask
+
+  // A drop of the output past the skip band starts an all-on, whose outputs wait for skip_mode
+  // to fall
+  task automatic test_skip_allon();
+    int band;
+    band = 4;
+    settle();
+    clear_counts();
+    pm_ctrl.skip_mode = 1'b1;
+    pm_ctrl.skip_band = 9'(band);
+
+    // The skip ripple around the band and a rise of the output start nothing
+    repeat (4) begin
+      send(band - 4);
+      send(band - 2);
+      send(band);
+      send(band + 2);
+      send(band + cfg.level_thr - 1);
+      send(band);
+    end
+    send(band - cfg.slope_thr - cfg.level_thr - 10);
+    send(band);
+    if (event_pulses != 0) fail("override from the skip ripple or a rise in pulse skipping");
+
+    // Crossing band + level_thr
+    err_s2.valid = 1'b1;
+    err_s2.err   = adc_err_t'(band + cfg.level_thr + cfg.slope_thr);
+    step();
+    err_s2 = '0;
+    if (!ctrl.event_pulse) fail("no event for a drop in pulse skipping");
+    if (ctrl.allon || ctrl.hold) fail("all-on while skip_mode is high");
+    step();
+    if (ctrl.allon || ctrl.hold) fail("all-on while skip_mode is still high");
+    pm_ctrl.skip_mode = 1'b0;
+    step();
+    if (!ctrl.allon || !ctrl.hold) fail("all-on not started once skip_mode fell");
+
+    // It ends as any all-on does, with a handback
+    itotal = itot_t'(600 + 160);
+    send(band + cfg.level_thr + cfg.slope_thr);
+    if (ctrl.allon) fail("all-on kept after a flat sample");
+    if (preloads != 1) fail($sformatf("%0d handbacks, expected 1", preloads));
+    if (event_pulses != 1) fail($sformatf("%0d events, expected 1", event_pulses));
   endtask
 
   // Without pgood no override starts, and pgood rising starts the rearm window
@@ -816,6 +862,7 @@ module tb_transient;
       "seed": test_seed();
       "inactive": test_inactive();
       "skip": test_skip();
+      "skip_allon": test_skip_allon();
       "pgood": test_pgood();
       "join": test_join();
       "lost": test_lost();
