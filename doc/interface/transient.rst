@@ -156,13 +156,16 @@ near ``skip_band`` instead of around 0. After each pulse it falls a few LSB
 and climbs back steadily, which a band around 0 would take for a small load
 step every few microseconds and answer by switching every phase at 1 A
 (``top_light_load_aligned``). While ``skip_mode`` is high we therefore centre
-the level band on ``skip_band``.
-An all-on starts when ``e[n] - skip_band`` crosses ``level_thr`` with the
-slope and span tests as usual, and ``-level_thr < e[n] - skip_band <
-level_thr`` is the band of the rearm count. No blank starts in pulse
-skipping, because the pulses already stop while the output is high. With the
-reset settings an all-on starts at an error of 8 LSB, 16 mV below the
-reference and 8 mV below the skip level.
+the level band on ``skip_band``. An all-on starts at a sample with
+``e[n] - skip_band >= level_thr`` that passes the slope and span tests as
+usual, and ``-level_thr < e[n] - skip_band < level_thr`` is the band of the
+rearm count. The sample need not be the one that crosses the level, because
+the loop is held in pulse skipping, so an error past the level is no drift
+that the loop is answering. A slow step can cross the level with a span of
+only 1, and the next rising sample then starts the all-on. No blank starts
+in pulse skipping, because the pulses already stop while the output is high.
+With the reset settings an all-on starts at an error of 8 LSB or more, 16 mV
+below the reference and 8 mV below the skip level.
 
 ``event_pulse`` comes as usual in the cycle after the starting sample, and
 the phase manager ends pulse skipping on it, so ``skip_mode`` drops one cycle

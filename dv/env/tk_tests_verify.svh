@@ -469,7 +469,7 @@ class tk_test_verify extends tk_test_transient;
                 span_ok_down = trans.span_thr == 0 ||
                     (depth >= 4 && e - history[3] <= -int'(trans.span_thr));
                 if (slope >= int'(trans.slope_thr) && e - base >= int'(trans.level_thr) &&
-                    history[0] - base < int'(trans.level_thr) && span_ok_up) begin
+                    (history[0] - base < int'(trans.level_thr) || base != 0) && span_ok_up) begin
                   pending = 1'b1;
                   expect_allon = 1'b1;
                 end else if (base == 0 && env.oif.pm_ctrl.skip_mode !== 1'b1 &&

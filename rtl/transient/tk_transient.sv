@@ -211,11 +211,13 @@ module tk_transient
       (full_span && (span <= -span_thr) && history_falling);
 
   // Only the sample that crosses the level starts an override, because an error that is already
-  // past it without an event is a drift that the loop is answering. A skip pulse fires only while
-  // the output is low, so a blank has nothing to do in pulse skipping.
+  // past it without an event is a drift that the loop is answering. In pulse skipping the loop is
+  // held and answers nothing, so there any rising sample past the level starts the all-on. A skip
+  // pulse fires only while the output is low, so a blank has nothing to do in pulse skipping.
   assign last_err = slope_t'(prev_q[0]);
   assign fast_drop = sample && history && (slope >= slope_thr) &&
-      (level_t'(err_wide) >= level_high) && (level_t'(last_err) < level_high) && span_drop;
+      (level_t'(err_wide) >= level_high) &&
+      ((level_t'(last_err) < level_high) || pm_dpwm_ctrl.skip_mode) && span_drop;
   assign fast_rise = sample && history && !pm_dpwm_ctrl.skip_mode && (slope <= -slope_thr) &&
       (level_t'(err_wide) <= level_low) && (level_t'(last_err) > level_low) && span_rise;
   assign in_band = (level_t'(err_wide) < level_high) && (level_t'(err_wide) > level_low);

@@ -547,7 +547,11 @@ module tb_transient;
     send(band);
     if (event_pulses != 0) fail("override from the skip ripple or a rise in pulse skipping");
 
-    // Crossing band + level_thr
+    // The sample that reaches band + level_thr rises too slowly, and the next rising one starts
+    // the all-on although it does not cross the level
+    send(band + cfg.level_thr - cfg.slope_thr + 2);
+    send(band + cfg.level_thr);
+    if (event_pulses != 0) fail("override from a sample below the slope threshold");
     err_s2.valid = 1'b1;
     err_s2.err   = adc_err_t'(band + cfg.level_thr + cfg.slope_thr);
     step();
