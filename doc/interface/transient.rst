@@ -15,7 +15,9 @@ gated.
 
 Every output is registered and loaded from the next state, so ``allon``,
 ``blank``, ``hold`` and ``event_pulse`` rise in the cycle after the sample
-that starts an override.
+that starts an override. The one exception is an all-on that starts in pulse
+skipping, whose outputs wait until ``skip_mode`` has dropped (see Pulse
+skipping).
 
 Ports
 ~~~~~
