@@ -435,9 +435,11 @@ coefficients.
        priority
      - exact cycle
    * - Spike filter and reseed
-     - ``vloop_reseed``
+     - ``vloop_reseed``, ``vloop_reseed_stale``
      - A reference step discards three samples and takes a seed without a
-       spike test, spikes are replaced twice and the new level then accepted
+       spike test, spikes are replaced twice and the new level then accepted.
+       With ``settle_samples`` 0, samples delivered 1 and 15 cycles after the
+       step are discarded and one delivered 16 cycles after it seeds
      - exact
    * - AVP
      - ``comp_avp``, ``vloop_avp``
@@ -628,9 +630,10 @@ describes.
    * - Shedding, adding and skipping
      - ``pm_shed_add_*``, ``pm_skip_large``, ``pm_skip_small``,
        ``pm_skip_threshold_*``, ``pm_skip_after_shed_*``,
-       ``pm_add_during_join_*``
+       ``pm_add_during_join_*``, ``pm_allon_restore_*``
      - Shed after the dwell, highest first, nothing inside the hysteresis
-       band, an add at once above N * ``i_add``. Skip entry after the dwell,
+       band, an add at once above N * ``i_add``, and every SHED channel up to
+       the limit at the first decision after an all-on. Skip entry after the dwell,
        ``skip_fire`` from the error band, exit on consecutive fires or a
        transient event. The strict skip comparison, the shed to one phase not
        counting toward the skip dwell, and no SHED channel added in a join
@@ -638,10 +641,11 @@ describes.
      - exact
    * - Join and decision timing
      - ``pm_join_prebias_*``, ``pm_join_latency_*``,
-       ``pm_decision_timing_*``
+       ``pm_decision_timing_*``, ``pm_join_rate_zero_*``
      - Join ramp from the pre-bias duty for corner and random voltages and
        reciprocals, a sample used from its twelfth cycle, decision outputs
-       two cycles after the tick
+       two cycles after the tick, a join rate of 0 stepping by 1 to the end
+       of the join
      - exact
    * - Random faults
      - ``pm_random_large``, ``pm_random_small``
@@ -859,10 +863,13 @@ of the design must match a start of the model, and the reverse.
      - exact
    * - Arming
      - ``trans_rearm``, ``trans_seed``, ``trans_inactive``, ``trans_skip``,
-       ``trans_pgood``, ``trans_join``
+       ``trans_skip_allon``, ``trans_pgood``, ``trans_join``
      - The rearm window of in-band samples, seed samples never tested, and
-       disarming outside REGULATE, in pulse skipping, without ``pgood``,
-       while a spare joins, while the reference moves and during a handover
+       disarming outside REGULATE, without ``pgood``, while a spare joins,
+       while the reference moves and during a handover. In pulse skipping
+       the levels from ``skip_band``, no start from the skip ripple or a
+       rise, an all-on shown once ``skip_mode`` falls, and the window after
+       a skip exit
      - exact
    * - Handback
      - ``trans_mean``, ``trans_load_shift``, ``trans_clamp``, ``trans_lost``
@@ -1387,7 +1394,7 @@ Resets
      - A reset in mid-traffic clears all outputs at once and the first
        access or sample after it is taken. A held APB write lands after the
        reset. The reset synchronizer asserts at once and releases after two
-       edges.
+       edges (also ``lib_rst_sync``).
      - exact
    * - Reset of one of two controllers
      - ``top_xs_reset_owner``, ``top_xs_reset_standby``,
@@ -1489,10 +1496,13 @@ the same stimulus.
        cycles, no pulse outside its bounds, log unchanged (``make test``)
    * - Synchronizers
      - ``top_upset_sync``, ``top_upset_sync_swap``,
-       ``top_upset_sync_rail_en``
+       ``top_upset_sync_rail_en``, ``top_upset_rst_sync``, ``lib_rst_sync``
      - One flop of one copy of the ready, drive-line and ``rail_en``
        synchronizers, in regulation and on the waking and idle spares in a
-       swap
+       swap. Each of the six flops of the reset synchronizer cleared for one
+       cycle in regulation, with the lockstep reference. In the unit, random
+       single clears with the output watched for any change, a copy that
+       releases a cycle late and a copy set during reset
      - 2 cycles, no output change
    * - Unvoted DPWM state
      - ``top_upset_offset_table``, ``top_upset_offset_table_hiccup``,

@@ -1022,7 +1022,9 @@ ADC sample filter.
    * - ``settle_samples``
      - [19:16]
      - 3
-     - Samples discarded after a reference step
+     - Samples discarded after a reference step. A sample converted against
+       the old reference is always discarded and counts as one of them, so
+       with 0 the first sample converted after the step becomes the seed
    * - ``spike_max``
      - [15:12]
      - 2
@@ -1263,7 +1265,7 @@ Spare join.
    * - ``join_rate``
      - [7:0]
      - 8
-     - Duty ramp of a joining spare, duty LSB per period
+     - Duty ramp of a joining spare, duty LSB per period (0 counts as 1)
 
 BAL (shadow 0x07C, active 0x17C)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

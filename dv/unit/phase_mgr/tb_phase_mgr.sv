@@ -447,6 +447,49 @@ module tb_phase_mgr;
     if (dpwm_ctrl.join_valid) fail("join_valid high after the join");
   endtask
 
+  // A join rate of 0 ramps by 1 duty LSB per decision and the join ends
+  task automatic test_join_rate_zero();
+    int unsigned spare_ch;
+    int unsigned fault_ch;
+    int unsigned start;
+    int unsigned common;
+    int unsigned done_at;
+
+    cfg.join_rate = 8'd0;
+    start_rail();
+    run_rail();
+    spare_ch = cfg.active_count;
+    fault_ch = 1;
+    bal_fault[fault_ch] = 1'b1;
+    step();
+    bal_fault = '0;
+    step();
+    expect_role("spare wakes", spare_ch, ROLE_WAKING);
+
+    start  = prebias_duty(800, 100, cfg.vin_recip);
+    common = start + 5;
+    send_sample(100, common);
+    wait (ready[spare_ch] === 1'b1);
+    wait_tick();
+    expect_role("spare joins", spare_ch, ROLE_JOINING);
+    if (dpwm_ctrl.join_duty !== duty_t'(start))
+      fail($sformatf("join ramp starts at %0d, expected %0d", dpwm_ctrl.join_duty, start));
+
+    done_at = join_decisions(start, 1, common);
+    for (int unsigned k = 1; k <= done_at; k++) begin
+      wait_tick();
+      if (k < done_at) begin
+        expect_role("ramping", spare_ch, ROLE_JOINING);
+        if (dpwm_ctrl.join_duty !== duty_t'(start + k)) begin
+          fail($sformatf("join duty %0d after %0d decisions, expected %0d", dpwm_ctrl.join_duty, k,
+                         start + k));
+        end
+      end
+    end
+    expect_role("join done", spare_ch, ROLE_ACTIVE);
+    if (dpwm_ctrl.join_valid) fail("join_valid high after the join");
+  endtask
+
   task automatic test_retire_waking_joining();
     int unsigned n_before;
     int unsigned first_spare;
@@ -827,6 +870,41 @@ module tb_phase_mgr;
     wait_tick();
     expect_role("add", n_before - 1, ROLE_ACTIVE);
     expect_n("add", n_before);
+  endtask
+
+  // After an all-on the next decision brings back every ready SHED channel up to the limit
+  task automatic test_allon_restore();
+    int unsigned active;
+    start_rail();
+    run_rail();
+    active = cfg.active_count;
+    cfg.shed_en = 1'b1;
+    cfg.dwell_periods = 8'd0;
+    itotal = itot_t'(cfg.i_shed / 2);
+    for (int t = 0; t < 4 * NUM_CH && n_active != 4'd1; t++) wait_tick();
+    expect_n("shed to one phase", 1);
+
+    // The load stays below the add threshold, so only the all-on adds
+    itotal = itot_t'(cfg.i_add - 1);
+    wait_tick();
+    expect_n("no add without an all-on", 1);
+    cfg.n_max = 4'(active - 1);
+    step(2);
+    trans.allon = 1'b1;
+    trans.hold  = 1'b1;
+    step(3);
+    trans = '0;
+    wait_tick();
+    expect_n("all-on restore up to the limit", active - 1);
+    for (int ch = 0; ch < active - 1; ch++) expect_role("restored", ch, ROLE_ACTIVE);
+    expect_role("over the limit", active - 1, ROLE_SHED);
+
+    // Without another all-on, the next decision adds nothing (load inside the hysteresis band)
+    cfg.n_max = 4'(NUM_CH);
+    itotal = itot_t'((active - 2) * cfg.i_shed + 1);
+    step(2);
+    wait_tick();
+    expect_n("one all-on restores once", active - 1);
   endtask
 
   task automatic test_skip();
@@ -1744,6 +1822,7 @@ module tb_phase_mgr;
     case (test_name)
       "init": test_init();
       "retire_running": test_retire_running();
+      "join_rate_zero": test_join_rate_zero();
       "retire_waking_joining": test_retire_waking_joining();
       "two_faults": test_two_faults();
       "nmax": test_nmax();
@@ -1753,6 +1832,7 @@ module tb_phase_mgr;
       "upset": test_upset();
       "shed_add": test_shed_add();
       "skip": test_skip();
+      "allon_restore": test_allon_restore();
       "skip_threshold": test_skip_threshold();
       "reset": test_reset();
       "random": test_random();
