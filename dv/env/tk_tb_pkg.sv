@@ -24,4 +24,5 @@ package tk_tb_pkg;
   `include "tk_tests_extra.svh"
   `include "tk_tests_mask.svh"
   `include "tk_tests_verify.svh"
+  `include "tk_tests_fault_cases.svh"
 endpackage

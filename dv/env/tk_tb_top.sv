@@ -443,6 +443,7 @@ module tk_tb_top;
       "detect": test = tk_detect_make(env);
       "first_pulse": test = tk_first_pulse_make(env);
       "extra": test = tk_extra_make(env);
+      "fault_case": test = tk_fault_case_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

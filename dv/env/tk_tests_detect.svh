@@ -365,7 +365,13 @@ class tk_test_detect extends tk_test_rail;
     end
   endfunction
 
-  task regulate_at(real load_a);
+  // Time from the start of the load change, or from regulation, to the fault. Extensions place it
+  // against a pin event instead.
+  virtual task wait_fault_instant(int unsigned channel, real default_us);
+    if (default_us > 0.0) env.wait_us(default_us);
+  endtask
+
+  virtual task regulate_at(real load_a);
     real took_us;
     env.wait_us(2.0);
     start_rail();
@@ -426,10 +432,11 @@ class tk_test_detect extends tk_test_rail;
     if (load == "step") begin
       env.plant.set_load(6.0 * active_count, 4.0 * active_count);
       env.apb.read(ADDR_TIMESTAMP, fault_us, 0);
-      env.wait_us(0.5);
+      wait_fault_instant(channel, 0.5);
       share_a = 4.0;
     end else begin
       env.apb.read(ADDR_TIMESTAMP, fault_us, 0);
+      wait_fault_instant(channel, 0.0);
     end
     make_fault(channel, form, share_a);
     fault_cycle = env.cycle;
