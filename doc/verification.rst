@@ -206,7 +206,9 @@ random phase, and the plant runs on a third, exact 80 MHz clock.
    * - Pads and power
      - A controller's stage outputs reach the shared pins only while its
        ``drive_oe`` is high, and a pin driven by both with different values
-       is unknown. ``drive_line`` is the OR of both claims. Power-off
+       is unknown. ``drive_line`` is the OR of both claims. With
+       ``+line_delay_ns`` each controller sees its own claim at once and
+       the twin's claim that much later (0 by default). Power-off
        releases every output of a controller and holds it in reset.
    * - Link (``tk_xs_link.sv``)
      - One per direction. Delay, bit flips at a rate, dropped, cut,
@@ -646,6 +648,9 @@ describes.
        mask with the last spare gone gives SPARE_EXHAUSTED. A mask written
        after a reset of a lone controller, also in the first cycle after a
        4 or 12 cycle reset with ``STATUS`` free of unknown bits.
+       With ``JOIN.join_rate`` 0 and 12 mOhm phases, which put the common
+       duty above the pre-bias duty, the spare woken by a mask must end its
+       join (``top_fault_join_rate0*``).
      - 18 cycles, spare within 500 us, ±3 % during and ±1 % after
    * - Spare swap at the top
      - ``top_spare_swap``, ``top_spare_swap_half_load``,
@@ -770,6 +775,24 @@ and the fault log.
        written before the start, and with ``span_thr`` 2 as well
        (``*_span``)
      - as above
+   * - Faults against the pins
+     - ``top_fault_short_lead*_small``
+     - A high side shorted a set number of cycles (12, 25 or 26) before
+       the channel's period start, which is taken from its last turn-on
+       less the dead time and one cycle, at 24 A with ``RAMP.ramp_div`` 10.
+       The pulse of that period starts on top of the short. The same
+       checks as the detector tests, and the current samples of the
+       channel are printed until its release.
+     - pulse + 75 cycles, spare within 500 us, ±3 %, shares within 10 %
+   * - Faults with drawn phase resistances
+     - ``top_fault_*_r*``
+     - Each phase's resistance drawn from 2 to 4 mOhm by ``+phase_mohm_seed``
+       with a generator of the testbench's own. Open phase, pinned sensor
+       and shorted low side at 24 A after 350 us of regulation and in the
+       6 A to 18 A step (small build), and a frozen sensor and a shorted
+       high side in the 12 A to 36 A step, at the start of the step's
+       all-on (``+place=allon``) and at 48 A (large build).
+     - as the detector tests
    * - Count through an override
      - ``top_detect_stuck_override_24a``, ``top_detect_open_override_24a``,
        ``top_detect_stuck_override_small``
@@ -1235,6 +1258,21 @@ protocol on the shared rail.
        and ``XS`` reads its reset value. A twin powered in a hiccup stays
        standby. Equal configurations raise no ``cfg_mismatch``.
      - one winner
+   * - Race over a delayed line
+     - ``top_xs_line_race_*``
+     - Both leave reset 1 or 2 edges apart (ID 1 first, or ID 0 first in
+       ``*_id0_first``) with the line delayed by ``+line_delay_ns`` one
+       way, on clocks in phase or 6.25 ns apart. Both ``drive_oe`` are
+       sampled every plant cycle.
+     - never both, an owner within the listen time plus one holdoff and
+       1 us (37 us)
+   * - Link around a planned handover
+     - ``top_xs_offer_link``
+     - Handover from controller 0 to 1 and back at 12 A with no frame
+       lost. ``XS_STATUS.peer_alive`` polled every 2 us while the standby
+       waits, and ``FAULT_STATUS`` of both after each handover.
+     - no XS_LINK, ``peer_alive`` high whenever a valid frame arrived
+       within the last 14 us
    * - Link faults at the top
      - ``top_xs_link_ber``, ``top_xs_link_ber_small``,
        ``top_xs_link_cut``, ``top_xs_link_stuck``, ``top_xs_link_model*``

@@ -78,6 +78,10 @@ interface tk_xs_board_if (
   logic [1:0] pad_claim;
   logic drive_line;
 
+  // The line as each controller's pin sees it, and the one-way delay between the twins
+  logic [1:0] line_seen;
+  real line_delay_ns;
+
   // Raised by a test, the next edge of the drive line reaches controller 1's
   // first synchronizer flops a cycle late; the top clears it when done
   bit late_sample_req;

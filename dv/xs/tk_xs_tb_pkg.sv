@@ -16,4 +16,5 @@ package tk_xs_tb_pkg;
   `include "tk_xs_tests_verify.svh"
   `include "tk_xs_tests_twin.svh"
   `include "tk_xs_tests_limits.svh"
+  `include "tk_xs_tests_line.svh"
 endpackage

@@ -118,7 +118,7 @@ module tk_xs_tb_top;
       .stage_temp(temp0),
       .drive_oe(rail0.drive_oe),
       .drive_claim(rail0.drive_claim),
-      .drive_line(board.drive_line),
+      .drive_line(board.line_seen[0]),
       .ctrl_id(rail0.ctrl_id),
       .xs_tx(rail0.xs_tx),
       .xs_rx(rail0.xs_rx),
@@ -158,7 +158,7 @@ module tk_xs_tb_top;
       .stage_temp(temp1),
       .drive_oe(rail1.drive_oe),
       .drive_claim(rail1.drive_claim),
-      .drive_line(board.drive_line),
+      .drive_line(board.line_seen[1]),
       .ctrl_id(rail1.ctrl_id),
       .xs_tx(rail1.xs_tx),
       .xs_rx(rail1.xs_rx),
@@ -212,6 +212,22 @@ module tk_xs_tb_top;
 
   // The drive-enable line is the wired OR of both claims, pulled low
   assign board.drive_line = board.pad_claim[0] | board.pad_claim[1];
+
+  // With +line_delay_ns each controller sees its own claim at once and the twin's claim that much
+  // later. The delay is a transport delay, so a claim pulse shorter than it still arrives whole.
+  logic [1:0] claim_late;
+
+  initial begin
+    claim_late = 2'b00;
+    if (!$value$plusargs("line_delay_ns=%f", board.line_delay_ns)) board.line_delay_ns = 0.0;
+    if (board.line_delay_ns > 0.0) $display("LINE one-way delay %.3f ns", board.line_delay_ns);
+  end
+
+  always @(board.pad_claim[0]) claim_late[0] <= #(board.line_delay_ns * 1ns) board.pad_claim[0];
+  always @(board.pad_claim[1]) claim_late[1] <= #(board.line_delay_ns * 1ns) board.pad_claim[1];
+
+  assign board.line_seen[0] = board.line_delay_ns > 0.0 ? board.pad_claim[0] | claim_late[1] : board.drive_line;
+  assign board.line_seen[1] = board.line_delay_ns > 0.0 ? board.pad_claim[1] | claim_late[0] : board.drive_line;
 
   // Shared stage pins, unknown where two drivers disagree and low where none drives
   function automatic logic pin(logic oe0, logic v0, logic oe1, logic v1);
@@ -377,6 +393,7 @@ module tk_xs_tb_top;
     if (test == null) test = tk_xs_make_random_test(test_name, env);
     if (test == null) test = tk_xs_make_verify_test(test_name, env);
     if (test == null) test = tk_xs_make_twin_test(test_name, env);
+    if (test == null) test = tk_xs_make_line_test(test_name, env);
     if (test == null) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test %s", test_name);
