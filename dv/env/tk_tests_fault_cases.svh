@@ -69,7 +69,7 @@ class tk_test_fault_case extends tk_test_detect;
       env.wait_cycles(1);
       if (env.rif.stage_isense_valid[channel] === 1'b1)
         $display("SAMPLE ch%0d +%0d cycles: isense %0d pwm %0d en %0d phase %.2f A", channel, env.cycle - start,
-                 $signed(env.rif.stage_isense[channel]), env.rif.pad_pwm[channel], env.rif.pad_pwm_en[channel],
+                 int'($signed(env.stages.isense[channel])), env.rif.pad_pwm[channel], env.rif.pad_pwm_en[channel],
                  env.plant.phase_a[channel]);
     end
   endtask
