@@ -1260,9 +1260,10 @@ protocol on the shared rail.
      - one winner
    * - Race over a delayed line
      - ``top_xs_line_race_*``
-     - Both leave reset 1 or 2 edges apart (ID 1 first, or ID 0 first in
-       ``*_id0_first``) with the line delayed by ``+line_delay_ns`` one
-       way, on clocks in phase or 6.25 ns apart. Both ``drive_oe`` are
+     - The twins leave reset 0 to 11 edges apart (ID 1 first, or ID 0
+       first in ``*_id0_*``) with the line delayed by ``+line_delay_ns``
+       one way, on clocks in phase or 6.25 ns apart, at 68.75 ns, 75 ns
+       and the 100 ns bound. Both ``drive_oe`` are
        sampled every plant cycle.
      - never both, an owner within the listen time plus one holdoff and
        1 us (37 us)

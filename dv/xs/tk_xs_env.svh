@@ -170,6 +170,11 @@ class tk_xs_model;
   bit line;
   realtime line_fall;
   realtime line_change;
+
+  // The line at each controller's own pin, which differs from the wired OR when the line has a delay
+  bit view[2];
+  realtime view_fall[2];
+  realtime view_change[2];
   int unsigned claims[2];
   int unsigned armed_claims[2];
   int unsigned unplanned_claims[2];
@@ -207,9 +212,12 @@ class tk_xs_model;
     end
     line_fall = 0;
     line_change = 0;
+    view_fall = '{0, 0};
+    view_change = '{0, 0};
   endfunction
 
-  function void step(realtime now, bit power_now[2], bit rst_now[2], bit claim_now[2], bit oe_now[2], bit line_now);
+  function void step(realtime now, bit power_now[2], bit rst_now[2], bit claim_now[2], bit oe_now[2], bit line_now,
+                     bit view_now[2]);
     for (int c = 0; c < 2; c++) begin
       bit run_now;
       run_now = power_now[c] && rst_now[c];
@@ -246,6 +254,11 @@ class tk_xs_model;
     if (line_now != line) line_change = now;
     if (!line_now && line) line_fall = now;
     line = line_now;
+    for (int c = 0; c < 2; c++) begin
+      if (view_now[c] != view[c]) view_change[c] = now;
+      if (!view_now[c] && view[c]) view_fall[c] = now;
+      view[c] = view_now[c];
+    end
     if (line) unclaimed_reported = 1'b0;
     for (int c = 0; c < 2; c++) check_reclaim_missed(c, now);
     for (int c = 0; c < 2; c++) begin
@@ -274,7 +287,7 @@ class tk_xs_model;
     since = now - dropped_at[c];
     if (!reclaim_due[c]) return 1'b0;
     if (since < (reclaim_start(c) - 1) * 12.5ns || since > (reclaim_start(c) + 1) * 12.5ns) return 1'b0;
-    return !line && line_change <= dropped_at[c] + (reclaim_start(c) - 4) * 12.5ns;
+    return !view[c] && view_change[c] <= dropped_at[c] + (reclaim_start(c) - 4) * 12.5ns;
   endfunction
 
   // A line left released through the decision must see the reclaim
@@ -282,7 +295,7 @@ class tk_xs_model;
     if (!reclaim_due[c] || now - dropped_at[c] < (reclaim_start(c) + 2) * 12.5ns) return;
     reclaim_due[c] = 1'b0;
     if (!running[c]) return;
-    sb.check(line || line_change > dropped_at[c] + (reclaim_start(c) - 5) * 12.5ns,
+    sb.check(view[c] || view_change[c] > dropped_at[c] + (reclaim_start(c) - 5) * 12.5ns,
              $sformatf("reclaim_ctrl%0d", c), "the line stayed released and the old owner did not claim again");
   endfunction
 
@@ -303,9 +316,10 @@ class tk_xs_model;
     reclaim_due[c] = 1'b0;
     // A claimer sees the line through a two-flop synchronizer whose first flop
     // may resolve a cycle late, so a claim may start up to four of its cycles
-    // after the twin asserted the line
-    released = now - line_fall;
-    if (line && line_change < now) released = (now - line_change <= 52.5ns) ? line_change - line_fall : 0;
+    // after the twin's claim reached its pin
+    released = now - view_fall[c];
+    if (view[c] && view_change[c] < now)
+      released = (now - view_change[c] <= 52.5ns) ? view_change[c] - view_fall[c] : 0;
     if (tx[c].last_role == XS_ARMED) begin
       armed_claims[c]++;
       sb.check(released >= 20ns, $sformatf("armed_claim_ctrl%0d", c), $sformatf(
@@ -572,6 +586,7 @@ class tk_xs_env;
     bit rst_now[2];
     bit claim_now[2];
     bit oe_now[2];
+    bit view_now[2];
     realtime now;
     now = $realtime;
 
@@ -594,7 +609,9 @@ class tk_xs_env;
       claim_now[c] = bif.pad_claim[c] === 1'b1;
       oe_now[c] = bif.pad_oe[c] === 1'b1;
     end
-    model.step(now, power_now, rst_now, claim_now, oe_now, bif.drive_line === 1'b1);
+    view_now[0] = bif.line_seen[0] === 1'b1;
+    view_now[1] = bif.line_seen[1] === 1'b1;
+    model.step(now, power_now, rst_now, claim_now, oe_now, bif.drive_line === 1'b1, view_now);
 
     for (int k = 0; k < num_ch; k++) begin
       int drv;

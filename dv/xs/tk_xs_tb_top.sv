@@ -214,17 +214,47 @@ module tk_xs_tb_top;
   assign board.drive_line = board.pad_claim[0] | board.pad_claim[1];
 
   // With +line_delay_ns each controller sees its own claim at once and the twin's claim that much
-  // later. The delay is a transport delay, so a claim pulse shorter than it still arrives whole.
+  // later. The delay is a transport delay: every edge is queued with its due time, so a claim pulse
+  // shorter than the delay still arrives whole. An edge lands 1 ps after its due time, so one that
+  // falls on a clock edge is sampled at the next edge in every simulator, as a flop that resolves to
+  // the old level would.
   logic [1:0] claim_late;
+  realtime edge_due[2][$];
+  logic edge_level[2][$];
+  int unsigned edges_pending[2];
+  int unsigned edges_shown;
 
   initial begin
     claim_late = 2'b00;
+    edges_pending = '{0, 0};
+    edges_shown = 0;
     if (!$value$plusargs("line_delay_ns=%f", board.line_delay_ns)) board.line_delay_ns = 0.0;
     if (board.line_delay_ns > 0.0) $display("LINE one-way delay %.3f ns", board.line_delay_ns);
   end
 
-  always @(board.pad_claim[0]) claim_late[0] <= #(board.line_delay_ns * 1ns) board.pad_claim[0];
-  always @(board.pad_claim[1]) claim_late[1] <= #(board.line_delay_ns * 1ns) board.pad_claim[1];
+  for (genvar c = 0; c < 2; c++) begin : g_line_delay
+    always @(board.pad_claim[c]) begin
+      if (board.line_delay_ns > 0.0) begin
+        edge_due[c].push_back($realtime + board.line_delay_ns * 1ns + 1ps);
+        edge_level[c].push_back(board.pad_claim[c]);
+        edges_pending[c]++;
+      end
+    end
+
+    initial begin
+      forever begin
+        wait (edges_pending[c] != 0);
+        #(edge_due[c][0] - $realtime);
+        claim_late[c] = edge_level[c].pop_front();
+        void'(edge_due[c].pop_front());
+        edges_pending[c]--;
+        if (edges_shown < 8) begin
+          edges_shown++;
+          $display("[%0t] LINE ctrl%0d claim %0b reaches ctrl%0d", $realtime, c, claim_late[c], 1 - c);
+        end
+      end
+    end
+  end
 
   assign board.line_seen[0] = board.line_delay_ns > 0.0 ? board.pad_claim[0] | claim_late[1] : board.drive_line;
   assign board.line_seen[1] = board.line_delay_ns > 0.0 ? board.pad_claim[1] | claim_late[0] : board.drive_line;
