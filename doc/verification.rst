@@ -788,10 +788,11 @@ and the fault log.
      - ``top_fault_*_r*``
      - Each phase's resistance drawn from 2 to 4 mOhm by ``+phase_mohm_seed``
        with a generator of the testbench's own. Open phase, pinned sensor
-       and shorted low side at 24 A after 350 us of regulation and in the
-       6 A to 18 A step (small build), and a frozen sensor and a shorted
-       high side in the 12 A to 36 A step, at the start of the step's
-       all-on (``+place=allon``) and at 48 A (large build).
+       and shorted low side at 24 A after 350 us of regulation, and a
+       shorted low side in the 6 A to 18 A step (small build). A frozen
+       sensor and a shorted high side in the 12 A to 36 A step, a shorted
+       high side at the start of the step's all-on (``+place=allon``) and
+       at 48 A (large build).
      - as the detector tests
    * - Count through an override
      - ``top_detect_stuck_override_24a``, ``top_detect_open_override_24a``,
