@@ -452,6 +452,7 @@ module tk_tb_top;
       "first_pulse": test = tk_first_pulse_make(env);
       "extra": test = tk_extra_make(env);
       "start_case": test = tk_start_case_make(env);
+      "fault_case": test = tk_fault_case_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
