@@ -329,8 +329,9 @@ trips the total overcurrent limit. Two rules therefore bound every ramp from
 its first cycle in RAMP:
 
 * Pacing. The ramp value does not step while the last sample is more than
-  twice ``pg_window_mv`` below the reference (``err > pg_window_mv``), and
-  it takes its last step up to the goal only from a sample that is not below
+  twice ``pg_window_mv`` below the reference (``err > pg_window_mv``).
+  Once the ramp has been held or backed off, and in every takeover ramp, it
+  takes its last step up to the goal only from a sample that is not below
   the power-good window (``2 * err > pg_window_mv`` holds it). A sample at
   the converter's positive full scale counts for neither. The ramp divider
   keeps counting up to ``ramp_div`` - 1 and stops there, so the first step
@@ -343,8 +344,8 @@ its first cycle in RAMP:
 The back-off wins over the hold. Neither rule moves the reference by more
 than 1 mV in a cycle, so neither pulses ``ref_step``. The ramp therefore
 waits for the output, and a start takes as long as the slower of the two.
-A start whose output stays within twice the window keeps the timing of the
-`Ramp`_ section up to its last step.
+A start whose output stays within twice the window and whose phases stay
+below the threshold keeps the timing of the `Ramp`_ section.
 
 Both rules give up once they have held the ramp back for 256 *
 ``ramp_div`` cycles (256 cycles with a ``ramp_div`` of 0) since its last
@@ -380,10 +381,11 @@ phases passing 63 A, while ``bal_all_itotal`` passes 63 A about 128 cycles
 later (unit test ``seq_backoff_lead``). Pacing keeps the reference within
 twice the window of the output, so the loop does not wind up on a large
 error, and the back-off turns the current well before the averaged total,
-which protection compares with ``oc_total_limit``, gets there. The ramp also takes
-its last step to the goal only from a sample that is not below the window,
-so REGULATE, where protection arms its undervoltage check, is entered with
-the output within about ``pg_window_mv`` of the target.
+which protection compares with ``oc_total_limit``, gets there. A ramp that has
+been held back also takes its last step to the goal only from a sample that
+is not below the window, so REGULATE, where protection arms its undervoltage
+check, is entered with the output within about ``pg_window_mv`` of the
+target, and any other start enters it within twice that.
 
 The rail must come up without a fault in these cases, with power-good and
 with no OC_TOTAL, UV or hiccup, and a start from 0 V must also keep the start

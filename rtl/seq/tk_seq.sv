@@ -85,9 +85,10 @@ module tk_seq
     count_t count;
   } first_period_t;
 
-  // Ramp start value, diode emulation over for the rest of RAMP, and pacing
-  // and back-off given up for the rest of RAMP
+  // Ramp start value, diode emulation over for the rest of RAMP, pacing and
+  // back-off given up for the rest of RAMP, and a ramp already held back
   typedef struct packed {
+    logic    held;
     logic    free;
     logic    done;
     ref_mv_t start_mv;
@@ -431,16 +432,16 @@ module tk_seq
   end
 
   // Every ramp holds while the last sample is below twice the power-good
-  // window, takes its last step up to the goal only from a sample that is
-  // not below the window, and steps back down while the phases carry more
-  // than 7/8 of the total overcurrent limit
+  // window and steps back down while the phases carry more than 7/8 of the
+  // total overcurrent limit. Once held back, it takes its last step up to the
+  // goal only from a sample that is not below the window.
   logic output_hold;
   logic current_back;
   logic last_step_up;
 
   assign last_step_up = {1'b0, ramp_ref_q} + (REF_W + 1)'(1) == {1'b0, goal_q};
   assign output_hold = state_q == SEQ_RAMP && !diode_q.free &&
-      (xs_q.last_far || (last_step_up && xs_q.last_low));
+      (xs_q.last_far || (diode_q.held && last_step_up && xs_q.last_low));
   assign current_back = state_q == SEQ_RAMP && !diode_q.free && phases_over_q;
 
   // A shorted output never rises and a stuck current never falls, and either
@@ -772,14 +773,19 @@ module tk_seq
   always_comb begin
     diode_d = diode_q;
     if (state_q == SEQ_PREBIAS && state_d == SEQ_RAMP) begin
+      diode_d.held = 1'b0;
       diode_d.free = 1'b0;
       diode_d.done = 1'b0;
       diode_d.start_mv = ramp_ref_q;
     end
     if (xs_reseed) begin
+      diode_d.held = 1'b1;
       diode_d.free = 1'b0;
       diode_d.done = 1'b1;
       diode_d.start_mv = ramp_next;
+    end
+    if (output_hold || current_back) begin
+      diode_d.held = 1'b1;
     end
     if (state_q == SEQ_RAMP && stall_done) begin
       diode_d.free = 1'b1;

@@ -369,6 +369,7 @@ module tb_tk_seq;
   bit m_last_far;
   int m_stall;
   bit m_free;
+  bit m_held;
   int m_sensed;
   int m_held_ref;
   bit resumed;
@@ -643,6 +644,7 @@ module tb_tk_seq;
         model_start = exp_vout;
         model_diode_done = 1'b0;
         m_free = 1'b0;
+        m_held = 1'b0;
         m_stall = 0;
         model_limit_next = 1'b0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
@@ -681,6 +683,7 @@ module tb_tk_seq;
         model_start = resume_ref;
         model_diode_done = 1'b1;
         m_free = 1'b0;
+        m_held = 1'b1;
         m_stall = 0;
         if (s_cfg.track_en && s1_trk_valid && int'(s1_trk_code) < model_ref) begin
           model_ref = int'(s1_trk_code);
@@ -737,6 +740,7 @@ module tb_tk_seq;
         if (ctrl.state == SEQ_RAMP && m_over && !m_free) begin
           // Above 7/8 of the total current limit the ramp steps back down
           m_stall++;
+          m_held = 1'b1;
           if (model_div < rate - 1) begin
             model_div++;
           end else if (model_ref > 0) begin
@@ -744,8 +748,10 @@ module tb_tk_seq;
             model_div = 0;
           end
         end else if (ctrl.state == SEQ_RAMP && !m_free &&
-                     (m_last_far || (model_ref + 1 == goal && m_last_low))) begin
+                     (m_last_far || (m_held && model_ref + 1 == goal && m_last_low))) begin
+          // Once held back, the last step waits for a sample inside the window
           m_stall++;
+          m_held = 1'b1;
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
           if (model_div >= rate - 1) begin
@@ -846,6 +852,7 @@ module tb_tk_seq;
     model_diode_done = 1'b0;
     model_limit_next = 1'b0;
     m_free = 1'b0;
+    m_held = 1'b0;
     m_stall = 0;
     prev_state = SEQ_OFF;
     prev_ref = 0;
