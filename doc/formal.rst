@@ -362,7 +362,7 @@ The timing fields are held to these values and ranges:
      - A commit can fall into any step of a handover
    * - ``holdoff_us``, ``hb_timeout_us``, ``offer_timeout_us``
      - 1, 2 and 2 ticks
-     - Below the chip's smallest safe heartbeat timeout of 16 us, to keep
+     - Below the chip's smallest safe heartbeat timeout of 19 us, to keep
        the traces short. Frames may be lost anyway, and ticks come at least
        two cycles apart, so the heartbeat timeout can run out at any time
        from four cycles after the last heartbeat

@@ -296,12 +296,27 @@ offer. The ``seq`` field counts every frame a controller sends, modulo 16.
 
 The longest frame is a MIRROR part of 14 bytes, so the end of one OWNER
 frame follows the end of the previous one within 14 * 80 + 16 = 1,136 cycles
-(14.2 us). At the receiver this gap grows by at most 2 cycles of synchronizer
-and clock difference. The heartbeat timer counts ``tb_all_tick_us`` pulses,
-and up to 15 of them fall into 1,138 cycles, so ``hb_timeout_us`` = 16 is the
-smallest safe value and is its reset value. A single lost OWNER frame can therefore start
-the timeout, but a lost heartbeat alone never causes a claim, because the
-owner holds the line and the holdoff never runs out.
+(14.2 us). A HANDING_OVER owner starts every frame at one of its period
+starts (see Alignment of the standby), so its frames wait up to P - 1 cycles
+more, and the end of one follows the end of the previous one within
+1,136 + P - 1 cycles, 1,390 cycles (17.4 us) at the longest period of 255.
+For example, at P = 192 an OFFER of 800 cycles starts at count 0 and the
+next MIRROR part starts at the first period start after the 16-cycle gap,
+960 cycles after the OFFER, so the two frame ends lie 1,280 cycles apart.
+At the receiver a gap grows by at most 2 cycles of synchronizer and clock
+difference.
+
+The heartbeat timer and the peer timer behind ``XS_STATUS.peer_alive`` and
+the XS_LINK event both count ``tb_all_tick_us`` pulses against
+``hb_timeout_us``. The peer timer restarts on every valid frame, those of a
+HANDING_OVER owner included, and up to 18 ticks fall into 1,392 cycles, so
+``hb_timeout_us`` = 19 is the smallest value that never reports a peer lost
+while its frames arrive, at any period from 96 to 255. It is the reset value.
+The heartbeats alone would need 16, because the frames of a HANDING_OVER
+owner are not heartbeats and an OWNER frame waits at most for the OFFER's
+period start (16 + 254 + 800 cycles). A single lost OWNER frame can
+therefore start the timeout, but a lost heartbeat alone never causes a
+claim, because the owner holds the line and the holdoff never runs out.
 
 State mirror
 ~~~~~~~~~~~~
@@ -695,7 +710,7 @@ Resets can come at any moment.
   inside a byte can lose the frame after it as well while it falls into
   step (see Link layer). The frame that gives the mask is the one that ends
   its LISTEN, because the mask is taken from every OWNER frame whatever the
-  receiver's role. It listens for ``hb_timeout_us`` + ``holdoff_us`` (26 us
+  receiver's role. It listens for ``hb_timeout_us`` + ``holdoff_us`` (29 us
   with the reset fields) before it may claim, and it
   becomes standby at that first frame, so with a live owner it never claims
   without the mask. When the owner dies before that frame, the standby has
@@ -792,8 +807,8 @@ controller that is still listening ignores an offer.
 The release instant must leave the heartbeat timeout between the end of the
 OFFER and the release, so ``release_periods`` times the period must be at
 least ``hb_timeout_us`` + ``offer_timeout_us`` + 9 us, which the owner checks
-before it starts. The reset values (32 periods of 2.4 us against 16 + 20 +
-9 us) meet it, and at the shortest period (96 counts) it takes 38 periods.
+before it starts. The reset values (32 periods of 2.4 us against 19 + 20 +
+9 us) meet it, and at the shortest period (96 counts) it takes 40 periods.
 
 The drive is off from the owner's drop until the new owner's ``drive_oe``
 (see Drop limit below), and no pulse starts from the
@@ -1032,8 +1047,8 @@ released again, and in cycles W - 2 and W - 1 as well. It pulses from cycle
 W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
 stages are undriven for W + 18 cycles, 3.54 us at the reset fields (W = 265,
 ``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped
-the reclaim, the old owner would have waited for its heartbeat timeout, 16
-us with the reset fields, and the reset standby listens for 26 us. When the
+the reclaim, the old owner would have waited for its heartbeat timeout, 19
+us with the reset fields, and the reset standby listens for 29 us. When the
 standby is reset after it has become owner and before cycle W - 4, the line
 again reads released at the decision, and the old owner takes the drive back
 the same way. When the new owner keeps the line, the old owner reads it
@@ -1195,7 +1210,7 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - Time the owner waits for an acknowledgement or an ACCEPT
    * - ``hb_timeout_us``
      - [23:16]
-     - 16
+     - 19
      - Heartbeat timeout
    * - ``holdoff_us``
      - [31:24]
@@ -1620,6 +1635,10 @@ Each counterexample of the models is a directed test:
 * Claim race with ID 1 four edges behind ID 0 and a late sample of ID 0's
   claim at ID 1's first flops (``top_xs_race_id1_late_sample``). ID 1 must
   start its claim 4 cycles after ID 0 and back off, and ID 0 must win.
+* Planned handover with the reset XS fields at P = 192 and 255
+  (``xs_core_handover_peer_alive_p192``, ``_p255``). The standby's
+  ``peer_alive`` must stay high from the OFFER to the drop, and neither
+  controller may log XS_LINK.
 * Planned handover at the largest dead time of 15, in steady state at 12 A
   (``top_xs_drop_limit_steady``) and with a load step to 48 A 1.5 us before
   the release instant (``top_xs_drop_limit_step``). Both must drop within

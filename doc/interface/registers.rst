@@ -834,7 +834,7 @@ specification defines how each field acts.
      - ``XS``
      - 0x09C
      - 0x19C
-     - 0x0A101420
+     - 0x0A131420
      - same
      - redundancy
    * - 24
@@ -1470,7 +1470,7 @@ Cross-strap timing.
      - Line released time before a claim, us
    * - ``hb_timeout_us``
      - [23:16]
-     - 16
+     - 19
      - Heartbeat timeout, us
    * - ``offer_timeout_us``
      - [15:8]

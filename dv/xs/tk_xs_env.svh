@@ -3,7 +3,7 @@
 // Cross-strap fields that the specification gives and the register header does not have yet
 localparam apb_addr_t ADDR_XS_ERRORS = 12'h610;
 localparam apb_addr_t ADDR_XS_COUNTS = 12'h614;
-localparam int unsigned XS_HB_TIMEOUT_US = 16;
+localparam int unsigned XS_HB_TIMEOUT_US = 19;
 localparam int unsigned XS_HOLDOFF_US = 10;
 localparam int unsigned XS_OFFER_TIMEOUT_US = 20;
 localparam int unsigned XS_RELEASE_PERIODS = 32;

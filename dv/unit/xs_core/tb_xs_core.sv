@@ -335,6 +335,7 @@ module tb_xs_core;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     test = new(tif, name);
+    if (!$value$plusargs("period=%d", test.period_cfg)) test.period_cfg = PERIOD;
     fork
       test.run();
       test.watch();

@@ -10,7 +10,7 @@ package tb_xs_core_pkg;
   localparam int unsigned WINDOW = 2;
   localparam int unsigned CONFIRM_MAX = 8;
   localparam int unsigned SYNC_DEPTH = 2;
-  localparam int unsigned HB_TIMEOUT_US = 16;
+  localparam int unsigned HB_TIMEOUT_US = 19;
   localparam int unsigned HOLDOFF_US = 10;
   localparam int unsigned OFFER_TIMEOUT_US = 20;
   localparam int unsigned RELEASE_PERIODS = 32;
@@ -63,6 +63,8 @@ package tb_xs_core_pkg;
     bit tmr_watch;
     bit pulse_watch;
     bit confirm_may_fail;
+    int unsigned period_cfg = PERIOD;
+    bit xs_reset_fields;
 
     // Upsets and forced images, served by the testbench module
     event request;
@@ -180,7 +182,7 @@ package tb_xs_core_pkg;
         vif.dead[i] = 1'b0;
         vif.handover[i] = 1'b0;
         vif.clear_counters[i] = 1'b0;
-        vif.period[i] = 8'(PERIOD);
+        vif.period[i] = 8'(period_cfg);
         vif.dead_time[i] = 4'd2;
         vif.min_off[i] = 6'd4;
         vif.crc[i] = CRC_DEFAULT;
@@ -199,6 +201,8 @@ package tb_xs_core_pkg;
             offer_timeout_us: 8'(OFFER_TIMEOUT_US),
             release_periods: 8'(RELEASE_PERIODS)
         };
+        // The register's own reset word, as a host that never writes XS leaves it
+        if (xs_reset_fields) vif.cfg[i] = cfg_redund_t'(cfg_reset_value(REG_XS, MAX_CH));
         vif.drop_type[i] = '0;
         vif.drop_count[i] = 0;
         vif.cut[i] = 1'b0;
@@ -458,7 +462,7 @@ package tb_xs_core_pkg;
       cycles(0, 4);
       check(vif.own_state[0] == 4'd12, "second request disturbed the handover");
       check(has_event(0, FLT_OWNER, EVENT_REFUSED), "second request not refused");
-      wait_oe(0, 1'b0, (RELEASE_PERIODS + 4) * PERIOD, seen);
+      wait_oe(0, 1'b0, (RELEASE_PERIODS + 4) * period_cfg, seen);
       check(seen, "owner never dropped");
       t_drop = $realtime;
       wait_oe(1, 1'b1, 200, seen);
@@ -544,6 +548,57 @@ package tb_xs_core_pkg;
       check(vif.status[0].state.role == 3'(ROLE_STANDBY), "old owner not standby");
       check_offer_mid_set();
       check(vif.status[1].totals.takeovers == 8'd1, "takeover count");
+    endtask
+
+    // A handing-over owner starts every frame at a period start, so the gap
+    // between two of its frames grows by up to a period. With the reset XS
+    // fields the standby must still see its peer alive through the whole
+    // handover, and neither side may log XS_LINK.
+    task automatic test_handover_peer_alive();
+      realtime t_drop;
+      realtime t_new;
+      realtime t_last_sent;
+      real gap_worst;
+      int unsigned alive_low;
+      int unsigned frames;
+      bit seen;
+      xs_reset_fields = 1'b1;
+      start_pair();
+      check(vif.cfg[1].hb_timeout_us == cfg_reset_value(REG_XS, MAX_CH)[23:16],
+            "standby does not run the reset XS fields");
+      events[0].delete();
+      events[1].delete();
+      fork
+        handover(t_drop, t_new);
+        begin
+          wait_state(0, 4'd12, 200 * CYCLES_US, seen);
+          while (vif.own_state[0] == 4'd12 || vif.own_state[0] == 4'd13) begin
+            @(posedge vif.clk[1]);
+            if (vif.status[1].state.peer_alive !== 1'b1) alive_low++;
+          end
+        end
+        begin
+          wait_state(0, 4'd12, 200 * CYCLES_US, seen);
+          t_last_sent = 0;
+          while (vif.own_state[0] == 4'd12 || vif.own_state[0] == 4'd13) begin
+            @(posedge vif.clk[0]);
+            if (vif.tx_sent[0]) begin
+              if (t_last_sent > 0 && ($realtime - t_last_sent) / 12.5 > gap_worst)
+                gap_worst = ($realtime - t_last_sent) / 12.5;
+              t_last_sent = $realtime;
+              frames++;
+            end
+          end
+        end
+      join
+      us(30);
+      $display("handover_peer_alive: period %0d, hb_timeout_us %0d, %0d owner frames while handing over, longest gap %0.0f cycles",
+               period_cfg, vif.cfg[1].hb_timeout_us, frames, gap_worst);
+      check(frames >= 4, "too few frames while handing over");
+      check(vif.drive_oe[1] && !vif.drive_oe[0], "handover did not complete");
+      check(alive_low == 0, $sformatf("standby showed its peer lost for %0d cycles", alive_low));
+      check(!has_event(0, FLT_XS_LINK, -1), "old owner logged XS_LINK");
+      check(!has_event(1, FLT_XS_LINK, -1), "standby logged XS_LINK");
     endtask
 
     // The OFFER sits between two parts and the set goes on after it
@@ -790,20 +845,24 @@ package tb_xs_core_pkg;
 
     // X8: handover requests that must be refused
     task automatic test_refused();
+      // Fewest periods of 96 counts that pass the handover rule
+      int unsigned need;
+      need = ((HB_TIMEOUT_US + OFFER_TIMEOUT_US + 9) * CYCLES_US + 95) / 96;
       start_pair();
       vif.period[0] = 8'd96;
       vif.period[1] = 8'd96;
-      vif.cfg[0].release_periods = 8'd37;
-      vif.cfg[1].release_periods = 8'd38;
+      vif.cfg[0].release_periods = 8'(need - 1);
+      vif.cfg[1].release_periods = 8'(need);
       us(5);
       command(0, "handover");
       cycles(0, 4);
-      check(vif.status[0].state.handover_result == RESULT_REFUSED, "37 periods of 96 taken");
+      check(vif.status[0].state.handover_result == RESULT_REFUSED,
+            $sformatf("%0d periods of 96 taken", need - 1));
       check(vif.own_state[0] == 4'd7, "owner left OWNER on a refused request");
-      vif.cfg[0].release_periods = 8'd38;
+      vif.cfg[0].release_periods = 8'(need);
       command(0, "handover");
       cycles(0, 4);
-      check(vif.own_state[0] != 4'd7, "38 periods of 96 refused");
+      check(vif.own_state[0] != 4'd7, $sformatf("%0d periods of 96 refused", need));
       expect_fallback_quiet();
       vif.seq_state[0] = SEQ_RAMP;
       command(0, "handover");
@@ -1330,6 +1389,7 @@ package tb_xs_core_pkg;
         "holdoff": test_owner_death(1'b1);
         "link_cut": test_link_cut();
         "handover": test_handover();
+        "handover_peer_alive": test_handover_peer_alive();
         "offer_lost": test_offer_lost();
         "accept_lost": test_accept_lost();
         "accept_late": test_accept_late();
