@@ -200,10 +200,12 @@ the RETIRE frames and the standby's sticky mask. The models give these
 rules:
 
 * The claim pulse of ID 0 must exceed that of ID 1 by the drain plus the
-  late samples per edge plus two cycles (10 and 4 cycles). With a 9-cycle
+  late samples per edge plus two cycles, and with the shared line's delay
+  of up to 8 cycles the claim lengths are 20 and 4 cycles. With a 19-cycle
   pulse the model finds a race in which both controllers win.
-* A claimer ignores the first samples after its own pulse, until its
-  synchronizer has drained, and only then samples its window.
+* A claimer ignores the first samples after its own pulse, until its own
+  release has crossed the line and its synchronizer has drained (11
+  cycles), and only then samples its window.
 * An armed standby claims only after several consecutive released samples, so
   one upset in its synchronizer cannot start a claim while the owner drives.
 * A heartbeat disarms an armed standby. A lost offer or accept therefore ends

@@ -643,7 +643,7 @@ every cycle.
      - An armed claim needs an OFFER received and an ACCEPT sent after it,
        and the line released for at least two cycles
    * - ``claim_pulse``
-     - The arbitration pulse is 10 cycles for ID 0 and 4 for ID 1
+     - The arbitration pulse is 20 cycles for ID 0 and 4 for ID 1
    * - ``release_command``, ``release_instant``, ``release_limit``
      - A running owner gives up the drive only after ``CMD.handover`` and an
        OFFER, no earlier than 1 us before the release instant and no later

@@ -52,70 +52,96 @@ reads the line released, then reasserts the line and enables ``drive_oe``
 once it reads the line asserted. A claimer that reads the line asserted in
 its window backs off to standby and starts its holdoff again.
 
-A line edge reaches the state machine two cycles after the pad moved, or
-three when the first synchronizer flop goes metastable and resolves to the old
-level (a late sample). We allow one late sample on every edge of the line,
-independently in the two controllers. The drain is the synchronizer depth plus
-one, so that a late sample of the claimer's own falling edge still falls inside
-the drain. The pulse of ID 0 must then be longer than the pulse of ID 1 by at
-least the drain plus the late samples per edge plus two cycles. With a
-two-flop synchronizer, the 3-cycle drain and one late sample that is 6 cycles
-(the synchronizer depth plus twice the late samples plus two), and the
-pulses are 10 cycles for ID 0 and 4 for ID 1. The window length does not
-enter, because the first window sample of ID 1 is the one that must still see
-the pulse of ID 0.
+A line edge reaches the state machine two cycles after it reached the pad, or
+three when the first synchronizer flop goes metastable and resolves to the
+old level (a late sample). We allow one late sample on every edge of the
+line, independently in the two controllers.
 
-ID 1 can start its claim until a sample that shows the claim of ID 0 resets
-its holdoff, which is at most 4 cycles after ID 0 started (the synchronizer
-depth plus the late sample plus one). Its first window sample reads the line
-5 cycles after its own start, and that sample must fall inside the pulse of
-ID 0. A claim of ID 0 that starts after ID 1 starts at most 4 cycles later,
-and the last window sample of ID 1 reads the line 6 cycles after ID 1's start,
-so ID 1 sees it. Pulses of the synchronizer depth plus the window plus one
-(9 and 4 cycles) are enough only without late samples. With one late
-sample ID 1 starts 4 cycles after ID 0, its window reads the line in cycle 9
-after ID 0's start, after a 9-cycle pulse has ended, and both controllers win.
+The shared line may delay every edge by up to 100 ns (8 cycles). The delay
+runs from a controller's ``drive_claim`` pad to the crossing of the input
+threshold at the other controller's ``drive_line`` pad, and a release of the
+line may also reach a controller's own pad that late, because the line rises
+through the pull-up. The board must keep the line within this bound, which
+includes the trace, any buffer and the pull-up's rise, and two more rules.
+On every path a release must not cross the threshold earlier than an
+assertion on the same path would (the release is never faster than the
+assertion, as on an open-drain line with a pull-up), because a pulse that
+arrives shortened by a skew s needs s more cycles of pulse. A controller's
+own assertion must appear at its own pad within the cycle. The two
+directions of the line may differ.
 
-The examples below count cycles from the first cycle of ID 0's pulse (cycle
-0) on one clock, as the ownership proof does. The line of cycle t reaches the
-state machine in cycle t + 2, or t + 3 when late. ID 1 starts in cycle d and
-its window reads the line of cycles d + 5 and d + 6. ID 0's window reads
-cycles 11 and 12. A winner asserts the line again after the 5 released cycles
-of drain and window and enables ``drive_oe`` 3 cycles later (cycle 18 for ID
-0, d + 12 for ID 1).
+Three rules set the lengths. We count the delay in whole cycles (d = 8), and
+the late sample covers the phase of the two clocks.
+
+* The drain must cover the claimer's own release, which reaches its pad up
+  to d cycles late and can then be read late once. It is the synchronizer
+  depth plus one plus d, 11 cycles. With a shorter drain a lone claimer can
+  read its own pulse in its window and back off again and again, and nobody
+  drives.
+* When ID 0 claims first, ID 1 can still start until a sample that shows the
+  claim of ID 0 resets its holdoff, which is at most d + 4 cycles after ID 0
+  started (the delay, the synchronizer depth, the late sample and one).
+  The claim of ID 0 also ends d cycles late at ID 1's pad, so the delay
+  drops out, and the first window sample of ID 1 must still read the pulse
+  of ID 0. The pulse of ID 0 must therefore exceed the pulse of ID 1 by at
+  least the drain plus the late sample plus two cycles (14). The window
+  length does not enter.
+* When ID 1 claims first and early enough that its window ends before the
+  claim of ID 0 reaches its pad, ID 1 wins. ID 0 must then read ID 1's pulse
+  or its reassertion after the window. Between the two the line reads
+  released at ID 0's pad for the drain plus the window, and the window of
+  ID 0 must not fit into that gap for any start, which needs the pulse of
+  ID 0 plus the drain plus the window to be at least 2 d + 7 cycles (23).
+
+The pulses are 20 cycles for ID 0 and 4 for ID 1. The second rule asks for
+18. The claim model lets the order of the two clocks' edges swap and a lag
+of the line move by a cycle within one race, each of which can make a pulse
+look one cycle shorter at the other pad. On a board the phase moves by about
+0.02 cycles over a pulse, so only one of these can act on it, but the model
+does not follow the phase that finely, and it passes only from 20 (see
+Models). The third rule then holds up to a delay of 13 cycles.
+
+The examples below count cycles from the first pulse cycle of the controller
+that claims first (cycle 0), on one clock, with the largest delay of 8
+cycles and no late sample. "Reads a, b" means the window reads the line of
+cycles a and b at the controller's own pad. The line of cycle t reaches the
+state machine in cycle t + 2. ID 0 alone reads cycles 29 and 30 and enables
+``drive_oe`` in cycle 36, ID 1 alone reads 13 and 14 and enables it in 20.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 38 40
 
-   * - ID 1 starts
+   * - Claims start
      - ID 1
      - ID 0
-   * - Cycle 0 (same edge)
-     - Window reads cycles 5 and 6 asserted, backs off in cycle 8
-     - Window reads 11 and 12 released, ``drive_oe`` in cycle 18
-   * - Cycles 1 to 3
-     - Window reads cycles 6 to 9 asserted, backs off
+   * - Same edge
+     - Reads 13 and 14 inside the pulse of ID 0 (8 to 27 at its pad) and
+       backs off
+     - Reads 29 and 30 after the pulse of ID 1 (8 to 11), ``drive_oe`` in 36
+   * - ID 1 first by 1 to 6 cycles
+     - Reads 13 and 14, inside the pulse of ID 0, which arrives by cycle 14,
+       and backs off
      - Wins as above
-   * - Cycle 4, possible only with a late sample of ID 0's rising edge
-     - Window reads cycle 9, the last cycle of ID 0's pulse, and backs off.
-       With 9 cycles both would win
-     - Wins as above
-   * - Cycle 5 or later
-     - The line of cycle 0 reaches it in cycle 2 (that of cycle 1 in cycle 3
-       when the first sample is late) and resets its holdoff, so it cannot
-       start after cycle 3 (cycle 4)
-     - Wins as above
-   * - Cycles -1 to -3, or -4 with a late sample of ID 1's rising edge
-       at ID 0 (ID 0 starts 1 to 4 cycles after ID 1)
-     - Window reads two of cycles 1 to 5, inside ID 0's pulse, and backs off
-     - Window reads 11 and 12 after ID 1's pulse has ended, ``drive_oe`` in
+   * - ID 1 first by 7 to 12 cycles (12 only with a late sample)
+     - Reads 13 and 14 before the claim of ID 0 arrives, ``drive_oe`` from
        cycle 18
+     - Reads two cycles from 36 to 42, after the reassertion of ID 1 arrived in cycle 25, and
+       backs off
+   * - ID 0 first by up to 12 cycles (12 only with a late sample)
+     - Reads two cycles from 13 to 26, inside the pulse of ID 0, and backs off
+     - Reads 29 and 30, after the pulse of ID 1 at its pad, ``drive_oe`` in 36
+
+With the values that hold only without a delay (pulse 10, drain 3), ID 1
+wins on the same example when it claims 1 to 4 cycles first, because its
+window (cycles 5 and 6) ends before the claim of ID 0 arrives, and ID 0 wins
+too, because its window falls between ID 1's pulse (8 to 11 at its pad) and
+the reassertion (from 17).
 
 A late sample of a falling edge only makes the line look asserted one cycle
 longer, which can make a claimer back off but never makes it win. Both
-controllers can back off only when both see a pulse of the other in the window,
-and they then retry after the holdoff.
+controllers can back off only when both see a pulse of the other in the
+window, and they then retry after the holdoff.
 
 .. list-table::
    :header-rows: 1
@@ -125,10 +151,10 @@ and they then retry after the holdoff.
      - Cycles
      - Line
    * - Pulse
-     - 10 (ID 0), 4 (ID 1)
+     - 20 (ID 0), 4 (ID 1)
      - ``drive_claim`` high for exactly these cycles
    * - Drain
-     - 3
+     - 11
      - ``drive_claim`` low, samples ignored
    * - Window
      - 2
@@ -921,11 +947,12 @@ stretches a pulse and is not reached otherwise. The drop, the first cycle
 with the pads released, lies in cycles 20 to L + 1.
 
 The armed standby reads the line released through its synchronizer two
-cycles after a drop in cycle Q, and decides to claim on its second released
-sample in cycle Q + 3, or up to two cycles later with a late sample and the
-phase of the two clocks. With the alignment error of up to 2 cycles it
-decides no later than its cycle L + 8. It disarms in cycle L + 13 of its own
-count, which leaves 5 cycles of margin.
+cycles after the release of a drop in cycle Q reaches its pad, which is up
+to 8 cycles later on the longest line. It decides to claim on its second
+released sample in cycle Q + 3 after that, or up to two cycles later with a
+late sample and the phase of the two clocks. With the alignment error of up
+to 2 cycles it decides no later than its cycle L + 16. It disarms in cycle
+L + 21 of its own count, which leaves 5 cycles of margin.
 
 For example, at the reset period of 192 counts with dead time 15 and
 ``min_off`` 15, ``on_max`` is 145, the span 160 and L 164, so a handover at
@@ -956,7 +983,7 @@ The values and their ranges are:
      - 19 to 257 cycles
      - From the release instant, owner and standby
    * - Standby disarm
-     - L + 13, 32 to 270 cycles
+     - L + 21, 40 to 278 cycles
      - From the standby's release instant
    * - Reclaim wait W
      - L + 77, 96 to 334 cycles
@@ -966,7 +993,8 @@ The drive gap from the drop to the new owner's ``drive_oe`` does not depend
 on L. It is 7 cycles when no sample is late (three cycles to the standby's
 decision, one for its claim register, two for the line to read asserted and
 one for ``drive_oe``). A late sample on each of the two edges and the phase
-of the two clocks add up to a cycle each, so the gap is at most 10 cycles.
+of the two clocks add up to a cycle each, so the gap is at most 10 cycles
+plus the delay of the line, 18 cycles on the longest line.
 
 Cancel
 ~~~~~~
@@ -1033,7 +1061,8 @@ the line through both samples and does.
 The reclaim keeps one owner because it is an ordinary arbitration. The armed
 standby, which claims without a pulse, has disarmed by then, because the
 drop comes at least 20 cycles after the release instant, the standby disarms
-L + 13 cycles after it, and 20 + W exceeds L + 13 by 84 cycles. A peer that
+L + 21 cycles after it, and 20 + W exceeds L + 21 by 76 cycles, of which
+the line's delay and the synchronizer take at most 11. A peer that
 was reset listens for the heartbeat timeout plus the holdoff. Any other
 claim of the peer is an arbitration pulse, and the claim rule above settles
 two arbitrations at every offset. Two released samples are needed, as for
@@ -1044,8 +1073,8 @@ For example, in ``top_xs_reset_claim_planned`` the armed standby asserts
 ``drive_claim`` about 3 cycles after the drop and is reset one cycle later.
 The old owner reads that claim once, around cycle 6, then reads the line
 released again, and in cycles W - 2 and W - 1 as well. It pulses from cycle
-W and enables ``drive_oe`` in cycle W + 18 as ID 0 (W + 12 as ID 1), so the
-stages are undriven for W + 18 cycles, 3.54 us at the reset fields (W = 265,
+W and enables ``drive_oe`` in cycle W + 36 as ID 0 (W + 20 as ID 1), so the
+stages are undriven for W + 36 cycles, 3.76 us at the reset fields (W = 265,
 ``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped
 the reclaim, the old owner would have waited for its heartbeat timeout, 19
 us with the reset fields, and the reset standby listens for 29 us. When the
@@ -1083,7 +1112,7 @@ takes the alignment's ``count`` with every alignment, as the master counter
 does. A re-alignment moves the count by a cycle or two, so only a jump of
 more than half a period across the end of the period counts as a period
 start, forward or back. The release instant is the standby's period start
-at which none remain, and it disarms L + 13 cycles after it.
+at which none remain, and it disarms L + 21 cycles after it.
 
 ``xs_dpwm_ctrl.stop`` holds every period start due (see Pulses at a
 cancel). It never cuts a high-side interval, and retirement, protection and
@@ -1504,7 +1533,8 @@ What the models check
    * - ``model/claim.m``
      - Two controllers on clocks of the same frequency, with an edge order
        that may change in any cycle, the unit's cycle timing (registered
-       claim, two-flop synchronizers, pulse, drain, window and confirm), late
+       claim, two-flop synchronizers, pulse, drain, window and confirm), a
+       line that delays each direction and the rise of a release, late
        samples as described below, a claim started at any edge, and an owner
        that dies.
      - At most one controller drives. At most one controller wins a race.
@@ -1532,7 +1562,7 @@ synchronizers and the consecutive-sample rule handle. The heartbeat timeout,
 holdoff and pulse values of the ownership model are the smallest at which the
 requests collide. The drop limit L is 1 to 3 ticks after the release
 instant, the armed standby disarms L + 2 ticks after it and the reclaim wait
-is L + 3 ticks, which keeps the order of the unit's L, L + 13 and L + 77
+is L + 3 ticks, which keeps the order of the unit's L, L + 21 and L + 77
 cycles. The set number is one bit, which is enough because a new request
 needs a set acknowledged by a STANDBY controller. A commit is one event that
 changes the limit, and the model leaves out the pulses at a cancel, which
@@ -1540,23 +1570,26 @@ the DPWM testbench checks.
 
 The claim model counts the holdoff in cycles and lets it run out after one
 released read, which allows more claim starts than the microsecond holdoff
-does. The order of the two clocks' edges may change in any cycle, up to 15
-times in a run. At 1,000 ppm the edges pass each other once every 1,000
-cycles, so a race of about 30 cycles sometimes holds a change, and at a
-smaller difference the edges can stay close for a whole race. A first flop
-goes metastable only when the line moves next to its own clock edge. The
-model therefore allows a late sample only at the controller whose edge comes
-second in the cycle, right after the other's edge moved the line, and it
-takes the level from before that move. A release of the open-drain line
-rises slowly through the pull-up, so a first flop may also read a release
-as asserted once more at its next edge, its own release included. That
-sample only makes the line look asserted longer. The 10-cycle pulse of ID 0
-covers late samples together with changes of the edge order, and 9 cycles
-do not, with or without a change. A 2-cycle drain lets a lone claimer back
-off on its own release, which the liveness property catches. ``make model``
-runs these cases as variants that must fail, together with shorter pulses.
-The model also leaves out the pad failure and the owner's
-consecutive-sample rule.
+does. The order of the two clocks' edges may change twice in a run. At 1,000
+ppm the edges pass each other once every 1,000 cycles, so a race of about 50
+cycles sometimes holds a change, and at a smaller difference the edges can
+stay close for a whole race. The claim of each controller reaches the other
+pad after a lag of its own edges, which a run takes from a base b or b + 1
+for each direction, and which stands for a delay from b to b + 1 cycles at
+any phase. When the edge order changes, the lag that the new first
+controller reads may fall by one and the other rise by one, as they do when
+the delay is not whole cycles, and one more step of a lag in a run stands
+for the phase passing the fraction of the delay. At each pad a release of
+the line reads asserted for the rest of the 8 cycles, or not at all, the
+controller's own release included. A first flop may take the level from
+before the latest arrival at its pad (a late sample), at any edge, and may
+read a release as asserted once more. A late sample and a slower rise only
+make an edge look later. ``make model`` runs the model at every base from 0
+to 7 in both directions alike and at bases 0 and 7 apart, and runs as
+variants that must fail the values that hold only without a delay, a pulse
+of 19, a drain of 10 and a release that reaches the other pad 2 cycles
+before the assertion would. The model also leaves out the pad failure and
+the owner's consecutive-sample rule.
 
 .. list-table::
    :header-rows: 1
@@ -1566,26 +1599,31 @@ consecutive-sample rule.
      - Values
      - Must
      - Result
-   * - ``claim``
-     - ID 0 pulse 10, drain 3, up to 15 changes of the edge order
+   * - ``claim``, ``claim_lag1`` to ``claim_lag7``
+     - ID 0 pulse 20, drain 11, lags from 0 to 8 alike in both directions
      - pass
-     - pass, 770,929 states, under 20 s
-   * - ``claim_pulse9_late``
-     - ID 0 pulse 9, one late sample per claim
+     - pass, 0.96 to 1.39 million states each, under 5 min on one thread
+   * - ``claim_lag0_7``, ``claim_lag7_0``
+     - lags 0 or 1 one way, 7 or 8 the other
+     - pass
+     - pass, 1.16 and 1.44 million states
+   * - ``claim_old_values``
+     - ID 0 pulse 10, drain 3, lags 5 or 6
      - find two winners
      - two winners
-   * - ``claim_pulse8``
-     - ID 0 pulse 8, no late sample
+   * - ``claim_pulse19``
+     - ID 0 pulse 19, lags 3 or 4
      - find two winners
      - two winners
-   * - ``claim_pulse9_slip``
-     - ID 0 pulse 9, one change of the edge order
-     - find two winners
-     - two winners
-   * - ``claim_drain2``
-     - drain 2
+   * - ``claim_drain10``
+     - drain 10, lags 0 or 1 and a rise of 7 or 8
      - fail the liveness
      - liveness violated
+   * - ``claim_skew2``
+     - a release that reaches the other pad 2 cycles before the assertion
+       would, lags 7 or 8
+     - find two winners
+     - two winners
    * - ``ownership``
      - drop limit 1 to 3 ticks, disarm L + 2, reclaim wait L + 3
      - pass
@@ -1624,6 +1662,13 @@ Test cases for the redundancy unit
 
 Each counterexample of the models is a directed test:
 
+* Claim races over a delayed line, in the two-controller unit testbench,
+  with either controller released first by 0 to 16 cycles: 100 ns both ways
+  with the clocks 400 ppm apart (``xs_core_claim_race_delay100``), in phase
+  (``_same_clock``) and half a cycle apart (``_half_cycle``), 100 ns one way
+  and none the other (``_from0``, ``_from1``), and 68.75 ns half a cycle
+  apart (``xs_core_claim_race_delay69``). Exactly one controller must own
+  after each race and keep the drive.
 * Claim race with ID 1 starting three edges after ID 0 and the pulse
   difference one cycle short of the rule. The test uses the shipped pulse
   lengths and expects exactly one winner.

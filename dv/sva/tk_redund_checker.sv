@@ -14,7 +14,7 @@ module tk_redund_checker (
   localparam logic [3:0] OWN_PULSE = 4'd3;
   localparam logic [3:0] OWN_CONFIRM = 4'd6;
   localparam logic [3:0] OWN_STOP = 4'd13;
-  localparam int unsigned PULSE_ID0 = 10;
+  localparam int unsigned PULSE_ID0 = 20;
   localparam int unsigned PULSE_ID1 = 4;
   localparam int unsigned CONFIRM_MAX = 8;
   localparam int unsigned LIMIT_MAX = 257;

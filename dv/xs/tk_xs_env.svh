@@ -40,7 +40,7 @@ endfunction
 function automatic int unsigned xs_drop_limit(reg_dpwm_t dpwm);
   return (xs_stop_span(dpwm) + 4 < 19) ? 19 : xs_stop_span(dpwm) + 4;
 endfunction
-localparam logic [31:0] XS_RESET_VALUE = 32'h0a10_1420;
+localparam logic [31:0] XS_RESET_VALUE = 32'h0a13_1420;
 localparam int unsigned CMD_HANDOVER = 32'h2;
 localparam int unsigned CMD_CLEAR_COUNTERS = 32'h4;
 
@@ -227,7 +227,7 @@ class tk_xs_model;
           pulse_open[c] = 1'b0;
           first_pulse_cycles[c] = $rtoi((now - claim_rise[c]) / 12.5ns + 0.5);
           sb.measure_band($sformatf("claim_pulse_ctrl%0d_cycles", c), real'(first_pulse_cycles[c]),
-                          c == 0 ? 10.0 : 4.0, c == 0 ? 10.0 : 4.0, "cycles");
+                          c == 0 ? 20.0 : 4.0, c == 0 ? 20.0 : 4.0, "cycles");
         end
       end
       if (oe_now[c] && !oe[c]) begin

@@ -92,10 +92,11 @@ module tk_redund_own
   import tk_xs_pkg::XS_ROLE_OWNER;
   import tk_xs_pkg::XS_ROLE_HANDING_OVER;
 
-  // Claim steps in cycles
-  localparam logic [8:0] PULSE_ID0 = 9'd10;
+  // Claim steps in cycles. The drain and ID 0's pulse cover a shared line
+  // that delays its edges by up to 8 cycles, our own release included.
+  localparam logic [8:0] PULSE_ID0 = 9'd20;
   localparam logic [8:0] PULSE_ID1 = 9'd4;
-  localparam logic [8:0] DRAIN_CYCLES = 9'd3;
+  localparam logic [8:0] DRAIN_CYCLES = 9'd11;
   localparam logic [8:0] WINDOW_CYCLES = 9'd2;
   localparam logic [8:0] CONFIRM_CYCLES = 9'd8;
 
@@ -110,11 +111,12 @@ module tk_redund_own
   localparam logic [8:0] STOP_SETTLE_CYCLES = 9'd18;
 
   // Drop limit L in cycles from the release instant, from the stop span.
-  // The standby decides to claim by cycle L + 8 and disarms in L + 13, and
-  // the old owner's reclaim wait of L + 77 keeps 84 cycles clear of that.
+  // The standby sees the drop up to 8 cycles late on the line, decides to
+  // claim by cycle L + 16 and disarms in L + 21, and the old owner's reclaim
+  // wait of L + 77 keeps 76 cycles clear of that.
   localparam logic [8:0] LIMIT_MIN = 9'd19;
   localparam logic [8:0] LIMIT_MARGIN = 9'd4;
-  localparam logic [8:0] DISARM_EXTRA = 9'd13;
+  localparam logic [8:0] DISARM_EXTRA = 9'd21;
   localparam logic [8:0] RECLAIM_EXTRA = 9'd77;
   localparam logic [3:0] OFFER_BYTES = 4'd10;
   localparam logic [3:0] FRAME_OVERHEAD = 4'd5;
@@ -451,7 +453,7 @@ module tk_redund_own
       end
 
       // The release instant is the period start at which periods_left reaches
-      // zero, and we disarm L + 13 cycles after it. A commit of our own timing
+      // zero, and we disarm L + 21 cycles after it. A commit of our own timing
       // fields only withdraws the acceptance, because the owner may already be
       // past its last look at our frames.
       OWN_ARMED: begin

@@ -39,6 +39,28 @@ module tb_xs_core;
   assign tif.line = !tif.line_stuck_low &&
       ((claim_pad[0] && !tif.dead[0]) || (claim_pad[1] && !tif.dead[1]));
 
+  // Each controller reads the line at its own pad, where the other's claim
+  // arrives +line_delay_ps=N later, both edges alike. +line_delay_1_ps=N
+  // gives the claim of controller 1 a delay of its own.
+  int line_delay_ps[2];
+  logic claim_live[2];
+  logic claim_far[2];
+  logic line_pad[2];
+
+  initial begin
+    if (!$value$plusargs("line_delay_ps=%d", line_delay_ps[0])) line_delay_ps[0] = 0;
+    if (!$value$plusargs("line_delay_1_ps=%d", line_delay_ps[1])) line_delay_ps[1] = line_delay_ps[0];
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_line
+    assign claim_live[i] = claim_pad[i] && !tif.dead[i];
+
+    always @(claim_live[i]) claim_far[i] <= #(line_delay_ps[i] * 1ps) claim_live[i];
+
+    assign line_pad[i] = !tif.line_stuck_low &&
+        (claim_live[i] || (line_delay_ps[1-i] == 0 ? claim_live[1-i] : claim_far[1-i]));
+  end
+
   tk_redund_pair_checker u_pair_checker (
       .clk_0(clk0),
       .clk_1(clk1),
@@ -104,7 +126,7 @@ module tb_xs_core;
     tk_sync_voted u_drive_line_sync (
         .clk(clk),
         .rst_n(rst_n),
-        .async_in(tif.line),
+        .async_in(line_pad[i]),
         .sync_out(sync_line)
     );
 

@@ -4,9 +4,9 @@ package tb_xs_core_pkg;
 
   // Numbers of the redundancy part of the specification
   localparam int unsigned CYCLES_US = 80;
-  localparam int unsigned PULSE_ID0 = 10;
+  localparam int unsigned PULSE_ID0 = 20;
   localparam int unsigned PULSE_ID1 = 4;
-  localparam int unsigned DRAIN = 3;
+  localparam int unsigned DRAIN = 11;
   localparam int unsigned WINDOW = 2;
   localparam int unsigned CONFIRM_MAX = 8;
   localparam int unsigned SYNC_DEPTH = 2;
@@ -15,7 +15,7 @@ package tb_xs_core_pkg;
   localparam int unsigned OFFER_TIMEOUT_US = 20;
   localparam int unsigned RELEASE_PERIODS = 32;
   localparam int unsigned PERIOD = 192;
-  localparam int unsigned DISARM_EXTRA = 13;
+  localparam int unsigned DISARM_EXTRA = 21;
   localparam int unsigned RECLAIM_EXTRA = 77;
   localparam int unsigned ACK_AGE_MIN = 656;
   localparam int unsigned ALIGN_TOLERANCE = 2;
