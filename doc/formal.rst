@@ -99,9 +99,10 @@ Proofs
      - Never two controllers in OWNER or HANDING_OVER, never both with
        ``drive_oe`` high. Each controller's takeover strobe comes exactly
        one cycle before every rise of its ``drive_oe``
-     - Bounded, 40 cycles
-     - No counterexample, with synchronizer samples on time and with one
-       late sample. The planned handover is not reached (see below)
+     - Bounded, 40 cycles, and 64 cycles with the shared line's delay
+     - No counterexample, with synchronizer samples on time, with one
+       late sample, and with a delay of the line of up to 8 cycles. The
+       planned handover is not reached (see below)
    * - ``long/redund_own_handover``
      - The same properties through a planned handover, with the
        acknowledgement and armed ages free and frames delivered within 4
@@ -191,21 +192,26 @@ limit, and it stops once every cover statement is reached.
    * - ``redund_own_bmc``
      - No counterexample
      - 40
-     - 38
+     - 30
    * - ``redund_own_meta``
      - No counterexample
      - 40
-     - 50
+     - 35
+   * - ``redund_own_delay``
+     - No counterexample
+     - 64
+     - 622 (run alone with ``sby``, 186 s of process time, not in the
+       serial run below)
    * - ``redund_own_cover``
      - Reached
-     - 30
-     - 99
+     - 38
+     - 472
 
-The 18 tasks took 2 minutes 16 seconds of wall time in all. On a machine
-loaded by other jobs the same run took 8 minutes 18 seconds. The three
-``redund_own`` rows come from a serial run (``make formal JOBS=1``) on a
-machine loaded by other jobs, in which the 18 tasks took 7 minutes 35
-seconds. The compensator's proof spends most of its time on the two
+The times of the other tasks come from a run of ``make formal``, in which
+all its tasks took 2 minutes 16 seconds of wall time, and 8 minutes 18
+seconds on a machine loaded by other jobs. The four ``redund_own`` rows come
+from single runs of each task with SymbiYosys on a machine loaded by other
+jobs. The compensator's proof spends most of its time on the two
 multipliers.
 
 The long set's tasks were run one by one with SymbiYosys, at most two at a
@@ -388,10 +394,10 @@ full that one upset in a copy never changes the voter's output. The line
 synchronizers keep their three copies, because the late sample is modelled
 at their input.
 
-In ``make formal`` the pair is checked to 40 cycles from reset. That covers
-a claim race from reset to the confirm step of the winner and the owner's
-handover steps up to the acknowledgement wait, and the cover task reaches
-every state of the ownership machine from LISTEN to WAIT_ACK except ARMED.
+In ``make formal`` the ``bmc`` and ``meta`` tasks check the pair to 40
+cycles from reset and the ``delay`` task to 64 (see The late synchronizer
+sample). The cover task runs to 38 cycles and reaches every state of the
+ownership machine from LISTEN to WAIT_ACK except ARMED.
 It does not reach the OFFER, the armed standby, HANDING_OVER, the stop or
 the drop, because the owner waits at least 656 cycles for the
 acknowledgement.
@@ -412,10 +418,9 @@ bits no longer follow fails that task.
 
 The table counts the shortest planned handover of the harness, with its drop
 and the old owner's reclaim. Cycle 0 is the reset cycle. ID 1 wins the first
-claim, because its pulse is the shorter one, and hands over to ID 0. Up to
-the stop the cycles are those in which the cover task first reaches each
-state, and from there they follow from the rules of the redundancy part,
-with the old owner's release instant in cycle 35 and L = 20.
+claim, because its pulse is the shorter one, and hands over to ID 0. The
+cycles follow from the rules of the redundancy part, with the old owner's
+release instant in cycle 43 and L = 20.
 
 .. list-table::
    :header-rows: 1
@@ -428,45 +433,45 @@ with the old owner's release instant in cycle 35 and L = 20.
      - ``hb_timeout_us`` + ``holdoff_us``, 3 ticks, from cycle 1
      - Pulse from 7
    * - Claim of ID 1
-     - Pulse 4, drain 3, window 2, confirm until the line reads asserted
-     - OWNER in 18
+     - Pulse 4, drain 11, window 2, confirm until the line reads asserted
+     - OWNER in 26
    * - Request
      - CHECK for a cycle, then a fresh set from part 0 to its end
-     - WAIT_ACK in 26
+     - WAIT_ACK in 34
    * - Acknowledgement
      - STATUS frame of the standby naming the set
-     - OFFER in 27
+     - OFFER in 35
    * - OFFER
      - Starts at a period start, and the owner is HANDING_OVER
-     - 28
+     - 36
    * - Armed standby
      - OFFER delivered, ACCEPT and an ARMED STATUS back
-     - ARMED in 29
+     - ARMED in 37
    * - Release instant
      - 8 period starts after the OFFER's
-     - STOP in 36
+     - STOP in 44
    * - Drop
      - 18 cycles of settling, then no channel high
-     - Pads released in 55
+     - Pads released in 63
    * - Stop limit
      - Step L - 1 of the stop, where a channel still high cancels
-     - 55
+     - 63
    * - Armed claim
      - Two released samples, then confirm, a drive gap of 7 cycles
-     - OWNER in 62
+     - OWNER in 70
    * - Disarm
-     - L + 13 after the release instant, when the standby has not claimed
-     - 68
+     - L + 21 after the release instant, when the standby has not claimed
+     - 84
    * - Reclaim
      - Decision in cycle W - 1 after the drop, W = L + 77 = 97, then the
-       pulse of ID 1 (``drive_oe`` in W + 12)
-     - Pulse from 152, OWNER in 164
+       pulse of ID 1 (``drive_oe`` in W + 20)
+     - Pulse from 160, OWNER in 180
 
 The drop limit at the harness's fields lies between 20 and 257 cycles. A
 handover with a larger L reaches its stop limit and its disarm L - 20 cycles
 later, and its reclaim up to 2 (L - 20) cycles later, when the drop comes
-at the limit, so a depth of 170 holds the complete handover only at the
-smallest L.
+at the limit. A depth of 170 holds the handover up to the reclaim's pulse
+at the smallest L, but not the reclaim's confirm in cycle 180.
 
 The ``bmc`` task checks the pair for 170 cycles from reset with ABC's
 ``bmc3``, the depth that holds the shortest handover with its reclaim and
@@ -609,13 +614,24 @@ The late synchronizer sample
 
 The ``meta`` task of ``redund_own`` lets either synchronizer see an edge of
 the line one cycle late, which is what a first flop that resolves to the
-old level does. With a 9-cycle pulse of ID 0 both controllers win: ID 0
-starts its pulse, the sample of ID 1 that would show it resolves late, ID 1
-starts its own claim four edges after ID 0 instead of three, and its window
-then reads the line after ID 0's pulse has ended. The 10-cycle pulse of ID
-0 closes that case, and the task passes to its depth of 40 cycles. The
-Murphi model of the claim covers the same case on two clocks whose edge
-order may change.
+old level does. ID 1 can then start its own claim one edge later than it
+could otherwise, and its window must still read the pulse of ID 0, which is
+the second rule of the claim in the redundancy part.
+
+The ``delay`` task adds the shared line (``LINE_DELAY`` = 8). Each twin's pad
+reads the other's claim after a lag of its own, and a release of the line a
+rise later still, its own release included. The four are chosen freely at
+the start, with a lag plus the rise at one pad of at most 8 cycles, and
+stay fixed for the trace. Late samples are allowed as in ``meta``. The task
+runs to 64 cycles, which holds a race in which ID 1 leaves LISTEN first and
+ID 0 starts 12 cycles later, up to ID 0's window and confirm. The ``bmc``
+and ``meta`` tasks stop at 40 cycles, before ID 0's window in that race, so
+the ``delay`` task, whose lags may be 0, is the one that covers a whole race.
+With a pulse of 10 and a drain of 3 it finds two owners in step 24. A
+release that reaches a pad before the assertion would is not modelled,
+because the board must not do that (redundancy part, Rules). The Murphi model
+of the claim covers the same cases on two clocks whose edge order may
+change.
 
 Known failures
 --------------

@@ -30,8 +30,38 @@ for model in "$here"/*.m; do
   fi
 done
 
+# Runs of the claim model at the other lags of the line, which must pass like
+# the model itself. Each line gives a name and the constant edits.
+while IFS='|' read -r name edits; do
+  [ -z "$name" ] && continue
+  cp "$here/claim.m" "$out/$name.m"
+  for edit in $edits; do
+    sed -i -E "s/^([[:space:]]*${edit%%=*}:)[[:space:]]*[0-9]+;/\1 ${edit#*=};/" "$out/$name.m"
+    grep -qE "^[[:space:]]*${edit%%=*}: ${edit#*=};" "$out/$name.m" ||
+      { echo "$name: FAILED, constant ${edit%%=*} not found"; status=1; continue 2; }
+  done
+  if check "$name" "$out/$name.m" && grep -q "No error found" "$out/$name.log"; then
+    echo "$name: pass, $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//'), $(cat "$out/$name.time") s"
+  else
+    echo "$name: FAILED"
+    tail -n 40 "$out/$name.log"
+    status=1
+  fi
+done <<'PASSING'
+claim_lag1|LAG0=1 LAG1=1
+claim_lag2|LAG0=2 LAG1=2
+claim_lag3|LAG0=3 LAG1=3
+claim_lag4|LAG0=4 LAG1=4
+claim_lag5|LAG0=5 LAG1=5
+claim_lag6|LAG0=6 LAG1=6
+claim_lag7|LAG0=7 LAG1=7
+claim_lag0_7|LAG0=0 LAG1=7
+claim_lag7_0|LAG0=7 LAG1=0
+PASSING
+
 # Variants that must fail the named property or error. They show that the
-# models find the two-owner race with the old pulses, a drain one cycle short,
+# models find the two-owner race with claim lengths too short for the line, a
+# drain one cycle short, a release that outruns the assertion,
 # a planned drop after the armed standby's limit, and each retirement rule
 # left out. Each line gives a name,
 # the model, the property and the constant edits.
@@ -53,10 +83,10 @@ while IFS='|' read -r name model property edits; do
     status=1
   fi
 done <<'VARIANTS'
-claim_pulse9_late|claim|at most one controller wins|PULSE_ID0=9 LATE_MAX=1
-claim_pulse8|claim|at most one controller wins|PULSE_ID0=8 LATE_MAX=0
-claim_pulse9_slip|claim|at most one controller wins|PULSE_ID0=9 SLIP_MAX=1
-claim_drain2|claim|a claim race ends with an owner|DRAIN=2
+claim_old_values|claim|at most one controller wins|PULSE_ID0=10 DRAIN=3 LAG0=5 LAG1=5
+claim_pulse19|claim|at most one controller wins|PULSE_ID0=19 LAG0=3 LAG1=3
+claim_drain10|claim|a claim race ends with an owner|DRAIN=10
+claim_skew2|claim|at most one controller wins|SKEW=2 LAG0=7 LAG1=7
 ownership_drop_late|ownership|armed standby disarmed after the owner's drop|CLAIM_STEPS=0
 ownership_own_limit|ownership|armed standby disarmed after the owner's drop|OWN_LIMIT=1
 ownership_withdraw_disarm|ownership|armed standby disarmed after the owner's drop|WITHDRAW_KEEPS=0

@@ -1602,11 +1602,11 @@ the owner's consecutive-sample rule.
    * - ``claim``, ``claim_lag1`` to ``claim_lag7``
      - ID 0 pulse 20, drain 11, lags from 0 to 8 alike in both directions
      - pass
-     - pass, 0.96 to 1.39 million states each, under 5 min on one thread
+     - pass, 0.96 to 1.39 million states, 35 to 165 s each
    * - ``claim_lag0_7``, ``claim_lag7_0``
      - lags 0 or 1 one way, 7 or 8 the other
      - pass
-     - pass, 1.16 and 1.44 million states
+     - pass, 1.16 and 1.44 million states, 35 and 36 s
    * - ``claim_old_values``
      - ID 0 pulse 10, drain 3, lags 5 or 6
      - find two winners

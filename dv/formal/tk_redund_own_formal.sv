@@ -26,12 +26,16 @@ module tk_redund_own_formal
     // no bound when zero
     parameter int unsigned FLIGHT_MAX = 0,
     // Shortest period the unit passes to the ownership machine
-    parameter int unsigned PERIOD_MIN = 96
+    parameter int unsigned PERIOD_MIN = 96,
+    // Longest delay of the shared line in cycles, chosen per twin at the start
+    parameter int unsigned LINE_DELAY = 0
 ) (
     input logic clk,
     input logic [1:0] rst_n,
     input logic [1:0] tick_us,
     input logic [1:0] line_late,
+    input logic [1:0][3:0] line_lag,
+    input logic [1:0][3:0] line_rise,
 
     // Link per direction, indexed by the receiver
     input logic [1:0] link_send,
@@ -113,6 +117,55 @@ module tk_redund_own_formal
   // Open-drain line, asserted while either twin claims
   assign line = |drive_claim;
 
+  // Each twin's pad sees the other's claim line_lag cycles late, and a
+  // release of the line line_rise cycles later still, its own included. The
+  // four are chosen freely at the start and fixed for a trace, and a lag plus
+  // the rise at the same pad stays within LINE_DELAY.
+  localparam int unsigned HIST = LINE_DELAY + 2;
+
+  logic [1:0][3:0] lag_q = '0;
+  logic [1:0][3:0] rise_q = '0;
+  logic [1:0][HIST-1:0] claim_hist_q = '0;
+  logic [1:0][HIST-1:0] pad_hist_q = '0;
+  logic [1:0] claim_far;
+  logic [1:0] pad_raw;
+  logic [1:0] pad;
+  logic [1:0] pad_q = '0;
+
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      lag_q  <= line_lag;
+      rise_q <= line_rise;
+    end
+    for (int twin = 0; twin < 2; twin++) begin
+      claim_hist_q[twin] <= {claim_hist_q[twin][HIST-2:0], drive_claim[twin]};
+      pad_hist_q[twin] <= {pad_hist_q[twin][HIST-2:0], pad_raw[twin]};
+    end
+    pad_q <= pad;
+  end
+
+  always_comb begin
+    a_lag_range_0 : assume (5'(line_lag[0]) + 5'(line_rise[0]) <= 5'(LINE_DELAY));
+    a_lag_range_1 : assume (5'(line_lag[1]) + 5'(line_rise[1]) <= 5'(LINE_DELAY));
+    if (started_q) begin
+      a_lag_fixed : assume (line_lag == lag_q && line_rise == rise_q);
+    end
+  end
+
+  for (genvar twin = 0; twin < 2; twin++) begin : g_pad
+    always_comb begin
+      claim_far[twin] = drive_claim[1-twin];
+      for (int k = 1; k <= LINE_DELAY; k++) begin
+        if (4'(k) == line_lag[twin]) claim_far[twin] = claim_hist_q[1-twin][k-1];
+      end
+      pad_raw[twin] = drive_claim[twin] | claim_far[twin];
+      pad[twin] = pad_raw[twin];
+      for (int k = 1; k <= LINE_DELAY; k++) begin
+        if (4'(k) <= line_rise[twin]) pad[twin] = pad[twin] | pad_hist_q[twin][k-1];
+      end
+    end
+  end
+
   for (genvar twin = 0; twin < 2; twin++) begin : g_twin
     localparam int unsigned PEER = 1 - twin;
 
@@ -151,7 +204,11 @@ module tk_redund_own_formal
     end
 
     // A line edge seen at once or one cycle late
-    assign line_in[twin] = (META && line_late[twin]) ? line_q : line;
+    if (LINE_DELAY == 0) begin : g_no_delay
+      assign line_in[twin] = (META && line_late[twin]) ? line_q : line;
+    end else begin : g_delay
+      assign line_in[twin] = (META && line_late[twin]) ? pad_q[twin] : pad[twin];
+    end
 
     tk_sync_voted #(
         .RESET(1'b0)
