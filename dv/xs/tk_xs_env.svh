@@ -3,7 +3,7 @@
 // Cross-strap fields that the specification gives and the register header does not have yet
 localparam apb_addr_t ADDR_XS_ERRORS = 12'h610;
 localparam apb_addr_t ADDR_XS_COUNTS = 12'h614;
-localparam int unsigned XS_HB_TIMEOUT_US = 16;
+localparam int unsigned XS_HB_TIMEOUT_US = 19;
 localparam int unsigned XS_HOLDOFF_US = 10;
 localparam int unsigned XS_OFFER_TIMEOUT_US = 20;
 localparam int unsigned XS_RELEASE_PERIODS = 32;
@@ -40,7 +40,7 @@ endfunction
 function automatic int unsigned xs_drop_limit(reg_dpwm_t dpwm);
   return (xs_stop_span(dpwm) + 4 < 19) ? 19 : xs_stop_span(dpwm) + 4;
 endfunction
-localparam logic [31:0] XS_RESET_VALUE = 32'h0a10_1420;
+localparam logic [31:0] XS_RESET_VALUE = 32'h0a13_1420;
 localparam int unsigned CMD_HANDOVER = 32'h2;
 localparam int unsigned CMD_CLEAR_COUNTERS = 32'h4;
 
@@ -235,7 +235,7 @@ class tk_xs_model;
           pulse_open[c] = 1'b0;
           first_pulse_cycles[c] = $rtoi((now - claim_rise[c]) / 12.5ns + 0.5);
           sb.measure_band($sformatf("claim_pulse_ctrl%0d_cycles", c), real'(first_pulse_cycles[c]),
-                          c == 0 ? 10.0 : 4.0, c == 0 ? 10.0 : 4.0, "cycles");
+                          c == 0 ? 20.0 : 4.0, c == 0 ? 20.0 : 4.0, "cycles");
         end
       end
       if (oe_now[c] && !oe[c]) begin
