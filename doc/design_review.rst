@@ -780,3 +780,66 @@ two-controller tests.
        it, as the master counter does
      - ``xs_core_handover`` (the pending claim begins at the standby's count
        1), ``top_xs_random_6``, ``top_xs_upset_handover_small``
+
+Review of the delayed shared line
+---------------------------------
+
+The claim rule was worked again with a one-way delay on the shared line
+between the twins, before the new pulse and drain lengths went into the RTL.
+The cases were both start orders, leads up to the latest start that each
+holdoff allows, delays of 0 to 8 cycles in each direction and for each edge,
+clock phases, late samples, the release's rise through the pull-up, the
+armed standby and the reclaim. Rule 3 (ID 1 leading) holds up to 12 cycles
+of delay, and the disarm, reclaim and drive-gap figures hold with a cycle
+or more to spare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Assertions delayed 8 cycles and releases 6 cycles on the same path.
+       ID 0 pulses in cycles 0 to 17, ID 1's pad sees it in 8 to 23, ID 1
+       starts in 11, both windows read released (24, 25 and 27, 28), and
+       both drive from cycle 34
+     - high
+     - The redundancy part requires that on every path a release crosses the
+       threshold no earlier than an assertion would, as on an open-drain line
+       with a pull-up, and states that a skew of s cycles needs s more cycles
+       of ID 0's pulse
+     - ``make model`` (``claim_skew2`` must find two winners)
+   * - L2
+     - The claim model let the two directions differ by at most one cycle,
+       which the bound does not limit
+     - low
+     - Each direction has its own lag, and the model runs every common lag
+       from 0 to 7 and the two extremes apart
+     - ``make model``
+   * - L3
+     - The ownership proof used one delay for both twins and both edges and
+       none on a controller's own release, and its 40-cycle depth no longer
+       reaches ID 0's window
+     - low
+     - Each twin has its own lag and its own release rise, and the
+       ``delay`` task runs to 64 cycles
+     - ``make formal`` (``redund_own`` task ``delay``)
+   * - L4
+     - The unit race raced only with ID 1 leading and equal delays
+     - low
+     - The sweep releases either controller first by 0 to 16 cycles, and two
+       races have 100 ns one way and none the other
+     - ``xs_core_claim_race_delay100_from0``, ``_from1``
+   * - L5
+     - Figures that the new lengths make stale: the disarm at L + 13, the
+       84-cycle reclaim, the 10-cycle drive gap, the claim tables and the
+       proof's cycle table
+     - low
+     - Every figure follows the constants (``PULSE_ID0`` 20, ``DRAIN_CYCLES``
+       11, disarm at L + 21)
+     - ``xs_core_claim_*``, ``top_xs_reset_claim_planned``,
+       ``top_xs_line_race_*``

@@ -1174,7 +1174,7 @@ power-good high and its first sample inside the window starts with ``pgood``
 high, so a handover does not drop power-good for the power-good delay.
 
 With the reset configuration the new owner claims between about 9 us (the
-holdoff of 10 microsecond ticks after the line was released) and 16.2 us
+holdoff of 10 microsecond ticks after the line was released) and 19.2 us
 (heartbeat timeout after the last heartbeat) after the owner died. Its first
 pulse comes after the stages' ready delay (10 us in the testbench model), the
 phase manager's period decision for the woken phases and the sequencer's
