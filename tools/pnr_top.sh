@@ -111,6 +111,12 @@ fi
 # Equivalence of the routed netlist with the RTL from a reset of two cycles.
 # The reference swaps the behavioural clock gate for the cell, as synthesis
 # does, and the SRAM macros are compared at their pins.
+# control_rule is off because every register's asynchronous clear comes from
+# the majority voter of the reset synchronizer's three copies, and eqcheck
+# takes any logic on a reset net for a possible pulse. The voter is a
+# monotonic AND-OR, so neither the copies rising together at release nor one
+# copy flipping can pulse it. The block has one clock and no other
+# asynchronous control.
 eq=$out/eq
 sources=$(expand_list "$root/rtl/tk_dpc.f" | sed "s|.*/tk_clk_gate\.sv$|$gate_file|")
 if [ -f "$results/6_final.v" ]; then
@@ -136,6 +142,7 @@ clock: ['clk']
 hints: ['in/stages']
 threads: $cores
 budget_wall_s: 3600
+control_rule: off
 report_json: report.json
 log_file: eqcheck.log
 JOB
