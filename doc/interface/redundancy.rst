@@ -343,6 +343,9 @@ owner are not heartbeats and an OWNER frame waits at most for the OFFER's
 period start (16 + 254 + 800 cycles). A single lost OWNER frame can
 therefore start the timeout, but a lost heartbeat alone never causes a
 claim, because the owner holds the line and the holdoff never runs out.
+The reset ``holdoff_us`` of 7 keeps a controller that leaves reset listening
+for 26 us, and it stays longer than the stages' bias hold-up (see Unplanned
+takeover).
 
 State mirror
 ~~~~~~~~~~~~
@@ -740,7 +743,7 @@ Resets can come at any moment.
   inside a byte can lose the frame after it as well while it falls into
   step (see Link layer). The frame that gives the mask is the one that ends
   its LISTEN, because the mask is taken from every OWNER frame whatever the
-  receiver's role. It listens for ``hb_timeout_us`` + ``holdoff_us`` (29 us
+  receiver's role. It listens for ``hb_timeout_us`` + ``holdoff_us`` (26 us
   with the reset fields) before it may claim, and it
   becomes standby at that first frame, so with a live owner it never claims
   without the mask. When the owner dies before that frame, the standby has
@@ -1084,7 +1087,7 @@ W and enables ``drive_oe`` in cycle W + 36 as ID 0 (W + 20 as ID 1), so the
 stages are undriven for W + 36 cycles, 3.76 us at the reset fields (W = 265,
 ``drop_to_reclaim_oe_us`` in the test's log). Had the short claim stopped
 the reclaim, the old owner would have waited for its heartbeat timeout, 19
-us with the reset fields, and the reset standby listens for 29 us. When the
+us with the reset fields, and the reset standby listens for 26 us. When the
 standby is reset after it has become owner and before cycle W - 4, the line
 again reads released at the decision, and the old owner takes the drive back
 the same way. When the new owner keeps the line, the old owner reads it
@@ -1173,8 +1176,8 @@ holds it low. When the drive is lost, ``pgood`` falls one cycle after
 power-good high and its first sample inside the window starts with ``pgood``
 high, so a handover does not drop power-good for the power-good delay.
 
-With the reset configuration the new owner claims between about 9 us (the
-holdoff of 10 microsecond ticks after the line was released) and 19.2 us
+With the reset configuration the new owner claims between about 6 us (the
+holdoff of 7 microsecond ticks after the line was released) and 19.2 us
 (heartbeat timeout after the last heartbeat) after the owner died. Its first
 pulse comes after the stages' ready delay (10 us in the testbench model), the
 phase manager's period decision for the woken phases and the sequencer's
@@ -1251,7 +1254,7 @@ part). Every time is counted in ``tb_all_tick_us`` pulses.
      - Heartbeat timeout
    * - ``holdoff_us``
      - [31:24]
-     - 10
+     - 7
      - Line released time before a claim
 
 .. list-table::

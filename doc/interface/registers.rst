@@ -836,7 +836,7 @@ specification defines how each field acts.
      - ``XS``
      - 0x09C
      - 0x19C
-     - 0x0A131420
+     - 0x07131420
      - same
      - redundancy
    * - 24
@@ -1476,7 +1476,7 @@ Cross-strap timing.
      - Meaning
    * - ``holdoff_us``
      - [31:24]
-     - 10
+     - 7
      - Line released time before a claim, us
    * - ``hb_timeout_us``
      - [23:16]

@@ -4,7 +4,7 @@
 localparam apb_addr_t ADDR_XS_ERRORS = 12'h610;
 localparam apb_addr_t ADDR_XS_COUNTS = 12'h614;
 localparam int unsigned XS_HB_TIMEOUT_US = 19;
-localparam int unsigned XS_HOLDOFF_US = 10;
+localparam int unsigned XS_HOLDOFF_US = 7;
 localparam int unsigned XS_OFFER_TIMEOUT_US = 20;
 localparam int unsigned XS_RELEASE_PERIODS = 32;
 
@@ -40,7 +40,7 @@ endfunction
 function automatic int unsigned xs_drop_limit(reg_dpwm_t dpwm);
   return (xs_stop_span(dpwm) + 4 < 19) ? 19 : xs_stop_span(dpwm) + 4;
 endfunction
-localparam logic [31:0] XS_RESET_VALUE = 32'h0a13_1420;
+localparam logic [31:0] XS_RESET_VALUE = 32'h0713_1420;
 localparam int unsigned CMD_HANDOVER = 32'h2;
 localparam int unsigned CMD_CLEAR_COUNTERS = 32'h4;
 

@@ -232,7 +232,7 @@ class tk_xs_test_death extends tk_xs_test;
     sb.check(ok, "takeover", "controller 1 did not take the drive within 200 us");
     takeover_at = $realtime;
     if (ok) begin
-      sb.measure_band("death_to_claim_us", (env.model.claim_rise[1] - t_death) / 1us, 9.0, 19.2, "us");
+      sb.measure_band("death_to_claim_us", (env.model.claim_rise[1] - t_death) / 1us, 6.0, 19.2, "us");
       sb.info("death_to_drive_us", (takeover_at - t_death) / 1us, "us");
       for (int k = 0; k < env.num_ch; k++) if (was_active[k] && env.bif.stage_ready[k] !== 1'b1) ready_low++;
       sb.info("mirrored_channels_without_ready_at_claim", real'(ready_low), "channels");
@@ -666,7 +666,7 @@ class tk_xs_test_reset extends tk_xs_test;
     if (c == 0) begin
       wait_drive(1, 100.0, ok);
       sb.check(ok, "takeover", "controller 1 did not take the drive after the owner's reset");
-      if (ok) sb.measure_band("reset_to_claim_us", (env.model.claim_rise[1] - t_reset) / 1us, 9.0, 19.2, "us");
+      if (ok) sb.measure_band("reset_to_claim_us", (env.model.claim_rise[1] - t_reset) / 1us, 6.0, 19.2, "us");
       env.wait_us(1200.0);
       measure_regulation("after_takeover", 50.0);
       check_owner(1, "after");

@@ -227,7 +227,7 @@ class tk_xs_test_upset_moment extends tk_xs_test;
         for (int i = 0; i < paths; i++) inject(i);
         wait_drive(1, 50.0, ok);
         sb.check(ok, "takeover", "controller 1 did not take the drive after the upsets");
-        if (ok) sb.measure_band("death_to_claim_us", (env.model.claim_rise[1] - t_death) / 1us, 9.0, 19.2, "us");
+        if (ok) sb.measure_band("death_to_claim_us", (env.model.claim_rise[1] - t_death) / 1us, 6.0, 19.2, "us");
         sb.measure_band("claims_ctrl1", real'(env.model.claims[1]), 1.0, 1.0, "count");
         env.wait_us(1200.0);
         measure_regulation("after_takeover", 50.0);

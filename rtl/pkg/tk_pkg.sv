@@ -535,7 +535,7 @@ package tk_pkg;
       REG_OT: word = {16'd0, 8'd8, 8'd125};
       REG_HICCUP: word = {12'd2, 4'd3, 16'd1000};
       REG_IRQ_MASK: word = 32'h0000_7e7e;
-      REG_XS: word = {8'd10, 8'd19, 8'd20, 8'd32};
+      REG_XS: word = {8'd7, 8'd19, 8'd20, 8'd32};
       REG_TELEM: word = {27'd0, 1'b1, 4'd4};
       REG_DETECT: word = {8'd30, 8'd10, 4'd2, 4'd2, 8'd16};
       REG_DETECT_TIME: word = {1'b0, 1'b1, 1'b1, 1'b1, 12'd256, 8'd8, 8'd4};
