@@ -82,7 +82,7 @@ package tk_cfg_tb_pkg;
         20: return 32'h0000_087d;
         21: return 32'h0023_03e8;
         22: return 32'h0000_7e7e;
-        23: return 32'h0a13_1420;
+        23: return 32'h0713_1420;
         24: return 32'h0000_0014;
         25: return 32'h1e0a_2210;
         26: return 32'h7100_0804;
