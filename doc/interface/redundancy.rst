@@ -1206,25 +1206,25 @@ change to the testbench alone can move them that much.
      - Dip
      - Recovery to +-1 %
    * - ``top_xs_death_1a``
-     - 11.5 us
-     - 22.6 us
-     - 7.1 mV
-     - 32.6 us
+     - 14.8 us
+     - 27.6 us
+     - 8.9 mV
+     - 37.8 us
    * - ``top_xs_death_12a``
-     - 11.3 us
-     - 22.4 us
-     - 89.1 mV
-     - 43.9 us
+     - 14.7 us
+     - 27.5 us
+     - 109.4 mV
+     - 52.0 us
    * - ``top_xs_death_48a``
-     - 11.5 us
-     - 22.6 us
-     - 349.9 mV
-     - 141.3 us
+     - 14.8 us
+     - 27.6 us
+     - 406.0 mV
+     - 159.6 us
    * - ``top_xs_death_small`` (12 A)
-     - 9.5 us
-     - 22.2 us
-     - 90.7 mV
-     - 56.0 us
+     - 9.8 us
+     - 22.5 us
+     - 91.7 mV
+     - 56.6 us
 
 Registers
 ~~~~~~~~~
