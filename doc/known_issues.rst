@@ -1,9 +1,12 @@
 Known issues
 ============
 
-This is the detail behind the short list in the README. Failing tests are
-listed one a line with their reason in ``dv/known_issues.txt``, which
-``make test`` reads, so they are reported without failing the target.
+This is the detail behind the short list in the README. Each failing check
+of a test is listed in ``dv/known_issues.txt`` with its limit, how far the
+failure is excused and the reason. ``make test`` excuses a failed test only
+when every check that failed in it is listed and within its bound, and any
+other failed check, assertion, time-out or build error still fails the
+target.
 Verilator-only failures are in ``dv/known_issues_verilator.txt``, failing
 proofs in ``dv/formal/known_failures.txt`` and surviving mutants in
 ``dv/known_issues.txt`` too. Each item below gives the cause as far as it is
@@ -24,28 +27,22 @@ Planned handover, first duty of the new owner
   because the longer mirror sets now place its load step just before the
   OFFER.
 
-Start on four phases into a heavy load
-  Four phases at the reset ``oc_phase_limit`` cannot carry 36 A and the
-  24 A of charging current at 8 mV/us, and their filtered total stays below
-  the 63 A back-off threshold, so the ramp is never paced
-  (``top_startup_load_36a_n4``). In a probe of the sequencer it reached the
-  target with the output at 683 mV, and UV and hiccups followed for the whole
-  test. ``top_startup_load_48a_n4`` does the same from 586 mV, at 12 A per
-  phase against the 9 A stage rating. Pacing the ramp from the first sample
-  of a switching phase above ``oc_phase_limit`` brought the 36 A start up,
-  but these flags are set by single samples, and a no-load start on the
-  small build's three phases set them at about 100 mV with the total at
-  14 A, most likely on the peaks of the discontinuous currents in diode
-  emulation. That paced no-load starts, moved
-  ``top_detect_short_step_small`` and ``top_detect_stuck_zero_24a_small``
-  out of their band, and was taken back. A per-phase signal from the
-  averages would avoid the single samples, and no rule has been chosen yet.
+Start on four phases into 48 A
+  ``top_startup_load_48a_n4`` starts four phases into 48 A, 12 A per phase
+  against the 9 A stage rating that ``oc_total_limit`` sums. The ramp is
+  paced by the output and comes up (power-good at 452.5 us), but the phases
+  run at ``oc_phase_limit``, so the averaged total peaks at 55.7 A, below the
+  63 A back-off threshold, and the output overshoots the 808 mV start limit
+  to 821.3 mV. At the test's 48 A to 2 A release the output then reaches
+  about 909 mV and trips OV, and the 1 ms hiccup outlasts the test, which
+  fails every later check. The same start into 36 A
+  (``top_startup_load_36a_n4``) passes.
 
 Small-build cases moved by the start-up timing
-  The heartbeat timeout's reset value is 16 us, which the 14-byte mirror
-  frames need, and a lone controller listens 26 us before it claims. That
-  moves every later event to another point of the switching period than
-  with 15 us, and two small-build tests that passed with 15 us fail.
+  A lone controller listens 26 us before it claims (a heartbeat timeout of
+  19 us and a holdoff of 7 us). That places every later event at another
+  point of the switching period than a listen time of 25 us did, and two
+  small-build tests that passed then fail.
 
   ``top_detect_stuck_6a_small`` misses the 10 % share spread by 0.7 points.
   At 2 A per phase one duty LSB of trim moves a phase by about 0.5 A, and
@@ -71,31 +68,89 @@ Small-build cases moved by the start-up timing
   reasons (``top_detect_short_24a_small`` and ``top_detect_short_step_small``
   miss at one and two of five fault points in a probe).
 
+Load-step settling depends on where the step lands
+  ``top_load_step`` settles in 12.4 us, but the settling time depends on
+  where the step falls against the 16-cycle sample grid. With the step moved
+  to 24 points within 300 cycles of its place, 6 settled in 25.8 to 28.2 us
+  against 25 us (probe, not a test of the suite). The all-on ends at the
+  first sample whose quantized error stops rising, so it lasts 16, 32 or 48
+  cycles, and at 48 cycles the six inductors carry about 75 A against the
+  36 A load at the handback. The handback takes its duty from the lagging
+  ``bal_all_itotal`` (504 here) and restarts the compensator's fast branches
+  from zero with the error still positive, so the duty rises to 661 and the
+  output overshoots to 827 mV. While the error is negative the integrator
+  falls 27 LSB below what the load needs, and outside the integrator the
+  loop's DC gain is only about 5.5 duty LSB per ADC code, so the tail
+  climbs back with a time constant near 26 us. Pass or fail follows the
+  integrator's low point. Loading the fast branches with their steady
+  values for the present error at the handback, and counting the all-on's
+  surplus current into the handback duty, are the likely mends. The same
+  mechanism makes ``top_verify_trans_reset_step`` pass or fail with a move
+  of its step by a few cycles.
+
+Phase failures in the small build
+  With 2 to 4 mOhm per phase drawn per channel, small-build faults at 24 A
+  leave ±3 %: an open phase peaks at 825.96 and 829.68 mV
+  (``top_fault_open_24a_r1_small``, ``_r3_small``), a pinned sensor at
+  826.79 mV, a shorted low side at 825.75 mV or dips to 775.90 mV
+  (``top_fault_pinned_24a_r3_small``, ``top_fault_short_low_24a_r2_small``,
+  ``_r78_small``), and an open phase on channel 0 with equal phases peaks
+  at 828.95 mV (``top_detect_open_24a_small_ch0``). The small build resets to
+  coefficient bank 1 (30 kHz crossover on three phases), whose answer to a
+  lost phase is slow. Bank 0 fails four of ten small-build fault cases
+  against one, and bank 1 designs at 40 to 50 kHz fixed these cases but
+  raised the planned handover's first duty step in
+  ``top_xs_handover_small`` to 51 to 77 LSB against 24, or moved the 6 A
+  share cases over 10 %. A 45 kHz bank 1 passed 116 of 117 small-build
+  tests and missed only that handover step (60 LSB), so bank 1 is
+  unchanged. ``top_fault_open_24a_r1_small`` also retires the open phase
+  after 2,055 cycles against the test's 1,968, because the phase's own dip
+  starts an all-on that holds the open count for two periods, which the
+  balance part adds to its bound and the test does not.
+
+Faults in a load step, large build
+  With 2 to 4 mOhm phases and the trims on, the 12 A to 36 A step alone
+  peaks at 823.0 mV, because of the all-on length and handback described
+  above. A high side shorted as the step's all-on starts is retired as
+  SHORT within the bound and the output reaches 827.98 mV
+  (``top_fault_short_allon_r2``). In a probe a frozen sensor in the step
+  reached 827.7 mV, because its phase never trips the per-phase limit that
+  cut a pulse of the same channel twice after the all-on without the fault.
+  The trims are not the cause.
+
+Short just before a period start, small build
+  A high side shorted 25 or 26 cycles before its channel's period start is
+  retired as SHORT within the detector's bound, but the rail dips to 773.23
+  and 774.04 mV while the spare joins (``top_fault_short_lead25_small``,
+  ``_lead26_small``). Moving the same fault by 80 to 112 cycles on the
+  earlier design gave 772.5 to 778.1 mV, so the dip depends on where the
+  fault lands, and it was not traced further.
+
+Warm start with ``settle_samples`` 0
+  No sample converted against the old reference reaches the loop or
+  protection, so the start no longer trips OV. A start pre-biased at 790 or
+  800 mV with ``settle_samples`` 0 still overshoots to 838.97 and 810.99 mV
+  against the 808 mV start limit (``top_settle_zero_prebias_790``,
+  ``_800``). The overshoot was not traced.
+
+Long dead time on two phases
+  ``top_random_small_s7`` draws two phases at period 223 with dead time 15
+  and the trims off. Once the 12 A step turns the valley current positive,
+  both dead times run at the diode drop and the rail needs D x (Vin + 1.4
+  V) / Vin, about 19 more counts of on-time. The loop supplies them only at
+  its integrator's rate, the error peaks at 40 LSB, the output crosses the
+  707 mV UV threshold at 705 mV, and the 1 ms hiccup outlasts the test.
+  Dead times up to 14 pass the same draw. The specification gives no limit
+  on the dead time for this.
+
 Random test at a low target
-  ``top_random_uv_margin`` keeps Verilator's seed-3 draw (3 phases, 751 mV,
-  a first step to 19 A) with the reset OV and UV thresholds, which the host
-  rule of 90 % of the target does not allow. It trips UV in Verilator and in
-  the simulator with seed 5. With seed 3 in the simulator the output reaches
-  763.7 mV, against the 758.5 mV edge of the ±1 % band, in the window 150
-  to 180 us after the first step, at a constant load. The loop answers the step alone,
-  because the detector is still in its rearm window, and the output then
-  sits 1 to 3 ADC LSB low for tens of microseconds while the integrator
-  catches up. With 1.5 mV of ADC noise on that standing error the samples
-  2, 2, 3, 3, 4 start an all-on that no load change called for. The
-  handback loads 493 into an integrator that held 478, because the duty
-  mean before the event holds the loop's answer to the standing error, and
-  the branches restart from zero with the error still at 2 to 3 LSB, so
-  branch 2 answers before branch 1 and the duty word rises to 591 for a few
-  samples. The total current then overshoots the 19 A load by about 8 A.
-  Without ADC noise no override starts and the test passes. The balance
-  trims are not the cause: with them off the draw still starts all-ons at
-  the constant load and reaches 761.4 mV. The detector's turn rule removes
-  the false starts whose errors fall on the way to the level, but noise on a
-  standing error also gives runs without a fall (2, 2, 2, 2, 4 with the
-  trims off). ``top_random_s3`` in Verilator draws the same configuration
-  with other noise and reaches 762.7 mV after the first step. Neither the
-  standing error after a step that the linear loop answers alone nor the
-  handback of an all-on that found no load change has been fixed.
+  ``top_random_uv_margin`` passes in the simulator (753.2 mV at most after
+  the first step). The weakness it showed is not fixed. ADC noise on a
+  standing error of 1 to 3 LSB after a step that the linear loop answered
+  alone can start an all-on at a constant load, and its handback, which
+  restarts the fast branches from zero, drives the total current over the
+  load. ``top_random_s3`` showed it in Verilator on a draw that the random
+  test no longer makes.
 
 Short pulse after an unplanned takeover
   In Verilator, ``top_xs_trim_mirror`` (all eight phases switching at 48 A,
@@ -126,8 +181,9 @@ Mutants without a killing test
 Features not finished
 ---------------------
 
-* Line and branch coverage (``make coverage``) is not in CI. Its run on
-  this revision measured 98.9 % of the lines and 97.7 % of the branches with
+* Line and branch coverage (``make coverage``) is not in CI and was not run
+  on this revision, nor was ``dv/known_issues_verilator.txt`` checked
+  against it. Its last run measured 98.9 % of the lines and 97.7 % of the branches with
   every cover point hit, but 11 tests that pass in the simulator failed in
   Verilator (doc/coverage.rst). Seven were testbench or checker faults and
   pass now. The other four are listed in ``dv/known_issues_verilator.txt``:
@@ -136,11 +192,11 @@ Features not finished
   phases into 34.5 A gives no power-good in 1,500 us, likely the start under
   load on fewer phases (``top_startup_load_36a_n4``). None is traced in
   full.
-* The ownership proof is bounded to 40 cycles in ``make formal``. In
-  ``make formal-long`` the 170-cycle check that holds a complete planned
-  handover with its reclaim stopped at its 40-minute limit after cycle 120
-  without a counterexample, and PDR found no invariant, so both are
-  undecided. The late-sample task passes to 100 cycles. The fault event
+* The ownership proof is bounded in ``make formal``, to 40 cycles without
+  line delay and to 64 cycles with a delayed line. The long set in ``make
+  formal-long`` no longer reaches the reclaim's confirm (cycle 180 against a
+  depth of 170) or STOP (cycle 44 against a cover depth of 40) with the
+  claim lengths for the delayed line, and was not run on this revision. The late-sample task passes to 100 cycles. The fault event
   path proof is bounded to 24 cycles (doc/formal.rst).
 * A phase fault in the takeover cycle is taken only on a channel whose own
   role in that cycle is neither OFF nor RETIRED. A fault on a channel that
@@ -155,6 +211,17 @@ Weaknesses with no failing test
 -------------------------------
 
 Cross-strap
+  * The claim holds for a shared-line delay of up to 100 ns only where a
+    release never reaches a pad earlier than an assertion on the same path.
+    The claim model checks every common lag from 0 to 7 cycles and the two
+    extremes apart, not all 64 pairs, and its coarse clock phase needs an
+    ID 0 pulse of 20 cycles where the one-clock rule gives 18. The rail's
+    move over a handover drive gap of up to 18 cycles at 100 ns was not
+    measured.
+  * The heartbeat timeout of 19 us that a handing-over owner's frames need
+    lengthens an unplanned takeover: the claim comes 14.7 to 14.8 us after
+    the owner's death, and the dip at 48 A is 406.0 mV
+    (``top_xs_death_48a``).
   * A retirement decided in the cycle in which the owner decides to drop in
     a planned handover is lost with the pending RETIRE frame.
   * If the armed standby dies right after its claim, the stages are undriven
@@ -219,13 +286,30 @@ Transient path and loop
     charging current on the proportional path (846.2 and 737.7 mV at the ends
     of the margin slews, 811.4 mV after tracking is released, in traced runs
     with no limit). A pre-biased start at 860 mV under 20 A dips to 765 mV.
-  * The ramp backs off on the filtered total current, which lags the phase
-    currents. In probes of the sequencer the filtered total peaked in RAMP at
-    64.8 A in ``top_startup_load_48a``, 66.1 A in
-    ``top_xs_retire_twin_short_48a_50us_fresh`` and 69.2 A in the takeover
-    ramp of ``top_xs_death_48a``, against the 72 A limit. The takeover ramp
-    was paced from its start before this revision too and peaks at the same
-    value, 46 us into the ramp, and its margin was not traced further.
+  * In pulse skipping any rising sample at ``skip_band`` plus the level
+    starts an all-on, so about 3 LSB of ADC noise above the skip ripple could
+    start a false one, which also brings every SHED phase back until the
+    dwell sheds them again. The light-load tests run without ADC noise.
+  * ``a_skip_event_starts_override`` could fire falsely if the detector is
+    disarmed in the two cycles between an event in pulse skipping and its
+    all-on showing (reasoning only).
+
+Sequencer
+  * The back-off's phase total is built from averages rounded to the
+    current LSB and can be off by up to 2^avg_shift + 1 LSB per phase. Only
+    ``avg_shift`` 3 was tested.
+  * The back-off's window count, window total and comparison are not voted,
+    so an upset there can falsify the back-off for up to two windows.
+  * A start whose output rises slower than the stall limit allows loses its
+    pacing and back-off and may end in UV or OC_TOTAL (reasoning only).
+  * Only lows of ``rail_en`` are filtered. A one-cycle high on an OFF,
+    pin-enabled rail enters PREBIAS for a cycle and pulses ``ref_step``.
+    ``top_upset_sync_rail_en`` runs with ``sw_en``, so it shows the
+    synchronizer masking its upsets but not a pin-enabled rail riding
+    through them.
+  * The design does not enforce the host's limit on ``min_on`` (DPWM part,
+    Configuration limits). Random draws above it left the ±1 % band and one
+    reached 969 mV.
   * The OV discharge of an output parked above the threshold runs down to
     512 mV or to its time limit, and the lowest phase current in it was
     -10.87 A against the -11.03 A bound.
@@ -243,8 +327,29 @@ Detectors
     ``oc_total_limit`` (5 x 280 = 1,400 against 1,440 in the large build,
     2 x 280 = 560 against 720 in the small build), so undervoltage rather
     than OC_TOTAL starts the hiccup. No test runs this double fault.
+  * A short whose current has already clipped at 511 by its first counting
+    sample is retired as STUCK by the pinned rule, which the samples cannot
+    tell from a pinned sensor. It was not seen in the unit sweeps at 6 to
+    16 A.
+  * The short count holds through a pulse and a clipped sample continues
+    it, so one upset in the last off sample before a pulse during an output
+    short can complete the count of a healthy phase (reasoning only).
+  * A short that overlaps an all-on is decided after the all-on ends, up to
+    130 cycles after the short in the unit probes.
+  * Coefficient bank 0 keeps 15.5 degrees of phase margin on one phase and
+    29.9 on two, and in the closed-loop model it settles 119 to 128 us after
+    a step on one phase. In a probe an open phase on channel 2 in the small
+    build's 6 A to 18 A step was retired 2,027 cycles after the fault
+    against the 1,966-cycle bound.
 
 Voting and pins
+  * The microsecond tick comes from a single flop behind the voted
+    prescaler, so an upset of that flop adds or drops one tick in every
+    microsecond timer.
+  * Every register's asynchronous clear comes from the voter of the reset
+    synchronizer's three copies. The voter cannot pulse, but synthesis
+    warns on every register and the equivalence check runs with its control
+    rule off (tools/README.rst).
   * The pin flops decide ready from the synchronizers' first flops, so the
     path from the first synchronizer stage through the gate to the pin flop
     has one cycle less that logic's delay to resolve a metastable sample.
@@ -264,8 +369,9 @@ Testbench
     correction from the design. The correction is predicted only in the DPWM
     testbench (``dpwm_equalize``).
   * Verilator counts no hit on a function arm that ends in ``return``.
-  * The testbench tops force the reset synchronizer's flop high until
-    ``rst_n`` falls, so that Verilator sees a reset edge.
+  * The testbench tops force the output flops of the reset synchronizer's
+    three copies high until ``rst_n`` falls, so that Verilator sees a reset
+    edge.
   * A commit in the first cycles after a short reset of a lone controller
     read ``commit_error`` as X in two random two-controller draws on an
     earlier revision. On this revision the same seeds draw other events, and
