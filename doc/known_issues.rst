@@ -53,6 +53,9 @@ Small-build cases moved by the start-up timing
   ``top_detect_open_6a_small`` at another. A trim output whose mean over the
   periods equals the integrator closes them, but it moves small-build 24 A
   fault cases across their limits, so it was not kept.
+  ``top_xs_retire_twin_open_12a_50us_lost`` misses the same limit at 11.2 %
+  after an open phase is retired at 12 A on six phases, 2 A per phase, for
+  the same reason.
 
   ``top_detect_short_low_24a_small`` peaks at 828.3 mV against 824 mV. The
   creep of the failing phase (errors 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4) starts

@@ -46,27 +46,28 @@ A run under the margin passes when both of these are zero or positive:
 Results
 -------
 
-``make synth`` on this revision:
+The synthesis step of ``make pnr`` on this revision, which runs the script
+and settings of ``make synth``:
 
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              163,428           124,988
-Flip-flops                         24,281            18,909
-Worst setup slack                  +0.520 ns         +0.966 ns
-Least slack of the layout estimate +0.142 ns         +0.648 ns
-Failing endpoints                  0 of 48,336       0 of 36,494
-Voted registers                    163               123
-Flip-flops in their copies         14,799            9,846
+Cells                              165,363           125,620
+Flip-flops                         24,425            19,052
+Worst setup slack                  +0.717 ns         +0.781 ns
+Least slack of the layout estimate +0.298 ns         +0.518 ns
+Failing endpoints                  0 of 48,616       0 of 36,772
+Voted registers                    167               127
+Flip-flops in their copies         14,907            9,954
 ================================== ================= =================
 
 The large build holds its fault log in one SG13G2 SRAM macro, the small
-build in flip-flops. The worst path of the large build runs in the current
-balance, from the ACTIVE mask ``u_balance.active_mask_q`` through the sum of
-the clipped averages to ``active_sum_q``. In the small build it runs in the
-compensator, from the voted schedule step ``u_vloop.u_sched.u_step`` to the
-product register ``product_b_q``. The figures of a run move by a few tenths
-of a nanosecond with small changes of the RTL.
+build in flip-flops. The worst path of the large build runs in the
+compensator, from the schedule's select ``u_vloop.u_sched.sched_comp_sel_q``
+to the product register ``product_a_q``. In the small build it runs in the
+sequencer, from the voted ramp value ``u_ramp_ref_reg`` to the voted
+takeover state ``u_xs_reg``. The figures of a run move by a few tenths of a
+nanosecond with small changes of the RTL.
 
 The worst slack under each instance of the top, from the same run, is given
 below. The rows in brackets hold the endpoints that lie in no unit: output
@@ -76,20 +77,21 @@ reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_balance``       +0.520 ns   +1.361 ns   ``active_mask_q`` to ``active_sum_q``
-``u_vloop``         +0.557 ns   +0.966 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_b_q``
-``u_cfg``           +0.943 ns   +1.499 ns   ``paddr`` to a coefficient codeword, the host write
-``u_dpwm``          +0.946 ns   +1.343 ns   ``u_mixer`` voted correction to the voted common word
-``u_transient``     +1.018 ns   +1.499 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_seq``           +1.098 ns   +1.377 ns   ``u_state_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_telemetry``     +1.146 ns   +1.137 ns   ``avg_shift_q`` to ``iout_avg_q``
-``u_protect``       +1.886 ns   +2.740 ns   the SRAM macro's read data to the voted event register
-``u_redund``        +2.273 ns   +2.566 ns   ``u_own.u_ctrl`` (voted) to itself
-``u_timebase``      +2.273 ns   +1.074 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_phase_mgr``     +2.304 ns   +2.660 ns   ``g_chan[0].u_role`` (voted) to another channel's role
-``u_scrub``         +4.229 ns   +3.596 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +7.040 ns   +7.144 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
-(synchronizers)     +9.032 ns   +9.071 ns   ``u_rst_sync.sync_q`` to a synchronizer's reset pin
+``u_vloop``         +0.717 ns   +0.970 ns   ``u_sched.sched_comp_sel_q`` to ``u_comp.product_a_q``
+``u_balance``       +0.732 ns   +1.383 ns   ``share_q`` to ``active_sum_q``
+``u_dpwm``          +0.753 ns   +1.164 ns   ``u_mixer`` voted correction to the voted common word
+``u_seq``           +0.946 ns   +0.781 ns   ``u_ramp_ref_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_telemetry``     +1.007 ns   +1.076 ns   ``avg_shift_q`` to ``phase_iavg_q``
+``u_cfg``           +1.246 ns   +1.240 ns   ``paddr`` to a register codeword, the host write
+``u_protect``       +1.324 ns   +2.235 ns   the SRAM macro's read data to the voted event register
+``u_transient``     +1.345 ns   +1.084 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_phase_mgr``     +1.599 ns   +2.682 ns   ``u_count`` (voted) to ``pm_dpwm_n_active``
+``u_timebase``      +1.735 ns   +1.335 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_redund``        +3.311 ns   +2.407 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +4.252 ns   +3.472 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +6.686 ns   +7.211 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
+(synchronizers)     +8.635 ns   +8.679 ns   ``u_rst_sync`` copy to a synchronizer's reset pin
+``u_rst_sync``      +11.790 ns  +11.791 ns  ``meta_q`` to ``sync_q`` within a copy
 =================== =========== =========== ===========================================================
 
 Compensator rounding
@@ -171,14 +173,14 @@ Figure                          Large build    Small build
 Every net routed                yes            yes
 Router DRC violations           0              0
 Nets with antenna violations    0              0
-Setup WNS, slow                 +0.975         +2.221
-Hold WNS, slow                  +0.479         +0.454
-Setup WNS, fast                 +5.505         +5.823
-Hold WNS, fast                  +0.085         +0.121
-Core area                       6.38 mm²       4.83 mm²
-Utilization                     45.0 %         45.6 %
-Cells                           188,601        146,587
-Flip-flops                      24,281         18,909
+Setup WNS, slow                 +1.377         +2.505
+Hold WNS, slow                  +0.651         +0.478
+Setup WNS, fast                 +5.485         +5.975
+Hold WNS, fast                  +0.104         +0.126
+Core area                       6.44 mm²       4.86 mm²
+Utilization                     45.3 %         45.6 %
+Cells                           192,570        147,395
+Flip-flops                      24,425         19,052
 SRAM macros                     1              0
 Equivalence with the RTL        proved         proved
 =============================== ============== ==============

@@ -1332,10 +1332,10 @@ protocol on the shared rail.
        Claim time, ``pgood`` timing, roles and result 6, the retired and
        masked channels never driven, and the old owner's reclaim when the
        armed standby dies.
-     - claim 9 to 16.2 us after the death, ``pgood`` within 1.5 ms, ±1 %
-       at the end. Measured claim 9.5 to 11.5 us, dip 7.1 mV (1 A), 89.1 mV
-       (12 A) and 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us
-       (``make test``, ``top_xs_death_*``)
+     - claim 6 to 19.2 us after the death, ``pgood`` within 1.5 ms, ±1 %
+       at the end. Measured claim 14.7 to 14.8 us (9.8 us in the small
+       build), dip 8.9 mV (1 A), 109.4 mV (12 A) and 406.0 mV (48 A), back
+       within ±1 % in 38, 52 and 160 us (``make test``, ``top_xs_death_*``)
    * - Arbitration and power-up
      - ``top_xs_race_*``, ``top_xs_cold_twin_hiccup``,
        ``top_xs_cfg_power_up*``
@@ -1655,7 +1655,7 @@ reason.
        and a listed survivor are reported without failing, and any other row
        that is not killed fails the target.
 
-Result of ``make mutants`` on this revision: 171 rows, 155 killed, 14 proved
+Result of ``make mutants`` on this revision: 170 rows, 154 killed, 14 proved
 equivalent with eqy, 1 waived and 1 survivor listed in
 ``dv/known_issues.txt``. The table's header lists the rows that left it
 when their lines were rewritten.

@@ -59,8 +59,11 @@ log) and a small build (four channels, 16-entry log) from one top,
   drive claim arbitrated on the shared line, a state mirror with the
   retired mask on every owner frame and an immediate RETIRE frame, planned
   handover with a drop limit derived from the owner's timing fields, and
-  unplanned takeover. The ownership and retirement protocols are
+  unplanned takeover. The claim holds one owner with up to 100 ns of delay
+  on the shared line. The ownership and retirement protocols are
   model-checked (`make model`).
+- Voted synchronizers on `stage_ready`, the shared line, `rail_en` and the
+  reset, and a minimum low time on `rail_en`.
 
 ## Layout
 
@@ -97,10 +100,10 @@ Verilator run fails tests that pass in the simulator (doc/coverage.rst).
 
 ## Measured results
 
-This is release 1.0. Every figure below was measured on the release revision
-by the make target named in its row, and the targets are the customer's
-figures. The release has every feature of the customer's list and no known
-data corruption or hang. Its misses are listed under Known issues.
+Every figure below was measured on this revision by the make target named
+in its row, and the targets are the customer's figures. This revision has
+every feature of the customer's list and no known data corruption or hang.
+Its misses are listed under Known issues.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -111,23 +114,25 @@ data corruption or hang. Its misses are listed under Known issues.
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within ±3 % | 794.6 to 807.8 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, phase shares | within 10 % of average | 1.7 % (1.2 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; two small-build cases miss their share or overshoot limits (known issues) | `make test` (`top_detect_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; three small-build cases miss their share or rail limits (known issues) | `make test` (`top_detect_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
 | Single upset repaired | within one 4,096-cycle pass | voted registers 1 cycle, stored words at most 1,896 cycles, no pulse outside the on and off bounds, log unchanged | `make test` (`top_upset_*`) |
 | Interleave offsets for five and seven phases | within 1/16 count | at most 0.035 count | `make test` (`top_interleave_n5`, `_n7`) |
-| Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB at 12 to 48 A, in the small build and at both period limits, 35 to 36 LSB at 1 A and after a swap and 39 LSB with eight drifting phases (known issues), and 39 LSB at the duty clamp, where the test sets no limit | `make test` (`top_xs_handover_*`) |
-| Owner death | reported | claim 9.5 to 11.5 us after the death, dip 7.1 mV (1 A), 89.1 mV (12 A), 349.9 mV (48 A), back within ±1 % in 33, 44 and 141 us | `make test` (`top_xs_death_*`) |
+| Planned handover | rail within ±1 %, no pulse lost (the tests' figures) | passes at 12 to 48 A, in the small build, at dead time 15, at the duty clamp and at the longest and shortest period; the first duty step is 0 to 1 LSB at 12 to 48 A, in the small build and at the longest period, 19 LSB after a swap, 36 LSB at 1 A and 26 LSB with eight drifting phases (known issues), and 39 to 40 LSB at dead time 15, at the duty clamp and at the shortest period, where the tests set no limit | `make test` (`top_xs_handover_*`) |
+| Shared-line delay between the twins | one owner | one owner at up to 100 ns one way, either controller ahead by up to 11 cycles, clocks in phase or 6.25 ns apart | `make test` (`top_xs_line_race_*`, `xs_core_claim_race_delay*`), `make model` |
+| Standby during a planned handover | no XS_LINK while every frame arrives | none at periods 192 and 255 | `make test` (`top_xs_offer_link`, `xs_core_handover_peer_alive_*`) |
+| Owner death | reported | claim 14.7 to 14.8 us after the death (9.8 us in the small build), dip 8.9 mV (1 A), 109.4 mV (12 A), 406.0 mV (48 A), back within ±1 % in 38, 52 and 160 us | `make test` (`top_xs_death_*`) |
 | Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | within both in every case | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
-| Tests | every test passes or is listed | 775 tests: 766 pass, 9 fail and are listed in `dv/known_issues.txt` with their reasons (doc/known_issues.rst) | `make test` |
-| Line and branch coverage | 90 % of lines and of branches, every cover point hit, every test that passes in the simulator passing in Verilator | 98.9 % of lines (3,693 of 3,735), 97.7 % of branches (1,077 of 1,102), every cover point hit; the run failed its target because 11 tests that pass in the simulator failed in Verilator without a line in `dv/known_issues_verilator.txt`. Seven were testbench or checker faults and pass in both simulators now, and four are listed with their causes not traced in full; no full run has passed since, so coverage is not in CI | `make coverage` |
-| Proofs | full where possible | drive gate (the takeover-cycle fault included) and compensator proved in full, ownership pair to 40 cycles, event path to 24 cycles, 18 tasks pass | `make formal` |
-| Mutants | every row killed, proved or listed | 171 rows: 155 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
-| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.520 ns, 163,428 cells, 24,281 flops; small +0.966 ns, 124,988 cells, 18,909 flops | `make synth` |
-| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.975 ns (slow) and +5.505 ns (fast), hold +0.479 ns (slow) and +0.085 ns (fast); 6.38 mm2 core at 45.0 %, 188,601 cells, 24,281 flops, one SRAM macro | `make pnr` |
-| Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired | `make pnr` |
-| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.221 ns (slow) and +5.823 ns (fast), hold +0.454 ns (slow) and +0.121 ns (fast); 4.83 mm2 core at 45.6 %, 146,587 cells, 18,909 flops; equivalence proved from a reset | `make pnr` |
+| Tests | every test passes, or fails only on a check listed with its bound | 876 tests: 857 pass, 19 fail only on the checks listed for them in `dv/known_issues.txt` (doc/known_issues.rst) | `make test` |
+| Line and branch coverage | 90 % of lines and of branches, every cover point hit, every test that passes in the simulator passing in Verilator | not run on this revision; the last run measured 98.9 % of lines and 97.7 % of branches with every cover point hit, and failed its target on tests that pass in the simulator and fail in Verilator, so coverage is not in CI | `make coverage` |
+| Proofs | full where possible | drive gate (the takeover-cycle fault included) and compensator proved in full, ownership pair to 40 cycles and with a delayed shared line to 64 cycles, event path to 24 cycles, 19 tasks pass | `make formal` |
+| Mutants | every row killed, proved or listed | 170 rows: 154 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.717 ns, 165,363 cells, 24,425 flops; small +0.781 ns, 125,620 cells, 19,052 flops | the synthesis step of `make pnr`, with the script and settings of `make synth` |
+| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +1.377 ns (slow) and +5.485 ns (fast), hold +0.651 ns (slow) and +0.104 ns (fast); 6.44 mm2 core at 45.3 %, 192,570 cells, 24,425 flops, one SRAM macro | `make pnr` |
+| Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired, with the checker's control rule off for the voted reset net (tools/README.rst) | `make pnr` |
+| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.505 ns (slow) and +5.975 ns (fast), hold +0.478 ns (slow) and +0.126 ns (fast); 4.86 mm2 core at 45.6 %, 147,395 cells, 19,052 flops; equivalence proved from a reset as for the large build | `make pnr` |
 | Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known in the 64 cycles after reset; 11.07 mV undershoot and 12.38 us settling, equal to the RTL run, 25 checks pass | `make gate` |
 | KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not run on the release layouts; on an earlier layout both were stopped at their time limits without a verdict (small build DRC 4,200 s, large build DRC 1,613 s) | `pnr/signoff.sh` |
 
@@ -140,35 +145,50 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- A planned handover's first duty step is 35 to 39 duty LSB against the 24
-  the tests allow at 1 A, after a swap and with eight drifting phases, with
-  the rail inside ±1 % and no pulse lost, and the two loop words differ by
-  34 LSB after a load step just before the OFFER.
-- Two small-build fault cases miss their limits: at 2 A per phase the
-  balance trims' whole-LSB output leaves the shares 10.7 % apart, and at
+- The load step's settling time depends on where the step falls against
+  the sample grid. `top_load_step` settles in 12.4 us, but in a probe 6 of
+  24 placements took 25.8 to 28.2 us, because an all-on of three samples
+  and a handback that restarts the compensator's fast branches from zero
+  drain the integrator, whose tail then climbs back slowly.
+- Phase failures in the small build leave ±3 % in six cases (775.9 to
+  829.7 mV), mostly with drawn phase resistances, because the reset
+  coefficient bank 1 answers a lost phase slowly. Faster bank 1 designs
+  fixed them but raised the planned handover's first duty step in the
+  small build to 51 to 77 LSB, so the bank is unchanged. Shorts just before
+  a period start in the small build are retired as SHORT within the bound
+  but dip to 773.2 and 774.0 mV.
+- In the large build a high side shorted as the step's all-on starts takes
+  the rail to 828.0 mV, on top of the step's own 823.0 mV with 2 to 4 mOhm
+  phases.
+- A planned handover's first duty step is 36 LSB at 1 A and 26 LSB with
+  eight drifting phases against the 24 the tests allow, with the rail
+  inside ±1 % and no pulse lost, and the two loop words differ by 38 LSB
+  after a load step just before the OFFER.
+- At 2 A per phase the balance trims' whole-LSB output leaves the shares
+  10.7 % and 11.2 % apart after a retirement (`top_detect_stuck_6a_small`,
+  `top_xs_retire_twin_open_12a_50us_lost`), and in the small build at
   24 A an all-on that starts just before a phase's retirement keeps the
   loop's answer to the missing phase in its handback (828.3 mV against
   824 mV).
-- A random draw at 751 mV with 1.5 mV of ADC noise leaves the ±1 % band
-  (`top_random_uv_margin`, and `top_random_s3` in Verilator): noise on a
-  standing error starts an all-on at a constant load, and its handback
-  drives the current over the load.
-- A start on four phases into 36 A or 48 A at 8 mV/us runs the ramp ahead of
-  the output, because their total stays below the back-off threshold, and
-  trips UV at the end of the ramp (`top_startup_load_36a_n4`, `_48a_n4`).
+- A start on four phases into 48 A (12 A per phase against the 9 A
+  rating) comes up but overshoots to 821.3 mV against 808 mV, and the
+  test's release to 2 A then trips OV (`top_startup_load_48a_n4`).
+- A warm start with `settle_samples` 0 overshoots to 811 and 839 mV
+  against 808 mV, and two phases with dead time 15 trip UV on a 12 A step
+  (`top_random_small_s7`).
+- An unplanned takeover claims 14.7 to 14.8 us after the owner's death,
+  because of the 19 us heartbeat timeout that a handing-over owner's
+  frames need, and the rail dips 406 mV at 48 A.
 - An open phase or stuck sensor woken by a new or restarted owner is retired
   within the specification's bound after the start of its count, but that
   start came up to 6,470 cycles after the phase's first pulse in the
   tests, and for an open phase the specification gives no figure for it.
-- The ownership proof is bounded to 40 cycles in `make formal`. The long
-  set's check through a whole planned handover and its reclaim, and its PDR
-  run, are undecided.
+- The ownership proofs are bounded (40 cycles, and 64 cycles with a delayed
+  line), and the long set does not reach the reclaim with the new claim
+  lengths.
 - One mutant survives without a killing test or a proof (M100).
-- Six tests that pass in the simulator fail in Verilator
-  (`dv/known_issues_verilator.txt`). Four of them were found by this
-  revision's coverage run, which failed its target on them, so coverage is
-  not in CI. Three of those miss a share-spread limit after a retirement by
-  1.4 to 2.1 points with Verilator's noise draws, and one lone restart with
-  two retired phases into 34.5 A does not come up.
+- Line and branch coverage was not run on this revision and is not in CI,
+  because its last run found tests that pass in the simulator and fail in
+  Verilator (`dv/known_issues_verilator.txt`).
 - RETIRED roles are lost on a reset of a lone controller unless the host
   writes `RETIRE` again.
