@@ -9,7 +9,8 @@ merges the coverage of the tests that pass and reports it per unit folder of
 RTL, every exclusion with a written reason, and every cover property of the
 bound checkers hit.
 
-Coverage is not part of CI. Its run on this revision meets both totals and
+Coverage is not part of CI, and it was not run on the current revision,
+whose RTL and tests changed after the run below. That run met both totals and
 hits every cover point, but it failed its target because 11 tests that pass
 in the simulator failed in Verilator without a line in
 ``dv/known_issues_verilator.txt``. Seven of them were faults of the
@@ -27,8 +28,8 @@ CI once one does.
 Measured figures
 ----------------
 
-``make coverage`` on this revision, with the simulator's summary of
-``make test``:
+``make coverage`` on the earlier revision named above, with the simulator's
+summary of ``make test``:
 
 .. list-table::
    :header-rows: 1
