@@ -28,7 +28,7 @@ CI once one does.
 Measured figures
 ----------------
 
-``make coverage`` on the earlier revision named above, with the simulator's
+The last ``make coverage`` run, on an earlier revision, with the simulator's
 summary of ``make test``:
 
 .. list-table::
