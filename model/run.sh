@@ -19,8 +19,9 @@ check() {
   return $rc
 }
 
-for model in "$here"/*.m; do
-  name=$(basename "$model" .m)
+# Check one model file that must find no error
+expect_pass() {
+  local name=$1 model=$2
   if check "$name" "$model" && grep -q "No error found" "$out/$name.log"; then
     echo "$name: pass, $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//'), $(cat "$out/$name.time") s"
   else
@@ -28,25 +29,30 @@ for model in "$here"/*.m; do
     tail -n 40 "$out/$name.log"
     status=1
   fi
+}
+
+# Copy a model to $out/NAME.m with its constants set as NAME=VALUE edits,
+# and fail if a constant is not found
+copy_with_edits() {
+  local name=$1 model=$2 edits=$3 edit
+  cp "$here/$model.m" "$out/$name.m"
+  for edit in $edits; do
+    sed -i -E "s/^([[:space:]]*${edit%%=*}:)[[:space:]]*[0-9]+;/\1 ${edit#*=};/" "$out/$name.m"
+    grep -qE "^[[:space:]]*${edit%%=*}: ${edit#*=};" "$out/$name.m" ||
+      { echo "$name: FAILED, constant ${edit%%=*} not found"; status=1; return 1; }
+  done
+}
+
+for model in "$here"/*.m; do
+  expect_pass "$(basename "$model" .m)" "$model"
 done
 
 # Runs of the claim model at the other lags of the line, which must pass like
 # the model itself. Each line gives a name and the constant edits.
 while IFS='|' read -r name edits; do
   [ -z "$name" ] && continue
-  cp "$here/claim.m" "$out/$name.m"
-  for edit in $edits; do
-    sed -i -E "s/^([[:space:]]*${edit%%=*}:)[[:space:]]*[0-9]+;/\1 ${edit#*=};/" "$out/$name.m"
-    grep -qE "^[[:space:]]*${edit%%=*}: ${edit#*=};" "$out/$name.m" ||
-      { echo "$name: FAILED, constant ${edit%%=*} not found"; status=1; continue 2; }
-  done
-  if check "$name" "$out/$name.m" && grep -q "No error found" "$out/$name.log"; then
-    echo "$name: pass, $(grep -E 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//'), $(cat "$out/$name.time") s"
-  else
-    echo "$name: FAILED"
-    tail -n 40 "$out/$name.log"
-    status=1
-  fi
+  copy_with_edits "$name" claim "$edits" || continue
+  expect_pass "$name" "$out/$name.m"
 done <<'PASSING'
 claim_lag1|LAG0=1 LAG1=1
 claim_lag2|LAG0=2 LAG1=2
@@ -67,12 +73,7 @@ PASSING
 # the model, the property and the constant edits.
 while IFS='|' read -r name model property edits; do
   [ -z "$name" ] && continue
-  cp "$here/$model.m" "$out/$name.m"
-  for edit in $edits; do
-    sed -i -E "s/^([[:space:]]*${edit%%=*}:)[[:space:]]*[0-9]+;/\1 ${edit#*=};/" "$out/$name.m"
-    grep -qE "^[[:space:]]*${edit%%=*}: ${edit#*=};" "$out/$name.m" ||
-      { echo "$name: FAILED, constant ${edit%%=*} not found"; status=1; continue 2; }
-  done
+  copy_with_edits "$name" "$model" "$edits" || continue
   rc=0
   check "$name" "$out/$name.m" || rc=$?
   if [ $rc -ne 124 ] && grep -qE "\"$property\" (failed|violated)|^[[:space:]]+$property\$" "$out/$name.log"; then
