@@ -453,6 +453,7 @@ module tk_tb_top;
       "extra": test = tk_extra_make(env);
       "start_case": test = tk_start_case_make(env);
       "fault_case": test = tk_fault_case_make(env);
+      "port_sweep": test = tk_port_sweep_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
