@@ -440,12 +440,13 @@ bits in one word must raise a STORE_DED event.
      - ``u_seq.u_state_reg``, ``u_seq.u_ramp_ref_reg``, ``u_seq.u_div_reg``,
        ``u_seq.u_pg_reg``, ``u_seq.u_hiccup_reg``, ``u_seq.u_sample_cnt_reg``,
        ``u_seq.u_xs_reg``, ``u_seq.u_prebias_reg``, ``u_seq.u_first_reg``,
-       ``u_seq.u_diode_reg``, ``u_seq.u_stall_reg``, ``u_seq.u_pin_reg``
+       ``u_seq.u_diode_reg``, ``u_seq.u_stall_reg``, ``u_seq.u_pin_reg``,
+       ``u_seq.u_ff_ref_reg``
      - State, ramp reference, ramp divider, power-good timer, hiccup delay,
        pre-bias sample count, takeover flags, pre-bias time limit,
        first-period count, ramp start value and the ends of diode emulation
        and pacing, cycles the ramp was held back, low count of the enable
-       pin
+       pin, reported reference of the feed-forward
    * - Protection
      - ``u_protect.u_ctrl_reg``, ``u_protect.u_timers_reg``,
        ``u_protect.u_ot_reg``, ``u_protect.u_log.u_ptr_reg``,

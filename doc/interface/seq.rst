@@ -84,8 +84,8 @@ Ports
        `Start above target`_)
    * - ``seq_vloop_ff``
      - out
-     - Feed-forward step, a one-cycle valid with the duty change of a 1 mV
-       reference step (see Reference feed-forward)
+     - Feed-forward step, a one-cycle valid with the duty change of 1 mV of
+       reference move (see Reference feed-forward)
    * - ``seq_all_status``
      - out
      - ``state``, ``ref_mv`` (equal to ``adc_ref_code``),
@@ -455,18 +455,26 @@ the phases run in CCM once tracking has limited the ramp. From
 tracking input, taken as the mean, minimum and maximum over a 50 us window
 (top-level tests ``top_tracking`` and ``top_tracking_small``, at 1 A per
 active phase, with ``trk_code`` held at 400 mV and after a rise to 700 mV at
-half the ramp rate). For a tracking input held from before the start, the
+half the ramp rate). The same holds when the input falls before such a rise
+(``top_tracking_falls_small_d1``, ``_d2``, ``_d9`` and
+``top_tracking_falls_d1``, at 3 A with ``ramp_div`` 10, where the output has
+held 400 mV for 70 us before six falls of 2 to 21 mV in RAMP, 5 us apart,
+and the rise starts 5 us after the last fall). For a tracking input held from before the start, the
 20 us count from the first time the output reaches it, because the output
 trails a diode-emulation ramp by the integrator's lag.
 
 A falling tracking input can move the reference by more than the 1 mV of a
-ramp step in one cycle. Every such step is treated like the step at the ramp
-start: ``ref_step`` pulses in the cycle in which ``adc_ref_code`` takes the
-new value, so the voltage loop discards its settling samples and flags the
-next one as the seed, which also restarts the transient detector's history.
-For example, ``trk_code`` falling from 800 to 700 mV in REGULATE gives one
-``ref_step``, and a fall of 1 mV gives none. The rule applies in RAMP,
-REGULATE and STOP, and a series of steps gives one pulse for each.
+ramp step in one cycle. Every such step pulses ``ref_step`` in the cycle in
+which ``adc_ref_code`` takes the new value, as the ramp start does, so the
+voltage loop discards its settling samples and flags the next one as the
+seed, which also restarts the transient detector's history. The sample error
+jumps with the reference, and neither the spike filter nor the detector must
+take that jump for a spike or a load step. The duty change of the step still
+reaches the loop, spread over the following cycles (see `Reference
+feed-forward`_). For example, ``trk_code`` falling from 800 to 700 mV in
+REGULATE gives one ``ref_step``, and a fall of 1 mV gives none. The rule
+applies in RAMP, REGULATE and STOP, and a series of steps gives one pulse for
+each.
 
 Margining moves the target by exactly 5 % rounded to the millivolt with
 halves rounded up, m = floor((target + 10) / 20). The hardware computes it as
@@ -484,23 +492,38 @@ Reference feed-forward
 
 The voltage loop moves its integrator with the reference instead of waiting
 for the error to drive it (see the voltage loop part). For that the sequencer
-reports every reference step of exactly 1 mV while the phases run in CCM. In
-a cycle in which the state was RAMP, REGULATE or STOP in the cycle before and
-still is, ``diode_emul`` is low in the cycle before and in this cycle, and
-``adc_ref_code`` differs from its value in the cycle before by exactly 1 mV,
-``seq_vloop_ff`` carries ``{1, step}`` with
+reports every move of the reference while the phases run in CCM, as steps of
+1 mV. It keeps R (``u_ff_ref_reg``), the reference as far as its steps
+have reported it. A cycle is live when the state was RAMP,
+REGULATE or STOP in the cycle before and still is, and ``diode_emul`` is low
+in the cycle before and in this cycle. In a live cycle in which
+``adc_ref_code`` differs from R, ``seq_vloop_ff`` carries ``{1, step}`` with
 
-   step = +floor((vin_recip + 32) / 64) for a rise, and the negative of it for a fall
+   step = +floor((vin_recip + 32) / 64) when ``adc_ref_code`` is above R, and the negative of it when below
 
-which is rnd(vin_recip, 6), the change of the pre-bias duty for 1 mV
-(vin_recip / 2^16 duty LSB) in the loop's state unit of 2^-10 duty LSB. With
-the reset ``vin_recip`` of 40265 the step is 629 (0.614 duty LSB). Its
-rounding is sized in the compensator sizing document. In every other cycle
-``valid`` is low, and ``step`` keeps its last value.
+and R moves 1 mV toward ``adc_ref_code``. The step is rnd(vin_recip, 6), the
+change of the pre-bias duty for 1 mV (vin_recip / 2^16 duty LSB) in the
+loop's state unit of 2^-10 duty LSB. With the reset ``vin_recip`` of 40265
+it is 629 (0.614 duty LSB), and its rounding is sized in the compensator
+sizing document. In every other cycle ``valid`` is low and ``step`` keeps its
+last value, and in a cycle that is not live R takes ``adc_ref_code``.
 
-Tracking steps of 1 mV, margin slews, the soft stop and a down-ramp in CCM
-give feed-forward steps. A move of more than 1 mV pulses ``ref_step`` and
-gives no step, and so does the ramp start, which comes with the preload.
+A 1 mV move therefore gives its step in the cycle in which
+``adc_ref_code`` takes it. This covers tracking steps of 1 mV, margin slews,
+the soft stop and a down-ramp in CCM. A fall of N mV, which only a
+tracking input makes, gives N steps in N cycles from the one with its
+``ref_step``, so x0 loses the duty of the fall as it would over a ramp. A
+move that comes before R has caught up only changes where R is heading.
+Spreading the fall keeps the port at the step of 1 mV, and the voltage loop's
+pending sum F and hold timer M see nothing that a ramp at one step per cycle
+could not give.
+The ramp start and a takeover's resume come in cycles that are not live and
+give no steps, because the preload or the mirrored image already gives the
+loop the duty at the new reference.
+
+For example, with the reset ``vin_recip``, ``trk_code`` falling from 400 to
+379 mV in RAMP in CCM gives one ``ref_step`` and 21 falling steps in a row,
+which take 21 x 629 = 13,209 (12.9 duty LSB) off x0.
 
 The up-ramp of a start in diode emulation gives no steps, and its last step
 (the one that ends diode emulation) gives none either. The step is the
@@ -689,8 +712,9 @@ below twice the window) are each held in a
 (``u_prebias_reg``), the first-period count of a start in CCM
 (``u_first_reg``), the ramp start value with the end of diode emulation and
 the end of pacing (``u_diode_reg``), the count of cycles the ramp was held
-back (``u_stall_reg``) and the count of low cycles of the enable pin
-(``u_pin_reg``), so an upset in one copy is masked at once and written over
+back (``u_stall_reg``), the count of low cycles of the enable pin
+(``u_pin_reg``) and the feed-forward's reported reference (``u_ff_ref_reg``),
+so an upset in one copy is masked at once and written over
 at the next edge. The 16-sample sum, the margined target, the window of the
 16 latest pre-bias samples, the full duty held for the second preload and
 the output registers are plain registers that are recomputed or reloaded

@@ -458,9 +458,10 @@ it. The integrator alone can only follow a ramp while the error is large
 enough to drive it, so the output trails the ramp by the duty change per
 sample over ki. With bank 0 at 4 mV/us that is 0.49 / 0.0424 = 11.6 ADC LSB
 (23 mV), and when the ramp stops the integrator catches up at its own rate.
-We therefore give the loop the reference's duty directly. For every 1 mV step
-of the reference the sequencer sends the duty change of that step on
-``seq_vloop_ff`` (see the sequencer part), and the loop adds it to x0. The
+We therefore give the loop the reference's duty directly. For every
+millivolt that the reference moves in CCM the sequencer sends the duty change
+of 1 mV on ``seq_vloop_ff`` (see the sequencer part), and the loop adds it to
+x0. The
 integrator holds while the reference moves. The duty that the ramp's
 charging current needs is then carried by d and the two branches, and it
 goes away with the error when the ramp stops instead of staying in x0 to be
@@ -502,17 +503,19 @@ the phases can run discontinuous, so the sequencer sends no steps there.
 Steps are collected in F during a hold as well, and the first commit after
 the hold folds them in unless the preload that ends the hold restarts F
 first. F can only saturate if it collects far more than a full-scale ramp
-without a commit (1023 steps of at most 1024 are below 2^20), and a clip of
-the fold counts in ``sat_count`` like any other saturation of the sample.
+without a commit (1023 steps of at most 1024 are below 2^20). The steps of
+a tracking fall add up to the fall, so they stay within the same bound. A
+clip of the fold counts in ``sat_count`` like any other saturation of the sample.
 
-The feed-forward follows from the rules above for every source of 1 mV
-steps in CCM: tracking, margin slews, the soft stop and the down-ramp of a
-start above the target. The up-ramp of a start in diode emulation sends none,
-and the integrator carries it as it carries any error. The bank switch leaves F and M alone, since both
-banks share the state unit. A reference step of more than 1 mV (the ramp
-start and a falling tracking input) comes with ``ref_step`` and no
-feed-forward, so the loop reseeds and the integrator alone covers the
-change. The transient path's handback preload and the phase manager's
+The feed-forward follows from the rules above for every reference move in
+CCM: tracking, margin slews, the soft stop and the down-ramp of a start above
+the target. The up-ramp of a start in diode emulation sends none, and the
+integrator carries it as it carries any error. The bank switch leaves F and
+M alone, since both banks share the state unit. A tracking fall of more than
+1 mV comes with ``ref_step``, so the loop reseeds, and its steps follow one
+per cycle from the cycle of the ``ref_step``, as many as the fall has
+millivolts. The ramp start comes with ``ref_step`` and a preload and sends
+no steps. The transient path's handback preload and the phase manager's
 skip-exit preload restart F.
 
 For example, at the reset ``vin_recip`` each 1 mV step adds 629 (0.614 duty

@@ -825,10 +825,45 @@ module tk_seq
   // discontinuous, far below the lossless duty, so the integrator carries that
   // ramp and its last step.
   logic ff_ccm;
+  logic ff_live;
 
-  assign ff_ccm = !seq_all_ctrl.diode_emul && !diode_emul_d;
-  assign ff_d = running && running_d && ramp_ref_d != ramp_ref_q && !ref_jump_d && ff_ccm;
-  assign ff_down_d = ramp_ref_d < ramp_ref_q;
+  assign ff_ccm  = !seq_all_ctrl.diode_emul && !diode_emul_d;
+  assign ff_live = running && running_d && ff_ccm;
+
+  // Reported reference. It moves 1 mV per cycle toward the reference, so a
+  // fall of several millivolts goes out as that many steps of the one size
+  // the port carries. Outside CCM it follows the reference and sends nothing.
+  ref_mv_t ff_ref_q;
+  ref_mv_t ff_ref_d;
+  logic ff_ref_err;
+
+  tk_tmr_reg #(
+      .W(REF_W),
+      .RESET('0)
+  ) u_ff_ref_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(ff_ref_d),
+      .q(ff_ref_q),
+      .err(ff_ref_err)
+  );
+
+  assign ff_d = ff_live && ramp_ref_d != ff_ref_q;
+  assign ff_down_d = ramp_ref_d < ff_ref_q;
+
+  always_comb begin
+    if (!ff_live) begin
+      ff_ref_d = ramp_ref_d;
+    end else if (ff_d && ff_down_d) begin
+      ff_ref_d = ff_ref_q - REF_W'(1);
+    end else if (ff_d) begin
+      ff_ref_d = ff_ref_q + REF_W'(1);
+    end else begin
+      ff_ref_d = ff_ref_q;
+    end
+  end
+
   assign ff_rounded = FF_SUM_W'(cfg_seq_cfg.vin_recip) + FF_SUM_W'(1 << (FF_SHIFT - 1));
   assign ff_magnitude = ff_rounded[FF_SUM_W-1:FF_SHIFT];
 
@@ -940,7 +975,7 @@ module tk_seq
     if (!rst_n) begin
       seq_scrub_tmr_err <= 1'b0;
     end else begin
-      seq_scrub_tmr_err <= |tmr_err;
+      seq_scrub_tmr_err <= |{tmr_err, ff_ref_err};
     end
   end
 
