@@ -105,30 +105,39 @@ module tk_seq_checker
     seq_all_ctrl.ref_step && seq_all_ctrl.state == SEQ_RAMP && !past_running_q |->
         ##[0:1] seq_vloop_preload.valid);
 
-  // A feed-forward step exactly with each 1 mV move while running in CCM
-  logic ref_moved_1mv;
+  // Feed-forward while running in CCM: a step in every cycle in which the
+  // reference differs from the reported one, which then moves 1 mV toward it
   logic past_diode_q;
-  logic ccm_move;
+  logic ff_live;
+  logic ff_due;
+  ref_mv_t reported_q;
+
+  assign ff_live = past_valid_q && past_running_q && running && !past_diode_q &&
+      !seq_all_ctrl.diode_emul;
+  assign ff_due = ff_live && adc_ref_code != reported_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       past_diode_q <= 1'b0;
+      reported_q <= '0;
     end else begin
       past_diode_q <= seq_all_ctrl.diode_emul;
+      if (!ff_live) begin
+        reported_q <= adc_ref_code;
+      end else if (ff_due && adc_ref_code < reported_q) begin
+        reported_q <= reported_q - REF_W'(1);
+      end else if (ff_due) begin
+        reported_q <= reported_q + REF_W'(1);
+      end
     end
   end
 
-  assign ref_moved_1mv = ({1'b0, adc_ref_code} == {1'b0, past_ref_q} + (REF_W + 1)'(1)) ||
-      ({1'b0, past_ref_q} == {1'b0, adc_ref_code} + (REF_W + 1)'(1));
-  assign ccm_move = past_valid_q && past_running_q && running && ref_moved_1mv && !past_diode_q &&
-      !seq_all_ctrl.diode_emul;
+  a_feed_forward_due :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_vloop_ff.valid == ff_due);
 
-  a_feed_forward_with_move :
+  a_feed_forward_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_vloop_ff.valid |-> ccm_move && !seq_all_ctrl.ref_step);
-
-  a_move_with_feed_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) ccm_move |-> seq_vloop_ff.valid);
+    seq_vloop_ff.valid |-> seq_vloop_ff.step[REF_FF_W-1] == (adc_ref_code < reported_q));
 
   a_idle_reference :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -349,6 +349,7 @@ module tb_tk_seq;
   int jump_steps;
   int ff_up;
   int ff_down;
+  int ff_reported;
   bit expect_regulate;
   bit diode_seen;
   bit pg_in;
@@ -396,8 +397,8 @@ module tb_tk_seq;
     if (rst_n) begin
       if (trace_on) begin
         state_trace.push_back(int'(ctrl.state));
-        ref_trace.push_back({int'(adc_ref_code), ctrl.ref_step, pgood, ctrl.diode_emul, ctrl.ramping
-                            });
+        ref_trace.push_back({int'(adc_ref_code), ctrl.ref_step, pgood, ctrl.diode_emul, ctrl.ramping,
+                             feed_forward.valid});
       end
 
       // State transitions that the inputs decide, with the takeover rules
@@ -556,15 +557,20 @@ module tb_tk_seq;
         end
         follow_prev = follow_now;
 
-        // Feed-forward step for every 1 mV move while running in CCM. The
-        // diode emulation flag itself is checked against the model below.
+        // Feed-forward while running in CCM: one step per cycle toward the
+        // reference until the reported reference meets it. The diode
+        // emulation flag itself is checked against the model below.
         begin
+          bit ff_live;
           bit ff_expected;
           int ff_size;
-          ff_expected = cycle > 1 && is_running(ctrl.state) && is_running(prev_state) && jump == 1 &&
-              !prev_diode && !ctrl.diode_emul;
+          ff_live = cycle > 1 && is_running(ctrl.state) && is_running(prev_state) && !prev_diode &&
+              !ctrl.diode_emul;
+          ff_expected = ff_live && int'(adc_ref_code) != ff_reported;
           ff_size = (int'(s_cfg.vin_recip) + 32) / 64;
-          if (int'(adc_ref_code) < prev_ref) ff_size = -ff_size;
+          if (int'(adc_ref_code) < ff_reported) ff_size = -ff_size;
+          if (!ff_live) ff_reported = int'(adc_ref_code);
+          else if (ff_expected) ff_reported += ff_size > 0 ? 1 : -1;
           if (feed_forward.valid != ff_expected) begin
             fail($sformatf("feed-forward valid %0b in %s after %s, reference %0d from %0d",
                            feed_forward.valid, ctrl.state.name(), prev_state.name(), adc_ref_code,
@@ -1528,11 +1534,20 @@ module tb_tk_seq;
   end
 
   // Falling tracking steps while running, each followed by a seeded sample
-  task automatic track_step(int to_mv, bit expect_step);
+  // and, in CCM, by one falling feed-forward step per millivolt the
+  // reference fell, ramp steps in STOP included
+  task automatic track_step(int to_mv, bit expect_step, bit expect_ff = 1'b1);
     int steps_before;
     int seeds_before;
+    int down_before;
+    int ref_before;
+    int fall_mv;
+    #1;
     steps_before = jump_steps;
     seeds_before = seeds_seen;
+    down_before = ff_down;
+    ref_before = int'(adc_ref_code);
+    fall_mv = ref_before - to_mv;
     trk_code = ref_mv_t'(to_mv);
     wait_cycles(4);
     if (expect_step && jump_steps != steps_before + 1) begin
@@ -1544,6 +1559,11 @@ module tb_tk_seq;
       fail($sformatf("reference %0d, tracking %0d", adc_ref_code, to_mv));
     wait_cycles(6 * ADC_SAMPLE_CYCLES);
     if (expect_step && seeds_seen != seeds_before + 1) fail("no seed sample after the step");
+    wait_cycles(fall_mv);
+    if (ff_down - down_before != (expect_ff ? ref_before - int'(adc_ref_code) : 0)) begin
+      fail($sformatf("%0d falling feed-forward steps for a fall from %0d to %0d mV",
+                     ff_down - down_before, ref_before, adc_ref_code));
+    end
   endtask
 
   task automatic test_tracking_step();
@@ -1564,7 +1584,7 @@ module tb_tk_seq;
     wait_state(SEQ_RAMP, 200_000);
     wait_cycles(100 * int'(cfg.ramp_div));
     if (ctrl.state != SEQ_RAMP) fail("ramp ended before the tracking step");
-    track_step(int'(adc_ref_code) - 100, 1'b1);
+    track_step(int'(adc_ref_code) - 100, 1'b1, 1'b0);
     trk_code = 10'd1000;
     wait_state(SEQ_REGULATE, 400_000);
     cfg.sw_en = 1'b0;
@@ -1773,6 +1793,11 @@ module tb_tk_seq;
     #1;
     if (inject) release dut.u_pg_reg.copy0_q;
     @(negedge clk);
+    if (inject) force dut.u_ff_ref_reg.copy1_q = '0;
+    #1;
+    if (inject) release dut.u_ff_ref_reg.copy1_q;
+    @(negedge clk);
+    if (inject && !tmr_err) fail("no disagreement flagged for the reported reference");
 
     // Hiccup delay
     wait_cycles(30 * CLK_PER_US);
