@@ -298,7 +298,8 @@ class tk_test_settle_zero extends tk_start_case;
 
 endclass
 
-// Tracking rise from 400 mV to 700 mV at half the ramp rate, started once the output holds 400 mV
+// Tracking rise to 700 mV at half the ramp rate, started once the output holds 400 mV. With
+// +track_falls=N the input first falls N times in RAMP, 5 us apart, by 2 to 21 mV drawn from +seed.
 class tk_test_tracking_rise extends tk_start_case;
 
   function new(tk_env env);
@@ -322,23 +323,46 @@ class tk_test_tracking_rise extends tk_start_case;
 
   virtual task run();
     int unsigned ramp_div;
+    int unsigned falls;
+    int unsigned fall_mv;
+    int unsigned code_mv;
+    real load_a;
+    real hold_us;
     bit held;
+    seq_state_e state;
     reg_ctrl_t ctrl;
     if (!$value$plusargs("ramp_div=%d", ramp_div)) ramp_div = 10;
+    if (!$value$plusargs("track_load_a=%f", load_a)) load_a = 1.0 * active_count;
+    if (!$value$plusargs("track_hold_us=%f", hold_us)) hold_us = 20.0;
+    if (!$value$plusargs("track_falls=%d", falls)) falls = 0;
     ctrl = env.regs.get(REG_CTRL);
     ctrl.track_en = 1'b1;
     write_ctrl(ctrl);
     env.rif.trk_code = 10'd400;
     env.rif.trk_valid = 1'b1;
-    env.plant.set_load(1.0 * active_count, 1000.0);
+    env.plant.set_load(load_a, 1000.0);
     env.wait_us(2.0);
     tk_draw_start_delay(env);
     enable_rail(ramp_div);
-    wait_output_holds(0.4, 20.0, 1000.0, held);
-    sb.check(held, "held_400mv", $sformatf("Vout %.1f mV, never 20 us within 1 %% of 400 mV",
-             env.plant.vout_v * 1000.0));
+    wait_output_holds(0.4, hold_us, 1000.0, held);
+    sb.check(held, "held_400mv", $sformatf("Vout %.1f mV, never %.0f us within 1 %% of 400 mV",
+             env.plant.vout_v * 1000.0, hold_us));
 
-    for (int mv = 401; mv <= 700; mv++) begin
+    // Falls while the tracked start is still in RAMP
+    code_mv = 400;
+    for (int k = 0; k < int'(falls); k++) begin
+      fall_mv = $urandom_range(21, 2);
+      code_mv -= fall_mv;
+      $display("CASE fall %0d by %0d mV to %0d mV", k + 1, fall_mv, code_mv);
+      env.rif.trk_code = 10'(code_mv);
+      env.wait_us(5.0);
+    end
+    if (falls != 0) begin
+      read_state(state);
+      sb.check(state == SEQ_RAMP, "falls_in_ramp", $sformatf("state %s after the falls", state.name()));
+    end
+
+    for (int mv = int'(code_mv) + 1; mv <= 700; mv++) begin
       env.wait_cycles(2 * ramp_div);
       env.rif.trk_code = 10'(mv);
     end
