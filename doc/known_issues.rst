@@ -136,6 +136,16 @@ Warm start with ``settle_samples`` 0
   against the 808 mV start limit (``top_settle_zero_prebias_790``,
   ``_800``). The overshoot was not traced.
 
+Tracking fall near the negative current limit, small build
+  In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
+  in RAMP, 5 us apart) the fall of 19 mV pulls a phase to -10.23 A, past the
+  10 A of the reset ``neg_limit``. Balance raises NEG_CURRENT and cuts the
+  phase for the rest of its period, as it is meant to, and the test's check
+  for fault events fails. The design without the feed-forward of falls
+  reaches -10.19 A on the same draw, so the proportional path's answer to the
+  error step is the likely cause. It was not traced further, and the
+  specification gives no limit on the size of a tracking fall.
+
 Long dead time on two phases
   ``top_random_small_s7`` draws two phases at period 223 with dead time 15
   and the trims off. Once the 12 A step turns the valley current positive,
