@@ -514,7 +514,12 @@ integrator carries it as it carries any error. The bank switch leaves F and
 M alone, since both banks share the state unit. A tracking fall of more than
 1 mV comes with ``ref_step``, so the loop reseeds, and its steps follow one
 per cycle from the cycle of the ``ref_step``, as many as the fall has
-millivolts. The ramp start comes with ``ref_step`` and a preload and sends
+millivolts. The settling samples after the reseed make no commit, so the
+steps collect in F, and when the loop's answer to the fall holds the
+committing sample on the low clamp, the whole fall is dropped and x0 keeps
+the duty of the higher reference until the integrator unwinds it. In the
+small build at 3 A a fall of 50 mV in RAMP is dropped this way
+(``top_tracking_fall50_small``). The ramp start comes with ``ref_step`` and a preload and sends
 no steps. The transient path's handback preload and the phase manager's
 skip-exit preload restart F.
 

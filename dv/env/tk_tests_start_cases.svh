@@ -299,7 +299,8 @@ class tk_test_settle_zero extends tk_start_case;
 endclass
 
 // Tracking rise to 700 mV at half the ramp rate, started once the output holds 400 mV. With
-// +track_falls=N the input first falls N times in RAMP, 5 us apart, by 2 to 21 mV drawn from +seed.
+// +track_falls=N the input first falls N times in RAMP, 5 us apart, by 2 to 21 mV drawn from +seed
+// or by +track_fall_mv each.
 class tk_test_tracking_rise extends tk_start_case;
 
   function new(tk_env env);
@@ -325,6 +326,7 @@ class tk_test_tracking_rise extends tk_start_case;
     int unsigned ramp_div;
     int unsigned falls;
     int unsigned fall_mv;
+    int unsigned fixed_fall_mv;
     int unsigned code_mv;
     real load_a;
     real hold_us;
@@ -335,6 +337,7 @@ class tk_test_tracking_rise extends tk_start_case;
     if (!$value$plusargs("track_load_a=%f", load_a)) load_a = 1.0 * active_count;
     if (!$value$plusargs("track_hold_us=%f", hold_us)) hold_us = 20.0;
     if (!$value$plusargs("track_falls=%d", falls)) falls = 0;
+    if (!$value$plusargs("track_fall_mv=%d", fixed_fall_mv)) fixed_fall_mv = 0;
     ctrl = env.regs.get(REG_CTRL);
     ctrl.track_en = 1'b1;
     write_ctrl(ctrl);
@@ -352,6 +355,7 @@ class tk_test_tracking_rise extends tk_start_case;
     code_mv = 400;
     for (int k = 0; k < int'(falls); k++) begin
       fall_mv = $urandom_range(21, 2);
+      if (fixed_fall_mv != 0) fall_mv = fixed_fall_mv;
       code_mv -= fall_mv;
       $display("CASE fall %0d by %0d mV to %0d mV", k + 1, fall_mv, code_mv);
       env.rif.trk_code = 10'(code_mv);
