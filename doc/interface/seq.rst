@@ -455,13 +455,14 @@ the phases run in CCM once tracking has limited the ramp. From
 tracking input, taken as the mean, minimum and maximum over a 50 us window
 (top-level tests ``top_tracking`` and ``top_tracking_small``, at 1 A per
 active phase, with ``trk_code`` held at 400 mV and after a rise to 700 mV at
-half the ramp rate). The same holds when the input falls before such a rise
-(``top_tracking_falls_small_d1``, ``_d2``, ``_d9`` and
-``top_tracking_falls_d1``, at 3 A with ``ramp_div`` 10, where the output has
-held 400 mV for 70 us before six falls of 2 to 21 mV in RAMP, 5 us apart,
-and the rise starts 5 us after the last fall). For a tracking input held from before the start, the
-20 us count from the first time the output reaches it, because the output
-trails a diode-emulation ramp by the integrator's lag.
+half the ramp rate). The tests ``top_tracking_falls_small_d1``, ``_d2``,
+``_d9`` and ``top_tracking_falls_d1`` apply the same limits after falls
+before the rise, at 3 A with ``ramp_div`` 10. The output holds 400 mV for
+70 us, then the input falls six times in RAMP, 5 us apart, by 2 to 21 mV
+each, and the rise starts 5 us after the last fall. For a tracking input
+held from before the start, the 20 us count from the first time the output
+reaches it, because the output trails a diode-emulation ramp by the
+integrator's lag.
 
 A falling tracking input can move the reference by more than the 1 mV of a
 ramp step in one cycle. Every such step pulses ``ref_step`` in the cycle in
