@@ -453,19 +453,17 @@ so no word from before the start is left there.
 Reference feed-forward
 ~~~~~~~~~~~~~~~~~~~~~~
 
-When the reference moves, the duty that holds the output on it moves with
-it. The integrator alone can only follow a ramp while the error is large
-enough to drive it, so the output trails the ramp by the duty change per
-sample over ki. With bank 0 at 4 mV/us that is 0.49 / 0.0424 = 11.6 ADC LSB
-(23 mV), and when the ramp stops the integrator catches up at its own rate.
-We therefore give the loop the reference's duty directly. For every
-millivolt that the reference moves in CCM the sequencer sends the duty change
-of 1 mV on ``seq_vloop_ff`` (see the sequencer part), and the loop adds it to
-x0. The
-integrator holds while the reference moves. The duty that the ramp's
-charging current needs is then carried by d and the two branches, and it
-goes away with the error when the ramp stops instead of staying in x0 to be
-unwound.
+When the reference moves, the duty that holds the output on it moves with it.
+The integrator alone can only follow a ramp while the error is large enough to
+drive it, so the output trails the ramp by the duty change per sample over ki.
+With bank 0 at 4 mV/us that is 0.49 / 0.0424 = 11.6 ADC LSB (23 mV), and when
+the ramp stops the integrator catches up at its own rate. We therefore give
+the loop the reference's duty directly. For every millivolt that the reference
+moves in CCM the sequencer sends the duty change of 1 mV on ``seq_vloop_ff``
+(see the sequencer part), and the loop adds it to x0. The integrator holds
+while the reference moves. The duty that the ramp's charging current needs is
+then carried by d and the two branches, and it goes away with the error when
+the ramp stops instead of staying in x0 to be unwound.
 
 A step ``{1, step}`` in cycle t is registered and applied at the end of cycle
 t + 1, where a pending sum F (reset 0) takes ``add(F, step)`` with the step
@@ -500,28 +498,27 @@ duty change, close to the truth in CCM, where x0 already holds what the rail
 needed before the reference moved. It is far off in diode emulation, where
 the phases can run discontinuous, so the sequencer sends no steps there.
 
-Steps are collected in F during a hold as well, and the first commit after
-the hold folds them in unless the preload that ends the hold restarts F
-first. F can only saturate if it collects far more than a full-scale ramp
-without a commit (1023 steps of at most 1024 are below 2^20). The steps of
-a tracking fall add up to the fall, so they stay within the same bound. A
-clip of the fold counts in ``sat_count`` like any other saturation of the sample.
+Steps are collected in F during a hold as well, and the first commit after the
+hold folds them in unless the preload that ends the hold restarts F first. F
+can only saturate if it collects far more than a full-scale ramp without a
+commit (1023 steps of at most 1024 are below 2^20). The steps of a tracking
+fall add up to the fall, so they stay within the same bound. A clip of the
+fold counts in ``sat_count`` like any other saturation of the sample.
 
-The feed-forward follows from the rules above for every reference move in
-CCM: tracking, margin slews, the soft stop and the down-ramp of a start above
-the target. The up-ramp of a start in diode emulation sends none, and the
-integrator carries it as it carries any error. The bank switch leaves F and
-M alone, since both banks share the state unit. A tracking fall of more than
-1 mV comes with ``ref_step``, so the loop reseeds, and its steps follow one
-per cycle from the cycle of the ``ref_step``, as many as the fall has
-millivolts. The settling samples after the reseed make no commit, so the
-steps collect in F, and when the loop's answer to the fall holds the
-committing sample on the low clamp, the whole fall is dropped and x0 keeps
-the duty of the higher reference until the integrator unwinds it. In the
-small build at 3 A a fall of 50 mV in RAMP is dropped this way
-(``top_tracking_fall50_small``). The ramp start comes with ``ref_step`` and a preload and sends
-no steps. The transient path's handback preload and the phase manager's
-skip-exit preload restart F.
+The feed-forward follows from the rules above for every reference move in CCM:
+tracking, margin slews, the soft stop and the down-ramp of a start above the
+target. The up-ramp of a start in diode emulation sends none, and the
+integrator carries it as it carries any error. The bank switch leaves F and M
+alone, since both banks share the state unit. A tracking fall of more than
+1 mV comes with ``ref_step``, so the loop reseeds, and its steps follow one per
+cycle from the cycle of the ``ref_step``, as many as the fall has millivolts.
+The settling samples after the reseed make no commit, so the steps collect in
+F. When the loop's answer to the fall holds the committing sample on the low
+clamp, F is dropped, and x0 keeps the duty of the higher reference until the
+integrator unwinds it. One fall of 50 mV in RAMP in the small build at 3 A
+loses all of its steps this way (``top_tracking_fall50_small``). The ramp
+start comes with ``ref_step`` and a preload and sends no steps. The transient
+path's handback preload and the phase manager's skip-exit preload restart F.
 
 For example, at the reset ``vin_recip`` each 1 mV step adds 629 (0.614 duty
 LSB) to x0. A rise of 300 mV at 4 mV/us with one sample every 16 cycles sends
