@@ -471,8 +471,8 @@ voltage loop discards its settling samples and flags the next one as the
 seed, which also restarts the transient detector's history. The sample error
 jumps with the reference, and neither the spike filter nor the detector must
 take that jump for a spike or a load step. The duty change of the step still
-reaches the loop, spread over the following cycles (see `Reference
-feed-forward`_). For example, ``trk_code`` falling from 800 to 700 mV in
+reaches the loop, spread over the following cycles (see Reference
+feed-forward). For example, ``trk_code`` falling from 800 to 700 mV in
 REGULATE gives one ``ref_step``, and a fall of 1 mV gives none. The rule
 applies in RAMP, REGULATE and STOP, and a series of steps gives one pulse for
 each.
