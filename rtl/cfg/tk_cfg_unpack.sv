@@ -165,6 +165,7 @@ module tk_cfg_unpack
     unit.seq.vin_recip = vin_reg.vin_recip;
     unit.seq.hiccup_delay_us = hiccup_reg.hiccup_delay_us;
     unit.seq.period = dpwm_reg.period;
+    unit.seq.dead_time = dpwm_reg.dead_time;
 
     // Protection
     unit.prot.ov_mv = ovuv_reg.ov_mv;

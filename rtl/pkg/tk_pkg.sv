@@ -628,6 +628,7 @@ package tk_pkg;
     logic [15:0] vin_recip;
     logic [15:0] hiccup_delay_us;
     count_t period;
+    logic [3:0] dead_time;
   } cfg_seq_t;
 
   typedef struct packed {

@@ -241,6 +241,7 @@ class cfg_scoreboard;
     seq.ramp_div = w[2][15:0];
     seq.prebias_max_us = w[2][31:16];
     seq.period = w[10][7:0];
+    seq.dead_time = w[10][11:8];
     seq.pg_window_mv = w[3][7:0];
     seq.pg_delay_us = w[3][23:8];
     seq.vin_recip = w[4][15:0];
