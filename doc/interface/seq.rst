@@ -28,8 +28,8 @@ Ports
      - in
      - ``sw_en``, ``en_pin_sel``, ``track_en``, ``margin``, ``target_mv``,
        ``ramp_div``, ``prebias_max_us``, ``pg_window_mv``, ``pg_delay_us``,
-       ``vin_recip``, ``hiccup_delay_us``, and ``period`` of the DPWM
-       register
+       ``vin_recip``, ``hiccup_delay_us``, and ``period`` and
+       ``dead_time`` of the DPWM register
    * - ``cfg_all_cmd``
      - in
      - Uses ``clear_latch``
@@ -81,7 +81,7 @@ Ports
    * - ``seq_vloop_preload``
      - out
      - Integrator preload, a one-cycle valid with the pre-bias duty (see
-       `Start above target`_)
+       `Start near or above target`_)
    * - ``seq_vloop_ff``
      - out
      - Feed-forward step, a one-cycle valid with the duty change of a 1 mV
@@ -263,7 +263,11 @@ In RAMP, REGULATE and STOP the reference moves by 1 mV toward its goal every
 margined target in RAMP and REGULATE and 0 in STOP. A divider counts the
 cycles in which the ramp value differs from the goal and restarts whenever it
 steps or the ramp value reaches the goal, so the first step comes
-``ramp_div`` cycles after the ramp starts. With the reset ``ramp_div`` of 100
+``ramp_div`` cycles after the ramp starts. A start in CCM holds the ramp for
+its first switching period (see `Start near or above target`_), and the
+divider stops at ``ramp_div`` - 1 meanwhile, so its first step comes in the
+cycle after the second preload or ``ramp_div`` cycles after the ramp start,
+whichever is later. With the reset ``ramp_div`` of 100
 a start from 0 V to 800 mV takes 80,000 cycles (1 ms). RAMP ends in the
 cycle after the ramp value equals the goal.
 
@@ -272,7 +276,8 @@ target with tracking off, the output may rise at most 1 % above the margined
 target, measured on the plant's output from the enable until power-good
 (top-level tests ``top_startup_large``, ``_small``, ``_small_bank1``,
 ``_random_init``, ``_reset_ramp`` and ``top_prebias_low``, which apply the
-limit to ``startup_peak_vout_mv``). That is the band to which the rail is
+limit to ``startup_peak_vout_mv``, and ``top_prebias_near_780`` to ``_799``
+in both builds, which apply it to ``start_peak_vout_mv``). That is the band to which the rail is
 regulated afterwards, so a start never leaves it from above.
 
 ``diode_emul`` is high in RAMP while the ramp value is below the goal, until
@@ -281,9 +286,12 @@ sensed output the ramp was loaded with). Tracking limits the ramp value in a
 cycle of RAMP after the ramp start in which the tracking input is below the
 value the ramp would take otherwise (see `Tracking and margining`_), and the
 condition is on the ramp value before that cycle. From then on ``diode_emul``
-stays low for the rest of RAMP. An up-ramp that tracking does not limit
-therefore runs in diode emulation until it ends, and a pre-bias above the
-target is brought down in CCM from the first cycle of RAMP. The negative
+stays low for the rest of RAMP. A start in CCM, which is one from at most
+24 mV below the target or from above it, has ``diode_emul`` high only while
+the ramp value is below the ramp start value, which tracking alone can cause.
+An up-ramp from further below that tracking does not limit therefore runs in
+diode emulation until it ends, and a pre-bias near or above the target runs
+in CCM from the first cycle of RAMP. The negative
 current limit in the balance and DPWM units stays active as a bound, and a
 start must not reach it. The phases share the sinking from the first period
 because each phase takes its first pulse at its own interleave offset
@@ -403,40 +411,73 @@ overshoot limit of `Ramp`_:
   phases into 48 A (``top_xs_retire_twin_short_48a_50us_fresh``), whose rail
   must be within ±1 % over 50 us from 500 us after the fault.
 
-Start above target
-~~~~~~~~~~~~~~~~~~
+Start near or above target
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A start above the target must never lift the output above its pre-biased
 voltage. It is measured on the plant's output from the enable until
 power-good, and the highest output may be at most 2 mV (one ADC step) above
-the output at the enable (top-level tests ``top_prebias_above``,
-``_heavy`` and ``_small``, 860 mV at 0.1 A and 20 A).
+the output at the enable (top-level tests ``top_prebias_above``, ``_heavy``
+and ``_small``, 860 mV at 0.1 A and 20 A, and ``top_prebias_near_801`` to
+``_809`` in both builds, which apply it to ``start_peak_vout_mv`` when the
+output at the enable is at or above the margined target). A start from
+below the target keeps the 1 % limit of `Ramp`_.
 
-The rise comes from the first pulses. In CCM every phase starts from zero
-inductor current, so a first pulse of the full pre-bias duty leaves the
-current above zero for the whole first period, and with six phases the
-output rises by about 10 mV before the loop pulls it back.
+A start runs in CCM from its first pulse when the sensed output (the ramp
+start value) is at most 24 mV below the margined target or above it. Every
+phase then starts from zero inductor current, so a first pulse of the full
+pre-bias duty would leave the current above zero for the whole first
+period, and with six phases the output would rise by about 10 mV before the
+loop pulled it back. In diode emulation a start this close to the target is
+worse, because every pulse from zero current adds half the ripple and the
+ramp reaches the target before the loop has lagged behind it, so the output
+runs on by about 20 mV.
 
-We therefore give the first switching period half the duty. A start is in
-CCM when the sensed output is at or above the margined target, which is when
-``diode_emul`` is low from the first cycle of RAMP (unless tracking holds the
-ramp value lower). Then the preload at the
-ramp start carries floor(duty / 2) instead of the pre-bias duty, and exactly
-``period`` cycles later a second preload carries the full pre-bias duty of
-the ramp start. Every phase takes its first pulse within one period and five cycles of
-the ramp start (each at its own interleave offset, see the DPWM part), and
-the second preload reaches the DPWM only after that, so each first pulse is
-a half one. It takes the current to half the ripple, the low
-side carries it to the valley, and from the second pulse on the phase runs
-around zero average current. The net charge of the first period is then
-about zero, slightly negative because the ideal first duty,
-1 - sqrt(1 - D), is a little above D / 2. The second preload is dropped if
-the rail leaves RAMP, REGULATE and STOP before it is due. A start below the
-target runs in diode emulation and keeps the single full preload, because
-its first pulses are meant to lift the output.
+We therefore give the first switching period half the duty and hold the loop
+and the ramp through it. The preload at the ramp start carries
+floor(D / 2), ``hold`` stays high and the ramp value does not step. Exactly
+``period`` cycles later a second preload carries D and ``hold`` falls. D is
+the pre-bias duty of the ramp start less the dead time,
 
-For example, 860 mV at 5 V in gives a pre-bias duty word of 528 (33 counts
-of 192). The ramp starts with 264 and switches to 528 after 192 cycles.
+   D = max(floor(vout * vin_recip / 2^16) - 16 * dead_time, 0)
+
+with ``dead_time`` from the DPWM register in counts. At a light load the
+valley current of every phase in CCM is negative, so the high side's body
+diode lifts the switch node through the leading dead time and each period
+gets ``dead_time`` counts more than its pulse. With the lossless duty every
+phase current would then climb by about 0.6 A per period (dead time 2, 5 V
+in, 220 nH) until the integrator had worked off the difference, which takes
+tens of microseconds.
+
+Every phase takes its first pulse within one period and five cycles of the
+ramp start (each at its own interleave offset, see the DPWM part), and the
+second preload reaches the DPWM only after that, so each first pulse is a
+half one. It takes the current to half the ripple, the low side carries it
+to the valley, and from the second pulse on the phase runs around zero
+average current. While the first triangles add up the output rises by about
+1.5 mV in the large build. The loop is held so that it does not answer this
+rise by cutting the later phases' first pulses, which would leave their
+currents below the valley and the output falling by several millivolts, with
+an overshoot when the integrator catches up. The ramp is held with it, so
+the second preload finds the reference where the first one left it. The
+hold ends and the second preload is dropped if the rail leaves RAMP,
+REGULATE and STOP before it is due.
+
+The bound of 24 mV keeps the up-ramp of a start in CCM short. Its output
+trails the ramp by the lag of the proportional path, and a longer ramp at
+8 mV per microsecond ends with enough charging current to pass the 1 %
+limit (808.3 mV from 768 mV at 0.1 A in the large build). A start from
+further below runs in diode emulation and keeps the single full preload,
+because its first pulses are meant to lift the output. A start in CCM from
+below the target never pulls the output below its pre-bias, because the
+ramp value only rises from the sensed output, and tracking below the ramp
+start value keeps diode emulation on (see `Ramp`_).
+
+For example, 860 mV at 5 V in with the reset dead time of 2 gives a pre-bias
+duty word of 528 and D = 496 (31 counts of 192). The ramp starts with 248
+and switches to 496 after 192 cycles, and the reference steps down from
+then on. A start from 790 mV runs the same way with 453 and 226 and steps up
+to 800 mV with a feed-forward step for every millivolt.
 
 Tracking and margining
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -551,11 +592,13 @@ Control outputs
    * - ``run``
      - State is RAMP, REGULATE or STOP
    * - ``hold``
-     - ``run`` is low
+     - ``run`` is low, or the first period of a start in CCM (see `Start
+       near or above target`_)
    * - ``diode_emul``
-     - State is RAMP, the ramp value is below the margined target, and
+     - State is RAMP, the ramp value is below the margined target,
        tracking has not limited a ramp value at or above the ramp start
-       value since the ramp start (see `Ramp`_)
+       value since the ramp start, and in a start in CCM the ramp value is
+       below the ramp start value (see `Ramp`_)
    * - ``ramping``
      - State is RAMP or STOP, or state is REGULATE and the reference differs
        from the margined target (a margin slew, or tracking holding it)
@@ -687,8 +730,8 @@ flags (waiting, mirrored REGULATE, last sample inside, below the window,
 below twice the window) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
-(``u_first_reg``), the ramp start value with the end of diode emulation and
-the end of pacing (``u_diode_reg``), the count of cycles the ramp was held
+(``u_first_reg``), the ramp start value with the start in CCM, the end of
+diode emulation and the end of pacing (``u_diode_reg``), the count of cycles the ramp was held
 back (``u_stall_reg``) and the count of low cycles of the enable pin
 (``u_pin_reg``), so an upset in one copy is masked at once and written over
 at the next edge. The 16-sample sum, the margined target, the window of the
@@ -729,7 +772,13 @@ test.
    * - ``seq_prebias_860``
      - Pre-biased start at 0.86 V, down-ramp in CCM with no diode
        emulation, half preload at the ramp start and the full one a period
-       later
+       later, both less the dead time, with ``hold`` high and the ramp held
+       in between
+   * - ``seq_prebias_near``
+     - Starts from 790 and 780 mV in CCM with a feed-forward step for every
+       millivolt of their up-ramps, one from 770 mV in diode emulation, and
+       one from 790 mV with the tracking input at 780 mV that keeps diode
+       emulation until the ramp value is back at 790 mV
    * - ``seq_prebias_round``
      - Averages on a rounding half, positive and negative
    * - ``seq_prebias_refresh``

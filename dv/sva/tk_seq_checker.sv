@@ -34,7 +34,7 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) seq_all_ctrl.run == running);
 
   a_hold_states :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_all_ctrl.hold == !running);
+  assert property (@(posedge clk) disable iff (!rst_n) !running |-> seq_all_ctrl.hold);
 
   a_diode_only_ramp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,6 +91,36 @@ module tk_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     past_valid_q && xs_near && seq_all_ctrl.ref_step |->
         prebias_entry || ramp_start || ref_jump || adc_ref_code != past_ref_q);
+
+  // While running, hold is high only in the first period of a start in CCM,
+  // and it falls with the full preload
+  logic [CNT_W:0] since_start_q;
+  logic past_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= '0;
+      past_hold_q <= 1'b1;
+    end else begin
+      past_hold_q <= seq_all_ctrl.hold;
+      if (!running) begin
+        since_start_q <= '0;
+      end else if (ramp_start) begin
+        since_start_q <= (CNT_W + 1)'(1);
+      end else if (since_start_q != '1) begin
+        since_start_q <= since_start_q + (CNT_W + 1)'(1);
+      end
+    end
+  end
+
+  a_hold_first_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running && seq_all_ctrl.hold |->
+        ramp_start || (past_hold_q && since_start_q < {1'b0, cfg_seq_cfg.period}));
+
+  a_hold_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running && past_running_q && past_hold_q && !seq_all_ctrl.hold |-> seq_vloop_preload.valid);
 
   // A preload comes with the ramp start, or one period later in a start in CCM
   a_preload_with_step :

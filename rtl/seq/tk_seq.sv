@@ -85,9 +85,11 @@ module tk_seq
     count_t count;
   } first_period_t;
 
-  // Ramp start value, diode emulation over for the rest of RAMP, pacing and
-  // back-off given up for the rest of RAMP, and a ramp already held back
+  // Ramp start value, a start in CCM, diode emulation over for the rest of
+  // RAMP, pacing and back-off given up for the rest of RAMP, and a ramp
+  // already held back
   typedef struct packed {
+    logic    ccm;
     logic    held;
     logic    free;
     logic    done;
@@ -467,7 +469,7 @@ module tk_seq
   assign div_last  = (cfg_seq_cfg.ramp_div == '0) ? '0 : cfg_seq_cfg.ramp_div - 16'd1;
   assign div_done  = div_q >= div_last;
   assign ramp_step = running && (ramp_ref_q != ramp_goal) && div_done && !output_hold &&
-      !current_back;
+      !current_back && !first_q.active;
   assign ramp_back = current_back && div_done && (ramp_ref_q != '0);
 
   always_comb begin
@@ -733,16 +735,26 @@ module tk_seq
   assign prebias_duty_prod = ramp_ref_q * cfg_seq_cfg.vin_recip;
   assign prebias_duty = DUTY_W'(prebias_duty_prod >> 16);
 
-  // A start at or above the goal runs in CCM from its first pulse, and every
-  // phase starts from zero current. The first period gets half the duty, so
-  // each phase's first pulse takes its current to half the ripple and the low
-  // side carries it to the valley, then the full duty follows.
+  // A start at or near the goal runs in CCM from its first pulse, and every
+  // phase starts from zero current. The first period gets half the duty with
+  // the loop held, so each phase's first pulse takes its current to half the
+  // ripple and the low side carries it to the valley, then the full duty follows.
+  // Both words leave out the dead time, because from the second period on the
+  // negative valley current of a light load lifts the switch node through the
+  // leading dead time, and the lossless duty would pump the output up.
+  localparam int unsigned CCM_BELOW_MV = 24;
+
   logic  ccm_start_d;
   logic  first_end_d;
+  duty_t dead_duty;
+  duty_t ccm_duty;
   duty_t full_duty_q;
 
-  assign ccm_start_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP && ramp_ref_q >= goal_q;
+  assign ccm_start_d = state_q == SEQ_PREBIAS && state_d == SEQ_RAMP &&
+      {1'b0, ramp_ref_q} + (REF_W + 1)'(CCM_BELOW_MV) >= {1'b0, goal_q};
   assign first_end_d = first_q.active && first_q.count == '0 && running_d;
+  assign dead_duty = DUTY_W'({cfg_seq_cfg.dead_time, {DUTY_FRAC_W{1'b0}}});
+  assign ccm_duty = (prebias_duty > dead_duty) ? prebias_duty - dead_duty : '0;
 
   always_comb begin
     first_d = first_q;
@@ -760,7 +772,7 @@ module tk_seq
     if (!rst_n) begin
       full_duty_q <= '0;
     end else if (ccm_start_d) begin
-      full_duty_q <= prebias_duty;
+      full_duty_q <= ccm_duty;
     end
   end
 
@@ -776,9 +788,11 @@ module tk_seq
       diode_d.held = 1'b0;
       diode_d.free = 1'b0;
       diode_d.done = 1'b0;
+      diode_d.ccm = ccm_start_d;
       diode_d.start_mv = ramp_ref_q;
     end
     if (xs_reseed) begin
+      diode_d.ccm = 1'b0;
       diode_d.held = 1'b1;
       diode_d.free = 1'b0;
       diode_d.done = 1'b1;
@@ -795,7 +809,10 @@ module tk_seq
     end
   end
 
-  assign diode_emul_d = state_d == SEQ_RAMP && ramp_ref_d < goal_q && !diode_d.done;
+  // A start in CCM never pulls the output below its pre-bias, so it needs
+  // diode emulation only while tracking holds the ramp below its start value
+  assign diode_emul_d = state_d == SEQ_RAMP && ramp_ref_d < goal_q && !diode_d.done &&
+      !(diode_d.ccm && ramp_ref_d >= diode_d.start_mv);
 
   // Outputs. A ramp from the measured output takes its preload a cycle after
   // the ramp value, from the same pre-bias duty product as a normal start.
@@ -882,7 +899,7 @@ module tk_seq
       xs_reseed_q <= xs_reseed;
       adc_ref_code <= ref_d;
       seq_all_ctrl.ref_step <= ref_step_d;
-      seq_all_ctrl.hold <= !running_d;
+      seq_all_ctrl.hold <= !running_d || first_d.active;
       seq_all_ctrl.run <= running_d;
       seq_all_ctrl.diode_emul <= diode_emul_d;
       seq_all_ctrl.ramping <= state_d inside {SEQ_RAMP, SEQ_STOP} ||
@@ -891,7 +908,7 @@ module tk_seq
       seq_all_ctrl.state <= state_d;
       seq_vloop_preload.valid <= preload_d || first_end_d || xs_reseed_q;
       if (ccm_start_d) begin
-        seq_vloop_preload.duty <= prebias_duty >> 1;
+        seq_vloop_preload.duty <= ccm_duty >> 1;
       end else if (preload_d || xs_reseed_q) begin
         seq_vloop_preload.duty <= prebias_duty;
       end else if (first_end_d) begin

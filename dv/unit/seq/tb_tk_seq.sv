@@ -337,6 +337,7 @@ module tb_tk_seq;
   bit model_on;
   int model_start;
   bit model_diode_done;
+  bit model_ccm;
   bit model_limit_next;
   int ref_steps;
   int prebias_entries;
@@ -595,7 +596,6 @@ module tb_tk_seq;
       end
       if (pgood && ctrl.state != SEQ_REGULATE) fail("pgood outside REGULATE");
       if (ctrl.run != is_running(ctrl.state)) fail("run does not follow the state");
-      if (ctrl.hold == is_running(ctrl.state)) fail("hold does not follow the state");
       if (ctrl.diode_emul) diode_seen = 1'b1;
 
       // Pre-bias average over the 16 latest samples after the seed
@@ -629,8 +629,12 @@ module tb_tk_seq;
         bit ccm;
         if (!exp_vout_valid) fail("ramp started before 16 samples were averaged");
         duty = (longint'(exp_vout) * longint'(s_cfg.vin_recip)) >>> 16;
-        ccm  = exp_vout >= goal_of(int'(s1_cfg.target_mv), s1_cfg.margin);
+        ccm  = exp_vout + 24 >= goal_of(int'(s1_cfg.target_mv), s1_cfg.margin);
+        model_ccm = ccm;
         if (ccm) begin
+          // Both words of a start in CCM leave out the dead time
+          duty -= 16 * longint'(s_cfg.dead_time);
+          if (duty < 0) duty = 0;
           full_duty = int'(duty);
           full_due = cycle + longint'(s_cfg.period);
           duty = duty / 2;
@@ -682,6 +686,7 @@ module tb_tk_seq;
         model_ref = resume_ref;
         model_start = resume_ref;
         model_diode_done = 1'b1;
+        model_ccm = 1'b0;
         m_free = 1'b0;
         m_held = 1'b1;
         m_stall = 0;
@@ -700,6 +705,12 @@ module tb_tk_seq;
       end
       if (status.ref_mv != adc_ref_code) fail("status reference differs");
       if (!is_running(ctrl.state)) model_on = 1'b0;
+
+      // The loop is held outside the running states and in the first period of a start in CCM
+      if (ctrl.hold != (!is_running(ctrl.state) || full_due != 0)) begin
+        fail($sformatf("hold %0b in %s, first period %0b", ctrl.hold, ctrl.state.name(),
+                       full_due != 0));
+      end
 
       // Ramp model, 1 mV per ramp_div cycles toward the goal
       if (model_on && check_ramp_model) begin
@@ -722,7 +733,7 @@ module tb_tk_seq;
         if (ctrl.state == SEQ_RAMP) begin
           if (model_limit_next) model_diode_done = 1'b1;
           if (ctrl.diode_emul != (model_ref < goal_of(int'(s1_cfg.target_mv), s1_cfg.margin) &&
-                                  !model_diode_done)) begin
+                                  !model_diode_done && !(model_ccm && model_ref >= model_start))) begin
             fail($sformatf(
                  "diode_emul %0b with ramp %0d from %0d", ctrl.diode_emul, model_ref, model_start));
           end
@@ -754,11 +765,12 @@ module tb_tk_seq;
           m_held = 1'b1;
           if (model_div < rate - 1) model_div++;
         end else if (model_ref != goal) begin
-          if (model_div >= rate - 1) begin
+          // The first period of a start in CCM holds the ramp
+          if (model_div >= rate - 1 && full_due == 0) begin
             model_ref += (model_ref < goal) ? 1 : -1;
             model_div = 0;
             m_stall = 0;
-          end else begin
+          end else if (model_div < rate - 1) begin
             model_div++;
           end
         end else begin
@@ -835,6 +847,7 @@ module tb_tk_seq;
     cfg.vin_recip = 16'd40265;
     cfg.hiccup_delay_us = 16'd50;
     cfg.period = 8'd192;
+    cfg.dead_time = 4'd2;
     cfg.margin = MARGIN_NONE;
     full_due = 0;
     cmd = '0;
@@ -850,6 +863,7 @@ module tb_tk_seq;
     model_on = 1'b0;
     model_start = 0;
     model_diode_done = 1'b0;
+    model_ccm = 1'b0;
     model_limit_next = 1'b0;
     m_free = 1'b0;
     m_held = 1'b0;
@@ -1472,6 +1486,53 @@ module tb_tk_seq;
     wait_state(SEQ_OFF, 100_000);
     if (ctrl.run) fail("run high in OFF");
     if (plant.vout_mv > 20.0) fail($sformatf("output %0.1f mV after soft stop", plant.vout_mv));
+  endtask
+
+  // Starts from 790 mV and 780 mV run in CCM with their up-ramp stepped, one from 770 mV runs
+  // in diode emulation, and one from 790 mV with the tracking input at 780 mV keeps diode
+  // emulation while the ramp is held below its start
+  task automatic stop_rail();
+    cfg.sw_en = 1'b0;
+    wait_state(SEQ_OFF, 200_000);
+    wait_cycles(100);
+  endtask
+
+  task automatic test_prebias_near();
+    int up;
+    int down;
+    int starts;
+    int from_mv[2] = '{790, 780};
+    foreach (from_mv[i]) begin
+      up = ff_up;
+      down = ff_down;
+      starts = ccm_starts;
+      start_rail(real'(from_mv[i]));
+      check_ramp_steps(up, down, exp_vout, int'(cfg.target_mv));
+      if (diode_seen) fail($sformatf("diode emulation on the start from %0d mV", from_mv[i]));
+      wait_cycles(400);
+      if (ccm_starts != starts + 1) fail($sformatf("start from %0d mV not in CCM", from_mv[i]));
+      stop_rail();
+    end
+
+    starts = ccm_starts;
+    start_rail(770.0);
+    if (!diode_seen) fail("no diode emulation on the start from 770 mV");
+    if (ccm_starts != starts) fail("start from 770 mV in CCM");
+    stop_rail();
+
+    cfg.track_en = 1'b1;
+    trk_valid = 1'b1;
+    trk_code = 10'd780;
+    start_rail_held(790.0);
+    wait_cycles(400);
+    if (ctrl.state != SEQ_RAMP || adc_ref_code != 10'd780 || !ctrl.diode_emul) begin
+      fail($sformatf("%s at %0d mV with diode_emul %0b, tracking below the start", ctrl.state.name(),
+                     adc_ref_code, ctrl.diode_emul));
+    end
+    trk_code = 10'd1000;
+    wait_state(SEQ_REGULATE, 20_000);
+    wait_cycles(40 * CLK_PER_US);
+    if (!pgood) fail("pgood low in regulation");
   endtask
 
   // Hiccup delay, latch-off, host clear, pin enable and standby
@@ -2229,6 +2290,7 @@ module tb_tk_seq;
       "start_0v": test_start_0v();
       "prebias_400": test_prebias_400();
       "prebias_860": test_prebias_860();
+      "prebias_near": test_prebias_near();
       "start_under_load": test_start_under_load();
       "reseed": test_reseed();
       "start_lag": test_start_lag();
