@@ -129,12 +129,19 @@ Short just before a period start, small build
   earlier design gave 772.5 to 778.1 mV, so the dip depends on where the
   fault lands, and it was not traced further.
 
-Warm start with ``settle_samples`` 0
-  No sample converted against the old reference reaches the loop or
-  protection, so the start no longer trips OV. A start pre-biased at 790 or
-  800 mV with ``settle_samples`` 0 still overshoots to 838.97 and 810.99 mV
-  against the 808 mV start limit (``top_settle_zero_prebias_790``,
-  ``_800``). The overshoot was not traced.
+Start in diode emulation from 25 to about 120 mV below the target
+  A start at 8 mV per microsecond and 0.1 A from a pre-bias between about
+  680 and 775 mV overshoots the 808 mV start limit, by up to 12.3 mV in the
+  large build and 7.8 mV in the small build (815.60 mV from 740 mV and
+  820.30 mV from 770 mV in ``top_prebias_near_740`` and ``_770``, 814.88 mV
+  in ``top_prebias_near_770_small``, 809.9 to 820.2 mV from 700 to 775 mV in
+  probes). Such a start runs in diode emulation with the single full preload,
+  so every pulse from zero current adds half the ripple and the output
+  follows the ramp without the integrator's lag, and it reaches the target
+  with the whole charging current. Starts from 620 mV build up that lag and
+  pass in both builds. Starts within 24 mV of the target run in CCM and
+  pass, but a CCM up-ramp of 32 mV from 768 mV already reached 808.3 mV in
+  a probe, so the CCM bound was not widened.
 
 Long dead time on two phases
   ``top_random_small_s7`` draws two phases at period 223 with dead time 15

@@ -265,7 +265,8 @@ class tk_test_pin_glitch extends tk_start_case;
 
 endclass
 
-// Pre-biased start near the target with LOOP.settle_samples 0
+// Pre-biased start near the target, with the load (0.1 A when absent), LOOP.settle_samples and the
+// ramp divider given by plusargs (the reset values when absent)
 class tk_test_settle_zero extends tk_start_case;
 
   function new(tk_env env);
@@ -275,19 +276,27 @@ class tk_test_settle_zero extends tk_start_case;
   virtual task run();
     real took_us;
     int unsigned prebias_mv;
+    int unsigned settle_samples;
+    int unsigned ramp_div;
+    real load_a;
     real enabled_at_v;
     reg_loop_t loop;
     if (!$value$plusargs("prebias_mv=%d", prebias_mv)) prebias_mv = 790;
+    if (!$value$plusargs("start_load_a=%f", load_a)) load_a = 0.1;
+    if (!$value$plusargs("settle_samples=%d", settle_samples)) settle_samples = 3;
+    if (!$value$plusargs("start_ramp_div=%d", ramp_div)) ramp_div = 0;
     loop = env.regs.get(REG_LOOP);
-    loop.settle_samples = 4'd0;
+    loop.settle_samples = 4'(settle_samples);
     env.apb.write_reg(REG_LOOP, loop);
+    $display("CASE pre-bias %0d mV, load %.1f A, settle_samples %0d, ramp_div %0d (0 keeps the register)",
+             prebias_mv, load_a, settle_samples, ramp_div);
     env.plant.vout_v = real'(prebias_mv) / 1000.0;
-    env.plant.set_load(0.1, 1000.0);
+    env.plant.set_load(load_a, 1000.0);
     env.wait_us(2.0);
     tk_draw_start_delay(env);
     enabled_at_v = env.plant.vout_v;
     env.vmon.start(env.cycle, 0.0, 10.0, env.plant.vout_v);
-    enable_rail(0);
+    enable_rail(ramp_div);
     wait_pgood(2000.0, took_us);
     sb.info("start_to_pgood_us", took_us, "us");
     sb.info("enabled_at_mv", enabled_at_v * 1000.0, "mV");

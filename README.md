@@ -173,9 +173,10 @@ Each of these is described with its cause and its test in
 - A start on four phases into 48 A (12 A per phase against the 9 A
   rating) comes up but overshoots to 821.3 mV against 808 mV, and the
   test's release to 2 A then trips OV (`top_startup_load_48a_n4`).
-- A warm start with `settle_samples` 0 overshoots to 811 and 839 mV
-  against 808 mV, and two phases with dead time 15 trip UV on a 12 A step
-  (`top_random_small_s7`).
+- A start in diode emulation from about 680 to 775 mV at 8 mV/us
+  overshoots to 809 to 820 mV against 808 mV (`top_prebias_near_740`,
+  `_770`, `_770_small`), and two phases with dead time 15 trip UV on a
+  12 A step (`top_random_small_s7`).
 - An unplanned takeover claims 14.7 to 14.8 us after the owner's death,
   because of the 19 us heartbeat timeout that a handing-over owner's
   frames need, and the rail dips 406 mV at 48 A.
