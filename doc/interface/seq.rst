@@ -455,18 +455,18 @@ second preload reaches the DPWM only after that, so each first pulse is a
 half one. It takes the current to half the ripple, the low side carries it
 to the valley, and from the second pulse on the phase runs around zero
 average current. While the first triangles add up the output rises by about
-1.5 mV in the large build. The loop is held so that it does not answer this
+1.5 mV in the large build (``top_prebias_near_801`` to ``_809``). The loop is held so that it does not answer this
 rise by cutting the later phases' first pulses, which would leave their
 currents below the valley and the output falling by several millivolts, with
 an overshoot when the integrator catches up. The ramp is held with it, so
 the second preload finds the reference where the first one left it. The
-hold ends and the second preload is dropped if the rail leaves RAMP,
-REGULATE and STOP before it is due.
+second preload is dropped if the rail leaves RAMP, REGULATE and STOP before
+it is due, and ``hold`` then follows ``run``.
 
 The bound of 24 mV keeps the up-ramp of a start in CCM short. Its output
 trails the ramp by the lag of the proportional path, and a longer ramp at
 8 mV per microsecond ends with enough charging current to pass the 1 %
-limit (808.3 mV from 768 mV at 0.1 A in the large build). A start from
+limit at a light load. A start from
 further below runs in diode emulation and keeps the single full preload,
 because its first pulses are meant to lift the output. A start in CCM from
 below the target never pulls the output below its pre-bias, because the
