@@ -737,8 +737,9 @@ module tk_seq
 
   // A start at or near the goal runs in CCM from its first pulse, and every
   // phase starts from zero current. The first period gets half the duty with
-  // the loop held, so each phase's first pulse takes its current to half the
-  // ripple and the low side carries it to the valley, then the full duty follows.
+  // the loop and the ramp held, so each phase's first pulse takes its current to
+  // half the ripple and the low side carries it to the valley, then the full
+  // duty follows.
   // Both words leave out the dead time, because from the second period on the
   // negative valley current of a light load lifts the switch node through the
   // leading dead time, and the lossless duty would pump the output up.
