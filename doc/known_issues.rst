@@ -92,23 +92,54 @@ Load-step settling depends on where the step lands
   of its step by a few cycles.
 
 Phase failures in the small build
-  With 2 to 4 mOhm per phase drawn per channel, small-build faults at 24 A
-  leave ±3 %: an open phase peaks at 825.96 and 829.68 mV
-  (``top_fault_open_24a_r1_small``, ``_r3_small``), a pinned sensor at
-  826.79 mV, a shorted low side at 825.75 mV or dips to 775.90 mV
-  (``top_fault_pinned_24a_r3_small``, ``top_fault_short_low_24a_r2_small``,
-  ``_r78_small``), and an open phase on channel 0 with equal phases peaks
-  at 828.95 mV (``top_detect_open_24a_small_ch0``). The small build resets to
-  coefficient bank 1 (30 kHz crossover on three phases), whose answer to a
-  lost phase is slow. Bank 0 fails four of ten small-build fault cases
-  against one, and bank 1 designs at 40 to 50 kHz fixed these cases but
-  raised the planned handover's first duty step in
-  ``top_xs_handover_small`` to 51 to 77 LSB against 24, or moved the 6 A
-  share cases over 10 %. A 45 kHz bank 1 passed 116 of 117 small-build
-  tests and missed only that handover step (60 LSB), so bank 1 is
-  unchanged. ``top_fault_open_24a_r1_small`` also retires the open phase
-  after 2,055 cycles against the test's 1,968, because the phase's own dip
-  starts an all-on that holds the open count for two periods, which the
+  Of the 62 small-build fault tests, 13 miss their limits on the reset
+  bank 1: the rail reaches 824.46 to 829.68 mV in seven and 773.23 to
+  775.90 mV in five, and ``top_fault_open_24a_r13_small`` leaves the shares
+  10.13 % apart (not traced). The faults are an open phase, a shorted low or
+  high side and a frozen or pinned sensor at 24 A or in the 6 A to 18 A
+  step, with 2 to 4 mOhm per phase drawn per channel. We traced two
+  mechanisms with a probe of the loop's words.
+
+  The overshoot comes after the spare joins. In
+  ``top_fault_open_24a_r3_small`` the open phase's own dip starts an all-on
+  about 2 us after the fault, long before the retirement, and the handback
+  loads the integrator with 568 where it held 515 and the two remaining
+  phases need about 525. Those two phases then carry 12 A each, so their
+  ripple peaks pass ``oc_phase_limit`` (14 A) and the DPWM cuts their
+  pulses. The loop cannot raise the output, the error stays at 7 to 9 LSB
+  and the integrator keeps rising to 600, because conditional integration
+  acts only on the duty clamps. Once the spare carries its share the cuts
+  end and the surplus drives the output to 829.68 mV, and bank 1's
+  integrator needs about 40 us to remove it. With the integrator held
+  while a pulse is cut (a probe on a copy of the loop, not the design), six
+  of the seven overshoots stay inside the band, ``top_detect_open_24a_small_ch0``
+  at 817.6 mV, and ``top_fault_short_low_24a_r2_small`` still reaches
+  824.13 mV.
+
+  The dips come before the spare's first pulse. After a shorted high side
+  (``top_fault_short_lead25_small``, ``_lead26_small``) or a shorted low
+  side (``top_fault_short_low_24a_r11_small``, ``_r78_small``,
+  ``top_fault_short_low_step_r13_small``) is retired within 39 to 82
+  cycles, the rail runs on two phases for the 13 us that the spare's stage
+  needs to become ready, and it falls until the spare switches. A shorted
+  high side first drives the duty down to 360 to 440 against its own
+  current, and the loop then answers the missing phase with its
+  non-integrating gain of about 5.5 duty LSB per ADC code. With the cuts
+  forced off in a probe ``top_fault_short_lead25_small`` stays at 777.3 mV.
+  With the integrator held during cuts the shorted low sides stay inside
+  (780.0 to 785.6 mV), but the two shorted high sides still dip to 774.7
+  and 775.1 mV, so their dip is left by the pulse-by-pulse limit at 12 A
+  per phase and by the spare's wake time rather than by the wind-up.
+
+  Neither mechanism lies in the coefficient bank. With ``CTRL.bank_sel`` 0
+  the same 62 tests fail in 13 runs as well (nine distinct cases, peaks up
+  to 827.98 mV and dips to 773.31 mV), and bank 1 designs with the double
+  zero at 10 or 12 kHz and the same 30 kHz crossover fail in eight each,
+  among them cases that pass now, the 10 kHz design takes
+  ``top_fault_open_24a_r3_small`` to 833.32 mV, and the 12 kHz design raises the first duty step of ``top_xs_handover_small`` from 0 to
+  38 LSB. Bank 1 is therefore unchanged. ``top_fault_open_24a_r1_small``
+  also retires the open phase after 2,055 cycles against the test's 1,968,
+  because the all-on holds the open count for two periods, which the
   balance part adds to its bound and the test does not.
 
 Faults in a load step, large build
@@ -120,14 +151,6 @@ Faults in a load step, large build
   reached 827.7 mV, because its phase never trips the per-phase limit that
   cut a pulse of the same channel twice after the all-on without the fault.
   The trims are not the cause.
-
-Short just before a period start, small build
-  A high side shorted 25 or 26 cycles before its channel's period start is
-  retired as SHORT within the detector's bound, but the rail dips to 773.23
-  and 774.04 mV while the spare joins (``top_fault_short_lead25_small``,
-  ``_lead26_small``). Moving the same fault by 80 to 112 cycles on the
-  earlier design gave 772.5 to 778.1 mV, so the dip depends on where the
-  fault lands, and it was not traced further.
 
 Warm start with ``settle_samples`` 0
   No sample converted against the old reference reaches the loop or

@@ -150,13 +150,16 @@ Each of these is described with its cause and its test in
   24 placements took 25.8 to 28.2 us, because an all-on of three samples
   and a handback that restarts the compensator's fast branches from zero
   drain the integrator, whose tail then climbs back slowly.
-- Phase failures in the small build leave ±3 % in six cases (775.9 to
-  829.7 mV), mostly with drawn phase resistances, because the reset
-  coefficient bank 1 answers a lost phase slowly. Faster bank 1 designs
-  fixed them but raised the planned handover's first duty step in the
-  small build to 51 to 77 LSB, so the bank is unchanged. Shorts just before
-  a period start in the small build are retired as SHORT within the bound
-  but dip to 773.2 and 774.0 mV.
+- Phase failures in the small build miss their limits in 13 of the 62
+  small-build fault tests (the rail at 773.2 to 829.7 mV, and one share
+  spread of 10.1 %). Two mechanisms were traced. An all-on started by
+  the failing phase's own dip loads the integrator with an answer to the
+  lost phase, and while the two remaining phases carry 12 A each their
+  pulses are cut at `oc_phase_limit`, so the integrator winds up and the
+  output overshoots once the spare takes its share. The rail also falls
+  on two phases for the 13 us until the spare's first pulse. Bank 0 and
+  faster bank 1 designs move the failures between cases without closing
+  them, so the bank is unchanged.
 - In the large build a high side shorted as the step's all-on starts takes
   the rail to 828.0 mV, on top of the step's own 823.0 mV with 2 to 4 mOhm
   phases.
