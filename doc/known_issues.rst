@@ -92,15 +92,15 @@ Load-step settling depends on where the step lands
   of its step by a few cycles.
 
 Phase failures in the small build
-  Of the 62 small-build fault tests, 13 miss their limits on the reset
-  bank 1: the rail reaches 824.46 to 829.68 mV in seven and 773.23 to
-  775.90 mV in five, and ``top_fault_open_24a_r13_small`` leaves the shares
-  10.13 % apart, because the trim of its spare (the lowest resistance of
-  the draw) is still moving from +2 to -2 duty LSB when the window is
-  taken. The faults are an open phase, a shorted low or
-  high side and a frozen or pinned sensor at 24 A or in the 6 A to 18 A
-  step, with 2 to 4 mOhm per phase drawn per channel. We traced two
-  mechanisms with a probe of the loop's words.
+  Of the 62 small-build fault tests, 13 miss their limits on the reset bank
+  1: the rail reaches 824.46 to 829.68 mV in seven and 773.23 to 775.90 mV
+  in five, and ``top_fault_open_24a_r13_small`` leaves the shares 10.13 %
+  apart, because the trim of its spare (the lowest resistance of the draw)
+  is still moving from +2 to -2 duty LSB when the window is taken. The
+  faults are an open phase, a shorted low or high side and a frozen or
+  pinned sensor at 24 A or in the 6 A to 18 A step, with 2 to 4 mOhm per
+  phase drawn per channel. We traced two mechanisms with a probe of the
+  loop's words.
 
   The overshoot comes after the spare joins. In
   ``top_fault_open_24a_r3_small`` the open phase's own dip starts an all-on
