@@ -267,6 +267,7 @@ class tk_test_load_step extends tk_test;
     real low_a;
     real high_a;
     bit  target_case;
+    int unsigned delay_cycles;
 
     // The requirement's step is 12 A to 36 A on six phases, and other builds take the same share per phase
     real slew_a_per_us;
@@ -283,6 +284,12 @@ class tk_test_load_step extends tk_test;
     env.plant.set_load(low_a, 10.0);
     measure_regulation("before_step", 150.0, 20.0, 0.01);
     before_v = env.vmon.mean_v();
+
+    // Moves the step against the sample grid and the switching period
+    if ($value$plusargs("step_delay_cycles=%d", delay_cycles)) begin
+      env.wait_cycles(delay_cycles);
+      sb.info("step_delay_cycles", real'(delay_cycles), "cycles");
+    end
 
     env.vmon.start(env.cycle, target_v - band_v(0.01), target_v + band_v(0.01), env.plant.vout_v);
     env.plant.set_load(high_a, slew_a_per_us);
