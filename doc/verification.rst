@@ -879,9 +879,9 @@ of the design must match a start of the model, and the reverse.
      - Figure
    * - Start rules
      - ``trans_drop``, ``trans_drop_zero_cross``, ``trans_rise``,
-       ``trans_thresholds``, ``trans_span``, ``trans_slope_end``
+       ``trans_thresholds``, ``trans_span``, ``trans_sample_end``
      - All-on on a drop past the slope and level thresholds, ended by its
-       time limit, a zero crossing or the first sample that stops rising.
+       time limit or by the first sample after its start.
        Blank on a rise. Each threshold one below, at and above, only the
        crossing sample starting, and the four-sample span.
      - exact

@@ -95,8 +95,7 @@ slope ``e[n] - e[n-1]`` and span ``e[n] - e[n-4]``:
    * - All-on
      - ``slope >= slope_thr``, ``e[n] >= level_thr``,
        ``e[n-1] < level_thr`` and span test
-     - ``allon_max`` cycles, or a valid sample with ``slope <= 0`` or
-       ``e[n] < 0``
+     - ``allon_max`` cycles, or the next valid sample
    * - Blank
      - ``slope <= -slope_thr``, ``e[n] <= -level_thr``,
        ``e[n-1] > -level_thr`` and span test
@@ -131,14 +130,23 @@ load hands back the loop's answer to the standing error into the integrator
 still give a run without a fall, such as 2, 2, 3, 3, 4, so the rule makes
 such false starts rarer but does not rule them out.
 
-An all-on ends at the first sample in which the error no longer rises,
-because the phase current has then caught up with the load and every further
-sample of all-on only adds current that the linear loop must take out again.
-At 5 V in and 220 nH each phase rises by about 19 A/us with its switch on, so
-six phases add about 23 A in one 200 ns sample, which is already the whole
-24 A of a 12 A to 36 A step. A blank ends in the same way when the error no
-longer falls. For example, with an all-on started by a sample of 24 LSB, a
-next sample of 26 keeps it on and a sample of 26 after that ends it.
+An all-on ends at the next valid sample after the one that started it,
+whatever its error. That sample was converted 16 cycles before it arrives,
+before the all-on reached the pins, so it cannot show the phases' answer, and
+whether its error still rises by a code depends only on where the step falls
+on the sample grid. One sample of all-on is enough on the reference rail. At
+5 V in and 220 nH each phase rises by about 19 A/us with its switch on, so
+six phases add about 23 A in 16 cycles, which is already the whole 24 A of a
+12 A to 36 A step (the small build's three phases add about 11 A of its
+12 A step). A second sample would add as much again, and the loop would then
+have to take the surplus out, overshooting the output and draining the
+integrator on the way.
+
+A blank ends at the first sample in which the error no longer falls. With
+every switch off six phases lose only about 4 A per sample at 0.8 V, so a
+release needs several samples of blank and a late end adds no surplus. For
+example, with a blank started by a sample of -24 LSB, a next sample of -26
+keeps it and a sample of -26 after that ends it.
 
 An override lasts at most its limit in cycles (a limit of 0 counts as 1).
 When a sample ends it, the override outputs drop in the cycle after that
@@ -538,8 +546,11 @@ rest at reset, so they run with the reset settings. The table gives, from one
 run each with the runner that ``make test`` uses, the handback of the first
 override (``D0``, ``I1 - I0`` and the preload), the undershoot of a step or
 the overshoot of a release, and the settling time to within plus or minus
-1 %. Every case passes. ``top_load_step`` undershoots by 11.1 mV and settles
-in 12.4 us, where the linear loop alone gives 25.2 mV and 15.4 us.
+1 %. Every case passes. ``top_load_step`` undershoots by 12.2 mV and settles
+in 5.4 us, where the linear loop alone gives 25.2 mV and 15.4 us. The same
+step moved by 20 to 180 cycles against the sample grid and the switching
+period (``top_load_step_at*``, ten placements) undershoots by 11.2 to
+12.3 mV and settles in 4.8 to 5.8 us.
 
 .. list-table::
    :header-rows: 1
@@ -550,17 +561,17 @@ in 12.4 us, where the linear loop alone gives 25.2 mV and 15.4 us.
      - Excursion (mV)
      - Settling (us)
    * - ``top_transient``
-     - 495, 68, 499
-     - 10.5
-     - 11.9
+     - 495, 6, 495
+     - 11.8
+     - 5.6
    * - ``top_transient_12_to_36_2us``
-     - 508, 75, 512
-     - 11.0
-     - 13.7
+     - 508, 11, 508
+     - 11.5
+     - 5.1
    * - ``top_transient_6_to_30``
-     - 491, 69, 495
-     - 10.5
-     - 12.5
+     - 491, 7, 491
+     - 11.1
+     - 4.7
    * - ``top_transient_24_to_48``
      - 533, 7, 533
      - 11.8
@@ -589,10 +600,10 @@ in 12.4 us, where the linear loop alone gives 25.2 mV and 15.4 us.
 ``top_transient_small`` states no settling limit, so its 6.0 us is reported
 only.
 
-The load term adds only -3 to 11 LSB in these runs, far less than the table
-of duty at constant load asks for. The all-on ends within one or two
-samples, before the phase currents have caught up with the load, so
-``I1 - I0`` stays well below the step. Taking ``I1`` later, or sizing the
+The load term adds only -3 to 0 LSB in these runs, far less than the table
+of duty at constant load asks for. The all-on lasts one sample, and
+``bal_all_itotal`` lags the phase currents, so ``I1 - I0`` stays well below
+the step. Taking ``I1`` later, or sizing the
 term from the load estimate rather than the phase current, would let the
 term carry the load change, and the settling still depends on the loop
 state at the event.

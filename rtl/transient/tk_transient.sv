@@ -4,12 +4,13 @@
 // fast drop of the output turns every allowed channel on, a fast rise blanks
 // them, and the compensator holds for the override. On the way out the loop is
 // preloaded with the mean duty before the event plus the measured load change.
-// An override ends as soon as the error stops moving its way. After an
-// override, and whenever the detector arms (regulation with power-good reached,
-// enable set, or pulse skipping, a join, a reference slew or a planned handover
-// ended), no override can start until the error has stayed inside the level band
-// for the rearm count of samples. In pulse skipping the levels are taken from
-// skip_band, and only an all-on can start, which also ends the skipping.
+// An all-on ends at the next sample, and a blank as soon as the error stops
+// falling. After an override, and whenever the detector arms (regulation with
+// power-good reached, enable set, or pulse skipping, a join, a reference slew
+// or a planned handover ended), no override can start until the error has
+// stayed inside the level band for the rearm count of samples. In pulse
+// skipping the levels are taken from skip_band, and only an all-on can start,
+// which also ends the skipping.
 module tk_transient
   import tk_pkg::*;
 (
@@ -233,7 +234,9 @@ module tk_transient
     override_end = 1'b0;
     if ((state_q == TR_ALLON) || (state_q == TR_BLANK)) begin
       override_end = (32'(timer_q) + 1 >= 32'(override_max));
-      if (sample && (state_q == TR_ALLON) && ((slope <= 0) || (err_wide < 0))) begin
+      // The first sample of an all-on was converted before the phases could answer, so whether
+      // it still rises is down to the grid. One sample of all-on adds a full step already.
+      if (vloop_all_err_s2.valid && (state_q == TR_ALLON)) begin
         override_end = 1'b1;
       end
       if (sample && (state_q == TR_BLANK) && ((slope >= 0) || (err_wide > 0))) begin

@@ -349,18 +349,16 @@ module tb_transient;
     if (event_pulses != 2) fail("no event after the rearm window");
   endtask
 
-  // All-on ends at the first sample that no longer rises, even above the level
-  task automatic test_slope_end();
+  // All-on ends at the first sample after the one that started it, rising or not
+  task automatic test_sample_end();
     settle();
     clear_counts();
     send(40);
     itotal = itot_t'(600 + 300);
     send(41);
-    if (!ctrl.allon || preloads != 0) fail("all-on ended while the error still rose");
-    send(41);
-    if (ctrl.allon || ctrl.hold) fail("all-on kept after a flat sample");
-    if (allon_cycles != 2 * SAMPLE_GAP) begin
-      fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, 2 * SAMPLE_GAP));
+    if (ctrl.allon || ctrl.hold) fail("all-on kept after a rising sample");
+    if (allon_cycles != SAMPLE_GAP) begin
+      fail($sformatf("all-on for %0d cycles, expected %0d", allon_cycles, SAMPLE_GAP));
     end
     if (preloads != 1 || last_preload !== duty_t'(expected_handback(mean_duty(), 600, 900))) begin
       fail($sformatf(
@@ -368,7 +366,7 @@ module tb_transient;
            ));
     end
 
-    // A falling sample ends it too
+    // A falling sample ends it in the same way
     itotal = itot_t'(600);
     repeat (cfg.rearm_samples) send(0);
     clear_counts();
@@ -590,9 +588,9 @@ module tb_transient;
     send(60);
     if (!ctrl.allon) fail("all-on not started after the window");
 
-    // A drop of pgood during an override does not end it
+    // A drop of pgood during an override does not end it, and the next sample hands back
     seq_status.pgood = 1'b0;
-    send(70);
+    step(2);
     if (!ctrl.allon) fail("all-on ended by the drop of pgood");
     send(70);
     if (ctrl.allon || preloads != 1) fail("no handback after the all-on with pgood low");
@@ -862,7 +860,7 @@ module tb_transient;
       "rise": test_rise();
       "thresholds": test_thresholds();
       "rearm": test_rearm();
-      "slope_end": test_slope_end();
+      "sample_end": test_sample_end();
       "seed": test_seed();
       "inactive": test_inactive();
       "skip": test_skip();
