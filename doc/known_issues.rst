@@ -71,26 +71,6 @@ Small-build cases moved by the start-up timing
   reasons (``top_detect_short_24a_small`` and ``top_detect_short_step_small``
   miss at one and two of five fault points in a probe).
 
-Load-step settling depends on where the step lands
-  ``top_load_step`` settles in 12.4 us, but the settling time depends on
-  where the step falls against the 16-cycle sample grid. With the step moved
-  to 24 points within 300 cycles of its place, 6 settled in 25.8 to 28.2 us
-  against 25 us (probe, not a test of the suite). The all-on ends at the
-  first sample whose quantized error stops rising, so it lasts 16, 32 or 48
-  cycles, and at 48 cycles the six inductors carry about 75 A against the
-  36 A load at the handback. The handback takes its duty from the lagging
-  ``bal_all_itotal`` (504 here) and restarts the compensator's fast branches
-  from zero with the error still positive, so the duty rises to 661 and the
-  output overshoots to 827 mV. While the error is negative the integrator
-  falls 27 LSB below what the load needs, and outside the integrator the
-  loop's DC gain is only about 5.5 duty LSB per ADC code, so the tail
-  climbs back with a time constant near 26 us. Pass or fail follows the
-  integrator's low point. Loading the fast branches with their steady
-  values for the present error at the handback, and counting the all-on's
-  surplus current into the handback duty, are the likely mends. The same
-  mechanism makes ``top_verify_trans_reset_step`` pass or fail with a move
-  of its step by a few cycles.
-
 Phase failures in the small build
   With 2 to 4 mOhm per phase drawn per channel, small-build faults at 24 A
   leave ±3 %: an open phase peaks at 825.96 and 829.68 mV
@@ -111,15 +91,33 @@ Phase failures in the small build
   starts an all-on that holds the open count for two periods, which the
   balance part adds to its bound and the test does not.
 
-Faults in a load step, large build
-  With 2 to 4 mOhm phases and the trims on, the 12 A to 36 A step alone
-  peaks at 823.0 mV, because of the all-on length and handback described
-  above. A high side shorted as the step's all-on starts is retired as
-  SHORT within the bound and the output reaches 827.98 mV
-  (``top_fault_short_allon_r2``). In a probe a frozen sensor in the step
-  reached 827.7 mV, because its phase never trips the per-phase limit that
-  cut a pulse of the same channel twice after the all-on without the fault.
-  The trims are not the cause.
+Short low side in the step, small build
+  An all-on lasts one sample (transient part), which on the small build's
+  three phases adds about 11 A. When a low side shorts half-way through the
+  6 A to 18 A step, the shorted phase sinks current and the error keeps
+  rising after the handback (to 12 LSB), while the linear loop with the
+  reset bank 1 answers slowly. ``top_fault_short_low_step_r3_small_at710ns``
+  dips to 775.86 mV against 776 mV. In a probe over six placements of this
+  fault (0 to 2.05 us later) the lowest output was 775.9 to 780.2 mV, where
+  an all-on ending at the first sample that stops rising gave 778.3 to
+  781.2 mV. The other small-build faults in the step did not move by more
+  than 8.4 mV and stayed inside the band in the same probe. Whether one
+  sample is enough can only be seen in the second sample after the start,
+  by which time a second sample of all-on has already doubled the current
+  of a step that one sample covers.
+
+Short as the step's all-on starts, large build
+  ``top_fault_short_allon_r2`` shorts a high side as the step's all-on
+  starts. The phase is retired as SHORT 115 cycles after the fault, and the
+  rail stays inside plus or minus 3 % (788.6 to 804.8 mV), but the test's
+  bound of 105 cycles fails. The all-on (16 cycles) and the channel's own
+  pulse (30 counts) are two pulses here, and each holds the short count
+  for the samples taken while it is high and in the 24 cycles after. The
+  balance part adds the all-on's length to its bound (121 cycles), while
+  the test takes only the longest pulse plus 75 cycles, which holds only
+  when the all-on merges with the pulse. The same fault with the phase
+  resistances of seed 8 on channel 4 (a probe, not a test of the suite)
+  gives 115 cycles against 106.
 
 Short just before a period start, small build
   A high side shorted 25 or 26 cycles before its channel's period start is

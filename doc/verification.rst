@@ -461,12 +461,17 @@ coefficients.
      - nominal schedule
    * - Load step
      - ``top_load_step``, ``top_load_step_small``,
+       ``top_load_step_at*``, ``top_load_step_small_at*``,
        ``top_load_ramp_0_to_48``
      - 12 A to 36 A in 1 us after regulation at 12 A and back. The same
-       share per phase on three phases of the small build. 0 A to 48 A at
-       10 A/us right after power-good, with regulation and no fault after it.
-     - undershoot at most 35 mV, ±1 % within 25 us. Measured 11.1 mV and
-       12.4 us (``make test``, ``top_load_step``)
+       share per phase on three phases of the small build. The ``_at``
+       cases delay the step by 0 to 180 cycles (``+step_delay_cycles``), so
+       it falls at other points of the sample grid and the switching
+       period. 0 A to 48 A at 10 A/us right after power-good, with
+       regulation and no fault after it.
+     - undershoot at most 35 mV, ±1 % within 25 us (large build). Measured
+       11.2 to 12.3 mV and 4.8 to 5.8 us over the eleven placements
+       (``make test``, ``top_load_step``, ``top_load_step_at*``)
    * - Latency at the top
      - ``top_latency``
      - 24 single samples of ±12 LSB replace ADC codes in regulation, trim

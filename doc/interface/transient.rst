@@ -449,8 +449,8 @@ through the step, from the start of the step to 500 us after the fault, from
 one run each of ``top_detect_*_step`` with the reset settings, with the
 runner that ``make test`` uses. The ``top_step_*`` and ``top_step_*_span``
 cases write the reset thresholds and give the same figures. Every case
-stays inside plus or minus 3 %, the shorted high side of the small build with
-the least margin (3.1 mV).
+stays inside plus or minus 3 %, the shorted low side of the small build with
+the least margin (1.0 mV).
 
 .. list-table:: Large build, 12 A to 36 A
    :header-rows: 1
@@ -495,8 +495,8 @@ the least margin (3.1 mV).
      - 779.1
      - 801.4
    * - Shorted low side
-     - 784.9
-     - 810.2
+     - 777.0
+     - 813.6
 
 In a run of ``top_step_pinned_span_small`` (the same case with the settings
 written by the host) without the limits on the handback and without the

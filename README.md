@@ -108,8 +108,8 @@ Its misses are listed under Known issues.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Compensator against double-precision lfilter, 100,000 random samples per bank | 99.9 % within 1 duty LSB, never more than 2 | 100.000 % within 1, largest 0.781 (bank 0) and 0.883 (bank 1) | `make test` (`comp_lfilter_bank0`, `_bank1`) |
-| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 11.1 mV | `make test` (`top_load_step`) |
-| Same step, settling to within ±1 % | at most 25 us | 12.4 us | `make test` (`top_load_step`) |
+| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 12.2 mV (11.2 to 12.3 mV at eleven places of the step in the switching period) | `make test` (`top_load_step`, `top_load_step_at*`) |
+| Same step, settling to within ±1 % | at most 25 us | 5.4 us (4.8 to 5.8 us at the same places) | `make test` (`top_load_step`, `top_load_step_at*`) |
 | ADC sample to every channel's duty register | at most 8 cycles | 7 cycles | `make test` (`top_latency`) |
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within ±3 % | 794.6 to 807.8 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
@@ -145,21 +145,21 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- The load step's settling time depends on where the step falls against
-  the sample grid. `top_load_step` settles in 12.4 us, but in a probe 6 of
-  24 placements took 25.8 to 28.2 us, because an all-on of three samples
-  and a handback that restarts the compensator's fast branches from zero
-  drain the integrator, whose tail then climbs back slowly.
-- Phase failures in the small build leave ±3 % in six cases (775.9 to
+- Phase failures in the small build leave ±3 % in seven cases (775.9 to
   829.7 mV), mostly with drawn phase resistances, because the reset
   coefficient bank 1 answers a lost phase slowly. Faster bank 1 designs
   fixed them but raised the planned handover's first duty step in the
   small build to 51 to 77 LSB, so the bank is unchanged. Shorts just before
   a period start in the small build are retired as SHORT within the bound
-  but dip to 773.2 and 774.0 mV.
-- In the large build a high side shorted as the step's all-on starts takes
-  the rail to 828.0 mV, on top of the step's own 823.0 mV with 2 to 4 mOhm
-  phases.
+  but dip to 773.2 and 774.0 mV. A low side shorted in the small build's
+  6 A to 18 A step dips to 775.9 mV at one placement, because the
+  one-sample all-on covers less than the step and the shorted phase
+  (`top_fault_short_low_step_r3_small_at710ns`).
+- In the large build a high side shorted as the step's all-on starts is
+  retired 115 cycles after the fault, inside the balance part's bound
+  (121 cycles with the all-on) but over the 105 cycles that
+  `top_fault_short_allon_r2` allows, because the test's bound leaves out
+  the all-on when it does not merge with the channel's pulse.
 - A planned handover's first duty step is 36 LSB at 1 A and 26 LSB with
   eight drifting phases against the 24 the tests allow, with the rail
   inside ±1 % and no pulse lost, and the two loop words differ by 38 LSB
