@@ -182,9 +182,10 @@ the phase manager ends pulse skipping on it, so ``skip_mode`` drops one cycle
 later. The override outputs (``allon``, ``hold`` and the status bits) stay
 low in every cycle after one in which ``skip_mode`` was high, so the DPWM
 never sees an all-on in diode emulation. The override time starts with the
-outputs, so the all-on shows one or two cycles after ``event_pulse`` and
-lasts as any other. The phase manager then brings back every ready SHED
-channel at its next decision (phase manager part, Period decision).
+outputs, so the all-on shows one or two cycles after ``event_pulse``. It
+still ends at the next sample, so it is one or two cycles short of 16. The
+phase manager then brings back every ready SHED channel at its next decision
+(phase manager part, Period decision).
 
 Pulse skipping that ends without an override (on the skip exit count, a
 retirement, the sequencer or ``skip_en``) sends the detector to REARM with
