@@ -299,8 +299,14 @@ class tk_test_detect extends tk_test_rail;
     real bound;
     real width;
     bit crossed;
+    int unsigned allon_high;
+    int unsigned own_run;
+    int unsigned own_width;
     crossed = 1'b0;
     crossing = 0;
+    allon_high = 0;
+    own_run = 0;
+    own_width = 0;
     while (!(env.rif.pad_bias_en[channel] !== 1'b1 && env.rif.pad_pwm_en[channel] !== 1'b1) &&
            env.cycle - fault_cycle < 300 * CLK_PER_US) begin
       env.wait_cycles(1);
@@ -308,7 +314,18 @@ class tk_test_detect extends tk_test_rail;
         crossed = 1'b1;
         crossing = env.cycle;
       end
+
+      // An all-on that holds the pins high adds its length to the SHORT bound, and the
+      // channel's own pulse is its high time outside the all-on
+      if (env.rif.pad_pwm[channel] === 1'b1 && env.rif.pad_pwm_en[channel] === 1'b1) begin
+        if (env.oif.trans_ctrl.allon === 1'b1) allon_high++;
+        else own_run++;
+      end else begin
+        if (own_run > own_width) own_width = own_run;
+        own_run = 0;
+      end
     end
+    if (own_run > own_width) own_width = own_run;
     off_cycle = env.cycle;
     env.retired[channel] = 1'b1;
     env.apb.read(ADDR_TIMESTAMP, retired_us, 0);
@@ -327,7 +344,11 @@ class tk_test_detect extends tk_test_rail;
         sb.info({label, "_bound_periods"}, override_bound(form), "periods");
       end
       "stuck_high": bound = 2.0 * period + width + 3.0;
-      "short": bound = width + 75.0;
+      "short": begin
+        bound = real'(own_width) + 75.0 + real'(allon_high);
+        if (width + 75.0 > bound) bound = width + 75.0;
+        sb.info({label, "_allon_high_cycles"}, real'(allon_high), "cycles");
+      end
       default: begin
         bound = 51.0;
         sb.check(crossed, {label, "_negative_crossing"}, "the phase current never passed the limit");
