@@ -360,7 +360,8 @@ class tk_model_check #(
     for (int b = 0; b < COEF_BANKS; b++)
     for (int w = 0; w < COEF_WORDS; w++) comp.coef[b][w] = int'(coef_t'(regs.coef[b][w]));
     result = comp.compensate(s.error, int'(history[c0+2].cfg.bank_sel), history[c0+5].cfg, emit,
-                             commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
+                             commit, history[c0+6].ff_hold, history[c0+10].ff_pending,
+                             history[c0+9].cfg.duty_min, history[c0+9].cfg.duty_max);
     if (emit) begin
       emission_t e;
       e.duty = result.duty;

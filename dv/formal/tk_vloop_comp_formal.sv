@@ -107,6 +107,8 @@ module tk_vloop_comp_formal
       .avp_comp_err_s3(err),
       .clamp_comp_hi_q(clamp_hi),
       .clamp_comp_lo_q(clamp_lo),
+      .cfg_duty_min(duty_min),
+      .cfg_duty_max(duty_max),
       .cfg_avp_gain(avp_gain),
       .bal_all_itotal(itotal),
       .comp_clamp_sum_s5(sum_s5),
@@ -145,6 +147,8 @@ module tk_vloop_comp_formal
   big_t operand1_now;
   big_t operand2_now;
   big_t ff_sum_now;
+  big_t ff_room_now;
+  big_t ff_limit_now;
   big_t set_mark_now;
   big_t frame_mark_now;
   big_t sum_s5_now;
@@ -163,6 +167,8 @@ module tk_vloop_comp_formal
   assign operand1_now = big_t'(u_comp.operand1_q);
   assign operand2_now = big_t'(u_comp.operand2_q);
   assign ff_sum_now = big_t'(u_comp.ff_sum_q);
+  assign ff_room_now = big_t'(u_comp.ff_room_q);
+  assign ff_limit_now = big_t'(u_comp.ff_limit_q);
   assign set_mark_now = big_t'(u_comp.set_mark_q);
   assign frame_mark_now = big_t'(u_comp.frame_mark_q);
   assign sum_s5_now = big_t'(sum_s5);
@@ -186,7 +192,11 @@ module tk_vloop_comp_formal
   big_t total_exact;
   big_t ff_exact;
   big_t ff_ref;
-  logic ff_blocked_ref;
+  big_t hi_bound;
+  big_t lo_bound;
+  big_t ff_room_ref;
+  big_t ff_limit_ref;
+  logic ff_limited_ref;
   big_t x0_commit_ref;
   big_t load_exact;
   big_t x0_load_ref;
@@ -245,8 +255,26 @@ module tk_vloop_comp_formal
     end else begin
       ff_ref = ff_sum_now;
     end
-    ff_blocked_ref = (clamp_hi && ff_sum_now > 0) || (clamp_lo && ff_sum_now < 0);
-    x0_commit_ref = ff_blocked_ref ? x0_next_now : acc_sat(x0_next_now + ff_sum_now);
+
+    // Room and stop of the fold, taken in cycle 9
+    hi_bound = big_t'({1'b0, duty_max}) <<< VLOOP_STATE_FRAC_W;
+    lo_bound = big_t'({1'b0, duty_min}) <<< VLOOP_STATE_FRAC_W;
+    if (clamp_hi && x0_next_now > hi_bound) begin
+      ff_room_ref  = 0;
+      ff_limit_ref = x0_next_now;
+    end else if (clamp_hi) begin
+      ff_room_ref  = acc_sat(hi_bound - x0_next_now);
+      ff_limit_ref = hi_bound;
+    end else if (clamp_lo && x0_next_now < lo_bound) begin
+      ff_room_ref  = 0;
+      ff_limit_ref = x0_next_now;
+    end else begin
+      ff_room_ref  = acc_sat(lo_bound - x0_next_now);
+      ff_limit_ref = lo_bound;
+    end
+
+    ff_limited_ref = (clamp_hi && ff_sum_now > ff_room_now) || (clamp_lo && ff_sum_now < ff_room_now);
+    x0_commit_ref = ff_limited_ref ? ff_limit_now : acc_sat(x0_next_now + ff_sum_now);
 
     // Mirror load
     load_exact = big_t'(xs_state.x0) + x0_now - set_mark_now;
@@ -277,6 +305,8 @@ module tk_vloop_comp_formal
   big_t operand1_exp;
   big_t operand2_exp;
   big_t ff_sum_exp;
+  big_t ff_room_exp;
+  big_t ff_limit_exp;
   big_t frame_mark_exp;
   big_t x0_exp;
   big_t x1_exp;
@@ -298,6 +328,8 @@ module tk_vloop_comp_formal
       operand1_exp <= '0;
       operand2_exp <= '0;
       ff_sum_exp <= '0;
+      ff_room_exp <= '0;
+      ff_limit_exp <= '0;
       frame_mark_exp <= '0;
       x0_exp <= '0;
       x1_exp <= '0;
@@ -345,6 +377,13 @@ module tk_vloop_comp_formal
       operand1_exp <= wide_sat(wide_round(x1_now, 4'(VLOOP_OPERAND_SHIFT)), OPERAND_LO, OPERAND_HI);
       operand2_exp <= wide_sat(wide_round(x2_now, 4'(VLOOP_OPERAND_SHIFT)), OPERAND_LO, OPERAND_HI);
       ff_sum_exp <= ff_ref;
+      if (step == 4'd9) begin
+        ff_room_exp  <= ff_room_ref;
+        ff_limit_exp <= ff_limit_ref;
+      end else begin
+        ff_room_exp  <= ff_room_now;
+        ff_limit_exp <= ff_limit_now;
+      end
 
       if (xs_load && !preload.valid) begin
         frame_mark_exp <= x0_load_ref;
@@ -408,6 +447,8 @@ module tk_vloop_comp_formal
       a_operand1 : assert (operand1_now == operand1_exp);
       a_operand2 : assert (operand2_now == operand2_exp);
       a_ff_sum : assert (ff_sum_now == ff_sum_exp);
+      a_ff_room : assert (ff_room_now == ff_room_exp);
+      a_ff_limit : assert (ff_limit_now == ff_limit_exp);
       a_frame_mark : assert (frame_mark_now == frame_mark_exp);
       a_x0 : assert (x0_now == x0_exp);
       a_x1 : assert (x1_now == x1_exp);

@@ -35,7 +35,7 @@ bind tk_vloop tk_vloop_checker u_checker (
     .state_sum_next(u_comp.state_sum_next),
     .ff_request(seq_vloop_ff.valid),
     .ff_apply(sched_comp_ff_q.valid),
-    .ff_blocked(u_comp.ff_blocked),
+    .ff_limited(u_comp.ff_limited),
     .ff_sum(u_comp.ff_sum_q),
     .x0_pending(u_comp.x0_next_q),
     .x0_commit(u_comp.x0_commit)

@@ -38,7 +38,7 @@ module tk_vloop_checker
     input acc_t state_sum_next,
     input logic ff_request,
     input logic ff_apply,
-    input logic ff_blocked,
+    input logic ff_limited,
     input acc_t ff_sum,
     input acc_t x0_pending,
     input acc_t x0_commit
@@ -70,7 +70,7 @@ module tk_vloop_checker
   ));
 
   a_feed_forward_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) commit && !ff_blocked |-> !wrapped(
+  assert property (@(posedge clk) disable iff (!rst_n) commit && !ff_limited |-> !wrapped(
       x0_pending, ff_sum, x0_commit
   ));
 

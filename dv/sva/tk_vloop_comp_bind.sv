@@ -9,6 +9,8 @@ bind tk_vloop_comp tk_vloop_comp_checker u_comp_checker (
     .xs_load(sched_comp_xs_load_q),
     .clamp_hi(clamp_comp_hi_q),
     .clamp_lo(clamp_comp_lo_q),
+    .duty_min(cfg_duty_min),
+    .duty_max(cfg_duty_max),
     .ff(sched_comp_ff_q),
     .product_a(product_a_q),
     .product_b(product_b_q),

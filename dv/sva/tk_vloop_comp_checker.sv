@@ -13,6 +13,8 @@ module tk_vloop_comp_checker
     input logic xs_load,
     input logic clamp_hi,
     input logic clamp_lo,
+    input duty_t duty_min,
+    input duty_t duty_max,
     input ref_ff_t ff,
     input prod_t product_a,
     input prod_t product_b,
@@ -28,6 +30,8 @@ module tk_vloop_comp_checker
 );
 
   typedef logic signed [63:0] big_t;
+
+  localparam int unsigned STATE_FRAC = VLOOP_STATE_FRAC_W;
 
   localparam big_t ACC_HI = big_t'(ACC_MAX);
   localparam big_t ACC_LO = big_t'(ACC_MIN);
@@ -56,7 +60,22 @@ module tk_vloop_comp_checker
   big_t state_sum_ref;
   big_t ff_sum_ref;
   big_t x0_commit_ref;
-  logic ff_blocked;
+  big_t ff_fold_ref;
+  big_t ff_hi_bound;
+  big_t ff_lo_bound;
+  duty_t duty_min_q;
+  duty_t duty_max_q;
+
+  // The fold takes the duty limits of the cycle before the commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      duty_min_q <= '0;
+      duty_max_q <= '0;
+    end else begin
+      duty_min_q <= duty_min;
+      duty_max_q <= duty_max;
+    end
+  end
 
   always_comb begin
     path_ref = acc_sat(acc_sat(wide_round(big_t'(product_a), shift.d)) + big_t'(state_sum));
@@ -78,8 +97,18 @@ module tk_vloop_comp_checker
     state_sum_ref = acc_sat(acc_sat(big_t'(x0) + big_t'(x1)) + big_t'(x2));
 
     ff_sum_ref = acc_sat(big_t'(ff_sum) + big_t'(ff.step));
-    ff_blocked = (clamp_hi && ff_sum > 0) || (clamp_lo && ff_sum < 0);
-    x0_commit_ref = ff_blocked ? big_t'(x0_next) : acc_sat(big_t'(x0_next) + big_t'(ff_sum));
+    ff_fold_ref = big_t'(x0_next) + big_t'(ff_sum);
+    ff_hi_bound = big_t'(duty_max_q) <<< STATE_FRAC;
+    ff_lo_bound = big_t'(duty_min_q) <<< STATE_FRAC;
+    if (clamp_hi && ff_sum > 0) begin
+      x0_commit_ref = (ff_fold_ref < ff_hi_bound) ? ff_fold_ref : ff_hi_bound;
+      if (big_t'(x0_next) > x0_commit_ref) x0_commit_ref = big_t'(x0_next);
+    end else if (clamp_lo && ff_sum < 0) begin
+      x0_commit_ref = (ff_fold_ref > ff_lo_bound) ? ff_fold_ref : ff_lo_bound;
+      if (big_t'(x0_next) < x0_commit_ref) x0_commit_ref = big_t'(x0_next);
+    end else begin
+      x0_commit_ref = acc_sat(ff_fold_ref);
+    end
   end
 
   // Reset since the last tick. The clock is gated off through reset, so no

@@ -177,6 +177,8 @@ module tk_vloop
       .avp_comp_err_s3(avp_comp_err_s3),
       .clamp_comp_hi_q(clamp_comp_hi_q),
       .clamp_comp_lo_q(clamp_comp_lo_q),
+      .cfg_duty_min(cfg_vloop_cfg.duty_min),
+      .cfg_duty_max(cfg_vloop_cfg.duty_max),
       .cfg_avp_gain(cfg_vloop_cfg.avp_gain[17:1]),
       .bal_all_itotal(bal_all_itotal),
       .comp_clamp_sum_s5(comp_clamp_sum_s5),

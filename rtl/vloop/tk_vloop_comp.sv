@@ -31,6 +31,8 @@ module tk_vloop_comp
     input verr_t avp_comp_err_s3,
     input logic clamp_comp_hi_q,
     input logic clamp_comp_lo_q,
+    input duty_t cfg_duty_min,
+    input duty_t cfg_duty_max,
     input logic [16:0] cfg_avp_gain,
     input itot_t bal_all_itotal,
     output acc_t comp_clamp_sum_s5,
@@ -263,20 +265,60 @@ module tk_vloop_comp
   end
 
   // Reference feed-forward, collected between commits and added to x0 at the
-  // next commit unless that moves it further into the sample's clamp
+  // next commit. On the sample's clamp the fold stops at that clamp's duty, so
+  // x0 takes the reference's duty without winding up past the rail.
   acc_t  ff_sum_q;
   acc_t  ff_step;
   wide_t ff_sum_next;
   wide_t ff_fold_sum;
-  logic  ff_blocked;
+  logic  ff_limited;
   acc_t  x0_commit;
   logic  ff_restart;
+
+  // Room to the clamp's duty, taken in cycle 9 so that no compare against the
+  // bound follows the fold adder at the commit
+  acc_t  ff_room_q;
+  acc_t  ff_limit_q;
+  wide_t ff_hi_room;
+  wide_t ff_lo_room;
+  acc_t  ff_room;
+  acc_t  ff_limit;
+
+  assign ff_hi_room = wide_t'({1'b0, cfg_duty_max, STATE_FRAC'(0)}) - widen(x0_next_q);
+  assign ff_lo_room = wide_t'({1'b0, cfg_duty_min, STATE_FRAC'(0)}) - widen(x0_next_q);
+
+  always_comb begin
+    if (clamp_comp_hi_q && (ff_hi_room < 0)) begin
+      ff_room  = '0;
+      ff_limit = x0_next_q;
+    end else if (clamp_comp_hi_q) begin
+      ff_room  = sat_acc(ff_hi_room);
+      ff_limit = acc_t'({1'b0, cfg_duty_max, STATE_FRAC'(0)});
+    end else if (clamp_comp_lo_q && (ff_lo_room > 0)) begin
+      ff_room  = '0;
+      ff_limit = x0_next_q;
+    end else begin
+      ff_room  = sat_acc(ff_lo_room);
+      ff_limit = acc_t'({1'b0, cfg_duty_min, STATE_FRAC'(0)});
+    end
+  end
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ff_room_q  <= '0;
+      ff_limit_q <= '0;
+    end else if (at_step9) begin
+      ff_room_q  <= ff_room;
+      ff_limit_q <= ff_limit;
+    end
+  end
 
   assign ff_step = acc_t'(sched_comp_ff_q.step);
   assign ff_sum_next = widen(ff_sum_q) + widen(ff_step);
   assign ff_fold_sum = widen(x0_next_q) + widen(ff_sum_q);
-  assign ff_blocked = (clamp_comp_hi_q && (ff_sum_q > 0)) || (clamp_comp_lo_q && (ff_sum_q < 0));
-  assign x0_commit = ff_blocked ? x0_next_q : sat_acc(ff_fold_sum);
+  assign ff_limited = (clamp_comp_hi_q && (ff_sum_q > ff_room_q))
+      || (clamp_comp_lo_q && (ff_sum_q < ff_room_q));
+  assign x0_commit = ff_limited ? ff_limit_q : sat_acc(ff_fold_sum);
   assign ff_restart = sched_comp_preload_q.valid || sched_comp_xs_load_q || sched_comp_commit;
 
   always_ff @(posedge gclk or negedge rst_n) begin
@@ -312,7 +354,7 @@ module tk_vloop_comp
     end
   end
 
-  assign comp_saturated = saturated_q || branch_clips || (!ff_blocked && acc_clips(ff_fold_sum));
+  assign comp_saturated = saturated_q || branch_clips || (!ff_limited && acc_clips(ff_fold_sum));
 
   // x0 marks at the owner's frames. The mark of the frame before part 0 lies
   // within a sample of the owner's snapshot, so the load adds our own x0

@@ -26,6 +26,7 @@ class tk_ref_comp;
     logic clamp_hi;
     logic clamp_lo;
     logic saturated;
+    logic ff_limited;
     int error;
   } sample_result_t;
 
@@ -205,9 +206,10 @@ class tk_ref_comp;
 
   // One compensator step on e; states move only when commit is set. hold is
   // the feed-forward's integrator hold in cycle 6, ff the pending sum at the
-  // commit.
+  // commit, fold_min and fold_max the duty limits in cycle 9.
   function sample_result_t compensate(int e, int bank, tk_pkg::cfg_vloop_t cfg, logic emit,
-                                      logic commit, logic hold = 1'b0, longint ff = 0);
+                                      logic commit, logic hold = 1'b0, longint ff = 0,
+                                      tk_pkg::duty_t fold_min = '0, tk_pkg::duty_t fold_max = '0);
     sample_result_t result;
     longint kd = coef[bank][tk_pkg::COEF_KD];
     longint ki = coef[bank][tk_pkg::COEF_KI];
@@ -222,6 +224,7 @@ class tk_ref_comp;
     int shift_r2 = shift_word[15:12];
     logic cascade = shift_word[16];
     longint pd, xs, u_full, r, inc, x0_next, op1, op2, in2, x1_next, x2_next, x0_commit;
+    longint fold, fold_hi, fold_lo;
 
     result = '{default: '0};
     result.error = e;
@@ -251,9 +254,19 @@ class tk_ref_comp;
     x2_next = add(sat(rnd(p2 * op2, POLE_SHIFT), tk_pkg::ACC_W),
                   sat(rnd(r2 * in2, shift_r2), tk_pkg::ACC_W));
 
-    // Feed-forward fold at the commit, never further into a clamp
-    if ((result.clamp_hi && ff > 0) || (result.clamp_lo && ff < 0)) x0_commit = x0_next;
-    else x0_commit = add(x0_next, ff);
+    // Feed-forward fold at the commit, stopping at the sample's clamp
+    fold = x0_next + ff;
+    fold_hi = longint'(fold_max) <<< STATE_FRAC;
+    fold_lo = longint'(fold_min) <<< STATE_FRAC;
+    if (result.clamp_hi && ff > 0 && fold > fold_hi) begin
+      result.ff_limited = 1'b1;
+      x0_commit = (x0_next > fold_hi) ? x0_next : fold_hi;
+    end else if (result.clamp_lo && ff < 0 && fold < fold_lo) begin
+      result.ff_limited = 1'b1;
+      x0_commit = (x0_next < fold_lo) ? x0_next : fold_lo;
+    end else begin
+      x0_commit = add(x0_next, ff);
+    end
     result.saturated = clipped;
 
     if (emit) begin
