@@ -48,6 +48,7 @@ module tb_comp;
   logic dpwm_all_period_tick;
   err_sample_t vloop_all_err_s2;
   duty_preload_t vloop_dpwm_duty_s6;
+  vloop_xs_state_t vloop_xs_state;
   vloop_status_t vloop_cfg_status;
   logic vloop_gate_en;
   logic vloop_scrub_tmr_err;
@@ -73,7 +74,7 @@ module tb_comp;
       .dpwm_all_period_tick(dpwm_all_period_tick),
       .xs_all_ctrl('0),
       .xs_all_mirror('0),
-      .vloop_xs_state(),
+      .vloop_xs_state(vloop_xs_state),
       .vloop_all_err_s2(vloop_all_err_s2),
       .vloop_dpwm_duty_s6(vloop_dpwm_duty_s6),
       .vloop_cfg_status(vloop_cfg_status),
@@ -366,6 +367,7 @@ module tb_comp;
       "latency": test_latency();
       "random": test_random();
       "clamp": test_clamp();
+      "ff_clamp": test_ff_clamp();
       "lfilter": test_lfilter();
       "offsets": test_offsets();
       "rounding": test_rounding();

@@ -95,7 +95,7 @@ package tb_comp_pkg;
     int unsigned idle_gaps_checked;
     int unsigned ff_applied;
     int unsigned ff_folded;
-    int unsigned ff_blocked_seen;
+    int unsigned ff_limited_seen;
     int unsigned integrator_holds;
 
     // DUT duty of each sample, for the lfilter comparison
@@ -122,7 +122,7 @@ package tb_comp_pkg;
       idle_gaps_checked = 0;
       ff_applied = 0;
       ff_folded = 0;
-      ff_blocked_seen = 0;
+      ff_limited_seen = 0;
       integrator_holds = 0;
     endfunction
 
@@ -397,12 +397,11 @@ package tb_comp_pkg;
       emit = !blocked_range(c0 + 1, c0 + 5);
       commit = !blocked_range(c0 + 1, c0 + 10);
       result = model.compensate(s.error, int'(history[c0+1].cfg.bank_sel), history[c0+5].cfg, emit,
-                                commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
+                                commit, history[c0+6].ff_hold, history[c0+10].ff_pending,
+                                history[c0+9].cfg.duty_min, history[c0+9].cfg.duty_max);
       if (commit && history[c0+6].ff_hold) integrator_holds++;
       if (commit && history[c0+10].ff_pending != 0) begin
-        if ((result.clamp_hi && history[c0+10].ff_pending > 0)
-            || (result.clamp_lo && history[c0+10].ff_pending < 0))
-          ff_blocked_seen++;
+        if (result.ff_limited) ff_limited_seen++;
         else ff_folded++;
       end
       if (emit) begin
@@ -522,8 +521,8 @@ package tb_comp_pkg;
           samples_dropped, samples_skipped);
       $display("comp scoreboard: %0d quiet gaps with idle checked", idle_gaps_checked);
       $display(
-          "comp scoreboard: %0d feed-forward steps applied, %0d sums folded, %0d dropped at a clamp, %0d integrator holds",
-          ff_applied, ff_folded, ff_blocked_seen, integrator_holds);
+          "comp scoreboard: %0d feed-forward steps applied, %0d sums folded, %0d stopped at a clamp, %0d integrator holds",
+          ff_applied, ff_folded, ff_limited_seen, integrator_holds);
       $display(
           "comp scoreboard: %0d preloads, %0d AVP updates, %0d seeds, %0d replaced, %0d discarded, clamp hi %0d lo %0d, %0d saturated samples, %0d errors",
           preloads_applied, avp_updates, seeds_seen, replaced_seen, discarded_seen, clamp_hi_seen,

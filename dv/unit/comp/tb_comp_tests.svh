@@ -194,6 +194,107 @@ task automatic test_clamp();
   void'(finish("comp_clamp"));
 endtask
 
+// Samples at a fixed error with a feed-forward step in every cycle between
+// them, then three samples without steps to fold what is left. Returns x0 at
+// the end and its lowest and highest value at the start of each sample.
+task automatic ff_run(input int error, input int step, input int count, output longint x0_end,
+                      output longint x0_low, output longint x0_high, inout int off_rail);
+  longint start;
+  x0_low  = longint'(vloop_xs_state.x0);
+  x0_high = x0_low;
+  for (int n = 0; n < count + 3; n++) begin
+    send(error, start);
+    if (longint'(vloop_xs_state.x0) < x0_low) x0_low = longint'(vloop_xs_state.x0);
+    if (longint'(vloop_xs_state.x0) > x0_high) x0_high = longint'(vloop_xs_state.x0);
+    if (n < count) begin
+      for (int k = 1; k <= SAMPLE_GAP; k++) schedule(start + k, ACT_FF, step);
+    end
+    wait_until(start + 7);
+    #1;
+    if (!(error > 0 ? vloop_cfg_status.clamp_hi : vloop_cfg_status.clamp_lo)) off_rail++;
+  end
+  idle_cycles(40);
+  x0_end = longint'(vloop_xs_state.x0);
+  if (x0_end < x0_low) x0_low = x0_end;
+  if (x0_end > x0_high) x0_high = x0_end;
+endtask
+
+// Feed-forward fold while the sample sits on a rail
+task automatic test_ff_clamp();
+  cfg_vloop_t value = default_cfg();
+  longint hi_bound;
+  longint lo_bound;
+  longint x0_end;
+  longint x0_low;
+  longint x0_high;
+  int off_rail = 0;
+  int failures = 0;
+
+  value.duty_min  = 12'd200;
+  value.duty_max  = 12'd1400;
+  value.spike_max = 4'd0;
+  commit(value);
+  hi_bound = longint'(value.duty_max) * 1024;
+  lo_bound = longint'(value.duty_min) * 1024;
+
+  // A fall on the low rail far from duty_min is folded whole
+  preload_now(ACT_PRELOAD_SEQ, 800);
+  ff_run(-256, -1000, 3, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: fall on the low rail from 800, x0 %0d, expected %0d", x0_end,
+           800 * 1024 - 48 * 1000);
+  if (x0_end != 800 * 1024 - 48 * 1000) failures++;
+
+  // A longer fall stops at duty_min
+  ff_run(-256, -1000, 50, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: long fall on the low rail, x0 %0d, lowest %0d, bound %0d", x0_end, x0_low,
+           lo_bound);
+  if (x0_end != lo_bound || x0_low < lo_bound) failures++;
+
+  // Below duty_min the fall leaves x0 where it is
+  idle_cycles(40);
+  preload_now(ACT_PRELOAD_SEQ, 100);
+  ff_run(-256, -1000, 5, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: fall below the low rail, x0 %0d, lowest %0d, expected %0d", x0_end, x0_low,
+           100 * 1024);
+  if (x0_end != 100 * 1024 || x0_low != 100 * 1024) failures++;
+
+  // A rise on the high rail far from duty_max is folded whole
+  idle_cycles(40);
+  preload_now(ACT_PRELOAD_SEQ, 800);
+  ff_run(255, 1000, 3, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: rise on the high rail from 800, x0 %0d, expected %0d", x0_end,
+           800 * 1024 + 48 * 1000);
+  if (x0_end != 800 * 1024 + 48 * 1000) failures++;
+
+  // A longer rise stops at duty_max
+  ff_run(255, 1000, 50, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: long rise on the high rail, x0 %0d, highest %0d, bound %0d", x0_end,
+           x0_high, hi_bound);
+  if (x0_end != hi_bound || x0_high > hi_bound) failures++;
+
+  // Above duty_max the rise leaves x0 where it is
+  idle_cycles(40);
+  preload_now(ACT_PRELOAD_SEQ, 1500);
+  ff_run(255, 1000, 5, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: rise above the high rail, x0 %0d, highest %0d, expected %0d", x0_end,
+           x0_high, 1500 * 1024);
+  if (x0_end != 1500 * 1024 || x0_high != 1500 * 1024) failures++;
+
+  // A fall on the high rail moves away from it and is folded whole
+  idle_cycles(40);
+  preload_now(ACT_PRELOAD_SEQ, 1300);
+  ff_run(255, -1000, 3, x0_end, x0_low, x0_high, off_rail);
+  $display("ff_clamp: fall on the high rail from 1300, x0 %0d, expected %0d", x0_end,
+           1300 * 1024 - 48 * 1000);
+  if (x0_end != 1300 * 1024 - 48 * 1000) failures++;
+
+  $display("ff_clamp: %0d of 7 cases differ, %0d samples off the rail", failures, off_rail);
+  if (failures != 0) sb.fail("feed-forward fold on a rail differs from the rule");
+  if (off_rail != 0) sb.fail("a sample of the fold cases left its rail");
+  if (sb.ff_limited_seen == 0) sb.fail("no fold stopped at a rail");
+  void'(finish("comp_ff_clamp"));
+endtask
+
 // Constrained-random traffic with every loop feature
 task automatic test_random();
   longint start;
@@ -335,8 +436,8 @@ task automatic test_random();
   if (sb.clamp_hi_seen == 0 || sb.clamp_lo_seen == 0) sb.fail("a clamp rail was never reached");
   if (sb.saturated_samples == 0) sb.fail("no saturation");
   if (sb.avp_updates == 0) sb.fail("no AVP update");
-  if (sb.ff_folded == 0 || sb.ff_blocked_seen == 0 || sb.integrator_holds == 0)
-    sb.fail("feed-forward never folded, dropped at a clamp or holding the integrator");
+  if (sb.ff_folded == 0 || sb.ff_limited_seen == 0 || sb.integrator_holds == 0)
+    sb.fail("feed-forward never folded, stopped at a clamp or holding the integrator");
   void'(finish("comp_random"));
 endtask
 
