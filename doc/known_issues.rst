@@ -136,26 +136,7 @@ Warm start with ``settle_samples`` 0
   against the 808 mV start limit (``top_settle_zero_prebias_790``,
   ``_800``). The overshoot was not traced.
 
-Tracking fall dropped at the low clamp, small build
-  The sequencer sends the feed-forward of every tracking fall in CCM, but the
-  voltage loop drops a pending sum F that would move x0 further into the
-  clamp of the committing sample. After a fall the settling samples make no
-  commit, so the whole fall collects in F, and a fall large enough to hold
-  the loop's answer on the low clamp is dropped at once. In
-  ``top_tracking_fall50_small`` (one fall of 50 mV in RAMP at 3 A, then the
-  rise to 700 mV) all 50 steps are dropped, x0 keeps the duty of 400 mV and
-  the output peaks at 710.06 mV after the rise against 707 mV, as without
-  the feed-forward of falls (710.09 mV). In a probe, falls of 150 and 300 mV
-  were dropped the same way in both builds, up to a mean of 732.4 mV. A probe
-  in which the voltage loop folds F at every commit, with the reference
-  model and the unit checkers changed to match, met the band after falls of
-  50, 150 and 300 mV in both builds (means of 698.55 to 699.44 mV), though the
-  falls of 150 and 300 mV raised NEG_CURRENT in both builds. Without the
-  change the fall of 150 mV raised it in the small build only. The
-  selected top-level, compensator, loop and transient tests passed with it,
-  and its formal proof was not run. That change is not in this design.
-
-Tracking fall near the negative current limit, small build
+Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
   in RAMP, 5 us apart) the fall of 19 mV pulls a phase to -10.23 A, past the
   10 A of the reset ``neg_limit``. Balance raises NEG_CURRENT and cuts the
@@ -164,6 +145,16 @@ Tracking fall near the negative current limit, small build
   reaches -10.19 A on the same draw, so the proportional path's answer to the
   error step is the likely cause. It was not traced further, and the
   specification gives no limit on the size of a tracking fall.
+
+  Single falls of 150 and 300 mV in RAMP at 3 A (``top_tracking_fall150``,
+  ``_fall300`` and their ``_small`` twins) meet the band after the rise to
+  700 mV (696.95 to 701.76 mV), but all four raise NEG_CURRENT. The output
+  is still discharging toward the lower reference when the rise starts, the
+  loop sits on its low clamp, and a phase reaches -10.20 A (fall of 150 mV,
+  large build) or -10.27 A (the other three) in a probe that logged the
+  lowest phase current. Without the fold of the feed-forward at the clamp,
+  the fall of 150 mV in the large build reached -9.38 A and raised no event,
+  while the other three raised it as well (-10.06 to -10.27 A).
 
 Long dead time on two phases
   ``top_random_small_s7`` draws two phases at period 223 with dead time 15

@@ -59,8 +59,9 @@ timing in between.
    * - ``compensate()``
      - One sample through the parallel form. States move only on a commit.
        The caller passes the feed-forward's integrator hold of the sample's
-       cycle 6 and the pending sum F of its commit cycle, which the commit
-       folds into x0.
+       cycle 6, the pending sum F of its commit cycle, which the commit
+       folds into x0, and the duty limits of its cycle 9, where the fold
+       stops on a clamp.
    * - ``preload()``
      - x0 = duty * 2^10, x1 = x2 = 0, and the clamped duty update
    * - ``ff_edge()``
@@ -516,6 +517,13 @@ the scoreboard above in every cycle and fails on any difference.
        Every duty must sit on the rail, the loop must leave the rail within
        5 samples of the error reversing, and ``sat_count`` must stop at 65535
        after a further 54,000 saturating samples.
+   * - ``comp_ff_clamp``
+     - Feed-forward steps of 1000 in every cycle while the samples sit on a
+       rail, with clamps [200, 1400]. x0 must take a fall on the low rail
+       and a rise on the high rail whole while far from the rail, stop
+       exactly at 200 * 2^10 and 1400 * 2^10 on longer ones, stay at 100 *
+       2^10 and 1500 * 2^10 when a preload put it beyond the rail, and take
+       a fall on the high rail whole.
    * - ``comp_avp``
      - A period tick at every offset from -4 to 14 of a sample, with
        ``bal_all_itotal`` changed between the request's cycles t + 2 and
@@ -535,7 +543,7 @@ the scoreboard above in every cycle and fails on any difference.
        cycles, in about two segments of three) and a reset in mid-traffic
        followed by a sample in the first cycle after it. The test fails if
        any of these features was never reached, a feed-forward sum that is
-       folded, one dropped at a clamp and an integrator hold included.
+       folded, one stopped at a clamp and an integrator hold included.
    * - ``comp_lfilter_bank0``, ``_bank1``
      - The 100,000 open-loop samples of each bank against lfilter, with the
        spike filter off (``spike_max`` = 0)

@@ -418,8 +418,8 @@ coefficients.
        largest 0.781 (bank 0) and 0.883 (bank 1) duty LSB (``make test``)
    * - Bit-exact arithmetic
      - ``comp_random_1``, ``comp_random_2``, ``comp_random_3``,
-       ``comp_rounding``, ``comp_clamp``, ``vloop_clamp``,
-       ``vloop_sat_count``
+       ``comp_rounding``, ``comp_clamp``, ``comp_ff_clamp``,
+       ``vloop_clamp``, ``vloop_sat_count``
      - Random segments with new coefficients, reference ramps, feed-forward
        steps, holds, preloads, bank switches, spikes and resets, each duty
        word against the model, and a failure if any feature is never

@@ -513,8 +513,9 @@ A 1 mV move therefore gives its step in the cycle in which
 ``adc_ref_code`` takes it. This covers tracking steps of 1 mV, margin slews,
 the soft stop and a down-ramp in CCM. A fall of N mV, which only a
 tracking input makes, gives N steps in N cycles from the one with its
-``ref_step``, so x0 loses the duty of the fall as it would over a ramp,
-unless the voltage loop drops the steps at its low clamp. A move that comes
+``ref_step``, so x0 loses the duty of the fall as it would over a ramp. The
+voltage loop folds them also when its answer to the fall holds the sample
+on the low clamp. A move that comes
 before R has caught up only changes where R is heading.
 Spreading the fall keeps the port at the step of 1 mV, and the voltage loop's
 pending sum F and hold timer M see nothing that a ramp at one step per cycle

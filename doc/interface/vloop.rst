@@ -471,13 +471,21 @@ sign-extended. F is folded into x0 at the next commit:
 
 .. code-block:: text
 
-   x0 = (clamp_hi and F > 0) or (clamp_lo and F < 0) ? x0' : add(x0', F)
+   H  = duty_max * 2^10
+   L  = duty_min * 2^10
+   x0 = clamp_hi and F > 0 ? max(x0', min(x0' + F, H))
+      : clamp_lo and F < 0 ? min(x0', max(x0' + F, L))
+      : add(x0', F)
 
-with the clamp flags of the committing sample, so a feed-forward never drives
-x0 further into a clamp, the same rule as for the integrator. F then restarts
-whether it was added or dropped. A commit, a preload and a mirror load each
-restart F at the edge at which they write the states, to the step applied at
-that same edge or to 0 when there is none. A preload and a mirrored image
+with the clamp flags of the committing sample and ``duty_min`` and
+``duty_max`` as they are in its cycle 9. F is the duty change of the
+reference move and not the loop's own answer, so it is folded also when the
+sample sits on a clamp. A fold toward that clamp stops at the clamp's duty,
+and an x0 that is already beyond it stays where it is. This keeps x0 from
+winding up past the rail, for example while a ramp under heavy load holds the
+duty at ``duty_max``. F restarts after every commit. A commit, a preload and
+a mirror load each restart F at the edge at which they write the states, to
+the step applied at that same edge or to 0 when there is none. A preload and a mirrored image
 already give the duty at the reference in use, so the steps collected before
 them are dropped.
 
@@ -503,7 +511,8 @@ hold folds them in unless the preload that ends the hold restarts F first. F
 can only saturate if it collects far more than a full-scale ramp without a
 commit (1023 steps of at most 1024 are below 2^20). The steps of a tracking
 fall add up to the fall, so they stay within the same bound. A clip of the
-fold counts in ``sat_count`` like any other saturation of the sample.
+fold counts in ``sat_count`` like any other saturation of the sample. A fold
+that stops at a clamp's duty is not a clip.
 
 The feed-forward follows from the rules above for every reference move in CCM:
 tracking, margin slews, the soft stop and the down-ramp of a start above the
@@ -513,12 +522,12 @@ alone, since both banks share the state unit. A tracking fall of more than
 1 mV comes with ``ref_step``, so the loop reseeds, and its steps follow one per
 cycle from the cycle of the ``ref_step``, as many as the fall has millivolts.
 The settling samples after the reseed make no commit, so the steps collect in
-F. When the loop's answer to the fall holds the committing sample on the low
-clamp, F is dropped, and x0 keeps the duty of the higher reference until the
-integrator unwinds it. One fall of 50 mV in RAMP in the small build at 3 A
-loses all of its steps this way (``top_tracking_fall50_small``). The ramp
-start comes with ``ref_step`` and a preload and sends no steps. The transient
-path's handback preload and the phase manager's skip-exit preload restart F.
+F. The loop's answer to a larger fall holds the committing sample on the low
+clamp, and the fold then takes the whole fall unless x0 would pass L. With
+the reset ``vin_recip`` one fall of 50 mV takes 31,450 (30.7 duty LSB) off x0
+at that commit. The ramp start comes with ``ref_step`` and a preload and
+sends no steps. The transient path's handback preload and the phase
+manager's skip-exit preload restart F.
 
 For example, at the reset ``vin_recip`` each 1 mV step adds 629 (0.614 duty
 LSB) to x0. A rise of 300 mV at 4 mV/us with one sample every 16 cycles sends

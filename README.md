@@ -176,11 +176,11 @@ Each of these is described with its cause and its test in
 - A warm start with `settle_samples` 0 overshoots to 811 and 839 mV
   against 808 mV, and two phases with dead time 15 trip UV on a 12 A step
   (`top_random_small_s7`).
-- A tracking fall that holds the loop's committing sample on its low clamp
-  loses its feed-forward, so in the small build one fall of 50 mV in RAMP
-  leaves the output at up to 710.1 mV after a later rise to 700 mV. A fall
-  of 19 mV at 3 A pulls a phase to -10.23 A and raises NEG_CURRENT
-  (`top_tracking_fall50_small`, `top_tracking_falls_small_d12`).
+- Tracking falls in RAMP at 3 A can pull a phase past the 10 A negative
+  limit and raise NEG_CURRENT: a fall of 19 mV reaches -10.23 A, single
+  falls of 150 and 300 mV reach -10.20 to -10.27 A in both builds
+  (`top_tracking_falls_small_d12`, `top_tracking_fall150`,
+  `top_tracking_fall300` and their `_small` twins).
 - An unplanned takeover claims 14.7 to 14.8 us after the owner's death,
   because of the 19 us heartbeat timeout that a handing-over owner's
   frames need, and the rail dips 406 mV at 48 A.
