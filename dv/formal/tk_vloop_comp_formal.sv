@@ -256,7 +256,7 @@ module tk_vloop_comp_formal
       ff_ref = ff_sum_now;
     end
 
-    // Room and stop of the fold, taken in cycle 9
+    // Room and stop of the fold, registered on every clock
     hi_bound = big_t'({1'b0, duty_max}) <<< VLOOP_STATE_FRAC_W;
     lo_bound = big_t'({1'b0, duty_min}) <<< VLOOP_STATE_FRAC_W;
     if (clamp_hi && x0_next_now > hi_bound) begin
@@ -377,13 +377,8 @@ module tk_vloop_comp_formal
       operand1_exp <= wide_sat(wide_round(x1_now, 4'(VLOOP_OPERAND_SHIFT)), OPERAND_LO, OPERAND_HI);
       operand2_exp <= wide_sat(wide_round(x2_now, 4'(VLOOP_OPERAND_SHIFT)), OPERAND_LO, OPERAND_HI);
       ff_sum_exp <= ff_ref;
-      if (step == 4'd9) begin
-        ff_room_exp  <= ff_room_ref;
-        ff_limit_exp <= ff_limit_ref;
-      end else begin
-        ff_room_exp  <= ff_room_now;
-        ff_limit_exp <= ff_limit_now;
-      end
+      ff_room_exp  <= ff_room_ref;
+      ff_limit_exp <= ff_limit_ref;
 
       if (xs_load && !preload.valid) begin
         frame_mark_exp <= x0_load_ref;

@@ -275,8 +275,9 @@ module tk_vloop_comp
   acc_t  x0_commit;
   logic  ff_restart;
 
-  // Room to the clamp's duty, taken in cycle 9 so that no compare against the
-  // bound follows the fold adder at the commit
+  // Room to the clamp's duty, registered on every clock so that no compare
+  // against the bound follows the fold adder at the commit. At the commit it
+  // holds the values of cycle 9.
   acc_t  ff_room_q;
   acc_t  ff_limit_q;
   wide_t ff_hi_room;
@@ -307,7 +308,7 @@ module tk_vloop_comp
     if (!rst_n) begin
       ff_room_q  <= '0;
       ff_limit_q <= '0;
-    end else if (at_step9) begin
+    end else begin
       ff_room_q  <= ff_room;
       ff_limit_q <= ff_limit;
     end
