@@ -59,8 +59,8 @@ timing in between.
    * - ``compensate()``
      - One sample through the parallel form. States move only on a commit.
        The caller passes the feed-forward's integrator hold of the sample's
-       cycle 6 and the pending sum F of its commit cycle, which the commit
-       folds into x0.
+       cycle 6, the pending sum F of its commit cycle, which the commit
+       folds into x0, and the current limit L of cycle 6.
    * - ``preload()``
      - x0 = duty * 2^10, x1 = x2 = 0, and the clamped duty update
    * - ``ff_edge()``
@@ -69,6 +69,11 @@ timing in between.
        It returns F as it was before the edge and moves the hold timer.
    * - ``ff_holding()``
      - Whether the hold timer is not 0 in the current cycle
+   * - ``limit_edge()``
+     - One clock edge of the current limit's cut masks, from the period
+       tick, ``bal_vloop_oc_fast`` and the ACTIVE channels of that cycle
+   * - ``current_limited()``
+     - L in the current cycle
 
 Every arithmetic step uses the specification's ``rnd``, ``satN`` and
 ``add`` on 64-bit integers, so nothing in the model can wrap. A saturation
@@ -542,6 +547,14 @@ the scoreboard above in every cycle and fails on any difference.
    * - ``comp_early_sample``
      - A sample 8 cycles after one that was not admitted (hold in its cycle
        1), and 8 cycles after one dropped by a hold in its cycle 4
+   * - ``comp_current_limit``
+     - 300 samples of +10 with every ACTIVE channel cut once a period, then
+       with one ACTIVE channel never cut, with only a channel that is not
+       ACTIVE cut, and with every ACTIVE channel cut and -10. From sample
+       100 to 299 the duty must not move in the first case and must move by
+       at least 60 LSB in the others. Then 4,000 samples with random cuts,
+       ACTIVE masks and periods of 96 or 192 cycles, in which at least 100
+       positive and 100 negative errors must meet the limit
 
 .. list-table:: Results (``make test``)
    :header-rows: 1

@@ -65,6 +65,13 @@ Ports
    * - ``dpwm_all_period_tick``
      - in
      - One-cycle pulse at every master period start
+   * - ``bal_vloop_oc_fast``
+     - in
+     - ``bal_dpwm_oc_fast`` of every channel, ``MAX_CH`` wide, 0 at and
+       above ``NUM_CH``
+   * - ``pm_vloop_active``
+     - in
+     - High for every channel whose role is ACTIVE, ``MAX_CH`` wide
    * - ``xs_all_ctrl``
      - in
      - Uses ``standby``, ``adopt``, ``peer_frame`` and ``set_start`` (see
@@ -326,7 +333,7 @@ the bit-exact computation is:
    duty    = clamp_hi ? duty_max : clamp_lo ? duty_min : r
 
    inc     = sat24(rnd(KI * e, s_ki))                     cycle 6
-   x0'     = M > 0 or (clamp_hi and inc > 0) or (clamp_lo and inc < 0) ? x0 : add(x0, inc)
+   x0'     = M > 0 or ((clamp_hi or L) and inc > 0) or (clamp_lo and inc < 0) ? x0 : add(x0, inc)
 
    op1     = sat18(rnd(x1, 6))
    op2     = sat18(rnd(x2, 6))
@@ -340,7 +347,33 @@ of the sample feed its own integrator update. That is the anti-windup rule
 (conditional integration): while the output sits on a clamp, the integrator
 never moves further into it, and it is free to move back out at once.
 
-M is the hold timer of Reference feed-forward as it is in cycle 6. The
+The current limit is a saturation of the loop's actuator as well. When the
+DPWM cuts the pulses of every ACTIVE channel at ``oc_phase_limit``, a higher
+duty word adds no current, and an integrator that kept rising would release
+its surplus as an overshoot once the cut ends (for example when a spare takes
+its share after a phase failure). L is therefore the flag that holds positive
+increments while the output is current-limited. The loop keeps two cut masks,
+C for the current master period and C' for the previous one (both 0 after
+reset). At the end of every cycle:
+
+* without a ``dpwm_all_period_tick``, C = C | oc, where oc is
+  ``bal_vloop_oc_fast`` in that cycle,
+* with a tick, C' = C | oc and then C = oc,
+* L = 1 when at least one bit of ``pm_vloop_active`` is set in that cycle and
+  every ACTIVE channel has its bit set in the new C | C', else L = 0.
+
+A cut blocks a channel's pulses for the rest of its own period, so L covers
+every channel whose current was at the limit at least once since the
+previous tick. A channel that is not ACTIVE does not count, and one ACTIVE
+channel that was never cut keeps L low, because that channel still answers a
+higher duty. Negative increments are never held by L. The three registers are
+voted. As an example, in the small build with one phase lost at 24 A the two
+remaining ACTIVE phases carry 12 A each and peak near 16 A, above the reset
+``oc_phase_limit`` of 14 A. Both are cut in every period, so x0 holds until
+the spare joins and the cuts end.
+
+M is the hold timer of Reference feed-forward as it is in cycle 6, and L is
+taken in cycle 6 as well. The
 states x0', x1', x2' are written together at the end of cycle 10 (the
 commit), and x0 then also takes the pending feed-forward (see below). The state sum xs is a register that is recomputed from the states
 in every cycle in which the compensator clock runs, so after a commit or a

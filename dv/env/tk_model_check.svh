@@ -71,6 +71,8 @@ class tk_model_check #(
     ref_ff_t seq_ff;
     logic ff_hold;
     longint ff_pending;
+    logic limited;
+    logic [MAX_CH-1:0] oc_fast;
     itot_t itotal;
     logic period_tick;
     duty_preload_t duty_s6;
@@ -207,6 +209,8 @@ class tk_model_check #(
     o.seq_ff = oif.seq_ff;
     o.ff_hold = 1'b0;
     o.ff_pending = 0;
+    o.limited = 1'b0;
+    o.oc_fast = oif.oc_fast;
     o.itotal = oif.itotal;
     o.period_tick = oif.period_tick;
     o.duty_s6 = oif.duty_s6;
@@ -323,6 +327,21 @@ class tk_model_check #(
     if (samples.exists(c - 10) && admitted(samples[c-10]) && !blocked_range(c - 9, c)) restart = 1'b1;
     history[c].ff_hold = comp.ff_holding();
     history[c].ff_pending = comp.ff_edge(apply, step, restart);
+    track_current_limit(c);
+  endfunction
+
+  // Current limit of the integrator: the flag in cycle c, then the edge that closes it
+  function void track_current_limit(longint c);
+    logic [tk_ref_comp::MAX_CHANNELS-1:0] active;
+    logic [tk_ref_comp::MAX_CHANNELS-1:0] cut;
+    active = '0;
+    cut = '0;
+    for (int k = 0; k < NUM_CH; k++) begin
+      active[k] = history[c].role[k] == ROLE_ACTIVE;
+      cut[k] = history[c].oc_fast[k];
+    end
+    history[c].limited = comp.current_limited();
+    comp.limit_edge(history[c].period_tick, cut, active);
   endfunction
 
   function void process_pending(longint c);
@@ -360,7 +379,8 @@ class tk_model_check #(
     for (int b = 0; b < COEF_BANKS; b++)
     for (int w = 0; w < COEF_WORDS; w++) comp.coef[b][w] = int'(coef_t'(regs.coef[b][w]));
     result = comp.compensate(s.error, int'(history[c0+2].cfg.bank_sel), history[c0+5].cfg, emit,
-                             commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
+                             commit, history[c0+6].ff_hold, history[c0+10].ff_pending,
+                             history[c0+6].limited);
     if (emit) begin
       emission_t e;
       e.duty = result.duty;

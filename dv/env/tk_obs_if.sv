@@ -39,5 +39,6 @@ interface tk_obs_if (
 
   // DPWM cut causes other than a closed drive gate
   logic [MAX_CH-1:0] neg_limit;
+  logic [MAX_CH-1:0] oc_fast;
   logic shutdown;
 endinterface

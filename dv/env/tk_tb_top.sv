@@ -97,6 +97,7 @@ module tk_tb_top;
       assign obs_if.prot_fault[ch] = dut.prot_pm_phase_fault[ch];
       assign obs_if.bias[ch] = dut.pm_all_bias_en[ch];
       assign obs_if.neg_limit[ch] = dut.bal_dpwm_neg_limit[ch];
+      assign obs_if.oc_fast[ch] = dut.bal_dpwm_oc_fast[ch];
 `else
       assign rail_if.chan_duty[ch] = '0;
       assign rail_if.chan_trim[ch] = '0;
@@ -119,6 +120,7 @@ module tk_tb_top;
       assign obs_if.prot_fault[ch] = 1'b0;
       assign obs_if.bias[ch] = 1'b0;
       assign obs_if.neg_limit[ch] = 1'b0;
+      assign obs_if.oc_fast[ch] = 1'b0;
     end
   end
 

@@ -19,6 +19,7 @@ module tk_vloop_comp_formal
     input duty_preload_t preload,
     input ref_ff_t ff,
     input logic moving,
+    input logic limited,
     input logic xs_load,
     input logic xs_track,
     input xs_mark_t mark,
@@ -98,6 +99,7 @@ module tk_vloop_comp_formal
       .sched_comp_preload_q(preload),
       .sched_comp_ff_q(ff),
       .sched_comp_moving(moving),
+      .sched_comp_limited(limited),
       .sched_comp_xs_load_q(xs_load),
       .sched_comp_xs_track_q(xs_track),
       .sched_comp_mark_q(mark),
@@ -222,7 +224,7 @@ module tk_vloop_comp_formal
     // Integrator
     increment_ref = acc_sat(wide_round(product_a, shift.ki));
     integ_exact = x0_now + increment_ref;
-    integ_blocked_ref = moving || (clamp_hi && increment_ref > 0) ||
+    integ_blocked_ref = moving || ((clamp_hi || limited) && increment_ref > 0) ||
         (clamp_lo && increment_ref < 0);
     x0_next_ref = integ_blocked_ref ? x0_now : acc_sat(integ_exact);
 
@@ -424,6 +426,12 @@ module tk_vloop_comp_formal
     c_x0_low : cover (x0 == ACC_MIN);
     c_sum_high : cover (sum_s5 == ACC_MAX && u_comp.saturated_q);
     c_x2_low : cover (x2 == ACC_MIN);
+  end
+
+  // An increment held by the current limit alone
+  always_comb begin
+    c_limit_hold : cover (step == 4'd6 && limited && !moving && !clamp_hi &&
+        u_comp.integ_increment > 0);
   end
 
 endmodule

@@ -5,6 +5,7 @@ bind tk_vloop_comp tk_vloop_comp_checker u_comp_checker (
     .step(sched_comp_step),
     .commit(sched_comp_commit),
     .moving(sched_comp_moving),
+    .limited(sched_comp_limited),
     .preload_valid(sched_comp_preload_q.valid),
     .xs_load(sched_comp_xs_load_q),
     .clamp_hi(clamp_comp_hi_q),

@@ -9,6 +9,7 @@ module tk_vloop_comp_checker
     input logic [3:0] step,
     input logic commit,
     input logic moving,
+    input logic limited,
     input logic preload_valid,
     input logic xs_load,
     input logic clamp_hi,
@@ -62,7 +63,8 @@ module tk_vloop_comp_checker
     path_ref = acc_sat(acc_sat(wide_round(big_t'(product_a), shift.d)) + big_t'(state_sum));
 
     increment_ref = acc_sat(wide_round(big_t'(product_a), shift.ki));
-    if (moving || (clamp_hi && increment_ref > 0) || (clamp_lo && increment_ref < 0)) begin
+    if (moving || ((clamp_hi || limited) && increment_ref > 0) ||
+        (clamp_lo && increment_ref < 0)) begin
       x0_next_ref = big_t'(x0);
     end else begin
       x0_next_ref = acc_sat(big_t'(x0) + increment_ref);

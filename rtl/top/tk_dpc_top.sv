@@ -277,7 +277,20 @@ module tk_dpc_top
     .cfg_scrub_tmr_err(all_scrub_tmr_err[TMR_CFG])
   );
 
-  // Voltage loop
+  // Voltage loop, which also sees the pulse-by-pulse cuts of ACTIVE channels
+  logic [MAX_CH-1:0] bal_vloop_oc_fast;
+  logic [MAX_CH-1:0] pm_vloop_active;
+
+  for (genvar ch = 0; ch < MAX_CH; ch++) begin : g_vloop_cut
+    if (ch < NUM_CH) begin : g_used
+      assign bal_vloop_oc_fast[ch] = bal_dpwm_oc_fast[ch];
+      assign pm_vloop_active[ch] = pm_all_role[ch] == ROLE_ACTIVE;
+    end else begin : g_unused
+      assign bal_vloop_oc_fast[ch] = 1'b0;
+      assign pm_vloop_active[ch] = 1'b0;
+    end
+  end
+
   tk_vloop u_vloop (
     .clk(clk),
     .rst_n(rst_sync_n),
@@ -297,6 +310,8 @@ module tk_dpc_top
     .pm_vloop_preload(pm_vloop_preload),
     .bal_all_itotal(bal_all_itotal),
     .dpwm_all_period_tick(dpwm_all_period_tick),
+    .bal_vloop_oc_fast(bal_vloop_oc_fast),
+    .pm_vloop_active(pm_vloop_active),
     .xs_all_ctrl(xs_all_ctrl),
     .xs_all_mirror(xs_all_mirror),
     .vloop_xs_state(vloop_xs_state),

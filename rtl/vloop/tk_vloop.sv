@@ -29,6 +29,8 @@ module tk_vloop
     input ref_ff_t seq_vloop_ff,
     input itot_t bal_all_itotal,
     input logic dpwm_all_period_tick,
+    input logic [MAX_CH-1:0] bal_vloop_oc_fast,
+    input logic [MAX_CH-1:0] pm_vloop_active,
     /* verilator lint_off UNUSEDSIGNAL */  // the loop uses standby, adopt and the frame marks
     input xs_ctrl_t xs_all_ctrl,
     input xs_mirror_t xs_all_mirror,
@@ -68,6 +70,7 @@ module tk_vloop
   duty_preload_t sched_comp_preload_q;
   ref_ff_t sched_comp_ff_q;
   logic sched_comp_moving;
+  logic sched_comp_limited;
   logic sched_comp_xs_load_q;
   logic sched_comp_xs_track_q;
   xs_mark_t sched_comp_mark_q;
@@ -103,6 +106,8 @@ module tk_vloop
       .pm_vloop_preload(pm_vloop_preload),
       .seq_vloop_ff(seq_vloop_ff),
       .dpwm_all_period_tick(dpwm_all_period_tick),
+      .bal_vloop_oc_fast(bal_vloop_oc_fast),
+      .pm_vloop_active(pm_vloop_active),
       .vloop_cfg_coef_rd(vloop_cfg_coef_rd),
       .vloop_cfg_coef_addr(vloop_cfg_coef_addr),
       .sched_comp_step(sched_comp_step),
@@ -115,6 +120,7 @@ module tk_vloop
       .sched_comp_preload_q(sched_comp_preload_q),
       .sched_comp_ff_q(sched_comp_ff_q),
       .sched_comp_moving(sched_comp_moving),
+      .sched_comp_limited(sched_comp_limited),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
       .sched_comp_xs_track_q(sched_comp_xs_track_q),
       .sched_comp_mark_q(sched_comp_mark_q),
@@ -168,6 +174,7 @@ module tk_vloop
       .sched_comp_preload_q(sched_comp_preload_q),
       .sched_comp_ff_q(sched_comp_ff_q),
       .sched_comp_moving(sched_comp_moving),
+      .sched_comp_limited(sched_comp_limited),
       .sched_comp_xs_load_q(sched_comp_xs_load_q),
       .sched_comp_xs_track_q(sched_comp_xs_track_q),
       .sched_comp_mark_q(sched_comp_mark_q),

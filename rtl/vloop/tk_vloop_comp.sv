@@ -20,6 +20,7 @@ module tk_vloop_comp
     input duty_preload_t sched_comp_preload_q,
     input ref_ff_t sched_comp_ff_q,
     input logic sched_comp_moving,
+    input logic sched_comp_limited,
     input logic sched_comp_xs_load_q,
     input logic sched_comp_xs_track_q,
     input xs_mark_t sched_comp_mark_q,
@@ -132,7 +133,7 @@ module tk_vloop_comp
   assign path_term = rounded_value(path_round.base, path_round.round);
   assign path_sum = widen_term(path_round.base) + widen(state_sum_q) + widen_bit(path_round.round);
 
-  // Integrator with conditional integration
+  // Integrator with conditional integration, also against the current limit
   rounded_t integ_round;
   acc_t     integ_increment;
   wide_t    integ_sum;
@@ -142,7 +143,8 @@ module tk_vloop_comp
   assign integ_round = round_sat(wide_t'(product_a_q), shift_q.ki);
   assign integ_increment = rounded_value(integ_round.base, integ_round.round);
   assign integ_sum = widen(x0_q) + widen_term(integ_round.base) + widen_bit(integ_round.round);
-  assign integ_blocked = sched_comp_moving || (clamp_comp_hi_q && (integ_increment > 0))
+  assign integ_blocked = sched_comp_moving
+      || ((clamp_comp_hi_q || sched_comp_limited) && (integ_increment > 0))
       || (clamp_comp_lo_q && (integ_increment < 0));
   assign x0_next = integ_blocked ? x0_q : sat_acc(integ_sum);
 

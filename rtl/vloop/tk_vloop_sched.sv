@@ -26,6 +26,8 @@ module tk_vloop_sched
     input duty_preload_t pm_vloop_preload,
     input ref_ff_t seq_vloop_ff,
     input logic dpwm_all_period_tick,
+    input logic [MAX_CH-1:0] bal_vloop_oc_fast,
+    input logic [MAX_CH-1:0] pm_vloop_active,
     output logic vloop_cfg_coef_rd,
     output coef_addr_t vloop_cfg_coef_addr,
     output logic [3:0] sched_comp_step,
@@ -38,6 +40,7 @@ module tk_vloop_sched
     output duty_preload_t sched_comp_preload_q,
     output ref_ff_t sched_comp_ff_q,
     output logic sched_comp_moving,
+    output logic sched_comp_limited,
     output logic sched_comp_xs_load_q,
     output logic sched_comp_xs_track_q,
     output xs_mark_t sched_comp_mark_q,
@@ -86,7 +89,7 @@ module tk_vloop_sched
   logic [STEP_W-1:0] step;
   logic [STEP_W-1:0] step_next;
   logic step_ready;
-  logic [3:0] vote_err;
+  logic [4:0] vote_err;
 
   assign step_ready = (step == STEP_IDLE) || (step == STEP_LAST);
 
@@ -237,6 +240,48 @@ module tk_vloop_sched
   );
 
   assign sched_comp_moving = moving_timer != '0;
+
+  // Pulse-by-pulse cuts of this and the previous master period
+  typedef struct packed {
+    logic [MAX_CH-1:0] now;
+    logic [MAX_CH-1:0] last;
+    logic limited;
+  } cut_window_t;
+
+  cut_window_t cut_window;
+  cut_window_t cut_window_next;
+  logic [MAX_CH-1:0] cut_seen;
+
+  // A cut blocks a pulse for the rest of the channel's period, so a channel
+  // that was cut in either period has had its current limited since the
+  // previous tick. The loop counts as limited only when every ACTIVE channel
+  // was, because the others still answer a higher duty.
+  assign cut_seen = cut_window_next.now | cut_window_next.last;
+
+  always_comb begin
+    cut_window_next = cut_window;
+    if (dpwm_all_period_tick) begin
+      cut_window_next.now = bal_vloop_oc_fast;
+      cut_window_next.last = cut_window.now | bal_vloop_oc_fast;
+    end else begin
+      cut_window_next.now = cut_window.now | bal_vloop_oc_fast;
+    end
+    cut_window_next.limited = (pm_vloop_active != '0) && ((pm_vloop_active & ~cut_seen) == '0);
+  end
+
+  tk_tmr_reg #(
+      .W($bits(cut_window_t)),
+      .RESET('0)
+  ) u_cut_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(cut_window_next),
+      .q(cut_window),
+      .err(vote_err[4])
+  );
+
+  assign sched_comp_limited = cut_window.limited;
 
   // Mirror load and x0 marks a cycle after the request
   xs_mark_t standby_mark;

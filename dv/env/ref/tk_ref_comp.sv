@@ -9,6 +9,7 @@ class tk_ref_comp;
   localparam int ERROR_W = 10;
   localparam int AVP_SHIFT = 15;
   localparam int FF_HOLD = 256;
+  localparam int MAX_CHANNELS = 8;
 
   typedef struct {
     logic ref_step;
@@ -51,6 +52,12 @@ class tk_ref_comp;
   longint ff_sum;
   int ff_timer;
 
+  // Current limit: channels cut since the last period tick, channels cut in
+  // the period before it, and the flag that holds positive increments
+  bit cut_this_period[MAX_CHANNELS];
+  bit cut_last_period[MAX_CHANNELS];
+  bit limited;
+
   // Status
   tk_pkg::duty_t status_duty;
   logic status_clamp_hi;
@@ -76,6 +83,9 @@ class tk_ref_comp;
     x2 = 0;
     ff_sum = 0;
     ff_timer = 0;
+    foreach (cut_this_period[k]) cut_this_period[k] = 0;
+    foreach (cut_last_period[k]) cut_last_period[k] = 0;
+    limited = 0;
     status_duty = '0;
     status_clamp_hi = 1'b0;
     status_clamp_lo = 1'b0;
@@ -195,6 +205,32 @@ class tk_ref_comp;
     return ff_timer != 0;
   endfunction
 
+  // One clock edge of the current-limit window, from the period tick, the
+  // channels' oc_fast flags and their ACTIVE roles in the cycle before it
+  function void limit_edge(logic tick, logic [MAX_CHANNELS-1:0] cut,
+                           logic [MAX_CHANNELS-1:0] active);
+    int active_count = 0;
+    int uncut_count = 0;
+    for (int k = 0; k < MAX_CHANNELS; k++) begin
+      if (tick) begin
+        cut_last_period[k] = cut_this_period[k] || cut[k];
+        cut_this_period[k] = cut[k];
+      end else begin
+        cut_this_period[k] = cut_this_period[k] || cut[k];
+      end
+      if (active[k]) begin
+        active_count++;
+        if (!cut_this_period[k] && !cut_last_period[k]) uncut_count++;
+      end
+    end
+    limited = active_count > 0 && uncut_count == 0;
+  endfunction
+
+  // Current limit in the cycle before the next edge
+  function logic current_limited();
+    return limited;
+  endfunction
+
   static function longint saturate(longint value, int width);
     longint top = (longint'(1) <<< (width - 1)) - 1;
     longint bottom = -(longint'(1) <<< (width - 1));
@@ -205,9 +241,10 @@ class tk_ref_comp;
 
   // One compensator step on e; states move only when commit is set. hold is
   // the feed-forward's integrator hold in cycle 6, ff the pending sum at the
-  // commit.
+  // commit and cut the current limit in cycle 6.
   function sample_result_t compensate(int e, int bank, tk_pkg::cfg_vloop_t cfg, logic emit,
-                                      logic commit, logic hold = 1'b0, longint ff = 0);
+                                      logic commit, logic hold = 1'b0, longint ff = 0,
+                                      logic cut = 1'b0);
     sample_result_t result;
     longint kd = coef[bank][tk_pkg::COEF_KD];
     longint ki = coef[bank][tk_pkg::COEF_KI];
@@ -240,7 +277,7 @@ class tk_ref_comp;
 
     // Branch updates
     inc = sat(rnd(ki * e, shift_ki), tk_pkg::ACC_W);
-    if (hold || (result.clamp_hi && inc > 0) || (result.clamp_lo && inc < 0)) x0_next = x0;
+    if (hold || ((result.clamp_hi || cut) && inc > 0) || (result.clamp_lo && inc < 0)) x0_next = x0;
     else x0_next = add(x0, inc);
 
     op1 = sat(rnd(x1, OPERAND_SHIFT), OPERAND_W);

@@ -46,6 +46,8 @@ module tb_comp;
   ref_ff_t seq_vloop_ff;
   itot_t bal_all_itotal;
   logic dpwm_all_period_tick;
+  logic [MAX_CH-1:0] bal_vloop_oc_fast;
+  logic [MAX_CH-1:0] pm_vloop_active;
   err_sample_t vloop_all_err_s2;
   duty_preload_t vloop_dpwm_duty_s6;
   vloop_status_t vloop_cfg_status;
@@ -71,6 +73,8 @@ module tb_comp;
       .seq_vloop_ff(seq_vloop_ff),
       .bal_all_itotal(bal_all_itotal),
       .dpwm_all_period_tick(dpwm_all_period_tick),
+      .bal_vloop_oc_fast(bal_vloop_oc_fast),
+      .pm_vloop_active(pm_vloop_active),
       .xs_all_ctrl('0),
       .xs_all_mirror('0),
       .vloop_xs_state(),
@@ -127,6 +131,8 @@ module tb_comp;
     o.seq_ff = seq_vloop_ff;
     o.itotal = bal_all_itotal;
     o.period_tick = dpwm_all_period_tick;
+    o.oc_fast = bal_vloop_oc_fast;
+    o.active = pm_vloop_active;
     o.coef_rd = vloop_cfg_coef_rd;
     o.coef_addr = vloop_cfg_coef_addr;
     o.idle = vloop_cfg_idle;
@@ -159,6 +165,9 @@ module tb_comp;
   // Scheduled stimulus, applied at the falling edge of its cycle
   action_t actions[longint][$];
   logic [2:0] hold_level;
+  logic [MAX_CH-1:0] cut_mask;
+  logic cut_random;
+  logic [MAX_CH-1:0] active_level;
   int unsigned tick_period;
   longint next_slot;
 
@@ -177,6 +186,20 @@ module tb_comp;
       for (int k = 0; k < actions[cycle].size(); k++) apply(actions[cycle][k]);
       actions.delete(cycle);
     end
+    // Channel k of cut_mask is cut in the k-th 16 cycles of every period, as a
+    // current sample above the limit holds oc_fast until the next one. The
+    // random mode draws every channel anew every 16 cycles.
+    if ((cycle % 16) == 0) begin
+      bal_vloop_oc_fast = '0;
+      for (int k = 0; k < MAX_CH; k++) begin
+        if (cut_random) begin
+          bal_vloop_oc_fast[k] = $urandom_range(0, 3) == 0;
+        end else if (tick_period != 0) begin
+          bal_vloop_oc_fast[k] = cut_mask[k] && ((cycle % tick_period) / 16 == k);
+        end
+      end
+    end
+    pm_vloop_active = active_level;
     seq_all_ctrl.hold = hold_level[0];
     trans_all_ctrl.hold = hold_level[1];
     pm_vloop_hold = hold_level[2];
@@ -348,6 +371,10 @@ module tb_comp;
     next_slot = 0;
     tick_period = 0;
     hold_level = '0;
+    cut_mask = '0;
+    cut_random = 1'b0;
+    active_level = '0;
+    bal_vloop_oc_fast = '0;
     cfg_pending = 1'b0;
     commit_count = 0;
     bank_switches = 0;
@@ -372,6 +399,7 @@ module tb_comp;
       "gating": test_gating();
       "avp": test_avp();
       "early_sample": test_early_sample();
+      "current_limit": test_current_limit();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test);

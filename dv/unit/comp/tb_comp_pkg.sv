@@ -20,6 +20,9 @@ package tb_comp_pkg;
     ref_ff_t seq_ff;
     logic ff_hold;
     longint ff_pending;
+    logic [MAX_CH-1:0] oc_fast;
+    logic [MAX_CH-1:0] active;
+    logic limited;
     itot_t itotal;
     logic period_tick;
     logic coef_rd;
@@ -97,6 +100,8 @@ package tb_comp_pkg;
     int unsigned ff_folded;
     int unsigned ff_blocked_seen;
     int unsigned integrator_holds;
+    int unsigned limit_holds;
+    int unsigned limit_passes;
 
     // DUT duty of each sample, for the lfilter comparison
     duty_t sample_duty[longint];
@@ -124,6 +129,8 @@ package tb_comp_pkg;
       ff_folded = 0;
       ff_blocked_seen = 0;
       integrator_holds = 0;
+      limit_holds = 0;
+      limit_passes = 0;
     endfunction
 
     function void clear();
@@ -347,6 +354,8 @@ package tb_comp_pkg;
         restart = 1'b1;
       history[c].ff_hold = model.ff_holding();
       history[c].ff_pending = model.ff_edge(apply, step, restart);
+      history[c].limited = model.current_limited();
+      model.limit_edge(history[c].period_tick, history[c].oc_fast, history[c].active);
       if (apply) begin
         ff_applied++;
         if (history[c].gate_en !== 1'b1)
@@ -397,8 +406,13 @@ package tb_comp_pkg;
       emit = !blocked_range(c0 + 1, c0 + 5);
       commit = !blocked_range(c0 + 1, c0 + 10);
       result = model.compensate(s.error, int'(history[c0+1].cfg.bank_sel), history[c0+5].cfg, emit,
-                                commit, history[c0+6].ff_hold, history[c0+10].ff_pending);
+                                commit, history[c0+6].ff_hold, history[c0+10].ff_pending,
+                                history[c0+6].limited);
       if (commit && history[c0+6].ff_hold) integrator_holds++;
+      if (commit && history[c0+6].limited && !history[c0+6].ff_hold) begin
+        if (s.error > 0) limit_holds++;
+        else if (s.error < 0) limit_passes++;
+      end
       if (commit && history[c0+10].ff_pending != 0) begin
         if ((result.clamp_hi && history[c0+10].ff_pending > 0)
             || (result.clamp_lo && history[c0+10].ff_pending < 0))
@@ -524,6 +538,9 @@ package tb_comp_pkg;
       $display(
           "comp scoreboard: %0d feed-forward steps applied, %0d sums folded, %0d dropped at a clamp, %0d integrator holds",
           ff_applied, ff_folded, ff_blocked_seen, integrator_holds);
+      $display(
+          "comp scoreboard: current limit held %0d positive errors and passed %0d negative ones",
+          limit_holds, limit_passes);
       $display(
           "comp scoreboard: %0d preloads, %0d AVP updates, %0d seeds, %0d replaced, %0d discarded, clamp hi %0d lo %0d, %0d saturated samples, %0d errors",
           preloads_applied, avp_updates, seeds_seen, replaced_seen, discarded_seen, clamp_hi_seen,

@@ -688,3 +688,64 @@ task automatic test_early_sample();
   idle_cycles(40);
   void'(finish("comp_early_sample"));
 endtask
+
+// Integrator against the current limit: held for a positive error while every
+// ACTIVE channel was cut in the last two periods, free otherwise
+task automatic test_current_limit();
+  cfg_vloop_t value = default_cfg();
+  duty_t first;
+  duty_t last;
+  int rise[4];
+  string label[4] = '{"every ACTIVE channel cut", "one ACTIVE channel never cut",
+                      "only a channel that is not ACTIVE cut", "every ACTIVE channel cut, error -10"};
+
+  value.spike_max = 4'd0;
+  commit(value);
+  tick_period = 192;
+
+  // Four cases on a constant error, 300 samples each from the same preload
+  for (int pass = 0; pass < 4; pass++) begin
+    active_level = 8'b0000_0111;
+    case (pass)
+      0: cut_mask = 8'b0000_0111;
+      1: cut_mask = 8'b0000_0011;
+      2: cut_mask = 8'b0000_1000;
+      default: cut_mask = 8'b0000_0111;
+    endcase
+    preload_now(ACT_PRELOAD_SEQ, 768);
+    for (int n = 0; n < 300; n++) begin
+      longint start;
+      send(pass == 3 ? -10 : 10, start);
+      wait_until(start + 6);
+      #1;
+      if (n == 100) first = vloop_dpwm_duty_s6.duty;
+      if (n == 299) last = vloop_dpwm_duty_s6.duty;
+    end
+    rise[pass] = int'(last) - int'(first);
+    $display("current_limit: %s, duty %0d after 100 samples, %0d after 300", label[pass], first,
+             last);
+  end
+
+  // With the branches settled, only x0 moves the duty: 200 samples of +10 at
+  // bank 0's ki (0.0424) add about 85 duty LSB when free
+  if (rise[0] != 0) sb.fail("integrator moved on a positive error while every ACTIVE channel was cut");
+  if (rise[1] < 60) sb.fail("integrator held although an ACTIVE channel was never cut");
+  if (rise[2] < 60) sb.fail("integrator held by the cut of a channel that is not ACTIVE");
+  if (rise[3] > -60) sb.fail("integrator held on a negative error under the current limit");
+
+  // Random cuts, roles and errors against the model, window edges included
+  cut_mask = '0;
+  cut_random = 1'b1;
+  preload_now(ACT_PRELOAD_SEQ, 768);
+  for (int n = 0; n < 4000; n++) begin
+    if (n % 8 == 0) active_level = MAX_CH'($urandom_range(0, 15));
+    tick_period = 96 + $urandom_range(0, 1) * 96;
+    send_plain(noise(0, 12));
+  end
+  cut_random = 1'b0;
+  idle_cycles(40);
+  if (sb.limit_holds < 100 || sb.limit_passes < 100)
+    sb.fail($sformatf("current limit seen on too few samples (%0d held, %0d passed)",
+                      sb.limit_holds, sb.limit_passes));
+  void'(finish("comp_current_limit"));
+endtask

@@ -66,6 +66,8 @@ module tk_vloop_tb;
       .seq_vloop_ff(feed_forward),
       .bal_all_itotal(itotal),
       .dpwm_all_period_tick(period_tick),
+      .bal_vloop_oc_fast('0),
+      .pm_vloop_active('0),
       .xs_all_ctrl(xs_ctrl),
       .xs_all_mirror(xs_mirror),
       .vloop_xs_state(xs_state),
