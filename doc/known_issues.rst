@@ -72,57 +72,62 @@ Small-build cases moved by the start-up timing
   miss at one and two of five fault points in a probe).
 
 Phase failures in the small build
-  Of the 62 small-build fault tests, 13 miss their limits on the reset bank
-  1: the rail reaches 824.46 to 829.68 mV in seven and 773.23 to 775.90 mV
-  in five, and ``top_fault_open_24a_r13_small`` leaves the shares 10.13 %
-  apart, because the trim of its spare (the lowest resistance of the draw)
-  is still moving from +2 to -2 duty LSB when the window is taken. The
-  faults are an open phase, a shorted low or high side and a frozen or
-  pinned sensor at 24 A or in the 6 A to 18 A step, with 2 to 4 mOhm per
-  phase drawn per channel. We traced two mechanisms with a probe of the
-  loop's words.
+  Of the 162 small-build fault, detector, swap, spare, step, transient and
+  handover tests, 13 miss a limit on the reset bank 1. The rail reaches
+  824.11 and 824.57 mV in two of them and falls to 773.23 to 775.90 mV in
+  eight, and three miss a share or retirement bound (the last paragraph, and
+  ``top_detect_stuck_6a_small`` with the trims). The faults
+  are an open phase, a shorted low or high side and a frozen or pinned
+  sensor at 24 A or in the 6 A to 18 A step, with 2 to 4 mOhm per phase
+  drawn per channel.
 
-  The overshoot comes after the spare joins. In
-  ``top_fault_open_24a_r3_small`` the open phase's own dip starts an all-on
-  about 2 us after the fault, long before the retirement, and the handback
-  loads the integrator with 568 where it held 515 and the two remaining
-  phases need about 525. Those two phases then carry 12 A each, so their
-  ripple peaks pass ``oc_phase_limit`` (14 A) and the DPWM cuts their
-  pulses. The loop cannot raise the output, the error stays at 7 to 9 LSB
-  and the integrator keeps rising to 600, because conditional integration
-  acts only on the duty clamps. Once the spare carries its share the cuts
-  end and the surplus drives the output to 829.68 mV, and bank 1's
-  integrator needs about 40 us to remove it. With the integrator held
-  while a pulse is cut (a probe on a copy of the loop, not the design), six
-  of the seven overshoots stay inside the band, ``top_detect_open_24a_small_ch0``
-  at 817.6 mV, and ``top_fault_short_low_24a_r2_small`` still reaches
-  824.13 mV.
+  The two overshoots come from an all-on that the failing phase's own dip
+  starts before the retirement. In ``top_detect_open_24a_small_ch0`` the
+  handback loads x0 with 569 where it held 512, because the transient path
+  cannot tell the dip from a load step. The open phase stays ACTIVE for
+  1,944 cycles until it is retired, and since it is never cut, the
+  integrator's current-limit hold (voltage loop part, Compensator) does not
+  apply and x0 rises to 582. It holds there while the two remaining phases
+  are cut, and once the spare takes its share bank 1 removes the surplus
+  at about 0.25 duty LSB per sample, so the output peaks at 824.57 mV.
+  ``top_detect_short_low_24a_small`` peaks at 824.11 mV the same way. The
+  hold took both down from 828.95 and 828.34 mV and brought seven more
+  cases inside the band (from up to 829.68 mV), but no rule of the
+  handback can see a phase that is lost after it.
 
   The dips come before the spare's first pulse. After a shorted high side
   (``top_fault_short_lead25_small``, ``_lead26_small``) or a shorted low
   side (``top_fault_short_low_24a_r11_small``, ``_r78_small``,
-  ``top_fault_short_low_step_r13_small``) is retired within 39 to 82
+  ``top_fault_short_low_step_r13_small``) is retired within 38 to 82
   cycles, the rail runs on two phases for the 13 us that the spare's stage
-  needs to become ready, and it falls until the spare switches. A shorted
-  high side first drives the duty down to 360 to 440 against its own
-  current, and the loop then answers the missing phase with its
-  non-integrating gain of about 5.5 duty LSB per ADC code. With the cuts
-  forced off in a probe ``top_fault_short_lead25_small`` stays at 777.3 mV.
-  With the integrator held during cuts the shorted low sides stay inside
-  (780.0 to 785.6 mV), but the two shorted high sides still dip to 774.7
-  and 775.1 mV, so their dip is left by the pulse-by-pulse limit at 12 A
-  per phase and by the spare's wake time rather than by the wind-up.
+  needs to become ready. A shorted high side first drives the duty down to
+  about 350 against its own current, and the loop then answers the missing
+  phase with its non-integrating gain of about 5.5 duty LSB per ADC code
+  while bank 1's integrator adds about 0.25 duty LSB per sample. In a probe
+  of ``top_fault_short_lead25_small`` the two remaining phases were cut at
+  ``oc_phase_limit`` in only a few of the dip's periods, and every dip has
+  the same minimum with and without the hold, so the dip is the loop's
+  slow answer and the spare's wake time, not the current limit. The spare
+  cannot switch earlier, because spares are unbiased until the retirement
+  and the stage is ready 10 us after bias. The port sweeps
+  ``top_sweep_fault_short_step_small_s228`` and
+  ``top_sweep_fault_short_lead_small_s300`` dip to 773.76 and 774.54 mV the
+  same way.
 
-  Neither mechanism lies in the coefficient bank. With ``CTRL.bank_sel`` 0
-  the same 62 tests fail in 13 runs as well (nine distinct cases, peaks up
-  to 827.98 mV and dips to 773.31 mV), and bank 1 designs with the double
-  zero at 10 or 12 kHz and the same 30 kHz crossover fail in eight each,
-  among them cases that pass now, the 10 kHz design takes
-  ``top_fault_open_24a_r3_small`` to 833.32 mV, and the 12 kHz design raises the first duty step of ``top_xs_handover_small`` from 0 to
-  38 LSB. Bank 1 is therefore unchanged. ``top_fault_open_24a_r1_small``
-  also retires the open phase after 2,055 cycles against the test's 1,968,
-  because the all-on holds the open count for two periods, which the
-  balance part adds to its bound and the test does not.
+  Bank 0 and faster bank 1 designs were tried before the hold existed. With
+  ``CTRL.bank_sel`` 0 thirteen runs of 62 failed as well (peaks up to
+  827.98 mV and dips to 773.31 mV), and bank 1 designs with the double
+  zero at 10 or 12 kHz and the same 30 kHz crossover failed in eight each,
+  among them cases that passed, and the 12 kHz design raised the first duty
+  step of ``top_xs_handover_small`` from 0 to 38 LSB. Bank 1 is therefore
+  unchanged.
+
+  ``top_fault_open_24a_r13_small`` leaves the shares 10.41 % apart, because
+  the trim of its spare (the lowest resistance of the draw) is still moving
+  from +2 to -2 duty LSB when the window is taken.
+  ``top_fault_open_24a_r1_small`` retires the open phase after 2,055 cycles
+  against the test's 1,968, because the all-on holds the open count for two
+  periods, which the balance part adds to its bound and the test does not.
 
 Short low side in the step, small build
   An all-on lasts one sample (transient part), which on the small build's
@@ -152,13 +157,10 @@ Short as the step's all-on starts, large build
   resistances of seed 8 on channel 4 (a probe, not a test of the suite)
   gives 115 cycles against 106.
 
-Short just before a period start, small build
-  A high side shorted 25 or 26 cycles before its channel's period start is
-  retired as SHORT within the detector's bound, but the rail dips to 773.23
-  and 774.04 mV while the spare joins (``top_fault_short_lead25_small``,
-  ``_lead26_small``). Moving the same fault by 80 to 112 cycles on the
-  earlier design gave 772.5 to 778.1 mV, so the dip depends on where the
-  fault lands, and it was not traced further.
+Short in the step, large build
+  ``top_sweep_fault_short_step_s310`` shorts a high side in the 12 A to
+  36 A step, and the rail dips to 772.12 mV after the retirement, the same
+  with and without the integrator's current-limit hold. It was not traced.
 
 Start in diode emulation from 25 to about 120 mV below the target
   A start at 8 mV per microsecond and 0.1 A from a pre-bias between about

@@ -38,8 +38,8 @@ log) and a small build (four channels, 16-entry log) from one top,
   where it decides drive.
 - Voltage loop with spike rejection, AVP load line and a three-pole
   three-zero compensator on two 18x18 multipliers with saturating 24-bit
-  states, bank switching and anti-windup. ADC sample to duty register in 7
-  cycles.
+  states, bank switching and anti-windup at the duty clamps and at the
+  current limit. ADC sample to duty register in 7 cycles.
 - DPWM with eight channels, 0.78125 ns average resolution by 4-bit
   sigma-delta dither, dead time, minimum on and off times, and interleave
   offsets for any phase count from 1 to 8.
@@ -145,16 +145,16 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- Phase failures in the small build miss their limits in 13 of the 62
-  small-build fault tests (the rail at 773.2 to 829.7 mV, and one share
-  spread of 10.1 %). Two mechanisms were traced. An all-on started by
-  the failing phase's own dip loads the integrator with an answer to the
-  lost phase, and while the two remaining phases carry 12 A each their
-  pulses are cut at `oc_phase_limit`, so the integrator winds up and the
-  output overshoots once the spare takes its share. The rail also falls
-  on two phases for the 13 us until the spare's first pulse. Bank 0 and
-  faster bank 1 designs move the failures between cases without closing
-  them, so the bank is unchanged.
+- Phase failures in the small build miss their limits in 13 of the 162
+  small-build fault, detector, swap, spare, step, transient and handover
+  tests. The rail peaks at 824.1 and 824.6 mV where the failing phase's
+  own dip starts an all-on before its retirement, so the handback keeps
+  the loop's answer to the lost phase. It falls to 773.2 to 775.9 mV in
+  eight cases on two phases for the 13 us until the spare's first pulse,
+  where bank 1's linear answer is too slow. Two share or retirement
+  bounds are missed by the trims and the test's all-on allowance.
+- A high side shorted in the large build's 12 A to 36 A step dips to
+  772.1 mV in one port sweep (`top_sweep_fault_short_step_s310`).
 - A low side shorted in the small build's 6 A to 18 A step dips to
   775.9 mV at one placement, because the one-sample all-on covers less than
   the step and the shorted phase (`top_fault_short_low_step_r3_small_at710ns`).
@@ -171,7 +171,7 @@ Each of these is described with its cause and its test in
   10.7 % and 11.2 % apart after a retirement (`top_detect_stuck_6a_small`,
   `top_xs_retire_twin_open_12a_50us_lost`), and in the small build at
   24 A an all-on that starts just before a phase's retirement keeps the
-  loop's answer to the missing phase in its handback (828.3 mV against
+  loop's answer to the missing phase in its handback (824.1 mV against
   824 mV).
 - A start on four phases into 48 A (12 A per phase against the 9 A
   rating) comes up but overshoots to 821.3 mV against 808 mV, and the
