@@ -363,14 +363,15 @@ reset). At the end of every cycle:
   every ACTIVE channel has its bit set in the new C | C', else L = 0.
 
 A cut blocks a channel's pulses for the rest of its own period, so L covers
-every channel whose current was at the limit at least once since the
-previous tick. A channel that is not ACTIVE does not count, and one ACTIVE
+every channel whose current was at the limit at least once since the start
+of the previous master period. A channel that is not ACTIVE does not count, and one ACTIVE
 channel that was never cut keeps L low, because that channel still answers a
 higher duty. Negative increments are never held by L. The three registers are
 voted. As an example, in the small build with one phase lost at 24 A the two
 remaining ACTIVE phases carry 12 A each and peak near 16 A, above the reset
-``oc_phase_limit`` of 14 A. Both are cut in every period, so x0 holds until
-the spare joins and the cuts end.
+``oc_phase_limit`` of 14 A. In ``top_detect_open_24a_small_ch0`` both are
+cut in every period from the retirement until the spare takes its share, and
+x0 holds over that time.
 
 M is the hold timer of Reference feed-forward as it is in cycle 6, and L is
 taken in cycle 6 as well. The
