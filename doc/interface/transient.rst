@@ -48,6 +48,12 @@ Ports
    * - ``pm_dpwm_ctrl``
      - in
      - Uses ``skip_mode``, ``skip_band`` and ``join_valid``
+   * - ``pm_dpwm_n_active``
+     - in
+     - Number of ACTIVE channels
+   * - ``pm_all_role``
+     - in
+     - Role of every channel, for the retirement of an ACTIVE one
    * - ``bal_all_itotal``
      - in
      - Total current, 50 mA per LSB
@@ -116,6 +122,29 @@ error that is already past the level without an event is a drift that the
 loop is answering, such as the creep of the output after a phase fails at
 full load, and an all-on there only adds current that the loop must take out
 again.
+
+A retirement during a load step can hide the step from the span test. A
+shorted high side carries the step while its current rises, so the error
+stays flat for several samples, and when the channel is retired its current
+decays within a few microseconds, which is a second step of the same size.
+So when a channel goes from ACTIVE to RETIRED in ``pm_all_role`` (by a fault,
+a lost ``ready`` or the host's mask) while ``e[n-1]`` is above the centre of
+the level band (above 0, or above ``skip_band`` in pulse skipping), the
+all-on needs no span size, only the four samples since the seed and the
+history without a turn. This waiver holds from the cycle after the change of
+role until the lost phase clears (see Handback and rearm). In
+``top_sweep_fault_short_step_s310`` the error is 3 at the retirement, and
+the errors 3, 3, 3, 3, 4 that follow start an all-on at the 4. With the span
+test alone the step is left to the linear loop and the rail falls to
+772.1 mV.
+
+A retirement at a settled error (``e[n-1]`` at or below the centre) and a
+shed keep the whole span test. The creep after a phase fails at a constant
+load looks the same at the crossing (in ``top_swap_share_40a_ch3`` the
+error climbs from 0 and crosses with 3, 3, 3, 3, 4 5.3 us after the
+retirement), but there the loop catches up alone, and an
+all-on only overshoots when the spare joins (824.5 mV in that test if every
+retirement waived the span). A shed at light load is no event at all.
 
 With the reset values (``slope_thr`` 1, ``level_thr`` 4, ``span_thr`` 2) the
 errors 0, 1, 1, 2, 3, 4 start all-on at the 4, with a slope of 1, a span of
@@ -203,7 +232,8 @@ them, so ``De`` covers 1.6 us to 3.2 us before the event. ``D0`` is ``Dr``
 limited to the range from ``De - 48`` to ``De + 64``, and ``D0`` is ``De``
 while a phase is lost. A phase is lost from the cycle after
 ``pm_dpwm_n_active`` falls until the cycle after it rises, or until the
-detector next goes from REARM to IDLE, whichever comes first. After reset
+detector next goes from REARM to IDLE, whichever comes first. The span
+waiver after a retirement (see Detection) clears at the same two events. After reset
 the sixteen entries are zero and no phase is lost. The unit also takes
 ``bal_all_itotal`` in the cycle of the starting sample (``I0``). When an
 override ends normally, ``trans_vloop_preload`` pulses in the cycle the
@@ -632,9 +662,12 @@ Voted state
      - 39
      - History depth and ``e[n-1]`` to ``e[n-4]``
    * - ``u_lost``
-     - 6
-     - ``pm_dpwm_n_active`` and ``skip_mode`` of the last cycle, and the
-       lost-phase flag
+     - 7
+     - ``pm_dpwm_n_active`` and ``skip_mode`` of the last cycle, the
+       lost-phase flag and the span waiver
+   * - ``u_active``
+     - 8 (4)
+     - Channels ACTIVE in the last cycle, one bit each
 
 The sixteen duties, their two means, the latched ``I0`` and the output
 registers are not voted.

@@ -323,7 +323,9 @@ module tk_dpc_top
   );
 
   // Transient path
-  tk_transient u_transient (
+  tk_transient #(
+    .NUM_CH(NUM_CH)
+  ) u_transient (
     .clk(clk),
     .rst_n(rst_sync_n),
     .cfg_trans_cfg(cfg_trans_cfg),
@@ -333,6 +335,7 @@ module tk_dpc_top
     .seq_all_status(seq_all_status),
     .pm_dpwm_ctrl(pm_dpwm_ctrl),
     .pm_dpwm_n_active(pm_dpwm_n_active),
+    .pm_all_role(pm_all_role),
     .bal_all_itotal(bal_all_itotal),
     .xs_trans_handover(xs_trans_handover),
     .trans_all_ctrl(trans_all_ctrl),

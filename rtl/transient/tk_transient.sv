@@ -13,7 +13,9 @@
 // which also ends the skipping.
 module tk_transient
   import tk_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CH = LARGE_NUM_CH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,6 +32,7 @@ module tk_transient
     input pm_dpwm_t pm_dpwm_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [3:0] pm_dpwm_n_active,
+    input role_e [NUM_CH-1:0] pm_all_role,
     input itot_t bal_all_itotal,
     input logic xs_trans_handover,
 
@@ -73,6 +76,10 @@ module tk_transient
   logic skip_q;
   logic lost_q;
   logic lost_next;
+  logic [NUM_CH-1:0] active_q;
+  logic [NUM_CH-1:0] active_next;
+  logic retired_lost_q;
+  logic retired_lost_next;
 
   logic [1:0] state_vote;
   logic state_err;
@@ -80,6 +87,7 @@ module tk_transient
   logic rearm_err;
   logic hist_err;
   logic lost_err;
+  logic active_err;
 
   tk_tmr_reg #(
       .W(2),
@@ -132,15 +140,33 @@ module tk_transient
   );
 
   tk_tmr_reg #(
-      .W(6),
+      .W(7),
       .RESET('0)
   ) u_lost (
       .clk(clk),
       .rst_n(rst_n),
       .en(1'b1),
-      .d({pm_dpwm_n_active, pm_dpwm_ctrl.skip_mode, lost_next}),
-      .q({phases_q, skip_q, lost_q}),
+      .d({pm_dpwm_n_active, pm_dpwm_ctrl.skip_mode, lost_next, retired_lost_next}),
+      .q({phases_q, skip_q, lost_q, retired_lost_q}),
       .err(lost_err)
+  );
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      active_next[ch] = pm_all_role[ch] == ROLE_ACTIVE;
+    end
+  end
+
+  tk_tmr_reg #(
+      .W(NUM_CH),
+      .RESET('0)
+  ) u_active (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(active_next),
+      .q(active_q),
+      .err(active_err)
   );
 
   // Arming
@@ -206,8 +232,10 @@ module tk_transient
       (prev_q[1] <= prev_q[0]);
   assign history_falling = (prev_q[3] >= prev_q[2]) && (prev_q[2] >= prev_q[1]) &&
       (prev_q[1] >= prev_q[0]);
+  // A phase retired in a load step can carry the step while its current rises, so the step
+  // shows no span. The span size is waived then, the turn test is kept.
   assign span_drop = (cfg_trans_cfg.span_thr == '0) ||
-      (full_span && (span >= span_thr) && history_rising);
+      (full_span && ((span >= span_thr) || retired_lost_q) && history_rising);
   assign span_rise = (cfg_trans_cfg.span_thr == '0) ||
       (full_span && (span <= -span_thr) && history_falling);
 
@@ -337,6 +365,30 @@ module tk_transient
     end
   end
 
+  // An ACTIVE channel retired with the output already below the band's centre, cleared as the
+  // lost phase is. A shed, or a retirement at a settled load, keeps the whole span test, because
+  // an all-on on the creep that follows only overshoots once the spare joins.
+  logic retiring;
+
+  always_comb begin
+    retiring = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (active_q[ch] && (pm_all_role[ch] == ROLE_RETIRED)) begin
+        retiring = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    retired_lost_next = retired_lost_q;
+    if (retiring && (level_t'(last_err) > level_base)) begin
+      retired_lost_next = 1'b1;
+    end else if ((pm_dpwm_n_active > phases_q) ||
+                 ((state_q == TR_REARM) && (state_next == TR_IDLE))) begin
+      retired_lost_next = 1'b0;
+    end
+  end
+
   // Operating point before the event
   localparam int unsigned MEAN_N = 8;
   localparam int unsigned HISTORY_N = 2 * MEAN_N;
@@ -457,7 +509,8 @@ module tk_transient
       if (trans_all_ctrl.event_pulse && (trans_cfg_status.event_count != '1)) begin
         trans_cfg_status.event_count <= trans_cfg_status.event_count + COUNT_W'(1);
       end
-      trans_scrub_tmr_err <= state_err || timer_err || rearm_err || hist_err || lost_err;
+      trans_scrub_tmr_err <= state_err || timer_err || rearm_err || hist_err || lost_err ||
+          active_err;
     end
   end
 

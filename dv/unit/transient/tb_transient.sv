@@ -20,6 +20,7 @@ module tb_transient;
   seq_status_t seq_status;
   pm_dpwm_t pm_ctrl;
   logic [3:0] n_active;
+  role_e [LARGE_NUM_CH-1:0] roles;
   itot_t itotal;
   logic handover;
   trans_ctrl_t ctrl;
@@ -37,6 +38,7 @@ module tb_transient;
       .seq_all_status(seq_status),
       .pm_dpwm_ctrl(pm_ctrl),
       .pm_dpwm_n_active(n_active),
+      .pm_all_role(roles),
       .bal_all_itotal(itotal),
       .xs_trans_handover(handover),
       .trans_all_ctrl(ctrl),
@@ -157,6 +159,9 @@ module tb_transient;
     seq_status.pgood = 1'b1;
     pm_ctrl = '0;
     n_active = 4'd6;
+    for (int ch = 0; ch < LARGE_NUM_CH; ch++) begin
+      roles[ch] = (ch < 6) ? ROLE_ACTIVE : ROLE_SPARE;
+    end
     itotal = itot_t'(600);
     handover = 1'b0;
   endtask
@@ -668,6 +673,69 @@ module tb_transient;
     check_mean_handback(mean_duty(), "after a drop and a rise");
   endtask
 
+  // Four flat samples under the level, then the crossing with a span of 1
+  task automatic send_flat_crossing(input int first = 3);
+    send(first);
+    repeat (3) send(3);
+    send(4);
+  endtask
+
+  task automatic test_span_retired();
+    cfg.level_thr = 9'd4;
+    cfg.slope_thr = 8'd1;
+    cfg.span_thr = 8'd2;
+    settle();
+    clear_counts();
+    send_flat_crossing();
+    if (event_pulses != 0) fail("all-on with a span of 1 and no retirement");
+
+    // A shed lowers the count but keeps the span test
+    n_active = 4'd5;
+    roles[5] = ROLE_SHED;
+    send_flat_crossing();
+    if (event_pulses != 0) fail("all-on with a span of 1 after a shed");
+
+    // So does a spare that is retired
+    roles[7] = ROLE_RETIRED;
+    send_flat_crossing();
+    if (event_pulses != 0) fail("all-on with a span of 1 after a spare's retirement");
+
+    // A retirement with the error at 0 keeps the span test
+    repeat (4) send(0);
+    n_active = 4'd4;
+    roles[2] = ROLE_RETIRED;
+    send_flat_crossing();
+    if (event_pulses != 0) fail("all-on with a span of 1 after a retirement at a settled error");
+
+    // With the error above 0 the size is waived, but not the turn
+    n_active = 4'd3;
+    roles[4] = ROLE_RETIRED;
+    send(3);
+    send(2);
+    send(3);
+    send(3);
+    send(4);
+    if (event_pulses != 0) fail("all-on after a turn with a retired phase");
+    send_flat_crossing();
+    if (event_pulses != 1 || allon_cycles == 0) fail("no all-on with a span of 1 after a retirement");
+
+    // The return to IDLE clears the waiver
+    repeat (cfg.rearm_samples + 2) send(3);
+    clear_counts();
+    send_flat_crossing();
+    if (event_pulses != 0) fail("all-on with a span of 1 after the rearm");
+
+    // A rising count clears it too
+    send(1);
+    n_active = 4'd2;
+    roles[3] = ROLE_RETIRED;
+    step();
+    n_active = 4'd3;
+    roles[6] = ROLE_ACTIVE;
+    send_flat_crossing();
+    if (event_pulses != 0) fail("all-on with a span of 1 after the count rose");
+  endtask
+
   // Eight duties well above the eight before them, with the error in the band
   task automatic send_ramp();
     itotal = itot_t'(600);
@@ -869,6 +937,7 @@ module tb_transient;
       "join": test_join();
       "lost": test_lost();
       "span": test_span();
+      "span_retired": test_span_retired();
       "upset": test_upset();
       "clamp": test_clamp();
       "mean": test_mean();
