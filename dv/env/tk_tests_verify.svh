@@ -369,6 +369,12 @@ class tk_test_verify extends tk_test_transient;
         bit skip_last;
         int base;
         int deferred;
+        bit [MAX_CH-1:0] active_last;
+        int n_active_last;
+        bit retired_lost;
+        active_last = '0;
+        n_active_last = 0;
+        retired_lost = 1'b0;
         skip_last = 1'b0;
         deferred = 0;
         depth = 0;
@@ -388,6 +394,17 @@ class tk_test_verify extends tk_test_transient;
           skip = env.regs.active[REG_SKIP];
           hold_now = env.oif.trans_ctrl.hold === 1'b1;
           started = hold_now && !hold_last;
+
+          // An ACTIVE channel retired with the last error above the band's centre waives the
+          // span size until the count rises or the detector returns to IDLE
+          if (int'(env.oif.n_active) > n_active_last) retired_lost = 1'b0;
+          for (int ch = 0; ch < MAX_CH; ch++) begin
+            if (active_last[ch] && env.oif.role[ch] == ROLE_RETIRED && depth >= 1 &&
+                history[0] > ((env.oif.pm_ctrl.skip_mode === 1'b1) ? int'(skip.skip_band) : 0))
+              retired_lost = 1'b1;
+            active_last[ch] = env.oif.role[ch] == ROLE_ACTIVE;
+          end
+          n_active_last = int'(env.oif.n_active);
 
           // A start in pulse skipping shows within three cycles, once skip_mode has dropped
           if (deferred != 0) begin
@@ -465,9 +482,13 @@ class tk_test_verify extends tk_test_transient;
                 bit span_ok_down;
                 slope = e - history[0];
                 span_ok_up = trans.span_thr == 0 ||
-                    (depth >= 4 && e - history[3] >= int'(trans.span_thr));
+                    (depth >= 4 && (e - history[3] >= int'(trans.span_thr) || retired_lost) &&
+                     history[3] <= history[2] && history[2] <= history[1] &&
+                     history[1] <= history[0]);
                 span_ok_down = trans.span_thr == 0 ||
-                    (depth >= 4 && e - history[3] <= -int'(trans.span_thr));
+                    (depth >= 4 && e - history[3] <= -int'(trans.span_thr) &&
+                     history[3] >= history[2] && history[2] >= history[1] &&
+                     history[1] >= history[0]);
                 if (slope >= int'(trans.slope_thr) && e - base >= int'(trans.level_thr) &&
                     (history[0] - base < int'(trans.level_thr) || base != 0) && span_ok_up) begin
                   pending = 1'b1;
@@ -495,8 +516,10 @@ class tk_test_verify extends tk_test_transient;
           end
 
           // Idle from the cycle after the last in-band sample of the window
-          if (armed && !hold_now && !idle && !pending && rearm_count >= int'(times.rearm_samples))
+          if (armed && !hold_now && !idle && !pending && rearm_count >= int'(times.rearm_samples)) begin
             idle = 1'b1;
+            retired_lost = 1'b0;
+          end
           hold_last = hold_now;
         end
       end
