@@ -73,9 +73,9 @@ Small-build cases moved by the start-up timing
 
 Phase failures in the small build
   Of the 162 small-build fault, detector, swap, spare, step, transient and
-  handover tests, 13 miss a limit on the reset bank 1. The rail reaches
+  handover tests, 12 miss a limit on the reset bank 1. The rail reaches
   824.11 and 824.57 mV in two of them and falls to 773.23 to 775.90 mV in
-  eight, and three miss a share or retirement bound (the last paragraph, and
+  seven, and three miss a share or retirement bound (the last paragraph, and
   ``top_detect_stuck_6a_small`` with the trims). The faults
   are an open phase, a shorted low or high side and a frozen or pinned
   sensor at 24 A or in the 6 A to 18 A step, with 2 to 4 mOhm per phase
@@ -109,10 +109,9 @@ Phase failures in the small build
   the same minimum with and without the hold, so the dip is the loop's
   slow answer and the spare's wake time, not the current limit. The spare
   cannot switch earlier, because spares are unbiased until the retirement
-  and the stage is ready 10 us after bias. The port sweeps
-  ``top_sweep_fault_short_step_small_s228`` and
-  ``top_sweep_fault_short_lead_small_s300`` dip to 773.76 and 774.54 mV the
-  same way.
+  and the stage is ready 10 us after bias. The port sweep
+  ``top_sweep_fault_short_lead_small_s300`` dips to 774.54 mV the same
+  way.
 
   Bank 0 and faster bank 1 designs were tried before the hold existed. With
   ``CTRL.bank_sel`` 0 thirteen runs of 62 failed as well (peaks up to
@@ -156,11 +155,6 @@ Short as the step's all-on starts, large build
   when the all-on merges with the pulse. The same fault with the phase
   resistances of seed 8 on channel 4 (a probe, not a test of the suite)
   gives 115 cycles against 106.
-
-Short in the step, large build
-  ``top_sweep_fault_short_step_s310`` shorts a high side in the 12 A to
-  36 A step, and the rail dips to 772.12 mV after the retirement, the same
-  with and without the integrator's current-limit hold. It was not traced.
 
 Start in diode emulation from 25 to about 120 mV below the target
   A start at 8 mV per microsecond and 0.1 A from a pre-bias between about

@@ -145,16 +145,14 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- Phase failures in the small build miss their limits in 13 of the 162
+- Phase failures in the small build miss their limits in 12 of the 162
   small-build fault, detector, swap, spare, step, transient and handover
   tests. The rail peaks at 824.1 and 824.6 mV where the failing phase's
   own dip starts an all-on before its retirement, so the handback keeps
   the loop's answer to the lost phase. It falls to 773.2 to 775.9 mV in
-  eight cases on two phases for the 13 us until the spare's first pulse,
+  seven cases on two phases for the 13 us until the spare's first pulse,
   where bank 1's linear answer is too slow. Two share or retirement
   bounds are missed by the trims and the test's all-on allowance.
-- A high side shorted in the large build's 12 A to 36 A step dips to
-  772.1 mV in one port sweep (`top_sweep_fault_short_step_s310`).
 - A low side shorted in the small build's 6 A to 18 A step dips to
   775.9 mV at one placement, because the one-sample all-on covers less than
   the step and the shorted phase (`top_fault_short_low_step_r3_small_at710ns`).
