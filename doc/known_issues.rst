@@ -111,7 +111,13 @@ Phase failures in the small build
   cannot switch earlier, because spares are unbiased until the retirement
   and the stage is ready 10 us after bias. The port sweep
   ``top_sweep_fault_short_lead_small_s300`` dips to 774.54 mV the same
-  way.
+  way. Draws of a high side shorted in the 6 A to 18 A step outside the
+  suite (``+test=port_sweep +sweep=fault +sweep_fault=short
+  +sweep_load=step`` with ``+seed`` and ``+phase_mohm_seed`` 425, 432, 433
+  and 435) dip to 773.41 to 774.55 mV. There the step's all-on does start,
+  but it lasts one sample on the two remaining phases, and the handback
+  after the lost phase loads the mean duty before the step with no answer
+  term, so bank 1 climbs from there until the spare's first pulse.
 
   Bank 0 and faster bank 1 designs were tried before the hold existed. With
   ``CTRL.bank_sel`` 0 thirteen runs of 62 failed as well (peaks up to
