@@ -487,6 +487,14 @@ module tk_transient
     end
   end
 
+  // An all-on that starts in pulse skipping waits until skip_mode has dropped, so the DPWM
+  // never sees it during diode emulation
+  logic allon_out;
+  logic blank_out;
+
+  assign allon_out = (state_next == TR_ALLON) && !pm_dpwm_ctrl.skip_mode;
+  assign blank_out = (state_next == TR_BLANK) && !pm_dpwm_ctrl.skip_mode;
+
   // Registered outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,17 +503,14 @@ module tk_transient
       trans_cfg_status <= '0;
       trans_scrub_tmr_err <= 1'b0;
     end else begin
-      // An all-on that starts in pulse skipping waits until skip_mode has dropped, so the DPWM
-      // never sees it during diode emulation
-      trans_all_ctrl.allon <= (state_next == TR_ALLON) && !pm_dpwm_ctrl.skip_mode;
-      trans_all_ctrl.blank <= (state_next == TR_BLANK) && !pm_dpwm_ctrl.skip_mode;
-      trans_all_ctrl.hold <= ((state_next == TR_ALLON) || (state_next == TR_BLANK)) &&
-          !pm_dpwm_ctrl.skip_mode;
+      trans_all_ctrl.allon <= allon_out;
+      trans_all_ctrl.blank <= blank_out;
+      trans_all_ctrl.hold <= allon_out || blank_out;
       trans_all_ctrl.event_pulse <= start;
       trans_vloop_preload.valid <= handback;
       trans_vloop_preload.duty <= handback_clamped;
-      trans_cfg_status.allon_active <= (state_next == TR_ALLON) && !pm_dpwm_ctrl.skip_mode;
-      trans_cfg_status.blank_active <= (state_next == TR_BLANK) && !pm_dpwm_ctrl.skip_mode;
+      trans_cfg_status.allon_active <= allon_out;
+      trans_cfg_status.blank_active <= blank_out;
       if (trans_all_ctrl.event_pulse && (trans_cfg_status.event_count != '1)) begin
         trans_cfg_status.event_count <= trans_cfg_status.event_count + COUNT_W'(1);
       end
