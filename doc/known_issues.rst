@@ -29,14 +29,14 @@ Planned handover, first duty of the new owner
 
 Start on four phases into 48 A
   ``top_startup_load_48a_n4`` starts four phases into 48 A, 12 A per phase
-  against the 9 A stage rating that ``oc_total_limit`` sums. The ramp is
-  paced by the output and comes up (power-good at 452.5 us), but the phases
-  run at ``oc_phase_limit``, so the averaged total peaks at 55.7 A, below the
-  63 A back-off threshold, and the output overshoots the 808 mV start limit
-  to 821.3 mV. At the test's 48 A to 2 A release the output then reaches
-  about 909 mV and trips OV, and the 1 ms hiccup outlasts the test, which
-  fails every later check. The same start into 36 A
-  (``top_startup_load_36a_n4``) passes.
+  against the 9 A stage rating that ``oc_total_limit`` sums. Every phase
+  runs into ``oc_phase_limit`` pulse by pulse, so the integrator holds
+  (voltage loop part, Compensator) and the four phases cannot carry the
+  load and the ramp's charging current. The paced ramp stalls with the
+  output near 764 mV, the stall limit ends RAMP, and UV trips in REGULATE
+  and starts a hiccup. The restarts at the test's later loads of 2, 16 and
+  32 A regulate. The same start into 36 A (``top_startup_load_36a_n4``)
+  passes.
 
 Small-build cases moved by the start-up timing
   A lone controller listens 26 us before it claims (a heartbeat timeout of
@@ -57,23 +57,9 @@ Small-build cases moved by the start-up timing
   after an open phase is retired at 12 A on six phases, 2 A per phase, for
   the same reason.
 
-  ``top_detect_short_low_24a_small`` peaks at 828.3 mV against 824 mV. The
-  creep of the failing phase (errors 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4) starts
-  an all-on about 1 us before the phase is retired, so no phase is lost yet
-  at the handback, and it loads the recent mean of 570 over an integrator of
-  513. That answer to the missing phase stays in the integrator, and the
-  output overshoots when the spare joins. The lost-phase rule of the
-  handback (transient part) covers only a loss before the handback. After
-  the retirement the two remaining phases also run into ``oc_phase_limit``,
-  and the compensator's conditional integration acts only on the duty
-  clamps, so the integrator winds up meanwhile. The other small-build fault
-  cases at 24 A sit within a few millivolts of their limits for these
-  reasons (``top_detect_short_24a_small`` and ``top_detect_short_step_small``
-  miss at one and two of five fault points in a probe).
-
 Phase failures in the small build
-  Of the 162 small-build fault, detector, swap, spare, step, transient and
-  handover tests, 12 miss a limit on the reset bank 1. The rail reaches
+  Of the 131 small-build fault and detector tests, 12 miss a limit on the
+  reset bank 1, and every one of the 123 large-build cases passes. The rail reaches
   824.11 and 824.57 mV in two of them and falls to 773.23 to 775.90 mV in
   seven, and three miss a share or retirement bound (the last paragraph, and
   ``top_detect_stuck_6a_small`` with the trims). The faults
@@ -149,19 +135,6 @@ Short low side in the step, small build
   by which time a second sample of all-on has already doubled the current
   of a step that one sample covers.
 
-Short as the step's all-on starts, large build
-  ``top_fault_short_allon_r2`` shorts a high side as the step's all-on
-  starts. The phase is retired as SHORT 115 cycles after the fault, and the
-  rail stays inside plus or minus 3 % (788.6 to 804.8 mV), but the test's
-  bound of 105 cycles fails. The all-on (16 cycles) and the channel's own
-  pulse (30 counts) are two pulses here, and each holds the short count
-  for the samples taken while it is high and in the 24 cycles after. The
-  balance part adds the all-on's length to its bound (121 cycles), while
-  the test takes only the longest pulse plus 75 cycles, which holds only
-  when the all-on merges with the pulse. The same fault with the phase
-  resistances of seed 8 on channel 4 (a probe, not a test of the suite)
-  gives 115 cycles against 106.
-
 Start in diode emulation from 25 to about 120 mV below the target
   A start at 8 mV per microsecond and 0.1 A from a pre-bias between about
   680 and 775 mV overshoots the 808 mV start limit, by up to 12.3 mV in the
@@ -185,6 +158,8 @@ Tracking fall near the negative current limit
   reaches -10.19 A on the same draw, so the proportional path's answer to the
   error step is the likely cause. It was not traced further, and the
   specification gives no limit on the size of a tracking fall.
+  The port sweep ``top_sweep_track_falls_small_s1`` (falls of 14, 16, 21,
+  13, 21 and 9 mV) reaches -10.17 A the same way.
 
   Single falls of 150 and 300 mV in RAMP at 3 A (``top_tracking_fall150``,
   ``_fall300`` and their ``_small`` twins) meet the band after the rise to
@@ -356,6 +331,16 @@ Transient path and loop
   * ``a_skip_event_starts_override`` could fire falsely if the detector is
     disarmed in the two cycles between an event in pulse skipping and its
     all-on showing (reasoning only).
+  * The span waiver after a retirement depends on the sign of one sample
+    (the last error above the band's centre), so ADC noise at a steady load
+    could grant it and start an all-on on the creep after a lost phase,
+    which raised the peaks of steady-load retirements by up to 17 mV when
+    the waiver took every retirement (reasoning and a probe, not tested
+    with noise).
+  * The integrator holds at the current limit only while every ACTIVE phase
+    is cut. A failing phase that stays ACTIVE and is never cut (an open
+    phase before its retirement) keeps it free, which is why
+    ``top_detect_open_24a_small_ch0`` still winds up to 582.
 
 Sequencer
   * The back-off's phase total is built from averages rounded to the
@@ -376,6 +361,17 @@ Sequencer
   * The OV discharge of an output parked above the threshold runs down to
     512 mV or to its time limit, and the lowest phase current in it was
     -10.87 A against the -11.03 A bound.
+  * The CCM start leaves the dead time out of its preloads, which assumes
+    the negative valley current of a light load. Above about 3.7 A per
+    phase it errs low by 16 x ``dead_time`` duty LSB, which gives a dip
+    rather than a rise. ``top_prebias_above_heavy`` passes, but starts near
+    the target under load, other targets, margined targets and ramp rates
+    other than ``ramp_div`` 10 and 100 were not probed.
+  * Starts at or just above the target peak 1.40 to 1.46 mV above the
+    output at the enable in the large build, against the 2 mV limit.
+  * Feed-forward steps of a tracking fall that are still being sent when a
+    preload or a mirror load writes the loop are added after it or dropped
+    (reasoning only).
 
 Detectors
   * A sensor is judged from its own samples, so one stuck near zero reports

@@ -108,13 +108,14 @@ Its misses are listed under Known issues.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Compensator against double-precision lfilter, 100,000 random samples per bank | 99.9 % within 1 duty LSB, never more than 2 | 100.000 % within 1, largest 0.781 (bank 0) and 0.883 (bank 1) | `make test` (`comp_lfilter_bank0`, `_bank1`) |
-| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 12.2 mV (11.2 to 12.3 mV at eleven places of the step in the switching period) | `make test` (`top_load_step`, `top_load_step_at*`) |
-| Same step, settling to within ±1 % | at most 25 us | 5.4 us (4.8 to 5.8 us at the same places) | `make test` (`top_load_step`, `top_load_step_at*`) |
+| 12 A to 36 A load step in 1 us, undershoot | at most 35 mV | 12.2 mV (11.1 to 13.6 mV over 94 places of the step against the sample grid and the switching period) | `make test` (`top_load_step`, `top_load_step_at*`, `top_sweep_step_*`) |
+| Same step, settling to within ±1 % | at most 25 us | 5.4 us (4.7 to 7.2 us over the same places) | `make test` (`top_load_step`, `top_load_step_at*`, `top_sweep_step_*`) |
 | ADC sample to every channel's duty register | at most 8 cycles | 7 cycles | `make test` (`top_latency`) |
-| Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 23 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Same, rail during the swap | within ±3 % | 794.6 to 807.8 mV (786.0 to 811.6 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Same, phase shares | within 10 % of average | 1.7 % (1.2 to 6.3 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 24 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, rail during the swap | within ±3 % | 793.7 to 808.1 mV (786.0 to 810.1 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
+| Same, phase shares | within 10 % of average | 1.8 % (1.2 to 7.2 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; three small-build cases miss their share or rail limits (known issues) | `make test` (`top_detect_*`) |
+| Phase faults with drawn phase resistances (2 to 4 mOhm), at full load, in the load step and as its all-on starts | rail within ±3 %, shares within 10 %, spare cover within 500 us | large build: 123 cases pass, rail 777.2 to 822.0 mV; small build: 119 of 131 pass, rail 773.2 to 824.6 mV (known issues) | `make test` (`top_fault_*`, `top_sweep_fault_*`, `top_detect_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
@@ -125,15 +126,15 @@ Its misses are listed under Known issues.
 | Standby during a planned handover | no XS_LINK while every frame arrives | none at periods 192 and 255 | `make test` (`top_xs_offer_link`, `xs_core_handover_peer_alive_*`) |
 | Owner death | reported | claim 14.7 to 14.8 us after the death (9.8 us in the small build), dip 8.9 mV (1 A), 109.4 mV (12 A), 406.0 mV (48 A), back within ±1 % in 38, 52 and 160 us | `make test` (`top_xs_death_*`) |
 | Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | within both in every case | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
-| Tests | every test passes, or fails only on a check listed with its bound | 876 tests: 857 pass, 19 fail only on the checks listed for them in `dv/known_issues.txt` (doc/known_issues.rst) | `make test` |
+| Tests | every test passes, or fails only on a check listed with its bound | 1,220 tests: 1,193 pass, 27 fail only on the checks listed for them in `dv/known_issues.txt` (doc/known_issues.rst) | `make test` |
 | Line and branch coverage | 90 % of lines and of branches, every cover point hit, every test that passes in the simulator passing in Verilator | not run on this revision; the last run measured 98.9 % of lines and 97.7 % of branches with every cover point hit, and failed its target on tests that pass in the simulator and fail in Verilator, so coverage is not in CI | `make coverage` |
 | Proofs | full where possible | drive gate (the takeover-cycle fault included) and compensator proved in full, ownership pair to 40 cycles and with a delayed shared line to 64 cycles, event path to 24 cycles, 19 tasks pass | `make formal` |
-| Mutants | every row killed, proved or listed | 170 rows: 154 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
-| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.717 ns, 165,363 cells, 24,425 flops; small +0.781 ns, 125,620 cells, 19,052 flops | the synthesis step of `make pnr`, with the script and settings of `make synth` |
-| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +1.377 ns (slow) and +5.485 ns (fast), hold +0.651 ns (slow) and +0.104 ns (fast); 6.44 mm2 core at 45.3 %, 192,570 cells, 24,425 flops, one SRAM macro | `make pnr` |
+| Mutants | every row killed, proved or listed | 169 rows: 153 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.622 ns, 166,128 cells, 24,585 flops; small +0.925 ns, 126,666 cells, 19,200 flops | the synthesis step of `make pnr`, with the script and settings of `make synth` |
+| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.934 ns (slow) and +5.721 ns (fast), hold +0.462 ns (slow) and +0.131 ns (fast); 6.48 mm2 core at 45.0 %, 191,689 cells, 24,585 flops, one SRAM macro | `make pnr` |
 | Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired, with the checker's control rule off for the voted reset net (tools/README.rst) | `make pnr` |
-| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.505 ns (slow) and +5.975 ns (fast), hold +0.478 ns (slow) and +0.126 ns (fast); 4.86 mm2 core at 45.6 %, 147,395 cells, 19,052 flops; equivalence proved from a reset as for the large build | `make pnr` |
-| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known in the 64 cycles after reset; 11.07 mV undershoot and 12.38 us settling, equal to the RTL run, 25 checks pass | `make gate` |
+| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.075 ns (slow) and +5.741 ns (fast), hold +0.389 ns (slow) and +0.128 ns (fast); 4.91 mm2 core at 45.7 %, 149,158 cells, 19,200 flops; equivalence proved from a reset as for the large build | `make pnr` |
+| Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known in the 64 cycles after reset; 12.24 mV undershoot and 5.36 us settling, equal to the RTL run, 25 checks pass | `make gate` |
 | KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not run on the release layouts; on an earlier layout both were stopped at their time limits without a verdict (small build DRC 4,200 s, large build DRC 1,613 s) | `pnr/signoff.sh` |
 
 ## Known issues
@@ -145,44 +146,37 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- Phase failures in the small build miss their limits in 12 of the 162
-  small-build fault, detector, swap, spare, step, transient and handover
-  tests. The rail peaks at 824.1 and 824.6 mV where the failing phase's
-  own dip starts an all-on before its retirement, so the handback keeps
-  the loop's answer to the lost phase. It falls to 773.2 to 775.9 mV in
-  seven cases on two phases for the 13 us until the spare's first pulse,
-  where bank 1's linear answer is too slow. Two share or retirement
-  bounds are missed by the trims and the test's all-on allowance.
-- A low side shorted in the small build's 6 A to 18 A step dips to
-  775.9 mV at one placement, because the one-sample all-on covers less than
-  the step and the shorted phase (`top_fault_short_low_step_r3_small_at710ns`).
-- In the large build a high side shorted as the step's all-on starts is
-  retired 115 cycles after the fault, inside the balance part's bound
-  (121 cycles with the all-on) but over the 105 cycles that
-  `top_fault_short_allon_r2` allows, because the test's bound leaves out
-  the all-on when it does not merge with the channel's pulse.
+- Phase failures in the small build miss their limits in 12 of its 131
+  fault and detector tests. The rail peaks at 824.1 and 824.6 mV where the
+  failing phase's own dip starts an all-on before its retirement, so the
+  handback keeps the loop's answer to the lost phase. It falls to 773.2 to
+  775.9 mV in seven cases on two phases for the 13 us until the spare's
+  first pulse, where bank 1's linear answer is too slow, and the one-sample
+  all-on after a phase lost in the step leaves the duty short. Three share
+  or retirement bounds are missed by the trims' whole-LSB output and an
+  all-on's hold on the open count. All 123 large-build cases pass.
 - A planned handover's first duty step is 36 LSB at 1 A and 26 LSB with
   eight drifting phases against the 24 the tests allow, with the rail
   inside ±1 % and no pulse lost, and the two loop words differ by 38 LSB
   after a load step just before the OFFER.
 - At 2 A per phase the balance trims' whole-LSB output leaves the shares
   10.7 % and 11.2 % apart after a retirement (`top_detect_stuck_6a_small`,
-  `top_xs_retire_twin_open_12a_50us_lost`), and in the small build at
-  24 A an all-on that starts just before a phase's retirement keeps the
-  loop's answer to the missing phase in its handback (824.1 mV against
-  824 mV).
+  `top_xs_retire_twin_open_12a_50us_lost`).
 - A start on four phases into 48 A (12 A per phase against the 9 A
-  rating) comes up but overshoots to 821.3 mV against 808 mV, and the
-  test's release to 2 A then trips OV (`top_startup_load_48a_n4`).
+  rating) does not come up: every phase runs at the pulse-by-pulse limit,
+  the integrator holds, and UV trips once the ramp's stall limit ends RAMP
+  (`top_startup_load_48a_n4`). The test's later loads regulate after the
+  hiccup.
 - A start in diode emulation from about 680 to 775 mV at 8 mV/us
   overshoots to 809 to 820 mV against 808 mV (`top_prebias_near_740`,
   `_770`, `_770_small`), and two phases with dead time 15 trip UV on a
   12 A step (`top_random_small_s7`).
 - Tracking falls in RAMP at 3 A can pull a phase past the 10 A negative
-  limit and raise NEG_CURRENT: a fall of 19 mV reaches -10.23 A, single
-  falls of 150 and 300 mV reach -10.20 to -10.27 A in both builds
-  (`top_tracking_falls_small_d12`, `top_tracking_fall150`,
-  `top_tracking_fall300` and their `_small` twins).
+  limit and raise NEG_CURRENT: falls of 19 and 21 mV reach -10.2 A, and
+  single falls of 150 and 300 mV reach -10.20 to -10.27 A in both builds,
+  with the output inside ±1 % after the later rise
+  (`top_tracking_falls_small_d12`, `top_sweep_track_falls_small_s1`,
+  `top_tracking_fall150`, `top_tracking_fall300` and their `_small` twins).
 - An unplanned takeover claims 14.7 to 14.8 us after the owner's death,
   because of the 19 us heartbeat timeout that a handing-over owner's
   frames need, and the rail dips 406 mV at 48 A.
