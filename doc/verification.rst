@@ -419,13 +419,15 @@ coefficients.
    * - Bit-exact arithmetic
      - ``comp_random_1``, ``comp_random_2``, ``comp_random_3``,
        ``comp_rounding``, ``comp_clamp``, ``comp_ff_clamp``,
-       ``vloop_clamp``, ``vloop_sat_count``
+       ``comp_current_limit``, ``vloop_clamp``, ``vloop_sat_count``
      - Random segments with new coefficients, reference ramps, feed-forward
        steps, holds, preloads, bank switches, spikes and resets, each duty
        word against the model, and a failure if any feature is never
        reached. Rounding ties that tell round-half-up from truncation.
        Long drives into both clamps with no wrap and no windup, recovery
-       within 5 samples, and the saturation count holding at 65,535.
+       within 5 samples, and the saturation count holding at 65,535. The
+       feed-forward fold stopping at the clamp's duty, and the integrator
+       holding while every ACTIVE channel is cut pulse by pulse.
      - exact
    * - Sample timing
      - ``comp_latency``, ``comp_offsets``, ``comp_early_sample``,
@@ -470,8 +472,17 @@ coefficients.
        period. 0 A to 48 A at 10 A/us right after power-good, with
        regulation and no fault after it.
      - undershoot at most 35 mV, ±1 % within 25 us (large build). Measured
-       11.2 to 12.3 mV and 4.8 to 5.8 us over the eleven placements
-       (``make test``, ``top_load_step``, ``top_load_step_at*``)
+       11.1 to 13.6 mV and 4.7 to 7.2 us over 94 placements
+       (``make test``, ``top_load_step``, ``top_load_step_at*``,
+       ``top_sweep_step_*``)
+   * - Load step, port sweep
+     - ``top_sweep_step_*``
+     - Written from the specification alone: the 12 A to 36 A step in 1 us
+       in the large build, delayed by 0 to 574 cycles in steps of 7 cycles
+       (``+step_delay``), so it falls at every point of three switching
+       periods
+     - undershoot at most 35 mV, within 792 to 808 mV from 25 us after the
+       step
    * - Latency at the top
      - ``top_latency``
      - 24 single samples of ±12 LSB replace ADC codes in regulation, trim
@@ -826,7 +837,18 @@ and the fault log.
        The pulse of that period starts on top of the short. The same
        checks as the detector tests, and the current samples of the
        channel are printed until its release.
-     - pulse + 75 cycles, spare within 500 us, ±3 %, shares within 10 %
+     - pulse + 75 cycles, plus the length of an all-on that holds the pins
+       high, spare within 500 us, ±3 %, shares within 10 %
+   * - Phase faults, port sweep
+     - ``top_sweep_fault_*``
+     - Written from the specification alone: phase resistances drawn from 2
+       to 4 mOhm, 350 us of regulation, then one fault on a random ACTIVE
+       channel at full load, half-way through the load step, or as the
+       step's all-on starts. Open phase, shorted low side, shorted high side,
+       shorted high side 12 to 27 cycles before the channel's period start,
+       and a frozen current sensor, in both builds.
+     - spare ACTIVE within 500 us, 776 to 824 mV, shares within 10 %. The
+       small-build misses are known issues
    * - Faults with drawn phase resistances
      - ``top_fault_*_r*``
      - Each phase's resistance drawn from 2 to 4 mOhm by ``+phase_mohm_seed``
@@ -884,11 +906,13 @@ of the design must match a start of the model, and the reverse.
      - Figure
    * - Start rules
      - ``trans_drop``, ``trans_drop_zero_cross``, ``trans_rise``,
-       ``trans_thresholds``, ``trans_span``, ``trans_sample_end``
+       ``trans_thresholds``, ``trans_span``, ``trans_sample_end``,
+       ``trans_span_retired``
      - All-on on a drop past the slope and level thresholds, ended by its
        time limit or by the first sample after its start.
        Blank on a rise. Each threshold one below, at and above, only the
-       crossing sample starting, and the four-sample span.
+       crossing sample starting, and the four-sample span, waived after an
+       ACTIVE channel is retired with the error above the band's centre.
      - exact
    * - Arming
      - ``trans_rearm``, ``trans_seed``, ``trans_inactive``, ``trans_skip``,
@@ -1022,6 +1046,21 @@ specification (doc/interface/seq.rst).
        790, 800 and 809 mV at 0.1 A
      - power-good within 2 ms, no fault bit, start peak 1 % above target
        (below it) or 2 mV above the pre-bias (at or above it)
+   * - Pre-biased start near the target
+     - ``top_prebias_near_*``, ``seq_prebias_near``
+     - ``RAMP.ramp_div`` 10 at 0.1 A per channel, pre-bias of 740 to 809 mV
+       in the large build and 770 to 809 mV in the small one, with
+       ``settle_samples`` 3 (reset), 1 and 0 (``_settle0``, ``_settle1``).
+       The unit test checks the CCM decision at 24 mV below the goal, the
+       two preloads without the dead time, and the hold of the loop and the
+       ramp through the first period.
+     - as above. ``_740``, ``_770`` and ``_770_small`` are known issues
+   * - Pre-biased start near the target, port sweep
+     - ``top_sweep_prebias_*``
+     - Written from the specification alone: pre-bias of 790 to 809 mV in
+       both builds with the reset configuration and ``ramp_div`` 10, the
+       peak taken from the commit of ``sw_en`` until power-good
+     - as above
    * - Pre-biased start
      - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
        ``top_prebias_above``, ``top_prebias_above_heavy``,
@@ -1051,6 +1090,17 @@ specification (doc/interface/seq.rst).
        10 and 40) to 700 mV and holds.
      - ±1 % of 700 mV (mean, minimum and maximum) over 50 us from 20 us
        after the last step
+   * - Tracking falls in RAMP
+     - ``top_tracking_falls_*``, ``top_tracking_fall50_small``,
+       ``top_tracking_fall150*``, ``top_tracking_fall300*``,
+       ``top_sweep_track_falls_*``
+     - 3 A with ``trk_code`` at 400 mV from before the enable. Once Vout has
+       held 400 mV for 70 us, six falls of 2 to 21 mV 5 us apart drawn by
+       the seed, or one fall of 50, 150 or 300 mV, then 5 us later the rise
+       of 1 mV every 20 cycles to 700 mV. The sweep is written from the
+       specification alone.
+     - ±1 % of 700 mV over 20 to 70 us after the input stops, no fault bit.
+       The NEG_CURRENT events are known issues
    * - Soft stop at the top
      - ``top_soft_stop``, ``top_soft_stop_small``
      - ``pgood`` falls, the reference steps down to 0, OFF, no stage biased
@@ -1660,7 +1710,7 @@ reason.
        and a listed survivor are reported without failing, and any other row
        that is not killed fails the target.
 
-Result of ``make mutants`` on this revision: 170 rows, 154 killed, 14 proved
+Result of ``make mutants`` on this revision: 169 rows, 153 killed, 14 proved
 equivalent with eqy, 1 waived and 1 survivor listed in
 ``dv/known_issues.txt``. The table's header lists the rows that left it
 when their lines were rewritten.
