@@ -116,8 +116,8 @@ Run times
 ---------
 
 The figures below come from ``make formal`` on this revision, with its
-tasks run in parallel on 8 cores that other jobs shared (wall time of each
-task, so a loaded machine makes them longer). A cover task's depth is its
+tasks run in parallel on 8 cores (wall time of each task, so a loaded
+machine makes them longer). A cover task's depth is its
 limit, and it stops once every cover statement is reached.
 
 .. list-table::
@@ -131,81 +131,79 @@ limit, and it stops once every cover statement is reached.
    * - ``tmr_reg_prove``
      - Proved
      - Full
-     - 1
+     - under 1
    * - ``tmr_reg_cover``
      - Reached
      - 20
-     - 1
+     - under 1
    * - ``dpwm_channel_prove``
      - Proved
      - Full
-     - 23
+     - 4
    * - ``dpwm_channel_cover``
      - Reached
      - 20
-     - 3
+     - 1
    * - ``drive_gate_prove``
      - Proved
      - Full
-     - 15
+     - 2
    * - ``drive_gate_fault``
      - Proved
      - Full
-     - 9 (run with the other ``drive_gate`` tasks alone, not in
-       ``make formal``)
+     - 2
    * - ``drive_gate_cover``
      - Reached
      - 12
-     - 9
+     - 2
    * - ``vloop_comp_prove``
      - Proved
      - Full
-     - 113
+     - 52
    * - ``vloop_comp_cover``
      - Reached
      - 12
-     - 5
+     - 2
    * - ``protect_bmc``
      - No counterexample
      - 24
-     - 56
+     - 13
    * - ``protect_cover``
      - Reached
      - 24
-     - 10
+     - 2
    * - ``protect_log_prove``
      - Proved
      - Full
-     - 4
+     - under 1
    * - ``protect_log_cover``
      - Reached
      - 20
-     - 5
+     - under 1
    * - ``cfg_apb_prove``
      - Proved
      - Full
-     - 3
+     - under 1
    * - ``cfg_apb_cover``
      - Reached
      - 20
-     - 3
+     - under 1
    * - ``redund_own_bmc``
      - No counterexample
      - 40
-     - 30
+     - 5
    * - ``redund_own_meta``
      - No counterexample
      - 40
-     - 35
+     - 5
    * - ``redund_own_delay``
      - No counterexample
      - 64
-     - 622 (run alone with ``sby``, 186 s of process time, not in the
-       serial run below)
+     - 76
    * - ``redund_own_cover``
      - Reached
      - 38
-     - 472
+     - 81
 
 The times of the other tasks come from a run of ``make formal``, in which
 all its tasks took 2 minutes 16 seconds of wall time, and 8 minutes 18

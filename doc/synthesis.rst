@@ -52,21 +52,22 @@ and settings of ``make synth``:
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              165,363           125,620
-Flip-flops                         24,425            19,052
-Worst setup slack                  +0.717 ns         +0.781 ns
-Least slack of the layout estimate +0.298 ns         +0.518 ns
-Failing endpoints                  0 of 48,616       0 of 36,772
-Voted registers                    167               127
-Flip-flops in their copies         14,907            9,954
+Cells                              166,128           126,666
+Flip-flops                         24,585            19,200
+Worst setup slack                  +0.622 ns         +0.925 ns
+Least slack of the layout estimate +0.021 ns         +0.621 ns
+Failing endpoints                  0 of 48,936       0 of 37,068
+Voted registers                    170               130
+Flip-flops in their copies         15,018            10,053
 ================================== ================= =================
 
 The large build holds its fault log in one SG13G2 SRAM macro, the small
-build in flip-flops. The worst path of the large build runs in the
-compensator, from the schedule's select ``u_vloop.u_sched.sched_comp_sel_q``
-to the product register ``product_a_q``. In the small build it runs in the
-sequencer, from the voted ramp value ``u_ramp_ref_reg`` to the voted
-takeover state ``u_xs_reg``. The figures of a run move by a few tenths of a
+build in flip-flops. The worst path of the large build runs in the current
+balance, from the active mask ``u_balance.active_mask_q`` to the sum
+register ``active_sum_q``. In the small build it runs in telemetry, from
+``avg_shift_q`` to the phase current averages ``phase_iavg_q``. The layout
+estimate of the large build is set by the scrub write-back of the fault log
+(see Layout). The figures of a run move by a few tenths of a
 nanosecond with small changes of the RTL.
 
 The worst slack under each instance of the top, from the same run, is given
@@ -77,19 +78,19 @@ reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_vloop``         +0.717 ns   +0.970 ns   ``u_sched.sched_comp_sel_q`` to ``u_comp.product_a_q``
-``u_balance``       +0.732 ns   +1.383 ns   ``share_q`` to ``active_sum_q``
-``u_dpwm``          +0.753 ns   +1.164 ns   ``u_mixer`` voted correction to the voted common word
-``u_seq``           +0.946 ns   +0.781 ns   ``u_ramp_ref_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_telemetry``     +1.007 ns   +1.076 ns   ``avg_shift_q`` to ``phase_iavg_q``
-``u_cfg``           +1.246 ns   +1.240 ns   ``paddr`` to a register codeword, the host write
-``u_protect``       +1.324 ns   +2.235 ns   the SRAM macro's read data to the voted event register
-``u_transient``     +1.345 ns   +1.084 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_phase_mgr``     +1.599 ns   +2.682 ns   ``u_count`` (voted) to ``pm_dpwm_n_active``
-``u_timebase``      +1.735 ns   +1.335 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_redund``        +3.311 ns   +2.407 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +4.252 ns   +3.472 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +6.686 ns   +7.211 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
+``u_balance``       +0.622 ns   +1.294 ns   ``active_mask_q`` to ``active_sum_q``
+``u_timebase``      +0.763 ns   +1.420 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_seq``           +0.841 ns   +1.014 ns   ``u_ramp_ref_reg`` (voted) to ``u_xs_reg`` (voted)
+``u_vloop``         +0.946 ns   +0.940 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_b_q``
+``u_cfg``           +1.047 ns   +1.842 ns   ``paddr`` to a coefficient codeword, the host write
+``u_telemetry``     +1.074 ns   +0.925 ns   ``avg_shift_q`` to ``phase_iavg_q``
+``u_phase_mgr``     +1.109 ns   +2.981 ns   ``u_count`` (voted) to ``pm_dpwm_n_active``
+``u_dpwm``          +1.286 ns   +1.305 ns   ``u_offset.period_q`` to ``u_offset.step_q``
+``u_transient``     +1.351 ns   +1.860 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_protect``       +1.959 ns   +2.073 ns   the SRAM macro's read data to its write data, the scrub write-back
+``u_redund``        +2.721 ns   +2.635 ns   ``u_own.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +3.570 ns   +4.108 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +7.092 ns   +6.915 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
 (synchronizers)     +8.635 ns   +8.679 ns   ``u_rst_sync`` copy to a synchronizer's reset pin
 ``u_rst_sync``      +11.790 ns  +11.791 ns  ``meta_q`` to ``sync_q`` within a copy
 =================== =========== =========== ===========================================================
@@ -173,14 +174,14 @@ Figure                          Large build    Small build
 Every net routed                yes            yes
 Router DRC violations           0              0
 Nets with antenna violations    0              0
-Setup WNS, slow                 +1.377         +2.505
-Hold WNS, slow                  +0.651         +0.478
-Setup WNS, fast                 +5.485         +5.975
-Hold WNS, fast                  +0.104         +0.126
-Core area                       6.44 mm²       4.86 mm²
-Utilization                     45.3 %         45.6 %
-Cells                           192,570        147,395
-Flip-flops                      24,425         19,052
+Setup WNS, slow                 +0.934         +2.075
+Hold WNS, slow                  +0.462         +0.389
+Setup WNS, fast                 +5.721         +5.741
+Hold WNS, fast                  +0.131         +0.128
+Core area                       6.48 mm²       4.91 mm²
+Utilization                     45.0 %         45.7 %
+Cells                           191,689        149,158
+Flip-flops                      24,585         19,200
 SRAM macros                     1              0
 Equivalence with the RTL        proved         proved
 =============================== ============== ==============
@@ -245,11 +246,11 @@ passed:
 =============================== ============= =============
 Figure                          RTL           Routed netlist
 =============================== ============= =============
-Undershoot of the 12 A to 36 A  11.07 mV      11.07 mV
+Undershoot of the 12 A to 36 A  12.24 mV      12.24 mV
 step
-Settling to 1 %                 12.38 us      12.38 us
+Settling to 1 %                 5.36 us       5.36 us
 Mean output before the step     799.78 mV     799.78 mV
-Overshoot of the release        17.81 mV      17.81 mV
+Overshoot of the release        15.96 mV      15.96 mV
 =============================== ============= =============
 
 The RTL figures come from ``make test`` (``top_load_step``), those of the
