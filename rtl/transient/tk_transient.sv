@@ -355,12 +355,16 @@ module tk_transient
   end
 
   // A phase lost since the detector last armed, until the count rises again
+  logic lost_clear;
+
+  assign lost_clear = (pm_dpwm_n_active > phases_q) ||
+      ((state_q == TR_REARM) && (state_next == TR_IDLE));
+
   always_comb begin
     lost_next = lost_q;
     if (pm_dpwm_n_active < phases_q) begin
       lost_next = 1'b1;
-    end else if ((pm_dpwm_n_active > phases_q) ||
-                 ((state_q == TR_REARM) && (state_next == TR_IDLE))) begin
+    end else if (lost_clear) begin
       lost_next = 1'b0;
     end
   end
@@ -383,8 +387,7 @@ module tk_transient
     retired_lost_next = retired_lost_q;
     if (retiring && (level_t'(last_err) > level_base)) begin
       retired_lost_next = 1'b1;
-    end else if ((pm_dpwm_n_active > phases_q) ||
-                 ((state_q == TR_REARM) && (state_next == TR_IDLE))) begin
+    end else if (lost_clear) begin
       retired_lost_next = 1'b0;
     end
   end
