@@ -239,8 +239,9 @@ output rather than 330 mV.
 
 Once the average is done and ``pm_seq_phases_ready`` is high, the sequencer
 enters RAMP, from the average of the 16 latest samples before that cycle (a
-sample in the cycle of the transition is not used). In that cycle ``adc_ref_code`` becomes the sensed output,
-``ref_step`` pulses again and ``seq_vloop_preload`` carries
+sample presented in the last PREBIAS cycle, the one before ``adc_ref_code``
+takes the sensed output, is not used). In that cycle ``adc_ref_code`` becomes
+the sensed output, ``ref_step`` pulses again and ``seq_vloop_preload`` carries
 
    duty = floor(vout * vin_recip / 2^16)
 
