@@ -769,6 +769,15 @@ module tk_seq
     end
   end
 
+  // A start in diode emulation takes half the pre-bias duty. Each of its
+  // pulses starts from zero current, so at a light load the full duty already
+  // gives every phase half the ripple. The output would then follow a fast ramp
+  // without the loop's lag and reach the goal with the whole charging current,
+  // or run ahead of a slow ramp where it cannot be pulled back.
+  duty_t de_duty;
+
+  assign de_duty = prebias_duty >> 1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_duty_q <= '0;
@@ -945,7 +954,9 @@ module tk_seq
       seq_vloop_preload.valid <= preload_d || first_end_d || xs_reseed_q;
       if (ccm_start_d) begin
         seq_vloop_preload.duty <= ccm_duty >> 1;
-      end else if (preload_d || xs_reseed_q) begin
+      end else if (preload_d) begin
+        seq_vloop_preload.duty <= de_duty;
+      end else if (xs_reseed_q) begin
         seq_vloop_preload.duty <= prebias_duty;
       end else if (first_end_d) begin
         seq_vloop_preload.duty <= full_duty_q;

@@ -628,7 +628,7 @@ module tb_tk_seq;
         end
       end
 
-      // Ramp start, with half the duty for one period when it starts in CCM
+      // Ramp start, with half the duty in diode emulation and for one period in CCM
       if (full_due != 0 && !is_running(ctrl.state)) full_due = 0;
       if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
         longint duty;
@@ -645,6 +645,9 @@ module tb_tk_seq;
           full_due = cycle + longint'(s_cfg.period);
           duty = duty / 2;
           ccm_starts++;
+        end else begin
+          // Half the pre-bias duty in diode emulation
+          duty = duty / 2;
         end
         if (!preload.valid || preload.duty != duty_t'(duty)) begin
           fail($sformatf(
