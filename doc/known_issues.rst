@@ -135,19 +135,42 @@ Short low side in the step, small build
   by which time a second sample of all-on has already doubled the current
   of a step that one sample covers.
 
-Start in diode emulation from 25 to about 120 mV below the target
-  A start at 8 mV per microsecond and 0.1 A from a pre-bias between about
-  680 and 775 mV overshoots the 808 mV start limit, by up to 12.3 mV in the
-  large build and 7.8 mV in the small build (815.60 mV from 740 mV and
-  820.30 mV from 770 mV in ``top_prebias_near_740`` and ``_770``, 814.88 mV
-  in ``top_prebias_near_770_small``, 809.9 to 820.2 mV from 700 to 775 mV in
-  probes). Such a start runs in diode emulation with the single full preload,
-  so every pulse from zero current adds half the ripple and the output
-  follows the ramp without the integrator's lag, and it reaches the target
-  with the whole charging current. Starts from 620 mV build up that lag and
-  pass in both builds. Starts within 24 mV of the target run in CCM and
-  pass, but a CCM up-ramp of 32 mV from 768 mV already reached 808.3 mV in
-  a probe, so the CCM bound was not widened.
+Slow starts in diode emulation
+  A start in diode emulation preloads half the pre-bias duty (sequencer
+  part, Pre-bias start). At 8 mV per microsecond and 0.1 A every start from
+  680 to 775 mV peaks at or below 799.8 mV in both builds
+  (``top_prebias_near_680`` to ``_775`` and their ``_small`` twins), and at
+  2 mV per microsecond (``ramp_div`` 40) the start from 740 mV peaks at
+  799.5 mV (``top_prebias_near_740_div40``) and 797.9 mV in the small build.
+  At the reset rate of 0.8 mV per microsecond two weaknesses remain in the
+  large build.
+
+  ``top_prebias_near_770_div100`` peaks at 809.98 mV. Half the pre-bias duty
+  still gives each of the six phases about a quarter of its ripple, about
+  5 A in all, against the 2.4 A that this ramp charges into 3 mF, so the
+  output runs ahead of the reference and diode emulation cannot pull it
+  back. In probes on one draw, starts from 760 to 775 mV peaked at 810.1 to
+  810.9 mV. A quarter of the pre-bias duty kept them at 800.9 mV, but they
+  and the starts at 8 mV per microsecond from 740 to 775 mV then tripped UV
+  for the reason below. The small build's three phases stay behind the ramp
+  (798.9 mV).
+
+  ``top_prebias_near_700_div100`` trips UV after it enters REGULATE. At a
+  charging current this low the phases run discontinuous for the whole
+  up-ramp, and x0 settles near the small duty that diode emulation needs
+  (about 165 duty LSB at 800 mV in a probe), far below the 450 or so that
+  the target needs in CCM. When REGULATE turns CCM on, the phases sink up
+  to about 31 A and the output falls below the 707 mV UV threshold before
+  the integrator catches up. This does not depend on the pre-bias. In
+  probes at this rate and load the large build tripped from 0, 400, 680 and
+  700 mV with the full preload and from 400 to 740 mV with the half one.
+  Preloading the target's CCM duty at the end of diode emulation, when the
+  last sample was inside the power-good window, removed the trips in a
+  probe, but at 8 mV per microsecond it lifted starts to as much as
+  816.0 mV (large build) and 812.9 mV (small build), because there the
+  phases still carry the charging current when RAMP ends. Giving the end of
+  diode emulation the half period of a start in CCM instead reached
+  811.3 mV from 0 V. Neither is in the design.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
@@ -369,6 +392,10 @@ Sequencer
     other than ``ramp_div`` 10 and 100 were not probed.
   * Starts at or just above the target peak 1.40 to 1.46 mV above the
     output at the enable in the large build, against the 2 mV limit.
+  * A start in diode emulation under load begins with half the duty that
+    holds the output in CCM. In probes from 600 mV at 8 mV per microsecond
+    with 5, 20 and 40 A the lowest output after the enable was within
+    2.4 mV of that with the whole duty, but no test covers such a start.
   * Feed-forward steps of a tracking fall that are still being sent when a
     preload or a mirror load writes the loop are added after it or dropped
     (reasoning only).
