@@ -80,8 +80,9 @@ Ports
        ``start_fail``, ``state`` (see `Control outputs`_)
    * - ``seq_vloop_preload``
      - out
-     - Integrator preload, a one-cycle valid with the pre-bias duty (see
-       `Start near or above target`_)
+     - Integrator preload, a one-cycle valid with a duty word taken from
+       the pre-bias duty (see `Pre-bias start`_ and `Start near or above
+       target`_)
    * - ``seq_vloop_ff``
      - out
      - Feed-forward step, a one-cycle valid with the duty change of 1 mV of
@@ -242,11 +243,27 @@ enters RAMP, from the average of the 16 latest samples before that cycle (a
 sample presented in the last PREBIAS cycle, the one before ``adc_ref_code``
 takes the sensed output, is not used). In that cycle ``adc_ref_code`` becomes
 the sensed output, ``ref_step`` pulses again and ``seq_vloop_preload`` carries
+a word taken from the pre-bias duty
 
-   duty = floor(vout * vin_recip / 2^16)
+   D0 = floor(vout * vin_recip / 2^16)
 
-With the reset ``vin_recip`` of 40265 (5 V in, a period of 192 counts) an
-output of 400 mV gives a duty word of 245, which is 15.3 counts.
+which is the duty an ideal buck in CCM needs to hold the sensed output. A
+start in diode emulation (see `Ramp`_) takes floor(D0 / 2), and a start in
+CCM takes the words of `Start near or above target`_. With the reset
+``vin_recip`` of 40265 (5 V in, a period of 192 counts) an output of 400 mV
+gives D0 = 245 (15.3 counts), and a start from there preloads 122.
+
+We halve the word in diode emulation because every pulse there starts from
+zero inductor current. At a light load a pulse of D0 takes a phase to the
+edge of conduction, so the phase carries half its ripple from the first
+period, about 3.4 A at 740 mV with 5 V in and 220 nH, and six phases carry
+about 20 A. That is close to the 24 A that 8 mV per microsecond charges into
+3 mF, so the output would follow such a ramp without the loop's lag and
+reach the target with the whole charging current, and it would run ahead of
+a slower ramp, where diode emulation cannot pull it back. Half the duty gives
+a quarter of that current, and the integrator builds up the rest behind the
+ramp as it does in a start from 0 V. Under load the phases conduct
+continuously, and the loop makes up the difference.
 
 ``run`` rises together with this preload, and the first pulses of a start
 come only from it. The DPWM keeps its duty registers at 0 while ``run`` is
@@ -277,9 +294,11 @@ target with tracking off, the output may rise at most 1 % above the margined
 target, measured on the plant's output from the enable until power-good
 (top-level tests ``top_startup_large``, ``_small``, ``_small_bank1``,
 ``_random_init``, ``_reset_ramp`` and ``top_prebias_low``, which apply the
-limit to ``startup_peak_vout_mv``, and ``top_prebias_near_780`` to ``_799``
-in both builds, which apply it to ``start_peak_vout_mv``). That is the band to which the rail is
-regulated afterwards, so a start never leaves it from above.
+limit to ``startup_peak_vout_mv``, and ``top_prebias_near_680`` to ``_799``
+at ``ramp_div`` 10 and ``top_prebias_near_740_div40``, ``_700_div100`` and
+``_770_div100`` in both builds, all at 0.1 A, which apply it to
+``start_peak_vout_mv``). That is the band to which the rail is regulated
+afterwards, so a start never leaves it from above.
 
 ``diode_emul`` is high in RAMP while the ramp value is below the goal, until
 tracking first limits a ramp value that has reached the ramp start value (the
@@ -429,10 +448,7 @@ start value) is at most 24 mV below the margined target or above it. Every
 phase then starts from zero inductor current, so a first pulse of the full
 pre-bias duty would leave the current above zero for the whole first
 period, and with six phases the output would rise by about 10 mV before the
-loop pulled it back. In diode emulation a start this close to the target is
-worse, because every pulse from zero current adds half the ripple and the
-ramp reaches the target before the loop has lagged behind it, so the output
-runs on by about 20 mV.
+loop pulled it back.
 
 We therefore give the first switching period half the duty and hold the loop
 and the ramp through it. The preload at the ramp start carries
@@ -468,8 +484,8 @@ The bound of 24 mV keeps the up-ramp of a start in CCM short. Its output
 trails the ramp by the lag of the proportional path, and a longer ramp at
 8 mV per microsecond ends with enough charging current to pass the 1 %
 limit at a light load. A start from
-further below runs in diode emulation and keeps the single full preload,
-because its first pulses are meant to lift the output. A start in CCM from
+further below runs in diode emulation with half the pre-bias duty (see
+`Pre-bias start`_). A start in CCM from
 below the target never pulls the output below its pre-bias, because the
 ramp value only rises from the sensed output, and tracking below the ramp
 start value keeps diode emulation on (see `Ramp`_).
@@ -738,10 +754,10 @@ the output fall further. Instead the sequencer enters RAMP directly, with
 the ramp value and ``adc_ref_code`` set to ``vout_sensed`` of the last
 sample, and ``ref_step`` pulses because the reference moves by more than
 1 mV. ``run`` rises in the same cycle, and one cycle later
-``seq_vloop_preload`` carries the pre-bias duty of the ramp value,
-floor(vout * ``vin_recip`` / 2^16), as at a normal ramp start. The output is
-below the target, so this is a start into a loaded rail, and it runs in CCM
-(``diode_emul`` stays low) with the single full preload.
+``seq_vloop_preload`` carries the whole pre-bias duty D0 of the ramp value
+(see `Pre-bias start`_). The output is below the target, so this is a start
+into a loaded rail, and it runs in CCM (``diode_emul`` stays low) with that
+single preload.
 
 Such a start needs the load current plus the charging current of the ramp,
 and the loop, which starts from no inductor current, overshoots on top of
@@ -796,7 +812,8 @@ test.
      - Start from 0 V with the up-ramp in diode emulation and no
        feed-forward step
    * - ``seq_prebias_400``
-     - Pre-biased start at 0.4 V
+     - Pre-biased start at 0.4 V in diode emulation with half the pre-bias
+       duty as its preload
    * - ``seq_prebias_860``
      - Pre-biased start at 0.86 V, down-ramp in CCM with no diode
        emulation, half preload at the ramp start and the full one a period
