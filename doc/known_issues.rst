@@ -170,7 +170,14 @@ Slow starts in diode emulation
   816.0 mV (large build) and 812.9 mV (small build), because there the
   phases still carry the charging current when RAMP ends. Giving the end of
   diode emulation the half period of a start in CCM instead reached
-  811.3 mV from 0 V. Neither is in the design.
+  811.3 mV from 0 V. With the further condition that the phase total, as
+  the back-off forms it, was below ``oc_total_limit`` / 16, the preload left
+  no UV trip in a probe of one draw over starts from 0 to 775 mV at
+  ``ramp_div`` 10, 40 and 100 in both builds, the starts at ``ramp_div`` 10
+  were unchanged, and no peak other than the 760 to 775 mV starts above
+  passed 805.1 mV. That rule adds a current threshold and a preload outside
+  the ramp start, it was not run against the rest of the tests, and none of
+  these variants is in the design.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
