@@ -773,10 +773,11 @@ module tk_seq
   // pulses starts from zero current, so at a light load the full duty already
   // gives every phase half the ripple. The output would then follow a fast ramp
   // without the loop's lag and reach the goal with the whole charging current,
-  // or run ahead of a slow ramp where it cannot be pulled back.
+  // or run ahead of a slow ramp where it cannot be pulled back. The half is
+  // rounded up, so a start from 0 V (sensed at 2 mV, duty 1) keeps its word.
   duty_t de_duty;
 
-  assign de_duty = prebias_duty >> 1;
+  assign de_duty = DUTY_W'(({1'b0, prebias_duty} + (DUTY_W + 1)'(1)) >> 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

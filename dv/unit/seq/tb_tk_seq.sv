@@ -646,8 +646,8 @@ module tb_tk_seq;
           duty = duty / 2;
           ccm_starts++;
         end else begin
-          // Half the pre-bias duty in diode emulation
-          duty = duty / 2;
+          // Half the pre-bias duty in diode emulation, rounded up
+          duty = (duty + 1) / 2;
         end
         if (!preload.valid || preload.duty != duty_t'(duty)) begin
           fail($sformatf(
