@@ -138,22 +138,22 @@ Short low side in the step, small build
 Slow starts in diode emulation
   A start in diode emulation preloads half the pre-bias duty (sequencer
   part, Pre-bias start). At 8 mV per microsecond and 0.1 A every start from
-  680 to 775 mV peaks at or below 799.8 mV in both builds
+  680 to 775 mV peaks at or below 800.1 mV in both builds
   (``top_prebias_near_680`` to ``_775`` and their ``_small`` twins), and at
   2 mV per microsecond (``ramp_div`` 40) the start from 740 mV peaks at
   799.5 mV (``top_prebias_near_740_div40``) and 797.9 mV in the small build.
   At the reset rate of 0.8 mV per microsecond two weaknesses remain in the
   large build.
 
-  ``top_prebias_near_770_div100`` peaks at 809.98 mV. Half the pre-bias duty
+  ``top_prebias_near_770_div100`` peaks at 810.15 mV. Half the pre-bias duty
   still gives each of the six phases about a quarter of its ripple, about
   5 A in all, against the 2.4 A that this ramp charges into 3 mF, so the
   output runs ahead of the reference and diode emulation cannot pull it
   back. In probes on one draw, starts from 760 to 775 mV peaked at 810.1 to
-  810.9 mV. A quarter of the pre-bias duty kept them at 800.9 mV, but they
+  811.1 mV. A quarter of the pre-bias duty kept them at 800.9 mV, but they
   and the starts at 8 mV per microsecond from 740 to 775 mV then tripped UV
   for the reason below. The small build's three phases stay behind the ramp
-  (798.9 mV).
+  (799.1 mV).
 
   ``top_prebias_near_700_div100`` trips UV after it enters REGULATE. At a
   charging current this low the phases run discontinuous for the whole
@@ -163,7 +163,7 @@ Slow starts in diode emulation
   to about 31 A and the output falls below the 707 mV UV threshold before
   the integrator catches up. This does not depend on the pre-bias. In
   probes at this rate and load the large build tripped from 0, 400, 680 and
-  700 mV with the full preload and from 400 to 740 mV with the half one.
+  700 mV with the full preload and from 0 to 740 mV with the half one.
   Preloading the target's CCM duty at the end of diode emulation, when the
   last sample was inside the power-good window, removed the trips in a
   probe, but at 8 mV per microsecond it lifted starts to as much as
@@ -177,7 +177,8 @@ Slow starts in diode emulation
   were unchanged, and no peak other than the 760 to 775 mV starts above
   passed 805.1 mV. That rule adds a current threshold and a preload outside
   the ramp start, it was not run against the rest of the tests, and none of
-  these variants is in the design.
+  these variants is in the design. These probes ran with the half preload
+  rounded down, which differs from the design by at most 1 duty LSB.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
@@ -401,8 +402,9 @@ Sequencer
     output at the enable in the large build, against the 2 mV limit.
   * A start in diode emulation under load begins with half the duty that
     holds the output in CCM. In probes from 600 mV at 8 mV per microsecond
-    with 5, 20 and 40 A the lowest output after the enable was within
-    2.4 mV of that with the whole duty, but no test covers such a start.
+    with 5, 20 and 40 A the lowest output after the enable, sampled every
+    0.5 us, was within 2.4 mV of that with the whole duty, but no test
+    covers such a start.
   * Feed-forward steps of a tracking fall that are still being sent when a
     preload or a mirror load writes the loop are added after it or dropped
     (reasoning only).

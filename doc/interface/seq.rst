@@ -248,10 +248,12 @@ a word taken from the pre-bias duty
    D0 = floor(vout * vin_recip / 2^16)
 
 which is the duty an ideal buck in CCM needs to hold the sensed output. A
-start in diode emulation (see `Ramp`_) takes floor(D0 / 2), and a start in
-CCM takes the words of `Start near or above target`_. With the reset
-``vin_recip`` of 40265 (5 V in, a period of 192 counts) an output of 400 mV
-gives D0 = 245 (15.3 counts), and a start from there preloads 122.
+start in diode emulation (see `Ramp`_) takes floor((D0 + 1) / 2), half of
+it rounded up, and a start in CCM takes the words of `Start near or above
+target`_. With the reset ``vin_recip`` of 40265 (5 V in, a period of 192
+counts) an output of 400 mV gives D0 = 245 (15.3 counts), and a start from
+there preloads 123. A start from 0 V, which senses about 2 mV, gets D0 = 1
+and keeps it.
 
 We halve the word in diode emulation because every pulse there starts from
 zero inductor current. At a light load a pulse of D0 takes a phase to the

@@ -168,7 +168,7 @@ Each of these is described with its cause and its test in
   (`top_startup_load_48a_n4`). The test's later loads regulate after the
   hiccup.
 - At the reset ramp rate of 0.8 mV/us a light start in diode emulation
-  in the large build peaks at 810.0 mV from 770 mV against 808 mV
+  in the large build peaks at 810.1 mV from 770 mV against 808 mV
   (`top_prebias_near_770_div100`), and from 0 to 740 mV it can trip UV
   when REGULATE turns CCM on (`top_prebias_near_700_div100`). Two phases
   with dead time 15 trip UV on a 12 A step (`top_random_small_s7`).
