@@ -117,6 +117,7 @@ module tk_dpwm
 
   // Duty mixer and sample correction
   logic [NUM_CH-1:0] chan_latched;
+  logic duty_fresh;
   logic mixer_err;
 
   tk_dpwm_mixer #(
@@ -133,6 +134,7 @@ module tk_dpwm
       .chan_mixer_latched(chan_latched),
       .xs_mixer_pending(xs_dpwm_ctrl.pending),
       .dpwm_all_chan_duty(dpwm_all_chan_duty),
+      .mixer_chan_fresh(duty_fresh),
       .mixer_tmr_err(mixer_err)
   );
 
@@ -152,6 +154,7 @@ module tk_dpwm
         .master_all_dither_en(master_dither_en),
         .offset_chan_q4(offset_q4[ch]),
         .mixer_chan_duty(dpwm_all_chan_duty[ch]),
+        .mixer_chan_fresh(duty_fresh),
         .pm_dpwm_role(pm_all_role[ch]),
         .pm_dpwm_role_next(pm_dpwm_role_next[ch]),
         .pm_dpwm_bias_en(pm_all_bias_en[ch]),

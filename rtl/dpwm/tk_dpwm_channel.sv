@@ -24,6 +24,7 @@ module tk_dpwm_channel
     input logic master_all_dither_en,
     input logic [CNT_W+DUTY_FRAC_W-1:0] offset_chan_q4,
     input duty_t mixer_chan_duty,
+    input logic mixer_chan_fresh,
 
     // Role and drive
     input role_e pm_dpwm_role,
@@ -136,8 +137,19 @@ module tk_dpwm_channel
 
   assign ramp_exempt = state_q.ramp_first && seq_dpwm_run && !state_q.switching &&
       !state_q.fire && !xs_dpwm_pending;
+  // The duty registers are cleared while run is low, and the start preload
+  // reaches the on-time stage a few cycles after run rises. A channel whose
+  // start value comes up before that lets it pass and stays idle and
+  // tri-stated until the same match one period later. Its first pulse then
+  // takes the preload, and a period without a pulse would have had its low
+  // side on from zero current in CCM.
+  logic mod_fresh;
+  logic wait_preload;
+
+  assign wait_preload = state_q.ramp_first && seq_dpwm_run && !xs_dpwm_pending && !mod_fresh;
+
   assign armed = (state_q.count >= COUNT_W'(master_all_half)) || ramp_exempt || state_q.late;
-  assign match = armed && (master_all_count == state_q.start_at);
+  assign match = armed && (master_all_count == state_q.start_at) && !wait_preload;
   assign gap_ready = (state_q.count >= state_q.earliest);
   assign first_hold = (xs_dpwm_pending && !(gate_open && seq_dpwm_run && role_runs)) || xs_dpwm_stop;
   assign start = ((match || state_q.due) && gap_ready && !first_hold) || (&state_q.count);
@@ -252,6 +264,7 @@ module tk_dpwm_channel
       .clk(clk),
       .rst_n(rst_n),
       .mixer_chan_duty(mixer_chan_duty),
+      .mixer_chan_fresh(mixer_chan_fresh),
       .master_all_dither_en(master_all_dither_en),
       .master_all_dead(master_all_dead),
       .master_all_min_on(master_all_min_on),
@@ -265,6 +278,7 @@ module tk_dpwm_channel
       .mod_chan_fire(mod_fire),
       .mod_chan_on_end(mod_on_end),
       .mod_chan_earliest(mod_earliest),
+      .mod_chan_fresh(mod_fresh),
       .chan_mod_count(state_q.count),
       .chan_mod_on_end(state_q.on_end),
       .chan_mod_fire(state_q.fire),

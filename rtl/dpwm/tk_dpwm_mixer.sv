@@ -28,6 +28,7 @@ module tk_dpwm_mixer
     input logic [NUM_CH-1:0] chan_mixer_latched,
     input logic xs_mixer_pending,
     output duty_t [NUM_CH-1:0] dpwm_all_chan_duty,
+    output logic mixer_chan_fresh,
     output logic mixer_tmr_err
 );
 
@@ -315,7 +316,24 @@ module tk_dpwm_mixer
       .err(duty_err)
   );
 
+  // Registers written since the last clear
+  logic fresh_q;
+  logic fresh_err;
+
+  tk_tmr_reg #(
+      .W(1),
+      .RESET('0)
+  ) u_fresh_tmr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(duty_en),
+      .d(!duty_clear),
+      .q(fresh_q),
+      .err(fresh_err)
+  );
+
   assign dpwm_all_chan_duty = duty_q;
-  assign mixer_tmr_err = common_err || (|chan_err) || duty_err;
+  assign mixer_chan_fresh = fresh_q;
+  assign mixer_tmr_err = common_err || (|chan_err) || duty_err || fresh_err;
 
 endmodule

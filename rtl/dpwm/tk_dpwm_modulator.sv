@@ -17,6 +17,7 @@ module tk_dpwm_modulator
 
     // On-time inputs
     input duty_t mixer_chan_duty,
+    input logic mixer_chan_fresh,
     input logic master_all_dither_en,
     input logic [3:0] master_all_dead,
     input logic [5:0] master_all_min_on,
@@ -32,6 +33,7 @@ module tk_dpwm_modulator
     output logic mod_chan_fire,
     output logic [COUNT_W-1:0] mod_chan_on_end,
     output logic [COUNT_W-1:0] mod_chan_earliest,
+    output logic mod_chan_fresh,
 
     // Request
     input logic [COUNT_W-1:0] chan_mod_count,
@@ -58,11 +60,13 @@ module tk_dpwm_modulator
     logic [COUNT_W-1:0] on_s1;
     logic [DUTY_FRAC_W-1:0] acc_s1;
     logic skip_s1;
+    logic fresh_s1;
     logic [COUNT_W-1:0] on_end_s2;
     logic [COUNT_W-1:0] earliest_s2;
     logic fire_s2;
     logic [DUTY_FRAC_W-1:0] acc_s2;
     logic skip_s2;
+    logic fresh_s2;
     logic [DUTY_FRAC_W-1:0] dither_acc;
   } pipe_t;
 
@@ -87,6 +91,7 @@ module tk_dpwm_modulator
     end
     pipe_d.acc_s1  = dither_sum[DUTY_FRAC_W-1:0];
     pipe_d.skip_s1 = pm_dpwm_skip_mode;
+    pipe_d.fresh_s1 = mixer_chan_fresh;
   end
 
   // Stage 2: limits and compare values
@@ -105,6 +110,7 @@ module tk_dpwm_modulator
     pipe_d.fire_s2 = (pipe_q.on_s1 != '0) && (on_limited != '0);
     pipe_d.acc_s2 = pipe_q.acc_s1;
     pipe_d.skip_s2 = pipe_q.skip_s1;
+    pipe_d.fresh_s2 = pipe_q.fresh_s1;
   end
 
   // The accumulator only moves at linear-mode period starts.
@@ -132,6 +138,7 @@ module tk_dpwm_modulator
       (!pipe_q.skip_s2 || pm_dpwm_skip_fire);
   assign mod_chan_on_end = mod_chan_fire ? pipe_q.on_end_s2 : COUNT_W'(master_all_dead);
   assign mod_chan_earliest = mod_chan_fire ? pipe_q.earliest_s2 : COUNT_W'(master_all_min_off);
+  assign mod_chan_fresh = pipe_q.fresh_s2;
 
   // Request
   logic lead;
