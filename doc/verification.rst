@@ -589,6 +589,17 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
        word its register held since that start (five starts in the short
        cases, two in the restart cases).
      - no excess
+   * - First pulse of a start in CCM
+     - ``top_ccm_restart_one``, ``top_ccm_restart_one_small``,
+       ``top_ccm_restart_one_above``
+     - Hiccup restarts on one phase after an overtemperature, the stage kept
+       biased, with the phase's period start placed in the first five cycles
+       after ``run`` rises (restarts from about 785 mV, and from about
+       813 mV in the ``_above`` case). After each rise of ``run`` no channel
+       may have its low side on before its first pulse, the phase current
+       must stay at or above -``neg_limit``, and NEG_CURRENT must not be
+       set.
+     - no low-side cycle, -10 A
    * - Drive handover path
      - ``dpwm_xs``, ``dpwm_xs_small``, ``dpwm_stop_cancel``,
        ``dpwm_stop_cancel_small``

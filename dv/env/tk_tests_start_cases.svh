@@ -266,7 +266,7 @@ class tk_test_pin_glitch extends tk_start_case;
 endclass
 
 // Pre-biased start near the target, with the load (0.1 A when absent), LOOP.settle_samples and the
-// ramp divider given by plusargs (the reset values when absent)
+// ramp divider given by plusargs (the reset values when absent), and +active=N phases without spares
 class tk_test_settle_zero extends tk_start_case;
 
   function new(tk_env env);
@@ -281,6 +281,8 @@ class tk_test_settle_zero extends tk_start_case;
     real load_a;
     real enabled_at_v;
     reg_loop_t loop;
+    int unsigned active;
+    if ($value$plusargs("active=%d", active)) write_field_phase(active, 0);
     if (!$value$plusargs("prebias_mv=%d", prebias_mv)) prebias_mv = 790;
     if (!$value$plusargs("start_load_a=%f", load_a)) load_a = 0.1;
     if (!$value$plusargs("settle_samples=%d", settle_samples)) settle_samples = 3;
@@ -426,6 +428,163 @@ class tk_test_dpwm_bounds extends tk_start_case;
 
 endclass
 
+// Low-side cycles of every channel ahead of its first pulse in each start, and the lowest phase
+// current, watched in the background of a start case
+class tk_first_pulse_wait;
+
+  tk_env env;
+  bit watching;
+  int unsigned starts;
+  int unsigned worst_low_cycles;
+  real min_phase_a;
+
+  function new(tk_env env);
+    this.env = env;
+  endfunction
+
+  task watch();
+    bit run_prev;
+    bit waiting[MAX_CH];
+    int unsigned low_cycles[MAX_CH];
+    longint unsigned rise;
+    watching = 1'b1;
+    run_prev = 1'b0;
+    starts = 0;
+    worst_low_cycles = 0;
+    min_phase_a = 0.0;
+    rise = 0;
+    for (int k = 0; k < MAX_CH; k++) waiting[k] = 1'b0;
+    while (watching) begin
+      bit run;
+      env.wait_cycles(1);
+      run = env.oif.seq_ctrl.run === 1'b1;
+      if (run && !run_prev) begin
+        starts++;
+        rise = env.cycle;
+        for (int k = 0; k < env.num_ch; k++) begin
+          waiting[k] = 1'b1;
+          low_cycles[k] = 0;
+        end
+      end
+      if (!run) for (int k = 0; k < env.num_ch; k++) waiting[k] = 1'b0;
+      run_prev = run;
+      for (int k = 0; k < env.num_ch; k++) begin
+        if (env.plant.phase_a[k] < min_phase_a) min_phase_a = env.plant.phase_a[k];
+        if (!waiting[k] || env.rif.pad_pwm_en[k] !== 1'b1) continue;
+        if (env.rif.pad_pwm[k] === 1'b1) begin
+          waiting[k] = 1'b0;
+          $display("FIRST start %0d channel %0d: first pulse %0d cycles after run, %0d low-side cycles before it",
+                   starts, k, env.cycle - rise, low_cycles[k]);
+          if (low_cycles[k] > worst_low_cycles) worst_low_cycles = low_cycles[k];
+        end else begin
+          low_cycles[k]++;
+        end
+      end
+    end
+  endtask
+
+  function void report(tk_scoreboard sb, string label, int unsigned min_starts, real neg_limit_a);
+    sb.info({label, "_starts"}, real'(starts), "count");
+    sb.check(starts >= min_starts, {label, "_starts_seen"}, $sformatf(
+             "%0d starts, expected at least %0d", starts, min_starts));
+    sb.measure_max({label, "_low_before_first_pulse"}, real'(worst_low_cycles), 0.0, "cycles");
+    sb.measure_min({label, "_min_phase_a"}, min_phase_a, -neg_limit_a, "A");
+  endfunction
+
+endclass
+
+// Hiccup restarts in CCM on one phase. In regulation the stage reports 140 C, and once HICCUP is
+// entered it is back at 40 C with its bias kept. The hiccup delay is +ot_delay_us for every restart,
+// or drawn from 20 to 79 us per restart when absent. With +ot_prebias_mv the output is lifted to
+// that level in HICCUP, so the restart starts above the target.
+class tk_test_ot_restart extends tk_start_case;
+
+  tk_first_pulse_wait wait_watch;
+
+  function new(tk_env env);
+    super.new(env, "ot_restart");
+    wait_watch = new(env);
+  endfunction
+
+  task set_hiccup(int unsigned delay_us);
+    reg_hiccup_t hiccup;
+    hiccup = env.regs.get(REG_HICCUP);
+    hiccup.retry_limit = 4'd15;
+    hiccup.hiccup_delay_us = 16'(delay_us);
+    env.apb.write_reg(REG_HICCUP, hiccup);
+  endtask
+
+  virtual task run();
+    int unsigned restarts;
+    int unsigned fixed_delay_us;
+    int unsigned delay_us;
+    int unsigned ramp_div;
+    real load_a;
+    real ot_at_us;
+    real took_us;
+    real restart_v;
+    int unsigned prebias_mv;
+    logic [31:0] faults;
+    reg_ocp_t ocp;
+    if (!$value$plusargs("ot_restarts=%d", restarts)) restarts = 1;
+    if (!$value$plusargs("ot_delay_us=%d", fixed_delay_us)) fixed_delay_us = 0;
+    if (!$value$plusargs("ot_at_us=%f", ot_at_us)) ot_at_us = 581.0;
+    if (!$value$plusargs("start_ramp_div=%d", ramp_div)) ramp_div = 40;
+    if (!$value$plusargs("start_load_a=%f", load_a)) load_a = 1.0;
+    if (!$value$plusargs("ot_prebias_mv=%d", prebias_mv)) prebias_mv = 0;
+    ocp = env.regs.get(REG_OCP);
+    write_field_phase(1, 0);
+    set_hiccup(fixed_delay_us != 0 ? fixed_delay_us : 50);
+    env.plant.set_load(load_a, 1000.0);
+    fork
+      wait_watch.watch();
+    join_none
+    env.wait_us(2.0);
+    enable_rail(ramp_div);
+    wait_pgood(2000.0, took_us);
+    check_no_faults("start");
+
+    for (int r = 0; r < int'(restarts); r++) begin
+      delay_us = fixed_delay_us != 0 ? fixed_delay_us : $urandom_range(79, 20);
+      if (r == 0) begin
+        if (real'(env.cycle) / real'(CLK_PER_US) < ot_at_us) begin
+          env.wait_cycles(longint'(ot_at_us * CLK_PER_US) - env.cycle);
+        end
+      end else begin
+        set_hiccup(delay_us);
+        env.apb.commit();
+        env.wait_us(100.0);
+      end
+      $display("CASE restart %0d: OT at %.1f us, hiccup_delay_us %0d", r + 1,
+               real'(env.cycle) / real'(CLK_PER_US), delay_us);
+
+      // Overtemperature until HICCUP, then the stage cools with its bias kept
+      env.stages.overtemp_value = 8'd140;
+      env.stages.inject(0, STAGE_FAULT_OVERTEMP);
+      while (env.oif.seq_ctrl.state != SEQ_HICCUP && env.cycle < env.watchdog_cycles) env.wait_cycles(1);
+      env.stages.fault[0] = STAGE_FAULT_NONE;
+      env.stages.ambient_c = 40.0;
+      env.stages.temp_c[0] = 40.0;
+      if (prebias_mv != 0) env.plant.vout_v = real'(prebias_mv) / 1000.0;
+      while (env.oif.seq_ctrl.state == SEQ_HICCUP && env.cycle < env.watchdog_cycles) env.wait_cycles(1);
+      restart_v = env.plant.vout_v;
+      env.vmon.start(env.cycle, 0.0, 10.0, env.plant.vout_v);
+      wait_pgood(2000.0, took_us);
+      sb.info($sformatf("restart%0d_from_mv", r + 1), restart_v * 1000.0, "mV");
+      check_start_peak($sformatf("restart%0d", r + 1), restart_v);
+    end
+
+    wait_watch.watching = 1'b0;
+    env.wait_cycles(2);
+    env.apb.read(ADDR_FAULT_STATUS, faults);
+    sb.check(faults[FLT_OT] && faults[FLT_HICCUP], "ot_logged", $sformatf("FAULT_STATUS 0x%08h", faults));
+    sb.check(!faults[FLT_NEG_CURRENT], "restart_no_neg_current", $sformatf("FAULT_STATUS 0x%08h", faults));
+    wait_watch.report(sb, "restart", restarts + 1, real'(ocp.neg_limit) * 0.05);
+    check_pins("ot_restart");
+  endtask
+
+endclass
+
 function automatic tk_test tk_start_case_make(tk_env env);
   string which;
   tk_test_start_load_knee load_knee;
@@ -435,6 +594,7 @@ function automatic tk_test tk_start_case_make(tk_env env);
   tk_test_settle_zero settle_zero;
   tk_test_tracking_rise tracking;
   tk_test_dpwm_bounds bounds;
+  tk_test_ot_restart ot_restart;
   if (!$value$plusargs("start_case=%s", which)) which = "";
   case (which)
     "load_knee": begin
@@ -464,6 +624,10 @@ function automatic tk_test tk_start_case_make(tk_env env);
     "dpwm_bounds": begin
       bounds = new(env);
       return bounds;
+    end
+    "ot_restart": begin
+      ot_restart = new(env);
+      return ot_restart;
     end
     default: begin
       $display("TEST FAILED");
