@@ -157,15 +157,25 @@ written. The sequencer raises ``run`` in
 the same cycle as its start preload, and the preload reaches the registers
 three cycles later (two cycles through the loop and one through the mixer),
 while a channel decides its period two cycles after the word it uses is
-read. Without the clear, a channel whose period starts in the first five
+read. Without the clear, a channel whose period started in the first five
 cycles after ``run`` rises would take the word the registers held before the
 start, which after a hiccup is the full-load duty, and fire it into a
-shorted or low output. With the clear that channel takes an on-time of 0,
-so it gives no pulse in that period and its first pulse comes one period
-later from the preload. For example, with ``run`` rising in cycle t the
-preload is in the registers from cycle t + 3, a channel with its period
-start in t + 1 to t + 5 reads 0, and one that starts in t + 6 or later
-reads the preload.
+shorted or low output.
+
+With the clear alone, that channel would switch through a period without a
+pulse, and in CCM its low side would then be on from zero current, so its
+current would fall by Vout / L for a whole period. A voted flag beside the
+registers therefore records that they have been written since the last
+clear, and it passes through both on-time stages with the word. A channel
+in the first period of a start (see `Channel period`_) lets its start value
+pass while the flag at the end of its on-time stages is low, and
+``xs_dpwm_ctrl.pending`` is low. It stays idle and tri-stated and takes the
+same match one period later, with its first pulse from the preload. Its
+offset accumulator only moves at period starts, so that match comes exactly
+P cycles after the one it let pass. For example, with ``run`` rising in
+cycle t the preload is in the registers from cycle t + 3, a channel whose
+period would start in t + 1 to t + 5 starts in t + P + 1 to t + P + 5
+instead, and one that starts in t + 6 or later reads the preload.
 
 A pending planned claim (``xs_dpwm_ctrl.pending``) is the exception to the
 clear. While ``pending`` is high the registers are not cleared, and every
@@ -317,7 +327,9 @@ to the next pulse at or above ``min_off_eff``. In steady state the channel
 therefore starts its period in the cycle after the master count equals s, and
 a channel at offset 0 starts in the cycle after ``dpwm_all_period_tick``.
 
-A channel in its first period of a start is exempt from the P / 2 rule.
+A channel in its first period of a start is exempt from the P / 2 rule, and
+it lets a start value pass that comes up before the start preload has
+reached its on-time stages (see `Duty mixer`_).
 The channel is in that period when ``seq_all_ctrl.run`` is high, it does not
 switch and has no pulse latched, ``xs_dpwm_ctrl.pending`` is low, and it has
 had no period start with ``run`` high since ``run`` was last low. The flag
