@@ -18,7 +18,7 @@ module tk_vloop
     output coef_addr_t vloop_cfg_coef_addr,
     input coef_t cfg_vloop_coef_data,
     output logic vloop_cfg_idle,
-    /* verilator lint_off UNUSEDSIGNAL */  // the loop uses only ref_step and the holds
+    /* verilator lint_off UNUSEDSIGNAL */  // the loop uses only ref_step, run, ramping and the holds
     input seq_ctrl_t seq_all_ctrl,
     input trans_ctrl_t trans_all_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -94,7 +94,10 @@ module tk_vloop
       .rst_n(rst_n),
       .adc_valid(adc_valid),
       .capture_sched_valid_s2(vloop_all_err_s2.valid),
+      .capture_sched_err_s2(vloop_all_err_s2.err),
       .seq_hold(seq_all_ctrl.hold),
+      .seq_run(seq_all_ctrl.run),
+      .seq_ramping(seq_all_ctrl.ramping),
       .trans_hold(trans_all_ctrl.hold),
       .pm_vloop_hold(pm_vloop_hold),
       .xs_standby(xs_all_ctrl.standby),

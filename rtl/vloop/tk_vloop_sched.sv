@@ -14,7 +14,10 @@ module tk_vloop_sched
     input logic rst_n,
     input logic adc_valid,
     input logic capture_sched_valid_s2,
+    input adc_err_t capture_sched_err_s2,
     input logic seq_hold,
+    input logic seq_run,
+    input logic seq_ramping,
     input logic trans_hold,
     input logic pm_vloop_hold,
     input logic xs_standby,
@@ -89,7 +92,7 @@ module tk_vloop_sched
   logic [STEP_W-1:0] step;
   logic [STEP_W-1:0] step_next;
   logic step_ready;
-  logic [4:0] vote_err;
+  logic [5:0] vote_err;
 
   assign step_ready = (step == STEP_IDLE) || (step == STEP_LAST);
 
@@ -217,8 +220,77 @@ module tk_vloop_sched
   logic [FF_HOLD_W-1:0] moving_timer;
   logic [FF_HOLD_W-1:0] moving_timer_next;
 
+  // Catch-up after a start in CCM
+  //
+  // The phases of a start in CCM begin from zero current and build the load
+  // and charging current through the loop, which on one or two phases takes
+  // tens of microseconds, so the output can lag the reference well after the
+  // ramp has stopped. We keep the integrator held until a sample after the
+  // ramp is at or above the reference, or until four hold times in a row
+  // pass without a new lowest error since the ramp, so that the lag is not
+  // wound into x0. A phase that is still building its current can leave the
+  // output flat for a few microseconds, which one hold time does not cover.
+  localparam int unsigned STALE_W = 2;
+
+  typedef struct packed {
+    logic active;
+    logic fell;
+    logic [STALE_W-1:0] stale;
+    adc_err_t lowest;
+  } catch_up_t;
+
+  localparam adc_err_t ERR_TOP = {1'b0, {(ADC_W - 1) {1'b1}}};
+
+  catch_up_t catch_up;
+  catch_up_t catch_up_next;
+  logic catch_start;
+  logic catch_window;
+  logic catch_low;
+  logic catch_reached;
+
+  assign catch_start = seq_vloop_preload.valid && seq_hold;
+  assign catch_window = catch_up.active && moving_timer == '0;
+  assign catch_low = capture_sched_valid_s2 && capture_sched_err_s2 < catch_up.lowest;
+  assign catch_reached = capture_sched_valid_s2 && capture_sched_err_s2 <= 0 && !seq_ramping;
+
   always_comb begin
-    if (sched_comp_ff_q.valid) begin
+    catch_up_next = catch_up;
+    if (!seq_run) begin
+      catch_up_next = '0;
+    end else if (catch_start || (catch_up.active && seq_ramping)) begin
+      catch_up_next.active = 1'b1;
+      catch_up_next.fell = 1'b1;
+      catch_up_next.stale = '0;
+      catch_up_next.lowest = ERR_TOP;
+    end else if (catch_up.active) begin
+      if (catch_low) begin
+        catch_up_next.lowest = capture_sched_err_s2;
+      end
+      if (catch_window) begin
+        catch_up_next.stale = catch_up.fell ? '0 : catch_up.stale + 1'b1;
+        catch_up_next.active = (catch_up.fell || !(&catch_up.stale)) && !catch_reached;
+        catch_up_next.fell = catch_low;
+      end else begin
+        catch_up_next.active = !catch_reached;
+        catch_up_next.fell = catch_up.fell || catch_low;
+      end
+    end
+  end
+
+  tk_tmr_reg #(
+      .W($bits(catch_up_t)),
+      .RESET('0)
+  ) u_catch_up (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(catch_up_next),
+      .q(catch_up),
+      .err(vote_err[5])
+  );
+
+  always_comb begin
+    if (sched_comp_ff_q.valid || (catch_window && (catch_up.fell || !(&catch_up.stale)))) begin
       moving_timer_next = FF_HOLD_W'(FF_HOLD_CYCLES);
     end else if (moving_timer != '0) begin
       moving_timer_next = moving_timer - 1'b1;
@@ -239,7 +311,7 @@ module tk_vloop_sched
       .err(vote_err[2])
   );
 
-  assign sched_comp_moving = moving_timer != '0;
+  assign sched_comp_moving = moving_timer != '0 || catch_up.active;
 
   // Pulse-by-pulse cuts of this and the previous master period
   typedef struct packed {
