@@ -83,6 +83,8 @@ class tk_model_check #(
     duty_t chan_duty[NUM_CH];
     logic skipping;
     logic run;
+    logic seq_hold;
+    logic ramping;
   } obs_t;
 
   typedef struct {
@@ -223,6 +225,8 @@ class tk_model_check #(
     end
     o.skipping = skip_reason != "";
     o.run = oif.seq_ctrl.run;
+    o.seq_hold = oif.seq_ctrl.hold;
+    o.ramping = oif.seq_ctrl.ramping;
     return o;
   endfunction
 
@@ -319,6 +323,8 @@ class tk_model_check #(
   function void track_feed_forward(longint c);
     logic apply;
     logic restart;
+    logic sample;
+    logic extend;
     int step;
     apply = history.exists(c - 1) && history[c-1].seq_ff.valid;
     step = apply ? int'(history[c-1].seq_ff.step) : 0;
@@ -326,7 +332,10 @@ class tk_model_check #(
         || history[c-1].trans_preload.valid || history[c-1].pm_preload.valid);
     if (samples.exists(c - 10) && admitted(samples[c-10]) && !blocked_range(c - 9, c)) restart = 1'b1;
     history[c].ff_hold = comp.ff_holding();
-    history[c].ff_pending = comp.ff_edge(apply, step, restart);
+    sample = samples.exists(c - 2) && samples[c-2].filtered.valid;
+    extend = comp.catch_up_edge(history[c].run, history[c].seq_preload.valid && history[c].seq_hold,
+                                history[c].ramping, sample, sample ? int'(samples[c-2].filtered.err) : 0);
+    history[c].ff_pending = comp.ff_edge(apply, step, restart, extend);
     track_current_limit(c);
   endfunction
 

@@ -53,6 +53,12 @@ class tk_ref_comp;
   longint ff_sum;
   int ff_timer;
 
+  // Catch-up hold after a start in CCM: C, G, S and E
+  bit catch_active;
+  bit catch_fell;
+  int catch_stale;
+  int catch_lowest;
+
   // Current limit: channels cut since the last period tick, channels cut in
   // the period before it, and the flag that holds positive increments
   bit cut_this_period[MAX_CHANNELS];
@@ -84,6 +90,10 @@ class tk_ref_comp;
     x2 = 0;
     ff_sum = 0;
     ff_timer = 0;
+    catch_active = 0;
+    catch_fell = 0;
+    catch_stale = 0;
+    catch_lowest = 0;
     foreach (cut_this_period[k]) cut_this_period[k] = 0;
     foreach (cut_last_period[k]) cut_last_period[k] = 0;
     limited = 0;
@@ -192,18 +202,52 @@ class tk_ref_comp;
   // One clock edge of the feed-forward. apply is a step applied at this edge,
   // restart a commit, preload or mirror load at it. Returns F as it was before
   // the edge, which is what a commit at this edge folds into x0.
-  function longint ff_edge(logic apply, int step, logic restart);
+  // extend is the catch-up hold's reload of M at this edge.
+  function longint ff_edge(logic apply, int step, logic restart, logic extend = 1'b0);
     longint pending = ff_sum;
     if (restart) ff_sum = apply ? longint'(step) : 0;
     else if (apply) ff_sum = saturate(ff_sum + longint'(step), tk_pkg::ACC_W);
-    if (apply) ff_timer = FF_HOLD;
+    if (apply || extend) ff_timer = FF_HOLD;
     else if (ff_timer > 0) ff_timer--;
     return pending;
   endfunction
 
+  // One clock edge of the catch-up hold, from the cycle before it: start is a
+  // sequencer preload with its hold high, and sample a filtered sample in its
+  // cycle 2 with error err. Call it ahead of ff_edge, and pass the result to
+  // it as extend.
+  function logic catch_up_edge(logic run, logic start, logic ramping, logic sample, int err);
+    logic counts = catch_active && ff_timer == 0;
+    logic new_low = sample && err < catch_lowest;
+    logic reached = sample && err <= 0 && !ramping;
+    logic stays = catch_fell || catch_stale < 3;
+    if (!run) begin
+      catch_active = 0;
+      catch_fell = 0;
+      catch_stale = 0;
+      catch_lowest = 0;
+    end else if (start || (catch_active && ramping)) begin
+      catch_active = 1;
+      catch_fell = 1;
+      catch_stale = 0;
+      catch_lowest = 255;
+    end else if (catch_active) begin
+      if (new_low) catch_lowest = err;
+      if (counts) begin
+        catch_active = stays && !reached;
+        catch_stale = catch_fell ? 0 : (catch_stale + 1) % 4;
+        catch_fell = new_low;
+      end else begin
+        catch_active = !reached;
+        catch_fell = catch_fell || new_low;
+      end
+    end
+    return counts && stays;
+  endfunction
+
   // Integrator hold in the cycle before the next edge
   function logic ff_holding();
-    return ff_timer != 0;
+    return ff_timer != 0 || catch_active;
   endfunction
 
   // One clock edge of the current-limit window, from the period tick, the
