@@ -531,6 +531,40 @@ a + 1 to a + 256. Any ramp of at least 1 mV per 3.2 us therefore runs with the
 integrator held throughout. A slower ramp needs little charging current, and
 the integrator runs between its steps.
 
+A start in CCM needs the hold for longer. Its phases begin from zero current
+and build the load and charging current through the loop, and on one or two
+phases that takes tens of microseconds, so the output can still be well
+below the reference when the ramp stops. If the integrator ran on that lag,
+x0 would hold the duty of the missing charge when the output arrived, and
+the output would overshoot the target while x0 unwound. The catch-up hold
+therefore keeps the integrator held until the output has reached the
+reference. It is a voted state of a flag C,
+a flag G, a 2-bit count S and a lowest error E, and it works as follows:
+
+- C is set, G is set, S is cleared and E is loaded with 255 at the end of a
+  cycle with ``run`` high in which ``seq_vloop_preload`` is valid while
+  ``seq_all_ctrl.hold`` is high (the half preload of a start in CCM, see the
+  sequencer part), and also at the end of every cycle with C set in which
+  ``seq_all_ctrl.ramping`` is high.
+- C, G, S and E are cleared at the end of a cycle in which ``run`` is low.
+- Otherwise, while C is set, a sample valid at ``vloop_all_err_s2`` with
+  err below E loads E with err and sets G, and one with err at most 0 while
+  ``ramping`` is low clears C.
+- In a cycle in which C is set and M is 0, the hold time counts. S is
+  cleared if G is set and increases by 1 otherwise, C stays set only if G
+  is set or S was below 3, and G then takes only that cycle's new lowest
+  error. M is loaded with 256 at the end of that cycle whenever C stays set
+  by this rule.
+
+A sample adds no integrator increment when M is not 0 or C is set in its
+cycle 6. The hold therefore ends at the first sample at or above the
+reference after the ramp, or after four hold times in a row (1,024 cycles)
+without a new lowest error, which bounds it where the proportional path
+alone cannot lift the output to the reference, for example under a heavy
+load. With six phases the output reaches the reference soon after the ramp
+and the hold ends there, while one phase (``top_one_phase_start_790``) keeps
+it for tens of microseconds.
+
 While the integrator holds, the loop's gain at low frequency is only
 d + r1 / (1 - p1) + r2 / (1 - p2), which for bank 0 is
 19.81 - 61.11 + 46.77 = 5.47 duty LSB per ADC LSB. A feed-forward that misses
