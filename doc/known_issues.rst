@@ -149,6 +149,15 @@ Start in diode emulation from 25 to about 120 mV below the target
   pass, but a CCM up-ramp of 32 mV from 768 mV already reached 808.3 mV in
   a probe, so the CCM bound was not widened.
 
+  Hiccup restarts on one phase whose output has decayed below 776 mV start
+  the same way. In ``top_one_phase_restarts`` the second of six restarts
+  starts from 774.00 mV and peaks at 810.66 mV, while the five from 781 to
+  791 mV run in CCM and stay at or below 804.94 mV. One-phase starts from a
+  pre-bias of 776 mV, whose sensed output falls below 776 mV before RAMP,
+  peaked at 814.16 mV (large build, 0.8 A) and 812.34 mV (small build,
+  0.4 A) in probes, and a start on three phases at 2.4 A from 780 mV at the
+  enable at 814.17 mV.
+
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
   in RAMP, 5 us apart) the fall of 19 mV pulls a phase to -10.23 A, past the
@@ -372,6 +381,20 @@ Sequencer
   * Feed-forward steps of a tracking fall that are still being sent when a
     preload or a mirror load writes the loop are added after it or dropped
     (reasoning only).
+  * A channel whose start value comes up in the first five cycles after
+    ``run`` rises lets it pass and has its first pulse one period later,
+    after the loop and the ramp of a start in CCM are released. On one phase
+    that is the only phase, and the catch-up hold of the integrator then
+    carries the start. A channel whose first period starts in the sixth
+    cycle and whose offset fraction shortens its next period by a count
+    would read the half preload twice (reasoning only, not seen in the
+    tests).
+  * The catch-up hold ends after four hold times in a row (1,024 cycles)
+    without a new lowest error. The count of four was set on one-phase
+    probes, where a phase still building its current left the output flat
+    for about 6 us. No start in CCM under a heavy load, where the
+    proportional path alone stops short of the reference, was run, so the
+    extra 12.8 us of integrator hold there is untested.
 
 Detectors
   * A sensor is judged from its own samples, so one stuck near zero reports

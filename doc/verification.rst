@@ -1066,6 +1066,17 @@ specification (doc/interface/seq.rst).
        two preloads without the dead time, and the hold of the loop and the
        ramp through the first period.
      - as above. ``_740``, ``_770`` and ``_770_small`` are known issues
+   * - Start and hiccup restarts on one phase
+     - ``top_one_phase_start_783``, ``_790``, ``_779_small``,
+       ``_785_small``, ``top_one_phase_restarts``, ``_small``
+     - ``PHASE.active_count`` 1 and ``spare_count`` 0. The starts run at
+       ``ramp_div`` 10 with 0.8 A (large build) or 0.4 A (small build). The
+       restarts run at ``ramp_div`` 40 and 1 A, with ``retry_limit`` 15 and
+       six overtemperature hiccups at hiccup delays drawn from 20 to 79 us,
+       the stage kept biased and back at 40 once HICCUP is entered. The peak
+       of each restart is taken from the end of HICCUP until power-good.
+     - as above. The second restart of ``top_one_phase_restarts`` starts
+       in diode emulation and is a known issue
    * - Pre-biased start near the target, port sweep
      - ``top_sweep_prebias_*``
      - Written from the specification alone: pre-bias of 790 to 809 mV in

@@ -169,8 +169,9 @@ Each of these is described with its cause and its test in
   hiccup.
 - A start in diode emulation from about 680 to 775 mV at 8 mV/us
   overshoots to 809 to 820 mV against 808 mV (`top_prebias_near_740`,
-  `_770`, `_770_small`), and two phases with dead time 15 trip UV on a
-  12 A step (`top_random_small_s7`).
+  `_770`, `_770_small`), and so does a hiccup restart on one phase from
+  774 mV, to 810.7 mV (`top_one_phase_restarts`). Two phases with dead
+  time 15 trip UV on a 12 A step (`top_random_small_s7`).
 - Tracking falls in RAMP at 3 A can pull a phase past the 10 A negative
   limit and raise NEG_CURRENT: falls of 19 and 21 mV reach -10.2 A, and
   single falls of 150 and 300 mV reach -10.20 to -10.27 A in both builds,
