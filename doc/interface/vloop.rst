@@ -557,11 +557,11 @@ a flag G, a 2-bit count S and a lowest error E, and it works as follows:
   by this rule.
 
 A sample adds no integrator increment when M is not 0 or C is set in its
-cycle 6. The hold therefore ends at the first sample at or above the
-reference after the ramp, or after four hold times in a row (1,024 cycles)
-without a new lowest error, which bounds it where the proportional path
-alone cannot lift the output to the reference, for example under a heavy
-load. With six phases the output reaches the reference soon after the ramp
+cycle 6. The hold therefore ends within 256 cycles of the first sample at or
+above the reference after the ramp, or once four hold times in a row
+(1,024 cycles) have brought no new lowest error, which bounds it where the
+proportional path alone cannot lift the output to the reference, for
+example under a heavy load. With six phases the output reaches the reference soon after the ramp
 and the hold ends there, while one phase (``top_one_phase_start_790``) keeps
 it for tens of microseconds.
 

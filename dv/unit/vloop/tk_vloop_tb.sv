@@ -694,6 +694,69 @@ module tk_vloop_tb;
     feed_forward_run(600, 1024, 37);
   endtask
 
+  // Catch-up hold after a start in CCM. The integrator stays put while the
+  // error after the ramp keeps reaching new lows, moves once a sample is at
+  // the reference, and after a second start is let go once four hold times
+  // in a row bring no new low.
+  task automatic test_catch_up();
+    tk_vloop_pkg::acc_t x0_start;
+
+    // Error falling by one LSB every eight samples (128 cycles)
+    seq_ctrl.run = 1'b1;
+    seq_ctrl.hold = 1'b1;
+    preload(400);
+    seq_ctrl.hold = 1'b0;
+    idle_cycles(4);
+    x0_start = dut.u_comp.x0_q;
+    for (int n = 0; n < 96; n++) begin
+      send_sample(20 - n / 8, 1'b1);
+      idle_cycles(SAMPLE_CYCLES - 1);
+    end
+    if (dut.u_comp.x0_q != x0_start) fail("integrator moved while the error kept falling");
+
+    // A sample at the reference ends the hold, and M runs out within 256 cycles
+    send_sample(0, 1'b1);
+    idle_cycles(SAMPLE_CYCLES - 1);
+    for (int n = 0; n < 20; n++) begin
+      send_sample(10, 1'b1);
+      idle_cycles(SAMPLE_CYCLES - 1);
+    end
+    if (dut.u_comp.x0_q == x0_start) fail("integrator still held after a sample at the reference");
+
+    // Second start, constant error: held through three hold times, free after five
+    seq_ctrl.hold = 1'b1;
+    preload(400);
+    seq_ctrl.hold = 1'b0;
+    idle_cycles(4);
+    x0_start = dut.u_comp.x0_q;
+    for (int n = 0; n < 60; n++) begin
+      send_sample(10, 1'b1);
+      idle_cycles(SAMPLE_CYCLES - 1);
+    end
+    if (dut.u_comp.x0_q != x0_start) fail("integrator moved within four hold times of a start");
+    for (int n = 0; n < 40; n++) begin
+      send_sample(10, 1'b1);
+      idle_cycles(SAMPLE_CYCLES - 1);
+    end
+    if (dut.u_comp.x0_q == x0_start) fail("integrator still held after four hold times without a new low");
+
+    // A low run clears the hold
+    seq_ctrl.hold = 1'b1;
+    preload(400);
+    seq_ctrl.hold = 1'b0;
+    idle_cycles(4);
+    seq_ctrl.run = 1'b0;
+    @(negedge clk);
+    seq_ctrl.run = 1'b1;
+    x0_start = dut.u_comp.x0_q;
+    for (int n = 0; n < 20; n++) begin
+      send_sample(10, 1'b1);
+      idle_cycles(SAMPLE_CYCLES - 1);
+    end
+    if (dut.u_comp.x0_q == x0_start) fail("integrator still held after run fell");
+    seq_ctrl = '0;
+  endtask
+
   // Hold in each cycle of a sample, gating under the phase manager's hold, preloads
   task automatic test_hold();
     int gate_cycles;
@@ -1057,6 +1120,7 @@ module tk_vloop_tb;
       "xs_mirror": test_xs_mirror();
       "xs_mark": test_xs_mark();
       "feed_forward": test_feed_forward();
+      "catch_up": test_catch_up();
       default: $fatal(1, "TEST FAILED: unknown test %s", test);
     endcase
     drain();
