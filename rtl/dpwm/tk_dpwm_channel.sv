@@ -137,6 +137,7 @@ module tk_dpwm_channel
 
   assign ramp_exempt = state_q.ramp_first && seq_dpwm_run && !state_q.switching &&
       !state_q.fire && !xs_dpwm_pending;
+
   // The duty registers are cleared while run is low, and the start preload
   // reaches the on-time stage a few cycles after run rises. A channel whose
   // start value comes up before that lets it pass and stays idle and
