@@ -250,10 +250,10 @@ output of 400 mV gives a duty word of 245, which is 15.3 counts.
 
 ``run`` rises together with this preload, and the first pulses of a start
 come only from it. The DPWM keeps its duty registers at 0 while ``run`` is
-low, so a channel that decides its first period before the preload has
-reached its register gives no pulse in that period rather than one from the
-word before a hiccup (see the DPWM part). Such a channel has its first pulse
-one period later. This holds for every start, from reset, after a hiccup and
+low, and a channel whose first period would start before the preload has
+reached it lets that period start pass and stays tri-stated, rather than
+fire the word from before a hiccup or hold its low side on without a pulse
+(see the DPWM part). Such a channel has its first pulse one period later. This holds for every start, from reset, after a hiccup and
 after a latch is cleared.
 
 Ramp
