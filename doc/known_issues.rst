@@ -156,7 +156,12 @@ Start in diode emulation from 25 to about 120 mV below the target
   pre-bias of 776 mV, whose sensed output falls below 776 mV before RAMP,
   peaked at 814.16 mV (large build, 0.8 A) and 812.34 mV (small build,
   0.4 A) in probes, and a start on three phases at 2.4 A from 780 mV at the
-  enable at 814.17 mV.
+  enable at 814.17 mV. A start from 0 V on one phase at 1 A and ``ramp_div``
+  40 also overshoots in the large build, to 809.7 to 813.2 mV in the port
+  tests ``top_case_hiccup_restart_*`` and ``top_case_hiccup_neg_p4`` and
+  ``_p6``, which are not in this tree. Its ramp runs in diode emulation and
+  the integrator carries the charging current of one phase, about 29 duty
+  LSB in a probe, which it unwinds with the output above the target.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
