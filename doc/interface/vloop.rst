@@ -538,8 +538,8 @@ below the reference when the ramp stops. If the integrator ran on that lag,
 x0 would hold the duty of the missing charge when the output arrived, and
 the output would overshoot the target while x0 unwound. The catch-up hold
 therefore keeps the integrator held until the output has reached the
-reference. It is a voted state of a flag C,
-a flag G, a 2-bit count S and a lowest error E, and it works as follows:
+reference. Its voted state is a flag C, a flag G, a 2-bit count S and a
+lowest error E, and it works as follows:
 
 - C is set, G is set, S is cleared and E is loaded with 255 at the end of a
   cycle with ``run`` high in which ``seq_vloop_preload`` is valid while
@@ -561,9 +561,9 @@ cycle 6. The hold therefore ends within 256 cycles of the first sample at or
 above the reference after the ramp, or once four hold times in a row
 (1,024 cycles) have brought no new lowest error, which bounds it where the
 proportional path alone cannot lift the output to the reference, for
-example under a heavy load. With six phases the output reaches the reference soon after the ramp
-and the hold ends there, while one phase (``top_one_phase_start_790``) keeps
-it for tens of microseconds.
+example under a heavy load. With six phases the output reaches the
+reference soon after the ramp and the hold ends there, while one phase
+(``top_one_phase_start_790``) keeps it for tens of microseconds.
 
 While the integrator holds, the loop's gain at low frequency is only
 d + r1 / (1 - p1) + r2 / (1 - p2), which for bank 0 is
