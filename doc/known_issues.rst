@@ -399,7 +399,9 @@ Sequencer
     probes, where a phase still building its current left the output flat
     for about 6 us. No start in CCM under a heavy load, where the
     proportional path alone stops short of the reference, was run, so the
-    extra 12.8 us of integrator hold there is untested.
+    extra 12.8 us of integrator hold there is untested. A load step that
+    comes while the hold is on is answered without the integrator until
+    the output reaches the reference or stops gaining (reasoning only).
 
 Detectors
   * A sensor is judged from its own samples, so one stuck near zero reports
