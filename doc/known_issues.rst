@@ -180,6 +180,20 @@ Slow starts in diode emulation
   these variants is in the design. These probes ran with the half preload
   rounded down, which differs from the design by at most 1 duty LSB.
 
+  Hiccup restarts on one phase whose output has decayed below 776 mV start
+  the same way. In ``top_one_phase_restarts`` the second of six restarts
+  starts from 774.00 mV and peaks at 810.66 mV, while the five from 781 to
+  791 mV run in CCM and stay at or below 804.94 mV. One-phase starts from a
+  pre-bias of 776 mV, whose sensed output falls below 776 mV before RAMP,
+  peaked at 814.16 mV (large build, 0.8 A) and 812.34 mV (small build,
+  0.4 A) in probes, and a start on three phases at 2.4 A from 780 mV at the
+  enable at 814.17 mV. A start from 0 V on one phase at 1 A and ``ramp_div``
+  40 also overshoots in the large build, to 809.7 to 813.2 mV in the port
+  tests ``top_case_hiccup_restart_*`` and ``top_case_hiccup_neg_p4`` and
+  ``_p6``, which are not in this tree. Its ramp runs in diode emulation and
+  the integrator carries the charging current of one phase, about 29 duty
+  LSB in a probe, which it unwinds with the output above the target.
+
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
   in RAMP, 5 us apart) the fall of 19 mV pulls a phase to -10.23 A, past the
@@ -408,6 +422,22 @@ Sequencer
   * Feed-forward steps of a tracking fall that are still being sent when a
     preload or a mirror load writes the loop are added after it or dropped
     (reasoning only).
+  * A channel whose start value comes up in the first five cycles after
+    ``run`` rises lets it pass and has its first pulse one period later,
+    after the loop and the ramp of a start in CCM are released. On one phase
+    that is the only phase, and the catch-up hold of the integrator then
+    carries the start. A channel whose first period starts in the sixth
+    cycle and whose offset fraction shortens its next period by a count
+    would read the half preload twice (reasoning only, not seen in the
+    tests).
+  * The catch-up hold ends after four hold times in a row (1,024 cycles)
+    without a new lowest error. The count of four was set on one-phase
+    probes, where a phase still building its current left the output flat
+    for about 6 us. No start in CCM under a heavy load, where the
+    proportional path alone stops short of the reference, was run, so the
+    extra 12.8 us of integrator hold there is untested. A load step that
+    comes while the hold is on is answered without the integrator until
+    the output reaches the reference or stops gaining (reasoning only).
 
 Detectors
   * A sensor is judged from its own samples, so one stuck near zero reports
