@@ -27,6 +27,12 @@ module tk_seq
     input logic pm_seq_phases_ready,
     input logic own_all_drive,
     input itot_t bal_all_itotal,
+    input logic bal_seq_izero,
+    input logic dpwm_all_period_tick,
+    input duty_t vloop_seq_duty,
+    /* verilator lint_off UNUSEDSIGNAL */  // x0 is read in whole duty LSB
+    input logic signed [ACC_W-1:0] vloop_seq_x0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [12:0] cfg_seq_oc_limit,
     input logic [3:0] cfg_seq_avg_shift,
     /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads its own part of the image
@@ -86,9 +92,11 @@ module tk_seq
   } first_period_t;
 
   // Ramp start value, a start in CCM, diode emulation over for the rest of
-  // RAMP, pacing and back-off given up for the rest of RAMP, and a ramp
-  // already held back
+  // RAMP, pacing and back-off given up for the rest of RAMP, a ramp already
+  // held back, and zero phase current seen in this and the last period
   typedef struct packed {
+    logic    zero_seen;
+    logic    discontinuous;
     logic    ccm;
     logic    held;
     logic    free;
@@ -787,6 +795,12 @@ module tk_seq
     end
   end
 
+  // Diode emulation as the DPWM has it in this cycle
+  logic diode_emul_now;
+
+  assign diode_emul_now = state_q == SEQ_RAMP && ramp_ref_q < goal_q && !diode_q.done &&
+      !(diode_q.ccm && ramp_ref_q >= diode_q.start_mv);
+
   // Diode emulation on an up-ramp ends for the rest of RAMP when tracking
   // limits a ramp value at or above the ramp start value. From then on the
   // phases must sink, or the loop's overshoot at the end of a tracked rise
@@ -801,6 +815,13 @@ module tk_seq
       diode_d.done = 1'b0;
       diode_d.ccm = ccm_start_d;
       diode_d.start_mv = ramp_ref_q;
+      diode_d.zero_seen = 1'b0;
+      diode_d.discontinuous = 1'b0;
+    end else if (dpwm_all_period_tick) begin
+      diode_d.zero_seen = diode_emul_now && bal_seq_izero;
+      diode_d.discontinuous = diode_q.zero_seen;
+    end else if (diode_emul_now && bal_seq_izero) begin
+      diode_d.zero_seen = 1'b1;
     end
     if (xs_reseed) begin
       diode_d.ccm = 1'b0;
@@ -824,6 +845,44 @@ module tk_seq
   // diode emulation only while tracking holds the ramp below its start value
   assign diode_emul_d = state_d == SEQ_RAMP && ramp_ref_d < goal_q && !diode_d.done &&
       !(diode_d.ccm && ramp_ref_d >= diode_d.start_mv);
+
+  // Phases that reached zero current in the last period of diode emulation
+  // left x0 at the duty of pulses from zero current, which can be far below
+  // the CCM duty. At the end of diode emulation we raise x0 by the loop's
+  // shortfall to the CCM duty of the reference, so CCM starts on that duty
+  // with the loop's lag kept and the phases do not sink. The words are
+  // registered a cycle ahead to keep the multiplier off the preload path.
+  localparam int unsigned X0_SHIFT = tk_coef_pkg::VLOOP_STATE_FRAC_W;
+
+  logic de_end_d;
+  logic signed [ACC_W-X0_SHIFT-1:0] x0_duty;
+  logic [DUTY_W:0] raise_sum;
+  duty_t ccm_duty_q;
+  duty_t raise_q;
+  logic raise_needed_q;
+
+  assign x0_duty = vloop_seq_x0[ACC_W-1:X0_SHIFT];
+  assign raise_sum = (x0_duty < 0) ? (DUTY_W + 1)'(ccm_duty_q - vloop_seq_duty) :
+      (DUTY_W + 1)'(x0_duty) + (DUTY_W + 1)'(ccm_duty_q - vloop_seq_duty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ccm_duty_q <= '0;
+      raise_q <= '0;
+      raise_needed_q <= 1'b0;
+    end else begin
+      ccm_duty_q <= ccm_duty;
+      raise_needed_q <= ccm_duty_q > vloop_seq_duty;
+      if (x0_duty > $signed((ACC_W - X0_SHIFT)'({DUTY_W{1'b1}})) || raise_sum[DUTY_W]) begin
+        raise_q <= '1;
+      end else begin
+        raise_q <= raise_sum[DUTY_W-1:0];
+      end
+    end
+  end
+
+  assign de_end_d = diode_emul_now && !diode_emul_d && diode_q.discontinuous && raise_needed_q &&
+      state_d inside {SEQ_RAMP, SEQ_REGULATE};
 
   // Outputs. A ramp from the measured output takes its preload a cycle after
   // the ramp value, from the same pre-bias duty product as a normal start.
@@ -952,7 +1011,7 @@ module tk_seq
           (state_d == SEQ_REGULATE && ref_d != goal_q);
       seq_all_ctrl.start_fail <= prebias_timeout_d;
       seq_all_ctrl.state <= state_d;
-      seq_vloop_preload.valid <= preload_d || first_end_d || xs_reseed_q;
+      seq_vloop_preload.valid <= preload_d || first_end_d || xs_reseed_q || de_end_d;
       if (ccm_start_d) begin
         seq_vloop_preload.duty <= ccm_duty >> 1;
       end else if (preload_d) begin
@@ -961,6 +1020,8 @@ module tk_seq
         seq_vloop_preload.duty <= prebias_duty;
       end else if (first_end_d) begin
         seq_vloop_preload.duty <= full_duty_q;
+      end else if (de_end_d) begin
+        seq_vloop_preload.duty <= raise_q;
       end
       seq_vloop_ff.valid <= ff_d;
       if (ff_d) begin
