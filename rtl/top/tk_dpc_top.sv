@@ -165,6 +165,11 @@ module tk_dpc_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CH-1:0] dpwm_all_switching;
 
+  // A switching phase at zero current
+  logic bal_seq_izero;
+
+  assign bal_seq_izero = |(bal_dpwm_izero & dpwm_all_switching);
+
   role_e [NUM_CH-1:0] pm_all_role;
   logic [NUM_CH-1:0] pm_all_bias_en;
   role_e [NUM_CH-1:0] pm_dpwm_role_next;
@@ -468,6 +473,10 @@ module tk_dpc_top
     .pm_seq_phases_ready(pm_seq_phases_ready),
     .own_all_drive(own_all_drive),
     .bal_all_itotal(bal_all_itotal),
+    .bal_seq_izero(bal_seq_izero),
+    .dpwm_all_period_tick(dpwm_all_period_tick),
+    .vloop_seq_duty(vloop_dpwm_duty_s6.duty),
+    .vloop_seq_x0(vloop_xs_state.x0),
     .cfg_seq_oc_limit(cfg_prot_cfg.oc_total_limit),
     .cfg_seq_avg_shift(cfg_bal_cfg.avg_shift),
     .xs_all_ctrl(xs_all_ctrl),
