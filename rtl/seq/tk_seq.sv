@@ -29,7 +29,6 @@ module tk_seq
     input itot_t bal_all_itotal,
     input logic bal_seq_izero,
     input logic dpwm_all_period_tick,
-    input duty_t vloop_seq_duty,
     /* verilator lint_off UNUSEDSIGNAL */  // x0 is read in whole duty LSB
     input logic signed [ACC_W-1:0] vloop_seq_x0,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -847,41 +846,31 @@ module tk_seq
       !(diode_d.ccm && ramp_ref_d >= diode_d.start_mv);
 
   // Phases that reached zero current in the last period of diode emulation
-  // left x0 at the duty of pulses from zero current, which can be far below
-  // the CCM duty. At the end of diode emulation we raise x0 by the loop's
-  // shortfall to the CCM duty of the reference, so CCM starts on that duty
-  // with the loop's lag kept and the phases do not sink. The words are
-  // registered a cycle ahead to keep the multiplier off the preload path.
+  // leave x0 at the duty of pulses from zero current. Deep in discontinuous
+  // operation that is far below the CCM duty, and the phases would sink up to
+  // their whole ripple when CCM starts, so at the end of diode emulation x0
+  // takes the CCM word of a start in CCM. Below half the CCM duty a phase
+  // carries less than a quarter of its boundary current, so the word adds
+  // little charge. Closer to the boundary the loop's lag carries the
+  // charging current, and a raise of x0 would add to it.
   localparam int unsigned X0_SHIFT = tk_coef_pkg::VLOOP_STATE_FRAC_W;
 
   logic de_end_d;
   logic signed [ACC_W-X0_SHIFT-1:0] x0_duty;
-  logic [DUTY_W:0] raise_sum;
-  duty_t ccm_duty_q;
-  duty_t raise_q;
-  logic raise_needed_q;
+  logic x0_deep_q;
 
   assign x0_duty = vloop_seq_x0[ACC_W-1:X0_SHIFT];
-  assign raise_sum = (x0_duty < 0) ? (DUTY_W + 1)'(ccm_duty_q - vloop_seq_duty) :
-      (DUTY_W + 1)'(x0_duty) + (DUTY_W + 1)'(ccm_duty_q - vloop_seq_duty);
 
+  // Registered to keep the multiplier off the preload path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ccm_duty_q <= '0;
-      raise_q <= '0;
-      raise_needed_q <= 1'b0;
+      x0_deep_q <= 1'b0;
     end else begin
-      ccm_duty_q <= ccm_duty;
-      raise_needed_q <= ccm_duty_q > vloop_seq_duty;
-      if (x0_duty > $signed((ACC_W - X0_SHIFT)'({DUTY_W{1'b1}})) || raise_sum[DUTY_W]) begin
-        raise_q <= '1;
-      end else begin
-        raise_q <= raise_sum[DUTY_W-1:0];
-      end
+      x0_deep_q <= x0_duty < $signed((ACC_W - X0_SHIFT)'(ccm_duty >> 1));
     end
   end
 
-  assign de_end_d = diode_emul_now && !diode_emul_d && diode_q.discontinuous && raise_needed_q &&
+  assign de_end_d = diode_emul_now && !diode_emul_d && diode_q.discontinuous && x0_deep_q &&
       state_d inside {SEQ_RAMP, SEQ_REGULATE};
 
   // Outputs. A ramp from the measured output takes its preload a cycle after
@@ -1021,7 +1010,7 @@ module tk_seq
       end else if (first_end_d) begin
         seq_vloop_preload.duty <= full_duty_q;
       end else if (de_end_d) begin
-        seq_vloop_preload.duty <= raise_q;
+        seq_vloop_preload.duty <= ccm_duty;
       end
       seq_vloop_ff.valid <= ff_d;
       if (ff_d) begin

@@ -117,7 +117,6 @@ module tb_tk_seq;
       .bal_all_itotal(itotal_in),
       .bal_seq_izero(1'b0),
       .dpwm_all_period_tick(1'b0),
-      .vloop_seq_duty('0),
       .vloop_seq_x0('0),
       .cfg_seq_oc_limit(13'd1440),
       .cfg_seq_avg_shift(4'd3),
