@@ -475,7 +475,6 @@ module tk_dpc_top
     .bal_all_itotal(bal_all_itotal),
     .bal_seq_izero(bal_seq_izero),
     .dpwm_all_period_tick(dpwm_all_period_tick),
-    .vloop_seq_duty(vloop_dpwm_duty_s6.duty),
     .vloop_seq_x0(vloop_xs_state.x0),
     .cfg_seq_oc_limit(cfg_prot_cfg.oc_total_limit),
     .cfg_seq_avg_shift(cfg_bal_cfg.avg_shift),
