@@ -1,4 +1,5 @@
 ../../../rtl/pkg/tk_pkg.sv
+../../../rtl/pkg/tk_coef_pkg.sv
 ../../../rtl/lib/tk_tmr_reg.sv
 -F ../../../rtl/seq/seq.f
 ../../sva/tk_tmr_reg_checker.sv
