@@ -58,6 +58,18 @@ Ports
      - in
      - Total current of the switching phases, 50 mA per LSB (see
        `Ramp under load`_)
+   * - ``bal_seq_izero``
+     - in
+     - A switching phase had its last current sample at or below zero, the
+       OR over the channels of ``bal_dpwm_izero`` and ``dpwm_all_switching``
+       (see `End of diode emulation`_)
+   * - ``dpwm_all_period_tick``
+     - in
+     - Start of a switching period
+   * - ``vloop_seq_x0``
+     - in
+     - The loop's x0, of which the whole duty LSB above its 10 fraction bits
+       are used
    * - ``cfg_seq_oc_limit``
      - in
      - ``OCT.oc_total_limit`` of protection
@@ -299,7 +311,10 @@ target, measured on the plant's output from the enable until power-good
 limit to ``startup_peak_vout_mv``, and ``top_prebias_near_680`` to ``_799``
 at ``ramp_div`` 10 and ``top_prebias_near_740_div40``, ``_700_div100`` and
 ``_770_div100`` in both builds, all at 0.1 A, which apply it to
-``start_peak_vout_mv``). That is the band to which the rail is regulated
+``start_peak_vout_mv``, as do ``top_light_start_div100`` and
+``top_light_start_div100_400``, at 0.1 A from 0 and 400 mV, and
+``top_one_phase_start_0v``, on one phase at 1 A and ``ramp_div`` 40, in
+both builds). That is the band to which the rail is regulated
 afterwards, so a start never leaves it from above.
 
 ``diode_emul`` is high in RAMP while the ramp value is below the goal, until
@@ -341,6 +356,42 @@ emulation up to 400 mV and in CCM from the first ramp step that tracking holds
 back. A start into 500 mV with the same tracking input stays in diode
 emulation while the reference is held at 400 mV, and with ``trk_code`` above
 the target a start runs as if tracking were off.
+
+End of diode emulation
+~~~~~~~~~~~~~~~~~~~~~~
+
+In diode emulation a phase whose current falls to zero is tri-stated until
+its next pulse, so at a light charging current the phases run discontinuous.
+Each pulse then starts from zero current, and the duty that carries a small
+current is far below Vout / Vin. The integrator carries the up-ramp (see
+Reference feed-forward), so x0 ends the ramp at that duty. At the reset
+``ramp_div`` of 100 and 0.1 A in the large build, for example, x0 is about
+160 duty LSB at the last ramp step, while CCM needs about 452 at 800 mV. If
+CCM started on that x0, every phase would hold its low side on for most of
+the period and sink, up to about 31 A in all, and the output would fall
+below the UV threshold.
+
+The sequencer therefore keeps two flags in diode emulation. One is set by
+any cycle of a switching period (``dpwm_all_period_tick`` to the next tick)
+with ``bal_seq_izero`` high, and at each tick it is copied to the second
+flag and restarts. Both are cleared at the ramp start, and only cycles in
+which ``diode_emul`` is high count. In the cycle that ends diode emulation,
+``seq_vloop_preload`` carries the CCM word D0 - 16 x ``dead_time`` of
+`Start near or above target`_, with D0 taken from the ramp value before that
+cycle, when both of these hold:
+
+* a switching phase reached zero current in the last complete period, and
+* the whole duty LSB of x0 in the cycle before were below half of that word.
+
+This applies whether the ramp reached the goal or tracking ended diode
+emulation earlier, but not when diode emulation ends with STOP, HICCUP,
+LATCHED, STANDBY or OFF. Below half the CCM duty a discontinuous phase
+carries less than a quarter of the current at the edge of conduction, so the
+word adds little charge. Nearer that edge, as at the end of a fast ramp, the
+loop's lag carries the charging current and x0 is already close to the CCM
+duty, and a preload would add the CCM duty to that lag. There the loop takes
+the change to CCM on its own. The preload does not hold the loop, so the
+catch-up hold of the voltage loop does not start.
 
 Ramp under load
 ~~~~~~~~~~~~~~~
@@ -776,13 +827,14 @@ below twice the window) are each held in a
 ``tk_tmr_reg`` that reloads every cycle, as are the PREBIAS timer
 (``u_prebias_reg``), the first-period count of a start in CCM
 (``u_first_reg``), the ramp start value with the start in CCM, the end of
-diode emulation and the end of pacing (``u_diode_reg``), the count of cycles
+diode emulation, the end of pacing and the two zero-current flags
+(``u_diode_reg``), the count of cycles
 the ramp was held back (``u_stall_reg``), the count of low cycles of the
 enable pin (``u_pin_reg``) and the feed-forward's reported reference
 (``u_ff_ref_reg``), so an upset in one copy is masked at once and written over
 at the next edge. The 16-sample sum, the margined target, the window of the
-16 latest pre-bias samples, the full duty held for the second preload and
-the output registers are plain registers that are recomputed or reloaded
+16 latest pre-bias samples, the full duty held for the second preload, the
+comparison of x0 with half the CCM word and the output registers are plain registers that are recomputed or reloaded
 from voted values. The back-off's window count, the total at the end of the
 last window and the registered comparison are plain as well. An upset in
 them falsifies phase_total for at most two windows, which moves the ramp by
