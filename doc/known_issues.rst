@@ -142,7 +142,7 @@ Slow starts in diode emulation
   (``top_prebias_near_680`` to ``_775`` and their ``_small`` twins), and at
   2 mV per microsecond (``ramp_div`` 40) the start from 740 mV peaks at
   799.5 mV (``top_prebias_near_740_div40``) and 797.9 mV in the small build.
-  At the reset rate of 0.8 mV per microsecond two weaknesses remain in the
+  At the reset rate of 0.8 mV per microsecond one weakness remains in the
   large build.
 
   ``top_prebias_near_770_div100`` peaks at 810.15 mV. Half the pre-bias duty
@@ -150,49 +150,38 @@ Slow starts in diode emulation
   5 A in all, against the 2.4 A that this ramp charges into 3 mF, so the
   output runs ahead of the reference and diode emulation cannot pull it
   back. In probes on one draw, starts from 760 to 775 mV peaked at 810.1 to
-  811.1 mV. A quarter of the pre-bias duty kept them at 800.9 mV, but they
-  and the starts at 8 mV per microsecond from 740 to 775 mV then tripped UV
-  for the reason below. The small build's three phases stay behind the ramp
-  (799.1 mV).
+  811.1 mV. A quarter of the pre-bias duty kept them at 800.9 mV, but the
+  starts at 8 mV per microsecond from 740 to 775 mV then tripped UV after
+  REGULATE turned CCM on. Those probes ran before the end of diode emulation
+  took the CCM word (sequencer part, End of diode emulation) and were not
+  repeated. The small build's three phases stay behind the ramp (799.1 mV).
 
-  ``top_prebias_near_700_div100`` trips UV after it enters REGULATE. At a
-  charging current this low the phases run discontinuous for the whole
-  up-ramp, and x0 settles near the small duty that diode emulation needs
-  (about 165 duty LSB at 800 mV in a probe), far below the 450 or so that
-  the target needs in CCM. When REGULATE turns CCM on, the phases sink up
-  to about 31 A and the output falls below the 707 mV UV threshold before
-  the integrator catches up. This does not depend on the pre-bias. In
-  probes at this rate and load the large build tripped from 0, 400, 680 and
-  700 mV with the full preload and from 0 to 740 mV with the half one.
-  Preloading the target's CCM duty at the end of diode emulation, when the
-  last sample was inside the power-good window, removed the trips in a
-  probe, but at 8 mV per microsecond it lifted starts to as much as
-  816.0 mV (large build) and 812.9 mV (small build), because there the
-  phases still carry the charging current when RAMP ends. Giving the end of
-  diode emulation the half period of a start in CCM instead reached
-  811.3 mV from 0 V. With the further condition that the phase total, as
-  the back-off forms it, was below ``oc_total_limit`` / 16, the preload left
-  no UV trip in a probe of one draw over starts from 0 to 775 mV at
-  ``ramp_div`` 10, 40 and 100 in both builds, the starts at ``ramp_div`` 10
-  were unchanged, and no peak other than the 760 to 775 mV starts above
-  passed 805.1 mV. That rule adds a current threshold and a preload outside
-  the ramp start, it was not run against the rest of the tests, and none of
-  these variants is in the design. These probes ran with the half preload
-  rounded down, which differs from the design by at most 1 duty LSB.
+Starts in diode emulation on one phase
+  A start from 0 V on one phase at 1 A and ``ramp_div`` 40 peaks at
+  811.85 mV in the large build (``top_one_phase_start_0v``) and 804.37 mV in
+  the small build. The verifier's port tests ``top_case_hiccup_restart_*``,
+  ``top_case_hiccup_neg_p4`` and ``_p6`` show the same start at 809.7 to
+  813.2 mV, and they are not in this tree. Hiccup restarts on one phase
+  whose output has decayed below 776 mV start the same way. In
+  ``top_one_phase_restarts`` the second of six restarts starts from 774 mV
+  and peaks at 808.18 mV, while the five from 781 to 791 mV run in CCM and
+  stay at or below 805.1 mV. One-phase starts from a pre-bias of 776 mV,
+  whose sensed output falls below 776 mV before RAMP, peaked at 814.16 mV
+  (large build, 0.8 A) and 812.34 mV (small build, 0.4 A) in probes, and a
+  start on three phases at 2.4 A from 780 mV at the enable at 814.17 mV.
+  These probes were not repeated with the current design.
 
-  Hiccup restarts on one phase whose output has decayed below 776 mV start
-  the same way. In ``top_one_phase_restarts`` the second of six restarts
-  starts from 774.00 mV and peaks at 810.66 mV, while the five from 781 to
-  791 mV run in CCM and stay at or below 804.94 mV. One-phase starts from a
-  pre-bias of 776 mV, whose sensed output falls below 776 mV before RAMP,
-  peaked at 814.16 mV (large build, 0.8 A) and 812.34 mV (small build,
-  0.4 A) in probes, and a start on three phases at 2.4 A from 780 mV at the
-  enable at 814.17 mV. A start from 0 V on one phase at 1 A and ``ramp_div``
-  40 also overshoots in the large build, to 809.7 to 813.2 mV in the port
-  tests ``top_case_hiccup_restart_*`` and ``top_case_hiccup_neg_p4`` and
-  ``_p6``, which are not in this tree. Its ramp runs in diode emulation and
-  the integrator carries the charging current of one phase, about 29 duty
-  LSB in a probe, which it unwinds with the output above the target.
+  In a probe of ``top_one_phase_start_0v`` the phase conducted continuously
+  for most of the up-ramp and carried about 7.6 A at its end, the load and
+  the charging current. The integrator, which carries the up-ramp in diode
+  emulation, ended the ramp with x0 at 480 duty LSB, and in regulation it
+  settled at 453 to 465. It unwinds the difference, the duty of one phase's
+  charging current, only with the output above the target. On six phases
+  each carries a sixth of that current and the same rule leaves a sixth of
+  the excess. Sending feed-forward steps in diode emulation while no phase
+  reached zero current in the last period made the start worse in a probe
+  (826.5 mV), because x0 already held the excess when the steps began, and
+  the steps held the integrator. No mend is in the design.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
