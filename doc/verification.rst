@@ -1066,17 +1066,27 @@ specification (doc/interface/seq.rst).
        two preloads without the dead time, and the hold of the loop and the
        ramp through the first period.
      - as above. ``_740``, ``_770`` and ``_770_small`` are known issues
+   * - Light start at the reset ramp rate
+     - ``top_light_start_div100``, ``_div100_small``, ``_div100_400``,
+       ``_div100_400_small``, ``top_prebias_near_700_div100``, ``_small``
+     - ``ramp_div`` 100 at 0.1 A from 0, 400 and 700 mV. In the large
+       build the drawn starts trip UV if CCM starts on the x0 that diode
+       emulation leaves (sequencer part, End of diode emulation).
+     - power-good within 2 ms, no fault bit, start peak 1 % above target
    * - Start and hiccup restarts on one phase
      - ``top_one_phase_start_783``, ``_790``, ``_779_small``,
-       ``_785_small``, ``top_one_phase_restarts``, ``_small``
-     - ``PHASE.active_count`` 1 and ``spare_count`` 0. The starts run at
-       ``ramp_div`` 10 with 0.8 A (large build) or 0.4 A (small build). The
-       restarts run at ``ramp_div`` 40 and 1 A, with ``retry_limit`` 15 and
+       ``_785_small``, ``top_one_phase_start_0v``, ``_0v_small``,
+       ``top_one_phase_restarts``, ``_small``
+     - ``PHASE.active_count`` 1 and ``spare_count`` 0. The starts from a
+       pre-bias run at ``ramp_div`` 10 with 0.8 A (large build) or 0.4 A
+       (small build), and the starts from 0 V at ``ramp_div`` 40 with 1 A.
+       The restarts run at ``ramp_div`` 40 and 1 A, with ``retry_limit`` 15 and
        six overtemperature hiccups at hiccup delays drawn from 20 to 79 us,
        the stage kept biased and back at 40 once HICCUP is entered. The peak
        of each restart is taken from the end of HICCUP until power-good.
-     - as above. The second restart of ``top_one_phase_restarts`` starts
-       in diode emulation and is a known issue
+     - as above. ``top_one_phase_start_0v`` and the second restart of
+       ``top_one_phase_restarts`` run in diode emulation and are known
+       issues
    * - Pre-biased start near the target, port sweep
      - ``top_sweep_prebias_*``
      - Written from the specification alone: pre-bias of 790 to 809 mV in
