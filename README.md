@@ -169,9 +169,11 @@ Each of these is described with its cause and its test in
   hiccup.
 - At the reset ramp rate of 0.8 mV/us a light start in diode emulation
   in the large build peaks at 810.1 mV from 770 mV against 808 mV
-  (`top_prebias_near_770_div100`), and from 0 to 740 mV it can trip UV
-  when REGULATE turns CCM on (`top_prebias_near_700_div100`). Two phases
-  with dead time 15 trip UV on a 12 A step (`top_random_small_s7`).
+  (`top_prebias_near_770_div100`). On one phase at 1 A a start from 0 V
+  at 2 mV/us peaks at 811.8 mV in the large build
+  (`top_one_phase_start_0v`), and a hiccup restart from 774 mV at
+  808.2 mV (`top_one_phase_restarts`). Two phases with dead time 15 trip
+  UV on a 12 A step (`top_random_small_s7`).
 - Tracking falls in RAMP at 3 A can pull a phase past the 10 A negative
   limit and raise NEG_CURRENT: falls of 19 and 21 mV reach -10.2 A, and
   single falls of 150 and 300 mV reach -10.20 to -10.27 A in both builds,
