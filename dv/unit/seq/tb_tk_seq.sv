@@ -101,6 +101,14 @@ module tb_tk_seq;
   // Total phase current, driven by the tests of the takeover ramp
   itot_t itotal_in;
 
+  // Zero phase current, period ticks every cfg.period cycles while
+  // period_on is set, and the loop's x0
+  logic izero_in;
+  logic period_tick_in;
+  bit period_on;
+  int period_count;
+  logic signed [ACC_W-1:0] x0_in;
+
   tk_seq dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -115,9 +123,9 @@ module tb_tk_seq;
       .pm_seq_phases_ready(phases_ready),
       .own_all_drive(own),
       .bal_all_itotal(itotal_in),
-      .bal_seq_izero(1'b0),
-      .dpwm_all_period_tick(1'b0),
-      .vloop_seq_x0('0),
+      .bal_seq_izero(izero_in),
+      .dpwm_all_period_tick(period_tick_in),
+      .vloop_seq_x0(x0_in),
       .cfg_seq_oc_limit(13'd1440),
       .cfg_seq_avg_shift(4'd3),
       .xs_all_ctrl(xs_ctrl),
@@ -168,6 +176,13 @@ module tb_tk_seq;
 
   function automatic bit is_running(seq_state_e state);
     return state inside {SEQ_RAMP, SEQ_REGULATE, SEQ_STOP};
+  endfunction
+
+  // CCM word of a start in CCM at a reference of ref_mv
+  function automatic int ccm_word(int ref_mv);
+    longint duty;
+    duty = ((longint'(ref_mv) * longint'(cfg.vin_recip)) >>> 16) - 16 * longint'(cfg.dead_time);
+    return duty < 0 ? 0 : int'(duty);
   endfunction
 
   // Plant-side stimulus: ADC, loop sample stream, timebase, phase manager
@@ -232,6 +247,8 @@ module tb_tk_seq;
       end
 
       tick <= (cycle % CLK_PER_US) == 0;
+      period_tick_in <= period_on && period_count == 0;
+      period_count = (period_count + 1 >= int'(cfg.period)) ? 0 : period_count + 1;
 
       if (ready_forced) begin
         phases_ready <= ready_force_value;
@@ -277,6 +294,9 @@ module tb_tk_seq;
   cfg_seq_t s1_cfg;
   err_sample_t s_err;
   logic s_tick;
+  logic s_izero;
+  logic s_period_tick;
+  logic signed [ACC_W-1:0] s_x0;
   logic s_trk_valid;
   logic s1_trk_valid;
   ref_mv_t s_trk_code;
@@ -301,6 +321,9 @@ module tb_tk_seq;
     s_cfg <= cfg;
     s_err <= err_s2;
     s_tick <= tick;
+    s_izero <= izero_in;
+    s_period_tick <= period_tick_in;
+    s_x0 <= x0_in;
     s1_trk_valid <= s_trk_valid;
     s_trk_valid <= trk_valid;
     s1_trk_code <= s_trk_code;
@@ -393,6 +416,10 @@ module tb_tk_seq;
   int takeover_latched;
   int pg_credits;
   int takeover_restarts;
+  bit m_zero_seen;
+  bit m_discontinuous;
+  bit m_deep;
+  int de_end_preloads;
   int state_trace[$];
   int ref_trace[$];
   bit trace_on;
@@ -689,6 +716,14 @@ module tb_tk_seq;
         end
         reseed_due = 1'b0;
         reseed_preloads++;
+      end else if (prev_diode && !ctrl.diode_emul && ctrl.state inside {SEQ_RAMP, SEQ_REGULATE} &&
+                   m_discontinuous && m_deep) begin
+        // End of diode emulation after a discontinuous period with x0 below half the CCM word
+        if (!preload.valid || preload.duty != duty_t'(ccm_word(prev_ref))) begin
+          fail($sformatf("end of diode emulation: preload valid %0b duty %0d, expected %0d",
+                         preload.valid, preload.duty, ccm_word(prev_ref)));
+        end
+        de_end_preloads++;
       end else if (preload.valid) begin
         fail("preload outside the ramp start");
       end else if (reseeded) begin
@@ -799,6 +834,17 @@ module tb_tk_seq;
       if (prev_state == SEQ_STOP && ctrl.state == SEQ_OFF && prev_ref != 0 && s_own) begin
         fail($sformatf("STOP left at %0d mV", prev_ref));
       end
+      // Zero-current flags and the x0 comparison, as the next edge will use them
+      m_deep = (s_x0 >>> 10) < longint'(ccm_word(prev_ref) / 2);
+      if (ctrl.state == SEQ_RAMP && prev_state == SEQ_PREBIAS) begin
+        m_zero_seen = 1'b0;
+        m_discontinuous = 1'b0;
+      end else if (s_period_tick) begin
+        m_discontinuous = m_zero_seen;
+        m_zero_seen = prev_diode && s_izero;
+      end else if (prev_diode && s_izero) begin
+        m_zero_seen = 1'b1;
+      end
       prev_ref = int'(adc_ref_code);
 
       // Power-good: the pg_delay_us-th tick after the first in-window sample
@@ -851,6 +897,13 @@ module tb_tk_seq;
     cfg.target_mv = 10'd800;
     cfg.ramp_div = 16'd100;
     itotal_in = '0;
+    izero_in = 1'b0;
+    period_on = 1'b0;
+    period_count = 0;
+    x0_in = '0;
+    m_zero_seen = 1'b0;
+    m_discontinuous = 1'b0;
+    m_deep = 1'b0;
     bal_model_on = 1'b0;
     bal_raw_total = 0;
     foreach (bal_average[k]) bal_average[k] = 0;
@@ -983,6 +1036,44 @@ module tb_tk_seq;
     if (!diode_seen) fail("no diode emulation on the up-ramp from 0.4 V");
     wait_cycles(40 * CLK_PER_US);
     if (!pgood) fail("pgood low in regulation");
+  endtask
+
+  // The end of diode emulation takes the CCM word after a discontinuous period
+  // with x0 below half of it, and keeps x0 otherwise
+  task automatic test_de_end();
+    int words_before;
+    period_on = 1'b1;
+    izero_in = 1'b1;
+    x0_in = (ACC_W)'(100) <<< 10;
+    words_before = de_end_preloads;
+    start_rail(400.0);
+    wait_cycles(10);
+    if (de_end_preloads - words_before != 1) fail("no CCM word at the end of a discontinuous ramp");
+    stop_rail();
+
+    x0_in = (ACC_W)'(300) <<< 10;
+    words_before = de_end_preloads;
+    start_rail(400.0);
+    wait_cycles(10);
+    if (de_end_preloads != words_before) fail("CCM word with x0 above half of it");
+    stop_rail();
+
+    izero_in = 1'b0;
+    x0_in = (ACC_W)'(100) <<< 10;
+    words_before = de_end_preloads;
+    start_rail(400.0);
+    wait_cycles(10);
+    if (de_end_preloads != words_before) fail("CCM word after a continuous ramp");
+    stop_rail();
+
+    // Without period ticks no period of diode emulation completes
+    izero_in = 1'b1;
+    period_on = 1'b0;
+    words_before = de_end_preloads;
+    start_rail(400.0);
+    wait_cycles(10);
+    if (de_end_preloads != words_before) fail("CCM word without a period tick");
+    $display("de end: %0d CCM words", de_end_preloads);
   endtask
 
   task automatic test_prebias_860();
@@ -2321,6 +2412,7 @@ module tb_tk_seq;
       "start_0v": test_start_0v();
       "prebias_400": test_prebias_400();
       "prebias_860": test_prebias_860();
+      "de_end": test_de_end();
       "prebias_near": test_prebias_near();
       "start_under_load": test_start_under_load();
       "reseed": test_reseed();
