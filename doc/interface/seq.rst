@@ -851,8 +851,9 @@ The unit testbench (dv/unit/seq) drives the sequencer with a behavioural
 output model, a window ADC and a loop sample stream that follow the
 plant-side models, and checks every cycle against a scoreboard built from
 this part: the state table, the 16-sample average and its rounding, the
-preload duty, the ramp value, ``diode_emul``, ``ramping``, power-good, the
-``ref_step`` rule and the feed-forward steps. A
+preload duty (with the zero-current flags and the x0 comparison of the end
+of diode emulation), the ramp value, ``diode_emul``, ``ramping``,
+power-good, the ``ref_step`` rule and the feed-forward steps. A
 bound checker (``tk_seq_checker``) asserts the state rules above in every
 test.
 
@@ -873,6 +874,11 @@ test.
        emulation, half preload at the ramp start and the full one a period
        later, both less the dead time, with ``hold`` high and the ramp held
        in between
+   * - ``seq_de_end``
+     - Four starts from 0.4 V at ``ramp_div`` 100. With zero current in
+       every period and x0 at 100 duty LSB the end of diode emulation
+       preloads the CCM word of 799 mV, and with x0 at 300, without zero
+       current or without period ticks it preloads nothing
    * - ``seq_prebias_near``
      - Starts from 790 and 780 mV in CCM with a feed-forward step for every
        millivolt of their up-ramps, one from 770 mV in diode emulation, and
