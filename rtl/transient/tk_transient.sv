@@ -8,9 +8,10 @@
 // falling. After an override, and whenever the detector arms (regulation with
 // power-good reached, enable set, or pulse skipping, a join, a reference slew
 // or a planned handover ended), no override can start until the error has
-// stayed inside the level band for the rearm count of samples. In pulse
-// skipping the levels are taken from skip_band, and only an all-on can start,
-// which also ends the skipping.
+// stayed inside the level band for the rearm count of samples. The one
+// exception is a follow-up all-on when the error goes on rising after an
+// all-on. In pulse skipping the levels are taken from skip_band, and only an
+// all-on can start, which also ends the skipping.
 module tk_transient
   import tk_pkg::*;
 #(
@@ -80,6 +81,10 @@ module tk_transient
   logic [NUM_CH-1:0] active_next;
   logic retired_lost_q;
   logic retired_lost_next;
+  adc_err_t start_err_q;
+  adc_err_t start_err_next;
+  logic follow_q;
+  logic follow_next;
 
   logic [1:0] state_vote;
   logic state_err;
@@ -88,6 +93,7 @@ module tk_transient
   logic hist_err;
   logic lost_err;
   logic active_err;
+  logic follow_err;
 
   tk_tmr_reg #(
       .W(2),
@@ -167,6 +173,18 @@ module tk_transient
       .d(active_next),
       .q(active_q),
       .err(active_err)
+  );
+
+  tk_tmr_reg #(
+      .W(ADC_W + 1),
+      .RESET('0)
+  ) u_follow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d({start_err_next, follow_next}),
+      .q({start_err_q, follow_q}),
+      .err(follow_err)
   );
 
   // Arming
@@ -251,6 +269,17 @@ module tk_transient
       (level_t'(err_wide) <= level_low) && (level_t'(last_err) > level_low) && span_rise;
   assign in_band = (level_t'(err_wide) < level_high) && (level_t'(err_wide) > level_low);
 
+  // An all-on that was not enough. In the rearm window after an all-on, an error that crosses the
+  // level once more above the sample that started it, without a turn, starts another one. A
+  // shorted low side sinks more current in every sample until it is retired, which one sample of
+  // all-on on the step does not cover, while the step alone stops rising within two samples.
+  level_t follow_level;
+  logic follow_drop;
+
+  assign follow_level = level_t'(start_err_q) + level_t'({1'b0, cfg_trans_cfg.level_thr});
+  assign follow_drop = sample && history && follow_q && (slope >= slope_thr) &&
+      (level_t'(err_wide) >= follow_level) && (level_t'(last_err) < follow_level) && span_drop;
+
   always_comb begin
     override_max = (state_q == TR_BLANK) ? cfg_trans_cfg.blank_max : cfg_trans_cfg.allon_max;
     if (override_max == '0) begin
@@ -285,6 +314,8 @@ module tk_transient
     depth_next = depth_q;
     handback = 1'b0;
     start = 1'b0;
+    start_err_next = start_err_q;
+    follow_next = follow_q;
 
     // History, restarted by a seed
     if (vloop_all_err_s2.valid) begin
@@ -305,6 +336,7 @@ module tk_transient
         end else if (fast_drop) begin
           state_next = TR_ALLON;
           start = 1'b1;
+          start_err_next = vloop_all_err_s2.err;
         end else if (fast_rise) begin
           state_next = TR_BLANK;
           start = 1'b1;
@@ -314,11 +346,13 @@ module tk_transient
         if (!active || skip_start) begin
           state_next = TR_REARM;
           rearm_next = '0;
+          follow_next = 1'b0;
         end else if (pm_dpwm_ctrl.skip_mode) begin
           // The outputs wait for skip_mode to drop, and the override's time starts then
           timer_next = '0;
         end else if (override_end) begin
           handback = 1'b1;
+          follow_next = state_q == TR_ALLON;
           if (cfg_trans_cfg.rearm_samples == '0) begin
             state_next = TR_IDLE;
           end else begin
@@ -332,6 +366,11 @@ module tk_transient
       TR_REARM: begin
         if (!armed || skip_end) begin
           rearm_next = '0;
+          follow_next = 1'b0;
+        end else if (follow_drop) begin
+          state_next = TR_ALLON;
+          start = 1'b1;
+          start_err_next = vloop_all_err_s2.err;
         end else if (cfg_trans_cfg.rearm_samples == '0) begin
           state_next = TR_IDLE;
         end else if (sample && !in_band) begin
@@ -351,6 +390,9 @@ module tk_transient
 
     if (state_next != TR_REARM) begin
       rearm_next = '0;
+    end
+    if ((state_next == TR_IDLE) || (state_next == TR_BLANK)) begin
+      follow_next = 1'b0;
     end
   end
 
@@ -408,6 +450,11 @@ module tk_transient
   duty_t recent_mean_q;
   duty_t earlier_mean_q;
   itot_t itotal_before_q;
+  preload_t event_duty_q;
+  preload_t event_earlier_q;
+  preload_t recent_mean;
+  preload_t earlier_mean;
+  preload_t duty_before;
 
   assign history_load = vloop_dpwm_duty_s6.valid &&
       ((state_q == TR_IDLE) || (state_q == TR_REARM)) && !start;
@@ -430,6 +477,8 @@ module tk_transient
       recent_mean_q <= '0;
       earlier_mean_q <= '0;
       itotal_before_q <= '0;
+      event_duty_q <= '0;
+      event_earlier_q <= '0;
     end else begin
       if (history_load) begin
         duty_history_q[0] <= vloop_dpwm_duty_s6.duty;
@@ -442,19 +491,20 @@ module tk_transient
         recent_mean_q  <= duty_t'(recent_sum >> MEAN_SHIFT);
         earlier_mean_q <= duty_t'(earlier_sum >> MEAN_SHIFT);
       end
-      if (start) begin
+      if (start && !follow_q) begin
         itotal_before_q <= bal_all_itotal;
+      end
+      if (handback && !follow_q) begin
+        event_duty_q <= duty_before;
+        event_earlier_q <= earlier_mean;
       end
     end
   end
 
   // The loop's own answer in the recent mean is kept up to a limit from the earlier mean, and
   // not at all after a lost phase, because a spare will take that answer over
-  preload_t recent_mean;
-  preload_t earlier_mean;
   preload_t answer_rise;
   preload_t answer_fall;
-  preload_t duty_before;
 
   assign recent_mean  = preload_t'({1'b0, recent_mean_q});
   assign earlier_mean = preload_t'({1'b0, earlier_mean_q});
@@ -478,7 +528,12 @@ module tk_transient
 
   assign load_step = (preload_t'(bal_all_itotal) - preload_t'(itotal_before_q)) >>>
       cfg_trans_cfg.load_shift;
-  assign handback_duty = duty_before + load_step;
+  // A follow-up all-on continues the event, so it hands back from the same operating point. A
+  // phase lost since then takes the loop's answer out of it, as for a first handback.
+  preload_t follow_before;
+
+  assign follow_before = lost_q ? event_earlier_q : event_duty_q;
+  assign handback_duty = (follow_q ? follow_before : duty_before) + load_step;
 
   always_comb begin
     if (handback_duty < 0) begin
@@ -518,7 +573,7 @@ module tk_transient
         trans_cfg_status.event_count <= trans_cfg_status.event_count + COUNT_W'(1);
       end
       trans_scrub_tmr_err <= state_err || timer_err || rearm_err || hist_err || lost_err ||
-          active_err;
+          active_err || follow_err;
     end
   end
 

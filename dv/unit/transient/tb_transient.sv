@@ -326,9 +326,9 @@ module tb_transient;
     send(-1);
     if (event_pulses != 1) fail("first event");
 
-    // Steps inside the rearm window are ignored
+    // Steps inside the rearm window are ignored, up to the follow-up level of the all-on
     for (int i = 0; i < cfg.rearm_samples - 1; i++) begin
-      send((i % 2 == 0) ? 60 : -60);
+      send((i % 2 == 0) ? 59 : -60);
     end
     if (event_pulses != 1) fail($sformatf("%0d events inside the rearm window", event_pulses));
 
@@ -378,6 +378,116 @@ module tb_transient;
     send(40);
     send(30);
     if (allon_cycles != SAMPLE_GAP || preloads != 1) fail("all-on kept after a falling sample");
+  endtask
+
+  // An error that goes on rising past the level above the all-on's start gets another all-on in
+  // the rearm window, handed back from the first one's operating point and load current
+  task automatic send_follow_rise();
+    send(6);
+    send(6);
+    send(7);
+    send(7);
+  endtask
+
+  task automatic test_follow();
+    int first_d0;
+    int earlier;
+    cfg.level_thr = 9'd4;
+    cfg.slope_thr = 8'd1;
+    cfg.span_thr = 8'd2;
+    settle();
+    clear_counts();
+    send(0);
+    send(1);
+    send(2);
+    send(3);
+    first_d0 = mean_duty();
+    send(4);
+    itotal = itot_t'(700);
+    send(5);
+    if (event_pulses != 1 || preloads != 1) fail("first all-on");
+
+    // The loop's duty and the total move in the window, which a fresh handback would take
+    loop_duty = 700;
+    send_follow_rise();
+    itotal = itot_t'(900);
+    send(8);
+    if (event_pulses != 2 || !ctrl.allon) fail("no follow-up all-on at the start plus the level");
+    itotal = itot_t'(1000);
+    send(9);
+    if (preloads != 2 || last_preload !== duty_t'(expected_handback(first_d0, 600, 1000))) begin
+      fail($sformatf("follow-up handback %0d, expected %0d", last_preload,
+                     expected_handback(first_d0, 600, 1000)));
+    end
+
+    // The next one needs the level above the follow-up's own start
+    send(9);
+    send(10);
+    send(10);
+    send(11);
+    if (event_pulses != 2) fail("follow-up below the level above its own start");
+    send(12);
+    if (event_pulses != 3) fail("no second follow-up");
+    send(13);
+
+    // A turn or a span of 1 starts none
+    send(14);
+    send(15);
+    send(14);
+    send(15);
+    send(16);
+    if (event_pulses != 3) fail("follow-up after a turn");
+    repeat (4) send(15);
+    send(16);
+    if (event_pulses != 3) fail("follow-up with a span of 1");
+
+    // The return to IDLE ends the window, and there only the crossing of the level counts
+    loop_duty = 600;
+    itotal = itot_t'(600);
+    repeat (cfg.rearm_samples + 16) send(0);
+    repeat (4) send(3);
+    for (int err = 4; err <= 8; err++) send(err);
+    if (event_pulses != 3) fail("follow-up level used in IDLE");
+
+    // None after a blank
+    repeat (cfg.rearm_samples + 16) send(0);
+    clear_counts();
+    send(-1);
+    send(-2);
+    send(-3);
+    send(-4);
+    send(-5);
+    if (event_pulses != 1 || blank_cycles == 0) fail("no blank");
+    send(0);
+    send(1);
+    send(2);
+    send(3);
+    send(4);
+    if (event_pulses != 1) fail("all-on in the rearm window after a blank");
+
+    // After a lost phase the follow-up hands back the earlier mean of the first event
+    repeat (cfg.rearm_samples + 16) send(0);
+    send_ramp();
+    clear_counts();
+    send(1);
+    send(2);
+    send(3);
+    earlier = log_mean(8);
+    first_d0 = mean_duty();
+    if (first_d0 == earlier) fail("ramp gives no answer to keep");
+    send(4);
+    send(5);
+    n_active = 4'd5;
+    step();
+    send_follow_rise();
+    send(8);
+    send(9);
+    if (event_pulses != 2 || preloads != 2) fail("no follow-up after the lost phase");
+    if (last_preload !== duty_t'(expected_handback(earlier, 600, 600))) begin
+      fail($sformatf("follow-up handback %0d after the lost phase, expected %0d", last_preload,
+                     expected_handback(earlier, 600, 600)));
+    end
+    n_active = 4'd6;
   endtask
 
   task automatic test_seed();
@@ -929,6 +1039,7 @@ module tb_transient;
       "thresholds": test_thresholds();
       "rearm": test_rearm();
       "sample_end": test_sample_end();
+      "follow": test_follow();
       "seed": test_seed();
       "inactive": test_inactive();
       "skip": test_skip();
