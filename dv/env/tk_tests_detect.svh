@@ -253,7 +253,8 @@ class tk_test_detect extends tk_test_rail;
     reg_detect_time_t detect;
     int unsigned count;
     detect = env.regs.active[REG_DETECT_TIME];
-    count = form == "open_override" ? detect.open_periods : detect.stuck_periods;
+    count = (form == "open" || form == "stuck_zero" || form == "open_override") ?
+        detect.open_periods : detect.stuck_periods;
     if (count == 0) count = 1;
     return real'(count + 1 + touched_periods() + 1);
   endfunction
@@ -336,9 +337,7 @@ class tk_test_detect extends tk_test_rail;
     width = real'(env.pulses.max_high[channel]);
     reference = fault_cycle;
     case (form)
-      "stuck", "pinned": bound = 6.0 * period + width + 3.0;
-      "open", "stuck_zero": bound = 10.0 * period + width + 3.0;
-      "stuck_override", "open_override": begin
+      "stuck", "pinned", "open", "stuck_zero", "stuck_override", "open_override": begin
         bound = override_bound(form) * period + width + 3.0;
         sb.info({label, "_override_periods"}, real'(touched_periods()), "periods");
         sb.info({label, "_bound_periods"}, override_bound(form), "periods");
@@ -483,7 +482,9 @@ class tk_test_detect extends tk_test_rail;
       sb.info("override_cycles_total", real'(override_cycles), "cycles");
       sb.measure_min("override_allon_cycles", real'(allon_cycles), 1.0, "cycles");
     end else begin
+      watch_override();
       watch_retire(channel, form, fault_cycle, "fault");
+      watching_override = 1'b0;
     end
 
     joined = 1'b0;
