@@ -1,4 +1,5 @@
-// Top-level fault cases: shorts against a period start, faults in a load step, a join at rate 0
+// Top-level fault cases: shorts against a period start, faults in a load step, repeated shorts,
+// a join at rate 0
 
 // Detector fault run with drawn phase resistances and the fault placed against a pin event
 class tk_test_fault_case extends tk_test_detect;
@@ -140,11 +141,153 @@ class tk_test_join_rate_zero extends tk_test_retire_mask;
 
 endclass
 
+// Repeated high-side shorts on one rail at full load, each placed +short_lead cycles before the
+// channel's period start. Each retired channel is cleared back to SPARE 500 us after its fault,
+// before the next one. Vout is held to 3 % from the first fault to the end, every spare must read
+// ACTIVE within 500 us of its fault, and the shares are taken over the 20 whole periods that end
+// 500 us after each fault.
+class tk_test_fault_repeat extends tk_test_fault_case;
+
+  function new(tk_env env);
+    super.new(env);
+    name = "fault_repeat";
+    place = "period_start";
+  endfunction
+
+  task wait_released(int unsigned channel, longint unsigned fault_cycle, output longint unsigned released);
+    released = 0;
+    while (env.cycle - fault_cycle < 500 * CLK_PER_US) begin
+      env.wait_cycles(1);
+      if (env.rif.pad_bias_en[channel] !== 1'b1 && env.rif.pad_pwm_en[channel] !== 1'b1) begin
+        released = env.cycle;
+        break;
+      end
+    end
+  endtask
+
+  virtual task run();
+    int unsigned faults;
+    int unsigned channel;
+    int unsigned candidates[$];
+    int unsigned active;
+    real load_a;
+    real lowest_v;
+    real highest_v;
+    real spread;
+    real worst_spread;
+    real worst_cover_us;
+    longint unsigned fault_cycle;
+    longint unsigned released;
+    longint unsigned covered;
+    longint unsigned window;
+    bit use_ch[MAX_CH];
+    bit err;
+    role_e role;
+    logic [31:0] status;
+    reg_dpwm_t dpwm;
+    dpwm = env.regs.active[REG_DPWM];
+    period = dpwm.period;
+    window = SHARE_PERIODS * period;
+    if (!$value$plusargs("repeat_faults=%d", faults)) faults = 30;
+    load_a = 8.0 * active_count;
+    regulate_at(load_a);
+    lowest_v = env.plant.vout_v;
+    highest_v = env.plant.vout_v;
+    worst_spread = 0.0;
+    worst_cover_us = 0.0;
+
+    for (int i = 0; i < faults; i++) begin
+      candidates.delete();
+      for (int k = 0; k < env.num_ch; k++) begin
+        probe.read_role(k, role);
+        if (role == ROLE_ACTIVE) candidates.push_back(k);
+      end
+      channel = candidates[$urandom_range(candidates.size() - 1, 0)];
+      $display("DRAW fault %0d short on channel %0d, %0d cycles before its period start", i, channel,
+               short_lead);
+
+      // Fault, release and cover
+      env.vmon.start(env.cycle, target_v - band_v(0.03), target_v + band_v(0.03), env.plant.vout_v);
+      wait_fault_instant(channel, 0.0);
+      env.stages.inject(channel, STAGE_FAULT_SHORT);
+      fault_cycle = env.cycle;
+      wait_released(channel, fault_cycle, released);
+      sb.check(released != 0, $sformatf("fault%0d_released", i),
+               $sformatf("channel %0d still biased or driven", channel));
+      if (released != 0) begin
+        env.retired[channel] = 1'b1;
+        sb.info($sformatf("fault%0d_to_release_cycles", i), real'(released - fault_cycle), "cycles");
+      end
+      covered = 0;
+      while (covered == 0 && env.cycle - fault_cycle < 500 * CLK_PER_US) begin
+        env.wait_us(1.0);
+        active = 0;
+        for (int k = 0; k < env.num_ch; k++) begin
+          probe.read_role(k, role);
+          if (role == ROLE_ACTIVE) active++;
+        end
+        if (active == active_count) covered = env.cycle;
+      end
+      sb.check(covered != 0, $sformatf("fault%0d_covered", i),
+               $sformatf("%0d ACTIVE channels 500 us after the fault", active));
+      if (covered != 0 && real'(covered - fault_cycle) / real'(CLK_PER_US) > worst_cover_us) begin
+        worst_cover_us = real'(covered - fault_cycle) / real'(CLK_PER_US);
+      end
+
+      // Shares at 500 us
+      while (env.cycle - fault_cycle < 500 * CLK_PER_US - window) env.wait_cycles(1);
+      env.share.start();
+      env.pulses.clear_counts();
+      env.wait_cycles(window);
+      for (int k = 0; k < MAX_CH; k++) begin
+        use_ch[k] = (k < env.num_ch) && !env.retired[k] && (env.pulses.pulses[k] > 0);
+      end
+      spread = env.share.spread(use_ch) * 100.0;
+      if (spread > worst_spread) worst_spread = spread;
+      sb.info($sformatf("fault%0d_vout_min_mv", i), env.vmon.window_min_v * 1000.0, "mV");
+      sb.info($sformatf("fault%0d_vout_max_mv", i), env.vmon.window_max_v * 1000.0, "mV");
+      sb.info($sformatf("fault%0d_share_spread_pct", i), spread, "%");
+      if (env.vmon.window_min_v < lowest_v) lowest_v = env.vmon.window_min_v;
+      if (env.vmon.window_max_v > highest_v) highest_v = env.vmon.window_max_v;
+      probe.read_role(channel, role);
+      sb.check(role == ROLE_RETIRED, $sformatf("fault%0d_retired", i),
+               $sformatf("channel %0d reads %s", channel, role.name()));
+
+      // Repair and host clear back to SPARE
+      env.stages.fault[channel] = STAGE_FAULT_NONE;
+      env.plant.shorted_high_side[channel] = 1'b0;
+      env.apb.write(ADDR_CMD, 32'(1) << (8 + channel), 4'hf, err);
+      env.wait_cycles(4);
+      probe.read_role(channel, role);
+      sb.check(role == ROLE_SPARE, $sformatf("fault%0d_cleared", i),
+               $sformatf("channel %0d reads %s after the clear", channel, role.name()));
+      env.retired[channel] = 1'b0;
+      env.wait_us(20.0);
+    end
+
+    sb.measure_band("fault_vout_min_mv", lowest_v * 1000.0, (target_v - band_v(0.03)) * 1000.0,
+                    (target_v + band_v(0.03)) * 1000.0, "mV");
+    sb.measure_band("fault_vout_max_mv", highest_v * 1000.0, (target_v - band_v(0.03)) * 1000.0,
+                    (target_v + band_v(0.03)) * 1000.0, "mV");
+    sb.measure_max("fault_to_cover_us", worst_cover_us, 500.0, "us");
+    sb.measure_max("share_spread_pct", worst_spread, 10.0, "%");
+    env.apb.read(ADDR_FAULT_STATUS, status);
+    sb.check(!status[FLT_SPARE_EXHAUSTED], "no_spare_exhausted", $sformatf("FAULT_STATUS 0x%08h", status));
+    check_pins("fault_repeat");
+  endtask
+
+endclass
+
 function automatic tk_test tk_fault_case_make(tk_env env);
   string mode;
   tk_test_fault_case fault;
   tk_test_join_rate_zero join_case;
+  tk_test_fault_repeat repeat_case;
   if (!$value$plusargs("fault_case=%s", mode)) mode = "detect";
+  if (mode == "repeat") begin
+    repeat_case = new(env);
+    return repeat_case;
+  end
   if (mode == "join_rate_zero") begin
     join_case = new(env);
     return join_case;
