@@ -273,12 +273,17 @@ module tk_transient
   // level once more above the sample that started it, without a turn, starts another one. A
   // shorted low side sinks more current in every sample until it is retired, which one sample of
   // all-on on the step does not cover, while the step alone stops rising within two samples.
+  // With a phase lost the remaining ones climb so slowly that the crossing can show a span of
+  // 1, so the span size is waived then and only the turn test is kept.
   level_t follow_level;
+  logic follow_span;
   logic follow_drop;
 
   assign follow_level = level_t'(start_err_q) + level_t'({1'b0, cfg_trans_cfg.level_thr});
+  assign follow_span = (cfg_trans_cfg.span_thr == '0) ||
+      (full_span && ((span >= span_thr) || retired_lost_q || lost_q) && history_rising);
   assign follow_drop = sample && history && follow_q && (slope >= slope_thr) &&
-      (level_t'(err_wide) >= follow_level) && (level_t'(last_err) < follow_level) && span_drop;
+      (level_t'(err_wide) >= follow_level) && (level_t'(last_err) < follow_level) && follow_span;
 
   always_comb begin
     override_max = (state_q == TR_BLANK) ? cfg_trans_cfg.blank_max : cfg_trans_cfg.allon_max;

@@ -465,7 +465,8 @@ module tb_transient;
     send(4);
     if (event_pulses != 1) fail("all-on in the rearm window after a blank");
 
-    // After a lost phase the follow-up hands back the earlier mean of the first event
+    // After a lost phase the follow-up needs no span size, and it hands back the earlier mean of
+    // the first event
     repeat (cfg.rearm_samples + 16) send(0);
     send_ramp();
     clear_counts();
@@ -479,10 +480,10 @@ module tb_transient;
     send(5);
     n_active = 4'd5;
     step();
-    send_follow_rise();
+    repeat (4) send(7);
     send(8);
     send(9);
-    if (event_pulses != 2 || preloads != 2) fail("no follow-up after the lost phase");
+    if (event_pulses != 2 || preloads != 2) fail("no follow-up with a span of 1 after the lost phase");
     if (last_preload !== duty_t'(expected_handback(earlier, 600, 600))) begin
       fail($sformatf("follow-up handback %0d after the lost phase, expected %0d", last_preload,
                      expected_handback(earlier, 600, 600)));
