@@ -58,16 +58,15 @@ Small-build cases moved by the start-up timing
   the same reason.
 
 Phase failures in the small build
-  Of the 131 small-build fault and detector tests, 12 miss a limit on the
-  reset bank 1, and every one of the 123 large-build cases passes. The rail reaches
-  824.11 and 824.57 mV in two of them and falls to 773.23 to 775.90 mV in
-  seven, and three miss a share or retirement bound (the last paragraph, and
-  ``top_detect_stuck_6a_small`` with the trims). The faults
-  are an open phase, a shorted low or high side and a frozen or pinned
-  sensor at 24 A or in the 6 A to 18 A step, with 2 to 4 mOhm per phase
-  drawn per channel.
+  Of the 136 small-build fault and detector tests, 9 miss a limit on the
+  reset bank 1, and every one of the 129 large-build cases passes. The rail
+  reaches 824.57 mV in one of them and falls to 773.23 to 775.90 mV in six,
+  and two miss the share spread (the last paragraph, and
+  ``top_detect_stuck_6a_small`` with the trims). The faults are an open
+  phase, a shorted low or high side and a frozen or pinned sensor at 24 A
+  or in the 6 A to 18 A step, with 2 to 4 mOhm per phase drawn per channel.
 
-  The two overshoots come from an all-on that the failing phase's own dip
+  The overshoot comes from an all-on that the failing phase's own dip
   starts before the retirement. In ``top_detect_open_24a_small_ch0`` the
   handback loads x0 with 569 where it held 512, because the transient path
   cannot tell the dip from a load step. The open phase stays ACTIVE for
@@ -76,34 +75,30 @@ Phase failures in the small build
   apply and x0 rises to 582. It holds there while the two remaining phases
   are cut, and once the spare takes its share bank 1 removes the surplus
   at about 0.25 duty LSB per sample, so the output peaks at 824.57 mV.
-  ``top_detect_short_low_24a_small`` peaks at 824.11 mV the same way. The
-  hold took both down from 828.95 and 828.34 mV and brought seven more
-  cases inside the band (from up to 829.68 mV), but no rule of the
-  handback can see a phase that is lost after it.
+  A follow-up all-on (transient part, Detection) hands such an answer back
+  when the phase is lost after the handback and the error climbs to the
+  follow-up level, which took ``top_detect_short_low_24a_small`` from
+  824.11 to 815.78 mV. Here the error reaches the level of 8 only before
+  the retirement, with a span of 1, and falls after it, so no follow-up
+  starts.
 
   The dips come before the spare's first pulse. After a shorted high side
-  (``top_fault_short_lead25_small``, ``_lead26_small``) or a shorted low
-  side (``top_fault_short_low_24a_r11_small``, ``_r78_small``,
-  ``top_fault_short_low_step_r13_small``) is retired within 38 to 82
-  cycles, the rail runs on two phases for the 13 us that the spare's stage
-  needs to become ready. A shorted high side first drives the duty down to
-  about 350 against its own current, and the loop then answers the missing
-  phase with its non-integrating gain of about 5.5 duty LSB per ADC code
-  while bank 1's integrator adds about 0.25 duty LSB per sample. In a probe
-  of ``top_fault_short_lead25_small`` the two remaining phases were cut at
-  ``oc_phase_limit`` in only a few of the dip's periods, and every dip has
-  the same minimum with and without the hold, so the dip is the loop's
-  slow answer and the spare's wake time, not the current limit. The spare
-  cannot switch earlier, because spares are unbiased until the retirement
-  and the stage is ready 10 us after bias. The port sweep
-  ``top_sweep_fault_short_lead_small_s300`` dips to 774.54 mV the same
-  way. Draws of a high side shorted in the 6 A to 18 A step outside the
-  suite (``+test=port_sweep +sweep=fault +sweep_fault=short
-  +sweep_load=step`` with ``+seed`` and ``+phase_mohm_seed`` 425, 432, 433
-  and 435) dip to 773.41 to 774.55 mV. There the step's all-on does start,
-  but it lasts one sample on the two remaining phases, and the handback
-  after the lost phase loads the mean duty before the step with no answer
-  term, so bank 1 climbs from there until the spare's first pulse.
+  (``top_fault_short_lead25_small``, ``_lead26_small``, and four of the
+  thirty shorts of ``top_fault_short_lead15_repeat_small``) or a shorted
+  low side (``top_fault_short_low_24a_r11_small``, ``_r78_small``) is
+  retired within 38 to 103 cycles, the rail runs on two phases for the
+  13 us that the spare's stage needs to become ready. A shorted high side
+  first drives the duty down to about 350 against its own current, and the
+  loop then answers the missing phase with its non-integrating gain of
+  about 5.5 duty LSB per ADC code while bank 1's integrator adds about
+  0.25 duty LSB per sample. In a probe of ``top_fault_short_lead25_small``
+  the two remaining phases were cut at ``oc_phase_limit`` in only a few of
+  the dip's periods, and every dip has the same minimum with and without
+  the hold, so the dip is the loop's slow answer and the spare's wake time,
+  not the current limit. The spare cannot switch earlier, because spares
+  are unbiased until the retirement and the stage is ready 10 us after
+  bias. The port sweep ``top_sweep_fault_short_lead_small_s300`` dips to
+  774.54 mV the same way.
 
   Bank 0 and faster bank 1 designs were tried before the hold existed. With
   ``CTRL.bank_sel`` 0 thirteen runs of 62 failed as well (peaks up to
@@ -116,24 +111,29 @@ Phase failures in the small build
   ``top_fault_open_24a_r13_small`` leaves the shares 10.41 % apart, because
   the trim of its spare (the lowest resistance of the draw) is still moving
   from +2 to -2 duty LSB when the window is taken.
-  ``top_fault_open_24a_r1_small`` retires the open phase after 2,055 cycles
-  against the test's 1,968, because the all-on holds the open count for two
-  periods, which the balance part adds to its bound and the test does not.
 
-Short low side in the step, small build
-  An all-on lasts one sample (transient part), which on the small build's
-  three phases adds about 11 A. When a low side shorts half-way through the
-  6 A to 18 A step, the shorted phase sinks current and the error keeps
-  rising after the handback (to 12 LSB), while the linear loop with the
-  reset bank 1 answers slowly. ``top_fault_short_low_step_r3_small_at710ns``
-  dips to 775.86 mV against 776 mV. In a probe over six placements of this
-  fault (0 to 2.05 us later) the lowest output was 775.9 to 780.2 mV, where
-  an all-on ending at the first sample that stops rising gave 778.3 to
-  781.2 mV. The other small-build faults in the step did not move by more
-  than 8.4 mV and stayed inside the band in the same probe. Whether one
-  sample is enough can only be seen in the second sample after the start,
-  by which time a second sample of all-on has already doubled the current
-  of a step that one sample covers.
+Repeated high-side shorts, small build
+  ``top_fault_short_lead15_repeat_small`` shorts a high side 15 cycles
+  before its period start thirty times on one rail. It peaks at 822.56 mV,
+  and in eighteen draws of the same case (``+seed`` and
+  ``+phase_mohm_seed`` 1 to 18) the peaks were 812.6 to 822.6 mV, the
+  lowest output 771.0 to 774.8 mV, and two draws (14 and 15) left the
+  shares 10.06 and 10.13 % apart after one of their faults. A peak
+  over 824 mV about 49 us after a SHORT retirement, as the ports have shown
+  on another draw, was not reproduced. The traced peaks come from the creep
+  on the two remaining phases after the retirement. It crosses
+  ``level_thr`` about 7 us later and starts an all-on, and although the
+  handback after a lost phase keeps no answer above the earlier mean, that
+  mean already holds the loop's answer to the creep (574 over an integrator
+  of 513 in fault 4 of seed 7). The surplus stays in the integrator until
+  the spare has joined. Two changes of the transient path were tried on
+  four draws. A handback after a lost phase from the earlier mean taken
+  when the phase was lost brought the peaks to 812.4 to 813.2 mV, but the
+  lowest output fell from 771.0 to 774.2 mV to 769.8 to 774.8 mV. A span
+  test one higher after a lost phase brought the peaks to 812.4 to 813.3
+  mV, but ``top_detect_short_step_small`` then fell to 766.38 mV, because
+  its retirement in the step comes at a settled error. Neither is in the
+  design.
 
 Start in diode emulation from 25 to about 120 mV below the target
   A start at 8 mV per microsecond and 0.1 A from a pre-bias between about
@@ -337,6 +337,18 @@ Transient path and loop
     which raised the peaks of steady-load retirements by up to 17 mV when
     the waiver took every retirement (reasoning and a probe, not tested
     with noise).
+  * A follow-up all-on starts in the rearm window when the error reaches
+    the start of the last all-on plus ``level_thr``, a level chosen on the
+    traced fault cases. The step alone peaks two LSB below it
+    (``top_load_step``), and with a phase lost the span size is waived, so
+    ADC noise could start a false follow-up on either. No test runs the
+    follow-up with ADC noise (reasoning only).
+  * After a low side shorted in the large build's step, the current that
+    the follow-up all-on adds to answer the sinking phase shows as an
+    overshoot once the phase is retired and its sink ends. The ten
+    ``top_sweep_fault_short_low_step_*`` draws peak at 810.8 to 820.6 mV,
+    where the four of them that ran before the follow-up peaked at 802.9 to
+    807.8 mV.
   * The integrator holds at the current limit only while every ACTIVE phase
     is cut. A failing phase that stays ACTIVE and is never cut (an open
     phase before its retirement) keeps it free, which is why

@@ -816,12 +816,13 @@ and the fault log.
        ``top_detect_*_step_small``
      - Open phase, shorted high or low side, and sensor stuck at the share,
        at 0, at 400 or at full scale, at light and full load and in the
-       12 A to 36 A step. Bias and drive low by the kind's bound and never
-       again, the spare switching, exactly one detector log entry with its
-       code, channel, condition bits, value and timestamp, and no
-       SPARE_EXHAUSTED.
+       12 A to 36 A step. Bias and drive low by the kind's bound (for a
+       stuck sensor or an open phase the count, the periods that an
+       override touches and two more) and never again, the spare
+       switching, exactly one detector log entry with its code, channel,
+       condition bits, value and timestamp, and no SPARE_EXHAUSTED.
      - spare within 500 us, ±3 %, shares within 10 %. Measured 32 to 1,962
-       cycles from fault to retirement over 42 cases, four small-build cases
+       cycles from fault to retirement over 42 cases, two small-build cases
        failing (``make test``)
    * - Detectors with transient settings
      - ``top_step_*``
@@ -839,6 +840,14 @@ and the fault log.
        channel are printed until its release.
      - pulse + 75 cycles, plus the length of an all-on that holds the pins
        high, spare within 500 us, ±3 %, shares within 10 %
+   * - Repeated faults on one rail
+     - ``top_fault_short_lead15_repeat_small``
+     - Thirty high-side shorts 15 cycles before the period start of a
+       drawn ACTIVE channel at 24 A, with drawn phase resistances. Each
+       retired channel is repaired and cleared back to SPARE with
+       ``CMD.clear_retired`` 500 us after its fault, before the next one.
+     - every spare ACTIVE within 500 us, ±3 % from the first fault to the
+       end, shares within 10 % 500 us after each fault
    * - Phase faults, port sweep
      - ``top_sweep_fault_*``
      - Written from the specification alone: phase resistances drawn from 2
@@ -907,12 +916,15 @@ of the design must match a start of the model, and the reverse.
    * - Start rules
      - ``trans_drop``, ``trans_drop_zero_cross``, ``trans_rise``,
        ``trans_thresholds``, ``trans_span``, ``trans_sample_end``,
-       ``trans_span_retired``
+       ``trans_span_retired``, ``trans_follow``
      - All-on on a drop past the slope and level thresholds, ended by its
        time limit or by the first sample after its start.
        Blank on a rise. Each threshold one below, at and above, only the
        crossing sample starting, and the four-sample span, waived after an
        ACTIVE channel is retired with the error above the band's centre.
+       A follow-up all-on in the rearm window at the level above the last
+       start, its turn and span tests, the end of its window, and its
+       handback from the first all-on, with and without a lost phase.
      - exact
    * - Arming
      - ``trans_rearm``, ``trans_seed``, ``trans_inactive``, ``trans_skip``,

@@ -10,8 +10,8 @@ change in total current. The detector is armed only in steady regulation, so
 it stays out of the soft start, a margin slew, a spare's join, a planned
 handover and the first microseconds after power-good or a takeover. It stays
 armed in pulse skipping, where a load step ends the skipping with an all-on. The state, the override timer,
-the rearm count and the sample history are voted. The unit is never clock
-gated.
+the rearm count, the sample history and the start error of the last all-on
+are voted. The unit is never clock gated.
 
 Every output is registered and loaded from the next state, so ``allon``,
 ``blank``, ``hold`` and ``event_pulse`` rise in the cycle after the sample
@@ -107,6 +107,12 @@ slope ``e[n] - e[n-1]`` and span ``e[n] - e[n-4]``:
        ``e[n-1] > -level_thr`` and span test
      - ``blank_max`` cycles, or a valid sample with ``slope >= 0`` or
        ``e[n] > 0``
+   * - Follow-up all-on
+     - In REARM after an all-on, ``slope >= slope_thr``,
+       ``e[n] >= e[s] + level_thr``, ``e[n-1] < e[s] + level_thr`` and
+       span test (size waived while a phase is lost), where ``e[s]``
+       started the last all-on
+     - as an all-on
 
 With ``span_thr`` of 0 the span test always passes. Otherwise it needs four
 samples since the last seed and ``span >= span_thr`` for an all-on or
@@ -170,6 +176,32 @@ six phases add about 23 A in 16 cycles, which is already the whole 24 A of a
 12 A step). A second sample would add as much again, and the loop would then
 have to take the surplus out, overshooting the output and draining the
 integrator on the way.
+
+One sample of all-on falls short when a phase keeps losing current after
+it. A low side that shorts in the step sinks more current in every sample
+until the detector retires it on the negative limit, 250 to 380 cycles after
+the fault in the large build's 12 A to 36 A step, so the error goes on
+rising after the handback. In ``top_sweep_fault_short_low_step_s409`` the
+all-on starts at 4 and the errors after it are 5, 6, 6, 6, 7, 7, 7, 8, 9,
+9, 10 and so on up to 12, and the rail falls to 775.2 mV on the linear loop.
+So in the rearm window that follows an all-on, a sample that reaches the
+error that started the all-on plus ``level_thr``, with the slope, the span
+and the turn tests of a start, starts a follow-up all-on. Its own start
+error then sets the level for the next one. The step alone stays well
+below that level. In ``top_load_step`` the all-on starts at 4, the errors
+after it are 5 and then 6 for twelve samples, and they fall from there. A
+blank, a disarm or the return to IDLE ends the window for follow-ups. In
+the case above the follow-up starts at the 8, and the rail stays at
+781.7 mV or above.
+
+While a phase is lost (see Handback and rearm) a follow-up needs no span
+size, only the four samples without a turn. A high side that shorts in the
+small build's 6 A to 18 A step can be retired before the step's all-on, so
+the handback keeps none of the loop's answer, and the two remaining phases
+then climb so slowly that the error reaches the follow-up level with a span
+of 1. In ``top_sweep_fault_short_step_small_s433`` the rail fell to
+773.4 mV with the whole span test, and it stays at 782.5 mV or above
+without the size.
 
 A blank ends at the first sample in which the error no longer falls. With
 every switch off six phases lose only about 4 A per sample at 0.8 V, so a
@@ -249,6 +281,20 @@ change and a shift of 3 one for every 0.4 A, so a 24 A step adds 30 duty LSBs
 in the large build and a 12 A step 30 in the small one. A rail with less duty
 change per ampere takes a larger shift, and with a shift of 15 any load change
 below 1,638 A adds nothing.
+
+A follow-up all-on continues its event, so its handback takes the ``D0``
+of the event's first handback and the ``I0`` of the event's first start, and
+the load term covers the load change since then. When a phase has been lost
+since that first handback, it takes the ``De`` of the first handback
+instead, because the error that started the follow-up is then the missing
+phase, which the spare takes over. For example, in
+``top_detect_short_low_24a_small`` the creep of the shorted low side starts
+an all-on 5.4 us after the fault, and its handback keeps the loop's answer
+(570 over an integrator of 513). The phase is retired 1.3 us later, the
+error climbs on the two remaining phases to the follow-up level of 8, and
+the follow-up hands back ``De`` plus the load term (550). The integrator
+starts from there instead of 571, and the rail peaks at 815.8 mV when the
+spare joins, where it reached 824.1 mV without the follow-up.
 
 The reset shifts come from the duty the reference rail needs at a constant
 load, measured without any override. We ran the load-step test
@@ -364,9 +410,10 @@ of a step the retirement can come before the all-on, as in
 would let that case fall to 765.8 mV. The lost phase therefore bounds the handback
 and not the arming.
 
-After a normal end the unit waits in REARM and ignores steps until
-``rearm_samples`` valid non-seed samples in a row have had an error inside the
-band ``-level_thr < e[n] < level_thr``. A sample outside the band restarts the
+After a normal end the unit waits in REARM and ignores steps, a follow-up
+all-on excepted (see Detection), until ``rearm_samples`` valid non-seed
+samples in a row have had an error inside the band
+``-level_thr < e[n] < level_thr``. A sample outside the band restarts the
 count. The unit returns to IDLE in the cycle after the last of these samples,
 so the next sample can start a new override. With ``rearm_samples`` of 0 it is
 idle at once.
@@ -481,7 +528,7 @@ one run each of ``top_detect_*_step`` with the reset settings, with the
 runner that ``make test`` uses. The ``top_step_*`` and ``top_step_*_span``
 cases write the reset thresholds and give the same figures. Every case
 stays inside plus or minus 3 %, the shorted low side of the small build with
-the least margin (1.0 mV).
+the least margin (4.3 mV).
 
 .. list-table:: Large build, 12 A to 36 A
    :header-rows: 1
@@ -500,11 +547,11 @@ the least margin (1.0 mV).
      - 787.0
      - 805.2
    * - Shorted high side
-     - 784.4
-     - 801.2
+     - 784.8
+     - 805.8
    * - Shorted low side
-     - 780.0
-     - 805.2
+     - 783.5
+     - 808.9
 
 .. list-table:: Small build, 6 A to 18 A
    :header-rows: 1
@@ -518,16 +565,16 @@ the least margin (1.0 mV).
      - 806.2
    * - Pinned sensor
      - 785.9
-     - 814.7
+     - 814.5
    * - Open phase
      - 785.9
      - 814.6
    * - Shorted high side
-     - 779.1
-     - 801.4
+     - 784.2
+     - 806.1
    * - Shorted low side
-     - 777.0
-     - 813.6
+     - 780.3
+     - 815.8
 
 In a run of ``top_step_pinned_span_small`` (the same case with the settings
 written by the host) without the limits on the handback and without the
@@ -668,6 +715,10 @@ Voted state
    * - ``u_active``
      - 8 (4)
      - Channels ACTIVE in the last cycle, one bit each
+   * - ``u_follow``
+     - 10
+     - ``e[s]`` of the last all-on, and whether the rearm window follows an
+       all-on
 
-The sixteen duties, their two means, the latched ``I0`` and the output
-registers are not voted.
+The sixteen duties, their two means, the latched ``I0``, the ``D0`` and
+``De`` kept for a follow-up and the output registers are not voted.

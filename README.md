@@ -114,8 +114,8 @@ Its misses are listed under Known issues.
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 24 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within ±3 % | 793.7 to 808.1 mV (786.0 to 810.1 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, phase shares | within 10 % of average | 1.8 % (1.2 to 7.2 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; three small-build cases miss their share or rail limits (known issues) | `make test` (`top_detect_*`) |
-| Phase faults with drawn phase resistances (2 to 4 mOhm), at full load, in the load step and as its all-on starts | rail within ±3 %, shares within 10 %, spare cover within 500 us | large build: 123 cases pass, rail 777.2 to 822.0 mV; small build: 119 of 131 pass, rail 773.2 to 824.6 mV (known issues) | `make test` (`top_fault_*`, `top_sweep_fault_*`, `top_detect_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; two small-build cases miss their share or rail limits (known issues) | `make test` (`top_detect_*`) |
+| Phase faults with drawn phase resistances (2 to 4 mOhm), at full load, in the load step and as its all-on starts | rail within ±3 %, shares within 10 %, spare cover within 500 us | large build: 129 cases pass, rail 778.0 to 822.0 mV; small build: 127 of 136 pass, rail 773.2 to 824.6 mV (known issues) | `make test` (`top_fault_*`, `top_sweep_fault_*`, `top_detect_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
@@ -146,15 +146,18 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- Phase failures in the small build miss their limits in 12 of its 131
-  fault and detector tests. The rail peaks at 824.1 and 824.6 mV where the
-  failing phase's own dip starts an all-on before its retirement, so the
-  handback keeps the loop's answer to the lost phase. It falls to 773.2 to
-  775.9 mV in seven cases on two phases for the 13 us until the spare's
-  first pulse, where bank 1's linear answer is too slow, and the one-sample
-  all-on after a phase lost in the step leaves the duty short. Three share
-  or retirement bounds are missed by the trims' whole-LSB output and an
-  all-on's hold on the open count. All 123 large-build cases pass.
+- Phase failures in the small build miss their limits in 9 of its 136
+  fault and detector tests. The rail peaks at 824.6 mV where an open
+  phase's own dip starts an all-on before its retirement, so the handback
+  keeps the loop's answer to the lost phase. It falls to 773.2 to 775.9 mV
+  in six cases on two phases for the 13 us until the spare's first pulse,
+  where bank 1's linear answer is too slow. Two share spreads are missed by
+  the trims' whole-LSB output and a spare's trim that is still moving. All
+  129 large-build cases pass. A peak over 824 mV after repeated high-side
+  shorts on one rail, seen at the ports, was not reproduced by the new
+  repeated-fault test, which peaks at 822.6 mV (`make test`,
+  `top_fault_short_lead15_repeat_small`), nor by seventeen more draws of
+  it outside the suite.
 - A planned handover's first duty step is 36 LSB at 1 A and 26 LSB with
   eight drifting phases against the 24 the tests allow, with the rail
   inside ±1 % and no pulse lost, and the two loop words differ by 38 LSB
