@@ -269,12 +269,12 @@ module tk_transient
       (level_t'(err_wide) <= level_low) && (level_t'(last_err) > level_low) && span_rise;
   assign in_band = (level_t'(err_wide) < level_high) && (level_t'(err_wide) > level_low);
 
-  // An all-on that was not enough. In the rearm window after an all-on, an error that crosses the
-  // level once more above the sample that started it, without a turn, starts another one. A
-  // shorted low side sinks more current in every sample until it is retired, which one sample of
-  // all-on on the step does not cover, while the step alone stops rising within two samples.
-  // With a phase lost the remaining ones climb so slowly that the crossing can show a span of
-  // 1, so the span size is waived then and only the turn test is kept.
+  // An all-on that was not enough. In the rearm window after an all-on, before the error first
+  // falls, an error that crosses the level once more above the sample that started it starts
+  // another one. A shorted low side sinks more current in every sample until it is retired,
+  // which one sample of all-on on the step does not cover, while the step alone stops rising
+  // within two samples. With a phase lost the remaining ones climb so slowly that the crossing
+  // can show a span of 1, so the span size is waived then and only the turn test is kept.
   level_t follow_level;
   logic follow_span;
   logic follow_drop;
@@ -396,7 +396,9 @@ module tk_transient
     if (state_next != TR_REARM) begin
       rearm_next = '0;
     end
-    if ((state_next == TR_IDLE) || (state_next == TR_BLANK)) begin
+    // The error has turned, so the loop has the event in hand
+    if ((state_next == TR_IDLE) || (state_next == TR_BLANK) ||
+        ((state_q == TR_REARM) && sample && (slope < 0))) begin
       follow_next = 1'b0;
     end
   end

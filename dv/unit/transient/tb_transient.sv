@@ -430,16 +430,16 @@ module tb_transient;
     if (event_pulses != 3) fail("no second follow-up");
     send(13);
 
-    // A turn or a span of 1 starts none
-    send(14);
-    send(15);
-    send(14);
-    send(15);
-    send(16);
-    if (event_pulses != 3) fail("follow-up after a turn");
+    // A span of 1 starts none, and the first falling sample ends the window
     repeat (4) send(15);
     send(16);
     if (event_pulses != 3) fail("follow-up with a span of 1");
+    send(13);
+    send(14);
+    send(15);
+    send(15);
+    send(16);
+    if (event_pulses != 3) fail("follow-up after the error fell");
 
     // The return to IDLE ends the window, and there only the crossing of the level counts
     loop_duty = 600;
