@@ -340,9 +340,10 @@ Transient path and loop
   * A follow-up all-on starts in the rearm window when the error reaches
     the start of the last all-on plus ``level_thr``, a level chosen on the
     traced fault cases. The step alone peaks two LSB below it
-    (``top_load_step``), and with a phase lost the span size is waived, so
-    ADC noise could start a false follow-up on either. No test runs the
-    follow-up with ADC noise (reasoning only).
+    (``top_load_step``), and with a phase lost the span size is waived.
+    ADC noise ends the window at its first fall, but a noisy run that
+    never falls could still start a false follow-up. Only the random tests
+    run it with ADC noise (reasoning and ``top_random_s5``).
   * After a low side shorted in the large build's step, the current that
     the follow-up all-on adds to answer the sinking phase shows as an
     overshoot once the phase is retired and its sink ends. The ten

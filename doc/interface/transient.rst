@@ -108,7 +108,8 @@ slope ``e[n] - e[n-1]`` and span ``e[n] - e[n-4]``:
      - ``blank_max`` cycles, or a valid sample with ``slope >= 0`` or
        ``e[n] > 0``
    * - Follow-up all-on
-     - In REARM after an all-on, ``slope >= slope_thr``,
+     - In REARM after an all-on and before the first falling sample,
+       ``slope >= slope_thr``,
        ``e[n] >= e[s] + level_thr``, ``e[n-1] < e[s] + level_thr`` and
        span test (size waived while a phase is lost), where ``e[s]``
        started the last all-on
@@ -189,10 +190,13 @@ error that started the all-on plus ``level_thr``, with the slope, the span
 and the turn tests of a start, starts a follow-up all-on. Its own start
 error then sets the level for the next one. The step alone stays well
 below that level. In ``top_load_step`` the all-on starts at 4, the errors
-after it are 5 and then 6 for twelve samples, and they fall from there. A
-blank, a disarm or the return to IDLE ends the window for follow-ups. In
-the case above the follow-up starts at the 8, and the rail stays at
-781.7 mV or above.
+after it are 5 and then 6 for twelve samples, and they fall from there. The
+window for follow-ups ends at the first sample whose error falls, because
+the loop then has the event in hand, and at a blank, a disarm or the return
+to IDLE. Without the first of these, ADC noise in ``top_random_s5`` let the
+error fall and rise again while it stayed outside the rearm band, and
+follow-ups started up to 150 us after the event. In the case above the
+follow-up starts at the 8, and the rail stays at 781.7 mV or above.
 
 While a phase is lost (see Handback and rearm) a follow-up needs no span
 size, only the four samples without a turn. A high side that shorts in the
