@@ -181,7 +181,14 @@ Starts in diode emulation on one phase
   the excess. Sending feed-forward steps in diode emulation while no phase
   reached zero current in the last period made the start worse in a probe
   (826.5 mV), because x0 already held the excess when the steps began, and
-  the steps held the integrator. No mend is in the design.
+  the steps held the integrator. A second probe also preloaded the CCM word
+  once a whole period of diode emulation had passed without zero current,
+  and sent steps from then on. It brought this start to 805.8 mV and the
+  restarts of ``top_one_phase_restarts`` to 805.2 mV or below, but it
+  lifted ``top_startup_large`` to 812.0 mV, ``top_prebias_low`` to
+  811.2 mV, ``top_start_small_p255`` to 821.0 mV and the small build's
+  one-phase start to 810.0 mV, and ``top_light_start_div100`` ran into
+  overvoltage at 880 mV. No mend is in the design.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
