@@ -877,7 +877,9 @@ and the fault log.
        shorted low side in the 6 A to 18 A step (small build). A frozen
        sensor and a shorted high side in the 12 A to 36 A step, a shorted
        high side at the start of the step's all-on (``+place=allon``) and
-       at 48 A (large build).
+       at 48 A (large build). ``top_fault_open_24a_noise_r*_small`` add
+       1.5 mV rms of noise to the ADC's input (``+adc_noise_uv``) to an open
+       phase at 24 A in the small build.
      - as the detector tests
    * - Count through an override
      - ``top_detect_stuck_override_24a``, ``top_detect_open_override_24a``,

@@ -10,11 +10,16 @@ class tk_test_fault_case extends tk_test_detect;
 
   function new(tk_env env);
     int unsigned seed;
+    int unsigned noise_uv;
     super.new(env);
     if (!$value$plusargs("place=%s", place)) place = "default";
     if (!$value$plusargs("short_lead=%d", short_lead)) short_lead = 21;
     if (!$value$plusargs("fault_after_us=%f", extra_us)) extra_us = 0.0;
     if ($value$plusargs("phase_mohm_seed=%d", seed)) draw_resistance(seed);
+    if ($value$plusargs("adc_noise_uv=%d", noise_uv)) begin
+      env.adc.noise_mv = real'(noise_uv) / 1000.0;
+      sb.info("adc_noise_mv_rms", env.adc.noise_mv, "mV");
+    end
   endfunction
 
   // Uniform in 2 to 4 mOhm. The generator is our own, so both simulators draw the same values.
