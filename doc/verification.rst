@@ -582,9 +582,11 @@ specification (doc/interface/dpwm.rst), so this table gives the groups only.
      - sum at most N / 2
    * - Starts and restarts
      - ``dpwm_first_start``, ``dpwm_first_start_small``,
-       ``dpwm_restart``, ``dpwm_restart_small``, ``top_first_pulse_*``
+       ``dpwm_restart``, ``dpwm_restart_small``, ``dpwm_first_wait``,
+       ``dpwm_first_wait_small``, ``top_first_pulse_*``
      - First pulse of each channel at its offset. No wide word left in the
-       registers at a restart. At the top level the first high interval of
+       registers at a restart, and no low side on before a channel's first
+       pulse after a restart in CCM. At the top level the first high interval of
        each channel after each rise of ``run`` is no wider than the largest
        word its register held since that start (five starts in the short
        cases, two in the restart cases).

@@ -796,6 +796,11 @@ computes the expected values from the rules above. Its tests run in the
        restart. Every pulse in the two periods after each restart
      - 24 restarts (48 in the small build), 94 (73) pulses checked, none
        above 4 counts
+   * - ``dpwm_first_wait``, ``dpwm_first_wait_small``
+     - As ``dpwm_restart`` with a preload of 320 (20 counts). Each channel's
+       pins from the rise of ``run`` to the end of its first pulse
+     - 24 restarts, 192 first pulses (small build: 48, 192), no low-side
+       cycle before any of them, none wider than the preload allows
    * - ``dpwm_reset``
      - Four resets asserted between clock edges in mid-traffic, a duty
        update in the first cycle after each, every later width exact

@@ -692,6 +692,7 @@ module tk_dpwm_tb;
       "first_start": test_first_start();
       "reset": test_reset();
       "restart": test_restart();
+      "first_wait": test_first_wait();
       "skip": begin
         diode_watch = 1;
         test_skip();

@@ -1729,6 +1729,101 @@
     if (checked == 0) fail("no pulse after any restart");
   endtask
 
+  // First pulse of a restart in CCM. As in test_restart, but the preload is
+  // 20 counts, so every period that takes it has a pulse. No channel may have
+  // its low side on before its first pulse after run rises, and that pulse
+  // may be no wider than the preload allows.
+  task automatic test_first_wait();
+    localparam int WIDE = 1537;
+    localparam int PRELOAD = 320;
+    int bound;
+    int checked;
+    int restarts;
+    reset_dut();
+    set_config(192, 2, 4, 4, 1'b1);
+    run_with('1);
+    set_checks(CHECK_RANGE);
+    loop_duty = WIDE;
+    loop_auto = 1;
+    wait_cycles(6 * 192);
+    bound = spec_limit((PRELOAD >> 4) + 1);
+    checked = 0;
+    restarts = 0;
+    for (int phase = 0; phase < spec_period / NUM_CH; phase++) begin
+      int low_cycles[NUM_CH];
+      int first_width[NUM_CH];
+      bit seen_high[NUM_CH];
+      bit ended[NUM_CH];
+
+      // Hiccup
+      wait_cycles(rng.range(1, 191));
+      loop_auto = 0;
+      seq.run = 1'b0;
+      @(negedge clk);
+      duty_s6.valid = 1'b0;
+      wait_cycles(3 * 192);
+
+      // Restart with the preload two cycles behind run, pins watched from run
+      wait_tick();
+      wait_cycles(phase);
+      seq.run = 1'b1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        low_cycles[ch] = 0;
+        first_width[ch] = 0;
+        seen_high[ch] = 1'b0;
+        ended[ch] = 1'b0;
+      end
+      fork
+        begin
+          wait_cycles(2);
+          duty_s6.valid = 1'b1;
+          duty_s6.duty = duty_t'(PRELOAD);
+          @(negedge clk);
+          duty_s6.valid = 1'b0;
+          loop_duty = PRELOAD;
+          loop_phase = 0;
+          loop_auto = 1;
+        end
+        repeat (2 * 192) begin
+          @(negedge clk);
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            if (ended[ch]) continue;
+            if (stage_pwm_en[ch] && stage_pwm[ch]) begin
+              seen_high[ch] = 1'b1;
+              first_width[ch]++;
+            end else if (seen_high[ch]) begin
+              ended[ch] = 1'b1;
+            end else if (stage_pwm_en[ch]) begin
+              low_cycles[ch]++;
+            end
+          end
+        end
+      join
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!ended[ch]) begin
+          fail($sformatf("restart at tick + %0d: ch%0d has no whole pulse in two periods", phase, ch));
+          continue;
+        end
+        checked++;
+        if (low_cycles[ch] != 0) begin
+          fail($sformatf("restart at tick + %0d: ch%0d low side on for %0d cycles before its first pulse",
+                         phase, ch, low_cycles[ch]));
+        end
+        if (first_width[ch] > bound) begin
+          fail($sformatf("restart at tick + %0d: ch%0d first pulse %0d counts, preload allows %0d",
+                         phase, ch, first_width[ch], bound));
+        end
+      end
+
+      // Back to the wide word
+      loop_duty = WIDE;
+      wait_cycles(4 * 192);
+      restarts++;
+    end
+    $display("%0d restarts, %0d first pulses checked", restarts, checked);
+    if (checked == 0) fail("no first pulse checked");
+  endtask
+
   // A cancel in the stop: every channel whose start came up while stop was
   // high takes its pulse when stop falls, with the on-time of its duty, and
   // its next pulse comes on its own offset unless the off-time rule delays it
