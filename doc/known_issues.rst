@@ -180,10 +180,14 @@ Slow starts in diode emulation
   these variants is in the design. These probes ran with the half preload
   rounded down, which differs from the design by at most 1 duty LSB.
 
-  Hiccup restarts on one phase whose output has decayed below 776 mV start
-  the same way. In ``top_one_phase_restarts`` the second of six restarts
-  starts from 774.00 mV and peaks at 810.66 mV, while the five from 781 to
-  791 mV run in CCM and stay at or below 804.94 mV. One-phase starts from a
+  Hiccup restarts on one phase whose output has decayed below 776 mV also
+  run in diode emulation. In ``top_one_phase_restarts`` the second of six
+  restarts starts from 774.00 mV with half the pre-bias duty, which on one
+  phase at 1 A leaves the output flat through the up-ramp. Once REGULATE
+  turns CCM on, the phase sinks with that duty and the output falls to
+  about 748 mV in a probe, 26 mV below the pre-bias, while the integrator rises from 261
+  to 476, and it then overshoots to 808.18 mV. The five restarts from 781
+  to 789 mV run in CCM and stay at or below 805.09 mV. One-phase starts from a
   pre-bias of 776 mV, whose sensed output falls below 776 mV before RAMP,
   peaked at 814.16 mV (large build, 0.8 A) and 812.34 mV (small build,
   0.4 A) in probes, and a start on three phases at 2.4 A from 780 mV at the

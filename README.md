@@ -170,8 +170,11 @@ Each of these is described with its cause and its test in
 - At the reset ramp rate of 0.8 mV/us a light start in diode emulation
   in the large build peaks at 810.1 mV from 770 mV against 808 mV
   (`top_prebias_near_770_div100`), and from 0 to 740 mV it can trip UV
-  when REGULATE turns CCM on (`top_prebias_near_700_div100`). Two phases
-  with dead time 15 trip UV on a 12 A step (`top_random_small_s7`).
+  when REGULATE turns CCM on (`top_prebias_near_700_div100`). A hiccup
+  restart on one phase from 774 mV, also in diode emulation, falls to
+  about 748 mV when CCM turns on and then peaks at 808.18 mV
+  (`top_one_phase_restarts`). Two phases with dead time 15 trip UV on a
+  12 A step (`top_random_small_s7`).
 - Tracking falls in RAMP at 3 A can pull a phase past the 10 A negative
   limit and raise NEG_CURRENT: falls of 19 and 21 mV reach -10.2 A, and
   single falls of 150 and 300 mV reach -10.20 to -10.27 A in both builds,
