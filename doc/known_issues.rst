@@ -185,18 +185,18 @@ Slow starts in diode emulation
   restarts starts from 774.00 mV with half the pre-bias duty, which on one
   phase at 1 A leaves the output flat through the up-ramp. Once REGULATE
   turns CCM on, the phase sinks with that duty and the output falls to
-  about 748 mV in a probe, 26 mV below the pre-bias, while the integrator rises from 261
-  to 476, and it then overshoots to 808.18 mV. The five restarts from 781
-  to 789 mV run in CCM and stay at or below 805.09 mV. One-phase starts from a
-  pre-bias of 776 mV, whose sensed output falls below 776 mV before RAMP,
-  peaked at 814.16 mV (large build, 0.8 A) and 812.34 mV (small build,
-  0.4 A) in probes, and a start on three phases at 2.4 A from 780 mV at the
-  enable at 814.17 mV. A start from 0 V on one phase at 1 A and ``ramp_div``
-  40 also overshoots in the large build, to 809.7 to 813.2 mV in the port
-  tests ``top_case_hiccup_restart_*`` and ``top_case_hiccup_neg_p4`` and
-  ``_p6``, which are not in this tree. Its ramp runs in diode emulation and
-  the integrator carries the charging current of one phase, about 29 duty
-  LSB in a probe, which it unwinds with the output above the target.
+  about 748 mV in a probe, 26 mV below the pre-bias, while the integrator
+  rises from 261 to 476, and it then overshoots to 808.18 mV. The five
+  restarts from 781 to 789 mV run in CCM and stay at or below 805.09 mV.
+
+  A start from 0 V on one phase at 1 A and ``ramp_div`` 40 overshoots in
+  the large build too. Its ramp runs in diode emulation and the integrator
+  carries the charging current of one phase, about 29 duty LSB in a probe,
+  which it unwinds with the output above the target. In the port tests
+  ``top_case_hiccup_restart_*`` and ``top_case_hiccup_neg_p4`` and ``_p6``,
+  which are not in this tree, it peaked at 808.55 to 811.79 mV on a copy
+  with half the diode-emulation preload rounded down, where restarts in
+  diode emulation from about 774 mV also reached 808.32 to 809.65 mV.
 
 Tracking fall near the negative current limit
   In ``top_tracking_falls_small_d12`` (3 A, six tracking falls of 8 to 19 mV
