@@ -829,12 +829,13 @@ and the fault log.
        ``top_detect_*_step_small``
      - Open phase, shorted high or low side, and sensor stuck at the share,
        at 0, at 400 or at full scale, at light and full load and in the
-       12 A to 36 A step. Bias and drive low by the kind's bound and never
-       again, the spare switching, exactly one detector log entry with its
-       code, channel, condition bits, value and timestamp, and no
-       SPARE_EXHAUSTED.
+       12 A to 36 A step. Bias and drive low by the kind's bound (for a
+       stuck sensor or an open phase the count, the periods that an
+       override touches and two more) and never again, the spare
+       switching, exactly one detector log entry with its code, channel,
+       condition bits, value and timestamp, and no SPARE_EXHAUSTED.
      - spare within 500 us, ±3 %, shares within 10 %. Measured 32 to 1,962
-       cycles from fault to retirement over 42 cases, four small-build cases
+       cycles from fault to retirement over 42 cases, two small-build cases
        failing (``make test``)
    * - Detectors with transient settings
      - ``top_step_*``
@@ -852,6 +853,14 @@ and the fault log.
        channel are printed until its release.
      - pulse + 75 cycles, plus the length of an all-on that holds the pins
        high, spare within 500 us, ±3 %, shares within 10 %
+   * - Repeated faults on one rail
+     - ``top_fault_short_lead15_repeat_small``
+     - Thirty high-side shorts 15 cycles before the period start of a
+       drawn ACTIVE channel at 24 A, with drawn phase resistances. Each
+       retired channel is repaired and cleared back to SPARE with
+       ``CMD.clear_retired`` 500 us after its fault, before the next one.
+     - every spare ACTIVE within 500 us, ±3 % from the first fault to the
+       end, shares within 10 % 500 us after each fault
    * - Phase faults, port sweep
      - ``top_sweep_fault_*``
      - Written from the specification alone: phase resistances drawn from 2
@@ -920,12 +929,15 @@ of the design must match a start of the model, and the reverse.
    * - Start rules
      - ``trans_drop``, ``trans_drop_zero_cross``, ``trans_rise``,
        ``trans_thresholds``, ``trans_span``, ``trans_sample_end``,
-       ``trans_span_retired``
+       ``trans_span_retired``, ``trans_follow``
      - All-on on a drop past the slope and level thresholds, ended by its
        time limit or by the first sample after its start.
        Blank on a rise. Each threshold one below, at and above, only the
        crossing sample starting, and the four-sample span, waived after an
        ACTIVE channel is retired with the error above the band's centre.
+       A follow-up all-on in the rearm window at the level above the last
+       start, its turn and span tests, the end of its window, and its
+       handback from the first all-on, with and without a lost phase.
      - exact
    * - Arming
      - ``trans_rearm``, ``trans_seed``, ``trans_inactive``, ``trans_skip``,
@@ -1068,17 +1080,27 @@ specification (doc/interface/seq.rst).
        two preloads without the dead time, and the hold of the loop and the
        ramp through the first period.
      - as above. ``_740``, ``_770`` and ``_770_small`` are known issues
+   * - Light start at the reset ramp rate
+     - ``top_light_start_div100``, ``_div100_small``, ``_div100_400``,
+       ``_div100_400_small``, ``top_prebias_near_700_div100``, ``_small``
+     - ``ramp_div`` 100 at 0.1 A from 0, 400 and 700 mV. In the large
+       build the drawn starts trip UV if CCM starts on the x0 that diode
+       emulation leaves (sequencer part, End of diode emulation).
+     - power-good within 2 ms, no fault bit, start peak 1 % above target
    * - Start and hiccup restarts on one phase
      - ``top_one_phase_start_783``, ``_790``, ``_779_small``,
-       ``_785_small``, ``top_one_phase_restarts``, ``_small``
-     - ``PHASE.active_count`` 1 and ``spare_count`` 0. The starts run at
-       ``ramp_div`` 10 with 0.8 A (large build) or 0.4 A (small build). The
-       restarts run at ``ramp_div`` 40 and 1 A, with ``retry_limit`` 15 and
+       ``_785_small``, ``top_one_phase_start_0v``, ``_0v_small``,
+       ``top_one_phase_restarts``, ``_small``
+     - ``PHASE.active_count`` 1 and ``spare_count`` 0. The starts from a
+       pre-bias run at ``ramp_div`` 10 with 0.8 A (large build) or 0.4 A
+       (small build), and the starts from 0 V at ``ramp_div`` 40 with 1 A.
+       The restarts run at ``ramp_div`` 40 and 1 A, with ``retry_limit`` 15 and
        six overtemperature hiccups at hiccup delays drawn from 20 to 79 us,
        the stage kept biased and back at 40 once HICCUP is entered. The peak
        of each restart is taken from the end of HICCUP until power-good.
-     - as above. The second restart of ``top_one_phase_restarts`` starts
-       in diode emulation and is a known issue
+     - as above. ``top_one_phase_start_0v`` and the second restart of
+       ``top_one_phase_restarts`` run in diode emulation and are known
+       issues
    * - Pre-biased start near the target, port sweep
      - ``top_sweep_prebias_*``
      - Written from the specification alone: pre-bias of 790 to 809 mV in
