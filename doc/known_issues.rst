@@ -499,6 +499,9 @@ Voting and pins
     without the upset, with the same mean.
 
 Testbench
+  * The handback model of the transient tests (``top_transient*``) does not
+    model a follow-up all-on. None of these fault-free steps starts one, and
+    the follow-up's handback is checked only in ``trans_follow``.
   * The top-level model checker reads the balance trims and the DPWM sample
     correction from the design. The correction is predicted only in the DPWM
     testbench (``dpwm_equalize``).
