@@ -27,4 +27,5 @@ package tk_tb_pkg;
   `include "tk_tests_start_cases.svh"
   `include "tk_tests_fault_cases.svh"
   `include "tk_tests_port_sweeps.svh"
+  `include "tk_tests_port_cases.svh"
 endpackage

@@ -456,6 +456,7 @@ module tk_tb_top;
       "start_case": test = tk_start_case_make(env);
       "fault_case": test = tk_fault_case_make(env);
       "port_sweep": test = tk_port_sweep_make(env);
+      "port_case": test = tk_port_case_make(env);
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
