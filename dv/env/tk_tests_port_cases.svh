@@ -44,18 +44,19 @@ class tk_case_prebias extends tk_start_case;
 
 endclass
 
-// One phase with no spare at 1 A, retry_limit 15 and ramp_div 40. Six times while regulating,
-// the last phase's stage reads 140 degC until HICCUP is entered and 40 degC after that. Each
-// hiccup's hiccup_delay_us is drawn from 20 to 79 (or fixed by +restart_delay_us). Every restart
-// is judged from the cycle it leaves HICCUP until power-good.
+// One phase with no spare at 1 A, retry_limit 15 and ramp_div 40. +restarts times (six when
+// absent) while regulating, the last phase's stage reads 140 degC until HICCUP is entered and
+// 40 degC after that. Each hiccup's hiccup_delay_us is drawn from 20 to 79 (or fixed by
+// +restart_delay_us). Every restart is judged from the cycle it leaves HICCUP until power-good.
+// +adc_phase sets the ADC's sample phase instead of the draw.
 class tk_case_hiccup_restart extends tk_start_case;
-
-  localparam int unsigned RESTARTS = 6;
 
   bit overheating;
 
   function new(tk_env env);
+    int unsigned phase;
     super.new(env, "case_hiccup_restart");
+    if ($value$plusargs("adc_phase=%d", phase)) env.adc.phase = phase;
   endfunction
 
   task hold_temperature(int unsigned channel);
@@ -79,6 +80,7 @@ class tk_case_hiccup_restart extends tk_start_case;
     int unsigned fixed_delay_us;
     int unsigned delay_us;
     int unsigned channel;
+    int unsigned restarts;
     logic [31:0] faults;
     logic [31:0] roles;
     longint unsigned entered;
@@ -86,6 +88,7 @@ class tk_case_hiccup_restart extends tk_start_case;
     seq_state_e state;
     string label;
     if (!$value$plusargs("restart_delay_us=%d", fixed_delay_us)) fixed_delay_us = 0;
+    if (!$value$plusargs("restarts=%d", restarts)) restarts = 6;
     write_field_phase(1, 0);
     channel = active_count - 1;
     set_hiccup(fixed_delay_us != 0 ? fixed_delay_us : 1000);
@@ -98,7 +101,7 @@ class tk_case_hiccup_restart extends tk_start_case;
     check_start_peak("start", 0.0);
     check_no_faults("start");
 
-    for (int r = 0; r < int'(RESTARTS); r++) begin
+    for (int r = 0; r < int'(restarts); r++) begin
       label = $sformatf("restart%0d", r);
 
       // Next off time, committed while regulating
