@@ -2,11 +2,13 @@
 
 // Pre-biased start with the reset configuration, RAMP.ramp_div 10 and 0.1 A per channel. The
 // pre-bias is drawn from +prebias_low_mv to +prebias_high_mv, and +one_phase=1 runs on
-// PHASE.active_count 1 with no spare.
+// PHASE.active_count 1 with no spare. +adc_phase sets the ADC's sample phase instead of the draw.
 class tk_case_prebias extends tk_start_case;
 
   function new(tk_env env);
+    int unsigned phase;
     super.new(env, "case_prebias");
+    if ($value$plusargs("adc_phase=%d", phase)) env.adc.phase = phase;
   endfunction
 
   virtual task run();
