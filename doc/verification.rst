@@ -871,6 +871,15 @@ and the fault log.
        and a frozen current sensor, in both builds.
      - spare ACTIVE within 500 us, 776 to 824 mV, shares within 10 %. The
        small-build misses are known issues
+   * - Phase faults, port cases
+     - ``top_case_fault_*``, ``top_case_short_repeat_*``
+     - The port sweep's phase faults with 1 to 1.5 mV rms of noise on the
+       ADC's input (``_noise``), and more draws without it. On one rail, 15
+       high sides shorted 12 to 27 cycles before the period start of a random
+       ACTIVE channel at full load, each judged as a single fault, after
+       which the stage is mended and ``CMD.clear_retired`` returns the
+       channel to SPARE before the next fault.
+     - as the port sweep, for every fault. The failures are known issues
    * - Faults with drawn phase resistances
      - ``top_fault_*_r*``
      - Each phase's resistance drawn from 2 to 4 mOhm by ``+phase_mohm_seed``
@@ -1109,6 +1118,22 @@ specification (doc/interface/seq.rst).
        both builds with the reset configuration and ``ramp_div`` 10, the
        peak taken from the commit of ``sw_en`` until power-good
      - as above
+   * - Pre-biased starts and restarts, port cases
+     - ``top_case_prebias_de_*``, ``top_case_prebias_one_*``,
+       ``top_case_hiccup_*``
+     - Written from the specification alone, in both builds. Diode-emulation
+       starts from a pre-bias drawn in 680 to 775 mV with the stages
+       unbiased, and starts on one phase (``active_count`` 1, no spare) from
+       776 to 799 mV, both at ``ramp_div`` 10 and 0.1 A per channel. One
+       phase at 1 A, ``ramp_div`` 40 and ``retry_limit`` 15, restarted six
+       times (14 in ``_neg_``) by an overtemperature of its stage while
+       regulating, with ``hiccup_delay_us`` drawn in 20 to 79 or fixed at
+       50. Each restart is taken from the first STATUS read outside HICCUP
+       until power-good. The ``_neg_`` tests fix the ADC sample phase at 3
+       to 6.
+     - start peak 1 % above target, no phase current below
+       ``-neg_limit`` and no NEG_CURRENT in a restart. The failures are
+       known issues
    * - Pre-biased start
      - ``top_prebias_low``, ``top_prebias_high``, ``top_prebias_high_heavy``,
        ``top_prebias_above``, ``top_prebias_above_heavy``,
