@@ -18,12 +18,15 @@ Failing tests and missed figures
 Planned handover, first duty of the new owner
   The handover keeps the rail inside ±1 % and loses no pulse, and at 12 to
   48 A and in the small build the new owner's first duty word is within 1
-  duty LSB of the old owner's last. At 1 A (``top_xs_handover_1a``, 36 LSB),
-  after a swap (``top_xs_handover_after_swap``, 35 LSB) and with eight phases
-  at 1,000 ppm (``top_xs_handover_n8_drift``, 39 LSB) it misses the 24 LSB
-  that the tests allow. The standby's compensator word equals the owner's at
-  the release, and the step is the loop's answer to the rail's move in the
-  drive gap. ``top_xs_handover_load_step`` misses the same limit by 34 LSB,
+  duty LSB of the old owner's last. At 1 A (``top_xs_handover_1a``, 36 LSB)
+  and with eight phases at 1,000 ppm (``top_xs_handover_n8_drift``, 39 LSB)
+  it misses the 24 LSB that the tests allow. The standby's compensator word
+  equals the owner's at the release, and the step is the loop's answer to
+  the rail's move in the drive gap. Whether the rail crosses an ADC code
+  there depends on small differences in the phases' state:
+  ``top_xs_handover_after_swap`` passes at 19 LSB, and gave 1 to 40 LSB in
+  probes whose only change was the balance trims' path after the swap
+  450 us before the handover. ``top_xs_handover_load_step`` misses the same limit by 34 LSB,
   because the longer mirror sets now place its load step just before the
   OFFER.
 
@@ -38,33 +41,43 @@ Start on four phases into 48 A
   32 A regulate. The same start into 36 A (``top_startup_load_36a_n4``)
   passes.
 
-Small-build cases moved by the start-up timing
-  A lone controller listens 26 us before it claims (a heartbeat timeout of
-  19 us and a holdoff of 7 us). That places every later event at another
-  point of the switching period than a listen time of 25 us did, and two
-  small-build tests that passed then fail.
+Shares after a spare joins
+  The share spread 500 us after a retirement misses 10 % in
+  ``top_fault_open_24a_r13_small`` (10.41 %), ``top_detect_stuck_6a_small``
+  (10.66 %), ``top_xs_retire_twin_open_12a_50us_lost`` (11.2 %) and, with
+  1 to 1.5 mV rms of ADC noise, ``top_fault_open_24a_noise_r1_small``,
+  ``_r9_small`` and ``_r11_small`` (15.53, 16.56 and 10.66 %) and the port
+  cases ``top_case_fault_short_full_noise_small_s465`` and
+  ``_short_lead_noise_small_s470`` (10.04 and 10.30 %). The spare joins near
+  0 A and reaches its share with the phase's L/R time constant, about
+  75 us. The trim integrators learn from that rise, so the spare's trim runs
+  up to about +3.5 duty LSB within 120 us while the others go negative, the
+  spare then overshoots its share, and the trims are still unwinding when
+  the window is taken. ADC noise only moves where the join lands. At 2 A
+  per phase one duty LSB of trim also moves a phase by about a quarter of
+  its share, so the trims' whole-LSB output leaves those cases up to about
+  12 % apart depending on where each integrator stands.
 
-  ``top_detect_stuck_6a_small`` misses the 10 % share spread by 0.7 points.
-  At 2 A per phase one duty LSB of trim moves a phase by about 0.5 A, and
-  the testbench's phases need trims near half an LSB, so the trim rounded
-  to a whole LSB leaves the shares up to about 12 % apart, depending on
-  where each integrator stands. With the fault moved to five points of the
-  switching period, the stuck case misses at one point and
-  ``top_detect_open_6a_small`` at another. A trim output whose mean over the
-  periods equals the integrator closes them, but it moves small-build 24 A
-  fault cases across their limits, so it was not kept.
-  ``top_xs_retire_twin_open_12a_50us_lost`` misses the same limit at 11.2 %
-  after an open phase is retired at 12 A on six phases, 2 A per phase, for
-  the same reason.
+  Holding every trim for 64 periods after a join (about 150 us, two time
+  constants) brought all of these inside 10 % except
+  ``top_fault_open_24a_noise_r1_small`` (12.47 %), but it moved
+  ``top_xs_handover_after_swap`` from 19 to 40 duty LSB against its 24, and
+  holds of 32, 48 and 96 periods gave 1, 35 and 35 LSB there, while 32
+  periods let three share cases fail. It is not in the design, because a
+  passing test would fail with it. A fourfold trim gain after the hold
+  moved five passing fault cases to 10.2 to 11.7 %, and a trim output that
+  carries its cut-off fraction into the next period moved small-build 24 A
+  dips across 776 mV.
 
 Phase failures in the small build
-  Of the 136 small-build fault and detector tests, 9 miss a limit on the
-  reset bank 1, and every one of the 129 large-build cases passes. The rail
-  reaches 824.57 mV in one of them and falls to 773.23 to 775.90 mV in six,
-  and two miss the share spread (the last paragraph, and
-  ``top_detect_stuck_6a_small`` with the trims). The faults are an open
-  phase, a shorted low or high side and a frozen or pinned sensor at 24 A
-  or in the 6 A to 18 A step, with 2 to 4 mOhm per phase drawn per channel.
+  Of the 156 small-build fault and detector tests (``make test``), 18 miss
+  a limit on the reset bank 1, and 146 of the 147 large-build cases pass.
+  The rail reaches 824.57 mV in one small-build case and falls to 773.23 to
+  775.90 mV in seven at 24 A. Seven miss the share spread (see Shares after
+  a spare joins), and three dip further with ADC noise in the step (see
+  Phase faults in the step with ADC noise). The faults are an open phase, a
+  shorted low or high side and a frozen or pinned sensor at 24 A or in the
+  6 A to 18 A step, with 2 to 4 mOhm per phase drawn per channel.
 
   The overshoot comes from an all-on that the failing phase's own dip
   starts before the retirement. In ``top_detect_open_24a_small_ch0`` the
@@ -82,23 +95,33 @@ Phase failures in the small build
   the retirement, with a span of 1, and falls after it, so no follow-up
   starts.
 
-  The dips come before the spare's first pulse. After a shorted high side
-  (``top_fault_short_lead25_small``, ``_lead26_small``, and four of the
-  thirty shorts of ``top_fault_short_lead15_repeat_small``) or a shorted
-  low side (``top_fault_short_low_24a_r11_small``, ``_r78_small``) is
-  retired within 38 to 103 cycles, the rail runs on two phases for the
-  13 us that the spare's stage needs to become ready. A shorted high side
-  first drives the duty down to about 350 against its own current, and the
-  loop then answers the missing phase with its non-integrating gain of
-  about 5.5 duty LSB per ADC code while bank 1's integrator adds about
-  0.25 duty LSB per sample. In a probe of ``top_fault_short_lead25_small``
-  the two remaining phases were cut at ``oc_phase_limit`` in only a few of
-  the dip's periods, and every dip has the same minimum with and without
-  the hold, so the dip is the loop's slow answer and the spare's wake time,
-  not the current limit. The spare cannot switch earlier, because spares
-  are unbiased until the retirement and the stage is ready 10 us after
-  bias. The port sweep ``top_sweep_fault_short_lead_small_s300`` dips to
-  774.54 mV the same way.
+  The dips come before the spare's current arrives, and the pulse-by-pulse
+  limit takes part in them. At 24 A two phases carry 12 A each with about
+  7.6 A of ripple, so their peaks pass the reset ``oc_phase_limit`` of
+  14 A and the DPWM cuts their pulses. In
+  ``top_fault_short_low_24a_r11_small`` and
+  ``top_fault_open_24a_noise_r3_small`` (774.31 mV) both remaining phases
+  are cut in every period from about 2 us after the retirement until the
+  spare's current arrives, and together they carry about 22.5 A against
+  the 24 A load, so the rail falls for the 13 us that the spare's stage
+  needs (ready 10 us after bias) whatever the loop does. With
+  ``oc_phase_limit`` forced to 400 in probes, the dips of
+  ``top_fault_short_lead25_small``, ``_lead26_small``,
+  ``top_fault_short_low_24a_r11_small``, ``_r78_small``,
+  ``top_fault_short_low_step_r13_small`` and
+  ``top_sweep_fault_short_lead_small_s300`` reached 775.87 to 786.28 mV,
+  but ``_r11_small`` and the noisy open phase then overshot to 832.1 and
+  825.4 mV, because the integrator's hold at the limit no longer applied.
+  The rest of each dip is the loop's answer. A shorted low side sinks
+  current until its retirement, so the rail is already 14 mV low then. A
+  shorted high side leaves the rail about 8 mV high, and after the
+  transient path's handback the loop cuts the duty to about 350, so the
+  two remaining phases fall to 9 A together before bank 1 brings them
+  back. Raising x0 at the retirement by the retired phase's share of the
+  duty (about 11 duty LSB) moved ``_lead25_small`` only to 773.89 mV and
+  ``_r11_small`` to 775.02 mV, and clearing the branch states with it gave
+  773.06 mV. The spare cannot switch earlier, because spares are unbiased
+  until the retirement (cold spares).
 
   Bank 0 and faster bank 1 designs were tried before the hold existed. With
   ``CTRL.bank_sel`` 0 thirteen runs of 62 failed as well (peaks up to
@@ -108,11 +131,7 @@ Phase failures in the small build
   step of ``top_xs_handover_small`` from 0 to 38 LSB. Bank 1 is therefore
   unchanged.
 
-  ``top_fault_open_24a_r13_small`` leaves the shares 10.41 % apart, because
-  the trim of its spare (the lowest resistance of the draw) is still moving
-  from +2 to -2 duty LSB when the window is taken.
-
-Repeated high-side shorts, small build
+Repeated high-side shorts
   ``top_fault_short_lead15_repeat_small`` shorts a high side 15 cycles
   before its period start thirty times on one rail. It peaks at 822.56 mV,
   and in eighteen draws of the same case (``+seed`` and
@@ -134,6 +153,27 @@ Repeated high-side shorts, small build
   mV, but ``top_detect_short_step_small`` then fell to 766.38 mV, because
   its retirement in the step comes at a settled error. Neither is in the
   design.
+
+  The port cases ``top_case_short_repeat_*`` short 15 high sides 12 to 27
+  cycles before a period start on one rail, each channel cleared back to
+  SPARE before the next. In the large build the fifteenth fault of
+  ``top_case_short_repeat_s482`` (channel 5, 23 cycles) dips to 775.81 mV
+  after its retirement, while the other fourteen stay in the band. Not
+  traced.
+
+Phase faults in the step with ADC noise, small build
+  With 1.0 to 1.4 mV rms of noise on the ADC's input, an open phase, a
+  shorted low side and a shorted high side half-way through the 6 A to
+  18 A step dip to 765.77, 762.81 and 766.71 mV against 776 mV
+  (``top_case_fault_open_step_noise_small_s462``,
+  ``_short_low_step_noise_small_s464`` and ``_short_step_noise_small_s466``).
+  The same draws without the fault dipped to 776.5 to 777.4 mV in a probe,
+  and with the fault but without the noise to 780.5 to 785.9 mV, so the
+  noise takes about 9 mV of the step's margin. Noise also breaks the turn
+  test of the follow-up all-on (transient part, Detection), so it does not
+  start in these cases. With noise, every large-build fault, every
+  small-build fault at 24 A other than the share cases above, and a frozen
+  sensor in the small build's step stay in the band. Not traced further.
 
 Slow starts in diode emulation
   A start in diode emulation preloads half the pre-bias duty (sequencer
@@ -159,9 +199,10 @@ Slow starts in diode emulation
 Starts in diode emulation on one phase
   A start from 0 V on one phase at 1 A and ``ramp_div`` 40 peaks at
   811.85 mV in the large build (``top_one_phase_start_0v``) and 804.37 mV in
-  the small build. The verifier's port tests ``top_case_hiccup_restart_*``,
+  the small build. The port cases ``top_case_hiccup_restart_*``,
   ``top_case_hiccup_neg_p4`` and ``_p6`` show the same start at 809.7 to
-  813.2 mV, and they are not in this tree. Hiccup restarts on one phase
+  813.2 mV, and their restarts from 773.5 to 775.6 mV at 809.1 to
+  810.4 mV. Hiccup restarts on one phase
   whose output has decayed below 776 mV start the same way. In
   ``top_one_phase_restarts`` the second of six restarts starts from 774 mV
   and peaks at 808.18 mV, while the five from 781 to 791 mV run in CCM and

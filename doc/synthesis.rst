@@ -52,20 +52,20 @@ and settings of ``make synth``:
 ================================== ================= =================
 Figure                             Large build       Small build
 ================================== ================= =================
-Cells                              166,128           126,666
-Flip-flops                         24,585            19,200
-Worst setup slack                  +0.622 ns         +0.925 ns
-Least slack of the layout estimate +0.021 ns         +0.621 ns
-Failing endpoints                  0 of 48,936       0 of 37,068
-Voted registers                    170               130
-Flip-flops in their copies         15,018            10,053
+Cells                              166,646           127,405
+Flip-flops                         24,736            19,327
+Worst setup slack                  +0.607 ns         +0.638 ns
+Least slack of the layout estimate +0.216 ns         +0.319 ns
+Failing endpoints                  0 of 49,238       0 of 37,322
+Voted registers                    173               133
+Flip-flops in their copies         15,144            10,155
 ================================== ================= =================
 
 The large build holds its fault log in one SG13G2 SRAM macro, the small
-build in flip-flops. The worst path of the large build runs in the current
-balance, from the active mask ``u_balance.active_mask_q`` to the sum
-register ``active_sum_q``. In the small build it runs in telemetry, from
-``avg_shift_q`` to the phase current averages ``phase_iavg_q``. The layout
+build in flip-flops. The worst path of the large build runs in the
+timebase, from the voted prescaler ``u_timebase.u_prescale`` to the
+timestamp ``timestamp_q``. In the small build it runs in the compensator,
+from ``coef_a_q`` to the product register ``product_a_q``. The layout
 estimate of the large build is set by the scrub write-back of the fault log
 (see Layout). The figures of a run move by a few tenths of a
 nanosecond with small changes of the RTL.
@@ -78,20 +78,20 @@ reset synchronizer.
 =================== =========== =========== ===========================================================
 Unit                Large build Small build Worst path of the large build
 =================== =========== =========== ===========================================================
-``u_balance``       +0.622 ns   +1.294 ns   ``active_mask_q`` to ``active_sum_q``
-``u_timebase``      +0.763 ns   +1.420 ns   ``u_prescale`` (voted) to ``timestamp_q``
-``u_seq``           +0.841 ns   +1.014 ns   ``u_ramp_ref_reg`` (voted) to ``u_xs_reg`` (voted)
-``u_vloop``         +0.946 ns   +0.940 ns   ``u_sched.u_step`` (voted) to ``u_comp.product_b_q``
-``u_cfg``           +1.047 ns   +1.842 ns   ``paddr`` to a coefficient codeword, the host write
-``u_telemetry``     +1.074 ns   +0.925 ns   ``avg_shift_q`` to ``phase_iavg_q``
-``u_phase_mgr``     +1.109 ns   +2.981 ns   ``u_count`` (voted) to ``pm_dpwm_n_active``
-``u_dpwm``          +1.286 ns   +1.305 ns   ``u_offset.period_q`` to ``u_offset.step_q``
-``u_transient``     +1.351 ns   +1.860 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
-``u_protect``       +1.959 ns   +2.073 ns   the SRAM macro's read data to its write data, the scrub write-back
-``u_redund``        +2.721 ns   +2.635 ns   ``u_own.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
-``u_scrub``         +3.570 ns   +4.108 ns   ``u_walk`` (voted) to ``cfg_crc_q``
-(outputs)           +7.092 ns   +6.915 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
-(synchronizers)     +8.635 ns   +8.679 ns   ``u_rst_sync`` copy to a synchronizer's reset pin
+``u_timebase``      +0.607 ns   +1.917 ns   ``u_prescale`` (voted) to ``timestamp_q``
+``u_balance``       +0.749 ns   +1.393 ns   ``active_mask_q`` to ``active_sum_q``
+``u_dpwm``          +0.753 ns   +1.107 ns   ``u_mixer.g_equal`` (voted) to ``u_mixer.u_common_tmr`` (voted)
+``u_seq``           +0.927 ns   +0.926 ns   ``u_state_reg`` (voted) to ``u_ff_ref_reg`` (voted)
+``u_vloop``         +0.985 ns   +0.638 ns   ``u_comp.coef_a_q`` to ``u_comp.product_a_q``
+``u_telemetry``     +1.062 ns   +0.820 ns   ``avg_shift_q`` to ``phase_iavg_q``
+``u_phase_mgr``     +1.068 ns   +2.906 ns   ``u_count`` (voted) to ``pm_dpwm_n_active``
+``u_transient``     +1.414 ns   +1.379 ns   ``u_balance.bal_all_itotal`` to ``trans_vloop_preload``
+``u_cfg``           +1.572 ns   +0.971 ns   ``paddr`` to a register codeword, the host write
+``u_protect``       +1.842 ns   +2.687 ns   the SRAM macro's clock to ``u_log.u_event_reg`` (voted)
+``u_redund``        +2.584 ns   +2.997 ns   ``u_align.u_ctrl`` (voted) to ``u_own.u_ctrl`` (voted)
+``u_scrub``         +4.109 ns   +4.088 ns   ``u_walk`` (voted) to ``cfg_crc_q``
+(outputs)           +6.731 ns   +7.095 ns   ``u_redund.u_own.u_oe`` (voted) to ``drive_oe``
+(synchronizers)     +8.635 ns   +8.678 ns   ``u_rst_sync`` copy to a synchronizer's reset pin
 ``u_rst_sync``      +11.790 ns  +11.791 ns  ``meta_q`` to ``sync_q`` within a copy
 =================== =========== =========== ===========================================================
 
@@ -174,14 +174,14 @@ Figure                          Large build    Small build
 Every net routed                yes            yes
 Router DRC violations           0              0
 Nets with antenna violations    0              0
-Setup WNS, slow                 +0.934         +2.075
-Hold WNS, slow                  +0.462         +0.389
-Setup WNS, fast                 +5.721         +5.741
-Hold WNS, fast                  +0.131         +0.128
-Core area                       6.48 mm²       4.91 mm²
-Utilization                     45.0 %         45.7 %
-Cells                           191,689        149,158
-Flip-flops                      24,585         19,200
+Setup WNS, slow                 +1.859         +2.555
+Hold WNS, slow                  +0.466         +0.401
+Setup WNS, fast                 +5.749         +6.006
+Hold WNS, fast                  +0.075         +0.147
+Core area                       6.51 mm²       4.93 mm²
+Utilization                     44.9 %         45.6 %
+Cells                           193,553        149,134
+Flip-flops                      24,736         19,327
 SRAM macros                     1              0
 Equivalence with the RTL        proved         proved
 =============================== ============== ==============

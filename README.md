@@ -114,8 +114,8 @@ Its misses are listed under Known issues.
 | Phase failure at 48 A, spare cover | within 500 us | 50.7 us (50.7 to 51.9 us over 24 share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, rail during the swap | within ±3 % | 793.7 to 808.1 mV (786.0 to 810.1 mV over the share cases, small build included) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
 | Same, phase shares | within 10 % of average | 1.8 % (1.2 to 7.2 % over the share cases) | `make test` (`top_spare_swap`, `top_swap_share_*`) |
-| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; two small-build cases miss their share or rail limits (known issues) | `make test` (`top_detect_*`) |
-| Phase faults with drawn phase resistances (2 to 4 mOhm), at full load, in the load step and as its all-on starts | rail within ±3 %, shares within 10 %, spare cover within 500 us | large build: 129 cases pass, rail 778.0 to 822.0 mV; small build: 127 of 136 pass, rail 773.2 to 824.6 mV (known issues) | `make test` (`top_fault_*`, `top_sweep_fault_*`, `top_detect_*`) |
+| Phase fault detectors, fault to retirement | spare cover within 500 us | 32 to 1,962 cycles over the passing cases; three small-build cases miss their share or rail limits (known issues) | `make test` (`top_detect_*`) |
+| Phase faults with drawn phase resistances (2 to 4 mOhm), at full load, in the load step and as its all-on starts, repeated on one rail and with ADC noise | rail within ±3 %, shares within 10 %, spare cover within 500 us | large build: 146 of 147 pass, rail 775.8 to 822.0 mV; small build: 138 of 156 pass, rail 762.8 to 824.6 mV (known issues) | `make test` (`top_fault_*`, `top_sweep_fault_*`, `top_detect_*`, `top_case_fault_*`, `top_case_short_repeat_*`) |
 | Margining | exactly 5 % (840 and 760 mV at 800 mV) | reference 840 and 760 mV exactly | `make test` (`top_margin`) |
 | 1 A load | one phase in pulse skipping | one phase switching | `make test` (`top_light_load`) |
 | 1 A load, gated clock enables | at most 15 % of cycles | compensator 0 %, balance 8.3 %, scrub 12.5 %, telemetry 6.25 % | `make test` (`top_light_load`) |
@@ -126,14 +126,14 @@ Its misses are listed under Known issues.
 | Standby during a planned handover | no XS_LINK while every frame arrives | none at periods 192 and 255 | `make test` (`top_xs_offer_link`, `xs_core_handover_peer_alive_*`) |
 | Owner death | reported | claim 14.7 to 14.8 us after the death (9.8 us in the small build), dip 8.9 mV (1 A), 109.4 mV (12 A), 406.0 mV (48 A), back within ±1 % in 38, 52 and 160 us | `make test` (`top_xs_death_*`) |
 | Stuck or open phase woken by a new or restarted owner, start of its count to RETIRED | 1,336 cycles (stuck), 2,104 cycles (open) at the reset configuration | within both in every case | `make test` (`top_xs_retire_twin_*`, `top_xs_lone_reset_forget_*`, `top_xs_random_7`, `_forget_1`) |
-| Tests | every test passes, or fails only on a check listed with its bound | 1,220 tests: 1,193 pass, 27 fail only on the checks listed for them in `dv/known_issues.txt` (doc/known_issues.rst) | `make test` |
+| Tests | every test passes, or fails only on a check listed with its bound | 1,351 tests: 1,310 pass, 41 fail only on the checks listed for them in `dv/known_issues.txt` (doc/known_issues.rst) | `make test` |
 | Line and branch coverage | 90 % of lines and of branches, every cover point hit, every test that passes in the simulator passing in Verilator | not run on this revision; the last run measured 98.9 % of lines and 97.7 % of branches with every cover point hit, and failed its target on tests that pass in the simulator and fail in Verilator, so coverage is not in CI | `make coverage` |
 | Proofs | full where possible | drive gate (the takeover-cycle fault included) and compensator proved in full, ownership pair to 40 cycles and with a delayed shared line to 64 cycles, event path to 24 cycles, 19 tasks pass | `make formal` |
 | Mutants | every row killed, proved or listed | 169 rows: 153 killed, 14 proved equivalent with eqy, 1 waived, 1 survivor listed with its reason | `make mutants` |
-| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.622 ns, 166,128 cells, 24,585 flops; small +0.925 ns, 126,666 cells, 19,200 flops | the synthesis step of `make pnr`, with the script and settings of `make synth` |
-| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +0.934 ns (slow) and +5.721 ns (fast), hold +0.462 ns (slow) and +0.131 ns (fast); 6.48 mm2 core at 45.0 %, 191,689 cells, 24,585 flops, one SRAM macro | `make pnr` |
+| Synthesis, SG13G2 slow corner, 80 MHz | no negative slack | large +0.607 ns, 166,646 cells, 24,736 flops; small +0.638 ns, 127,405 cells, 19,327 flops | the synthesis step of `make pnr`, with the script and settings of `make synth` |
+| Layout of the whole large build, SG13G2 slow and fast corners, 80 MHz, no derate | every net routed, no router DRC or antenna violation, no negative setup or hold slack | every net routed, 0 DRC, 0 antenna; setup +1.859 ns (slow) and +5.749 ns (fast), hold +0.466 ns (slow) and +0.075 ns (fast); 6.51 mm2 core at 44.9 %, 193,553 cells, 24,736 flops, one SRAM macro | `make pnr` |
 | Equivalence of the routed large build with its RTL | proved | proved from a reset, registers not paired, with the checker's control rule off for the voted reset net (tools/README.rst) | `make pnr` |
-| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.075 ns (slow) and +5.741 ns (fast), hold +0.389 ns (slow) and +0.128 ns (fast); 4.91 mm2 core at 45.7 %, 149,158 cells, 19,200 flops; equivalence proved from a reset as for the large build | `make pnr` |
+| Layout of the whole small build, same corners | as above, and equivalence proved | every net routed, 0 DRC, 0 antenna; setup +2.555 ns (slow) and +6.006 ns (fast), hold +0.401 ns (slow) and +0.147 ns (fast); 4.93 mm2 core at 45.6 %, 149,134 cells, 19,327 flops; equivalence proved from a reset as for the large build | `make pnr` |
 | Routed large netlist from unknown state, reset and a 12 A to 36 A step | same figures as the RTL | every control output known in the 64 cycles after reset; 12.24 mV undershoot and 5.36 us settling, equal to the RTL run, 25 checks pass | `make gate` |
 | KLayout DRC and LVS of the routed GDS | clean, LVS where it ends within two hours | not run on the release layouts; on an earlier layout both were stopped at their time limits without a verdict (small build DRC 4,200 s, large build DRC 1,613 s) | `pnr/signoff.sh` |
 
@@ -146,25 +146,22 @@ Each of these is described with its cause and its test in
   netlist built under the 20 % synthesis margin; from a netlist built
   without it an earlier layout missed by 0.456 ns on the SRAM macro's scrub
   write-back path.
-- Phase failures in the small build miss their limits in 9 of its 136
-  fault and detector tests. The rail peaks at 824.6 mV where an open
-  phase's own dip starts an all-on before its retirement, so the handback
-  keeps the loop's answer to the lost phase. It falls to 773.2 to 775.9 mV
-  in six cases on two phases for the 13 us until the spare's first pulse,
-  where bank 1's linear answer is too slow. Two share spreads are missed by
-  the trims' whole-LSB output and a spare's trim that is still moving. All
-  129 large-build cases pass. A peak over 824 mV after repeated high-side
-  shorts on one rail, seen at the ports, was not reproduced by the new
-  repeated-fault test, which peaks at 822.6 mV (`make test`,
-  `top_fault_short_lead15_repeat_small`), nor by seventeen more draws of
-  it outside the suite.
+- Phase failures in the small build miss their limits in 18 of its 156
+  fault and detector tests. On two phases at 24 A the pulse-by-pulse limit
+  cuts both remaining phases until the spare, ready 10 us after bias,
+  takes its share, so the rail falls to 773.2 to 775.9 mV, and with 1 to
+  1.5 mV rms of ADC noise a fault in the 6 A to 18 A step dips to 762.8 to
+  766.7 mV. An open phase's own dip starts an all-on before its retirement
+  and the rail peaks at 824.6 mV. Seven share spreads of 10.0 to 16.6 %
+  remain because the trims learn from the spare's rise after it joins, and
+  so does one of 11.2 % at 2 A per phase in the large build
+  (`top_xs_retire_twin_open_12a_50us_lost`). In
+  the large build the fifteenth of fifteen repeated high-side shorts on one
+  rail dips to 775.8 mV (`top_case_short_repeat_s482`).
 - A planned handover's first duty step is 36 LSB at 1 A and 26 LSB with
   eight drifting phases against the 24 the tests allow, with the rail
   inside ±1 % and no pulse lost, and the two loop words differ by 38 LSB
   after a load step just before the OFFER.
-- At 2 A per phase the balance trims' whole-LSB output leaves the shares
-  10.7 % and 11.2 % apart after a retirement (`top_detect_stuck_6a_small`,
-  `top_xs_retire_twin_open_12a_50us_lost`).
 - A start on four phases into 48 A (12 A per phase against the 9 A
   rating) does not come up: every phase runs at the pulse-by-pulse limit,
   the integrator holds, and UV trips once the ramp's stall limit ends RAMP
@@ -172,10 +169,11 @@ Each of these is described with its cause and its test in
   hiccup.
 - At the reset ramp rate of 0.8 mV/us a light start in diode emulation
   in the large build peaks at 810.1 mV from 770 mV against 808 mV
-  (`top_prebias_near_770_div100`). On one phase at 1 A a start from 0 V
-  at 2 mV/us peaks at 811.8 mV in the large build
-  (`top_one_phase_start_0v`), and a hiccup restart from 774 mV at
-  808.2 mV (`top_one_phase_restarts`). Two phases with dead time 15 trip
+  (`top_prebias_near_770_div100`). On one phase at 1 A and 2 mV/us a
+  start from 0 V peaks at 809.7 to 813.2 mV in the large build
+  (`top_one_phase_start_0v`, `top_case_hiccup_*`), and hiccup restarts
+  from 773.5 to 775.6 mV, which run in diode emulation, at 808.2 to
+  810.4 mV (`top_one_phase_restarts`). Two phases with dead time 15 trip
   UV on a 12 A step (`top_random_small_s7`).
 - Tracking falls in RAMP at 3 A can pull a phase past the 10 A negative
   limit and raise NEG_CURRENT: falls of 19 and 21 mV reach -10.2 A, and
