@@ -488,6 +488,15 @@ Sequencer
     extra 12.8 us of integrator hold there is untested. A load step that
     comes while the hold is on is answered without the integrator until
     the output reaches the reference or stops gaining (reasoning only).
+  * The end of diode emulation takes the CCM word only when x0 is below half
+    of it. The half has a physical reason (a phase then carries less than a
+    quarter of its boundary current) but is not a measured boundary, and an
+    end of diode emulation with x0 between half and the whole CCM word keeps
+    the loop's own word. No case that trips there was searched for, and no
+    test starts under a heavy load at the reset ramp rate. The flop that
+    holds the compare of x0 with the half is refreshed every cycle but not
+    voted, so an upset in the cycle that ends diode emulation could give or
+    withhold the preload once (reasoning only).
 
 Detectors
   * A sensor is judged from its own samples, so one stuck near zero reports
